@@ -1,0 +1,3 @@
+`verilator_config
+// Outputs that a user does not need are left open on purpose
+lint_off -rule PINCONNECTEMPTY

@@ -1,0 +1,107 @@
+#!/usr/bin/env bash
+# Build and run one testbench in one build
+#
+# usage: run_test.sh DIR LANE_SAMPLES BLOCK_BEATS [CASE]
+# DIR holds tb_*.sv, files.f (RTL files, one per line, relative to the
+# repository root) and optionally gen.py (writes the vectors) and check.py
+# (compares the simulation's output files).  The result line goes to
+# $BUILD/results.txt.
+set -uo pipefail
+
+dir=$1
+lanes=$2
+beats=$3
+name=${4:-}
+root=$(cd "$(dirname "$0")/.." && pwd)
+rtl=${RTL_DIR:-$root/rtl}
+build=${BUILD:-$root/build}
+test=$(basename "$dir")${name:+.$name}
+out=$build/$test/$lanes
+mkdir -p "$out"
+log=$out/run.log
+label="$test@$lanes"
+
+finish() {
+    echo "${2:-none}" > "$out/failure"
+    echo "$1 $label" >> "$build/results.txt"
+    echo "$1 $label"
+    exit 0
+}
+
+echo "== $label: LANE_SAMPLES=$lanes BLOCK_BEATS=$beats"
+
+# Vectors from the model
+if [ -f "$root/$dir/gen.py" ]; then
+    if ! python3 "$root/$dir/gen.py" --out "$out" --lane-samples "$lanes" \
+        --block-beats "$beats" ${name:+--case "$name"} > "$out/gen.log" 2>&1; then
+        tail -20 "$out/gen.log"
+        finish FAIL gen
+    fi
+fi
+
+# File list: one path per line, "-f LIST" includes another list
+list_files() {
+    sed -e 's/#.*//' "$1" | while read -r first second; do
+        if [ "$first" = "-f" ]; then
+            list_files "$root/$second"
+        elif [ "${first#rtl/}" != "$first" ]; then
+            echo "$rtl/${first#rtl/}"
+        elif [ -n "$first" ]; then
+            echo "$root/$first"
+        fi
+    done
+}
+srcs=$(list_files "$root/$dir/files.f")
+
+# Build the testbench once per build, shared by the cases
+tb=$(cd "$root/$dir" && ls tb_*.sv | head -1)
+top=${tb%.sv}
+obj=$build/$(basename "$dir")/obj_$lanes
+mkdir -p "$obj"
+exec 9> "$obj.lock"
+flock 9
+newer=$(find "$root/$dir" "$rtl" "$root/dv/common" "$root/dv/checkers" -newer "$obj/V$top" \
+    -name '*.*v*' 2> /dev/null | head -1)
+if [ ! -x "$obj/V$top" ] || [ -n "$newer" ]; then
+    if ! verilator --binary --timing --assert -j "${VL_JOBS:-2}" \
+        -Wno-fatal -Wno-lint -Wno-style \
+        --x-assign unique --x-initial unique \
+        -O2 -CFLAGS -O1 \
+        -I"$rtl" -I"$root/dv/common" \
+        -GLANE_SAMPLES="$lanes" -GBLOCK_BEATS="$beats" \
+        --top-module "$top" --Mdir "$obj" \
+        $srcs "$root/$dir/$tb" > "$out/build.log" 2>&1; then
+        grep -m 20 -E '%Error' "$out/build.log"
+        rm -f "$obj/V$top"
+        flock -u 9
+        finish FAIL build
+    fi
+fi
+flock -u 9
+
+# Simulate
+seed=${SEED:-1}
+timeout "${SIM_TIMEOUT:-1200}" "$obj/V$top" +verilator+rand+reset+2 \
+    +verilator+seed+"$seed" +out="$out" ${name:+"+case=$name"} > "$log" 2>&1
+sim_status=$?
+if [ "$sim_status" -eq 124 ]; then
+    tail -5 "$log"
+    echo "wall-clock time-out after ${SIM_TIMEOUT:-1200} s"
+    finish FAIL timeout
+elif [ "$sim_status" -ne 0 ]; then
+    tail -20 "$log"
+    finish FAIL sim
+fi
+tail -5 "$log"
+if ! grep -q '^PASS' "$log"; then
+    finish FAIL sim
+fi
+
+# Compare outside the simulator
+if [ -f "$root/$dir/check.py" ]; then
+    if ! python3 "$root/$dir/check.py" --out "$out" --lane-samples "$lanes" \
+        --block-beats "$beats" ${name:+--case "$name"}; then
+        finish FAIL check
+    fi
+fi
+finish PASS
