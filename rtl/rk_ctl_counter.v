@@ -1,0 +1,28 @@
+// Saturating event counter
+
+module rk_ctl_counter #(
+    parameter INC_W = 1
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire             clear,
+    input  wire [INC_W-1:0] increment,
+    output reg  [     31:0] count
+);
+
+  wire [31:0] base;
+  wire [32:0] sum;
+
+  // Clear first, then count the event of the same cycle
+  assign base = clear ? 32'd0 : count;
+  assign sum  = {1'b0, base} + {{(33 - INC_W) {1'b0}}, increment};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count <= 32'd0;
+    end else begin
+      count <= sum[32] ? 32'hFFFF_FFFF : sum[31:0];
+    end
+  end
+
+endmodule

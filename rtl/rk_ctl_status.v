@@ -1,0 +1,250 @@
+// Status, interrupt and event counters
+
+`include "rk_regs.vh"
+
+module rk_ctl_status (
+    input wire clk,
+    input wire rst_n,
+
+    // Register side
+    input  wire         count_clear,
+    input  wire [  7:0] status_clear,
+    input  wire [  7:0] irq_en,
+    output wire [  7:0] status,
+    output wire [511:0] counts,
+
+    // Events
+    input wire        ev_stuff,
+    input wire        ev_tr_slip,
+    input wire        ev_block,
+    input wire        ev_ovf,
+    input wire        ev_clip_valid,
+    input wire [31:0] ev_clip_count,
+    input wire        ev_clip_status,
+    input wire        ev_los_status,
+    input wire        ev_los,
+    input wire        ev_frame,
+    input wire        ev_frame_miss,
+    input wire        ev_frame_loss,
+    input wire        ev_frame_lock,
+    input wire        ev_eq_lock,
+    input wire [ 1:0] ev_cycle_slip,
+    input wire [ 1:0] ev_singular,
+    input wire        ev_update,
+    input wire        cd_swap_done,
+    input wire        mimo_swap_done,
+
+    // Status port
+    output reg st_frame_lock,
+    output reg st_eq_lock,
+    output reg st_slip,
+    output reg st_clip,
+    output reg st_los,
+    output reg irq
+);
+
+  localparam STATUS_W = 8;
+  localparam SLIP_PEND_W = 3;
+
+  reg  [   STATUS_W-1:0] status_reg;
+  reg                    frame_lock_prev_reg;
+  reg                    eq_lock_prev_reg;
+  reg                    clip_prev_reg;
+  reg  [SLIP_PEND_W-1:0] slip_pend_reg;
+  wire [   STATUS_W-1:0] status_set;
+  wire [            1:0] slip_count;
+  wire [            1:0] singular_count;
+  wire [  SLIP_PEND_W:0] slip_pend_sum;
+  wire [           31:0] clip_lane;
+
+  // Set sticky status
+  assign slip_count = {1'b0, ev_cycle_slip[0]} + {1'b0, ev_cycle_slip[1]};
+  assign singular_count = {1'b0, ev_singular[0]} + {1'b0, ev_singular[1]};
+  assign status_set[`RK_STATUS_FRAME_LOCK_LSB] = ev_frame_lock & ~frame_lock_prev_reg;
+  assign status_set[`RK_STATUS_EQ_LOCK_LSB] = ev_eq_lock & ~eq_lock_prev_reg;
+  assign status_set[`RK_STATUS_CYCLE_SLIP_LSB] = |ev_cycle_slip;
+  assign status_set[`RK_STATUS_CLIP_LSB] = ev_clip_status & ~clip_prev_reg;
+  assign status_set[`RK_STATUS_LOS_LSB] = ev_los;
+  assign status_set[`RK_STATUS_ELASTIC_OVF_LSB] = ev_ovf;
+  assign status_set[`RK_STATUS_SINGULAR_LSB] = |ev_singular;
+  assign status_set[`RK_STATUS_FRAME_LOSS_LSB] = ev_frame_loss;
+
+  // A pulse leaves for every counted slip, two slips take two cycles
+  assign slip_pend_sum = {1'b0, slip_pend_reg} + {{(SLIP_PEND_W - 1) {1'b0}}, slip_count} -
+      {{SLIP_PEND_W{1'b0}}, (slip_pend_reg != {SLIP_PEND_W{1'b0}})};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      status_reg          <= {STATUS_W{1'b0}};
+      frame_lock_prev_reg <= 1'b0;
+      eq_lock_prev_reg    <= 1'b0;
+      clip_prev_reg       <= 1'b0;
+      slip_pend_reg       <= {SLIP_PEND_W{1'b0}};
+      irq                 <= 1'b0;
+      st_frame_lock       <= 1'b0;
+      st_eq_lock          <= 1'b0;
+      st_slip             <= 1'b0;
+      st_clip             <= 1'b0;
+      st_los              <= 1'b0;
+    end else begin
+      status_reg <= (status_reg & ~status_clear) | status_set;
+      frame_lock_prev_reg <= ev_frame_lock;
+      eq_lock_prev_reg <= ev_eq_lock;
+      clip_prev_reg <= ev_clip_status;
+      slip_pend_reg       <= slip_pend_sum[SLIP_PEND_W] ? {SLIP_PEND_W{1'b1}} :
+          slip_pend_sum[SLIP_PEND_W-1:0];
+      irq <= |(status_reg & irq_en);
+      st_frame_lock <= ev_frame_lock;
+      st_eq_lock <= ev_eq_lock;
+      st_slip <= slip_pend_reg != {SLIP_PEND_W{1'b0}};
+      st_clip <= ev_clip_status;
+      st_los <= ev_los_status;
+    end
+  end
+
+  assign status = status_reg;
+
+  // Count events
+  assign clip_lane = ev_clip_valid ? ev_clip_count : 32'd0;
+
+  rk_ctl_counter u_count_stuff (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (count_clear),
+      .increment(ev_stuff),
+      .count    (counts[0*32+:32])
+  );
+
+  rk_ctl_counter u_count_tr_slip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (count_clear),
+      .increment(ev_tr_slip),
+      .count    (counts[1*32+:32])
+  );
+
+  rk_ctl_counter u_count_block (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (count_clear),
+      .increment(ev_block),
+      .count    (counts[2*32+:32])
+  );
+
+  rk_ctl_counter u_count_ovf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (count_clear),
+      .increment(ev_ovf),
+      .count    (counts[3*32+:32])
+  );
+
+  rk_ctl_counter #(
+      .INC_W(2)
+  ) u_count_cycle_slip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (count_clear),
+      .increment(slip_count),
+      .count    (counts[4*32+:32])
+  );
+
+  rk_ctl_counter #(
+      .INC_W(8)
+  ) u_count_clip_xi (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (count_clear),
+      .increment(clip_lane[7:0]),
+      .count    (counts[5*32+:32])
+  );
+
+  rk_ctl_counter #(
+      .INC_W(8)
+  ) u_count_clip_xq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (count_clear),
+      .increment(clip_lane[15:8]),
+      .count    (counts[6*32+:32])
+  );
+
+  rk_ctl_counter #(
+      .INC_W(8)
+  ) u_count_clip_yi (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (count_clear),
+      .increment(clip_lane[23:16]),
+      .count    (counts[7*32+:32])
+  );
+
+  rk_ctl_counter #(
+      .INC_W(8)
+  ) u_count_clip_yq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (count_clear),
+      .increment(clip_lane[31:24]),
+      .count    (counts[8*32+:32])
+  );
+
+  rk_ctl_counter u_count_los (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (count_clear),
+      .increment(ev_los),
+      .count    (counts[9*32+:32])
+  );
+
+  rk_ctl_counter #(
+      .INC_W(2)
+  ) u_count_singular (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (count_clear),
+      .increment(singular_count),
+      .count    (counts[10*32+:32])
+  );
+
+  rk_ctl_counter u_count_cd_swap (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (count_clear),
+      .increment(cd_swap_done),
+      .count    (counts[11*32+:32])
+  );
+
+  rk_ctl_counter u_count_mimo_swap (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (count_clear),
+      .increment(mimo_swap_done),
+      .count    (counts[12*32+:32])
+  );
+
+  rk_ctl_counter u_count_frame (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (count_clear),
+      .increment(ev_frame),
+      .count    (counts[13*32+:32])
+  );
+
+  rk_ctl_counter u_count_frame_miss (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (count_clear),
+      .increment(ev_frame_miss),
+      .count    (counts[14*32+:32])
+  );
+
+  rk_ctl_counter u_count_update (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (count_clear),
+      .increment(ev_update),
+      .count    (counts[15*32+:32])
+  );
+
+endmodule
