@@ -132,7 +132,7 @@ REGISTERS = [
     ]),
     ("UPD_CFG", 0x080, "RWS", "Adaptation", [
         ("MU_SHIFT", 3, 0, 10, "Frequency-domain step, 2^-n"),
-        ("TRK_SHIFT", 7, 4, 8, "Tracker step, 2^-n"),
+        ("TRK_SHIFT", 7, 4, 4, "Tracker step, 2^-n"),
         ("EQ_LOCK_THRESH", 23, 8, 0x0800, "Mean error power below which the equalizer is locked"),
     ]),
     ("CD_ADDR", 0x090, "RW", "CD coefficient index", [

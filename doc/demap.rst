@@ -1,0 +1,96 @@
+Demapper (rk_demap)
+===================
+
+``rk_demap`` turns the corrected symbols from rk_cpr into max-log LLRs, four per symbol for DP-16QAM and two per symbol for DP-QPSK, scaled by the inverse noise variance and saturated to 5 bits. Every symbol is handled on its own, so the unit is a fixed-latency pipeline with one output beat per input beat. It also marks the beat in which a frame starts. The ports are listed in the unit interfaces page.
+
+Constellation and bit order
+---------------------------
+
+Each symbol carries the bits ``b0`` to ``b3``. The real part (I) carries ``b0`` and ``b2`` and the imaginary part (Q) carries ``b1`` and ``b3``. The levels per dimension are Gray coded as follows.
+
+.. csv-table::
+   :header: Mode, Sign bit (b0 or b1), Magnitude bit (b2 or b3), Level
+
+   16QAM, 0, 0, +256
+   16QAM, 0, 1, +768
+   16QAM, 1, 0, -256
+   16QAM, 1, 1, -768
+   QPSK, 0, none, +572
+   QPSK, 1, none, -572
+
+Training and pilot symbols follow the QPSK row in both modes, so a 0 bit maps to a positive level as in the frame definition. The demapper does not treat them apart from the payload.
+
+LLR ``j`` of symbol ``i`` of a beat is placed in bits ``[20*i + 5*j +: 5]`` of ``m_llr_x`` or ``m_llr_y``, two's complement. ``j`` is the bit index, so ``j = 0`` is ``b0`` (I sign), 1 is ``b1`` (Q sign), 2 is ``b2`` (I magnitude) and 3 is ``b3`` (Q magnitude). In QPSK mode LLRs 2 and 3 are 0. A positive LLR means that the bit is more likely 0.
+
+LLR arithmetic
+--------------
+
+``noise_scale`` is the inverse of the noise variance per real dimension, unsigned with 8 fraction bits, with the variance counted in units of ``A^2`` (``A`` = 256 symbol LSBs). It equals ``2^24 / sigma^2`` when ``sigma^2`` is in squared symbol LSBs. Each beat uses one scale ``S``:
+
+* 16QAM: ``S = noise_scale``
+* QPSK: ``S = floor((572*noise_scale + 128) / 256)``
+
+Each dimension value ``y`` (12-bit signed, ``x_re`` ``x_im`` ``y_re`` ``y_im`` alike) gives one or two metrics.
+
+.. csv-table::
+   :header: Mode, LLR, Metric m
+
+   16QAM, sign bit, "``y`` when ``-512 <= y <= 512``, ``2*y - 512`` when ``y > 512``, ``2*y + 512`` when ``y < -512``"
+   16QAM, magnitude bit, "``512 - |y|``"
+   QPSK, sign bit, ``y``
+
+The LLR is
+
+* ``LLR = min(15, max(-15, floor((m*S + 16384) / 32768)))``
+
+which is the max-log LLR ``(min over bit 1 of |y - s|^2 - min over bit 0 of |y - s|^2) / (2*sigma^2)``, rounded half up and saturated to ±15. The value -16 never occurs. The product ``m*S`` is exact (``m`` fits 14 bits and ``S`` 18 bits).
+
+As an example, with ``noise_scale`` 0x100 a 16QAM dimension at ``y = 300`` gives a sign LLR of ``floor((300*256 + 16384) / 32768) = 2`` and a magnitude LLR of ``floor((212*256 + 16384) / 32768) = 2``.
+
+Mode and commit
+---------------
+
+``cfg_qam16`` is tagged. The unit keeps an applied copy, which follows the input while ``rst_n`` is low. After reset it loads ``cfg_qam16`` when beat 0 of the block whose tag equals ``commit_tag`` is presented while ``commit_pend`` is high. That block and the blocks after it use the new mode. ``commit_done`` is asserted for one cycle, in the cycle after that beat 0, and ends the commit. ``m_llr_qam16`` shows the mode used for each output beat.
+
+``noise_scale`` is not tagged. It is sampled with each input beat, so you should change it only between blocks if you need every beat of a block to use one scale.
+
+Frame sideband
+--------------
+
+For a beat ``b`` of the block with tag ``t``, sampled with ``frame_lock``, ``frame_sym`` and ``frame_ref_tag`` in the cycle that the beat is presented:
+
+* ``m_llr_sof`` is 1 when ``frame_lock`` is 1, ``(t - frame_ref_tag) mod 128`` is 0 and ``b*SY <= frame_sym < (b + 1)*SY``
+* ``m_llr_sof_pos`` is ``frame_sym - b*SY`` on that beat and 0 on every other beat
+
+``SY`` is 120 at full width and 30 at reduced width. A ``frame_sym`` of 120 or more never marks a beat.
+
+Latency and reset
+-----------------
+
+Every output appears 5 cycles after its input beat in both builds, together with ``m_llr_valid``, ``m_llr_qam16`` and the sideband. ``m_llr_valid`` and ``commit_done`` are low while ``rst_n`` is low and in the first 5 cycles after it, because the valid pipeline is reset. The LLR data are undefined while ``m_llr_valid`` is low.
+
+Verification
+------------
+
+The unit test in ``dv/unit/demap`` sends 48 blocks with noisy QPSK and 16QAM symbols, 15% of them drawn over the whole 12-bit range so that the LLRs saturate. Each block takes a noise scale from 0x10 to 0xFFFF. The mode moves to 16QAM at tag 10 and back to QPSK at tag 30 by tagged commits, with ``cfg_qam16`` changed two blocks before each commit tag. A reset of 3 cycles follows block 35 with no gap, while ``cfg_qam16`` is 1, so that the beats in flight are lost and the next blocks run in 16QAM without a commit. The frame reference is set so that several blocks are frame block 0, and ``frame_lock`` drops now and then.
+
+.. csv-table::
+   :header: Check, Reference, Bound
+   :widths: 40, 40, 20
+
+   Every LLR, "closed-form max-log over the constellation with ``sigma^2 = 2^24 / noise_scale``", "exact in 16QAM, one step in QPSK where the rounded ``S`` can move the rounding"
+   Every LLR, transaction-level model, exact
+   ``m_llr_valid``, input valid five cycles earlier with no reset in between, exact
+   ``m_llr_qam16`` ``m_llr_sof`` ``m_llr_sof_pos``, rules of this page, exact
+   ``commit_done``, cycle after each commit block (two pulses), exact
+
+The bound checker ``rk_demap_chk`` asserts consecutive input beats, no valid during reset, no LLR of -16, the sideband only with valid and within the beat, and single ``commit_done`` pulses.
+
+Results
+^^^^^^^
+
+.. csv-table::
+   :header: Build, Command, Result
+
+   Reduced width, ``scripts/run_test.sh dv/unit/demap 16 4``, "Pass (188 beats, 4 lost to the reset as expected)"
+   Full width, ``scripts/run_test.sh dv/unit/demap 160 1``, "Pass (46 beats, 2 lost to the reset as expected)"

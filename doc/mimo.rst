@@ -1,0 +1,209 @@
+Equalizer (rk_mimo)
+===================
+
+``rk_mimo`` equalizes both polarizations in the frequency domain. Every block of 256 CD-compensated bins per polarization passes a 2x2 complex butterfly per bin, is folded onto 192 bins, goes through two inverse 192-point ``rk_fft`` instances (X and Y), and loses 36 symbols at each end of the window. The 120 kept symbols per polarization then pass the polarization tracker, a single 2x2 complex matrix per block that is adapted every block from the blind error at its own output. The ports are listed in the unit interfaces page. This page gives the arithmetic that a bit-exact model needs.
+
+Notation
+--------
+
+All values are integers. ``floor`` rounds toward minus infinity and ``>>`` is an arithmetic right shift (``floor(v / 2^s)``). ``sat_W(v)`` clamps ``v`` to ``-2^(W-1)`` to ``2^(W-1) - 1``. ``rnd_s(v)`` is ``floor((v + 2^(s-1)) / 2^s)``, the round half up of the specification. Real and imaginary parts are rounded and saturated separately. Complex products are written out in full and are exact before the rounding.
+
+Weight banks
+------------
+
+The weights live in two banks of flip-flops without reset, an active bank that feeds the butterfly and a shadow bank that takes writes. A bank holds four entries (``xx`` ``xy`` ``yx`` ``yy``, entry codes 0 to 3 from ``RK_W_XX`` to ``RK_W_YY``) for each of the 256 bins in natural order. Every weight is 14-bit signed with 12 fraction bits, so 4096 is 1.0.
+
+.. csv-table::
+   :header: Access, Port group, Behaviour
+
+   Wide write, ``w_wr_*``, "Writes entry ``w_wr_entry`` of bins ``i*B + w_wr_beat`` from element ``i`` of ``w_wr_re`` and ``w_wr_im`` into the shadow bank"
+   Single write, ``w_one_*``, "Writes entry ``w_one_entry`` of bin ``w_one_bin`` into the shadow bank"
+   Wide read, ``w_rd_*``, "Returns entry ``w_rd_entry`` of bins ``i*B + w_rd_beat`` of the active bank in element ``i``, one cycle after the request"
+   Single read, ``tap_rd_*``, "Returns entry ``tap_rd_entry`` of bin ``tap_rd_bin`` of the active bank, two cycles after the request"
+
+Both writes take effect at the end of the cycle in which they are presented. When both hit the same word in one cycle, the single write wins. A read returns the bank as it stood in the cycle of the request.
+
+Swap
+^^^^
+
+A swap copies the whole shadow bank into the active bank. It happens when beat 0 of the block whose tag equals ``swap_tag`` is presented at the input while ``swap_pend`` is high. That block is the first to use the new weights in every beat, so no block ever mixes the two banks. ``swap_done`` is asserted for one cycle, in the cycle after that beat 0. A write in the same cycle as the swap lands in the shadow bank only, and the copy takes the shadow bank as it stood before that write.
+
+Identity override
+^^^^^^^^^^^^^^^^^
+
+Because the banks have no reset, ``rst_n`` sets an identity override. While it is set, the butterfly and both read ports see ``xx = yy = 4096 + 0j`` and ``xy = yx = 0`` for every bin, whatever the banks hold. The first swap after reset clears the override in the same cycle that it copies the shadow bank, so you must fill the whole shadow bank before you request that swap. Writes to the shadow bank are accepted while the override is set, but not while ``rst_n`` is low.
+
+Tagged configuration
+--------------------
+
+``cfg_qam16`` and ``cfg_fft_scale`` are tagged. rk_mimo keeps an applied copy of each. While ``rst_n`` is low the applied copies follow the inputs. After reset they load the inputs when beat 0 of the block whose tag equals ``commit_tag`` is presented while ``commit_pend`` is high, and that block is the first to use the new values. ``cfg_trk_shift`` and ``freeze`` are sampled in the cycle that carries beat 0 of a block on ``t_*``, and they hold for that block. ``cfg_eq_lock_thresh`` is used as it stands when the lock rule evaluates a block.
+
+Butterfly
+---------
+
+For every bin ``k`` of a block, with ``x`` and ``y`` the input bins of the two polarizations and ``w`` the weights of that bin, the butterfly forms
+
+* ``ux_re = sat_14(rnd_12(wxx_re*x_re - wxx_im*x_im + wxy_re*y_re - wxy_im*y_im))``
+* ``ux_im = sat_14(rnd_12(wxx_re*x_im + wxx_im*x_re + wxy_re*y_im + wxy_im*y_re))``
+* ``uy_re = sat_14(rnd_12(wyx_re*x_re - wyx_im*x_im + wyy_re*y_re - wyy_im*y_im))``
+* ``uy_im = sat_14(rnd_12(wyx_re*x_im + wyx_im*x_re + wyy_re*y_im + wyy_im*y_re))``
+
+The four products of each sum are added exactly, with the rounding constant, before the shift. The identity override therefore passes the input bins through unchanged.
+
+Fold
+----
+
+The fold maps the 256 butterfly outputs ``u(k)`` onto the 192 inverse-transform bins ``f(j)``. Counting bins as frequencies from -128 to 127, bins 96 to 127 add onto -96 to -65, bins -128 to -97 add onto 64 to 95, and bins -96 to 95 map directly. In natural indices this is
+
+.. csv-table::
+   :header: Inverse bin j, Value f(j)
+
+   0 to 63, ``u(j)``
+   64 to 127, ``sat_14(u(j) + u(j + 64))``
+   128 to 191, ``u(j + 64)``
+
+Bins ``j`` and ``j + 64`` travel in the same beat, so the fold needs nothing from another beat. Bin ``j`` leaves in element ``j div B`` of beat ``j mod B``, which is the input order of the inverse transform.
+
+Inverse transform and discard
+-----------------------------
+
+Each polarization goes through ``rk_fft`` with ``INVERSE = 1``, ``IN_W = 14`` and ``OUT_W = 14``, and with the applied ``cfg_fft_scale`` of the block. The transform page gives its arithmetic. Of its 192 output points ``v(n)``, points 36 to 155 are kept and saturated to the symbol word:
+
+* ``t(i) = sat_12(v(36 + i))`` for ``i`` from 0 to 119
+
+No shift is applied at this point. The kept symbols are re-beated to ``SY`` symbols per beat (symbol ``i`` in element ``i mod SY`` of beat ``i div SY``) and leave on ``t_*`` with the block's tag. This is the tracker input stream.
+
+The default ``cfg_fft_scale`` of 0x55 divides by 16, so with identity weights a CD spectrum at its nominal level gives symbols near their nominal level.
+
+Polarization tracker
+--------------------
+
+The tracker applies the matrix ``R(b)`` of block ``b`` to every kept symbol pair of that block. The matrix is held in an accumulator ``A`` of 20-bit signed words with 18 fraction bits per real component, and the applied matrix is its rounded copy
+
+* ``R = sat_14(rnd_6(A))`` per real component, 14-bit with 12 fraction bits
+
+which leaves on ``m_trk_re`` and ``m_trk_im`` (``xx`` ``xy`` ``yx`` ``yy`` from element 0) with every beat of the block. The tracker output is
+
+* ``zx_re = sat_12(rnd_12(Rxx_re*tx_re - Rxx_im*tx_im + Rxy_re*ty_re - Rxy_im*ty_im))``
+* ``zx_im = sat_12(rnd_12(Rxx_re*tx_im + Rxx_im*tx_re + Rxy_re*ty_im + Rxy_im*ty_re))``
+
+and ``zy`` likewise with ``Ryx`` and ``Ryy``. The symbols ``zx`` and ``zy`` leave on ``m_*``.
+
+Error
+^^^^^
+
+The error of every output symbol ``z`` (120 per polarization per block) is blind, so it needs no carrier phase. With ``p = z_re^2 + z_im^2`` and the ring constant ``K`` from the table below:
+
+* ``d = sat_14(rnd_8(p - K))``
+* ``e_re = sat_14(rnd_10(z_re*d))`` and ``e_im = sat_14(rnd_10(z_im*d))``
+
+.. csv-table::
+   :header: Mode, Condition, K, Meaning
+
+   QPSK (CMA), always, 654368, "2*572^2"
+   16QAM (radius-directed), ``p < 393216``, 131072, "Inner ring, 2*A^2 with A = 256"
+   16QAM (radius-directed), ``393216 <= p < 917504``, 655360, "Middle ring, 10*A^2"
+   16QAM (radius-directed), ``p >= 917504``, 1179648, "Outer ring, 18*A^2"
+
+The thresholds 6*A^2 and 14*A^2 pick the nearest ring in power, and a tie goes to the outer ring. The mode is the applied ``cfg_qam16`` of the block.
+
+Gradient and update
+^^^^^^^^^^^^^^^^^^^
+
+The gradient of each entry is summed exactly over the 120 symbols ``i`` of the block, where ``t`` is the tracker input of the same symbol and ``e`` the error of the output row that the entry feeds:
+
+* ``G_rc_re = sum(e_r_re*t_c_re + e_r_im*t_c_im)``
+* ``G_rc_im = sum(e_r_im*t_c_re - e_r_re*t_c_im)``
+
+for the row ``r`` and column ``c`` in ``xx`` (``e_x``, ``t_x``), ``xy`` (``e_x``, ``t_y``), ``yx`` (``e_y``, ``t_x``) and ``yy`` (``e_y``, ``t_y``). Each sum fits in 34 bits. With ``s = cfg_trk_shift + 10`` and the leak applied to the accumulator ``A(b)`` of the same block, the update of block ``b`` is, per real component,
+
+* ``g = rnd_s(G)``
+* ``L = rnd_12(A(b) - I)``, where ``I`` is 262144 (1.0) in the real part of ``xx`` and ``yy`` and 0 elsewhere
+* ``U(b) = sat_20(-(g + L))``
+
+The leak pulls the matrix toward identity by 2^-12 of its distance per block. It keeps the rotation that the tracker shares with the frequency-domain weights from drifting, and it is slow enough that the frequency-domain update absorbs the static part first. Note that the rounding of ``L`` gives no leak while an entry lies within 2^-7 of identity.
+
+Choosing the step
+^^^^^^^^^^^^^^^^^
+
+The loop delay of 16 blocks limits the step. On a DP-QPSK stream mixed by a fixed rotation of 0.6 rad, the transaction-level model of this page locks after about 100 blocks with ``cfg_trk_shift`` at 4. A value of 3 oscillates, and the register default of 8 has not locked after 300 blocks. You should therefore set 4 to 6 for tracking.
+
+Effect point
+^^^^^^^^^^^^
+
+The update from block ``b`` first acts on block ``b + 16`` (``RK_EP_TRK``) in both builds. For each block ``b`` in the order of arrival,
+
+* ``A(b) = sat_20(A(b') + U(b - 16))``
+
+where ``b'`` is the block before ``b``. The term ``U(b - 16)`` is the update of the last block whose tag equals the tag of ``b`` modulo 16, and it is 0 when no such block has reached the tracker's update since reset. While ``freeze`` is high for block ``b``, ``A(b) = A(b')`` and ``U(b - 16)`` is dropped. ``U(b)`` is still formed and stored, so the 16 blocks after ``freeze`` falls add the updates of the last 16 frozen blocks. Reset sets ``A`` to identity (262144 in the real part of ``xx`` and ``yy``, 0 elsewhere), so the first block after reset is applied with ``R = I``.
+
+Equalizer lock
+^^^^^^^^^^^^^^
+
+``eq_lock`` comes from the mean error power over the last 16 blocks. For each symbol error ``d`` of both polarizations, ``w = (d >> 4)^2``. The block power is ``P(b) = floor(sum(w) / 256)`` over the 240 errors of the block, and ``S(b)`` is the sum of ``P`` over block ``b`` and the 15 blocks before it. After each block:
+
+.. csv-table::
+   :header: Condition, eq_lock
+   :widths: 60, 20
+
+   "Fewer than 16 blocks since reset", 0
+   "``S(b) < 16*cfg_eq_lock_thresh``", 1
+   "``S(b) >= 32*cfg_eq_lock_thresh``", 0
+   Otherwise, unchanged
+
+The equalizer locks when the mean block power falls below the threshold and releases when it reaches twice the threshold. A block power of about 2048 (the register default) corresponds to an RMS of ``p - K`` near 0.29 of ``K`` in QPSK. ``eq_lock`` takes its new value 9 cycles after the last beat of the block leaves on ``m_*``, in both builds.
+
+Pipeline and latency
+--------------------
+
+The latencies are counted from the cycle that carries input beat 0 to the cycle that carries output beat 0. The other beats follow on consecutive cycles.
+
+.. csv-table::
+   :header: Point, Full width, Reduced width
+
+   Input to inverse-transform input, 6, 6
+   Input to ``t_*``, 26, 32
+   Input to ``m_*``, 31, 37
+
+At reduced width the re-beat waits for input beat 1 of the transform output, because output beat 0 draws on points 36 to 65.
+
+Resets
+------
+
+``rst_n`` clears the valid pipelines, the tracker accumulator and its update slots, the lock window and ``eq_lock``. It sets the identity override, and the applied configuration follows the inputs while it is low. The weight banks and the data registers are not reset. ``m_*`` and ``t_*`` data are undefined while their valid is low.
+
+Verification
+------------
+
+The unit test in ``dv/unit/mimo`` drives one stimulus stream through the unit and compares every block with the transaction-level model and with float references. Blocks follow each other back to back or with short gaps. The stream contains, in order:
+
+* 200 blocks of DP-QPSK mixed by a fixed rotation (0.6 rad, phase 0.4 rad) with noise, from reset under the identity override, with ``cfg_trk_shift`` at 4
+* four blocks that each hold one tone, at bins 20, 100, 140 and 230
+* 72 blocks of Gaussian bins at the nominal level, with two swaps, a freeze of 10 blocks, a step change to 6, a commit to 16QAM with ``cfg_fft_scale`` 0x56 and a tag wrap
+* a datapath reset after the stream has drained, then 8 blocks with a third swap
+
+Shadow writes (wide and single, one pair on the same word, one write during the reset and one in the first cycle after it) and reads of both ports run throughout.
+
+.. csv-table::
+   :header: Check, Reference, Bound
+   :widths: 40, 40, 20
+
+   ``t_*``, ``m_*``, ``m_trk_*`` and ``eq_lock`` of every block, transaction-level model, exact
+   Butterfly output (probed), float product of the weights in use, 0.5 LSB per component
+   Fold output (probed), exact sum of the probed butterfly output, exact
+   Tone blocks at ``t_*``, "float tone scaled by the transform gain", 4 LSB in magnitude
+   Tracker convergence, "mean of ``|p - K| / K`` at ``m_*``", below 0.15 in the last 20 rotated blocks
+   ``swap_done``, cycle after each swap block, exact
+   ``w_rd_*`` and ``tap_rd_*``, bank state per cycle in the generator, exact
+   ``t_*`` and ``m_*`` of the two builds, output of the other build for the same blocks, exact
+
+The bound checker ``rk_mimo_chk`` asserts that the beats of every stream are consecutive, that the transform output follows its input by the latency that the mode delay assumes, that ``swap_done`` follows each swap once, that only a swap clears the override, and that the update a block reads was written by the block 16 tags earlier.
+
+Results
+^^^^^^^
+
+.. csv-table::
+   :header: Build, Command, Result
+
+   Reduced width, ``scripts/run_test.sh dv/unit/mimo 16 4``, "Pass (284 blocks exact, butterfly within 0.5 LSB, tones within 1.42 LSB, dispersion from 0.604 to 0.058)"
+   Full width, ``scripts/run_test.sh dv/unit/mimo 160 1``, "Pass (same figures, ``t_*`` and ``m_*`` identical to the reduced build)"

@@ -1,0 +1,99 @@
+// rk_mimo assertions
+
+`timescale 1ns / 1ps
+
+module rk_mimo_chk #(
+    parameter BLOCK_BEATS = 4,
+    parameter FFT_LATENCY = 23
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       s_valid,
+    input logic [1:0] s_beat,
+    input logic       fold_valid,
+    input logic       inv_valid,
+    input logic       swap_hit,
+    input logic       swap_done,
+    input logic       override,
+    input logic       t_valid,
+    input logic [1:0] t_beat,
+    input logic       m_valid,
+    input logic [1:0] m_beat,
+    input logic       trk_start,
+    input logic [7:0] trk_tag,
+    input logic       trk_slot_valid,
+    input logic       trk_write,
+    input logic [7:0] trk_write_tag
+);
+
+  localparam [1:0] LAST_BEAT = 2'(BLOCK_BEATS - 1);
+
+  // Beats of a block arrive back to back on every stream
+  a_in_consecutive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_valid && s_beat != LAST_BEAT |=> s_valid && s_beat == $past(
+      s_beat
+  ) + 2'd1);
+
+  a_t_consecutive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    t_valid && t_beat != LAST_BEAT |=> t_valid && t_beat == $past(
+      t_beat
+  ) + 2'd1);
+
+  a_m_consecutive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_valid && m_beat != LAST_BEAT |=> m_valid && m_beat == $past(
+      m_beat
+  ) + 2'd1);
+
+  // The mode travels past the transform on a delay of its documented latency
+  a_fft_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) fold_valid |-> ##FFT_LATENCY inv_valid);
+
+  // Swap
+  a_swap_done :
+  assert property (@(posedge clk) disable iff (!rst_n) swap_hit |=> swap_done);
+  a_swap_single :
+  assert property (@(posedge clk) disable iff (!rst_n) swap_done |=> !swap_done);
+  a_override_set :
+  assert property (@(posedge clk) !rst_n |=> override);
+  a_override_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(override) |-> $past(swap_hit));
+
+  // The update read by a block comes from the block sixteen tags back
+  logic [7:0] written_tag[16];
+
+  always_ff @(posedge clk) begin
+    if (trk_write) written_tag[trk_write_tag[3:0]] <= trk_write_tag;
+  end
+
+  a_trk_effect_point :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_start && trk_slot_valid |-> written_tag[trk_tag[3:0]] == 8'(trk_tag - 8'd16));
+
+endmodule
+
+bind rk_mimo rk_mimo_chk #(
+    .BLOCK_BEATS(BLOCK_BEATS),
+    .FFT_LATENCY(FFT_LATENCY)
+) u_rk_mimo_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_valid       (s_valid),
+    .s_beat        (s_beat),
+    .fold_valid    (fold_valid),
+    .inv_valid     (inv_valid),
+    .swap_hit      (swap_hit),
+    .swap_done     (swap_done),
+    .override      (u_bank.override),
+    .t_valid       (t_valid),
+    .t_beat        (t_beat),
+    .m_valid       (m_valid),
+    .m_beat        (m_beat),
+    .trk_start     (u_trk.block_start),
+    .trk_tag       (t_tag),
+    .trk_slot_valid(u_trk.slot_valid_reg[t_tag[3:0]]),
+    .trk_write     (u_trk.write_update),
+    .trk_write_tag (u_trk.ctl_pipe[13][u_trk.TAG_LSB+:8])
+);

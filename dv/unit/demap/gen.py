@@ -1,0 +1,197 @@
+#!/usr/bin/env python3
+"""Demapper vectors with a closed-form max-log reference."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+from rk_model import demap  # noqa: E402
+
+LEVELS_16QAM = np.array([-768, -256, 256, 768])
+LEVEL_QPSK = 572
+LLR_MAX = 15
+MID_RESET_BLOCK = 36
+MID_RESET_CYCLES = 3
+
+
+def maxlog_16qam(y, sigma2):
+    """Return (sign LLR, magnitude LLR) per dimension as floats."""
+    # Gray bits per level: sign is 1 for negative, magnitude is 1 for outer
+    sign_bit = (LEVELS_16QAM < 0).astype(int)
+    mag_bit = (np.abs(LEVELS_16QAM) == 768).astype(int)
+    dist = (y[:, None] - LEVELS_16QAM[None, :]) ** 2
+    out = []
+    for bits in (sign_bit, mag_bit):
+        d1 = np.min(np.where(bits[None, :] == 1, dist, np.inf), axis=1)
+        d0 = np.min(np.where(bits[None, :] == 0, dist, np.inf), axis=1)
+        out.append((d1 - d0) / (2.0 * sigma2))
+    return out
+
+
+def maxlog_qpsk(y, sigma2):
+    d1 = (y + LEVEL_QPSK) ** 2
+    d0 = (y - LEVEL_QPSK) ** 2
+    return (d1 - d0) / (2.0 * sigma2)
+
+
+def bounds(value, slack):
+    """Rounded and saturated LLR range for a float LLR with a given slack."""
+    lo = np.clip(np.floor(value - slack + 0.5), -LLR_MAX, LLR_MAX).astype(int)
+    hi = np.clip(np.floor(value + slack + 0.5), -LLR_MAX, LLR_MAX).astype(int)
+    return lo, hi
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--lane-samples", type=int, required=True)
+    parser.add_argument("--block-beats", type=int, required=True)
+    parser.add_argument("--case", default="")
+    args = parser.parse_args()
+
+    beats = args.block_beats
+    sy = 120 // beats
+    rng = np.random.default_rng(20261220)
+    blocks = 48
+    reset_cycles = 6
+
+    # Commit plan: 16QAM from tag 10, QPSK again from tag 30
+    commits = {10: 1, 30: 0}
+    stim = []
+    expect = []
+    mode = 0
+    cfg_qam16 = 0
+    pending = None
+    cycle = 0
+
+    def idle_line(valid, beat, tag, ns, fl, fs, fr, vals, done, rst_n=1):
+        cp, ct = (1, pending[0]) if pending else (0, 0)
+        return [valid, beat, tag, ns, cfg_qam16, cp, ct, fl, fs, fr, done, rst_n] + list(vals)
+
+    # Reset with junk on the bus
+    for _ in range(reset_cycles):
+        junk = rng.integers(-2048, 2048, 4 * sy)
+        stim.append([1, 0, 0, 256, 0, 0, 0, 1, 0, 0, 0, 0] + list(junk))
+        cycle += 1
+
+    # Blocks in flight when the second reset starts are lost
+    beat_cycles = []
+    done_next = 0
+    print(f"gen: {blocks} blocks, {sy} symbols per beat, {beats} beats per block")
+    for tag in range(blocks):
+        # Stage the commit a few blocks ahead and flip the input early
+        if tag + 3 in commits:
+            pending = (tag + 3, commits[tag + 3])
+        if pending and tag >= pending[0] - 2:
+            cfg_qam16 = pending[1]
+        ns = int(rng.choice([0x100, 0x40, 0x1000, 0x2A0, 0xFFFF, 0x10]))
+        frame_lock = int(tag >= 4 and tag % 9 != 0)
+        if rng.random() < 0.4:
+            frame_ref = (tag + int(rng.choice([0, 128]))) % 256
+        else:
+            frame_ref = int(rng.integers(0, 256))
+        frame_sym = int(rng.integers(0, 128))
+
+        # Reset in mid-traffic, right behind the previous block, with the mode input changed
+        if tag == MID_RESET_BLOCK:
+            cfg_qam16 = 1
+            for _ in range(MID_RESET_CYCLES):
+                junk = rng.integers(-2048, 2048, 4 * sy)
+                stim.append(idle_line(1, 0, tag, ns, 0, 0, 0, junk, 0, rst_n=0))
+            mode = 1
+
+        for beat in range(beats):
+            hit = pending is not None and beat == 0 and tag == pending[0]
+            if hit:
+                mode = pending[1]
+            # Symbols near the constellation, plus full-range values
+            if mode:
+                pts = rng.choice(LEVELS_16QAM, 4 * sy)
+            else:
+                pts = rng.choice([-LEVEL_QPSK, LEVEL_QPSK], 4 * sy)
+            vals = pts + rng.normal(0, 120, 4 * sy)
+            wide = rng.random(4 * sy) < 0.15
+            vals[wide] = rng.integers(-2048, 2048, int(wide.sum()))
+            vals = np.clip(np.round(vals), -2048, 2047).astype(int)
+
+            beat_cycles.append(len(stim))
+            stim.append(idle_line(1, beat, tag, ns, frame_lock, frame_sym, frame_ref,
+                                  vals, done_next))
+            done_next = 1 if hit else 0
+            if hit:
+                pending = None
+            cycle += 1
+
+            # Reference LLRs, dimension order x_re x_im y_re y_im
+            sigma2 = 256.0 * 65536.0 / ns
+            y = vals.astype(float)
+            llr = np.zeros((4 * sy, 4, 2), dtype=int)
+            if mode:
+                sign, mag = maxlog_16qam(y, sigma2)
+                # 16QAM uses the scale as given, so the match is exact
+                slo, shi = bounds(sign, 0.0)
+                mlo, mhi = bounds(mag, 0.0)
+            else:
+                sign = maxlog_qpsk(y, sigma2)
+                # The QPSK scale is rounded to an integer, so allow its error
+                slack = 0.5 * 2048.0 / 32768.0 + 1e-9
+                slo, shi = bounds(sign, slack)
+                mlo = mhi = np.zeros(4 * sy, dtype=int)
+            # Bit-exact values from the transaction-level model
+            exact_x = demap.llr(vals[0:sy], vals[sy:2 * sy], ns, bool(mode))
+            exact_y = demap.llr(vals[2 * sy:3 * sy], vals[3 * sy:4 * sy], ns, bool(mode))
+            exact = np.concatenate([exact_x, exact_y])
+            base = beat * sy
+            sof = int(frame_lock and (tag - frame_ref) % 128 == 0
+                      and base <= frame_sym < base + sy)
+            pos = frame_sym - base if sof else 0
+            row = [mode, sof, pos]
+            for pol in range(2):
+                for sym in range(sy):
+                    re_i = (2 * pol) * sy + sym
+                    im_i = (2 * pol + 1) * sy + sym
+                    cell = pol * sy + sym
+                    row += [slo[re_i], shi[re_i], exact[cell, 0], slo[im_i], shi[im_i],
+                            exact[cell, 1], mlo[re_i], mhi[re_i], exact[cell, 2],
+                            mlo[im_i], mhi[im_i], exact[cell, 3]]
+            expect.append(row)
+
+        # Gap between blocks, none before the mid-traffic reset
+        gap = 0 if tag + 1 == MID_RESET_BLOCK else int(rng.integers(0, 5))
+        for _ in range(gap):
+            junk = rng.integers(-2048, 2048, 4 * sy)
+            stim.append(idle_line(0, 0, 0, ns, frame_lock, frame_sym, frame_ref, junk,
+                                  done_next))
+            done_next = 0
+            cycle += 1
+
+    # Drain
+    for _ in range(12):
+        stim.append(idle_line(0, 0, 0, 256, 0, 0, 0, np.zeros(4 * sy, dtype=int), done_next))
+        done_next = 0
+
+    # Drop the beats whose pipeline saw the reset
+    kept = []
+    for cycle, row in zip(beat_cycles, expect):
+        if all(stim[c][11] for c in range(cycle, min(cycle + 5, len(stim)))):
+            kept.append(row)
+    print(f"gen: {len(expect) - len(kept)} beats lost to the mid-traffic reset")
+    expect = kept
+
+    os.makedirs(args.out, exist_ok=True)
+    with open(os.path.join(args.out, "stim.txt"), "w") as f:
+        f.write(f"{len(stim)} {reset_cycles}\n")
+        for row in stim:
+            f.write(" ".join(str(int(v)) for v in row) + "\n")
+    with open(os.path.join(args.out, "expect.txt"), "w") as f:
+        f.write(f"{len(expect)}\n")
+        for row in expect:
+            f.write(" ".join(str(int(v)) for v in row) + "\n")
+    print(f"gen: {len(stim)} cycles, {len(expect)} output beats written to {args.out}")
+
+
+if __name__ == "__main__":
+    main()

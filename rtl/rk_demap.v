@@ -1,0 +1,265 @@
+// Max-log demapper
+
+`include "rk_defs.vh"
+
+module rk_demap #(
+    parameter LANE_SAMPLES = 16,
+    parameter BLOCK_BEATS  = 4
+) (
+    input  wire                                                 clk,
+    input  wire                                                 rst_n,
+    input  wire                                                 s_valid,
+    input  wire [                               `RK_BEAT_W-1:0] s_beat,
+    input  wire [                                `RK_TAG_W-1:0] s_tag,
+    input  wire [  `RK_BLOCK_SYMBOLS/BLOCK_BEATS*`RK_SYM_W-1:0] s_x_re,
+    input  wire [  `RK_BLOCK_SYMBOLS/BLOCK_BEATS*`RK_SYM_W-1:0] s_x_im,
+    input  wire [  `RK_BLOCK_SYMBOLS/BLOCK_BEATS*`RK_SYM_W-1:0] s_y_re,
+    input  wire [  `RK_BLOCK_SYMBOLS/BLOCK_BEATS*`RK_SYM_W-1:0] s_y_im,
+    input  wire [                                         15:0] noise_scale,
+    input  wire                                                 cfg_qam16,
+    input  wire                                                 commit_pend,
+    input  wire [                                `RK_TAG_W-1:0] commit_tag,
+    output reg                                                  commit_done,
+    input  wire                                                 frame_lock,
+    input  wire [                                          6:0] frame_sym,
+    // The frame block is the tag difference modulo 128
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [                                `RK_TAG_W-1:0] frame_ref_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                                                 m_llr_valid,
+    output wire [`RK_BLOCK_SYMBOLS/BLOCK_BEATS*4*`RK_LLR_W-1:0] m_llr_x,
+    output wire [`RK_BLOCK_SYMBOLS/BLOCK_BEATS*4*`RK_LLR_W-1:0] m_llr_y,
+    output wire                                                 m_llr_sof,
+    output wire [                                          6:0] m_llr_sof_pos,
+    output wire                                                 m_llr_qam16
+);
+
+  // Both builds hand every unit the same parameter pair
+  /* verilator lint_off UNUSEDPARAM */
+  localparam LANE_CHECK = LANE_SAMPLES;
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam SY = `RK_BLOCK_SYMBOLS / BLOCK_BEATS;
+  localparam SYM_W = `RK_SYM_W;
+  localparam LLR_W = `RK_LLR_W;
+  localparam DIMS = 4 * SY;
+  localparam METRIC_W = 14;
+  localparam SCALE_W = 18;
+  localparam PROD_W = METRIC_W + SCALE_W + 1;
+  localparam ROUND_SHIFT = 15;
+  localparam QPSK_LEVEL = 572;
+  localparam INNER_EDGE = 512;
+  localparam LLR_MAX = 15;
+  localparam [LLR_W-1:0] LLR_POS = 5'd15;
+  localparam [LLR_W-1:0] LLR_NEG = 5'b10001;
+  localparam [6:0] SY_SYMBOLS = SY[6:0];
+  localparam CTL_W = 1 + 1 + 7;
+
+  // Applied mode and commit
+  reg                   qam16_reg;
+  reg                   in_valid_reg;
+  reg                   in_qam16_reg;
+  reg                   in_sof_reg;
+  reg  [           6:0] in_sof_pos_reg;
+  reg  [DIMS*SYM_W-1:0] in_dim_reg;
+  reg  [          15:0] in_scale_reg;
+
+  wire                  commit_hit;
+  wire                  beat_qam16;
+  wire [           6:0] beat_base;
+  wire                  frame_block_zero;
+  wire                  sof_in_beat;
+  wire [DIMS*SYM_W-1:0] dims;
+
+  assign commit_hit = s_valid && (s_beat == {`RK_BEAT_W{1'b0}}) && commit_pend &&
+      (s_tag == commit_tag);
+  assign beat_qam16 = commit_hit ? cfg_qam16 : qam16_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      qam16_reg   <= cfg_qam16;
+      commit_done <= 1'b0;
+    end else begin
+      commit_done <= commit_hit;
+      if (commit_hit) begin
+        qam16_reg <= cfg_qam16;
+      end
+    end
+  end
+
+  // Frame sideband of the beat
+  assign beat_base = s_beat * SY_SYMBOLS;
+  assign frame_block_zero = (s_tag[6:0] == frame_ref_tag[6:0]);
+  assign sof_in_beat = frame_lock && frame_block_zero && (frame_sym >= beat_base) &&
+      (frame_sym < beat_base + SY_SYMBOLS);
+
+  // Group the dimensions as x_re x_im y_re y_im
+  assign dims = {s_y_im, s_y_re, s_x_im, s_x_re};
+
+  // Input stage
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid_reg   <= 1'b0;
+      in_qam16_reg   <= 1'b0;
+      in_sof_reg     <= 1'b0;
+      in_sof_pos_reg <= 7'd0;
+    end else begin
+      in_valid_reg   <= s_valid;
+      in_qam16_reg   <= beat_qam16;
+      in_sof_reg     <= s_valid && sof_in_beat;
+      in_sof_pos_reg <= (s_valid && sof_in_beat) ? frame_sym - beat_base : 7'd0;
+    end
+  end
+
+  always @(posedge clk) begin
+    in_dim_reg   <= dims;
+    in_scale_reg <= noise_scale;
+  end
+
+  // Scale per mode
+  reg  [       25:0] qpsk_product_reg;
+  reg  [       15:0] scale_delay_reg;
+  reg  [SCALE_W-1:0] scale_reg;
+  // The rounded fraction is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [       25:0] qpsk_rounded;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire               qam16_d1;
+
+  always @(posedge clk) begin
+    qpsk_product_reg <= in_scale_reg * QPSK_LEVEL[9:0];
+    scale_delay_reg  <= in_scale_reg;
+  end
+
+  assign qpsk_rounded = qpsk_product_reg + 26'd128;
+
+  always @(posedge clk) begin
+    scale_reg <= qam16_d1 ? {2'b00, scale_delay_reg} : qpsk_rounded[25:8];
+  end
+
+  // Side pipeline of mode, valid and sideband
+  wire [CTL_W-1:0] ctl_in = {in_qam16_reg, in_sof_reg, in_sof_pos_reg};
+  wire [CTL_W-1:0] ctl_d1;
+  wire [CTL_W-1:0] ctl_out;
+
+  rk_delay_ctl #(
+      .WIDTH(CTL_W),
+      .DEPTH(1)
+  ) u_ctl_d1 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (ctl_in),
+      .out_data(ctl_d1)
+  );
+
+  rk_delay_ctl #(
+      .WIDTH(CTL_W),
+      .DEPTH(3)
+  ) u_ctl_out (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (ctl_d1),
+      .out_data(ctl_out)
+  );
+
+  rk_delay_ctl #(
+      .WIDTH(1),
+      .DEPTH(4)
+  ) u_valid (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (in_valid_reg),
+      .out_data(m_llr_valid)
+  );
+
+  assign qam16_d1      = ctl_d1[CTL_W-1];
+
+  assign m_llr_qam16   = ctl_out[CTL_W-1];
+  assign m_llr_sof     = ctl_out[CTL_W-2];
+  assign m_llr_sof_pos = ctl_out[6:0];
+
+  // Per-dimension metrics and LLRs
+  genvar dim;
+
+  generate
+    for (dim = 0; dim < DIMS; dim = dim + 1) begin : g_dim
+      localparam POL = dim / (2 * SY);
+      localparam PART = (dim / SY) % 2;
+      localparam SYMBOL = dim % SY;
+      localparam SIGN_LANE = SYMBOL * 4 + PART;
+      localparam MAG_LANE = SYMBOL * 4 + 2 + PART;
+
+      wire signed [SYM_W-1:0] value = in_dim_reg[dim*SYM_W+:SYM_W];
+      wire signed [METRIC_W-1:0] value_ext = {{(METRIC_W - SYM_W) {value[SYM_W-1]}}, value};
+      wire signed [METRIC_W-1:0] outer_pos = (value_ext <<< 1) - INNER_EDGE;
+      wire signed [METRIC_W-1:0] outer_neg = (value_ext <<< 1) + INNER_EDGE;
+      wire signed [METRIC_W-1:0] mag_pos = INNER_EDGE - value_ext;
+      wire signed [METRIC_W-1:0] mag_neg = INNER_EDGE + value_ext;
+      wire above = value_ext > INNER_EDGE;
+      wire below = value_ext < -INNER_EDGE;
+
+      reg signed [METRIC_W-1:0] sign_metric_reg;
+      reg signed [METRIC_W-1:0] mag_metric_reg;
+      reg signed [METRIC_W-1:0] sign_operand_reg;
+      reg signed [METRIC_W-1:0] mag_operand_reg;
+      reg signed [PROD_W-1:0] sign_product_reg;
+      reg signed [PROD_W-1:0] mag_product_reg;
+      reg [LLR_W-1:0] sign_llr_reg;
+      reg [LLR_W-1:0] mag_llr_reg;
+
+      // The rounded fraction is dropped
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [PROD_W-1:0] sign_rounded = sign_product_reg + (1 <<< (ROUND_SHIFT - 1));
+      wire signed [PROD_W-1:0] mag_rounded = mag_product_reg + (1 <<< (ROUND_SHIFT - 1));
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire signed [PROD_W-ROUND_SHIFT-1:0] sign_shifted = sign_rounded[PROD_W-1:ROUND_SHIFT];
+      wire signed [PROD_W-ROUND_SHIFT-1:0] mag_shifted = mag_rounded[PROD_W-1:ROUND_SHIFT];
+
+      // Select the metric of the mode
+      always @(posedge clk) begin
+        if (!in_qam16_reg) begin
+          sign_metric_reg <= value_ext;
+          mag_metric_reg  <= {METRIC_W{1'b0}};
+        end else begin
+          sign_metric_reg <= above ? outer_pos : (below ? outer_neg : value_ext);
+          mag_metric_reg  <= value[SYM_W-1] ? mag_neg : mag_pos;
+        end
+      end
+
+      // Multiply by the scale
+      always @(posedge clk) begin
+        sign_operand_reg <= sign_metric_reg;
+        mag_operand_reg  <= mag_metric_reg;
+        sign_product_reg <= sign_operand_reg * $signed({1'b0, scale_reg});
+        mag_product_reg  <= mag_operand_reg * $signed({1'b0, scale_reg});
+      end
+
+      // Round and saturate to the LLR word
+      always @(posedge clk) begin
+        if (sign_shifted > LLR_MAX) begin
+          sign_llr_reg <= LLR_POS;
+        end else if (sign_shifted < -LLR_MAX) begin
+          sign_llr_reg <= LLR_NEG;
+        end else begin
+          sign_llr_reg <= sign_shifted[LLR_W-1:0];
+        end
+        if (mag_shifted > LLR_MAX) begin
+          mag_llr_reg <= LLR_POS;
+        end else if (mag_shifted < -LLR_MAX) begin
+          mag_llr_reg <= LLR_NEG;
+        end else begin
+          mag_llr_reg <= mag_shifted[LLR_W-1:0];
+        end
+      end
+
+      if (POL == 0) begin : g_x
+        assign m_llr_x[SIGN_LANE*LLR_W+:LLR_W] = sign_llr_reg;
+        assign m_llr_x[MAG_LANE*LLR_W+:LLR_W]  = mag_llr_reg;
+      end else begin : g_y
+        assign m_llr_y[SIGN_LANE*LLR_W+:LLR_W] = sign_llr_reg;
+        assign m_llr_y[MAG_LANE*LLR_W+:LLR_W]  = mag_llr_reg;
+      end
+    end
+  endgenerate
+
+endmodule

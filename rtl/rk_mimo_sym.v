@@ -1,0 +1,366 @@
+// Tracker symbol slice
+
+`include "rk_defs.vh"
+
+module rk_mimo_sym (
+    input  wire                    clk,
+    input  wire                    qam16,
+    input  wire [   `RK_SYM_W-1:0] t_x_re,
+    input  wire [   `RK_SYM_W-1:0] t_x_im,
+    input  wire [   `RK_SYM_W-1:0] t_y_re,
+    input  wire [   `RK_SYM_W-1:0] t_y_im,
+    input  wire [4*`RK_COEF_W-1:0] r_re,
+    input  wire [4*`RK_COEF_W-1:0] r_im,
+    output wire [   `RK_SYM_W-1:0] z_x_re,
+    output wire [   `RK_SYM_W-1:0] z_x_im,
+    output wire [   `RK_SYM_W-1:0] z_y_re,
+    output wire [   `RK_SYM_W-1:0] z_y_im,
+    output wire [        2*19-1:0] power,
+    output wire [       16*34-1:0] gradient
+);
+
+  localparam SYM_W = `RK_SYM_W;
+  localparam COEF_W = `RK_COEF_W;
+  localparam PROD_W = SYM_W + COEF_W;
+  localparam SUM_W = PROD_W + 2;
+  localparam SHIFT = 12;
+  localparam SHIFTED_W = SUM_W - SHIFT;
+  localparam ERR_W = 14;
+  localparam SQ_W = 2 * SYM_W;
+  localparam CAND_W = SQ_W + 2;
+  localparam ED_W = SYM_W + ERR_W;
+  localparam POWER_W = 19;
+  localparam GRAD_W = 34;
+  localparam GP_W = ERR_W + SYM_W + 1;
+  localparam [SUM_W-1:0] RE_ROUND = (1 << (SHIFT - 1)) + 2;
+  localparam [SUM_W-1:0] IM_ROUND = 1 << (SHIFT - 1);
+
+  // Ring constants less the rounding half of the error shift
+  localparam [CAND_W-1:0] QPSK_RING = 26'd654368 - 26'd128;
+  localparam [CAND_W-1:0] INNER_RING = 26'd131072 - 26'd128;
+  localparam [CAND_W-1:0] MIDDLE_RING = 26'd655360 - 26'd128;
+  localparam [CAND_W-1:0] OUTER_RING = 26'd1179648 - 26'd128;
+  localparam [CAND_W-1:0] INNER_EDGE = 26'd393216;
+  localparam [CAND_W-1:0] OUTER_EDGE = 26'd917504;
+
+  // Input operands in pipeline order
+  reg signed  [SYM_W-1:0] t_reg[0:7] [0:3];
+  wire signed [SYM_W-1:0] t_in [0:3];
+
+  assign t_in[0] = t_x_re;
+  assign t_in[1] = t_x_im;
+  assign t_in[2] = t_y_re;
+  assign t_in[3] = t_y_im;
+
+  genvar part;
+  genvar stage;
+  genvar row;
+
+  // Hold the input for the gradient
+  generate
+    for (part = 0; part < 4; part = part + 1) begin : g_t
+      always @(posedge clk) begin
+        t_reg[0][part] <= t_in[part];
+      end
+      for (stage = 1; stage < 8; stage = stage + 1) begin : g_stage
+        always @(posedge clk) begin
+          t_reg[stage][part] <= t_reg[stage-1][part];
+        end
+      end
+    end
+  endgenerate
+
+  // Apply the matrix, one output row at a time
+  wire [SYM_W-1:0] z_out[0:1][0:1];
+
+  generate
+    for (row = 0; row < 2; row = row + 1) begin : g_row
+      wire signed [COEF_W-1:0] r0_re = r_re[(2*row)*COEF_W+:COEF_W];
+      wire signed [COEF_W-1:0] r0_im = r_im[(2*row)*COEF_W+:COEF_W];
+      wire signed [COEF_W-1:0] r1_re = r_re[(2*row+1)*COEF_W+:COEF_W];
+      wire signed [COEF_W-1:0] r1_im = r_im[(2*row+1)*COEF_W+:COEF_W];
+
+      reg signed [PROD_W-1:0] product_reg[0:7];
+      reg [SUM_W-1:0] re_sum_reg;
+      reg [SUM_W-1:0] re_carry_reg;
+      reg [SUM_W-1:0] im_sum_reg;
+      reg [SUM_W-1:0] im_carry_reg;
+      reg [SYM_W-1:0] z_re_reg;
+      reg [SYM_W-1:0] z_im_reg;
+
+      wire [SUM_W-1:0] term[0:7];
+      wire [SUM_W-1:0] re_sum;
+      wire [SUM_W-1:0] re_carry;
+      wire [SUM_W-1:0] im_sum;
+      wire [SUM_W-1:0] im_carry;
+      // The fraction bits are dropped by the shift
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [SUM_W-1:0] re_total = re_sum_reg + re_carry_reg;
+      wire [SUM_W-1:0] im_total = im_sum_reg + im_carry_reg;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [SYM_W-1:0] re_round;
+      wire [SYM_W-1:0] im_round;
+
+      always @(posedge clk) begin
+        product_reg[0] <= r0_re * t_in[0];
+        product_reg[1] <= r0_im * t_in[1];
+        product_reg[2] <= r1_re * t_in[2];
+        product_reg[3] <= r1_im * t_in[3];
+        product_reg[4] <= r0_re * t_in[1];
+        product_reg[5] <= r0_im * t_in[0];
+        product_reg[6] <= r1_re * t_in[3];
+        product_reg[7] <= r1_im * t_in[2];
+      end
+
+      genvar term_index;
+      for (term_index = 0; term_index < 8; term_index = term_index + 1) begin : g_term
+        localparam SUBTRACT = (term_index == 1) || (term_index == 3);
+        wire [SUM_W-1:0] extended = {
+          {(SUM_W - PROD_W) {product_reg[term_index][PROD_W-1]}}, product_reg[term_index]
+        };
+        assign term[term_index] = SUBTRACT ? ~extended : extended;
+      end
+
+      rk_mimo_csa #(
+          .COUNT      (5),
+          .WIDTH      (SUM_W),
+          .SPLIT_LEVEL(0)
+      ) u_re_csa (
+          .clk      (clk),
+          .in_terms ({RE_ROUND, term[3], term[2], term[1], term[0]}),
+          .out_sum  (re_sum),
+          .out_carry(re_carry)
+      );
+
+      rk_mimo_csa #(
+          .COUNT      (5),
+          .WIDTH      (SUM_W),
+          .SPLIT_LEVEL(0)
+      ) u_im_csa (
+          .clk      (clk),
+          .in_terms ({IM_ROUND, term[7], term[6], term[5], term[4]}),
+          .out_sum  (im_sum),
+          .out_carry(im_carry)
+      );
+
+      always @(posedge clk) begin
+        re_sum_reg   <= re_sum;
+        re_carry_reg <= re_carry;
+        im_sum_reg   <= im_sum;
+        im_carry_reg <= im_carry;
+      end
+
+      rk_rsat #(
+          .IN_W (SHIFTED_W),
+          .OUT_W(SYM_W),
+          .SHIFT(0)
+      ) u_re_sat (
+          .in_value (re_total[SUM_W-1:SHIFT]),
+          .out_value(re_round),
+          .overflow ()
+      );
+
+      rk_rsat #(
+          .IN_W (SHIFTED_W),
+          .OUT_W(SYM_W),
+          .SHIFT(0)
+      ) u_im_sat (
+          .in_value (im_total[SUM_W-1:SHIFT]),
+          .out_value(im_round),
+          .overflow ()
+      );
+
+      always @(posedge clk) begin
+        z_re_reg <= re_round;
+        z_im_reg <= im_round;
+      end
+
+      assign z_out[row][0] = z_re_reg;
+      assign z_out[row][1] = z_im_reg;
+    end
+  endgenerate
+
+  assign z_x_re = z_out[0][0];
+  assign z_x_im = z_out[0][1];
+  assign z_y_re = z_out[1][0];
+  assign z_y_im = z_out[1][1];
+
+  // Blind error per output row
+  wire signed [ERR_W-1:0] error[0:1][0:1];
+
+  generate
+    for (row = 0; row < 2; row = row + 1) begin : g_err
+      wire signed [SYM_W-1:0] z_re = z_out[row][0];
+      wire signed [SYM_W-1:0] z_im = z_out[row][1];
+
+      reg signed [SQ_W-1:0] square_re_reg;
+      reg signed [SQ_W-1:0] square_im_reg;
+      reg signed [CAND_W-1:0] candidate_reg[0:2];
+      reg below_inner_reg;
+      reg below_outer_reg;
+      reg signed [ERR_W-1:0] d_reg;
+      reg signed [SYM_W-1:0] z_re_delay_reg[0:2];
+      reg signed [SYM_W-1:0] z_im_delay_reg[0:2];
+      reg signed [ED_W-1:0] ed_re_reg;
+      reg signed [ED_W-1:0] ed_im_reg;
+      reg signed [ERR_W-1:0] e_re_reg;
+      reg signed [ERR_W-1:0] e_im_reg;
+      reg [POWER_W-1:0] power_reg;
+
+      wire [CAND_W-1:0] square_sum[0:4];
+      wire [CAND_W-1:0] square_carry[0:4];
+      wire [CAND_W-1:0] ring[0:4];
+      // Shifted-out bits and the sign of the square are not needed
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [CAND_W-1:0] chosen;
+      wire signed [CAND_W-9:0] chosen_shifted;
+      wire [ERR_W-1:0] d_sat;
+      wire signed [ED_W-1:0] ed_re_round = ed_re_reg + 512;
+      wire signed [ED_W-1:0] ed_im_round = ed_im_reg + 512;
+      wire [ERR_W-1:0] e_re_sat;
+      wire [ERR_W-1:0] e_im_sat;
+      wire signed [9:0] d_coarse = d_reg[ERR_W-1:4];
+      wire signed [2*10-1:0] d_coarse_square = d_coarse * d_coarse;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      // Squares of the output
+      always @(posedge clk) begin
+        square_re_reg <= z_re * z_re;
+        square_im_reg <= z_im * z_im;
+      end
+
+      // Power less each ring, and the ring edges
+      assign ring[0] = qam16 ? INNER_RING : QPSK_RING;
+      assign ring[1] = MIDDLE_RING;
+      assign ring[2] = OUTER_RING;
+      assign ring[3] = INNER_EDGE;
+      assign ring[4] = OUTER_EDGE;
+
+      genvar candidate;
+      for (candidate = 0; candidate < 5; candidate = candidate + 1) begin : g_candidate
+        rk_mimo_csa #(
+            .COUNT      (3),
+            .WIDTH      (CAND_W),
+            .SPLIT_LEVEL(0)
+        ) u_csa (
+            .clk(clk),
+            .in_terms({
+              ~ring[candidate] + 1'b1,
+              {{(CAND_W - SQ_W) {1'b0}}, square_im_reg},
+              {{(CAND_W - SQ_W) {1'b0}}, square_re_reg}
+            }),
+            .out_sum(square_sum[candidate]),
+            .out_carry(square_carry[candidate])
+        );
+      end
+
+      wire [CAND_W-1:0] inner_difference = square_sum[3] + square_carry[3];
+      wire [CAND_W-1:0] outer_difference = square_sum[4] + square_carry[4];
+
+      always @(posedge clk) begin
+        candidate_reg[0] <= square_sum[0] + square_carry[0];
+        candidate_reg[1] <= square_sum[1] + square_carry[1];
+        candidate_reg[2] <= square_sum[2] + square_carry[2];
+        below_inner_reg  <= !qam16 || inner_difference[CAND_W-1];
+        below_outer_reg  <= outer_difference[CAND_W-1];
+      end
+
+      // Radius error
+      assign chosen = below_inner_reg ? candidate_reg[0] :
+          (below_outer_reg ? candidate_reg[1] : candidate_reg[2]);
+      assign chosen_shifted = chosen[CAND_W-1:8];
+
+      rk_rsat #(
+          .IN_W (CAND_W - 8),
+          .OUT_W(ERR_W),
+          .SHIFT(0)
+      ) u_d_sat (
+          .in_value (chosen_shifted),
+          .out_value(d_sat),
+          .overflow ()
+      );
+
+      always @(posedge clk) begin
+        d_reg <= d_sat;
+        z_re_delay_reg[0] <= z_re;
+        z_im_delay_reg[0] <= z_im;
+        z_re_delay_reg[1] <= z_re_delay_reg[0];
+        z_im_delay_reg[1] <= z_im_delay_reg[0];
+        z_re_delay_reg[2] <= z_re_delay_reg[1];
+        z_im_delay_reg[2] <= z_im_delay_reg[1];
+      end
+
+      // Error vector and power
+      always @(posedge clk) begin
+        ed_re_reg <= z_re_delay_reg[2] * d_reg;
+        ed_im_reg <= z_im_delay_reg[2] * d_reg;
+        power_reg <= d_coarse_square[POWER_W-1:0];
+      end
+
+      rk_rsat #(
+          .IN_W (ED_W - 10),
+          .OUT_W(ERR_W),
+          .SHIFT(0)
+      ) u_e_re_sat (
+          .in_value (ed_re_round[ED_W-1:10]),
+          .out_value(e_re_sat),
+          .overflow ()
+      );
+
+      rk_rsat #(
+          .IN_W (ED_W - 10),
+          .OUT_W(ERR_W),
+          .SHIFT(0)
+      ) u_e_im_sat (
+          .in_value (ed_im_round[ED_W-1:10]),
+          .out_value(e_im_sat),
+          .overflow ()
+      );
+
+      always @(posedge clk) begin
+        e_re_reg <= e_re_sat;
+        e_im_reg <= e_im_sat;
+      end
+
+      assign error[row][0] = e_re_reg;
+      assign error[row][1] = e_im_reg;
+      assign power[row*POWER_W+:POWER_W] = power_reg;
+    end
+  endgenerate
+
+  // Gradient products, entry order xx xy yx yy
+  generate
+    for (row = 0; row < 2; row = row + 1) begin : g_grad_row
+      genvar column;
+      for (column = 0; column < 2; column = column + 1) begin : g_grad_column
+        localparam ENTRY = 2 * row + column;
+
+        wire signed [SYM_W-1:0] t_re = t_reg[7][2*column];
+        wire signed [SYM_W-1:0] t_im = t_reg[7][2*column+1];
+
+        reg signed [SYM_W:0] t_im_negated_reg;
+        reg signed [GP_W-1:0] product_reg[0:3];
+
+        // Negate one stage early so the multiplier stage holds only the product
+        always @(posedge clk) begin
+          t_im_negated_reg <= -{t_reg[6][2*column+1][SYM_W-1], t_reg[6][2*column+1]};
+        end
+
+        always @(posedge clk) begin
+          product_reg[0] <= error[row][0] * t_re;
+          product_reg[1] <= error[row][1] * t_im;
+          product_reg[2] <= error[row][1] * t_re;
+          product_reg[3] <= error[row][0] * t_im_negated_reg;
+        end
+
+        genvar index;
+        for (index = 0; index < 4; index = index + 1) begin : g_out
+          assign gradient[(ENTRY*4+index)*GRAD_W+:GRAD_W] = {
+            {(GRAD_W - GP_W) {product_reg[index][GP_W-1]}}, product_reg[index]
+          };
+        end
+      end
+    end
+  endgenerate
+
+endmodule

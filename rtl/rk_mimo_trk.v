@@ -1,0 +1,519 @@
+// Polarization tracker
+
+`include "rk_defs.vh"
+
+module rk_mimo_trk #(
+    parameter BLOCK_BEATS = 4
+) (
+    input  wire                                               clk,
+    input  wire                                               rst_n,
+    input  wire                                               s_valid,
+    input  wire [                             `RK_BEAT_W-1:0] s_beat,
+    input  wire [                              `RK_TAG_W-1:0] s_tag,
+    input  wire                                               s_qam16,
+    input  wire [`RK_BLOCK_SYMBOLS/BLOCK_BEATS*`RK_SYM_W-1:0] s_x_re,
+    input  wire [`RK_BLOCK_SYMBOLS/BLOCK_BEATS*`RK_SYM_W-1:0] s_x_im,
+    input  wire [`RK_BLOCK_SYMBOLS/BLOCK_BEATS*`RK_SYM_W-1:0] s_y_re,
+    input  wire [`RK_BLOCK_SYMBOLS/BLOCK_BEATS*`RK_SYM_W-1:0] s_y_im,
+    input  wire [                                        3:0] cfg_trk_shift,
+    input  wire [                                       15:0] cfg_eq_lock_thresh,
+    input  wire                                               freeze,
+    output wire                                               m_valid,
+    output wire [                             `RK_BEAT_W-1:0] m_beat,
+    output wire [                              `RK_TAG_W-1:0] m_tag,
+    output wire [`RK_BLOCK_SYMBOLS/BLOCK_BEATS*`RK_SYM_W-1:0] m_x_re,
+    output wire [`RK_BLOCK_SYMBOLS/BLOCK_BEATS*`RK_SYM_W-1:0] m_x_im,
+    output wire [`RK_BLOCK_SYMBOLS/BLOCK_BEATS*`RK_SYM_W-1:0] m_y_re,
+    output wire [`RK_BLOCK_SYMBOLS/BLOCK_BEATS*`RK_SYM_W-1:0] m_y_im,
+    output wire [                           4*`RK_COEF_W-1:0] m_trk_re,
+    output wire [                           4*`RK_COEF_W-1:0] m_trk_im,
+    output reg                                                eq_lock
+);
+
+  localparam SY = `RK_BLOCK_SYMBOLS / BLOCK_BEATS;
+  localparam SYM_W = `RK_SYM_W;
+  localparam COEF_W = `RK_COEF_W;
+  localparam TAG_W = `RK_TAG_W;
+  localparam BEAT_W = `RK_BEAT_W;
+  localparam LAST = BLOCK_BEATS - 1;
+  localparam [BEAT_W-1:0] LAST_BEAT = LAST[BEAT_W-1:0];
+  localparam ACC_W = 20;
+  localparam ACC_FRACTION = 18;
+  localparam LEAK_SHIFT = 12;
+  localparam LEAK_W = ACC_W + 1 - LEAK_SHIFT;
+  localparam COMPONENTS = 8;
+  localparam SLOTS = 16;
+  localparam GRAD_W = 34;
+  localparam STEP_BASE = 10;
+  localparam STEP_W = GRAD_W - STEP_BASE;
+  localparam UPD_W = STEP_W + 2;
+  localparam POWER_W = 19;
+  localparam POWER_SUM_W = 27;
+  localparam BLOCK_POWER_W = POWER_SUM_W - 8;
+  localparam WINDOW = 16;
+  localparam WINDOW_SUM_W = BLOCK_POWER_W + 4;
+  localparam GRAD_TERMS = 2 * SY;
+  localparam POWER_TERMS = 2 * SY;
+  localparam SPLIT = 6;
+  localparam DEPTH = 14;
+  localparam [ACC_W-1:0] ACC_ONE = 1 << ACC_FRACTION;
+  localparam [ACC_W-1:0] ACC_ZERO = 0;
+  localparam [8*ACC_W-1:0] ACC_IDENTITY = {
+    ACC_ZERO, ACC_ONE, ACC_ZERO, ACC_ZERO, ACC_ZERO, ACC_ZERO, ACC_ZERO, ACC_ONE
+  };
+
+  // Component c is entry c / 2, real part when c is even
+  function is_identity_re;
+    input integer component;
+    begin
+      is_identity_re = (component == 0) || (component == 6);
+    end
+  endfunction
+
+  // Matrix accumulator and update slots
+  reg [COMPONENTS*ACC_W-1:0] acc_reg;
+  reg [SLOTS*COMPONENTS*ACC_W-1:0] slot_reg;
+  reg [SLOTS-1:0] slot_valid_reg;
+  reg [4*COEF_W-1:0] r_re_reg;
+  reg [4*COEF_W-1:0] r_im_reg;
+  reg [COMPONENTS*LEAK_W-1:0] leak_reg;
+  reg [3:0] shift_reg;
+  reg [3:0] step_shift_reg;
+  reg block_start_reg;
+
+  wire block_start = s_valid && (s_beat == {BEAT_W{1'b0}});
+  wire [3:0] slot_index = s_tag[3:0];
+  wire [COMPONENTS*ACC_W-1:0] slot_word = slot_reg[slot_index*COMPONENTS*ACC_W+:COMPONENTS*ACC_W];
+  wire [COMPONENTS*ACC_W-1:0] acc_next;
+  wire [COMPONENTS*COEF_W-1:0] r_next;
+  wire [COMPONENTS*LEAK_W-1:0] leak_next;
+
+  genvar component;
+
+  generate
+    for (component = 0; component < COMPONENTS; component = component + 1) begin : g_acc
+      localparam [ACC_W:0] LEAK_BIAS = is_identity_re(
+          component
+      ) ? (1 << (LEAK_SHIFT - 1)) - (1 << ACC_FRACTION) : (1 << (LEAK_SHIFT - 1));
+
+      wire signed [ACC_W-1:0] acc = acc_reg[component*ACC_W+:ACC_W];
+      wire signed [ACC_W-1:0] update = slot_valid_reg[slot_index] ?
+          slot_word[component*ACC_W+:ACC_W] : {ACC_W{1'b0}};
+      wire signed [ACC_W:0] acc_sum = {acc[ACC_W-1], acc} + {update[ACC_W-1], update};
+      // The fraction below the leak shift is dropped
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [ACC_W:0] leak_sum = {acc[ACC_W-1], acc} + LEAK_BIAS;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      // Add the update of the block sixteen tags back
+      rk_rsat #(
+          .IN_W (ACC_W + 1),
+          .OUT_W(ACC_W),
+          .SHIFT(0)
+      ) u_acc_sat (
+          .in_value (acc_sum),
+          .out_value(acc_next[component*ACC_W+:ACC_W]),
+          .overflow ()
+      );
+
+      // Round the applied matrix
+      rk_rsat #(
+          .IN_W (ACC_W),
+          .OUT_W(COEF_W),
+          .SHIFT(ACC_FRACTION - 12)
+      ) u_r_round (
+          .in_value (acc),
+          .out_value(r_next[component*COEF_W+:COEF_W]),
+          .overflow ()
+      );
+
+      assign leak_next[component*LEAK_W+:LEAK_W] = leak_sum[ACC_W:LEAK_SHIFT];
+    end
+  endgenerate
+
+  // Step the matrix once per block
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      acc_reg         <= ACC_IDENTITY;
+      block_start_reg <= 1'b0;
+      shift_reg       <= 4'd0;
+    end else begin
+      block_start_reg <= block_start;
+      if (block_start) begin
+        shift_reg <= cfg_trk_shift;
+        if (!freeze) begin
+          acc_reg <= acc_next;
+        end
+      end
+    end
+  end
+
+  // Apply the new matrix from the next cycle
+  genvar entry;
+
+  generate
+    for (entry = 0; entry < 4; entry = entry + 1) begin : g_entry
+      always @(posedge clk) begin
+        if (block_start_reg) begin
+          r_re_reg[entry*COEF_W+:COEF_W] <= r_next[(2*entry)*COEF_W+:COEF_W];
+          r_im_reg[entry*COEF_W+:COEF_W] <= r_next[(2*entry+1)*COEF_W+:COEF_W];
+        end
+      end
+    end
+  endgenerate
+
+  // Hold the step and the leak with the matrix, so a back-to-back block cannot change them early
+  always @(posedge clk) begin
+    if (block_start_reg) begin
+      leak_reg       <= leak_next;
+      step_shift_reg <= shift_reg;
+    end
+  end
+
+  // Operand stage, two cycles after the input
+  reg [4*SY*SYM_W-1:0] data_d1_reg;
+  reg [4*SY*SYM_W-1:0] data_d2_reg;
+
+  always @(posedge clk) begin
+    data_d1_reg <= {s_y_im, s_y_re, s_x_im, s_x_re};
+    data_d2_reg <= data_d1_reg;
+  end
+
+  // Control of each beat from the operand stage on
+  localparam CTL_W = 1 + BEAT_W + TAG_W + 1 + 4 + COMPONENTS * LEAK_W;
+
+  wire [CTL_W-1:0] ctl_entry;
+  wire [CTL_W-1:0] ctl_pipe[0:DEPTH];
+  wire [1 + BEAT_W + TAG_W + 1-1:0] beat_d2;
+
+  rk_delay_ctl #(
+      .WIDTH(1 + BEAT_W + TAG_W + 1),
+      .DEPTH(2)
+  ) u_beat_d2 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data ({s_valid, s_beat, s_tag, s_qam16}),
+      .out_data(beat_d2)
+  );
+
+  assign ctl_entry   = {beat_d2, step_shift_reg, leak_reg};
+  assign ctl_pipe[0] = ctl_entry;
+
+  genvar stage;
+
+  generate
+    for (stage = 1; stage <= DEPTH; stage = stage + 1) begin : g_ctl
+      rk_delay_ctl #(
+          .WIDTH(CTL_W),
+          .DEPTH(1)
+      ) u_stage (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .in_data (ctl_pipe[stage-1]),
+          .out_data(ctl_pipe[stage])
+      );
+    end
+  endgenerate
+
+  // Fields of the control word
+  localparam BEAT_LSB = CTL_W - 1 - BEAT_W;
+  localparam TAG_LSB = BEAT_LSB - TAG_W;
+
+  `define RK_TRK_VALID(k) ctl_pipe[k][CTL_W-1]
+  `define RK_TRK_BEAT(k) ctl_pipe[k][BEAT_LSB+:BEAT_W]
+  `define RK_TRK_TAG(k) ctl_pipe[k][TAG_LSB+:TAG_W]
+  `define RK_TRK_SLOT(k) ctl_pipe[k][TAG_LSB+:4]
+  `define RK_TRK_QAM16(k) ctl_pipe[k][TAG_LSB-1]
+  `define RK_TRK_SHIFT(k) ctl_pipe[k][COMPONENTS*LEAK_W+:4]
+
+  // Symbol slices
+  wire [SY*2*POWER_W-1:0] power;
+  wire [SY*16*GRAD_W-1:0] gradient;
+  wire [  4*SY*SYM_W-1:0] z_out;
+
+  genvar symbol;
+
+  generate
+    for (symbol = 0; symbol < SY; symbol = symbol + 1) begin : g_symbol
+      rk_mimo_sym u_sym (
+          .clk     (clk),
+          .qam16   (`RK_TRK_QAM16(4)),
+          .t_x_re  (data_d2_reg[(0*SY+symbol)*SYM_W+:SYM_W]),
+          .t_x_im  (data_d2_reg[(1*SY+symbol)*SYM_W+:SYM_W]),
+          .t_y_re  (data_d2_reg[(2*SY+symbol)*SYM_W+:SYM_W]),
+          .t_y_im  (data_d2_reg[(3*SY+symbol)*SYM_W+:SYM_W]),
+          .r_re    (r_re_reg),
+          .r_im    (r_im_reg),
+          .z_x_re  (z_out[(0*SY+symbol)*SYM_W+:SYM_W]),
+          .z_x_im  (z_out[(1*SY+symbol)*SYM_W+:SYM_W]),
+          .z_y_re  (z_out[(2*SY+symbol)*SYM_W+:SYM_W]),
+          .z_y_im  (z_out[(3*SY+symbol)*SYM_W+:SYM_W]),
+          .power   (power[symbol*2*POWER_W+:2*POWER_W]),
+          .gradient(gradient[symbol*16*GRAD_W+:16*GRAD_W])
+      );
+    end
+  endgenerate
+
+  // Output stream
+  wire [4*COEF_W*2-1:0] r_out;
+
+  rk_delay #(
+      .WIDTH(8 * COEF_W),
+      .DEPTH(3)
+  ) u_r_out (
+      .clk     (clk),
+      .in_data ({r_im_reg, r_re_reg}),
+      .out_data(r_out)
+  );
+
+  assign m_valid = `RK_TRK_VALID(3);
+  assign m_beat = `RK_TRK_BEAT(3);
+  assign m_tag = `RK_TRK_TAG(3);
+  assign {m_y_im, m_y_re, m_x_im, m_x_re} = z_out;
+  assign {m_trk_im, m_trk_re} = r_out;
+
+  // Gradient sums over the block
+  wire [COMPONENTS*GRAD_W-1:0] grad_sum;
+  wire [COMPONENTS*GRAD_W-1:0] grad_carry;
+  reg  [COMPONENTS*GRAD_W-1:0] grad_sum_reg;
+  reg  [COMPONENTS*GRAD_W-1:0] grad_carry_reg;
+  reg  [COMPONENTS*GRAD_W-1:0] grad_acc_reg;
+  reg  [COMPONENTS*STEP_W-1:0] step_reg;
+  wire [ COMPONENTS*ACC_W-1:0] update_next;
+
+  wire                         grad_first = (`RK_TRK_BEAT(11) == {BEAT_W{1'b0}});
+  wire [                  4:0] step_shift = {1'b0, `RK_TRK_SHIFT(11)} + STEP_BASE[4:0];
+  wire [           GRAD_W-1:0] grad_half = {{(GRAD_W - 1) {1'b0}}, 1'b1} << (step_shift - 5'd1);
+  wire [                  4:0] shift_late = {1'b0, `RK_TRK_SHIFT(12)};
+
+  generate
+    for (component = 0; component < COMPONENTS; component = component + 1) begin : g_grad
+      localparam ENTRY = component / 2;
+      localparam IMAG = component % 2;
+
+      wire [GRAD_TERMS*GRAD_W-1:0] terms;
+      wire [GRAD_W-1:0] acc_sum;
+      wire [GRAD_W-1:0] acc_carry;
+      wire [GRAD_W-1:0] acc_start = grad_first ? grad_half : grad_acc_reg[component*GRAD_W+:GRAD_W];
+      wire signed [GRAD_W-1:0] grad_total = grad_acc_reg[component*GRAD_W+:GRAD_W];
+      // The step fits its word after the smallest shift
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [GRAD_W-1:0] grad_shifted = grad_total >>> (shift_late + STEP_BASE);
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire signed [STEP_W-1:0] step = step_reg[component*STEP_W+:STEP_W];
+      wire signed [LEAK_W-1:0] leak = ctl_pipe[13][component*LEAK_W+:LEAK_W];
+      wire [UPD_W-1:0] negate_sum;
+      wire [UPD_W-1:0] negate_carry;
+      wire [UPD_W-1:0] negated = negate_sum + negate_carry;
+
+      genvar term;
+      for (term = 0; term < SY; term = term + 1) begin : g_term
+        assign terms[(2*term)*GRAD_W+:GRAD_W] = gradient[(term*16+ENTRY*4+2*IMAG)*GRAD_W+:GRAD_W];
+        assign terms[(2*term+1)*GRAD_W+:GRAD_W] =
+            gradient[(term*16+ENTRY*4+2*IMAG+1)*GRAD_W+:GRAD_W];
+      end
+
+      // Reduce the beat in two stages
+      rk_mimo_csa #(
+          .COUNT      (GRAD_TERMS),
+          .WIDTH      (GRAD_W),
+          .SPLIT_LEVEL(SPLIT)
+      ) u_csa (
+          .clk      (clk),
+          .in_terms (terms),
+          .out_sum  (grad_sum[component*GRAD_W+:GRAD_W]),
+          .out_carry(grad_carry[component*GRAD_W+:GRAD_W])
+      );
+
+      always @(posedge clk) begin
+        grad_sum_reg[component*GRAD_W+:GRAD_W]   <= grad_sum[component*GRAD_W+:GRAD_W];
+        grad_carry_reg[component*GRAD_W+:GRAD_W] <= grad_carry[component*GRAD_W+:GRAD_W];
+      end
+
+      // Accumulate the beats, starting from the rounding half
+      rk_mimo_csa #(
+          .COUNT      (3),
+          .WIDTH      (GRAD_W),
+          .SPLIT_LEVEL(0)
+      ) u_acc_csa (
+          .clk(clk),
+          .in_terms({
+            acc_start,
+            grad_carry_reg[component*GRAD_W+:GRAD_W],
+            grad_sum_reg[component*GRAD_W+:GRAD_W]
+          }),
+          .out_sum(acc_sum),
+          .out_carry(acc_carry)
+      );
+
+      always @(posedge clk) begin
+        grad_acc_reg[component*GRAD_W+:GRAD_W] <= acc_sum + acc_carry;
+      end
+
+      // Scale by the step
+      always @(posedge clk) begin
+        step_reg[component*STEP_W+:STEP_W] <= grad_shifted[STEP_W-1:0];
+      end
+
+      // Negate the step plus the leak as ~step + ~leak + 2
+      rk_mimo_csa #(
+          .COUNT      (3),
+          .WIDTH      (UPD_W),
+          .SPLIT_LEVEL(0)
+      ) u_negate (
+          .clk(clk),
+          .in_terms({
+            {{(UPD_W - 2) {1'b0}}, 2'd2},
+            ~{{(UPD_W - LEAK_W) {leak[LEAK_W-1]}}, leak},
+            ~{{(UPD_W - STEP_W) {step[STEP_W-1]}}, step}
+          }),
+          .out_sum(negate_sum),
+          .out_carry(negate_carry)
+      );
+
+      rk_rsat #(
+          .IN_W (UPD_W),
+          .OUT_W(ACC_W),
+          .SHIFT(0)
+      ) u_update_sat (
+          .in_value (negated),
+          .out_value(update_next[component*ACC_W+:ACC_W]),
+          .overflow ()
+      );
+    end
+  endgenerate
+
+  // Write the update into the slot of its tag, one cycle before block tag + 16 can read it
+  wire write_update = `RK_TRK_VALID(13) && (`RK_TRK_BEAT(13) == LAST_BEAT);
+  wire [3:0] write_index = `RK_TRK_SLOT(13);
+
+  genvar slot;
+
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
+      always @(posedge clk) begin
+        if (write_update && (write_index == slot)) begin
+          slot_reg[slot*COMPONENTS*ACC_W+:COMPONENTS*ACC_W] <= update_next;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_valid_reg <= {SLOTS{1'b0}};
+    end else if (write_update) begin
+      slot_valid_reg[write_index] <= 1'b1;
+    end
+  end
+
+  // Error power of the beat
+  wire [POWER_TERMS*POWER_SUM_W-1:0] power_terms;
+  wire [POWER_SUM_W-1:0] power_sum;
+  wire [POWER_SUM_W-1:0] power_carry;
+  reg [POWER_SUM_W-1:0] power_sum_reg;
+  reg [POWER_SUM_W-1:0] power_carry_reg;
+  reg [POWER_SUM_W-1:0] power_acc_reg;
+
+  generate
+    for (symbol = 0; symbol < POWER_TERMS; symbol = symbol + 1) begin : g_power
+      assign power_terms[symbol*POWER_SUM_W+:POWER_SUM_W] = {
+        {(POWER_SUM_W - POWER_W) {1'b0}}, power[symbol*POWER_W+:POWER_W]
+      };
+    end
+  endgenerate
+
+  rk_mimo_csa #(
+      .COUNT      (POWER_TERMS),
+      .WIDTH      (POWER_SUM_W),
+      .SPLIT_LEVEL(SPLIT)
+  ) u_power_csa (
+      .clk      (clk),
+      .in_terms (power_terms),
+      .out_sum  (power_sum),
+      .out_carry(power_carry)
+  );
+
+  always @(posedge clk) begin
+    power_sum_reg   <= power_sum;
+    power_carry_reg <= power_carry;
+  end
+
+  // Accumulate the block power
+  wire power_first = (`RK_TRK_BEAT(9) == {BEAT_W{1'b0}});
+
+  always @(posedge clk) begin
+    power_acc_reg <= (power_first ? {POWER_SUM_W{1'b0}} : power_acc_reg) + power_sum_reg +
+        power_carry_reg;
+  end
+
+  // Slide the lock window
+  reg [WINDOW*BLOCK_POWER_W-1:0] window_reg;
+  reg [WINDOW_SUM_W-1:0] window_sum_reg;
+  reg [4:0] block_count_reg;
+  reg window_update_reg;
+
+  wire block_done = `RK_TRK_VALID(10) && (`RK_TRK_BEAT(10) == LAST_BEAT);
+  wire [BLOCK_POWER_W-1:0] block_power = power_acc_reg[POWER_SUM_W-1:8];
+  wire [BLOCK_POWER_W-1:0] oldest_power = window_reg[(WINDOW-1)*BLOCK_POWER_W+:BLOCK_POWER_W];
+  wire [WINDOW_SUM_W-1:0] lock_limit = {{(WINDOW_SUM_W - 20) {1'b0}}, cfg_eq_lock_thresh, 4'd0};
+  wire [WINDOW_SUM_W-1:0] release_limit = {{(WINDOW_SUM_W - 21) {1'b0}}, cfg_eq_lock_thresh, 5'd0};
+  wire [WINDOW_SUM_W-1:0] window_sum;
+  wire [WINDOW_SUM_W-1:0] window_carry;
+
+  // Add the new block power and drop the oldest, as sum + new + ~old + 1
+  rk_mimo_csa #(
+      .COUNT      (4),
+      .WIDTH      (WINDOW_SUM_W),
+      .SPLIT_LEVEL(0)
+  ) u_window_csa (
+      .clk(clk),
+      .in_terms({
+        {{(WINDOW_SUM_W - 1) {1'b0}}, 1'b1},
+        ~{4'd0, oldest_power},
+        {4'd0, block_power},
+        window_sum_reg
+      }),
+      .out_sum(window_sum),
+      .out_carry(window_carry)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      window_reg        <= {WINDOW * BLOCK_POWER_W{1'b0}};
+      window_sum_reg    <= {WINDOW_SUM_W{1'b0}};
+      block_count_reg   <= 5'd0;
+      window_update_reg <= 1'b0;
+    end else begin
+      window_update_reg <= block_done;
+      if (block_done) begin
+        window_reg <= {window_reg[(WINDOW-1)*BLOCK_POWER_W-1:0], block_power};
+        window_sum_reg <= window_sum + window_carry;
+        if (block_count_reg != WINDOW[4:0]) begin
+          block_count_reg <= block_count_reg + 5'd1;
+        end
+      end
+    end
+  end
+
+  // Lock and release
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      eq_lock <= 1'b0;
+    end else if (window_update_reg && (block_count_reg == WINDOW[4:0])) begin
+      if (window_sum_reg < lock_limit) begin
+        eq_lock <= 1'b1;
+      end else if (window_sum_reg >= release_limit) begin
+        eq_lock <= 1'b0;
+      end
+    end
+  end
+
+  `undef RK_TRK_VALID
+  `undef RK_TRK_BEAT
+  `undef RK_TRK_TAG
+  `undef RK_TRK_SLOT
+  `undef RK_TRK_QAM16
+  `undef RK_TRK_SHIFT
+
+endmodule
