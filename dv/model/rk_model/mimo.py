@@ -1,0 +1,293 @@
+"""Equalizer model (rk_mimo)"""
+
+import numpy as np
+
+from . import fft, fixed
+
+BINS = 256
+INV_BINS = 192
+KEEP_FIRST = 36
+SYMBOLS = 120
+ENTRIES = 4
+XX, XY, YX, YY = range(4)
+ONE = 4096
+TRK_ONE = 1 << 18
+TRK_W = 20
+EP_TRK = 16
+LOCK_BLOCKS = 16
+LATENCY = {"fft_in": {1: 6, 4: 6}, "t": {1: 26, 4: 32}, "m": {1: 31, 4: 37}}
+
+RING_QPSK = 654368
+RING_16QAM = (131072, 655360, 1179648)
+RING_EDGES = (393216, 917504)
+
+
+def identity_weights():
+    """Weights (re, im) of shape (4, 256) with xx = yy = 1.0."""
+    re = np.zeros((ENTRIES, BINS), dtype=np.int64)
+    re[XX] = ONE
+    re[YY] = ONE
+    return re, np.zeros((ENTRIES, BINS), dtype=np.int64)
+
+
+def butterfly(x_re, x_im, y_re, y_im, w_re, w_im):
+    """Per-bin 2x2 butterfly.
+
+    ``x_*``/``y_*``: CD spectrum bins (..., 256). ``w_re``/``w_im``: weights
+    (4, 256) or (..., 4, 256) with entries xx xy yx yy. Returns
+    (ux_re, ux_im, uy_re, uy_im), 14-bit, (..., 256).
+    """
+    x_re, x_im, y_re, y_im = (fixed.as_int(v) for v in (x_re, x_im, y_re, y_im))
+    w_re = fixed.as_int(w_re)
+    w_im = fixed.as_int(w_im)
+
+    def row(first, second):
+        a_re, a_im = w_re[..., first, :], w_im[..., first, :]
+        b_re, b_im = w_re[..., second, :], w_im[..., second, :]
+        out_re = a_re * x_re - a_im * x_im + b_re * y_re - b_im * y_im
+        out_im = a_re * x_im + a_im * x_re + b_re * y_im + b_im * y_re
+        return fixed.rsat(out_re, 12, 14), fixed.rsat(out_im, 12, 14)
+
+    ux_re, ux_im = row(XX, XY)
+    uy_re, uy_im = row(YX, YY)
+    return ux_re, ux_im, uy_re, uy_im
+
+
+def fold(u_re, u_im):
+    """Fold 256 butterfly outputs (..., 256) onto 192 inverse bins (..., 192)."""
+    u_re = fixed.as_int(u_re)
+    u_im = fixed.as_int(u_im)
+
+    def one(u):
+        return np.concatenate([u[..., 0:64],
+                               fixed.sat(u[..., 64:128] + u[..., 128:192], 14),
+                               u[..., 192:256]], axis=-1)
+
+    return one(u_re), one(u_im)
+
+
+def inverse_keep(f_re, f_im, scale=fft.DEFAULT_SCALE):
+    """Inverse 192-point transform and discard: returns (t_re, t_im), 12-bit (..., 120)."""
+    v_re, v_im, _ = fft.inv192(f_re, f_im, scale)
+    keep = slice(KEEP_FIRST, KEEP_FIRST + SYMBOLS)
+    return fixed.sat(v_re[..., keep], 12), fixed.sat(v_im[..., keep], 12)
+
+
+def equalize(x_re, x_im, y_re, y_im, w_re, w_im, scale=fft.DEFAULT_SCALE):
+    """Butterfly, fold, inverse transform and discard of CD spectra.
+
+    Returns (tx_re, tx_im, ty_re, ty_im): the tracker input symbols, 12-bit,
+    (..., 120) each.
+    """
+    ux_re, ux_im, uy_re, uy_im = butterfly(x_re, x_im, y_re, y_im, w_re, w_im)
+
+    # Transform both polarizations in one call
+    f_re, f_im = fold(np.stack([ux_re, uy_re]), np.stack([ux_im, uy_im]))
+    if np.ndim(scale) > 0:
+        scale = np.stack([scale, scale])
+    t_re, t_im = inverse_keep(f_re, f_im, scale)
+    return t_re[0], t_im[0], t_re[1], t_im[1]
+
+
+def trk_identity():
+    """Tracker accumulator at identity: (re, im) of shape (4,), 18 fraction bits."""
+    re = np.zeros(ENTRIES, dtype=np.int64)
+    re[XX] = TRK_ONE
+    re[YY] = TRK_ONE
+    return re, np.zeros(ENTRIES, dtype=np.int64)
+
+
+def trk_matrix(a_re, a_im):
+    """Applied tracker matrix R = sat_14(rnd_6(A)), (re, im) of shape (4,)."""
+    return fixed.rsat(a_re, 6, 14), fixed.rsat(a_im, 6, 14)
+
+
+def trk_apply(r_re, r_im, tx_re, tx_im, ty_re, ty_im):
+    """Tracker output (zx_re, zx_im, zy_re, zy_im), 12-bit, from matrix R and inputs t."""
+    def row(first, second):
+        out_re = (r_re[first] * tx_re - r_im[first] * tx_im
+                  + r_re[second] * ty_re - r_im[second] * ty_im)
+        out_im = (r_re[first] * tx_im + r_im[first] * tx_re
+                  + r_re[second] * ty_im + r_im[second] * ty_re)
+        return fixed.rsat(out_re, 12, 12), fixed.rsat(out_im, 12, 12)
+
+    zx_re, zx_im = row(XX, XY)
+    zy_re, zy_im = row(YX, YY)
+    return zx_re, zx_im, zy_re, zy_im
+
+
+def blind_error(z_re, z_im, qam16):
+    """Blind error of tracker outputs: returns (d, e_re, e_im), 14-bit each.
+
+    CMA for QPSK and radius-directed for 16QAM with the ring constants of the
+    equalizer page.
+    """
+    z_re = fixed.as_int(z_re)
+    z_im = fixed.as_int(z_im)
+    power = z_re * z_re + z_im * z_im
+    if qam16:
+        ring = np.where(power < RING_EDGES[0], RING_16QAM[0],
+                        np.where(power < RING_EDGES[1], RING_16QAM[1], RING_16QAM[2]))
+    else:
+        ring = RING_QPSK
+    d = fixed.rsat(power - ring, 8, 14)
+    return d, fixed.rsat(z_re * d, 10, 14), fixed.rsat(z_im * d, 10, 14)
+
+
+def trk_gradient(ex_re, ex_im, ey_re, ey_im, tx_re, tx_im, ty_re, ty_im):
+    """Exact gradient sums (re, im) of shape (4,) over the symbols of a block."""
+    errors = {0: (ex_re, ex_im), 1: (ey_re, ey_im)}
+    inputs = {0: (tx_re, tx_im), 1: (ty_re, ty_im)}
+    g_re = np.zeros(ENTRIES, dtype=np.int64)
+    g_im = np.zeros(ENTRIES, dtype=np.int64)
+    for entry, (row, col) in enumerate(((0, 0), (0, 1), (1, 0), (1, 1))):
+        e_re, e_im = (fixed.as_int(v) for v in errors[row])
+        t_re, t_im = (fixed.as_int(v) for v in inputs[col])
+        g_re[entry] = np.sum(e_re * t_re + e_im * t_im)
+        g_im[entry] = np.sum(e_im * t_re - e_re * t_im)
+    return g_re, g_im
+
+
+def trk_update(g_re, g_im, a_re, a_im, trk_shift):
+    """Update U = sat_20(-(rnd_s(G) + rnd_12(A - I))) with s = trk_shift + 10."""
+    shift = int(trk_shift) + 10
+    id_re, _ = trk_identity()
+    u_re = fixed.sat(-(fixed.rnd(g_re, shift) + fixed.rnd(fixed.as_int(a_re) - id_re, 12)), TRK_W)
+    u_im = fixed.sat(-(fixed.rnd(g_im, shift) + fixed.rnd(a_im, 12)), TRK_W)
+    return u_re, u_im
+
+
+def block_power(d_x, d_y):
+    """Lock window block power P = floor(sum((d >> 4)^2) / 256) over both polarizations."""
+    d = np.concatenate([fixed.as_int(d_x).ravel(), fixed.as_int(d_y).ravel()])
+    w = (d >> 4) ** 2
+    return int(np.sum(w) >> 8)
+
+
+class Mimo:
+    """Block-level rk_mimo.
+
+    Weight access: :meth:`write_shadow` (wide or single writes),
+    :meth:`wide_write` (one port beat), :meth:`read_active`, :meth:`swap`
+    (pending swap tag). Tagged configuration with :meth:`commit`.
+    :meth:`process` takes one CD spectrum block (256 bins per polarization,
+    natural order) with its tag and returns a dict with the tracker input
+    ``tx_re tx_im ty_re ty_im`` and output ``x_re x_im y_re y_im`` (120
+    symbols each), ``trk_re``/``trk_im`` (R of the block, xx xy yx yy),
+    ``eq_lock``, ``swap_done``, ``qam16`` and ``scale`` (applied values).
+    """
+
+    def __init__(self, qam16=False, scale=fft.DEFAULT_SCALE, trk_shift=8, eq_lock_thresh=0x800):
+        self.shadow_re = np.zeros((ENTRIES, BINS), dtype=np.int64)
+        self.shadow_im = np.zeros((ENTRIES, BINS), dtype=np.int64)
+        self.active_re = np.zeros((ENTRIES, BINS), dtype=np.int64)
+        self.active_im = np.zeros((ENTRIES, BINS), dtype=np.int64)
+        self.trk_shift = trk_shift
+        self.eq_lock_thresh = eq_lock_thresh
+        self.reset(qam16, scale)
+
+    def reset(self, qam16=False, scale=fft.DEFAULT_SCALE):
+        """Datapath reset: identity override, applied copies follow the inputs, tracker at identity."""
+        self.override = True
+        self.qam16 = bool(qam16)
+        self.scale = scale
+        self.swaps = fixed.TagQueue()
+        self.commits = fixed.TagQueue()
+        self.acc_re, self.acc_im = trk_identity()
+        self.slots_re = np.zeros((EP_TRK, ENTRIES), dtype=np.int64)
+        self.slots_im = np.zeros((EP_TRK, ENTRIES), dtype=np.int64)
+        self.powers = []
+        self.blocks = 0
+        self.eq_lock = False
+
+    # Weight access
+
+    def write_shadow(self, entry, bins, re, im):
+        """Write entry ``entry`` of bins ``bins`` (array of indices) in the shadow bank."""
+        self.shadow_re[entry, bins] = fixed.as_int(re)
+        self.shadow_im[entry, bins] = fixed.as_int(im)
+
+    def wide_write(self, entry, beat, re, im, block_beats):
+        """One w_wr_* beat: element i goes to bin i*B + beat."""
+        bins = np.arange(BINS // block_beats) * block_beats + beat
+        self.write_shadow(entry, bins, re, im)
+
+    def load_shadow(self, w_re, w_im):
+        """Write the whole shadow bank from (4, 256) arrays."""
+        self.shadow_re[...] = fixed.as_int(w_re)
+        self.shadow_im[...] = fixed.as_int(w_im)
+
+    def read_active(self, entry=None):
+        """Active weights as the read ports see them (identity while overridden)."""
+        if self.override:
+            re, im = identity_weights()
+        else:
+            re, im = self.active_re, self.active_im
+        if entry is None:
+            return re.copy(), im.copy()
+        return re[entry].copy(), im[entry].copy()
+
+    def swap(self, tag):
+        self.swaps.add(tag)
+
+    def commit(self, tag, qam16, scale):
+        self.commits.add(tag, (bool(qam16), scale))
+
+    # Block processing
+
+    def process(self, tag, x_re, x_im, y_re, y_im, freeze=False, trk_shift=None,
+                eq_lock_thresh=None):
+        tag = int(tag) & 0xFF
+        if trk_shift is not None:
+            self.trk_shift = trk_shift
+        if eq_lock_thresh is not None:
+            self.eq_lock_thresh = eq_lock_thresh
+
+        # Apply commit and swap at beat 0
+        values = self.commits.take(tag)
+        if values is not None:
+            self.qam16, self.scale = values
+        swap_done = self.swaps.take(tag) is not None
+        if swap_done:
+            self.active_re[...] = self.shadow_re
+            self.active_im[...] = self.shadow_im
+            self.override = False
+
+        # Equalize up to the tracker input
+        w_re, w_im = self.read_active()
+        tx_re, tx_im, ty_re, ty_im = equalize(x_re, x_im, y_re, y_im, w_re, w_im, self.scale)
+
+        # Add the update due at this block
+        slot = tag % EP_TRK
+        if not freeze:
+            self.acc_re = fixed.sat(self.acc_re + self.slots_re[slot], TRK_W)
+            self.acc_im = fixed.sat(self.acc_im + self.slots_im[slot], TRK_W)
+        r_re, r_im = trk_matrix(self.acc_re, self.acc_im)
+        zx_re, zx_im, zy_re, zy_im = trk_apply(r_re, r_im, tx_re, tx_im, ty_re, ty_im)
+
+        # Store the update for block + 16
+        dx, ex_re, ex_im = blind_error(zx_re, zx_im, self.qam16)
+        dy, ey_re, ey_im = blind_error(zy_re, zy_im, self.qam16)
+        g_re, g_im = trk_gradient(ex_re, ex_im, ey_re, ey_im, tx_re, tx_im, ty_re, ty_im)
+        u_re, u_im = trk_update(g_re, g_im, self.acc_re, self.acc_im, self.trk_shift)
+        self.slots_re[slot] = u_re
+        self.slots_im[slot] = u_im
+
+        # Evaluate the lock window
+        self.powers = (self.powers + [block_power(dx, dy)])[-LOCK_BLOCKS:]
+        self.blocks += 1
+        total = sum(self.powers)
+        if self.blocks < LOCK_BLOCKS:
+            self.eq_lock = False
+        elif total < LOCK_BLOCKS * self.eq_lock_thresh:
+            self.eq_lock = True
+        elif total >= 2 * LOCK_BLOCKS * self.eq_lock_thresh:
+            self.eq_lock = False
+
+        return {
+            "tag": tag, "swap_done": swap_done, "qam16": self.qam16, "scale": self.scale,
+            "tx_re": tx_re, "tx_im": tx_im, "ty_re": ty_re, "ty_im": ty_im,
+            "x_re": zx_re, "x_im": zx_im, "y_re": zy_re, "y_im": zy_im,
+            "trk_re": r_re, "trk_im": r_im, "eq_lock": self.eq_lock,
+            "d_x": dx, "d_y": dy,
+        }

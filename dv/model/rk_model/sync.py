@@ -1,0 +1,287 @@
+"""Frame search and frequency model (rk_sync)"""
+
+import numpy as np
+from numpy.lib.stride_tricks import sliding_window_view
+
+from . import fixed, frame
+
+TRAIN = frame.TRAIN_SYMBOLS
+SYMBOLS = frame.BLOCK_SYMBOLS
+FRAME_BLOCKS = frame.FRAME_BLOCKS
+APPLY_BLOCKS = 24
+FREQ_BLOCKS = 64
+FREQ_W = 21
+ANGLE_STEPS = 18
+ANGLE_W = 18
+CORDIC_W = 28
+RECIP_120 = 2236962
+ATAN = np.floor(2.0 ** 18 * np.arctan(2.0 ** -np.arange(ANGLE_STEPS)) / (2 * np.pi) + 0.5).astype(np.int64)
+SEARCH, CONFIRM, LOCK = "SEARCH", "CONFIRM", "LOCK"
+
+
+def _signs(pol):
+    re, im = frame.training(pol, level=1)
+    return re, im
+
+
+def differential_training(pol):
+    """D[n] = T[n] conj(T[n-1]) / 2 for n = 1..239 as (re, im), index 0 unused (0)."""
+    t_re, t_im = _signs(pol)
+    d_re = np.zeros(TRAIN, dtype=np.int64)
+    d_im = np.zeros(TRAIN, dtype=np.int64)
+    d_re[1:] = (t_re[1:] * t_re[:-1] + t_im[1:] * t_im[:-1]) // 2
+    d_im[1:] = (t_im[1:] * t_re[:-1] - t_re[1:] * t_im[:-1]) // 2
+    return d_re, d_im
+
+
+DIFF = {pol: differential_training(pol) for pol in ("x", "y")}
+
+
+def reference_symbols(pol):
+    """K[j] for frame blocks j = 0..127 as ±1 per dimension: training 0, training 120, pilots."""
+    t_re, t_im = _signs(pol)
+    p_re, p_im = frame.pilots(pol, level=1)
+    return (np.concatenate([[t_re[0], t_re[120]], p_re]),
+            np.concatenate([[t_im[0], t_im[120]], p_im]))
+
+
+REFS = {pol: reference_symbols(pol) for pol in ("x", "y")}
+
+
+def quantize_symbols(re, im):
+    """a = sat(round(s / 2^7), 4) per dimension."""
+    return fixed.rsat(re, 7, 4), fixed.rsat(im, 7, 4)
+
+
+def differential(a_re, a_im, prev_re=0, prev_im=0):
+    """q = sat(round(a[m] conj(a[m-1]) / 2^3), 4) for a block, with the symbol before it."""
+    a_re = fixed.as_int(a_re)
+    a_im = fixed.as_int(a_im)
+    b_re = np.concatenate([[prev_re], a_re[:-1]])
+    b_im = np.concatenate([[prev_im], a_im[:-1]])
+    p_re = a_re * b_re + a_im * b_im
+    p_im = a_im * b_re - a_re * b_im
+    return fixed.rsat(p_re, 3, 4), fixed.rsat(p_im, 3, 4)
+
+
+def correlate(q_re, q_im, pol):
+    """C(e) for every end position of a q stream of length 239 + n - 1.
+
+    ``q_re``/``q_im``: q values of positions e - 238 .. of the last e.
+    Returns (re, im) with one entry per end position.
+    """
+    d_re, d_im = DIFF[pol]
+    win_re = sliding_window_view(fixed.as_int(q_re), TRAIN - 1)
+    win_im = sliding_window_view(fixed.as_int(q_im), TRAIN - 1)
+    c_re = win_re @ d_re[1:] + win_im @ d_im[1:]
+    c_im = win_im @ d_re[1:] - win_re @ d_im[1:]
+    return c_re, c_im
+
+
+def angle(x, y):
+    """18-step vectoring CORDIC angle of (x, y) in 2^-18 cycles, 18-bit signed."""
+    x = fixed.wrap(x, CORDIC_W).copy()
+    y = fixed.wrap(y, CORDIC_W).copy()
+    negative = x < 0
+    x = np.where(negative, -x, x)
+    y = np.where(negative, -y, y)
+    z = np.where(negative, -(1 << 17), 0).astype(np.int64)
+    for step in range(ANGLE_STEPS):
+        up = y >= 0
+        x_next = np.where(up, x + (y >> step), x - (y >> step))
+        y_next = np.where(up, y - (x >> step), y + (x >> step))
+        z = np.where(up, z + ATAN[step], z - ATAN[step])
+        x, y = fixed.wrap(x_next, CORDIC_W), fixed.wrap(y_next, CORDIC_W)
+    return fixed.wrap(z, ANGLE_W)
+
+
+def coarse_word(peak_re, peak_im):
+    """W_c = sat(32 angle(P), 21)."""
+    return int(fixed.sat(32 * angle(peak_re, peak_im), FREQ_W))
+
+
+def fine_word(sum_re, sum_im, last_word):
+    """W_f from the pilot sum F and the word presented last."""
+    phase = int(angle(sum_re, sum_im))
+    cycles = (120 * int(last_word) - 32 * phase + (1 << 22)) >> 23
+    total = (cycles << 23) + 32 * phase
+    return int(fixed.sat((total * RECIP_120 + (1 << 27)) >> 28, FREQ_W))
+
+
+def strip(re, im, k_re, k_im):
+    """z = sat(round(s conj(K) / 2^4), 8) for K of ±1 per dimension."""
+    z_re = re * k_re + im * k_im
+    z_im = im * k_re - re * k_im
+    return int(fixed.rsat(z_re, 4, 8)), int(fixed.rsat(z_im, 4, 8))
+
+
+class Sync:
+    """Block-level rk_sync.
+
+    :meth:`process` takes one block of tracker output symbols (120 per
+    polarization) with its tag and returns a dict: ``frame_lock``,
+    ``frame_sym`` and ``frame_ref_tag`` as a unit sampling them with beat 0
+    of this block sees them, the events ``frame_event``,
+    ``frame_miss_event``, ``frame_loss_event``, ``freq`` (a (word, tag)
+    pair when a new word is presented, else None) and the search result
+    ``detect`` (winning index or None) with ``peak``.
+    """
+
+    def __init__(self, thresh=0x400, miss_limit=3):
+        self.thresh = thresh
+        self.miss_limit = miss_limit
+        self.reset()
+
+    def reset(self):
+        self.prev = {"x": (0, 0), "y": (0, 0)}
+        self.q_hist = {pol: (np.zeros(TRAIN - 2, dtype=np.int64), np.zeros(TRAIN - 2, dtype=np.int64))
+                       for pol in ("x", "y")}
+        self.state = SEARCH
+        self.x_tag = 0
+        self.x_idx = 0
+        self.misses = 0
+        self.locked = False
+        self.pending = []
+        self.frame_lock = False
+        self.frame_sym = 0
+        self.frame_ref_tag = 0
+        self.candidate = (0, 0)
+        self.freq_word = 0
+        self.fine_sum = (0, 0)
+        self.fine_count = 0
+        self.fine_prev = None
+
+    def _search(self, tag, data):
+        corr = {}
+        for out in ("x", "y"):
+            re, im = data[out]
+            a_re, a_im = quantize_symbols(re, im)
+            q_re, q_im = differential(a_re, a_im, *self.prev[out])
+            self.prev[out] = (int(a_re[-1]), int(a_im[-1]))
+            hist_re, hist_im = self.q_hist[out]
+            stream_re = np.concatenate([hist_re, q_re])
+            stream_im = np.concatenate([hist_im, q_im])
+            self.q_hist[out] = (stream_re[-(TRAIN - 2):], stream_im[-(TRAIN - 2):])
+            for seq in ("x", "y"):
+                corr[out + seq] = correlate(stream_re, stream_im, seq)
+
+        def magnitude(key):
+            return np.abs(corr[key][0]) + np.abs(corr[key][1])
+
+        matched = magnitude("xx") + magnitude("yy")
+        crossed = magnitude("xy") + magnitude("yx")
+        hits = np.flatnonzero((matched >= self.thresh) & (matched > crossed))
+        if hits.size == 0:
+            return None, None
+        index = int(hits[0])
+        peak = (int(corr["xx"][0][index] + corr["yy"][0][index]),
+                int(corr["xx"][1][index] + corr["yy"][1][index]))
+        return index, peak
+
+    def _position(self, tag, index):
+        if index < SYMBOLS - 1:
+            return index + 1, (tag - 2) & 0xFF
+        return 0, (tag - 1) & 0xFF
+
+    def _fine(self, tag, data):
+        if not self.frame_lock:
+            self.fine_prev = None
+            return None
+        block = (tag - self.frame_ref_tag) % FRAME_BLOCKS
+        zs = {}
+        for pol in ("x", "y"):
+            k_re, k_im = REFS[pol][0][block], REFS[pol][1][block]
+            re, im = data[pol]
+            zs[pol] = strip(int(re[self.frame_sym]), int(im[self.frame_sym]), int(k_re), int(k_im))
+        if block == 0:
+            self.fine_sum = (0, 0)
+            self.fine_count = 0
+        elif self.fine_prev is not None and self.fine_prev[0] == block - 1:
+            sum_re, sum_im = self.fine_sum
+            for pol in ("x", "y"):
+                z_re, z_im = zs[pol]
+                w_re, w_im = self.fine_prev[1][pol]
+                sum_re += z_re * w_re + z_im * w_im
+                sum_im += z_im * w_re - z_re * w_im
+            self.fine_sum = (sum_re, sum_im)
+            self.fine_count += 1
+        self.fine_prev = (block, zs)
+        if block == FRAME_BLOCKS - 1 and self.fine_count == FRAME_BLOCKS - 1:
+            self.freq_word = fine_word(self.fine_sum[0], self.fine_sum[1], self.freq_word)
+            return self.freq_word, (tag + FREQ_BLOCKS) & 0xFF
+        return None
+
+    def process(self, tag, x_re, x_im, y_re, y_im, restart=False, hold=False,
+                thresh=None, miss_limit=None):
+        tag = int(tag) & 0xFF
+        if thresh is not None:
+            self.thresh = thresh
+        if miss_limit is not None:
+            self.miss_limit = miss_limit
+        events = {"frame_event": False, "frame_miss_event": False, "frame_loss_event": False}
+
+        # Restart and hold drop lock at once
+        if restart or hold:
+            if self.state == LOCK or self.frame_lock:
+                events["frame_loss_event"] = self.state == LOCK
+            self.state = SEARCH
+            self.frame_lock = False
+            self.pending = []
+            self.misses = 0
+
+        # Apply frame outputs decided 24 blocks earlier
+        for entry in list(self.pending):
+            if entry[0] == tag:
+                self.frame_lock, self.frame_sym, self.frame_ref_tag = entry[1]
+                self.pending.remove(entry)
+        out = {"tag": tag, "frame_lock": self.frame_lock, "frame_sym": self.frame_sym,
+               "frame_ref_tag": self.frame_ref_tag}
+
+        data = {"x": (fixed.as_int(x_re), fixed.as_int(x_im)), "y": (fixed.as_int(y_re), fixed.as_int(y_im))}
+        freq = self._fine(tag, data)
+        index, peak = self._search(tag, data)
+
+        # Step the lock state machine
+        apply_tag = (tag + APPLY_BLOCKS + 1) & 0xFF
+        limit = max(1, self.miss_limit)
+        if hold:
+            pass
+        elif self.state == SEARCH:
+            if index is not None:
+                self.state = CONFIRM
+                self.x_tag = (tag + FRAME_BLOCKS) & 0xFF
+                self.x_idx = index
+        elif tag == self.x_tag:
+            match = index is not None and index == self.x_idx
+            if self.state == CONFIRM:
+                if match:
+                    self.state = LOCK
+                    self.misses = 0
+                    events["frame_event"] = True
+                    self.x_tag = (self.x_tag + FRAME_BLOCKS) & 0xFF
+                    sym, ref = self._position(tag, index)
+                    self.pending.append((apply_tag, (True, sym, ref)))
+                    self.freq_word = coarse_word(*peak)
+                    freq = (self.freq_word, (tag + FREQ_BLOCKS) & 0xFF)
+                elif index is not None:
+                    self.x_tag = (tag + FRAME_BLOCKS) & 0xFF
+                    self.x_idx = index
+                else:
+                    self.state = SEARCH
+            else:
+                self.x_tag = (self.x_tag + FRAME_BLOCKS) & 0xFF
+                if match:
+                    events["frame_event"] = True
+                    self.misses = 0
+                else:
+                    events["frame_miss_event"] = True
+                    self.misses += 1
+                    if self.misses >= limit:
+                        events["frame_loss_event"] = True
+                        self.state = SEARCH
+                        self.misses = 0
+                        self.pending.append((apply_tag, (False, self.frame_sym, self.frame_ref_tag)))
+
+        out.update(events)
+        out.update({"freq": freq, "detect": index, "peak": peak, "state": self.state})
+        return out

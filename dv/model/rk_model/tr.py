@@ -1,0 +1,247 @@
+"""Timing recovery model (rk_tr)"""
+
+import numpy as np
+
+from . import fixed
+
+BLOCK = 160
+FRAC_BITS = 24
+DELTA_MAX = 8389
+EP_TR = 48
+QUEUE = 64
+CORDIC_T = np.array([17476, 10317, 5451, 2767, 1389, 695, 348, 174, 87, 43], dtype=np.int64)
+WAIT, ACQUIRE, SETTLE, TRACK = "WAIT", "ACQUIRE", "SETTLE", "TRACK"
+TED_BINS = np.arange(128, 192)
+LATENCY = 9
+
+
+def positions(base, phase, delta, block=0):
+    """Base samples p and fractional positions mu of the 160 interpolants of a block.
+
+    ``base`` is S[m], ``phase`` phi[m] (24-bit fraction) and ``delta`` the
+    step offset in 2^-24 samples per interpolant.
+    """
+    j = np.arange(BLOCK, dtype=np.int64)
+    q = int(phase) + j * int(delta)
+    p = BLOCK * block + int(base) + j + (q >> FRAC_BITS)
+    mu = (q & ((1 << FRAC_BITS) - 1)) >> 14
+    return p, mu
+
+
+def farrow(xa, xb, xc, xd, mu):
+    """Catmull-Rom interpolant in Horner form, 12-bit (four times the sample)."""
+    xa, xb, xc, xd, mu = (fixed.as_int(v) for v in (xa, xb, xc, xd, mu))
+    k3 = -xa + 3 * xb - 3 * xc + xd
+    k2 = 2 * xa - 5 * xb + 4 * xc - xd
+    k1 = xc - xa
+    h2 = fixed.rsat(k2 * 1024 + mu * k3, 10, 14)
+    h1 = fixed.rsat(k1 * 1024 + mu * h2, 10, 14)
+    return fixed.rsat(xb * 2048 + mu * h1, 9, 12)
+
+
+def interpolate(stream, p, mu, offset=0):
+    """Interpolants of one real stream at base samples ``p``.
+
+    ``stream`` holds input samples from index ``offset`` on; samples before
+    0 count as zero.
+    """
+    stream = fixed.as_int(stream)
+    index = p - offset
+
+    def take(shift):
+        where = index + shift
+        return np.where(where + offset < 0, 0, stream[np.maximum(where, 0)])
+
+    return farrow(take(-1), take(0), take(1), take(2), mu)
+
+
+def bit_length(value):
+    value = int(value)
+    return (value if value >= 0 else -value - 1).bit_length()
+
+
+def normalize(re, im, width=14):
+    """Leading-one shift of a complex integer to ``width`` bits (arithmetic shift)."""
+    shift = max(0, max(bit_length(re), bit_length(im)) - (width - 1))
+    return int(re) >> shift, int(im) >> shift
+
+
+def godard(x_re, x_im, y_re, y_im):
+    """Godard sum G over bins 128..191 of both polarizations, exact (re, im)."""
+    total_re = 0
+    total_im = 0
+    for re, im in ((x_re, x_im), (y_re, y_im)):
+        re = fixed.as_int(re)
+        im = fixed.as_int(im)
+        a_re, a_im = re[TED_BINS], im[TED_BINS]
+        b_re, b_im = re[TED_BINS - 64], im[TED_BINS - 64]
+        total_re += int(np.sum(a_re * b_re + a_im * b_im))
+        total_im += int(np.sum(a_im * b_re - a_re * b_im))
+    return total_re, total_im
+
+
+def cordic_delta(ax, ay):
+    """Preset from the normalized average step (ax, ay), limited to ±8389."""
+    if ax <= 0:
+        return DELTA_MAX if ay >= 0 else -DELTA_MAX
+    x, y, z = int(ax), int(ay), 0
+    for step in range(10):
+        if y >= 0:
+            x, y, z = x + (y >> step), y - (x >> step), z + int(CORDIC_T[step])
+        else:
+            x, y, z = x - (y >> step), y + (x >> step), z - int(CORDIC_T[step])
+    return max(-DELTA_MAX, min(DELTA_MAX, z))
+
+
+def clamp(value, limit):
+    return max(-limit, min(limit, value))
+
+
+DEFAULT_CFG = {"kp_wide": 6, "ki_wide": 12, "kp_narrow": 8, "ki_narrow": 15, "acq_log2": 5,
+               "gear_blocks": 0x80}
+
+
+class Tr:
+    """Block-level rk_tr.
+
+    Feed corrected samples with :meth:`push` (any number per call, the four
+    real streams). :meth:`next_block` returns the next interpolant block
+    when its samples are in (a dict with ``tag``, ``x_re x_im y_re y_im``
+    of 160 interpolants, ``delta``, ``stuff``, ``slip``, ``restart``), or
+    None. :meth:`feedback` takes the CD spectrum of a block (rk_cdc output)
+    with the configuration and ``hold`` sampled with its beat 0 and runs the
+    loop. Results take effect 48 blocks later.
+    """
+
+    def __init__(self, cfg=None):
+        self.cfg = dict(DEFAULT_CFG)
+        if cfg:
+            self.cfg.update(cfg)
+        self.reset()
+
+    def reset(self):
+        self.samples = [np.zeros(0, dtype=np.int64) for _ in range(4)]
+        self.offset = 0
+        self.block = 0
+        self.base = 0
+        self.phase = 0
+        self.delta = 0
+        self.queue = {}
+        self.restart_next = False
+        self._loop_reset(0)
+        self.held = False
+
+    def _loop_reset(self, start_tag):
+        self.state = WAIT
+        self.start_tag = start_tag & 0xFF
+        self.acc = (0, 0)
+        self.prev_gn = None
+        self.integ = 0
+        self.tracked = 0
+
+    def push(self, x_re, x_im, y_re, y_im):
+        for index, values in enumerate((x_re, x_im, y_re, y_im)):
+            self.samples[index] = np.concatenate([self.samples[index], fixed.as_int(values)])
+
+    def available(self):
+        return self.offset + self.samples[0].size
+
+    def next_block(self):
+        tag = self.block & 0xFF
+
+        # Take this block's delta from the queue
+        if tag in self.queue:
+            self.delta = self.queue.pop(tag)
+        p, mu = positions(self.base, self.phase, self.delta, self.block)
+        if p.max() + 2 >= self.available():
+            return None
+
+        out = {"tag": tag, "delta": self.delta, "restart": self.restart_next}
+        self.restart_next = False
+        for name, stream in zip(("x_re", "x_im", "y_re", "y_im"), self.samples):
+            out[name] = interpolate(stream, p, mu, self.offset)
+
+        # Advance the NCO
+        total = (self.base << FRAC_BITS) + self.phase + BLOCK * self.delta
+        new_base = total >> FRAC_BITS
+        move = new_base - self.base
+        self.base, self.phase = new_base, total & ((1 << FRAC_BITS) - 1)
+        out["stuff"] = move == 1
+        out["slip"] = move == -1
+        self.block += 1
+
+        # Keep the samples that later blocks can still reach
+        keep_from = BLOCK * self.block + self.base - 2
+        drop = keep_from - self.offset
+        if drop > 0:
+            self.samples = [s[drop:] for s in self.samples]
+            self.offset += drop
+        return out
+
+    def backlog(self):
+        """Written samples from the read position of the next block onward (full-width elastic stage)."""
+        return self.available() - (BLOCK * self.block + self.base - 1)
+
+    def overflow(self, drop=2 * BLOCK):
+        """Elastic overflow: skip ``drop`` samples, delta 0 from the next block, restart acquisition there."""
+        self.base += drop
+        self.queue = {}
+        self.delta = 0
+        self.restart_next = True
+        self._loop_reset(self.block)
+
+    def feedback(self, tag, x_re, x_im, y_re, y_im, hold=False, cfg=None):
+        """Run the loop on the CD spectrum of block ``tag``; returns the queued (tag, delta) or None."""
+        tag = int(tag) & 0xFF
+        if cfg:
+            self.cfg.update(cfg)
+        cfg = self.cfg
+        result = None
+
+        # Stop updates while held
+        if hold:
+            self.held = True
+            return None
+        if self.held:
+            self.held = False
+            self._loop_reset((tag + EP_TR) & 0xFF)
+            return self._queue(tag, 0)
+
+        g_re, g_im = godard(x_re, x_im, y_re, y_im)
+        gn = normalize(g_re, g_im)
+
+        if self.state == WAIT and tag == self.start_tag:
+            self.state = ACQUIRE
+            self.acq_left = 1 << int(cfg["acq_log2"])
+            self.acc = (0, 0)
+        elif self.state == ACQUIRE:
+            p_re, p_im = self.prev_gn
+            self.acc = (self.acc[0] + gn[0] * p_re + gn[1] * p_im,
+                        self.acc[1] + gn[1] * p_re - gn[0] * p_im)
+            self.acq_left -= 1
+            if self.acq_left == 0:
+                ax, ay = normalize(*self.acc)
+                preset = cordic_delta(ax, ay)
+                self.integ = preset << 16
+                self.state = SETTLE
+                self.track_tag = (tag + EP_TR) & 0xFF
+                self.tracked = 0
+                result = self._queue(tag, preset)
+        elif self.state == SETTLE and tag == self.track_tag:
+            self.state = TRACK
+        if self.state == TRACK:
+            self.tracked += 1
+            wide = self.tracked <= int(cfg["gear_blocks"])
+            kp = int(cfg["kp_wide"] if wide else cfg["kp_narrow"])
+            ki = int(cfg["ki_wide"] if wide else cfg["ki_narrow"])
+            err = gn[1]
+            self.integ = clamp(self.integ + (err << (19 - ki)), DELTA_MAX << 16)
+            prop = err << (19 - kp)
+            result = self._queue(tag, clamp((self.integ + prop) >> 16, DELTA_MAX))
+        self.prev_gn = gn
+        return result
+
+    def _queue(self, tag, delta):
+        target = (tag + EP_TR) & 0xFF
+        self.queue[target] = int(delta)
+        return target, int(delta)

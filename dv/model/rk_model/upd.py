@@ -1,0 +1,151 @@
+"""Adaptation engine model (rk_upd)"""
+
+import numpy as np
+
+from . import fft, fixed, mimo
+
+SNAPSHOT_EVERY = 8
+KEEP_FIRST = mimo.KEEP_FIRST
+WRITE_AFTER = 112
+SWAP_REQ_AFTER = 119
+EP_UPD = 120
+ERROR_SCALE = 0x44
+TAP_SCALE = 0x5A
+SPAN_SCALE = 0x00
+SPAN_LAGS = np.r_[0:7, 250:256]
+ENTRY_ROWS = ((0, 0), (0, 1), (1, 0), (1, 1))
+
+
+def neg14(value):
+    """sat_14(-v), so -8192 becomes 8191."""
+    return fixed.sat(-fixed.as_int(value), 14)
+
+
+def back_error(ex_re, ex_im, ey_re, ey_im, r_re, r_im):
+    """Error at the tracker input, R^H e, as exact sums (a_x, b_x, a_y, b_y)."""
+    r_re = fixed.as_int(r_re)
+    r_im = fixed.as_int(r_im)
+    xx, xy, yx, yy = mimo.XX, mimo.XY, mimo.YX, mimo.YY
+    a_x = r_re[xx] * ex_re + r_im[xx] * ex_im + r_re[yx] * ey_re + r_im[yx] * ey_im
+    b_x = r_re[xx] * ex_im - r_im[xx] * ex_re + r_re[yx] * ey_im - r_im[yx] * ey_re
+    a_y = r_re[xy] * ex_re + r_im[xy] * ex_im + r_re[yy] * ey_re + r_im[yy] * ey_im
+    b_y = r_re[xy] * ex_im - r_im[xy] * ex_re + r_re[yy] * ey_im - r_im[yy] * ey_re
+    return a_x, b_x, a_y, b_y
+
+
+def error_frames(zx_re, zx_im, zy_re, zy_im, r_re, r_im, qam16):
+    """192-point error frames c_x and c_y, each (re, im), from the tracker outputs of a block."""
+    _, ex_re, ex_im = mimo.blind_error(zx_re, zx_im, qam16)
+    _, ey_re, ey_im = mimo.blind_error(zy_re, zy_im, qam16)
+    a_x, b_x, a_y, b_y = back_error(ex_re, ex_im, ey_re, ey_im, r_re, r_im)
+    frames = []
+    for a, b in ((a_x, b_x), (a_y, b_y)):
+        re = np.zeros(mimo.INV_BINS, dtype=np.int64)
+        im = np.zeros(mimo.INV_BINS, dtype=np.int64)
+        re[KEEP_FIRST:KEEP_FIRST + mimo.SYMBOLS] = fixed.rsat(a, 12, 14)
+        im[KEEP_FIRST:KEEP_FIRST + mimo.SYMBOLS] = fixed.rsat(-b, 12, 14)
+        frames.append((re, im))
+    return frames
+
+
+def error_bin():
+    """m(k): the 192-point error bin of each of the 256 bins."""
+    k = np.arange(mimo.BINS)
+    return np.where(k < 128, k, k - 64)
+
+
+def gradient(o_x, o_y, x_re, x_im, y_re, y_im):
+    """Conjugated gradients h (re, im), shape (4, 256), entries xx xy yx yy."""
+    m = error_bin()
+    errors = (o_x, o_y)
+    spectra = ((fixed.as_int(x_re), fixed.as_int(x_im)), (fixed.as_int(y_re), fixed.as_int(y_im)))
+    h_re = np.empty((4, mimo.BINS), dtype=np.int64)
+    h_im = np.empty((4, mimo.BINS), dtype=np.int64)
+    for entry, (row, col) in enumerate(ENTRY_ROWS):
+        o_re = errors[row][0][m]
+        o_im = errors[row][1][m]
+        s_re, s_im = spectra[col]
+        h_re[entry] = fixed.rsat(o_re * s_re - o_im * s_im, 9, 14)
+        h_im[entry] = fixed.rsat(o_re * s_im + o_im * s_re, 9, 14)
+    return h_re, h_im
+
+
+def constrain(h_re, h_im):
+    """Projected gradients P (re, im), shape (4, 256), from the conjugated gradients."""
+    a_re, a_im, _ = fft.fwd256(h_re, h_im, TAP_SCALE)
+    q_re = np.zeros_like(a_re)
+    q_im = np.zeros_like(a_im)
+    q_re[:, SPAN_LAGS] = a_re[:, SPAN_LAGS]
+    q_im[:, SPAN_LAGS] = neg14(a_im[:, SPAN_LAGS])
+    p_re, p_im, _ = fft.fwd256(q_re, q_im, SPAN_SCALE)
+    return p_re, p_im
+
+
+def snapshot_gradient(x_re, x_im, y_re, y_im, zx_re, zx_im, zy_re, zy_im, r_re, r_im, qam16):
+    """Projected gradient P (re, im), (4, 256), of one snapshot block.
+
+    ``x_*``/``y_*``: CD spectrum of the block (256 bins, natural order).
+    ``z*``: tracker output symbols (120 each). ``r_re``/``r_im``: tracker
+    matrix of the block (4 entries).
+    """
+    frames = error_frames(zx_re, zx_im, zy_re, zy_im, r_re, r_im, qam16)
+    spectra = []
+    for re, im in frames:
+        o_re, o_im, _ = fft.inv192(re, im, ERROR_SCALE)
+        spectra.append((o_re, o_im))
+    h_re, h_im = gradient(spectra[0], spectra[1], x_re, x_im, y_re, y_im)
+    return constrain(h_re, h_im)
+
+
+def new_weights(w_re, w_im, p_re, p_im, mu_shift):
+    """W_new = sat_14(W - rnd_mu(P)) for every entry and bin."""
+    return (fixed.sat(fixed.as_int(w_re) - fixed.rnd(p_re, int(mu_shift)), 14),
+            fixed.sat(fixed.as_int(w_im) - fixed.rnd(p_im, int(mu_shift)), 14))
+
+
+class Upd:
+    """Block-level rk_upd.
+
+    :meth:`process` is called once per block in cd_* order with the CD
+    spectrum, the rk_mimo outputs of the same block (tracker output and
+    matrix), ``freeze``, ``qam16`` and ``mu_shift`` as at beat 0 on cd_*, and
+    a callable ``active`` that returns rk_mimo's active bank (re, im), (4,
+    256), as it stands for this block. It returns a dict: ``snapshot``
+    (this block started one), ``write`` ((re, im) written into the shadow
+    bank during this block, or None), ``update_event`` and ``swap_req``
+    (rk_ctl gives the swap the tag of the next block).
+    """
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.pending = []
+
+    def process(self, tag, x_re, x_im, y_re, y_im, zx_re, zx_im, zy_re, zy_im, r_re, r_im,
+                freeze=False, qam16=False, mu_shift=10, active=None):
+        tag = int(tag) & 0xFF
+        out = {"tag": tag, "snapshot": False, "write": None, "update_event": False, "swap_req": False}
+
+        # Serve earlier snapshots in their write window
+        for update in list(self.pending):
+            if tag == (update["tag"] + WRITE_AFTER) & 0xFF:
+                if freeze:
+                    self.pending.remove(update)
+                    continue
+                w_re, w_im = active()
+                out["write"] = new_weights(w_re, w_im, update["p_re"], update["p_im"], update["mu"])
+                out["update_event"] = True
+                update["written"] = True
+            elif tag == (update["tag"] + SWAP_REQ_AFTER) & 0xFF:
+                self.pending.remove(update)
+                if update.get("written") and not freeze:
+                    out["swap_req"] = True
+
+        # Take a snapshot of this block
+        if tag % SNAPSHOT_EVERY == 0 and not freeze:
+            p_re, p_im = snapshot_gradient(x_re, x_im, y_re, y_im, zx_re, zx_im, zy_re, zy_im,
+                                           r_re, r_im, qam16)
+            self.pending.append({"tag": tag, "p_re": p_re, "p_im": p_im, "mu": int(mu_shift)})
+            out["snapshot"] = True
+        return out

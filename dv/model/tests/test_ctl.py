@@ -1,0 +1,94 @@
+"""Control unit model tests"""
+
+from rk_model import chain, ctl
+
+CTRL, CMD, STATUS, IRQ_EN, LIVE, CMD_TAG = 0x008, 0x00C, 0x010, 0x014, 0x018, 0x01C
+MODE, FFT_SCALE, CD_ADDR, CD_DATA, W_ADDR, W_DATA, CNT_STUFF = 0x020, 0x028, 0x090, 0x094, 0x0A0, 0x0A4, 0x100
+
+
+def test_reset_values_and_errors():
+    unit = ctl.Ctl(16, 4)
+    assert unit.read(0x000) == (0x524B0100, ctl.OKAY)
+    assert unit.read(0x004) == (0x410, ctl.OKAY)
+    assert unit.read(FFT_SCALE) == (0x5555, ctl.OKAY)
+    assert unit.read(0x300) == (0, ctl.SLVERR)
+    assert unit.write(0x300, 1) == ctl.SLVERR
+    assert unit.write(0x000, 1) == ctl.SLVERR
+    assert unit.write(CMD, 1, strb=0x7) == ctl.SLVERR
+    assert unit.read(CMD) == (0, ctl.OKAY)
+
+
+def test_shadow_commit_and_tags():
+    unit = ctl.Ctl()
+    unit.write(CTRL, 1)
+    assert unit.write(MODE, 0x1, strb=0x1) == ctl.OKAY
+    assert unit.read(MODE)[0] == 0x1
+    assert unit.cfg()["mode_qam16"] == 0
+    unit.set_next_tags(tr_tag=40, cdc_tag=37)
+    assert unit.write(CMD, 0x1) == ctl.OKAY
+    assert unit.cfg()["mode_qam16"] == 1
+    assert (unit.read(CMD_TAG)[0] >> 16) & 0xFF == 40
+    assert unit.write(CMD, 0x1) == ctl.SLVERR
+    unit.done("commit")
+
+    # A weight swap alone takes the cdc tag, a CD swap takes the tr tag for every part
+    unit.write(CMD, 0x4)
+    assert unit.commands[-1] == ("mimo_swap", 37)
+    unit.done("mimo_swap")
+    unit.write(CMD, 0x6)
+    assert unit.commands[-2:] == [("cd_swap", 40), ("mimo_swap", 40)]
+    assert unit.read(LIVE)[0] & 0x30 == 0x30
+
+
+def test_cd_store_and_swap():
+    unit = ctl.Ctl()
+    unit.write(CD_ADDR, 254)
+    unit.write(CD_DATA, (100 & 0x3FFF) | ((-5 & 0x3FFF) << 16))
+    unit.write(CD_DATA, 7)
+    assert unit.read(CD_ADDR)[0] == 0
+    re, im = unit.cd_bank(1)
+    assert re[254] == 100 and im[254] == -5 and re[255] == 7
+    unit.write(CMD, 0x2)
+    assert unit.write(CD_DATA, 1) == ctl.SLVERR
+    unit.done("cd_swap")
+    assert unit.read(LIVE)[0] >> 8 & 1 == 1
+    assert unit.read(0x12C)[0] == 1
+
+
+def test_status_irq_counters():
+    unit = ctl.Ctl()
+    unit.event("frame_lock", 1)
+    unit.event("frame_lock", 1)
+    unit.event("ovf")
+    assert unit.read(STATUS)[0] == 0x21
+    unit.write(IRQ_EN, 0x20)
+    assert unit.irq()
+    unit.write(STATUS, 0x20)
+    assert not unit.irq() and unit.read(STATUS)[0] == 0x01
+    unit.value["CNT_STUFF"] = 0xFFFFFFFF
+    unit.event("stuff")
+    assert unit.read(CNT_STUFF)[0] == 0xFFFFFFFF
+    unit.write(CMD, 0x8)
+    assert unit.read(CNT_STUFF)[0] == 0
+    unit.event("clip_count", 0x01020304)
+    assert [unit.read(a)[0] for a in (0x114, 0x118, 0x11C, 0x120)] == [4, 3, 2, 1]
+
+
+def test_weight_port_and_resets():
+    unit = ctl.Ctl()
+    assert unit.write(W_DATA, 5) == ctl.SLVERR
+    unit.write(CTRL, 0x5)
+    assert unit.write(W_DATA, 5) == ctl.OKAY
+    assert unit.weight_writes == [(0, 0, 5, 0)]
+    unit.write(CMD, 0x4)
+    assert unit.write(W_DATA, 5) == ctl.SLVERR
+
+    # The soft reset cancels pending commands and keeps the bank select
+    unit.write(CTRL, 0x7)
+    assert unit.read(CTRL)[0] & 2 and not unit.pending["mimo_swap"]
+    unit.tick(64)
+    assert not unit.read(CTRL)[0] & 2 and not unit.dp_reset_active()
+
+
+def test_reset_configuration_matches_chain():
+    assert ctl.Ctl().cfg() == chain.DEFAULT_CFG

@@ -1,0 +1,121 @@
+"""Equalizer model tests"""
+
+import numpy as np
+
+from rk_model import mimo
+
+
+def spectrum_of(symbols):
+    """256-bin CD spectrum whose identity-weight output is ``symbols`` (192 time points)."""
+    f = np.fft.fft(symbols, axis=-1) * 16 / 192
+    u = np.zeros(symbols.shape[:-1] + (256,), dtype=complex)
+    u[..., 0:128] = f[..., 0:128]
+    u[..., 192:256] = f[..., 128:192]
+    return np.round(u.real).astype(np.int64), np.round(u.imag).astype(np.int64)
+
+
+def test_butterfly_against_float():
+    rng = np.random.default_rng(11)
+    x = rng.integers(-3000, 3001, (4, 256))
+    w_re = rng.integers(-4096, 4097, (4, 256))
+    w_im = rng.integers(-4096, 4097, (4, 256))
+    ux_re, ux_im, uy_re, uy_im = mimo.butterfly(x[0], x[1], x[2], x[3], w_re, w_im)
+    xc, yc = x[0] + 1j * x[1], x[2] + 1j * x[3]
+    w = (w_re + 1j * w_im) / 4096
+    ref_x = w[0] * xc + w[1] * yc
+    ref_y = w[2] * xc + w[3] * yc
+    clip = lambda v: np.clip(np.floor(v + 0.5), -8192, 8191)
+    assert np.array_equal(ux_re, clip(ref_x.real)) and np.array_equal(ux_im, clip(ref_x.imag))
+    assert np.array_equal(uy_re, clip(ref_y.real)) and np.array_equal(uy_im, clip(ref_y.imag))
+
+
+def test_identity_passes_bins():
+    rng = np.random.default_rng(12)
+    x = rng.integers(-8192, 8192, (4, 256))
+    w_re, w_im = mimo.identity_weights()
+    out = mimo.butterfly(x[0], x[1], x[2], x[3], w_re, w_im)
+    for got, want in zip(out, x):
+        assert np.array_equal(got, want)
+
+
+def test_fold_tone():
+    u_re = np.zeros(256, dtype=np.int64)
+    u_im = np.zeros(256, dtype=np.int64)
+    u_re[100] = 10
+    u_re[164] = 5
+    u_re[130] = 7
+    u_re[200] = 3
+    f_re, _ = mimo.fold(u_re, u_im)
+    assert f_re[100] == 15
+    assert f_re[66] == 7
+    assert f_re[136] == 3
+    assert f_re.sum() == 25
+
+
+def test_discard_and_level():
+    rng = np.random.default_rng(13)
+    symbols = 572 * ((rng.integers(0, 2, (2, 3, 192)) * 2 - 1) + 1j * (rng.integers(0, 2, (2, 3, 192)) * 2 - 1))
+    x_re, x_im = spectrum_of(symbols[0])
+    y_re, y_im = spectrum_of(symbols[1])
+    w_re, w_im = mimo.identity_weights()
+    tx_re, tx_im, ty_re, ty_im = mimo.equalize(x_re, x_im, y_re, y_im, w_re, w_im)
+    error = np.abs(tx_re + 1j * tx_im - symbols[0][..., 36:156])
+    print(f"mimo discard: worst error {error.max():.1f} LSB")
+    assert error.max() < 60
+
+
+def test_swap_and_override():
+    unit = mimo.Mimo()
+    zeros = np.zeros(256, dtype=np.int64)
+    assert np.array_equal(unit.read_active(mimo.XX)[0], np.full(256, 4096))
+    w_re, w_im = mimo.identity_weights()
+    unit.load_shadow(2 * w_re, w_im)
+    unit.swap(2)
+    done = []
+    for tag in range(4):
+        out = unit.process(tag, zeros, zeros, zeros, zeros)
+        done.append(out["swap_done"])
+    assert done == [False, False, True, False]
+    assert np.all(unit.read_active(mimo.YY)[0] == 8192)
+
+
+def rotated_blocks(rng, count, angle):
+    qpsk = 572 * ((rng.integers(0, 2, (count, 2, 192)) * 2 - 1)
+                  + 1j * (rng.integers(0, 2, (count, 2, 192)) * 2 - 1))
+    rotation = np.array([[np.cos(angle), -np.sin(angle)], [np.sin(angle), np.cos(angle)]])
+    return np.einsum("rc,bct->brt", rotation, qpsk)
+
+
+def test_tracker_converges_on_rotation():
+    rng = np.random.default_rng(14)
+    blocks = rotated_blocks(rng, 400, 0.35)
+    x_re, x_im = spectrum_of(blocks[:, 0])
+    y_re, y_im = spectrum_of(blocks[:, 1])
+    unit = mimo.Mimo(trk_shift=6)
+    locks = []
+    for block in range(len(blocks)):
+        out = unit.process(block, x_re[block], x_im[block], y_re[block], y_im[block])
+        locks.append(out["eq_lock"])
+    z = out["x_re"] + 1j * out["x_im"]
+    spread = np.std(np.abs(z)) / np.mean(np.abs(z))
+    print(f"tracker: lock after {locks.index(True) if True in locks else None} blocks, "
+          f"modulus spread {spread:.3f}")
+    assert locks[-1]
+    assert not any(locks[:15])
+    assert spread < 0.1
+
+
+def test_freeze_holds_matrix():
+    rng = np.random.default_rng(15)
+    blocks = rotated_blocks(rng, 40, 0.35)
+    x_re, x_im = spectrum_of(blocks[:, 0])
+    y_re, y_im = spectrum_of(blocks[:, 1])
+    unit = mimo.Mimo(trk_shift=6)
+    matrices = []
+    for block in range(len(blocks)):
+        out = unit.process(block, x_re[block], x_im[block], y_re[block], y_im[block], freeze=block >= 20)
+        matrices.append(out["trk_re"].copy())
+    assert all(np.array_equal(matrices[20], m) for m in matrices[20:])
+    assert np.array_equal(matrices[0], [4096, 0, 0, 4096])
+    assert all(np.array_equal(matrices[0], m) for m in matrices[:16])
+    assert not np.array_equal(matrices[16], matrices[0])

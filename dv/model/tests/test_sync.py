@@ -1,0 +1,116 @@
+"""Frame search model tests"""
+
+import re
+
+import numpy as np
+
+from conftest import REPO_ROOT
+from rk_model import frame, sync
+
+
+def header_words():
+    text = (REPO_ROOT / "rtl" / "rk_sync_tab.vh").read_text()
+    return {name: (int(width), int(value, 16))
+            for name, width, value in re.findall(r"`define\s+(RK_SYNC_\w+)\s+(\d+)'h([0-9a-f]+)", text)}
+
+
+def unpack(word, count, width):
+    return [(word >> (width * i)) & ((1 << width) - 1) for i in range(count)]
+
+
+def test_tables_match_header():
+    words = header_words()
+    assert unpack(words["RK_SYNC_ATAN"][1], 18, 18) == sync.ATAN.tolist()
+    codes = {(1, 0): 0, (0, 1): 1, (-1, 0): 2, (0, -1): 3}
+    for pol in ("x", "y"):
+        d_re, d_im = sync.DIFF[pol]
+        mine = [0] + [codes[(int(a), int(b))] for a, b in zip(d_re[1:], d_im[1:])]
+        print(f"differential training {pol} compared with rk_sync_tab.vh")
+        assert unpack(words[f"RK_SYNC_DIFF_{pol.upper()}"][1], 240, 2) == mine
+        k_re, k_im = sync.REFS[pol]
+        refs = [int(r < 0) | (int(i < 0) << 1) for r, i in zip(k_re, k_im)]
+        assert unpack(words[f"RK_SYNC_REF_{pol.upper()}"][1], 128, 2) == refs
+
+
+def test_angle():
+    angles = np.linspace(-0.499, 0.499, 401)
+    x = np.round(20000 * np.cos(2 * np.pi * angles)).astype(np.int64)
+    y = np.round(20000 * np.sin(2 * np.pi * angles)).astype(np.int64)
+    got = sync.angle(x, y) / 2.0 ** 18
+    assert np.max(np.abs(got - angles)) < 2e-4
+    half = int(sync.angle(np.array([-100]), np.array([0]))[0])
+    assert min(abs(half - (1 << 17)), abs(half + (1 << 17))) < 64
+
+
+def make_stream(rng, frames, offset, freq, noise=20.0):
+    symbols = {}
+    for pol in ("x", "y"):
+        known_re, known_im, known = frame.frame_symbols(pol)
+        payload = 572 * ((rng.integers(0, 2, (2, known.size)) * 2 - 1))
+        one_re = np.where(known, known_re, payload[0])
+        one_im = np.where(known, known_im, payload[1])
+        stream = np.tile(one_re + 1j * one_im, frames)
+        lead = 572 * (rng.integers(0, 2, offset) * 2 - 1) * (1 + 1j)
+        symbols[pol] = np.concatenate([lead, stream])
+    count = (len(symbols["x"]) // 120) * 120
+    n = np.arange(count)
+    rotation = np.exp(2j * np.pi * freq * n + 0.3j)
+    out = {}
+    for pol in ("x", "y"):
+        values = symbols[pol][:count] * rotation + noise * (rng.normal(size=count) + 1j * rng.normal(size=count))
+        out[pol] = (np.clip(np.round(values.real), -2048, 2047).astype(np.int64),
+                    np.clip(np.round(values.imag), -2048, 2047).astype(np.int64))
+    return out, count // 120
+
+
+def run(unit, stream, blocks, start_tag=0):
+    results = []
+    for block in range(blocks):
+        part = slice(120 * block, 120 * block + 120)
+        results.append(unit.process((start_tag + block) & 0xFF, stream["x"][0][part], stream["x"][1][part],
+                                    stream["y"][0][part], stream["y"][1][part]))
+    return results
+
+
+def test_lock_and_frequency():
+    rng = np.random.default_rng(16)
+    offset = 300
+    freq = 3.1e-4
+    stream, blocks = make_stream(rng, 4, offset, freq)
+    unit = sync.Sync(thresh=0x400)
+    results = run(unit, stream, blocks, start_tag=250)
+    detect = [block for block, r in enumerate(results) if r["frame_event"]]
+    frame_start = offset
+    last = frame_start + 239
+    assert detect[0] == last // 120 + 128
+    first_lock = detect[0] + 25
+    assert not results[first_lock - 1]["frame_lock"] and results[first_lock]["frame_lock"]
+    r = results[first_lock]
+    assert r["frame_sym"] == frame_start % 120
+    assert (250 + frame_start // 120 - r["frame_ref_tag"]) % 128 == 0
+    words = [r["freq"] for r in results if r["freq"] is not None]
+    print(f"sync: frame events at blocks {detect}, words {words}, true {freq * 2 ** 23:.1f}")
+    # The coarse word only has to land within 1/240 cycle per symbol
+    assert abs(words[0][0] - freq * 2 ** 23) < 2 ** 23 / 240 / 4
+    assert len(words) >= 2 and abs(words[1][0] - freq * 2 ** 23) < 10
+    assert not any(r["frame_miss_event"] for r in results)
+
+
+def test_exchanged_polarizations_never_lock():
+    rng = np.random.default_rng(17)
+    stream, blocks = make_stream(rng, 3, 10, 0.0)
+    swapped = {"x": stream["y"], "y": stream["x"]}
+    results = run(sync.Sync(), swapped, blocks)
+    assert not any(r["frame_event"] or r["frame_lock"] for r in results)
+
+
+def test_loss_after_misses():
+    rng = np.random.default_rng(18)
+    stream, blocks = make_stream(rng, 2, 50, 0.0)
+    unit = sync.Sync(miss_limit=2)
+    results = run(unit, stream, blocks)
+    silent = {"x": (np.zeros(120 * 600, dtype=np.int64),) * 2, "y": (np.zeros(120 * 600, dtype=np.int64),) * 2}
+    more = run(unit, silent, 600, start_tag=blocks)
+    events = [(r["frame_miss_event"], r["frame_loss_event"]) for r in more if r["frame_miss_event"] or r["frame_loss_event"]]
+    assert events == [(True, False), (True, True)]
+    assert not more[-1]["frame_lock"]

@@ -1,0 +1,82 @@
+"""Adaptation engine model tests"""
+
+import numpy as np
+
+from rk_model import mimo, upd
+
+
+def float_projection(x, y, zx, zy, r, qam16):
+    """Float reference of P for one snapshot: E conj(S) projected onto lags -6..6, over 512."""
+    _, ex_re, ex_im = mimo.blind_error(zx.real.astype(np.int64), zx.imag.astype(np.int64), qam16)
+    _, ey_re, ey_im = mimo.blind_error(zy.real.astype(np.int64), zy.imag.astype(np.int64), qam16)
+    e = np.stack([ex_re + 1j * ex_im, ey_re + 1j * ey_im])
+    rm = r.reshape(2, 2) / 4096
+    e_in = rm.conj().T @ e
+    frames = np.zeros((2, 192), dtype=complex)
+    frames[:, 36:156] = e_in
+    spectra = np.fft.fft(frames, axis=-1)
+    m = upd.error_bin()
+    s = np.stack([x, y])
+    out = np.empty((4, 256), dtype=complex)
+    for entry, (row, col) in enumerate(upd.ENTRY_ROWS):
+        g = spectra[row][m] * np.conj(s[col])
+        taps = np.fft.ifft(g)
+        mask = np.zeros(256)
+        mask[upd.SPAN_LAGS] = 1
+        out[entry] = np.fft.fft(taps * mask) / 512
+    return out
+
+
+def test_projection_against_float():
+    rng = np.random.default_rng(23)
+    x = rng.integers(-600, 601, 256) + 1j * rng.integers(-600, 601, 256)
+    y = rng.integers(-600, 601, 256) + 1j * rng.integers(-600, 601, 256)
+    zx = rng.integers(-900, 901, 120) + 1j * rng.integers(-900, 901, 120)
+    zy = rng.integers(-900, 901, 120) + 1j * rng.integers(-900, 901, 120)
+    r = np.array([4000 + 100j, 300 - 50j, -200 + 10j, 4090 + 0j])
+    p_re, p_im = upd.snapshot_gradient(x.real, x.imag, y.real, y.imag, zx.real, zx.imag, zy.real, zy.imag,
+                                       r.real.astype(np.int64), r.imag.astype(np.int64), False)
+    ref = float_projection(x, y, zx, zy, r, False)
+    got = p_re + 1j * p_im
+    scale = np.abs(ref).max()
+    error = np.abs(got - ref).max()
+    print(f"upd: projected gradient peak {scale:.0f} LSB, worst error {error:.1f} LSB")
+    assert error < 0.02 * scale + 16
+
+
+def test_weight_rule():
+    w_re, w_im = mimo.identity_weights()
+    p_re = np.full((4, 256), 1000)
+    p_im = np.full((4, 256), -512)
+    new_re, new_im = upd.new_weights(w_re, w_im, p_re, p_im, 10)
+    assert np.all(new_re[0] == 4095) and np.all(new_im == 0)
+    new_re, new_im = upd.new_weights(w_re, w_im, p_re, p_im, 9)
+    assert np.all(new_re[1] == -2) and np.all(new_im == 1)
+    assert upd.neg14(-8192) == 8191
+
+
+def test_timing_and_freeze():
+    unit = upd.Upd()
+    zeros256 = np.zeros(256, dtype=np.int64)
+    zeros120 = np.full(120, 400, dtype=np.int64)
+    r_re = np.array([4096, 0, 0, 4096])
+    r_im = np.zeros(4, dtype=np.int64)
+    active = mimo.identity_weights
+    writes, requests, snaps = [], [], []
+    for block in range(300):
+        tag = block & 0xFF
+        freeze = 150 <= block < 160
+        out = unit.process(tag, zeros256, zeros256, zeros256, zeros256, zeros120, zeros120, zeros120,
+                           zeros120, r_re, r_im, freeze=freeze, active=active)
+        if out["write"] is not None:
+            writes.append(block)
+        if out["swap_req"]:
+            requests.append(block)
+        if out["snapshot"]:
+            snaps.append(block)
+    assert snaps[:3] == [0, 8, 16] and 152 not in snaps and 160 in snaps
+    assert writes[:2] == [112, 120]
+    assert requests[:2] == [119, 127]
+    assert 152 + 112 not in writes
+    # Snapshot 40 reaches its write window at 152 while frozen, so it is dropped
+    assert 40 + 112 not in writes and 40 + 119 not in requests
