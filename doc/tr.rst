@@ -1,0 +1,135 @@
+Timing recovery (rk_tr)
+=======================
+
+``rk_tr`` resamples the corrected samples from rk_ingest onto the recovered symbol clock, at 4/3 interpolants per symbol, and cuts the interpolant stream into tagged blocks of 160. A numerically controlled oscillator (NCO) sets the position of every interpolant, and a cubic Farrow interpolator computes it. The NCO step comes from a Godard timing error detector that works on the CD spectrum returned by rk_cdc, first through a feed-forward frequency estimate and then through a PI loop. The ports are listed in the unit interfaces page.
+
+Interpolant positions
+---------------------
+
+Input sample ``n`` is the ``n``-th sample with ``s_valid`` high after the datapath reset, counting from 0, and samples before sample 0 count as zero. Block ``m`` holds interpolants ``160*m`` to ``160*m + 159`` and carries the tag ``m mod 256``.
+
+The NCO step offset ``delta`` is a signed integer in units of 2^-24 samples per interpolant, limited to ±8389 (±500 ppm, a resolution of 0.0596 ppm). It is constant within a block. ``delta[m]`` is the value for block ``m``. Interpolant ``j`` of block ``m`` (0 to 159) sits at input position
+
+``t = 160*m + j + theta[m] + j*delta[m]*2^-24``
+
+where ``theta[0] = 0`` and ``theta[m+1] = theta[m] + 160*delta[m]*2^-24``, all exact. The unit keeps ``theta`` as the integer ``S[m] = floor(theta[m])`` and the 24-bit fraction ``phi[m]``. For interpolant ``j`` let ``q = phi[m] + j*delta[m]`` (exact, in units of 2^-24). The base sample is ``p = 160*m + S[m] + j + floor(q/2^24)`` and the fractional position is ``mu = floor((q mod 2^24) / 2^14)``, a 10-bit unsigned value.
+
+``floor(q/2^24)`` is -1, 0 or +1 because ``|159*delta| < 2^24``. The NCO moves the read base by ``S[m+1] - S[m]``, which is also -1, 0 or +1. A block with ``S[m+1] - S[m] = +1`` is a stuff (one input sample is skipped) and a block with -1 is a slip (one input sample is used twice).
+
+Farrow interpolator
+-------------------
+
+Each interpolant is a Catmull-Rom cubic through ``xa = x[p-1]``, ``xb = x[p]``, ``xc = x[p+1]`` and ``xd = x[p+2]``, evaluated in Horner form. The same positions and ``mu`` serve all four real streams (X and Y, real and imaginary). With 10-bit inputs the coefficient words are exact:
+
+.. csv-table::
+   :header: Word, Formula, Width
+
+   ``k3``, ``-xa + 3*xb - 3*xc + xd``, 14
+   ``k2``, ``2*xa - 5*xb + 4*xc - xd``, 14
+   ``k1``, ``xc - xa``, 11
+   ``h2``, ``R(k2*1024 + mu*k3, 10, 14)``, 14
+   ``h1``, ``R(k1*1024 + mu*h2, 10, 14)``, 14
+   Interpolant, ``R(xb*2048 + mu*h1, 9, 12)``, 12
+
+``R(v, s, W)`` rounds half up after a right shift by ``s`` and saturates to ``W`` bits, as in the transforms page. The interpolant is four times the interpolated sample, which takes the nominal RMS from 143 to 572.
+
+Elastic stage
+-------------
+
+Input samples are written into a circular store of ``N`` samples per stream, one beat of ``LANE_SAMPLES`` samples at a time. ``N`` is 640 at full width and 320 at reduced width. The interpolator reads a window of ``IP + 4`` consecutive samples per beat, starting at the sample before the beat's first base sample. It takes the window with one barrel shift by the read position and then lets every lane ``i`` of the beat choose its four samples starting at offset ``i - 1``, ``i`` or ``i + 1`` of the window for ``floor(q/2^24)`` of -1, 0 or +1.
+
+The backlog is the number of written samples from the read position of the next block onward. A block starts (beat 0 leaves the NCO) in the first cycle in which the backlog is at least 164, the previous block has issued all its beats, and the unit is not in reset. The beats of a block follow on consecutive cycles. At full width one block can start per cycle. Under the clock contract the line runs up to 400 ppm slower than ``delta = 0`` assumes, so a block takes 160 or 161 samples, and one cycle goes without a block for every 160 stuffs.
+
+Overflow can only happen at full width, when the line runs faster than the clock contract allows and slips pile up. It is declared in a cycle that writes a beat while the backlog (before that cycle's read) plus ``LANE_SAMPLES`` exceeds ``N``. No block starts in that cycle. The store holds at least 157 net slips before this happens, against the 11 slips that a whole frame (128 blocks) at -500 ppm produces. On overflow the unit drops the oldest ``2*LANE_SAMPLES`` samples of the backlog (the read position moves forward by two beats), sets ``delta`` to 0 from the next block on and restarts acquisition at that block. One dropped beat holds the samples that the cycle's write overwrites, and the second brings the backlog low enough that the next cycle does not overflow again (481 falls to 321 at full width, so the next block can start at once). The first block after the drop (block ``r``) leaves with ``ovf_event`` and ``restart`` asserted on its beat 0. Tags keep counting.
+
+Timing error detector
+---------------------
+
+For the CD spectrum block with tag ``t`` the unit forms the Godard sum over the bins ``k = 128`` to 191, whose partners ``k + 192 mod 256 = k - 64`` lie one symbol rate higher:
+
+``G[t] = sum over X and Y of sum over k of A[k]*conj(A[k-64])``
+
+The products and the sum are exact (36 bits signed per part). The detector multiplies ``cd_*`` without an input register of its own, so the CD spectrum must come straight from the rk_cdc output registers. The sum is normalized to 14 bits by a leading-one shift. Let ``b`` be the larger bit length of the two parts, where the bit length of ``v`` counts the bits of ``v`` for ``v >= 0`` and of ``-v - 1`` for ``v < 0``. Then ``Gn = G >> max(0, b - 13)`` with an arithmetic (floor) shift, so both parts of ``Gn`` lie in -8192 to 8191.
+
+The phase of ``G`` advances by ``240*pi*(e - delta*2^-24)`` radians per block, where ``e`` is the relative amount by which the symbol clock is slower than nominal. At 400 ppm and ``delta = 0`` the step is about 0.30 rad per block.
+
+Loop
+----
+
+Every result measured on the CD spectrum of block ``t`` takes effect at block ``t + 48`` (``RK_EP_TR``), in both builds. A result is a new ``delta`` together with the tag ``t + 48`` of the block it applies to. Results enter a 64-entry queue in tag order, at most one per block. When block ``m`` starts and the head of the queue carries tag ``m``, the block takes its ``delta`` and the entry leaves the queue. Otherwise ``delta[m] = delta[m-1]``. At full width a result can be used 47 cycles after block ``t`` starts (9 cycles through rk_tr, 22 through rk_cdc and 16 in the detector), and block ``t + 48`` starts at least 48 cycles after block ``t``, so every result is in time. At reduced width a result waits in the queue until its block.
+
+The loop moves through four states. The ``cfg_*`` inputs are sampled once per CD spectrum block, when its Godard sum is complete, and ``hold`` is sampled with its beat 0. A block sampled with ``hold`` high makes no update in any state, and it ends Acquire and Settle, because the first block after the hold restarts acquisition.
+
+.. csv-table::
+   :header: State, Entered, Action per CD block
+   :widths: 12, 30, 58
+
+   Wait, "reset, overflow, end of a hold", "Ignore blocks until the tag equals the start tag ``t0``, then go to Acquire with that block as the first."
+   Acquire, from Wait, "Average the phase step over ``2^a`` blocks (``a`` = ``cfg_acq_log2`` sampled at ``t0``). At the last block ``t1 = t0 + 2^a`` write the preset to entry ``t1 + 48`` and go to Settle."
+   Settle, from Acquire, "Ignore blocks until the tag equals ``t1 + 48``, then go to Track with that block as the first."
+   Track, from Settle, "Update the PI loop and write ``delta`` to entry ``t + 48``."
+
+After the datapath reset the start tag is 0 and ``delta`` is 0. After an overflow it is the tag of block ``r``. When ``hold`` falls (a block sampled with ``hold`` low after one sampled high) the unit writes ``delta = 0`` to entry ``t + 48`` of that block ``t``, clears the PI state and waits for tag ``t + 48``. A hold only stops updates, so ``delta`` keeps its last value while ``hold`` is high.
+
+Acquisition
+^^^^^^^^^^^
+
+For every block ``t`` from ``t0 + 1`` to ``t1`` the unit adds ``Gn[t]*conj(Gn[t-1])`` (exact, 28 bits per part) into a 44-bit accumulator ``A``. ``A`` is then normalized to 14 bits in the same way as ``G``, giving ``(ax, ay)``. The angle of ``(ax, ay)`` comes from 10 CORDIC vectoring iterations on 16-bit ``x`` and ``y``. Starting from ``x = ax``, ``y = ay`` and ``z = 0``, iteration ``i`` (0 to 9) does
+
+* if ``y >= 0``: ``x += y >> i``, ``y -= x >> i`` (with the old ``x``), ``z += T[i]``
+* otherwise: ``x -= y >> i``, ``y += x >> i``, ``z -= T[i]``
+
+with arithmetic shifts and ``T = 17476, 10317, 5451, 2767, 1389, 695, 348, 174, 87, 43``, which is ``round(2^24/(240*pi) * atan(2^-i))``. ``z`` is then in the units of ``delta``. When ``ax <= 0`` the CORDIC is skipped and ``z`` is +8389 for ``ay >= 0`` and -8389 otherwise. The preset is ``z`` limited to ±8389. It sets ``delta`` at entry ``t1 + 48`` and sets the PI integrator to ``preset * 2^16``.
+
+PI loop
+^^^^^^^
+
+In Track the error of block ``t`` is ``err = Im(Gn[t])``. With ``kp`` and ``ki`` from the gear in use:
+
+* ``integ = clamp(integ + err * 2^(19 - ki))``
+* ``prop = err * 2^(19 - kp)``
+* ``delta[t + 48] = clamp(floor((integ + prop) / 2^16))``
+
+The integrator clamps to ±8389 * 2^16 and ``delta`` to ±8389. Because a result acts only 48 blocks after its block, the loop must stay slow. The narrow gear at its reset gains (``KP_NARROW`` 8, ``KI_NARROW`` 15) settles to a few ppm within about eight frames after the preset. The wide gear at its reset gains (``KP_WIDE`` 6, ``KI_WIDE`` 12) overshoots by up to about 900 units (55 ppm) and rings for several frames, so you should set ``GEAR_BLOCKS`` to 0 unless you have chosen wide gains for your line. The wide gear (``cfg_kp_wide``, ``cfg_ki_wide``) serves the first ``cfg_gear_blocks`` tracked blocks, counting the first block of Track as 1, and the narrow gear (``cfg_kp_narrow``, ``cfg_ki_narrow``) serves the rest. Skipped blocks are not counted.
+
+Output and events
+-----------------
+
+The output stream follows the block stream rules of the unit interfaces page. ``nco_step`` shows ``delta`` of the block that last started, sign-extended to 32 bits, for the ``TR_NCO`` register. Each event pulses for one cycle together with an output beat, so each pulses at most once per cycle.
+
+.. csv-table::
+   :header: Event, Output beat
+
+   ``block_event``, Beat 0 of every block
+   ``stuff_event``, The beat in which the block's read base moves by +1
+   ``slip_event``, The beat in which the block's read base moves by -1
+   ``ovf_event`` ``restart``, Beat 0 of the first block after an overflow
+
+Latency
+-------
+
+.. csv-table::
+   :header: Path, Full width, Reduced width
+
+   Block start to output beat 0 (cycles), 9, 9
+   Last needed input beat to block start (cycles at the earliest), 1, 1
+   CD beat 0 of a block to its loop result in the queue (cycles), 16, 20
+   Loop effect point (blocks), 48, 48
+
+Verification
+------------
+
+The testbench in ``dv/unit/tr`` drives samples from ``gen.py`` (raised-cosine QPSK at 4/3 samples per symbol with a clock offset) and checks the block stream, the events and the sample accounting in every case. The accounting rule is that the samples consumed by the blocks, plus the samples dropped on overflow, plus the final backlog equal the samples written. Where a case has expected interpolants, they come from a reading of this page in ``tr_ref.py``, which ``gen.py`` first checks bit for bit against ``rk_model.tr``. Run a case with ``scripts/run_test.sh dv/unit/tr 16 4 CASE`` or ``... 160 1 CASE``.
+
+.. csv-table::
+   :header: Case, Builds, What it shows
+
+   ``nominal``, both, "Open loop at ``delta = 0``, interpolants bit for bit"
+   ``preset``, both, "A synthetic CD spectrum rotating at a chosen rate, acquisition preset, first stuff in block 153, interpolants and moves bit for bit over 600 blocks"
+   ``long0``, both, "10^6 symbols at 0 ppm, exact accounting"
+   ``long400``, both, "10^6 symbols with the symbol clock 400 ppm slow and a matching preset, exact accounting and moves"
+   ``overflow``, full width, "A held step of -500 ppm (a line beyond the clock contract), one overflow with ``ovf_event`` and ``restart``, exact accounting"
+   ``pull400n`` ``pullm400n``, reduced width, "Closed loop through ``rk_cdc`` with identity coefficients from ±400 ppm with ``GEAR_BLOCKS`` at 0, mean step error over 64 blocks within 450 (27 ppm) in the first window after one frame and within 150 (9 ppm) in the last window of 1250 blocks"
+   ``pull400`` ``pullm400``, reduced width, "The same with the reset gear of 128 blocks. These cases fail the first-frame bound (mean errors of -868 and 961) and are kept as a known issue"
+
+The synthetic CD stream arrives 22 cycles (full width) or 27 cycles (reduced width) after each output block, the rk_cdc latency, so the full-width cases also check that every loop result is in time. The closed loop runs only in the reduced build because the full-width transforms take too long to build for every case. The restart after a hold and mid-run changes of the cfg inputs are not covered.

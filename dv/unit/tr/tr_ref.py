@@ -1,0 +1,163 @@
+"""Reference arithmetic of rk_tr, written from doc/tr.rst."""
+
+import numpy as np
+
+PHI_BITS = 24
+DELTA_MAX = 8389
+EFFECT = 48
+ATAN = [17476, 10317, 5451, 2767, 1389, 695, 348, 174, 87, 43]
+
+
+def rsat(value, shift, width):
+    """Round half up after a right shift, then saturate."""
+    value = np.asarray(value, dtype=np.int64)
+    if shift > 0:
+        value = (value + (1 << (shift - 1))) >> shift
+    low, high = -(1 << (width - 1)), (1 << (width - 1)) - 1
+    return np.clip(value, low, high)
+
+
+def farrow(xa, xb, xc, xd, mu):
+    """Catmull-Rom interpolant, four times the sample level."""
+    k3 = -xa + 3 * xb - 3 * xc + xd
+    k2 = 2 * xa - 5 * xb + 4 * xc - xd
+    k1 = xc - xa
+    h2 = rsat(k2 * 1024 + mu * k3, 10, 14)
+    h1 = rsat(k1 * 1024 + mu * h2, 10, 14)
+    return rsat(xb * 2048 + mu * h1, 9, 12)
+
+
+def interpolate(samples, deltas, drops=None):
+    """Interpolant blocks for a delta per block.
+
+    samples: int64 array (streams, n); deltas: one delta per block.
+    drops: block index -> samples skipped before that block (overflow).
+    Returns (blocks (count, streams, 160), moves per block).
+    """
+    drops = drops or {}
+    streams, count = samples.shape
+    padded = np.concatenate([np.zeros((streams, 1), np.int64), samples], axis=1)
+    base, phi = 0, 0
+    lanes = np.arange(160, dtype=np.int64)
+    blocks, moves = [], []
+    for m, delta in enumerate(deltas):
+        base += drops.get(m, 0)
+        # A block starts once sample base + 162 is in, as in the RTL
+        if 160 * m + base + 163 > count:
+            break
+        q = phi + lanes * delta
+        whole = q >> PHI_BITS
+        mu = (q & ((1 << PHI_BITS) - 1)) >> 14
+        p = 160 * m + base + lanes + whole
+        # padded index p + 1 holds sample p
+        xa, xb, xc, xd = (padded[:, p + k] for k in range(4))
+        blocks.append(farrow(xa, xb, xc, xd, mu[None, :]))
+        q_end = phi + 160 * delta
+        move = q_end >> PHI_BITS
+        base += move
+        phi = q_end & ((1 << PHI_BITS) - 1)
+        moves.append(int(move))
+    return np.array(blocks), moves
+
+
+def bit_length(value):
+    value = int(value)
+    if value < 0:
+        value = -value - 1
+    return value.bit_length()
+
+
+def normalize(re, im):
+    bits = max(bit_length(re), bit_length(im))
+    shift = max(0, bits - 13)
+    return int(re) >> shift, int(im) >> shift
+
+
+def cordic(ax, ay):
+    if ax <= 0:
+        return DELTA_MAX if ay >= 0 else -DELTA_MAX
+    x, y, z = ax, ay, 0
+    for i in range(10):
+        if y >= 0:
+            x, y, z = x + (y >> i), y - (x >> i), z + ATAN[i]
+        else:
+            x, y, z = x - (y >> i), y + (x >> i), z - ATAN[i]
+    return max(-DELTA_MAX, min(DELTA_MAX, z))
+
+
+class Loop:
+    """Detector state machine and PI loop, one call per CD block."""
+
+    def __init__(self, kp_wide=6, ki_wide=12, kp_narrow=8, ki_narrow=15,
+                 acq_log2=5, gear_blocks=128):
+        self.cfg = (kp_wide, ki_wide, kp_narrow, ki_narrow)
+        self.acq_log2 = acq_log2
+        self.gear_blocks = gear_blocks
+        self.restart(0)
+
+    def restart(self, tag):
+        self.state = 'wait'
+        self.start = tag
+        self.held = False
+        self.integ = 0
+        self.count = 0
+        self.track = 0
+
+    def block(self, block, g_re, g_im, hold):
+        """Return (effect block, delta) or None."""
+        gn = normalize(g_re, g_im)
+        if hold:
+            self.held = True
+            return None
+        if self.held:
+            self.held = False
+            self.state = 'wait'
+            self.start = block + EFFECT
+            self.integ = 0
+            return (block + EFFECT, 0)
+        if self.state == 'wait':
+            if block == self.start:
+                self.state = 'acq'
+                self.count = 0
+                self.length = 1 << self.acq_log2
+                self.acc = [0, 0]
+                self.prev = gn
+            return None
+        if self.state == 'acq':
+            pr, pi = self.prev
+            self.acc[0] += gn[0] * pr + gn[1] * pi
+            self.acc[1] += gn[1] * pr - gn[0] * pi
+            self.prev = gn
+            self.count += 1
+            if self.count == self.length:
+                self.state = 'settle'
+                self.start = block + EFFECT
+                preset = cordic(*normalize(*self.acc))
+                self.integ = preset << 16
+                return (block + EFFECT, preset)
+            return None
+        if self.state == 'settle':
+            if block != self.start:
+                return None
+            self.state = 'track'
+            self.track = 0
+        self.track = min(self.track + 1, 511)
+        kp_w, ki_w, kp_n, ki_n = self.cfg
+        wide = self.gear_blocks >= self.track
+        kp, ki = (kp_w, ki_w) if wide else (kp_n, ki_n)
+        err = gn[1]
+        limit = DELTA_MAX << 16
+        self.integ = max(-limit, min(limit, self.integ + (err << (19 - ki))))
+        prop = err << (19 - kp)
+        delta = max(-DELTA_MAX, min(DELTA_MAX, (self.integ + prop) >> 16))
+        return (block + EFFECT, delta)
+
+
+def apply_results(results, count):
+    """Delta per block from (effect block, delta) results."""
+    table = dict(results)
+    deltas, delta = [], 0
+    for m in range(count):
+        delta = table.get(m, delta)
+        deltas.append(delta)
+    return deltas

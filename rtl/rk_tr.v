@@ -1,0 +1,532 @@
+// Timing recovery
+
+`include "rk_defs.vh"
+
+// Groups are not needed, because the NCO counts samples
+/* verilator lint_off UNUSEDSIGNAL */
+module rk_tr #(
+    parameter LANE_SAMPLES = 16,
+    parameter BLOCK_BEATS  = 4
+) (
+    input  wire                                                 clk,
+    input  wire                                                 rst_n,
+    input  wire                                                 s_valid,
+    input  wire                                                 s_group_first,
+    input  wire [                   LANE_SAMPLES*`RK_SMP_W-1:0] s_x_re,
+    input  wire [                   LANE_SAMPLES*`RK_SMP_W-1:0] s_x_im,
+    input  wire [                   LANE_SAMPLES*`RK_SMP_W-1:0] s_y_re,
+    input  wire [                   LANE_SAMPLES*`RK_SMP_W-1:0] s_y_im,
+    input  wire                                                 cd_valid,
+    input  wire [                               `RK_BEAT_W-1:0] cd_beat,
+    input  wire [                                `RK_TAG_W-1:0] cd_tag,
+    input  wire [  (`RK_FWD_POINTS/BLOCK_BEATS)*`RK_SPEC_W-1:0] cd_x_re,
+    input  wire [  (`RK_FWD_POINTS/BLOCK_BEATS)*`RK_SPEC_W-1:0] cd_x_im,
+    input  wire [  (`RK_FWD_POINTS/BLOCK_BEATS)*`RK_SPEC_W-1:0] cd_y_re,
+    input  wire [  (`RK_FWD_POINTS/BLOCK_BEATS)*`RK_SPEC_W-1:0] cd_y_im,
+    input  wire [                                          3:0] cfg_kp_wide,
+    input  wire [                                          3:0] cfg_ki_wide,
+    input  wire [                                          3:0] cfg_kp_narrow,
+    input  wire [                                          3:0] cfg_ki_narrow,
+    input  wire [                                          3:0] cfg_acq_log2,
+    input  wire [                                          7:0] cfg_gear_blocks,
+    input  wire                                                 hold,
+    output wire                                                 m_valid,
+    output wire [                               `RK_BEAT_W-1:0] m_beat,
+    output wire [                                `RK_TAG_W-1:0] m_tag,
+    output wire [(`RK_BLOCK_SAMPLES/BLOCK_BEATS)*`RK_INT_W-1:0] m_x_re,
+    output wire [(`RK_BLOCK_SAMPLES/BLOCK_BEATS)*`RK_INT_W-1:0] m_x_im,
+    output wire [(`RK_BLOCK_SAMPLES/BLOCK_BEATS)*`RK_INT_W-1:0] m_y_re,
+    output wire [(`RK_BLOCK_SAMPLES/BLOCK_BEATS)*`RK_INT_W-1:0] m_y_im,
+    output wire                                                 stuff_event,
+    output wire                                                 slip_event,
+    output wire                                                 block_event,
+    output wire                                                 ovf_event,
+    output wire                                                 restart,
+    output wire [                                `RK_CNT_W-1:0] nco_step
+);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam L = LANE_SAMPLES;
+  localparam IP = `RK_BLOCK_SAMPLES / BLOCK_BEATS;
+  localparam WIN = IP + 4;
+  localparam SMP_W = `RK_SMP_W;
+  localparam INT_W = `RK_INT_W;
+  localparam TAG_W = `RK_TAG_W;
+  localparam BEAT_W = `RK_BEAT_W;
+  localparam WORD_W = 4 * SMP_W;
+  localparam SLOTS = (BLOCK_BEATS == 1) ? 4 : 2 * `RK_BLOCK_SAMPLES / LANE_SAMPLES;
+  localparam N = SLOTS * L;
+  localparam POS_W = $clog2(N);
+  localparam SLOT_W = $clog2(SLOTS);
+  localparam EXT = WIN + (1 << POS_W) - 1;
+  localparam BACKLOG_W = POS_W + 2;
+  localparam PHI_W = 24;
+  localparam Q_W = PHI_W + 2;
+  localparam DELTA_W = 15;
+  localparam STEP_W = 22;
+  localparam MU_W = 10;
+  localparam QUEUE_DEPTH = 64;
+  localparam QUEUE_W = 6;
+  localparam OUT_DELAY = 8;
+
+  localparam [BACKLOG_W-1:0] NEEDED = `RK_BLOCK_SAMPLES + 4;
+  localparam [BACKLOG_W-1:0] LANE_COUNT = L[BACKLOG_W-1:0];
+  localparam [BACKLOG_W-1:0] STORE_SIZE = N[BACKLOG_W-1:0];
+  localparam [BACKLOG_W-1:0] BEAT_SAMPLES = IP[BACKLOG_W-1:0];
+  localparam [POS_W:0] POS_SIZE = N[POS_W:0];
+  localparam DROP = 2 * L;
+  localparam [POS_W:0] POS_DROP = DROP[POS_W:0];
+  localparam [BACKLOG_W-1:0] DROP_COUNT = DROP[BACKLOG_W-1:0];
+  localparam [SLOT_W-1:0] LAST_SLOT = SLOTS[SLOT_W-1:0] - 1'b1;
+  localparam [BEAT_W-1:0] LAST_BEAT = BLOCK_BEATS[BEAT_W-1:0] - 1'b1;
+
+  genvar lane;
+  genvar slot;
+  integer word_index;
+
+  // ---------------------------------------------------------------------
+  // Elastic store, written one beat at a time
+
+  reg [WORD_W-1:0] store_reg[0:N-1];
+  reg [SLOT_W-1:0] write_slot_reg;
+
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
+      for (lane = 0; lane < L; lane = lane + 1) begin : g_lane
+        always @(posedge clk) begin
+          if (s_valid && write_slot_reg == slot) begin
+            store_reg[slot*L+lane] <= {
+              s_x_re[lane*SMP_W+:SMP_W],
+              s_x_im[lane*SMP_W+:SMP_W],
+              s_y_re[lane*SMP_W+:SMP_W],
+              s_y_im[lane*SMP_W+:SMP_W]
+            };
+          end
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_slot_reg <= {SLOT_W{1'b0}};
+    end else if (s_valid) begin
+      write_slot_reg <= (write_slot_reg == LAST_SLOT) ? {SLOT_W{1'b0}} : write_slot_reg + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Result queue with a registered head
+
+  wire                            result_valid;
+  wire [               TAG_W-1:0] result_tag;
+  wire [             DELTA_W-1:0] result_delta;
+  wire [              STEP_W-1:0] result_step;
+
+  reg  [TAG_W+DELTA_W+STEP_W-1:0] queue_reg                                       [0:QUEUE_DEPTH-1];
+  reg  [               QUEUE_W:0] queue_write_reg;
+  reg  [               QUEUE_W:0] queue_read_reg;
+  reg                             head_valid_reg;
+  reg  [               TAG_W-1:0] head_tag_reg;
+  reg  [             DELTA_W-1:0] head_delta_reg;
+  reg  [              STEP_W-1:0] head_step_reg;
+
+  wire                            queue_empty = queue_write_reg == queue_read_reg;
+  wire [               TAG_W-1:0] head_age;
+  wire                            head_match;
+  wire                            head_late;
+  wire                            head_pop;
+  wire                            head_load;
+  wire                            head_bypass;
+  wire                            overflow_now;
+  wire                            issue;
+  wire                            issue_first;
+
+  reg  [               TAG_W-1:0] block_reg;
+
+  assign head_match = head_valid_reg && head_tag_reg == block_reg;
+  assign head_age = block_reg - head_tag_reg;
+  assign head_late = head_valid_reg && !head_age[TAG_W-1] && head_age != {TAG_W{1'b0}};
+  assign head_pop = (issue_first && head_match) || head_late;
+  assign head_load = (!head_valid_reg || head_pop) && (!queue_empty || result_valid);
+  assign head_bypass = head_load && queue_empty;
+
+  always @(posedge clk) begin
+    if (!rst_n || overflow_now) begin
+      queue_write_reg <= {(QUEUE_W + 1) {1'b0}};
+      queue_read_reg  <= {(QUEUE_W + 1) {1'b0}};
+      head_valid_reg  <= 1'b0;
+    end else begin
+      if (result_valid && !head_bypass) begin
+        queue_write_reg <= queue_write_reg + 1'b1;
+      end
+      if (head_load && !queue_empty) begin
+        queue_read_reg <= queue_read_reg + 1'b1;
+      end
+      if (head_load) begin
+        head_valid_reg <= 1'b1;
+      end else if (head_pop) begin
+        head_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (result_valid && !head_bypass) begin
+      queue_reg[queue_write_reg[QUEUE_W-1:0]] <= {result_tag, result_delta, result_step};
+    end
+    if (head_load) begin
+      if (queue_empty) begin
+        {head_tag_reg, head_delta_reg, head_step_reg} <= {result_tag, result_delta, result_step};
+      end else begin
+        {head_tag_reg, head_delta_reg, head_step_reg} <= queue_reg[queue_read_reg[QUEUE_W-1:0]];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // NCO and read control
+
+  reg         [    POS_W-1:0] position_reg;
+  reg         [    PHI_W-1:0] phi_reg;
+  reg         [BACKLOG_W-1:0] backlog_reg;
+  reg         [   BEAT_W-1:0] beat_reg;
+  reg         [  DELTA_W-1:0] delta_reg;
+  reg         [   STEP_W-1:0] step_reg;
+  reg                         restart_pending_reg;
+  reg                         overflow_pending_reg;
+  reg                         first_block_reg;
+
+  wire        [  DELTA_W-1:0] delta_use;
+  wire        [   STEP_W-1:0] step_use;
+  wire signed [      Q_W-1:0] phi_sum;
+  wire signed [          1:0] carry;
+  wire        [BACKLOG_W-1:0] consumed;
+  wire        [      POS_W:0] position_sum;
+  wire        [      POS_W:0] position_skip;
+  // The wrapped positions are below the store size
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire        [      POS_W:0] position_wrap;
+  wire        [      POS_W:0] position_skip_wrap;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire        [BACKLOG_W-1:0] backlog_in;
+
+  assign overflow_now = s_valid && (backlog_reg + LANE_COUNT > STORE_SIZE);
+  assign issue_first = beat_reg == {BEAT_W{1'b0}} && backlog_reg >= NEEDED && !overflow_now;
+  assign issue = issue_first || beat_reg != {BEAT_W{1'b0}};
+
+  // Pick the step of the block: queued result, restart or the last one
+  assign delta_use = (beat_reg != {BEAT_W{1'b0}}) ? delta_reg :
+      restart_pending_reg ? {DELTA_W{1'b0}} : head_match ? head_delta_reg : delta_reg;
+  assign step_use = (beat_reg != {BEAT_W{1'b0}}) ? step_reg :
+      restart_pending_reg ? {STEP_W{1'b0}} : head_match ? head_step_reg : step_reg;
+
+  // Advance the phase by one beat of interpolants
+  assign phi_sum = $signed(
+      {2'b00, phi_reg}
+  ) + $signed(
+      {{(Q_W - STEP_W) {step_use[STEP_W-1]}}, step_use}
+  );
+  assign carry = phi_sum[Q_W-1:PHI_W];
+  assign consumed = BEAT_SAMPLES + {{(BACKLOG_W - 2) {carry[1]}}, carry};
+
+  // Move the read position, wrapping around the store
+  assign position_sum = {1'b0, position_reg} + consumed[POS_W:0];
+  assign position_wrap = (position_sum >= POS_SIZE) ? position_sum - POS_SIZE : position_sum;
+  assign position_skip = {1'b0, position_reg} + POS_DROP;
+  assign position_skip_wrap = (position_skip >= POS_SIZE) ? position_skip - POS_SIZE : position_skip;
+  assign backlog_in = s_valid ? LANE_COUNT : {BACKLOG_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      position_reg         <= POS_SIZE[POS_W-1:0] - 1'b1;
+      phi_reg              <= {PHI_W{1'b0}};
+      backlog_reg          <= {{(BACKLOG_W - 1) {1'b0}}, 1'b1};
+      beat_reg             <= {BEAT_W{1'b0}};
+      block_reg            <= {TAG_W{1'b0}};
+      delta_reg            <= {DELTA_W{1'b0}};
+      step_reg             <= {STEP_W{1'b0}};
+      restart_pending_reg  <= 1'b0;
+      overflow_pending_reg <= 1'b0;
+      first_block_reg      <= 1'b1;
+    end else if (overflow_now) begin
+      // Drop two beats: one holds the overwritten samples, and the other
+      // keeps the next cycle from overflowing again
+      position_reg         <= position_skip_wrap[POS_W-1:0];
+      backlog_reg          <= backlog_reg + backlog_in - DROP_COUNT;
+      restart_pending_reg  <= 1'b1;
+      overflow_pending_reg <= 1'b1;
+    end else if (issue) begin
+      position_reg <= position_wrap[POS_W-1:0];
+      phi_reg      <= phi_sum[PHI_W-1:0];
+      backlog_reg  <= backlog_reg + backlog_in - consumed;
+      delta_reg    <= delta_use;
+      step_reg     <= step_use;
+      if (beat_reg == LAST_BEAT) begin
+        beat_reg  <= {BEAT_W{1'b0}};
+        block_reg <= block_reg + 1'b1;
+      end else begin
+        beat_reg <= beat_reg + 1'b1;
+      end
+      if (issue_first) begin
+        restart_pending_reg  <= 1'b0;
+        overflow_pending_reg <= 1'b0;
+        first_block_reg      <= 1'b0;
+      end
+    end else begin
+      backlog_reg <= backlog_reg + backlog_in;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Read stage registers
+
+  reg               read_valid_reg;
+  reg [ BEAT_W-1:0] read_beat_reg;
+  reg [  TAG_W-1:0] read_tag_reg;
+  reg [  POS_W-1:0] read_position_reg;
+  reg [  PHI_W-1:0] read_phi_reg;
+  reg [DELTA_W-1:0] read_delta_reg;
+  reg               read_mask_reg;
+  reg [        3:0] read_event_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid_reg <= 1'b0;
+      read_event_reg <= 4'd0;
+    end else begin
+      read_valid_reg <= issue;
+      read_event_reg <= {
+        issue_first && overflow_pending_reg,
+        issue_first,
+        issue && carry == -2'sd1,
+        issue && carry == 2'sd1
+      };
+    end
+  end
+
+  always @(posedge clk) begin
+    read_beat_reg     <= beat_reg;
+    read_tag_reg      <= block_reg;
+    read_position_reg <= position_reg;
+    read_phi_reg      <= phi_reg;
+    read_delta_reg    <= delta_use;
+    read_mask_reg     <= issue_first && first_block_reg;
+  end
+
+  // ---------------------------------------------------------------------
+  // Window: one barrel shift of the store by the read position
+
+  wire [EXT*WORD_W-1:0] extended;
+  wire [EXT*WORD_W-1:0] shifted;
+  reg  [    WORD_W-1:0] window_reg[0:WIN-1];
+
+  genvar level;
+  genvar entry;
+
+  generate
+    for (entry = 0; entry < EXT; entry = entry + 1) begin : g_extend
+      assign extended[entry*WORD_W+:WORD_W] = store_reg[entry%N];
+    end
+
+    // Shift by the high position bits first
+    for (level = POS_W - 1; level >= 0; level = level - 1) begin : g_level
+      wire [EXT*WORD_W-1:0] source;
+      wire [EXT*WORD_W-1:0] words;
+
+      if (level == POS_W - 1) begin : g_top
+        assign source = extended;
+      end else begin : g_next
+        assign source = g_level[level+1].words;
+      end
+
+      for (entry = 0; entry < EXT; entry = entry + 1) begin : g_entry
+        if (entry + (1 << level) < EXT) begin : g_move
+          assign words[entry*WORD_W+:WORD_W] = read_position_reg[level] ?
+              source[(entry+(1<<level))*WORD_W+:WORD_W] : source[entry*WORD_W+:WORD_W];
+        end else begin : g_keep
+          assign words[entry*WORD_W+:WORD_W] = source[entry*WORD_W+:WORD_W];
+        end
+      end
+    end
+  endgenerate
+
+  assign shifted = g_level[0].words;
+
+  // Zero the sample before sample 0
+  always @(posedge clk) begin
+    window_reg[0] <= read_mask_reg ? {WORD_W{1'b0}} : shifted[0+:WORD_W];
+    for (word_index = 1; word_index < WIN; word_index = word_index + 1) begin
+      window_reg[word_index] <= shifted[word_index*WORD_W+:WORD_W];
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Lanes: position, neighbour choice and Farrow interpolator
+
+  wire signed [Q_W-1:0] read_phi_ext = {2'b00, read_phi_reg};
+  wire signed [Q_W-1:0] read_delta_ext = {
+    {(Q_W - DELTA_W) {read_delta_reg[DELTA_W-1]}}, read_delta_reg
+  };
+
+  generate
+    for (lane = 0; lane < IP; lane = lane + 1) begin : g_interp
+      localparam signed [Q_W-1:0] LANE_INDEX = lane;
+
+      // Only the top fraction bits set the interpolation point
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [   Q_W-1:0] lane_q = read_phi_ext + LANE_INDEX * read_delta_ext;
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg         [       1:0] choice_reg;
+      reg         [  MU_W-1:0] mu_reg;
+      reg         [WORD_W-1:0] xa;
+      reg         [WORD_W-1:0] xb;
+      reg         [WORD_W-1:0] xc;
+      reg         [WORD_W-1:0] xd;
+
+      // Keep the whole-sample part and the top fraction bits
+      always @(posedge clk) begin
+        choice_reg <= lane_q[Q_W-1:PHI_W];
+        mu_reg     <= lane_q[PHI_W-1:PHI_W-MU_W];
+      end
+
+      // Choose the four neighbours
+      always @* begin
+        if (choice_reg == 2'b11 && lane > 0) begin
+          xa = window_reg[(lane>0)?lane-1 : 0];
+          xb = window_reg[lane];
+          xc = window_reg[lane+1];
+          xd = window_reg[lane+2];
+        end else if (choice_reg == 2'b01) begin
+          xa = window_reg[lane+1];
+          xb = window_reg[lane+2];
+          xc = window_reg[lane+3];
+          xd = window_reg[lane+4];
+        end else begin
+          xa = window_reg[lane];
+          xb = window_reg[lane+1];
+          xc = window_reg[lane+2];
+          xd = window_reg[lane+3];
+        end
+      end
+
+      rk_tr_farrow #(
+          .IN_W (SMP_W),
+          .MU_W (MU_W),
+          .OUT_W(INT_W)
+      ) u_x_re (
+          .clk(clk),
+          .xa (xa[3*SMP_W+:SMP_W]),
+          .xb (xb[3*SMP_W+:SMP_W]),
+          .xc (xc[3*SMP_W+:SMP_W]),
+          .xd (xd[3*SMP_W+:SMP_W]),
+          .mu (mu_reg),
+          .y  (m_x_re[lane*INT_W+:INT_W])
+      );
+
+      rk_tr_farrow #(
+          .IN_W (SMP_W),
+          .MU_W (MU_W),
+          .OUT_W(INT_W)
+      ) u_x_im (
+          .clk(clk),
+          .xa (xa[2*SMP_W+:SMP_W]),
+          .xb (xb[2*SMP_W+:SMP_W]),
+          .xc (xc[2*SMP_W+:SMP_W]),
+          .xd (xd[2*SMP_W+:SMP_W]),
+          .mu (mu_reg),
+          .y  (m_x_im[lane*INT_W+:INT_W])
+      );
+
+      rk_tr_farrow #(
+          .IN_W (SMP_W),
+          .MU_W (MU_W),
+          .OUT_W(INT_W)
+      ) u_y_re (
+          .clk(clk),
+          .xa (xa[SMP_W+:SMP_W]),
+          .xb (xb[SMP_W+:SMP_W]),
+          .xc (xc[SMP_W+:SMP_W]),
+          .xd (xd[SMP_W+:SMP_W]),
+          .mu (mu_reg),
+          .y  (m_y_re[lane*INT_W+:INT_W])
+      );
+
+      rk_tr_farrow #(
+          .IN_W (SMP_W),
+          .MU_W (MU_W),
+          .OUT_W(INT_W)
+      ) u_y_im (
+          .clk(clk),
+          .xa (xa[0+:SMP_W]),
+          .xb (xb[0+:SMP_W]),
+          .xc (xc[0+:SMP_W]),
+          .xd (xd[0+:SMP_W]),
+          .mu (mu_reg),
+          .y  (m_y_im[lane*INT_W+:INT_W])
+      );
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------
+  // Stream control and events alongside the interpolator
+
+  wire [3:0] out_event;
+
+  rk_delay_ctl #(
+      .WIDTH(5),
+      .DEPTH(OUT_DELAY)
+  ) u_valid_delay (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data ({read_valid_reg, read_event_reg}),
+      .out_data({m_valid, out_event})
+  );
+
+  rk_delay #(
+      .WIDTH(BEAT_W + TAG_W),
+      .DEPTH(OUT_DELAY)
+  ) u_tag_delay (
+      .clk     (clk),
+      .in_data ({read_beat_reg, read_tag_reg}),
+      .out_data({m_beat, m_tag})
+  );
+
+  assign ovf_event   = out_event[3];
+  assign restart     = out_event[3];
+  assign block_event = out_event[2];
+  assign slip_event  = out_event[1];
+  assign stuff_event = out_event[0];
+  assign nco_step    = {{(`RK_CNT_W - DELTA_W) {delta_reg[DELTA_W-1]}}, delta_reg};
+
+  // ---------------------------------------------------------------------
+  // Timing error detector and loop
+
+  rk_tr_ted #(
+      .BLOCK_BEATS(BLOCK_BEATS)
+  ) u_ted (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cd_valid       (cd_valid),
+      .cd_beat        (cd_beat),
+      .cd_tag         (cd_tag),
+      .cd_x_re        (cd_x_re),
+      .cd_x_im        (cd_x_im),
+      .cd_y_re        (cd_y_re),
+      .cd_y_im        (cd_y_im),
+      .cfg_kp_wide    (cfg_kp_wide),
+      .cfg_ki_wide    (cfg_ki_wide),
+      .cfg_kp_narrow  (cfg_kp_narrow),
+      .cfg_ki_narrow  (cfg_ki_narrow),
+      .cfg_acq_log2   (cfg_acq_log2),
+      .cfg_gear_blocks(cfg_gear_blocks),
+      .hold           (hold),
+      .restart_req    (overflow_now),
+      .restart_tag    (block_reg),
+      .res_valid      (result_valid),
+      .res_tag        (result_tag),
+      .res_delta      (result_delta),
+      .res_step       (result_step)
+  );
+
+endmodule
