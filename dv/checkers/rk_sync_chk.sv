@@ -1,0 +1,70 @@
+// rk_sync assertions
+
+module rk_sync_chk #(
+    parameter BLOCK_BEATS = 1
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       s_valid,
+    input logic [1:0] s_beat,
+    input logic       restart,
+    input logic       hold,
+    input logic       frame_lock,
+    input logic [6:0] frame_sym,
+    input logic       frame_event,
+    input logic       frame_miss_event,
+    input logic       frame_loss_event,
+    input logic       freq_upd
+);
+
+  localparam [1:0] LAST_BEAT = 2'(BLOCK_BEATS - 1);
+
+  // Lock moves only at a block boundary or on restart and hold
+  lock_at_block :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      frame_lock
+  ) |-> $past(
+      s_valid && s_beat == 2'd0 || restart || hold
+  ))
+  else $error("rk_sync: frame_lock changed between blocks");
+
+  lock_position :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_lock |-> frame_sym <= 7'd119)
+  else $error("rk_sync: frame_sym out of range");
+
+  // One result per frame
+  frame_or_miss :
+  assert property (@(posedge clk) disable iff (!rst_n) !(frame_event && frame_miss_event))
+  else $error("rk_sync: frame and miss in one cycle");
+
+  loss_drops_lock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_loss_event && !restart && !hold |-> !frame_event)
+  else $error("rk_sync: loss together with a frame event");
+
+  freq_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) freq_upd |=> !freq_upd)
+  else $error("rk_sync: freq_upd longer than one cycle");
+
+  input_beat_range :
+  assert property (@(posedge clk) disable iff (!rst_n) s_valid |-> s_beat <= LAST_BEAT)
+  else $error("rk_sync: input beat out of range");
+
+endmodule
+
+bind rk_sync rk_sync_chk #(
+    .BLOCK_BEATS(BLOCK_BEATS)
+) u_rk_sync_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s_valid         (s_valid),
+    .s_beat          (s_beat),
+    .restart         (restart),
+    .hold            (hold),
+    .frame_lock      (frame_lock),
+    .frame_sym       (frame_sym),
+    .frame_event     (frame_event),
+    .frame_miss_event(frame_miss_event),
+    .frame_loss_event(frame_loss_event),
+    .freq_upd        (freq_upd)
+);

@@ -1,0 +1,74 @@
+#!/usr/bin/env python3
+"""Write the carrier recovery vectors"""
+
+import argparse
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import cases  # noqa: E402
+import stimulus  # noqa: E402
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--lane-samples", type=int, required=True)
+    parser.add_argument("--block-beats", type=int, required=True)
+    parser.add_argument("--case", default=cases.DEFAULT)
+    args = parser.parse_args()
+    case = cases.CASES[args.case]
+    out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    beats = args.block_beats
+    per_beat = stimulus.BLOCK // beats
+    blocks = case["frames"] * stimulus.FRAME_BLOCKS
+    rng = np.random.default_rng(cases.SEED)
+    print(f"gen: case {args.case}, {blocks} blocks, {beats} beats per block")
+
+    # Transmit, then impair both polarizations
+    columns = {}
+    truth = {}
+    for pol in ("x", "y"):
+        data, known = stimulus.transmit(rng, blocks, case["qam16"], cases.FRAME_SYM,
+                                        cases.REF_TAG, pol)
+        step = None
+        if pol == "x" and case["step_block"] is not None:
+            step = case["step_block"] * stimulus.BLOCK + 5
+        rx, phase = stimulus.channel(rng, data, case["esn0"], cases.LINEWIDTH,
+                                     cases.FREQ_OFFSET, step, case["step_cycles"])
+        columns[pol] = stimulus.quantize(rx)
+        truth[pol] = (data, known, phase)
+        np.save(out / f"tx_{pol}.npy", data)
+        np.save(out / f"known_{pol}.npy", known)
+        np.save(out / f"phase_{pol}.npy", phase)
+        np.save(out / f"rx_{pol}.npy", rx)
+
+    # One memory word per beat, element 0 in the low bits
+    with open(out / "in.hex", "w") as handle:
+        for beat in range(blocks * beats):
+            word = 0
+            parts = [columns["x"][0], columns["x"][1], columns["y"][0], columns["y"][1]]
+            lo = beat * per_beat
+            for part in parts:
+                chunk = 0
+                for k, value in enumerate(part[lo:lo + per_beat]):
+                    chunk |= (int(value) & 0xFFF) << (12 * k)
+                word = (word << (12 * per_beat)) | chunk
+            handle.write(f"{word:x}\n")
+
+    word = int(np.floor(cases.FREQ_OFFSET / stimulus.BAUD * 2 ** 23 + 0.5))
+    params = [blocks * beats, cases.FRAME_SYM, cases.REF_TAG, cases.LOCK_BLOCK,
+              word & 0x1FFFFF, cases.FREQ_BLOCK, (cases.FREQ_BLOCK + 64) & 0xFF,
+              int(case["qam16"]), cases.SLIP_LOG2]
+    with open(out / "params.hex", "w") as handle:
+        for value in params:
+            handle.write(f"{value:x}\n")
+    print(f"gen: wrote {out}/in.hex and params.hex, freq word {word}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

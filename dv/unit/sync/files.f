@@ -1,0 +1,10 @@
+rtl/rk_rsat.v
+rtl/rk_delay.v
+rtl/rk_delay_ctl.v
+rtl/rk_sync_tree.v
+rtl/rk_sync_corr.v
+rtl/rk_sync_cordic.v
+rtl/rk_sync_word.v
+rtl/rk_sync_fine.v
+rtl/rk_sync.v
+dv/checkers/rk_sync_chk.sv

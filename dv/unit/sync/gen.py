@@ -1,0 +1,89 @@
+#!/usr/bin/env python3
+"""Write the frame search vectors"""
+
+import argparse
+import json
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+import cases  # noqa: E402
+from rk_model import frame  # noqa: E402
+
+BAUD = 64e9
+BLOCK = 120
+FRAME = 128 * BLOCK
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--lane-samples", type=int, required=True)
+    parser.add_argument("--block-beats", type=int, required=True)
+    parser.add_argument("--case", default=cases.DEFAULT)
+    args = parser.parse_args()
+    case = cases.CASES[args.case]
+    out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    rng = np.random.default_rng(cases.SEED)
+    start = BLOCK * case["ref_tag"] + case["frame_sym"]
+    count = start + case["frames"] * FRAME + 4 * BLOCK
+    count = -(-count // BLOCK) * BLOCK
+    print(f"gen: case {args.case}, {count // BLOCK} blocks, frames start at symbol {start}")
+
+    # 16QAM data with the training and pilots of each frame
+    levels = np.array([-768, -256, 256, 768])
+    streams = {}
+    for pol in ("x", "y"):
+        data = rng.choice(levels, count) + 1j * rng.choice(levels, count)
+        source = ("y" if pol == "x" else "x") if case["swap"] else pol
+        train_re, train_im = frame.training(source)
+        pilot_re, pilot_im = frame.pilots(source)
+        for index in range(case["frames"]):
+            origin = start + index * FRAME
+            if case["training"][index]:
+                data[origin:origin + 240] = train_re + 1j * train_im
+            for j in range(2, 128):
+                data[origin + BLOCK * j] = pilot_re[j - 2] + 1j * pilot_im[j - 2]
+        streams[pol] = data
+
+    # Common carrier, independent noise
+    sigma2 = 2 * np.pi * cases.LINEWIDTH / BAUD
+    phase = np.cumsum(rng.normal(0, np.sqrt(sigma2), count)) / (2 * np.pi)
+    phase += case["freq"] / BAUD * np.arange(count) + rng.uniform(0, 1)
+    sigma = np.sqrt(2 * 572 ** 2 / (2 * 10 ** (cases.ESN0_DB / 10)))
+    columns = []
+    for pol in ("x", "y"):
+        rx = streams[pol] * np.exp(2j * np.pi * phase)
+        rx += rng.normal(0, sigma, count) + 1j * rng.normal(0, sigma, count)
+        columns.append(np.clip(np.floor(rx.real + 0.5), -2048, 2047).astype(np.int64))
+        columns.append(np.clip(np.floor(rx.imag + 0.5), -2048, 2047).astype(np.int64))
+
+    np.save(out / "columns.npy", np.array(columns))
+    per_beat = BLOCK // args.block_beats
+    beats = count // per_beat
+    with open(out / "in.hex", "w") as handle:
+        for beat in range(beats):
+            word = 0
+            lo = beat * per_beat
+            for part in columns:
+                chunk = 0
+                for k, value in enumerate(part[lo:lo + per_beat]):
+                    chunk |= (int(value) & 0xFFF) << (12 * k)
+                word = (word << (12 * per_beat)) | chunk
+            handle.write(f"{word:x}\n")
+    with open(out / "params.hex", "w") as handle:
+        for value in (beats, cases.THRESH, cases.MISS_LIMIT):
+            handle.write(f"{value:x}\n")
+    expect = dict(start=start, frames=case["frames"], training=case["training"],
+                  swap=case["swap"], freq=case["freq"], blocks=count // BLOCK)
+    (out / "expect.json").write_text(json.dumps(expect))
+    print(f"gen: wrote {beats} beats to {out}/in.hex")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,31 @@
+"""Compare the rk_sync events with the transaction-level model"""
+
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+BLOCK = 120
+
+
+def model_events(out, settings):
+    """Lock changes (value, first block that sees it - 1), counts and words from rk_model.sync."""
+    from rk_model import sync as model_sync
+    columns = np.load(out / "columns.npy")
+    model = model_sync.Sync(thresh=settings.THRESH, miss_limit=settings.MISS_LIMIT)
+    lock = False
+    found = {"lock": [], "frame": 0, "miss": 0, "loss": 0, "freq": []}
+    for block in range(columns.shape[1] // BLOCK):
+        part = slice(block * BLOCK, (block + 1) * BLOCK)
+        result = model.process(block & 0xFF, *(columns[k][part] for k in range(4)))
+        if result["frame_lock"] != lock:
+            lock = result["frame_lock"]
+            found["lock"].append((int(lock), block - 1))
+        found["frame"] += int(result["frame_event"])
+        found["miss"] += int(result["frame_miss_event"])
+        found["loss"] += int(result["frame_loss_event"])
+        if result["freq"] is not None:
+            found["freq"].append((int(result["freq"][0]), int(result["freq"][1])))
+    return found

@@ -1,0 +1,152 @@
+// rk_sync unit testbench
+
+
+module tb_sync #(
+    parameter LANE_SAMPLES = 16,
+    parameter BLOCK_BEATS  = 4
+);
+
+  localparam SY = 120 / BLOCK_BEATS;
+  localparam BUS_W = SY * 12;
+  localparam MAX_BEATS = 32768;
+  localparam WATCHDOG = 200000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic s_valid = 1'b0;
+  logic [1:0] s_beat = '0;
+  logic [7:0] s_tag = '0;
+  logic [BUS_W-1:0] s_x_re = '0;
+  logic [BUS_W-1:0] s_x_im = '0;
+  logic [BUS_W-1:0] s_y_re = '0;
+  logic [BUS_W-1:0] s_y_im = '0;
+  logic [15:0] cfg_thresh = 16'h0400;
+  logic [3:0] cfg_miss_limit = 4'd3;
+  logic restart = 1'b0;
+  logic hold = 1'b0;
+
+  wire frame_lock;
+  wire [6:0] frame_sym;
+  wire [7:0] frame_ref_tag;
+  wire frame_event;
+  wire frame_miss_event;
+  wire frame_loss_event;
+  wire [20:0] freq_word;
+  wire [7:0] freq_tag;
+  wire freq_upd;
+
+  logic [4*BUS_W-1:0] beats_mem[MAX_BEATS];
+  logic [31:0] params[4];
+  string out_dir;
+  int event_file;
+  int total_beats;
+  int block_in = 0;
+  int locks = 0;
+  logic lock_seen = 1'b0;
+  longint cycle = 0;
+
+  rk_sync #(
+      .LANE_SAMPLES(LANE_SAMPLES),
+      .BLOCK_BEATS (BLOCK_BEATS)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_valid         (s_valid),
+      .s_beat          (s_beat),
+      .s_tag           (s_tag),
+      .s_x_re          (s_x_re),
+      .s_x_im          (s_x_im),
+      .s_y_re          (s_y_re),
+      .s_y_im          (s_y_im),
+      .cfg_thresh      (cfg_thresh),
+      .cfg_miss_limit  (cfg_miss_limit),
+      .restart         (restart),
+      .hold            (hold),
+      .frame_lock      (frame_lock),
+      .frame_sym       (frame_sym),
+      .frame_ref_tag   (frame_ref_tag),
+      .frame_event     (frame_event),
+      .frame_miss_event(frame_miss_event),
+      .frame_loss_event(frame_loss_event),
+      .freq_word       (freq_word),
+      .freq_tag        (freq_tag),
+      .freq_upd        (freq_upd)
+  );
+
+  always #1 clk = ~clk;
+
+  // Watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $fatal(1, "FAIL watchdog at cycle %0d, block %0d", cycle, block_in);
+    end
+  end
+
+  // Log lock changes and events against the input block
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (frame_lock !== lock_seen) begin
+        $fwrite(event_file, "lock %0d %0d %0d %0d\n", frame_lock, block_in, frame_sym,
+                frame_ref_tag);
+        $display("tb_sync: frame_lock %0d at block %0d, sym %0d, ref %0d", frame_lock, block_in,
+                 frame_sym, frame_ref_tag);
+        if (frame_lock && frame_sym > 7'd119) begin
+          $fatal(1, "FAIL frame_sym %0d out of range", frame_sym);
+        end
+        lock_seen <= frame_lock;
+      end
+      if (frame_event) $fwrite(event_file, "frame %0d\n", block_in);
+      if (frame_miss_event) $fwrite(event_file, "miss %0d\n", block_in);
+      if (frame_loss_event) $fwrite(event_file, "loss %0d\n", block_in);
+      if (freq_upd) begin
+        $fwrite(event_file, "freq %0d %0d %0d\n", $signed(freq_word), freq_tag, block_in);
+        $display("tb_sync: freq_word %0d for tag %0d at block %0d", $signed(freq_word), freq_tag,
+                 block_in);
+      end
+    end
+  end
+
+  task automatic drive_beat(input int index);
+    @(negedge clk);
+    s_valid = 1'b1;
+    s_beat = 2'(index % BLOCK_BEATS);
+    s_tag = 8'(index / BLOCK_BEATS);
+    block_in = index / BLOCK_BEATS;
+    {s_x_re, s_x_im, s_y_re, s_y_im} = beats_mem[index];
+    @(negedge clk);
+    s_valid = 1'b0;
+    if (BLOCK_BEATS > 1) begin
+      repeat ($urandom_range(2, 0)) @(negedge clk);
+    end else if ($urandom_range(15, 0) == 0) begin
+      @(negedge clk);
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("out=%s", out_dir)) out_dir = ".";
+    $readmemh({out_dir, "/params.hex"}, params);
+    $readmemh({out_dir, "/in.hex"}, beats_mem);
+    total_beats = int'(params[0]);
+    cfg_thresh = params[1][15:0];
+    cfg_miss_limit = params[2][3:0];
+    event_file = $fopen({out_dir, "/events.txt"}, "w");
+    $display("tb_sync: %0d beats, SY=%0d", total_beats, SY);
+
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+
+    for (int index = 0; index < total_beats; index++) begin
+      drive_beat(index);
+      if (index % (BLOCK_BEATS * 128) == 0) begin
+        $display("tb_sync: frame %0d in, lock %0d", index / (BLOCK_BEATS * 128), frame_lock);
+      end
+    end
+    repeat (200) @(negedge clk);
+    $fclose(event_file);
+    $display("PASS tb_sync: %0d beats driven, events in events.txt", total_beats);
+    $finish;
+  end
+
+endmodule

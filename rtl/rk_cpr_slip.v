@@ -1,0 +1,253 @@
+// Pilot-aided slip decision
+
+`include "rk_defs.vh"
+
+module rk_cpr_slip #(
+    parameter SY = 120,
+    parameter BLOCK_BEATS = 1,
+    parameter [255:0] REFERENCE = 256'd0
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire             in_valid,
+    input  wire [      1:0] in_beat,
+    input  wire [      7:0] in_tag,
+    input  wire             in_lock,
+    input  wire [      6:0] in_sym,
+    input  wire [      6:0] in_ref,
+    input  wire [SY*12-1:0] in_re,
+    input  wire [SY*12-1:0] in_im,
+    input  wire [      3:0] cfg_blocks_log2,
+    output reg              slip_event,
+    output reg              offset_set,
+    output reg  [      1:0] offset_value,
+    output reg  [      7:0] offset_tag
+);
+
+  localparam SYM_W = 12;
+  localparam signed [8:0] SY_POSITION = {2'b00, SY[6:0]};
+  localparam [7:0] SY_INDEX = {1'b0, SY[6:0]};
+  localparam GROUPS = (SY + 15) / 16;
+  localparam Z_W = 14;
+  localparam ACC_W = 22;
+  localparam [7:0] EFFECT = `RK_EP_SLIP;
+  localparam [1:0] LAST_BEAT = (BLOCK_BEATS == 4) ? 2'd3 : 2'd0;
+
+  reg         [GROUPS*SYM_W-1:0] pick_re_reg;
+  reg         [GROUPS*SYM_W-1:0] pick_im_reg;
+  reg         [             2:0] pick_group_reg;
+  reg                            pick_hit_reg;
+  reg         [             6:0] pick_frame_reg;
+  reg         [       SYM_W-1:0] pilot_re_reg;
+  reg         [       SYM_W-1:0] pilot_im_reg;
+  reg         [             1:0] pilot_code_reg;
+  reg                            pilot_hit_reg;
+  reg         [           Z_W:0] block_u_reg;
+  reg         [           Z_W:0] block_v_reg;
+  reg         [       ACC_W-1:0] sum_u_reg;
+  reg         [       ACC_W-1:0] sum_v_reg;
+  reg         [             7:0] count_reg;
+  reg                            clean_reg;
+  reg                            pend_reg;
+  reg         [             7:0] pend_tag_reg;
+  reg         [             1:0] offset_reg;
+
+  wire signed [             8:0] position;
+  wire                           in_beat_hit;
+  wire        [             6:0] frame_block;
+  wire                           pick_valid;
+  wire                           pilot_valid;
+  wire                           block_valid;
+  wire                           block_done;
+  wire        [             1:0] pilot_beat;
+  wire        [             1:0] block_beat;
+  wire        [             7:0] block_tag;
+  wire                           block_lock;
+  wire        [             6:0] block_frame;
+  wire        [             6:0] pilot_frame;
+
+  genvar g;
+
+  // Locate the pilot in this beat
+  assign position = {2'b00, in_sym} - {2'b00, in_beat * SY[6:0]};
+  assign in_beat_hit = in_lock & (position >= 9'sd0) & (position < SY_POSITION);
+  assign frame_block = in_tag[6:0] - in_ref;
+
+  // Select within groups of sixteen
+  generate
+    for (g = 0; g < GROUPS; g = g + 1) begin : g_pick
+      wire [3:0] offset = position[3:0];
+      localparam [7:0] BASE = g * 16;
+      wire [7:0] index = BASE + {4'd0, offset};
+      wire [7:0] safe = (index < SY_INDEX) ? index : 8'd0;
+
+      always @(posedge clk) begin
+        pick_re_reg[g*SYM_W+:SYM_W] <= in_re[safe*SYM_W+:SYM_W];
+        pick_im_reg[g*SYM_W+:SYM_W] <= in_im[safe*SYM_W+:SYM_W];
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    pick_group_reg <= position[6:4];
+    pick_hit_reg   <= in_beat_hit;
+    pick_frame_reg <= frame_block;
+  end
+
+  rk_delay_ctl #(
+      .WIDTH(1),
+      .DEPTH(1)
+  ) u_pick_valid (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (in_valid),
+      .out_data(pick_valid)
+  );
+
+  // Select and look up the reference
+  always @(posedge clk) begin
+    pilot_re_reg   <= pick_re_reg[pick_group_reg*SYM_W+:SYM_W];
+    pilot_im_reg   <= pick_im_reg[pick_group_reg*SYM_W+:SYM_W];
+    pilot_code_reg <= REFERENCE[pick_frame_reg*2+:2];
+    pilot_hit_reg  <= pick_hit_reg & pick_valid;
+  end
+
+  rk_delay_ctl #(
+      .WIDTH(1),
+      .DEPTH(2)
+  ) u_pilot_valid (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (in_valid),
+      .out_data(pilot_valid)
+  );
+
+  rk_delay #(
+      .WIDTH(2),
+      .DEPTH(2)
+  ) u_pilot_beat (
+      .clk     (clk),
+      .in_data (in_beat),
+      .out_data(pilot_beat)
+  );
+
+  // Strip the modulation and rotate by 45 degrees
+  wire signed [Z_W-1:0] strip_re = (pilot_code_reg[0] ? -$signed(
+      {{2{pilot_re_reg[SYM_W-1]}}, pilot_re_reg}
+  ) : $signed(
+      {{2{pilot_re_reg[SYM_W-1]}}, pilot_re_reg}
+  )) + (pilot_code_reg[1] ? -$signed(
+      {{2{pilot_im_reg[SYM_W-1]}}, pilot_im_reg}
+  ) : $signed(
+      {{2{pilot_im_reg[SYM_W-1]}}, pilot_im_reg}
+  ));
+  wire signed [Z_W-1:0] strip_im = (pilot_code_reg[0] ? -$signed(
+      {{2{pilot_im_reg[SYM_W-1]}}, pilot_im_reg}
+  ) : $signed(
+      {{2{pilot_im_reg[SYM_W-1]}}, pilot_im_reg}
+  )) - (pilot_code_reg[1] ? -$signed(
+      {{2{pilot_re_reg[SYM_W-1]}}, pilot_re_reg}
+  ) : $signed(
+      {{2{pilot_re_reg[SYM_W-1]}}, pilot_re_reg}
+  ));
+  wire signed [Z_W:0] beat_u = pilot_hit_reg ? strip_re - strip_im : $signed({(Z_W + 1) {1'b0}});
+  wire signed [Z_W:0] beat_v = pilot_hit_reg ? strip_re + strip_im : $signed({(Z_W + 1) {1'b0}});
+
+  // Collect the pilot of the block
+  always @(posedge clk) begin
+    if (!pilot_valid) begin
+      block_u_reg <= block_u_reg;
+      block_v_reg <= block_v_reg;
+    end else if (pilot_beat == 2'd0) begin
+      block_u_reg <= beat_u;
+      block_v_reg <= beat_v;
+    end else begin
+      block_u_reg <= block_u_reg + beat_u;
+      block_v_reg <= block_v_reg + beat_v;
+    end
+  end
+
+  rk_delay_ctl #(
+      .WIDTH(1),
+      .DEPTH(3)
+  ) u_block_valid (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data (in_valid),
+      .out_data(block_valid)
+  );
+
+  rk_delay #(
+      .WIDTH(2 + 8 + 1 + 7),
+      .DEPTH(3)
+  ) u_block_label (
+      .clk     (clk),
+      .in_data ({in_beat, in_tag, in_lock, frame_block}),
+      .out_data({block_beat, block_tag, block_lock, block_frame})
+  );
+
+  assign block_done  = block_valid & (block_beat == LAST_BEAT);
+  assign pilot_frame = block_frame;
+
+  // Sum the group and decide
+  wire [2:0] log2_clamped = (cfg_blocks_log2 == 4'd0) ? 3'd1 :
+      (cfg_blocks_log2 > 4'd7) ? 3'd7 : cfg_blocks_log2[2:0];
+  wire [7:0] group_size = 8'd1 << log2_clamped;
+  wire [6:0] group_mask = group_size[6:0] - 7'd1;
+  wire group_start = (pilot_frame & group_mask) == 7'd0;
+  wire group_end = (pilot_frame & group_mask) == group_mask;
+  wire block_clean = ~(pend_reg & (block_tag != pend_tag_reg));
+  wire signed [ACC_W-1:0] block_u_wide = {{(ACC_W - Z_W - 1) {block_u_reg[Z_W]}}, block_u_reg};
+  wire signed [ACC_W-1:0] block_v_wide = {{(ACC_W - Z_W - 1) {block_v_reg[Z_W]}}, block_v_reg};
+  wire [ACC_W-1:0] sum_u_next = group_start ? block_u_wide : sum_u_reg + block_u_wide;
+  wire [ACC_W-1:0] sum_v_next = group_start ? block_v_wide : sum_v_reg + block_v_wide;
+  wire [7:0] count_next = group_start ? 8'd1 : count_reg + 8'd1;
+  wire clean_next = group_start ? block_clean : clean_reg & block_clean;
+  wire decide = block_lock & group_end & (count_next == group_size) & clean_next;
+  wire [1:0] quadrant = {sum_v_next[ACC_W-1], sum_u_next[ACC_W-1] ^ sum_v_next[ACC_W-1]};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_reg <= 8'd0;
+      clean_reg <= 1'b0;
+      pend_reg <= 1'b0;
+      pend_tag_reg <= 8'd0;
+      offset_reg <= 2'd0;
+      slip_event <= 1'b0;
+      offset_set <= 1'b0;
+      offset_value <= 2'd0;
+      offset_tag <= 8'd0;
+    end else begin
+      slip_event <= 1'b0;
+      offset_set <= 1'b0;
+      if (block_done) begin
+        if (pend_reg & (block_tag == pend_tag_reg)) begin
+          pend_reg <= 1'b0;
+        end
+        if (!block_lock) begin
+          count_reg <= 8'd0;
+        end else begin
+          count_reg <= count_next;
+          clean_reg <= clean_next;
+        end
+        if (decide && quadrant != 2'd0) begin
+          slip_event <= 1'b1;
+          offset_set <= 1'b1;
+          offset_reg <= offset_reg + quadrant;
+          offset_value <= offset_reg + quadrant;
+          offset_tag <= block_tag + EFFECT;
+          pend_reg <= 1'b1;
+          pend_tag_reg <= block_tag + EFFECT;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (block_done) begin
+      sum_u_reg <= sum_u_next;
+      sum_v_reg <= sum_v_next;
+    end
+  end
+
+endmodule
