@@ -1,0 +1,198 @@
+// rk_rx port checker
+
+module rk_rx_chk #(
+    // verilator lint_off UNUSEDPARAM
+    // Kept so that the bind passes both parameters of the top
+    parameter int LANE_SAMPLES = 16,
+    // verilator lint_on UNUSEDPARAM
+    parameter int BLOCK_BEATS  = 4
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        s_axil_awvalid,
+    input logic        s_axil_awready,
+    input logic [11:0] s_axil_awaddr,
+    input logic [ 2:0] s_axil_awprot,
+    input logic        s_axil_wvalid,
+    input logic        s_axil_wready,
+    input logic [31:0] s_axil_wdata,
+    input logic [ 3:0] s_axil_wstrb,
+    input logic        s_axil_bvalid,
+    input logic        s_axil_bready,
+    input logic [ 1:0] s_axil_bresp,
+    input logic        s_axil_arvalid,
+    input logic        s_axil_arready,
+    input logic [11:0] s_axil_araddr,
+    input logic [ 2:0] s_axil_arprot,
+    input logic        s_axil_rvalid,
+    input logic        s_axil_rready,
+    input logic [31:0] s_axil_rdata,
+    input logic [ 1:0] s_axil_rresp,
+    input logic        m_llr_valid,
+    input logic        m_llr_sof,
+    input logic [ 6:0] m_llr_sof_pos
+);
+
+  localparam logic [11:0] CTRL_ADDR = 12'h008;
+  localparam int SOFT_RESET_CYCLES = 64;
+  localparam int SY = 120 / BLOCK_BEATS;
+
+  // Write and read bookkeeping
+  logic        [11:0] write_addr_queue                         [$];
+  logic        [31:0] write_data_queue                         [$];
+  logic        [ 3:0] write_strb_queue                         [$];
+  int unsigned        aw_count;
+  int unsigned        w_count;
+  int unsigned        b_count;
+  int unsigned        ar_count;
+  int unsigned        r_count;
+  logic               response_open;
+
+  // Datapath reset as firmware sees it through CTRL
+  logic               dp_enable;
+  int unsigned        soft_remaining;
+  logic               dp_active;
+  logic               rst_low_prev;
+  logic               rst_low_prev2;
+  int unsigned        beat;
+
+  // Check nothing until three reset cycles have set the design and this checker
+  // verilator lint_off PROCASSINIT
+  int unsigned        reset_cycles = 0;
+  bit                 armed = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  wire                aw_hs = s_axil_awvalid && s_axil_awready;
+  wire                w_hs = s_axil_wvalid && s_axil_wready;
+  wire                b_hs = s_axil_bvalid && s_axil_bready;
+  wire                ar_hs = s_axil_arvalid && s_axil_arready;
+  wire                r_hs = s_axil_rvalid && s_axil_rready;
+
+  // dp_rst_n follows a CTRL write in the first cycle of its write response
+  always @(posedge clk) begin
+    logic first_response;
+    logic active;
+
+    first_response = s_axil_bvalid && !response_open;
+    if (!rst_n) begin
+      // dp_rst_n is registered, so the first cycle of rst_n keeps the previous state
+      active = rst_low_prev || dp_active;
+      write_addr_queue.delete();
+      write_data_queue.delete();
+      write_strb_queue.delete();
+      aw_count <= 0;
+      w_count <= 0;
+      b_count <= 0;
+      ar_count <= 0;
+      r_count <= 0;
+      response_open <= 1'b0;
+      dp_enable <= 1'b0;
+      soft_remaining <= 0;
+      beat <= 0;
+    end else begin
+      int unsigned remaining;
+      logic enable;
+
+      if (aw_hs) write_addr_queue.push_back(s_axil_awaddr);
+      if (w_hs) begin
+        write_data_queue.push_back(s_axil_wdata);
+        write_strb_queue.push_back(s_axil_wstrb);
+      end
+      aw_count <= aw_count + aw_hs;
+      w_count <= w_count + w_hs;
+      b_count <= b_count + b_hs;
+      ar_count <= ar_count + ar_hs;
+      r_count <= r_count + r_hs;
+      response_open <= s_axil_bvalid && !s_axil_bready;
+
+      remaining = soft_remaining;
+      enable = dp_enable;
+      if (first_response && write_addr_queue.size() != 0 && write_data_queue.size() != 0) begin
+        if (write_addr_queue[0] == CTRL_ADDR && s_axil_bresp == 2'b00 && write_strb_queue[0][0]) begin
+          enable = write_data_queue[0][0];
+          if (write_data_queue[0][1]) remaining = SOFT_RESET_CYCLES;
+        end
+        void'(write_addr_queue.pop_front());
+        void'(write_data_queue.pop_front());
+        void'(write_strb_queue.pop_front());
+      end
+      active = !enable || remaining != 0;
+      if (remaining != 0) remaining--;
+      soft_remaining <= remaining;
+      dp_enable <= enable;
+
+      if (m_llr_valid) beat <= (beat == BLOCK_BEATS - 1) ? 0 : beat + 1;
+      else if (dp_active) beat <= 0;
+    end
+    dp_active <= active;
+    rst_low_prev <= !rst_n;
+    rst_low_prev2 <= rst_low_prev;
+    if (!rst_n && reset_cycles < 3) reset_cycles <= reset_cycles + 1;
+    if (reset_cycles == 3) armed <= 1'b1;
+  end
+
+  // Nothing accepted during the hardware reset
+  no_accept_in_reset :
+  assert property (@(posedge clk) disable iff (!armed) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready)
+  else $error("AXI ready asserted during rst_n");
+
+  no_response_after_reset :
+  assert property (@(posedge clk) disable iff (!armed) rst_low_prev |-> !s_axil_bvalid && !s_axil_rvalid)
+  else $error("AXI response in the cycle after rst_n");
+
+  // No LLR beat once a reset has reached the demapper
+  no_llr_in_reset :
+  assert property (@(posedge clk) disable iff (!armed) (rst_low_prev2 || dp_active) |-> !m_llr_valid)
+  else $error("m_llr_valid during a reset");
+
+  // Valid held with stable payload until ready
+  property held(valid, ready, payload);
+    @(posedge clk) disable iff (!rst_n || !armed) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
+  aw_held :
+  assert property (held(s_axil_awvalid, s_axil_awready, {s_axil_awaddr, s_axil_awprot}))
+  else $error("awvalid or awaddr changed before awready");
+
+  w_held :
+  assert property (held(s_axil_wvalid, s_axil_wready, {s_axil_wdata, s_axil_wstrb}))
+  else $error("wvalid or wdata changed before wready");
+
+  ar_held :
+  assert property (held(s_axil_arvalid, s_axil_arready, {s_axil_araddr, s_axil_arprot}))
+  else $error("arvalid or araddr changed before arready");
+
+  b_held :
+  assert property (held(s_axil_bvalid, s_axil_bready, s_axil_bresp))
+  else $error("bvalid or bresp changed before bready");
+
+  r_held :
+  assert property (held(s_axil_rvalid, s_axil_rready, {s_axil_rdata, s_axil_rresp}))
+  else $error("rvalid or rdata changed before rready");
+
+  // One response per access
+  b_has_access :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) s_axil_bvalid |-> aw_count > b_count && w_count > b_count)
+  else $error("write response without an accepted write");
+
+  r_has_access :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) s_axil_rvalid |-> ar_count > r_count)
+  else $error("read response without an accepted read");
+
+  // Beats of a block on consecutive cycles unless a reset cuts the block
+  block_consecutive :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed || dp_active) beat != 0 |-> m_llr_valid)
+  else $error("gap inside an LLR block at beat %0d", beat);
+
+  sof_in_beat :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) m_llr_valid && m_llr_sof |-> int'(m_llr_sof_pos) < SY)
+  else $error("m_llr_sof_pos %0d outside the beat", m_llr_sof_pos);
+
+endmodule
+
+bind rk_rx rk_rx_chk #(
+    .LANE_SAMPLES(LANE_SAMPLES),
+    .BLOCK_BEATS (BLOCK_BEATS)
+) rk_rx_chk_inst (.*);

@@ -1,0 +1,263 @@
+#!/usr/bin/env python3
+"""Check an rk_rx top-level run against the model and report BER"""
+import argparse
+import re
+import sys
+from pathlib import Path
+
+import numpy as np
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[1]
+sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+import gen  # noqa: E402
+import rk_ber  # noqa: E402
+import rk_channel as channel  # noqa: E402
+import rk_float  # noqa: E402
+
+MAX_REPORTS = 10
+COMMAND = re.compile(r"command (\w+) segment (\d+) tags ([0-9a-f]{6}) block (\d+) seen (\d+) at (\d+)")
+
+
+def read_dump(path, block_beats):
+    """LLR beats seen by the sink, grouped per segment into whole blocks."""
+    sy = 120 // block_beats
+    segments = {}
+    for line in path.read_text().split("\n"):
+        if not line.strip():
+            continue
+        fields = line.split()
+        if len(fields) != 8:
+            raise SystemExit(f"{path.name}: unparsed line {line[:80]}")
+        segment, block, beat, sof, position, qam16 = (int(value) for value in fields[:6])
+        words = [int(value, 16) for value in fields[6:]]
+        llrs = []
+        for word in words:
+            values = np.array([(word >> (5 * n)) & 0x1F for n in range(4 * sy)], dtype=np.int64)
+            llrs.append(np.where(values >= 16, values - 32, values).reshape(sy, 4))
+        blocks = segments.setdefault(segment, {})
+        entry = blocks.setdefault(block, dict(llr_x=[None] * block_beats, llr_y=[None] * block_beats,
+                                              sof=0, sof_pos=0, qam16=qam16))
+        entry["llr_x"][beat] = llrs[0]
+        entry["llr_y"][beat] = llrs[1]
+        if sof:
+            entry["sof"] = 1
+            entry["sof_pos"] = beat * sy + position
+    out = {}
+    for segment, blocks in segments.items():
+        whole = []
+        for index in sorted(blocks):
+            entry = blocks[index]
+            if any(part is None for part in entry["llr_x"]):
+                break
+            entry["llr_x"] = np.concatenate(entry["llr_x"])
+            entry["llr_y"] = np.concatenate(entry["llr_y"])
+            whole.append(entry)
+        out[segment] = whole
+    return out
+
+
+def read_events(path):
+    lines = path.read_text().split("\n")
+    commands = [COMMAND.search(line) for line in lines]
+    return lines, [match for match in commands if match]
+
+
+def compare(seen, expected, label):
+    """Bit-exact comparison of LLR blocks, first mismatches reported."""
+    count = min(len(seen), len(expected))
+    reports = 0
+    bad_blocks = 0
+    for index in range(count):
+        got, want = seen[index], expected[index]
+        bad = False
+        for pol in ("llr_x", "llr_y"):
+            diff = np.argwhere(np.asarray(got[pol]) != np.asarray(want[pol]).reshape(120, 4))
+            if diff.size:
+                bad = True
+                symbol, llr = diff[0]
+                if reports < MAX_REPORTS:
+                    print(f"{label}: block {index} {pol} symbol {symbol} LLR {llr}: expected "
+                          f"{np.asarray(want[pol]).reshape(120, 4)[symbol]} seen {got[pol][symbol]}")
+                    reports += 1
+        sideband_seen = (got["sof"], got["sof_pos"] if got["sof"] else 0, got["qam16"])
+        sideband_want = (int(want["sof"]), int(want["sof_pos"]) if want["sof"] else 0, int(want["qam16"]))
+        if sideband_seen != sideband_want:
+            bad = True
+            if reports < MAX_REPORTS:
+                print(f"{label}: block {index} sideband expected {sideband_want} seen {sideband_seen}")
+                reports += 1
+        bad_blocks += bad
+    print(f"{label}: {count} blocks compared, {bad_blocks} differ", flush=True)
+    return bad_blocks == 0 and count > 0
+
+
+def command_events(match, plan, cd_re, cd_im):
+    """Chain events for one logged command, with the tag that the hardware gave."""
+    name = match.group(1)
+    tags = int(match.group(3), 16)
+    at = int(match.group(6))
+    alt_re, alt_im = gen.rotate_j(cd_re, cd_im)
+    bins = np.arange(256)
+    weight_re = np.full(256, gen.SWAP_WEIGHT[0])
+    weight_im = np.full(256, gen.SWAP_WEIGHT[1])
+    zeros = np.zeros(256, dtype=np.int64)
+    weights = [dict(at=at, kind="w_write", entry=entry, bins=bins,
+                    re=weight_re if entry in (0, 3) else zeros, im=weight_im if entry in (0, 3) else zeros)
+               for entry in range(4)]
+    cd_load = dict(at=at, kind="cd_load", bank=0, re=alt_re, im=alt_im)
+    if name == "cd_swap":
+        return [cd_load, dict(at=at, kind="cd_swap", tag=tags & 0xFF)]
+    if name == "mimo_swap":
+        return weights + [dict(at=at, kind="mimo_swap", tag=(tags >> 8) & 0xFF)]
+    if name == "joint_swap":
+        return weights + [cd_load, dict(at=at, kind="cd_swap", tag=tags & 0xFF),
+                          dict(at=at, kind="mimo_swap", tag=tags & 0xFF)]
+    if name == "commit":
+        values = {"fft_scale_cd_fwd": plan["fft_scale_new"] & 0xFF, "fft_scale_mimo_inv": plan["fft_scale_new"] >> 8}
+        if config_switches(plan):
+            values["mode_qam16"] = 1
+        return [dict(at=at, kind="commit", tag=(tags >> 16) & 0xFF, values=values)]
+    raise SystemExit(f"unknown command {name} in events.txt")
+
+
+def config_switches(plan):
+    return gen.CASES[plan["case"]].get("channel", {}).get("switch_symbol") is not None
+
+
+def hardware_bits(blocks, qam16):
+    llr_x = np.concatenate([block["llr_x"] for block in blocks])
+    llr_y = np.concatenate([block["llr_y"] for block in blocks])
+    width = 4 if qam16 else 2
+    return np.stack([llr_x[:, :width], llr_y[:, :width]]) < 0
+
+
+def hardware_ber(blocks, tx, config):
+    """Payload BER of the LLR stream, aligned on its first frame start."""
+    starts = [index * 120 + block["sof_pos"] for index, block in enumerate(blocks) if block["sof"]]
+    if not starts:
+        return None
+    width = channel.bits_per_symbol(config.modulation)
+    bits = hardware_bits(blocks, config.modulation == "16qam")
+    stream = np.arange(bits.shape[1])
+    # Take the frame alignment with the lowest error rate over at least half of the stream
+    candidates = []
+    for frame_start in np.flatnonzero(tx.frame_index == 0):
+        index = stream - starts[0] + frame_start
+        valid = (stream >= starts[0]) & (index >= 0) & (index < tx.bits.shape[1])
+        valid &= tx.payload[np.clip(index, 0, tx.payload.size - 1)]
+        if not valid.any():
+            continue
+        sent = tx.bits[:, index[valid], :width].astype(bool)
+        candidates.append((int(np.count_nonzero(sent != bits[:, valid])), sent.size))
+    if not candidates:
+        return None
+    longest = max(total for _, total in candidates)
+    best = min((errors / total, errors, total) for errors, total in candidates if total >= longest // 2)
+    best = best[1:]
+    return best
+
+
+def report_ber(out, blocks, plan, config):
+    data = np.load(out / "channel.npz")
+    tx = channel.ChannelOutput(config=config, adc=data["adc"], field=None, symbols=None, bits=data["bits"],
+                               payload=data["payload"], frame_index=data["frame_index"], scale=1.0, clipped=0)
+    theory = float(rk_ber.theory(config.modulation, config.esn0_db))
+    print(f"theory {config.modulation} at Es/N0 {config.esn0_db} dB: BER {theory:.3e}", flush=True)
+
+    result = rk_float.receive(tx.adc, config)
+    errors, total = rk_float.payload_ber(result, tx, skip=2 * channel.FRAME_SYMBOLS)
+    float_ber = errors / total
+    print(f"float model: BER {float_ber:.3e} ({errors}/{total}), penalty "
+          f"{rk_ber.penalty_db(config.modulation, float_ber, config.esn0_db):.2f} dB against theory", flush=True)
+
+    measured = hardware_ber(blocks, tx, config)
+    if measured is None:
+        print("hardware: no frame start in the LLR stream, BER not measured")
+        return
+    errors, total = measured
+    ber = errors / total if total else float("nan")
+    penalty = rk_ber.penalty_db(config.modulation, ber, config.esn0_db)
+    float_penalty = rk_ber.penalty_db(config.modulation, float_ber, config.esn0_db)
+    print(f"hardware: BER {ber:.3e} ({errors}/{total}), penalty {penalty:.2f} dB against theory, "
+          f"{penalty - float_penalty:.2f} dB against the float model")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--lane-samples", type=int, required=True)
+    parser.add_argument("--block-beats", type=int, required=True)
+    parser.add_argument("--case", default="awgn_16qam")
+    args = parser.parse_args()
+    out = Path(args.out)
+
+    plan = gen.case_plan(args.case)
+    plan["case"] = args.case
+    config = gen.case_channel(args.case)
+    for name in ("llr.hex", "events.txt", "channel.npz", "cd_table.hex"):
+        if not (out / name).exists():
+            print(f"missing {name} in {out}")
+            return 1
+    segments = read_dump(out / "llr.hex", args.block_beats)
+    lines, commands = read_events(out / "events.txt")
+    ok = True
+
+    # Tagged commands: rerun the model with the tags the hardware gave
+    if commands:
+        data = np.load(out / "channel.npz")
+        cd_re, cd_im = channel.cd_table(config.cd_memory, rolloff=config.rolloff, pulse=config.pulse)
+        controls = gen.bring_up_controls(plan, cd_re, cd_im)
+        for match in commands:
+            segment = int(match.group(2))
+            events = command_events(match, plan, cd_re, cd_im)
+            print(f"model rerun of segment {segment} with {match.group(1)} at block {match.group(4)}", flush=True)
+            expected = gen.model_blocks(data["adc"], controls, events)
+            ok &= compare(segments.get(segment, []), expected, f"segment {segment} after {match.group(1)}")
+
+    # Stuff and slip counters against the model over the blocks that CNT_BLOCK counted
+    counted = {name: int(value) for name, value in re.findall(r"counter (\w+) (\d+)", "\n".join(lines))}
+    model_tr = out / "model_tr.txt"
+    if args.case == "dprst_mid":
+        print("counters not compared: they run on across the soft reset")
+    elif model_tr.exists() and "block" in counted and model_tr.read_text().strip():
+        events = np.array([[int(v) for v in line.split()] for line in model_tr.read_text().split("\n") if line])
+        blocks = counted["block"]
+        if blocks > len(events):
+            print(f"CNT_BLOCK {blocks} is beyond the {len(events)} blocks of the model")
+            ok = False
+        else:
+            stuff, slip = events[:blocks].sum(axis=0)
+            same = (stuff, slip) == (counted["stuff"], counted["tr_slip"])
+            print(f"counters over {blocks} blocks: stuff {counted['stuff']} (model {stuff}), "
+                  f"tr_slip {counted['tr_slip']} (model {slip})" + ("" if same else " DIFFER"))
+            ok &= same
+    else:
+        print("counters not compared: no model timing-recovery events")
+        ok = False
+
+    # Bit-identical builds
+    if args.case == "full_width":
+        other = out.parent / "16" / "llr.hex"
+        if other.exists():
+            reduced = read_dump(other, 4)
+            ok &= compare(segments.get(0, []), reduced.get(0, []), "full width against reduced width")
+        else:
+            print(f"no reduced-width run of {args.case} at {other}, builds not compared")
+
+    last = max(segments) if segments else None
+    if last is None or not segments[last]:
+        print("no LLR block was dumped")
+        return 1
+    if config.switch_symbol is None:
+        report_ber(out, segments[last], plan, config)
+    else:
+        print("BER not measured: the modulation changes within the run")
+    print("check " + ("passed" if ok else "FAILED"))
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

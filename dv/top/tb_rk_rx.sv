@@ -1,0 +1,562 @@
+// rk_rx top-level testbench
+
+// Testbench state starts from its declared value at time 0, before any task call
+// verilator lint_off PROCASSINIT
+
+`include "rk_regs.vh"
+
+module tb_rk_rx #(
+    parameter int LANE_SAMPLES = 16,
+    parameter int BLOCK_BEATS  = 4
+);
+
+  localparam int SY = 120 / BLOCK_BEATS;
+  localparam int LLR_W = SY * 20;
+  localparam logic [31:0] ID_VALUE = `RK_REG_ID_RESET;
+  localparam longint unsigned SOFT_RESET_CYCLES = `RK_SOFT_RST_LEN;
+  localparam longint unsigned COMMAND_LATENCY_BLOCKS = 255;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  logic [LANE_SAMPLES*8-1:0] s_adc_xi;
+  logic [LANE_SAMPLES*8-1:0] s_adc_xq;
+  logic [LANE_SAMPLES*8-1:0] s_adc_yi;
+  logic [LANE_SAMPLES*8-1:0] s_adc_yq;
+  logic s_axil_awvalid;
+  logic s_axil_awready;
+  logic [11:0] s_axil_awaddr;
+  logic [2:0] s_axil_awprot;
+  logic s_axil_wvalid;
+  logic s_axil_wready;
+  logic [31:0] s_axil_wdata;
+  logic [3:0] s_axil_wstrb;
+  logic s_axil_bvalid;
+  logic s_axil_bready;
+  logic [1:0] s_axil_bresp;
+  logic s_axil_arvalid;
+  logic s_axil_arready;
+  logic [11:0] s_axil_araddr;
+  logic [2:0] s_axil_arprot;
+  logic s_axil_rvalid;
+  logic s_axil_rready;
+  logic [31:0] s_axil_rdata;
+  logic [1:0] s_axil_rresp;
+  logic m_llr_valid;
+  logic [LLR_W-1:0] m_llr_x;
+  logic [LLR_W-1:0] m_llr_y;
+  logic m_llr_sof;
+  logic [6:0] m_llr_sof_pos;
+  logic m_llr_qam16;
+  logic st_frame_lock;
+  logic st_eq_lock;
+  logic st_slip;
+  logic st_clip;
+  logic st_los;
+  logic irq;
+
+  always #1 clk = ~clk;
+
+  rk_rx #(
+      .LANE_SAMPLES(LANE_SAMPLES),
+      .BLOCK_BEATS (BLOCK_BEATS)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_adc_xi      (s_adc_xi),
+      .s_adc_xq      (s_adc_xq),
+      .s_adc_yi      (s_adc_yi),
+      .s_adc_yq      (s_adc_yq),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (s_axil_awprot),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (s_axil_arprot),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .m_llr_valid   (m_llr_valid),
+      .m_llr_x       (m_llr_x),
+      .m_llr_y       (m_llr_y),
+      .m_llr_sof     (m_llr_sof),
+      .m_llr_sof_pos (m_llr_sof_pos),
+      .m_llr_qam16   (m_llr_qam16),
+      .st_frame_lock (st_frame_lock),
+      .st_eq_lock    (st_eq_lock),
+      .st_slip       (st_slip),
+      .st_clip       (st_clip),
+      .st_los        (st_los),
+      .irq           (irq)
+  );
+
+  rk_adc_driver #(
+      .LANE_SAMPLES(LANE_SAMPLES)
+  ) adc (
+      .clk    (clk),
+      .trigger(s_axil_bvalid),
+      .xi     (s_adc_xi),
+      .xq     (s_adc_xq),
+      .yi     (s_adc_yi),
+      .yq     (s_adc_yq)
+  );
+
+  rk_axil_master axi (
+      .clk    (clk),
+      .awvalid(s_axil_awvalid),
+      .awready(s_axil_awready),
+      .awaddr (s_axil_awaddr),
+      .awprot (s_axil_awprot),
+      .wvalid (s_axil_wvalid),
+      .wready (s_axil_wready),
+      .wdata  (s_axil_wdata),
+      .wstrb  (s_axil_wstrb),
+      .bvalid (s_axil_bvalid),
+      .bready (s_axil_bready),
+      .bresp  (s_axil_bresp),
+      .arvalid(s_axil_arvalid),
+      .arready(s_axil_arready),
+      .araddr (s_axil_araddr),
+      .arprot (s_axil_arprot),
+      .rvalid (s_axil_rvalid),
+      .rready (s_axil_rready),
+      .rdata  (s_axil_rdata),
+      .rresp  (s_axil_rresp)
+  );
+
+  rk_llr_sink #(
+      .BLOCK_BEATS(BLOCK_BEATS)
+  ) sink (
+      .clk          (clk),
+      .m_llr_valid  (m_llr_valid),
+      .m_llr_x      (m_llr_x),
+      .m_llr_y      (m_llr_y),
+      .m_llr_sof    (m_llr_sof),
+      .m_llr_sof_pos(m_llr_sof_pos),
+      .m_llr_qam16  (m_llr_qam16)
+  );
+
+  // Run plan written by gen.py
+  string out_dir;
+  string case_name;
+  longint unsigned plan_blocks = 0;
+  longint unsigned plan_max_cycles = 200000;
+  int plan_qam16 = 1;
+  int plan_noise_scale = 'h100;
+  int plan_lock = 1;
+  int plan_freeze = 0;
+  longint unsigned plan_event_block = 0;
+  longint unsigned plan_progress = 2000;
+  int plan_fft_scale = 'h5555;
+  int plan_fft_scale_new = 'h5555;
+  int plan_reset_cycles = 8;
+  int slips = 0;
+  bit clip_seen = 1'b0;
+  bit irq_seen = 1'b0;
+  bit los_seen = 1'b0;
+  int events = 0;
+
+  // Cycle count, advanced at the falling edge so it names the current cycle
+  longint unsigned cycle = 0;
+  longint unsigned first_bvalid_cycle = 0;
+  logic bvalid_seen = 1'b0;
+  longint unsigned blocks_at_counter_reset = 0;
+  longint unsigned blocks_after_command = 0;
+  longint unsigned segment_start_cycle = 0;
+  bit frame_lock_seen = 1'b0;
+  bit eq_lock_seen = 1'b0;
+  int segment = -1;
+
+  always @(negedge clk) begin
+    cycle <= cycle + 1;
+    if (s_axil_bvalid && !bvalid_seen) first_bvalid_cycle <= cycle;
+    bvalid_seen <= s_axil_bvalid;
+    // Watch the status port only once the datapath has been enabled
+    if (segment >= 0) begin
+      if (st_frame_lock === 1'b1) frame_lock_seen <= 1'b1;
+      if (st_eq_lock === 1'b1) eq_lock_seen <= 1'b1;
+      if (st_slip === 1'b1) slips <= slips + 1;
+      if (st_clip === 1'b1) clip_seen <= 1'b1;
+      if (irq === 1'b1) irq_seen <= 1'b1;
+      if (st_los === 1'b1) los_seen <= 1'b1;
+    end
+  end
+
+  // Watchdog and progress
+  always @(posedge clk) begin
+    if (cycle >= plan_max_cycles) $fatal(1, "watchdog: no end after %0d cycles", cycle);
+    if (cycle != 0 && cycle % plan_progress == 0)
+      $display(
+          "cycle %0d: segment %0d blocks %0d compared %0d frame_lock %b eq_lock %b irq %b",
+          cycle,
+          sink.segment,
+          sink.blocks,
+          sink.compared_blocks,
+          st_frame_lock,
+          st_eq_lock,
+          irq
+      );
+  end
+
+  task automatic read_plan();
+    int file;
+    string key;
+    longint value;
+
+    file = $fopen({out_dir, "/plan.txt"}, "r");
+    if (file == 0) $fatal(1, "cannot open %s/plan.txt", out_dir);
+    while ($fscanf(
+        file, "%s %d\n", key, value
+    ) == 2) begin
+      case (key)
+        "blocks": plan_blocks = value;
+        "max_cycles": plan_max_cycles = value;
+        "qam16": plan_qam16 = int'(value);
+        "noise_scale": plan_noise_scale = int'(value);
+        "lock": plan_lock = int'(value);
+        "freeze": plan_freeze = int'(value);
+        "event_block": plan_event_block = value;
+        "progress": plan_progress = value;
+        "fft_scale": plan_fft_scale = int'(value);
+        "fft_scale_new": plan_fft_scale_new = int'(value);
+        "reset_cycles": plan_reset_cycles = int'(value);
+        default: $fatal(1, "plan.txt: unknown key %s", key);
+      endcase
+    end
+    $fclose(file);
+    if (plan_blocks <= 0) $fatal(1, "plan.txt gives no block count");
+    $display("plan: %0d blocks, qam16 %0d, freeze %0d, event at block %0d, watchdog %0d cycles",
+             plan_blocks, plan_qam16, plan_freeze, plan_event_block, plan_max_cycles);
+  endtask
+
+  task automatic note(string line);
+    $fdisplay(events, "%s", line);
+    $display("event: %s", line);
+  endtask
+
+  function automatic string path(string name);
+    return {out_dir, "/", name};
+  endfunction
+
+  // Hardware reset, released with a read in the first cycle after it
+  task automatic hardware_reset(int cycles);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    adc.stop();
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+    axi.check(`RK_REG_ID, ID_VALUE);
+    note($sformatf("rst_n released cycle %0d", cycle));
+    axi.check(`RK_REG_CTRL, `RK_REG_CTRL_RESET);
+    axi.check(`RK_REG_STATUS, `RK_REG_STATUS_RESET);
+    blocks_at_counter_reset = sink.total_blocks;
+  endtask
+
+  task automatic load_cd_bank(string name);
+    int file;
+    logic [31:0] word;
+    int count;
+    int saved;
+
+    file = $fopen(path(name), "r");
+    if (file == 0) $fatal(1, "cannot open %s", path(name));
+    saved = axi.max_delay;
+    axi.max_delay = 1;
+    axi.write(`RK_REG_CD_ADDR, 32'h0);
+    count = 0;
+    while ($fscanf(
+        file, "%h\n", word
+    ) == 1) begin
+      axi.write(`RK_REG_CD_DATA, word);
+      count++;
+    end
+    $fclose(file);
+    axi.max_delay = saved;
+    if (count != 256) $fatal(1, "%s holds %0d coefficients, 256 expected", name, count);
+    axi.check(`RK_REG_CD_ADDR, 32'h0, 32'hFF);
+    note($sformatf("cd bank loaded from %s cycle %0d", name, cycle));
+  endtask
+
+  // Load j*I into the shadow weights, which needs adaptation frozen
+  task automatic load_weights(logic [13:0] scale_re, logic [13:0] scale_im);
+    int saved;
+    saved = axi.max_delay;
+    axi.max_delay = 1;
+    for (int entry = 0; entry < 4; entry++) begin
+      logic [31:0] word;
+      word = (entry == 0 || entry == 3) ? {2'b00, scale_im, 2'b00, scale_re} : 32'h0;
+      axi.write(`RK_REG_W_ADDR, 32'(entry) << 8);
+      for (int bin = 0; bin < 256; bin++) axi.write(`RK_REG_W_DATA, word);
+    end
+    axi.max_delay = saved;
+    note($sformatf("weights loaded cycle %0d", cycle));
+  endtask
+
+  function automatic logic [31:0] ctrl_word(bit enable, bit restart);
+    return (32'(enable) << `RK_CTRL_DP_EN_LSB) | (32'(restart) << `RK_CTRL_SOFT_RST_LSB) |
+        (32'(plan_freeze) << `RK_CTRL_UPD_FREEZE_LSB);
+  endfunction
+
+  task automatic configure(int qam16);
+    axi.check(`RK_REG_BUILD, (32'(BLOCK_BEATS) << `RK_BUILD_BLOCK_BEATS_LSB) | 32'(LANE_SAMPLES),
+              32'hFFF);
+    axi.write(`RK_REG_CTRL, ctrl_word(0, 0));
+    axi.write(`RK_REG_MODE, (32'(qam16) << `RK_MODE_QAM16_LSB) | (32'h1 << `RK_MODE_NOISE_OVR_LSB));
+    axi.write(`RK_REG_NOISE_SCALE, 32'(plan_noise_scale));
+    axi.write(`RK_REG_FFT_SCALE, 32'(plan_fft_scale));
+    axi.write(`RK_REG_IRQ_EN, 32'h1 << `RK_STATUS_FRAME_LOCK_LSB);
+    axi.check(`RK_REG_MODE, (32'(qam16) << `RK_MODE_QAM16_LSB) | (32'h1 << `RK_MODE_NOISE_OVR_LSB),
+              32'h3);
+  endtask
+
+  // Commands written while the datapath is in reset apply to block 0
+  task automatic command(logic [31:0] bits, output logic [31:0] tags);
+    axi.write(`RK_REG_CMD, bits);
+    axi.read(`RK_REG_CMD_TAG, tags);
+  endtask
+
+  task automatic enable_datapath();
+    segment++;
+    sink.start_segment(path("expect.hex"));
+    adc.arm(path("adc.hex"), 0);
+    // Read ID in the first cycle out of the datapath reset, which is the first cycle of bvalid
+    fork
+      axi.write(`RK_REG_CTRL, ctrl_word(1, 0));
+      begin
+        do @(negedge clk); while (!s_axil_bvalid);
+        axi.check(`RK_REG_ID, ID_VALUE);
+      end
+    join
+    segment_start_cycle = first_bvalid_cycle;
+    note($sformatf("segment %0d dp_start cycle %0d", segment, segment_start_cycle));
+    axi.check(`RK_REG_LIVE, 32'h0, 32'h1 << `RK_LIVE_SOFT_RST_LSB);
+  endtask
+
+  task automatic bring_up(int qam16);
+    logic [31:0] tags;
+    configure(qam16);
+    load_cd_bank("cd_table.hex");
+    command(32'h1 << `RK_CMD_COMMIT_LSB | 32'h1 << `RK_CMD_CD_SWAP_LSB, tags);
+    note($sformatf("command commit+cd_swap segment %0d tags %08h block reset", segment + 1, tags));
+    if (tags[7:0] != 0 || tags[23:16] != 0)
+      $fatal(1, "commands during the datapath reset must take tag 0");
+    enable_datapath();
+  endtask
+
+  task automatic soft_reset();
+    segment++;
+    adc.arm(path("adc.hex"), `RK_SOFT_RST_LEN);
+    axi.write(`RK_REG_CTRL, ctrl_word(1, 1));
+    sink.start_segment(path("expect.hex"));
+    segment_start_cycle = first_bvalid_cycle + SOFT_RESET_CYCLES;
+    note($sformatf("segment %0d dp_start cycle %0d", segment, segment_start_cycle));
+
+    // Access in the first cycle after the soft reset ends
+    while (cycle + 1 < first_bvalid_cycle + SOFT_RESET_CYCLES) @(negedge clk);
+    @(posedge clk);
+    axi.check(`RK_REG_LIVE, 32'h0, 32'h1 << `RK_LIVE_SOFT_RST_LSB);
+    note($sformatf("read after soft reset cycle %0d", cycle));
+    axi.check(`RK_REG_LIVE, 32'h1 << `RK_LIVE_CD_BANK_LSB, 32'h1 << `RK_LIVE_CD_BANK_LSB);
+  endtask
+
+  // Poll LIVE until the masked bits clear
+  task automatic wait_live_clear(logic [31:0] mask, string what);
+    logic [31:0] value;
+    do begin
+      axi.read(`RK_REG_LIVE, value);
+      if ((value & mask) != 0) axi.idle(50);
+    end while ((value & mask) != 0);
+    note($sformatf("%s cleared cycle %0d", what, cycle));
+  endtask
+
+  task automatic wait_blocks(longint unsigned count);
+    while (sink.blocks < count) @(posedge clk);
+  endtask
+
+  // Tagged command in mid-traffic, checked from its block on by check.py
+  task automatic tagged_command(string name, logic [31:0] bits, logic [4:0] field_lsb);
+    logic [31:0] tags;
+    longint unsigned seen;
+    longint unsigned block;
+    logic [7:0] tag;
+
+    seen = sink.blocks;
+    command(bits, tags);
+    tag = tags[field_lsb+:8];
+    if (bits[`RK_CMD_CD_SWAP_LSB] && bits[`RK_CMD_MIMO_SWAP_LSB] && tags[7:0] != tags[15:8])
+      $fatal(1, "%s: CD swap tag %0d and weight swap tag %0d differ", name, tags[7:0], tags[15:8]);
+    block = seen;
+    while (block[7:0] != tag) block++;
+    if (block - seen > COMMAND_LATENCY_BLOCKS)
+      $fatal(1, "%s tag %0d lies too far ahead", name, tag);
+    sink.limit(block);
+    blocks_after_command = block + 2 * 128;
+    note($sformatf(
+         "command %s segment %0d tags %06h block %0d seen %0d at %0d",
+         name,
+         segment,
+         tags & 32'hFFFFFF,
+         block,
+         seen,
+         (first_bvalid_cycle - segment_start_cycle) * LANE_SAMPLES
+         ));
+  endtask
+
+  // Every block out of timing recovery leaves as one LLR block, a pipeline later
+  task automatic read_counters();
+    logic [31:0] value;
+    longint unsigned blocks_since_counter_reset;
+    blocks_since_counter_reset = sink.total_blocks - blocks_at_counter_reset;
+    axi.read(`RK_REG_CNT_BLOCK, value);
+    note($sformatf("counter block %0d", value));
+    if (longint'(value) < blocks_since_counter_reset)
+      $fatal(1, "CNT_BLOCK %0d below the %0d LLR blocks seen", value, blocks_since_counter_reset);
+    if (longint'(value) > blocks_since_counter_reset + COMMAND_LATENCY_BLOCKS + 1)
+      $fatal(
+          1,
+          "CNT_BLOCK %0d exceeds the %0d LLR blocks seen by more than a pipeline",
+          value,
+          blocks_since_counter_reset
+      );
+    axi.read(`RK_REG_CNT_STUFF, value);
+    note($sformatf("counter stuff %0d", value));
+    axi.read(`RK_REG_CNT_TR_SLIP, value);
+    note($sformatf("counter tr_slip %0d", value));
+    axi.read(`RK_REG_CNT_OVF, value);
+    note($sformatf("counter ovf %0d", value));
+    if (value != 0) $fatal(1, "elastic stage overflowed %0d times", value);
+    axi.read(`RK_REG_STATUS, value);
+    note($sformatf("status %02h", value[7:0]));
+    axi.read(`RK_REG_FRAME_POS, value);
+    note($sformatf("frame_pos symbol %0d block %0d", value[6:0], value[14:8]));
+  endtask
+
+  // Run at least two frames past the last tagged block as well
+  task automatic run_segment(longint unsigned count);
+    wait_blocks(count > blocks_after_command ? count : blocks_after_command);
+    note($sformatf("segment %0d reached block %0d cycle %0d", segment, sink.blocks, cycle));
+  endtask
+
+  // Clear the sticky frame lock and see irq fall, since lock gives no new edge while held
+  task automatic check_irq();
+    if (!frame_lock_seen) return;
+    axi.idle(4);
+    if (!irq_seen) $fatal(1, "frame lock was reached but irq never rose");
+    axi.check(`RK_REG_STATUS, 32'h1 << `RK_STATUS_FRAME_LOCK_LSB,
+              32'h1 << `RK_STATUS_FRAME_LOCK_LSB);
+    axi.write(`RK_REG_STATUS, 32'h1 << `RK_STATUS_FRAME_LOCK_LSB);
+    axi.idle(2);
+    if (irq !== 1'b0) $fatal(1, "irq still high after STATUS.FRAME_LOCK was cleared");
+    note($sformatf("irq followed STATUS.FRAME_LOCK cycle %0d", cycle));
+  endtask
+
+  task automatic finish();
+    read_counters();
+    check_irq();
+    sink.close();
+    note($sformatf("status port: %0d slips, clip %0d, los %0d", slips, clip_seen, los_seen));
+    note($sformatf(
+         "blocks total %0d beats %0d cut %0d compared %0d mismatched beats %0d",
+         sink.total_blocks,
+         sink.total_beats,
+         sink.cut_beats,
+         sink.compared_blocks,
+         sink.mismatched_beats
+         ));
+    $fclose(events);
+    if (!sink.clean()) $fatal(1, "%0d LLR beats differ from the model", sink.mismatched_beats);
+    if (sink.compared_blocks == 0) $fatal(1, "no LLR block was compared");
+    if (plan_lock != 0 && !frame_lock_seen) $fatal(1, "frame lock was never reached");
+    $display(
+        "PASS %s LANE_SAMPLES=%0d BLOCK_BEATS=%0d: %0d blocks, %0d compared, frame lock %0d, eq lock %0d",
+        case_name, LANE_SAMPLES, BLOCK_BEATS, sink.total_blocks, sink.compared_blocks,
+        frame_lock_seen, eq_lock_seen);
+    $finish;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("out=%s", out_dir)) out_dir = ".";
+    if (!$value$plusargs("case=%s", case_name)) case_name = "awgn_16qam";
+    read_plan();
+    events = $fopen(path("events.txt"), "w");
+    sink.open_dump(path("llr.hex"));
+    $display("case %s LANE_SAMPLES=%0d BLOCK_BEATS=%0d out %s", case_name, LANE_SAMPLES,
+             BLOCK_BEATS, out_dir);
+
+    hardware_reset(plan_reset_cycles);
+    bring_up(plan_qam16);
+
+    case (case_name)
+      "awgn_16qam", "awgn_qpsk", "full_width": begin
+        run_segment(plan_blocks);
+      end
+
+      "rst_mid": begin
+        run_segment(plan_event_block);
+        hardware_reset(plan_reset_cycles);
+        bring_up(plan_qam16);
+        run_segment(plan_blocks);
+      end
+
+      "dprst_mid": begin
+        run_segment(plan_event_block);
+        soft_reset();
+        run_segment(plan_blocks);
+      end
+
+      "cd_swap": begin
+        wait_live_clear(32'h1 << `RK_LIVE_CD_SWAP_PEND_LSB, "bring-up cd swap");
+        load_cd_bank("cd_table_alt.hex");
+        run_segment(plan_event_block);
+        tagged_command("cd_swap", 32'h1 << `RK_CMD_CD_SWAP_LSB, 0);
+        run_segment(plan_blocks);
+      end
+
+      "mimo_swap": begin
+        load_weights(0, 4096);
+        run_segment(plan_event_block);
+        tagged_command("mimo_swap", 32'h1 << `RK_CMD_MIMO_SWAP_LSB, 8);
+        run_segment(plan_blocks);
+      end
+
+      "joint_swap": begin
+        load_weights(0, 4096);
+        wait_live_clear(32'h1 << `RK_LIVE_CD_SWAP_PEND_LSB, "bring-up cd swap");
+        load_cd_bank("cd_table_alt.hex");
+        run_segment(plan_event_block);
+        tagged_command("joint_swap", 32'h1 << `RK_CMD_CD_SWAP_LSB | 32'h1 << `RK_CMD_MIMO_SWAP_LSB,
+                       0);
+        run_segment(plan_blocks);
+      end
+
+      "commit": begin
+        run_segment(plan_event_block);
+        axi.write(`RK_REG_FFT_SCALE, 32'(plan_fft_scale_new));
+        tagged_command("commit", 32'h1 << `RK_CMD_COMMIT_LSB, 16);
+        run_segment(plan_blocks);
+      end
+
+      "mode_change": begin
+        run_segment(plan_event_block);
+        axi.write(`RK_REG_MODE, (32'h1 << `RK_MODE_QAM16_LSB) | (32'h1 << `RK_MODE_NOISE_OVR_LSB));
+        tagged_command("commit", 32'h1 << `RK_CMD_COMMIT_LSB, 16);
+        run_segment(plan_blocks);
+      end
+
+      default: $fatal(1, "unknown case %s", case_name);
+    endcase
+
+    finish();
+  end
+
+endmodule
