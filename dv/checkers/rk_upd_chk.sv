@@ -1,0 +1,182 @@
+// Adaptation engine checks
+
+module rk_upd_chk #(
+    parameter BLOCK_BEATS = 4
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       freeze,
+    input logic       cd_valid,
+    input logic [1:0] cd_beat,
+    input logic [7:0] cd_tag,
+    input logic       swap_req,
+    input logic       swap_pend,
+    input logic       busy,
+    input logic       update_event,
+    input logic       w_wr_valid,
+    input logic [1:0] w_wr_entry,
+    input logic [1:0] w_wr_beat,
+    input logic       snap_start,
+    input logic       write_late,
+    input logic [1:0] write_state,
+    input logic       request_block,
+    input logic       cmd_valid,
+    input logic       cmd_forward,
+    input logic [3:0] cmd_count,
+    input logic [4:0] cmd_job,
+    input logic       proj_done,
+    input logic [4:0] done_job,
+    input logic [4:0] write_head,
+    input logic       feed_valid,
+    input logic       feed_forward,
+    input logic [1:0] feed_entry,
+    input logic [1:0] feed_beat,
+    input logic [4:0] feed_job,
+    input logic       taps_valid,
+    input logic [1:0] fft_beat,
+    input logic [7:0] fft_tag,
+    input logic [3:0] queue_push,
+    input logic [3:0] queue_pop,
+    input logic [3:0] queue_full
+);
+
+  localparam int CD_SLOTS = (BLOCK_BEATS == 1) ? 16 : 8;
+  localparam int GRAD_SLOTS = (BLOCK_BEATS == 1) ? 8 : 4;
+  localparam logic [1:0] WRITE_RUN = 2'd1;
+
+  logic [4:0] cd_owner  [  CD_SLOTS];
+  logic [4:0] grad_owner[GRAD_SLOTS];
+  logic [4:0] tap_owner [        64];
+  logic       pend_seen;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Keep the owner of every ring slot
+  always_ff @(posedge clk) begin
+    if (snap_start) cd_owner[cd_tag[7:3]%CD_SLOTS] <= cd_tag[7:3];
+    if (proj_done) grad_owner[done_job%GRAD_SLOTS] <= done_job;
+    if (taps_valid && fft_beat == 2'(BLOCK_BEATS - 1))
+      tap_owner[{fft_tag[3:0], fft_tag[6:5]}] <= fft_tag[4:0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || write_state != WRITE_RUN) pend_seen <= 1'b0;
+    else if (swap_pend) pend_seen <= 1'b1;
+  end
+
+  // The shadow bank is never written under a pending swap
+  no_write_while_pending :
+  assert property (w_wr_valid |-> !swap_pend)
+  else $error("rk_upd: shadow write while swap_pend is high");
+
+  // Swap requests come with the request block and never while frozen
+  request_not_frozen :
+  assert property (swap_req |-> !freeze)
+  else $error("rk_upd: swap request while frozen");
+
+  request_on_beat_zero :
+  assert property (swap_req |-> cd_valid && cd_beat == 2'd0)
+  else $error("rk_upd: swap request away from beat 0");
+
+  request_after_writes :
+  assert property (swap_req |-> write_state != 2'd0)
+  else $error("rk_upd: swap request without a written update");
+
+  // Writes and busy agree
+  write_when_busy :
+  assert property (w_wr_valid |-> busy)
+  else $error("rk_upd: shadow write while not busy");
+
+  update_after_write :
+  assert property (update_event |-> $past(w_wr_valid))
+  else $error("rk_upd: update event without a write");
+
+  // No gradient reaches its window late
+  gradient_in_time :
+  assert property (!write_late)
+  else $error("rk_upd: gradient of job %0d missed its write window", write_head);
+
+  // A request block that cuts the writes short needs a pending swap to blame
+  writes_finish :
+  assert property (request_block && write_state == WRITE_RUN |-> pend_seen)
+  else $error("rk_upd: writes not done by the request block");
+
+  // The queues never overflow
+  queues_hold :
+  assert property ((queue_push & queue_full & ~queue_pop) == 4'd0)
+  else $error("rk_upd: job queue overflow %b", queue_push & queue_full);
+
+  // Every ring slot still belongs to the job that reads it
+  cd_slot_owned :
+  assert property (cmd_valid && !cmd_forward && cmd_count == 4'd0 |->
+      cd_owner[cmd_job%CD_SLOTS] == cmd_job)
+  else $error("rk_upd: snapshot slot of job %0d overwritten", cmd_job);
+
+  taps_complete :
+  assert property (feed_valid && feed_forward && feed_beat == 2'd0 |->
+      tap_owner[{feed_job[3:0], feed_entry}] == feed_job)
+  else $error("rk_upd: forward set of job %0d entry %0d before its taps", feed_job, feed_entry);
+
+  grad_slot_owned :
+  assert property (busy |-> grad_owner[write_head%GRAD_SLOTS] == write_head)
+  else $error("rk_upd: gradient slot of job %0d overwritten", write_head);
+
+  // Writes walk the entries and beats
+  write_beat_range :
+  assert property (w_wr_valid |-> w_wr_beat <= 2'(BLOCK_BEATS - 1))
+  else $error("rk_upd: write beat %0d out of range", w_wr_beat);
+
+  outputs_known :
+  assert property (!$isunknown(
+      {swap_req, busy, update_event, w_wr_valid}
+  ) && (!w_wr_valid || !$isunknown(
+      {w_wr_entry, w_wr_beat}
+  )))
+  else $error("rk_upd: unknown control output");
+
+endmodule
+
+bind rk_upd rk_upd_chk #(
+    .BLOCK_BEATS(BLOCK_BEATS)
+) u_rk_upd_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .freeze(freeze),
+    .cd_valid(cd_valid),
+    .cd_beat(cd_beat),
+    .cd_tag(cd_tag),
+    .swap_req(swap_req),
+    .swap_pend(swap_pend),
+    .busy(busy),
+    .update_event(update_event),
+    .w_wr_valid(w_wr_valid),
+    .w_wr_entry(w_wr_entry),
+    .w_wr_beat(w_wr_beat),
+    .snap_start(snap_start),
+    .write_late(write_late),
+    .write_state(write_state_reg),
+    .request_block(request_block),
+    .cmd_valid(cmd_valid_reg),
+    .cmd_forward(cmd_forward_reg),
+    .cmd_count(cmd_count_reg),
+    .cmd_job(cmd_job_reg),
+    .proj_done(proj_done_reg),
+    .done_job(done_job_reg),
+    .write_head(write_head),
+    .feed_valid(feed_valid),
+    .feed_forward(feed_forward),
+    .feed_entry(feed_entry),
+    .feed_beat(feed_beat),
+    .feed_job(feed_job),
+    .taps_valid(taps_valid),
+    .fft_beat(fft_beat),
+    .fft_tag(fft_tag),
+    .queue_push({
+      u_write_queue.push, u_forward_queue.push, u_inverse_queue.push, u_wait_queue.push
+    }),
+    .queue_pop({u_write_queue.pop, u_forward_queue.pop, u_inverse_queue.pop, u_wait_queue.pop}),
+    .queue_full({u_write_queue.full, u_forward_queue.full, u_inverse_queue.full, u_wait_queue.full})
+);

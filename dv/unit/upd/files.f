@@ -1,0 +1,21 @@
+rtl/rk_rsat.v
+rtl/rk_delay.v
+rtl/rk_delay_ctl.v
+rtl/rk_fft.v
+rtl/rk_fft_bfly3.v
+rtl/rk_fft_bfly4.v
+rtl/rk_fft_cmul.v
+rtl/rk_fft_core48.v
+rtl/rk_fft_core64.v
+rtl/rk_fft_outer.v
+rtl/rk_fft_sat.v
+rtl/rk_fft_twiddle.v
+rtl/rk_upd_queue.v
+rtl/rk_upd_err.v
+rtl/rk_upd_espec.v
+rtl/rk_upd_grad.v
+rtl/rk_upd_taps.v
+rtl/rk_upd_gstore.v
+rtl/rk_upd.v
+dv/checkers/rk_upd_chk.sv
+dv/checkers/rk_fft_chk.sv
