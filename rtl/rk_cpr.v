@@ -52,6 +52,7 @@ module rk_cpr #(
   localparam [7:0] SY_STEP = SY[7:0];
   localparam LAG_BEATS = (32 + SY - 1) / SY;
   localparam LABEL_W = TAG_W + 2 + 1 + 7 + TAG_W + 1;
+  localparam REBEAT_W = LABEL_W + 4 * SY * SYM_W + 2 * SY * 4 + 2 * SY * 16;
   localparam HISTORY_W = LABEL_W + 4 * SY * SYM_W + SY * 16;
   localparam FRONT_DELAY = 6;
   localparam BUFFER_DELAY = 5;
@@ -147,6 +148,17 @@ module rk_cpr #(
   wire [               SY*3-1:0] fine_y;
   wire [            LABEL_W-1:0] out_label;
   wire                           out_valid;
+  wire [           SY*SYM_W-1:0] core_x_re;
+  wire [           SY*SYM_W-1:0] core_x_im;
+  wire [           SY*SYM_W-1:0] core_y_re;
+  wire [           SY*SYM_W-1:0] core_y_im;
+  wire [               SY*4-1:0] core_dec_x;
+  wire [               SY*4-1:0] core_dec_y;
+  wire [              SY*16-1:0] core_phase_x;
+  wire [              SY*16-1:0] core_phase_y;
+  wire [                    1:0] core_beat;
+  wire [           REBEAT_W-1:0] rebeat_data;
+  wire [            LABEL_W-1:0] m_label;
   wire                           offset_set_x;
   wire                           offset_set_y;
   wire [                    1:0] offset_value_x;
@@ -592,10 +604,10 @@ module rk_cpr #(
       .offset_set     (offset_set_x),
       .offset_value   (offset_value_x),
       .offset_tag     (offset_tag_x),
-      .out_re         (m_x_re),
-      .out_im         (m_x_im),
-      .out_dec        (m_dec_x),
-      .out_phase      (m_phase_x),
+      .out_re         (core_x_re),
+      .out_im         (core_x_im),
+      .out_dec        (core_dec_x),
+      .out_phase      (core_phase_x),
       .unwrapped      (unwrapped_x),
       .unwrapped_valid(unwrapped_valid_x),
       .unwrapped_jump (unwrapped_jump_x)
@@ -618,10 +630,10 @@ module rk_cpr #(
       .offset_set     (offset_set_y),
       .offset_value   (offset_value_y),
       .offset_tag     (offset_tag_y),
-      .out_re         (m_y_re),
-      .out_im         (m_y_im),
-      .out_dec        (m_dec_y),
-      .out_phase      (m_phase_y),
+      .out_re         (core_y_re),
+      .out_im         (core_y_im),
+      .out_dec        (core_dec_y),
+      .out_phase      (core_phase_y),
       .unwrapped      (unwrapped_y),
       .unwrapped_valid(unwrapped_valid_y),
       .unwrapped_jump (unwrapped_jump_y)
@@ -646,12 +658,41 @@ module rk_cpr #(
       .out_data(out_label)
   );
 
-  assign m_valid = out_valid;
-  assign m_tag = out_label[LABEL_W-1-:TAG_W];
-  assign m_beat = out_label[LABEL_W-TAG_W-1-:2];
-  assign m_frame_lock = out_label[LABEL_W-TAG_W-3];
-  assign m_frame_sym = out_label[LABEL_W-TAG_W-4-:7];
-  assign m_frame_ref_tag = out_label[TAG_W:1];
+  assign core_beat = out_label[LABEL_W-TAG_W-1-:2];
+
+  // Present the beats of a block on consecutive cycles
+  // The centred window releases the last beats of a block with the next
+  // block's first beats, so the reduced build holds them here.
+  rk_rebeat #(
+      .WIDTH      (REBEAT_W),
+      .BLOCK_BEATS(BLOCK_BEATS),
+      .DEPTH_LOG2 (3)
+  ) u_rebeat (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(out_valid),
+      .in_beat(core_beat),
+      .in_data({
+        out_label,
+        core_x_re,
+        core_x_im,
+        core_y_re,
+        core_y_im,
+        core_dec_x,
+        core_dec_y,
+        core_phase_x,
+        core_phase_y
+      }),
+      .out_valid(m_valid),
+      .out_beat(m_beat),
+      .out_data(rebeat_data)
+  );
+
+  assign {m_label, m_x_re, m_x_im, m_y_re, m_y_im, m_dec_x, m_dec_y, m_phase_x, m_phase_y} = rebeat_data;
+  assign m_tag = m_label[LABEL_W-1-:TAG_W];
+  assign m_frame_lock = m_label[LABEL_W-TAG_W-3];
+  assign m_frame_sym = m_label[LABEL_W-TAG_W-4-:7];
+  assign m_frame_ref_tag = m_label[TAG_W:1];
 
   // Decide slips per polarization
   rk_cpr_slip #(
@@ -662,13 +703,13 @@ module rk_cpr #(
       .clk            (clk),
       .rst_n          (rst_n),
       .in_valid       (out_valid),
-      .in_beat        (m_beat),
-      .in_tag         (m_tag),
+      .in_beat        (core_beat),
+      .in_tag         (out_label[LABEL_W-1-:TAG_W]),
       .in_lock        (out_label[LABEL_W-TAG_W-3]),
       .in_sym         (out_label[LABEL_W-TAG_W-4-:7]),
       .in_ref         (out_label[TAG_W-1:1]),
-      .in_re          (m_x_re),
-      .in_im          (m_x_im),
+      .in_re          (core_x_re),
+      .in_im          (core_x_im),
       .cfg_blocks_log2(cfg_slip_blocks_log2),
       .slip_event     (slip_event[0]),
       .offset_set     (offset_set_x),
@@ -684,13 +725,13 @@ module rk_cpr #(
       .clk            (clk),
       .rst_n          (rst_n),
       .in_valid       (out_valid),
-      .in_beat        (m_beat),
-      .in_tag         (m_tag),
+      .in_beat        (core_beat),
+      .in_tag         (out_label[LABEL_W-1-:TAG_W]),
       .in_lock        (out_label[LABEL_W-TAG_W-3]),
       .in_sym         (out_label[LABEL_W-TAG_W-4-:7]),
       .in_ref         (out_label[TAG_W-1:1]),
-      .in_re          (m_y_re),
-      .in_im          (m_y_im),
+      .in_re          (core_y_re),
+      .in_im          (core_y_im),
       .cfg_blocks_log2(cfg_slip_blocks_log2),
       .slip_event     (slip_event[1]),
       .offset_set     (offset_set_y),
@@ -702,8 +743,8 @@ module rk_cpr #(
   always @(posedge clk) begin
     if (!rst_n) begin
       phase_mon <= {`RK_PHASE_W{1'b0}};
-    end else if (out_valid && m_beat == LAST_BEAT) begin
-      phase_mon <= m_phase_x[(SY-1)*16+:16];
+    end else if (out_valid && core_beat == LAST_BEAT) begin
+      phase_mon <= core_phase_x[(SY-1)*16+:16];
     end
   end
 

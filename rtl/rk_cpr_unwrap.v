@@ -332,6 +332,8 @@ module rk_cpr_unwrap #(
     for (n = 0; n < SY; n = n + 1) begin : g_output
       wire [SYM_W-1:0] part_re = turned_re[n*SYM_W+:SYM_W];
       wire [SYM_W-1:0] part_im = turned_im[n*SYM_W+:SYM_W];
+      wire [SYM_W-1:0] minus_re = negate(part_re);
+      wire [SYM_W-1:0] minus_im = negate(part_im);
       reg  [SYM_W-1:0] final_re;
       reg  [SYM_W-1:0] final_im;
 
@@ -343,14 +345,14 @@ module rk_cpr_unwrap #(
           end
           2'd1: begin
             final_re = part_im;
-            final_im = negate(part_re);
+            final_im = minus_re;
           end
           2'd2: begin
-            final_re = negate(part_re);
-            final_im = negate(part_im);
+            final_re = minus_re;
+            final_im = minus_im;
           end
           default: begin
-            final_re = negate(part_im);
+            final_re = minus_im;
             final_im = part_re;
           end
         endcase

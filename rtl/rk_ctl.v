@@ -822,7 +822,8 @@ module rk_ctl #(
   end
 
   // Drive outputs
-  assign dp_rst_n = dp_rst_n_reg;
+  // Hold the datapath in reset from the first cycle of rst_n, before the register is reset
+  assign dp_rst_n = dp_rst_n_reg & rst_n;
   assign freeze = freeze_reg;
   assign commit_pend = commit_pend_reg;
   assign commit_tag = commit_tag_reg;

@@ -60,6 +60,7 @@ module tb_cpr #(
   longint in_cycle[MAX_BEATS];
   int beats_in = 0;
   int latency = -1;
+  longint last_out_cycle = 0;
   localparam LAG = (BLOCK_BEATS == 1) ? 1 : 2;
 
   rk_cpr #(
@@ -117,12 +118,19 @@ module tb_cpr #(
       beats_in <= beats_in + 1;
     end
     if (rst_n && m_valid) begin
-      if (latency < 0) begin
-        latency = int'(cycle - in_cycle[beats_out+LAG]);
-      end else if (latency != int'(cycle - in_cycle[beats_out+LAG])) begin
-        $fatal(1, "FAIL latency of output beat %0d is %0d cycles, earlier %0d", beats_out,
-               cycle - in_cycle[beats_out+LAG], latency);
+      // The last beat of a block has a fixed latency, the others follow it back to back
+      if (int'(m_beat) == BLOCK_BEATS - 1) begin
+        if (latency < 0) begin
+          latency = int'(cycle - in_cycle[beats_out+LAG]);
+        end else if (latency != int'(cycle - in_cycle[beats_out+LAG])) begin
+          $fatal(1, "FAIL latency of output beat %0d is %0d cycles, earlier %0d", beats_out,
+                 cycle - in_cycle[beats_out+LAG], latency);
+        end
       end
+      if (m_beat != 2'd0 && cycle != last_out_cycle + 1) begin
+        $fatal(1, "FAIL output beat %0d does not follow the previous beat of its block", beats_out);
+      end
+      last_out_cycle = cycle;
       if (m_tag != expected_tag[7:0] || m_beat != expected_beat[1:0]) begin
         $fatal(1, "FAIL output beat %0d carries tag %0d beat %0d, expected %0d %0d", beats_out,
                m_tag, m_beat, expected_tag[7:0], expected_beat);
