@@ -2,15 +2,17 @@
 """Deliberate test bugs: draw one-line RTL faults and run them on copies.
 
   mutants.py draw N UNIT...   add N rows drawn with shuf from the units' RTL
-  mutants.py run [ID...]      apply each row to a copy of rtl/ and run its test
+  mutants.py run [ID...|all]  apply rows (default: those marked ci) to copies of rtl/ and run their tests
 
 The table dv/mutants.tsv holds deliberate test bugs. It only grows: a row
 leaves it only when its line is gone or the mutant does not build.
 """
+import os
 import re
 import shutil
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -117,42 +119,48 @@ def draw(count, units):
     write_table(rows)
 
 
+def run_one(row):
+    """Apply one row to a copy of rtl/ and run its test; returns the verdict."""
+    copy = ROOT / "build" / "mutants" / f"m{row['id']}" / "rtl"
+    if copy.parent.exists():
+        shutil.rmtree(copy.parent)
+    shutil.copytree(ROOT / "rtl", copy)
+    target = copy / Path(row["file"]).name
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or row["old"] not in lines[index]:
+        return "stale"
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    target.write_text("".join(lines))
+    env = dict(os.environ, RTL_DIR=str(copy), BUILD=str(copy.parent / "build"), VL_JOBS="2")
+    test, _, case = row["test"].partition(":")
+    subprocess.run(["bash", str(ROOT / "scripts" / "run_test.sh"), f"dv/unit/{test}", "16", "4"]
+                   + ([case] if case else []), env=env, cwd=ROOT, capture_output=True)
+    out = copy.parent / "build" / (f"{test}.{case}" if case else test) / "16"
+    return (out / "failure").read_text().strip() if (out / "failure").exists() else "missing"
+
+
 def run(ids):
-    rows = [row for row in read_table() if not ids or row["id"] in ids]
-    if not ids:
+    rows = read_table()
+    if ids == ["all"]:
+        pass
+    elif ids:
+        rows = [row for row in rows if row["id"] in ids]
+    else:
         rows = [row for row in rows if row["ci"] == "yes"]
-    build = ROOT / "build" / "mutants"
+    print(f"mutants: {len(rows)} deliberate test bugs, {os.environ.get('JOBS', '4')} at a time", flush=True)
     killed = survived = 0
-    for row in rows:
-        copy = build / f"m{row['id']}" / "rtl"
-        if copy.parent.exists():
-            shutil.rmtree(copy.parent)
-        shutil.copytree(ROOT / "rtl", copy)
-        target = copy / Path(row["file"]).name
-        lines = target.read_text().splitlines(keepends=True)
-        index = int(row["line"]) - 1
-        if row["old"] not in lines[index]:
-            print(f"mutant {row['id']}: line {row['file']}:{row['line']} changed, row is stale")
-            survived += 1
-            continue
-        lines[index] = lines[index].replace(row["old"], row["new"], 1)
-        target.write_text("".join(lines))
-        print(f"mutant {row['id']}: {row['file']}:{row['line']} against {row['test']}", flush=True)
-        env = {"RTL_DIR": str(copy), "BUILD": str(copy.parent / "build"), "PATH": __import__("os").environ["PATH"],
-               "TMPDIR": "/tmp", "HOME": __import__("os").environ.get("HOME", "/tmp")}
-        test, _, case = row["test"].partition(":")
-        subprocess.run(["bash", str(ROOT / "scripts" / "run_test.sh"), f"dv/unit/{test}", "16", "4"]
-                       + ([case] if case else []), env=env, cwd=ROOT, capture_output=True)
-        out = copy.parent / "build" / (f"{test}.{case}" if case else test) / "16"
-        failure = (out / "failure").read_text().strip() if (out / "failure").exists() else "missing"
-        if failure in ("sim", "check"):
-            killed += 1
-            print(f"  killed ({failure})")
-        elif failure in ("build", "gen"):
-            print(f"  does not build ({failure}); the row leaves the table")
-        else:
-            survived += 1
-            print(f"  survived ({failure})")
+    with ThreadPoolExecutor(max_workers=int(os.environ.get("JOBS", "4"))) as pool:
+        for row, verdict in zip(rows, pool.map(run_one, rows)):
+            where = f"mutant {row['id']} ({row['unit']}, {row['file']}:{row['line']}) against {row['test']}"
+            if verdict in ("sim", "check"):
+                killed += 1
+                print(f"{where}: killed ({verdict})", flush=True)
+            elif verdict in ("build", "gen"):
+                print(f"{where}: does not build; the row leaves the table", flush=True)
+            else:
+                survived += 1
+                print(f"{where}: survived ({verdict})", flush=True)
     print(f"mutants: {killed} killed, {survived} survived")
     return 0 if survived == 0 else 1
 

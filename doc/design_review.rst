@@ -1,0 +1,89 @@
+Design review
+=============
+
+The architecture was reviewed before design work by working concrete cases through it: operations that meet on the same state, full queues, errors and resets in mid-operation, and a recomputation of every budget. Each fault below was shown by a failing case, and the architecture was changed to remove it. Nothing in the requirements was eased. The last column names the test or run that covers the fix, and says plainly where that test is planned rather than written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - With an identity channel and a roll-off of 0.1, inverting every bin alone doubles the signal after the 4/3 fold in about 19 of 192 bins (a signal-to-error ratio near 10 dB), and noise-only bins get huge weights.
+     - Serious
+     - Unfolded bins take H^-1. A fold pair takes c H^-1 and (1 - c) H^-1 with c = P/(P + P'), so the folded sum is exactly I. A flagged bin with an unflagged partner gets zero weight.
+     - Planned: the fold-pair combination is built with H estimation. The per-bin W·H bound of rk_cdiv is covered by ``make unit-cdiv``.
+   * - DR-2
+     - At a 2 GHz offset the training is shifted six bins, a block window holds the whole training only for some frame offsets and then gives rank 1 per bin, and the first 96 samples of a window are circular wrap.
+     - Serious
+     - H is estimated in the time domain from a ring of CD snapshots, after an inverse transform to the valid samples, derotation and correlation with both training sequences over the equalizer span.
+     - Planned with H estimation: acquisition at 0, 2 GHz and ±4 GHz and at frame offsets on both sides of 48 mod 120.
+   * - DR-3
+     - A serial acquisition (detect, confirm, estimate from the next training, invert 128 bins, lock over a frame) takes at least 572 blocks at full width, and a PI timing loop with a 35-block delay pulls in only about 16 ppm.
+     - Serious
+     - Feed-forward timing acquisition, H from the first detected training, inversion during the confirming frame with bins streamed into rk_cdiv, equalizer lock over at most 16 blocks, and the four frames counted from the datapath enable with the table loaded.
+     - Feed-forward pull-in in ``make unit-tr``. Frames to lock are printed by the top-level AWGN cases. The acquisition tests at ±200 ppm and after loss of signal are planned.
+   * - DR-4
+     - A CD swap and a weight swap requested in one cycle were given tags t and t - L, so L blocks ran new weights with old CD coefficients.
+     - Serious
+     - All requests of one cycle get one tag at the earliest stage that any of them affects, one command can request both, and rk_upd never writes the shadow bank while a swap is pending.
+     - Tag allocation in ``make unit-ctl``, the bank switch in ``make unit-cdc`` and ``make unit-mimo``, and the top-level ``joint_swap`` case.
+   * - DR-5
+     - With per-build loop effect points the NCO paths of the two builds diverge from the first correction, one model cannot match both, and the reduced build measures loops ten times faster than the product's.
+     - Serious
+     - One effect point per loop in blocks, the same in both builds and no earlier than the full-width arrival. The reduced build holds each result until then.
+     - Both builds of every unit test, and ``make full`` (the top-level vectors at full width).
+   * - DR-6
+     - Two 32-bit adds in one stage take 2.2 ns at the slow corner against a 1.870 ns period (PI output then NCO accumulate, the Godard sum, the BPS window sums).
+     - Serious
+     - At most about 1.65 ns of logic per stage: one carry-propagate add wider than 16 bits or two levels of adds of 14 bits or less, and carry-save multi-operand sums.
+     - Planned: ``make synth`` timing of the full-width units. It was not run on the current RTL.
+   * - DR-7
+     - With all 72 discards at the front, the last kept symbol draws sinc weights from wrapped samples, an error of -8 dB on that symbol and about 1.2 dB at a 1e-3 reference, which the floating-point model shares.
+     - Serious
+     - A smooth roll-off to zero at bins ±128, the discard split 36 and 36, and the overlap budget 80 + 12 + 2 + 2 ≤ 96.
+     - The floating-point model against a direct linear-convolution-and-resample reference in ``dv/model/tests``. The implementation-loss measurement against theory is planned with the dispersive channel.
+   * - DR-8
+     - The decision-directed update loop is about 90 blocks at full width, so a gradient loop lags a 1 Mrad/s rotation by 0.11 to 0.22 rad, a penalty of 1.1 to 3.3 dB against 0.5 dB.
+     - Serious
+     - A per-block 2x2 polarization tracker after the discard, adapted from the blind error with a loop of at most 16 blocks.
+     - Tracker convergence in ``make unit-mimo``. The tracking target at 1 Mrad/s is planned.
+   * - DR-9
+     - QPSK at its FEC-threshold BER puts about 4% of pilots in the wrong quadrant, and single-pilot decisions double the BER and count about 8.5e7 false slips per second.
+     - Serious
+     - Slip decisions from pilots summed over a stated number of blocks, with one correction and one count per decision.
+     - ``make unit-cpr``: zero slips at the threshold SNR without a real slip, and one counted and corrected slip for an injected 90 degree step.
+   * - DR-10
+     - After a datapath reset the bank selects returned to an unwritten bank, rk_mimo resumed on stale weights, and a coefficient write during the reset was accepted into logic held in reset.
+     - Serious
+     - The CD store and its bank select reset only with ``rst_n``, either reset sets an identity override in rk_mimo until the first tagged swap, and no weight write is accepted during the datapath reset.
+     - ``make unit-ctl`` (a weight write waiting across the soft reset, an access in the first cycle after each reset), ``make unit-mimo`` (identity override), and the top-level ``dprst_mid`` case.
+   * - DR-11
+     - At +200 ppm the line needs 120.024 symbols per cycle through a 120-symbol port, which no internal design can carry.
+     - Serious
+     - The clock contract: the converter runs at least 200 ppm above 4/3 of 64 GBd, timing recovery sees 0 to 400 ppm slow, the NCO covers ±500 ppm, and a sustained rate beyond the contract overflows the elastic stage as a flagged error.
+     - ``make unit-tr``: 10^6 symbols at 0 and -400 ppm at full width with exact accounting, and an overflow beyond the contract with the flag and the restart.
+   * - DR-12
+     - The tracker holds -81 degrees when training-derived weights of -67 degrees swap in, the blind error settles at the next multiple of 90 degrees, X leaves on Y, and rk_sync still locks because it accepts either sequence on either output.
+     - Serious
+     - On the tag of a training-derived swap the tracker is set to identity without folding it in, and earlier tracker errors are discarded. Frame lock needs each output to match its own training sequence.
+     - The own-sequence rule in ``make unit-sync`` (no lock with exchanged polarizations). The tracker reset is planned with H estimation.
+   * - DR-13
+     - Firmware sets the soft-reset bit and then issues a weight write, which waits for the reset to end, while the write that would clear the bit is queued behind it, so the control bus hangs until ``rst_n``.
+     - Serious
+     - The soft-reset bit clears itself after 64 cycles, so a waiting weight write always completes.
+     - ``make unit-ctl``: a weight write issued during the soft reset completes after it.
+   * - DR-14
+     - H estimated from derotated training is centred on bin 0, but rk_mimo applies its weights before rk_cpr derotates, so at 2 GHz six folded bins lose their signal and intersymbol interference near -15 dB remains.
+     - Serious
+     - Before the estimated taps are transformed to H(k), each is multiplied by exp(+jωt) with ω the refined offset and t the tap's lag.
+     - Planned with H estimation: W checked against the channel generator's true response at ±4 GHz.
+   * - DR-15
+     - At full width rk_sync reports the training tens of blocks after it left rk_cdc, so a ring of the last three snapshots (or of three one-in-eight snapshots) holds payload when H is estimated.
+     - Serious
+     - The snapshot ring keeps every consecutive block for the worst full-width report latency plus three, addressed by tag, and its storage is budgeted in doc/upd.rst.
+     - Planned with H estimation: the ring contents checked against the training blocks at the worst report latency.

@@ -1,0 +1,21 @@
+Rockford-DSP
+============
+
+.. toctree::
+   :maxdepth: 1
+
+   specification
+   interface
+   units
+   ingest
+   tr
+   fft
+   cdc
+   mimo
+   upd
+   cdiv
+   sync
+   cpr
+   demap
+   ctl
+   design_review

@@ -1,0 +1,44 @@
+#!/usr/bin/env bash
+# Elaborate in Yosys and check for latches, loops and driver faults
+#
+# The reduced build is read whole. The full-width build does not fit the
+# machine's memory whole, so each unit is read on its own at full width.
+# rk_sync at full width is left out: Yosys needed more than 13 GB and
+# 17 minutes for it without finishing, and the README lists the gap.
+set -uo pipefail
+
+out=$1
+root=$(cd "$(dirname "$0")/.." && pwd)
+mkdir -p "$out"
+cd "$root"
+files=$(sed -e 's/#.*//' rtl/rk_rx.f | awk 'NF {print $1}' | tr '\n' ' ')
+
+elaborate() {
+    local top=$1 lanes=$2 beats=$3
+    local log=$out/${top}_$lanes.log
+    if timeout 2400 yosys -q -l "$log" -p "
+        read_slang -I rtl -G LANE_SAMPLES=$lanes -G BLOCK_BEATS=$beats --top $top $files
+        hierarchy -check -top $top
+        proc
+        select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+        opt_clean
+        check -assert
+    " > /dev/null 2>&1; then
+        echo "PASS elab $top LANE_SAMPLES=$lanes"
+    else
+        grep -m 5 -E 'ERROR|Warning' "$log"
+        echo "FAIL elab $top LANE_SAMPLES=$lanes (log $log)"
+    fi
+}
+export -f elaborate
+export out files
+
+echo "== elab: rk_rx at LANE_SAMPLES=16, then every unit but rk_sync at LANE_SAMPLES=160"
+echo "NOT RUN elab rk_sync LANE_SAMPLES=160: too large for the machine (see README)"
+{
+    echo "rk_rx 16 4"
+    for unit in ingest tr cdc mimo upd cdiv cpr demap ctl; do
+        echo "rk_$unit 160 1"
+    done
+} | xargs -P "${JOBS:-4}" -L 1 bash -c 'elaborate "$@"' _ | tee "$out/summary.txt"
+! grep -q '^FAIL' "$out/summary.txt"

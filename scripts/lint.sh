@@ -1,0 +1,53 @@
+#!/usr/bin/env bash
+# Lint both builds with Verilator and slang
+#
+# Verilator reads the reduced build whole. At full width it needs more than
+# the machine's memory for the whole design, so each unit is linted on its own.
+# rk_sync at full width is left out: Verilator needed more than 5 GB and
+# 9 minutes for it without finishing, and the README lists the gap.
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+cd "$root"
+status=0
+
+python3 scripts/gen_regs.py --check || status=1
+python3 scripts/gen_frame.py --check || status=1
+for generator in gen_twiddle gen_sync_tab gen_cpr_tab; do
+    python3 "scripts/$generator.py" --check || status=1
+done
+mkdir -p "$BUILD"
+python3 scripts/gen_recip_seed.py --out "$BUILD/rk_recip_seed.vh" > /dev/null &&
+    cmp -s "$BUILD/rk_recip_seed.vh" rtl/rk_recip_seed.vh &&
+    echo "reciprocal seed table matches scripts/gen_recip_seed.py" || status=1
+
+for build in "16 4" "160 1"; do
+    set -- $build
+    echo "== slang rk_rx LANE_SAMPLES=$1"
+    slang --quiet -Irtl -f rtl/rk_rx.f --top rk_rx -G LANE_SAMPLES=$1 -G BLOCK_BEATS=$2 || status=1
+done
+
+lint_one() {
+    local top=$1 lanes=$2 beats=$3
+    if verilator --lint-only -Wall -Irtl rtl/rk_lint.vlt -f rtl/rk_rx.f --top-module "$top" \
+        -GLANE_SAMPLES="$lanes" -GBLOCK_BEATS="$beats" > "$BUILD/lint_${top}_$lanes.log" 2>&1; then
+        echo "PASS lint $top LANE_SAMPLES=$lanes"
+    else
+        grep -m 10 -E '^%' "$BUILD/lint_${top}_$lanes.log"
+        echo "FAIL lint $top LANE_SAMPLES=$lanes"
+    fi
+}
+export -f lint_one
+mkdir -p "$BUILD"
+
+echo "== verilator rk_rx at LANE_SAMPLES=16, then every unit but rk_sync at LANE_SAMPLES=160"
+echo "NOT RUN lint verilator rk_sync LANE_SAMPLES=160: too large for the machine (see README)"
+{
+    echo "rk_rx 16 4"
+    for unit in ingest tr cdc mimo upd cdiv cpr demap ctl; do
+        echo "rk_$unit 160 1"
+    done
+} | xargs -P "${JOBS:-4}" -L 1 bash -c 'lint_one "$@"' _ | tee "$BUILD/lint_summary.txt"
+grep -q '^FAIL' "$BUILD/lint_summary.txt" && status=1
+[ "$status" -eq 0 ] && echo "lint clean"
+exit $status

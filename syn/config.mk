@@ -1,0 +1,29 @@
+# Rockford-DSP layout configuration for the OpenROAD flow (ASAP7)
+
+export DESIGN_NAME ?= rk_rx
+export DESIGN_NICKNAME ?= rk_rx_$(LANE_SAMPLES)
+export PLATFORM = asap7
+
+export LANE_SAMPLES ?= 16
+export BLOCK_BEATS ?= 4
+
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export VERILOG_FILES = $(shell sed -e 's/\#.*//' $(ROOT)/rtl/rk_rx.f | awk 'NF && $$1 !~ /^[-+]/ {print "$(ROOT)/" $$1}')
+export VERILOG_INCLUDE_DIRS = $(ROOT)/rtl
+export VERILOG_TOP_PARAMS = LANE_SAMPLES $(LANE_SAMPLES) BLOCK_BEATS $(BLOCK_BEATS)
+export SDC_FILE = $(ROOT)/syn/constraints.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export ADDER_MAP_FILE :=
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY ?= 0.55
