@@ -225,11 +225,13 @@ module tb_cpr #(
     $fclose(out_file);
     $fclose(slip_file);
 
-    // Beats still inside wait for lookahead that never comes
-    if (beats_out != total_beats - ((BLOCK_BEATS == 1) ? 1 : 2)) begin
+    // Beats still inside wait for lookahead that never comes, and at reduced
+    // width the block they belong to waits with them
+    if (beats_out != total_beats - ((BLOCK_BEATS == 1) ? 1 : BLOCK_BEATS)) begin
       $fatal(1, "FAIL %0d beats out of %0d in", beats_out, total_beats);
     end
-    $display("tb_cpr: output beat b leaves %0d cycles after input beat b+%0d", latency, LAG);
+    $display("tb_cpr: the last beat of a block leaves %0d cycles after input beat b+%0d", latency,
+             LAG);
     $display("PASS tb_cpr: %0d beats, slips %0d/%0d", beats_out, slips_x, slips_y);
     $finish;
   end
