@@ -31,12 +31,12 @@ The architecture was reviewed before design work by working concrete cases throu
      - A CD swap and a weight swap requested in one cycle were given tags t and t - L, so L blocks ran new weights with old CD coefficients.
      - Serious
      - All requests of one cycle get one tag at the earliest stage that any of them affects, one command can request both, and rk_upd never writes the shadow bank while a swap is pending.
-     - Tag allocation in ``make unit-ctl``, the bank switch in ``make unit-cdc`` and ``make unit-mimo``, and the top-level ``joint_swap`` case.
+     - Tag allocation in ``make unit-ctl``, the bank switch in ``make unit-cdc`` and ``make unit-mimo``, and the top-level ``joint_swap`` case, which still fails on one beat (a known issue in the README).
    * - DR-5
      - With per-build loop effect points the NCO paths of the two builds diverge from the first correction, one model cannot match both, and the reduced build measures loops ten times faster than the product's.
      - Serious
      - One effect point per loop in blocks, the same in both builds and no earlier than the full-width arrival. The reduced build holds each result until then.
-     - Both builds of every unit test, and ``make full`` (the top-level vectors at full width).
+     - Both builds of the unit tests, and ``make full`` (the top-level vectors at full width). rk_sync and rk_cpr and the full-width top level have not been run at full width yet.
    * - DR-6
      - Two 32-bit adds in one stage take 2.2 ns at the slow corner against a 1.870 ns period (PI output then NCO accumulate, the Godard sum, the BPS window sums).
      - Serious
@@ -56,12 +56,12 @@ The architecture was reviewed before design work by working concrete cases throu
      - QPSK at its FEC-threshold BER puts about 4% of pilots in the wrong quadrant, and single-pilot decisions double the BER and count about 8.5e7 false slips per second.
      - Serious
      - Slip decisions from pilots summed over a stated number of blocks, with one correction and one count per decision.
-     - ``make unit-cpr``: zero slips at the threshold SNR without a real slip, and one counted and corrected slip for an injected 90 degree step.
+     - ``make unit-cpr``: zero slips at the threshold SNR without a real slip, and one counted and corrected slip for an injected 90 degree step. Both cases fail today because the phase search itself slips (a known issue in the README).
    * - DR-10
      - After a datapath reset the bank selects returned to an unwritten bank, rk_mimo resumed on stale weights, and a coefficient write during the reset was accepted into logic held in reset.
      - Serious
      - The CD store and its bank select reset only with ``rst_n``, either reset sets an identity override in rk_mimo until the first tagged swap, and no weight write is accepted during the datapath reset.
-     - ``make unit-ctl`` (a weight write waiting across the soft reset, an access in the first cycle after each reset), ``make unit-mimo`` (identity override), and the top-level ``dprst_mid`` case.
+     - ``make unit-ctl`` (a weight write waiting across the soft reset, an access in the first cycle after each reset), ``make unit-mimo`` (identity override), and the top-level ``dprst_mid`` case, which still fails after the reset (a known issue in the README).
    * - DR-11
      - At +200 ppm the line needs 120.024 symbols per cycle through a 120-symbol port, which no internal design can carry.
      - Serious
