@@ -63,7 +63,10 @@ flock 9
 newer=$(find "$root/$dir" "$rtl" "$root/dv/common" "$root/dv/checkers" -newer "$obj/V$top" \
     -name '*.*v*' 2> /dev/null | head -1)
 if [ ! -x "$obj/V$top" ] || [ -n "$newer" ]; then
-    if ! verilator --binary --timing --assert -j "${VL_JOBS:-2}" \
+    # The top level has the longest build, so it gets more compile jobs
+    jobs=${VL_JOBS:-2}
+    [ "$dir" = dv/top ] && jobs=${VL_TOP_JOBS:-6}
+    if ! verilator --binary --timing --assert -j "$jobs" \
         -Wno-fatal -Wno-lint -Wno-style \
         --x-assign unique --x-initial unique \
         -O2 -CFLAGS -O1 \
