@@ -1113,6 +1113,7 @@ module tb_ctl #(
     int unsigned start;
     int unsigned low_cycles;
     int unsigned w_done;
+    logic bank;
     $display("tb_ctl: soft reset");
     write_ok(`RK_REG_CTRL, 32'h5);
     units_enable = 1'b0;
@@ -1151,6 +1152,15 @@ module tb_ctl #(
     check(w_resp == OKAY, "weight write across the soft reset");
     check(w_one_last_cycle > start + `RK_SOFT_RST_LEN, "weight write after the soft reset");
     check(!cd_swap_pend, "pending swap cancelled by the datapath reset");
+
+    // Check that a late swap done after the cancel leaves the bank alone
+    bank = cd_bank_sel;
+    @(negedge clk);
+    force cd_swap_done = 1'b1;
+    @(negedge clk);
+    release cd_swap_done;
+    @(negedge clk);
+    check(cd_bank_sel == bank, "late swap done after the cancel");
     read_expect(`RK_REG_CTRL, 32'h5);
     wait_clear("commit");
 
