@@ -239,7 +239,12 @@ module rk_fft #(
           assign set_ovf[n] = core_in_ovf[set+SETS*n];
         end
 
-        rk_fft_core48 u_core (
+        rk_fft_core #(
+            .RADIX    (3),
+            .INVERSE  (1),
+            .TABLE    (1),
+            .SCALE_LSB(0)
+        ) u_core (
             .clk    (clk),
             .scale  (scale_pipe[CORE_DEPTH]),
             .in_re  (set_re),
@@ -260,8 +265,12 @@ module rk_fft #(
         wire [SET_ELEMS*OUT_W-1:0] set_im;
         wire [      SET_ELEMS-1:0] set_ovf;
 
-        rk_fft_core64 #(
-            .OUT_W(OUT_W)
+        rk_fft_core #(
+            .RADIX    (4),
+            .INVERSE  (0),
+            .TABLE    (0),
+            .SCALE_LSB(2),
+            .OUT_W    (OUT_W)
         ) u_core (
             .clk    (clk),
             .scale  (scale_pipe[CORE_DEPTH]),

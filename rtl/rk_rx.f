@@ -23,8 +23,7 @@ rtl/rk_fft.v
 rtl/rk_fft_bfly3.v
 rtl/rk_fft_bfly4.v
 rtl/rk_fft_cmul.v
-rtl/rk_fft_core48.v
-rtl/rk_fft_core64.v
+rtl/rk_fft_core.v
 rtl/rk_fft_outer.v
 rtl/rk_fft_sat.v
 rtl/rk_fft_twiddle.v
