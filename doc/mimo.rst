@@ -126,7 +126,7 @@ The leak pulls the matrix toward identity by 2^-12 of its distance per block. It
 Choosing the step
 ^^^^^^^^^^^^^^^^^
 
-The loop delay of 16 blocks limits the step. On a DP-QPSK stream mixed by a fixed rotation of 0.6 rad, the transaction-level model of this page locks after about 100 blocks with ``cfg_trk_shift`` at 4. A value of 3 oscillates, and the register default of 8 has not locked after 300 blocks. You should therefore set 4 to 6 for tracking.
+The loop delay of 16 blocks limits the step. A loop that applies its correction 16 blocks late is stable only for a loop gain below 2 sin(pi/66), about 0.095, and at ``cfg_trk_shift`` = 4 a DP-QPSK stream at the nominal level has a gain of 0.091. The radius-directed error of 16QAM is steeper around its working point, so at 4 the 16QAM loop rings and can settle with every point taken for the inner ring (a gain of 0.39). The register default is therefore 6. On a DP-QPSK stream mixed by a fixed rotation of 0.6 rad, the transaction-level model of this page locks after about 100 blocks at 4, and a value of 3 oscillates. You should set 5 or 6 for tracking.
 
 Effect point
 ^^^^^^^^^^^^

@@ -72,6 +72,7 @@ module rk_ctl #(
     output wire [ 3:0] cfg_upd_cfg_mu_shift,
     output wire [ 3:0] cfg_upd_cfg_trk_shift,
     output wire [15:0] cfg_upd_cfg_eq_lock_thresh,
+    output wire        cfg_upd_cfg_hest_en,
 
     // Commit
     output wire                 commit_pend,
@@ -261,7 +262,8 @@ module rk_ctl #(
         default:
         shadow_mask = field(`RK_UPD_CFG_MU_SHIFT_MSB, `RK_UPD_CFG_MU_SHIFT_LSB) |
             field(`RK_UPD_CFG_TRK_SHIFT_MSB, `RK_UPD_CFG_TRK_SHIFT_LSB) |
-            field(`RK_UPD_CFG_EQ_LOCK_THRESH_MSB, `RK_UPD_CFG_EQ_LOCK_THRESH_LSB);
+            field(`RK_UPD_CFG_EQ_LOCK_THRESH_MSB, `RK_UPD_CFG_EQ_LOCK_THRESH_LSB) |
+            field(`RK_UPD_CFG_HEST_EN_MSB, `RK_UPD_CFG_HEST_EN_LSB);
       endcase
     end
   endfunction
@@ -874,5 +876,6 @@ module rk_ctl #(
   assign cfg_upd_cfg_trk_shift = active_reg[13][`RK_UPD_CFG_TRK_SHIFT_MSB:`RK_UPD_CFG_TRK_SHIFT_LSB];
   assign cfg_upd_cfg_eq_lock_thresh =
       active_reg[13][`RK_UPD_CFG_EQ_LOCK_THRESH_MSB:`RK_UPD_CFG_EQ_LOCK_THRESH_LSB];
+  assign cfg_upd_cfg_hest_en = active_reg[13][`RK_UPD_CFG_HEST_EN_LSB];
 
 endmodule

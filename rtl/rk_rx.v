@@ -302,6 +302,7 @@ module rk_rx #(
       .cfg_upd_cfg_mu_shift        (cfg_upd_cfg_mu_shift),
       .cfg_upd_cfg_trk_shift       (cfg_upd_cfg_trk_shift),
       .cfg_upd_cfg_eq_lock_thresh  (cfg_upd_cfg_eq_lock_thresh),
+      .cfg_upd_cfg_hest_en         (),
       .commit_pend                 (commit_pend),
       .commit_tag                  (commit_tag),
       .commit_done                 (commit_done),

@@ -103,12 +103,12 @@ REGISTERS = [
         ("BLOCKS", 31, 24, 8, "Groups the power must stay past a threshold"),
     ]),
     ("TR_CFG", 0x050, "RWS", "Timing recovery loop", [
-        ("KP_WIDE", 3, 0, 6, "Proportional gain, wide gear, 2^-n"),
-        ("KI_WIDE", 7, 4, 12, "Integral gain, wide gear, 2^-n"),
+        ("KP_WIDE", 3, 0, 8, "Proportional gain, wide gear, 2^-n"),
+        ("KI_WIDE", 7, 4, 13, "Integral gain, wide gear, 2^-n"),
         ("KP_NARROW", 11, 8, 8, "Proportional gain, narrow gear, 2^-n"),
         ("KI_NARROW", 15, 12, 15, "Integral gain, narrow gear, 2^-n"),
         ("ACQ_LOG2", 19, 16, 5, "Feed-forward acquisition averages 2^n blocks"),
-        ("GEAR_BLOCKS", 31, 24, 128, "Blocks in the wide gear after the preset"),
+        ("GEAR_BLOCKS", 31, 24, 0, "Blocks in the wide gear after the preset"),
     ]),
     ("TR_NCO", 0x054, "RO", "Timing NCO step offset", [
         ("STEP", 31, 0, 0, "Signed NCO step offset from nominal"),
@@ -132,8 +132,9 @@ REGISTERS = [
     ]),
     ("UPD_CFG", 0x080, "RWS", "Adaptation", [
         ("MU_SHIFT", 3, 0, 10, "Frequency-domain step, 2^-n"),
-        ("TRK_SHIFT", 7, 4, 4, "Tracker step, 2^-n"),
-        ("EQ_LOCK_THRESH", 23, 8, 0x0800, "Mean error power below which the equalizer is locked"),
+        ("TRK_SHIFT", 7, 4, 6, "Tracker step, 2^-n"),
+        ("EQ_LOCK_THRESH", 23, 8, 0x1800, "Mean error power below which the equalizer is locked"),
+        ("HEST_EN", 24, 24, 0, "Estimate H from the training at frame lock and swap in its inverse"),
     ]),
     ("CD_ADDR", 0x090, "RW", "CD coefficient index", [
         ("BIN", 7, 0, 0, "Bin of the next CD_DATA access; increments after each"),

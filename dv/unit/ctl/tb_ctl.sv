@@ -146,6 +146,7 @@ module tb_ctl #(
   wire [3:0] cfg_upd_cfg_mu_shift;
   wire [3:0] cfg_upd_cfg_trk_shift;
   wire [15:0] cfg_upd_cfg_eq_lock_thresh;
+  wire        cfg_upd_cfg_hest_en;
 
   rk_ctl #(
       .LANE_SAMPLES(LANE_SAMPLES),
@@ -210,6 +211,7 @@ module tb_ctl #(
       .cfg_upd_cfg_mu_shift(cfg_upd_cfg_mu_shift),
       .cfg_upd_cfg_trk_shift(cfg_upd_cfg_trk_shift),
       .cfg_upd_cfg_eq_lock_thresh(cfg_upd_cfg_eq_lock_thresh),
+      .cfg_upd_cfg_hest_en(cfg_upd_cfg_hest_en),
       .commit_pend(commit_pend),
       .commit_tag(commit_tag),
       .commit_done(commit_done),
@@ -309,7 +311,9 @@ module tb_ctl #(
       11: value = {12'd0, cfg_sync_cfg_miss_limit, cfg_sync_cfg_thresh};
       12: value = {28'd0, cfg_cpr_cfg_slip_blocks_log2};
       default:
-      value = {8'd0, cfg_upd_cfg_eq_lock_thresh, cfg_upd_cfg_trk_shift, cfg_upd_cfg_mu_shift};
+      value = {
+        7'd0, cfg_upd_cfg_hest_en, cfg_upd_cfg_eq_lock_thresh, cfg_upd_cfg_trk_shift, cfg_upd_cfg_mu_shift
+      };
     endcase
     return value;
   endfunction
@@ -342,10 +346,10 @@ module tb_ctl #(
       32'h00008867,
       32'h00040010,
       32'h08020010,
-      32'h8005F8C6,
+      32'h0005F8D8,
       32'h00030400,
       32'h00000003,
-      32'h0008004A
+      32'h0018006A
   };
   logic [31:0] shadow_mask[14] = '{
       32'h00000003,
@@ -361,7 +365,7 @@ module tb_ctl #(
       32'hFF0FFFFF,
       32'h000FFFFF,
       32'h0000000F,
-      32'h00FFFFFF
+      32'h01FFFFFF
   };
   logic [31:0] shadow_model[14];
 
