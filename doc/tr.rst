@@ -74,23 +74,42 @@ After the datapath reset the start tag is 0 and ``delta`` is 0. After an overflo
 Acquisition
 ^^^^^^^^^^^
 
-For every block ``t`` from ``t0 + 1`` to ``t1`` the unit adds ``Gn[t]*conj(Gn[t-1])`` (exact, 28 bits per part) into a 44-bit accumulator ``A``. ``A`` is then normalized to 14 bits in the same way as ``G``, giving ``(ax, ay)``. The angle of ``(ax, ay)`` comes from 10 CORDIC vectoring iterations on 16-bit ``x`` and ``y``. Starting from ``x = ax``, ``y = ay`` and ``z = 0``, iteration ``i`` (0 to 9) does
+The preset comes from the phase advance of ``G`` over four blocks, because over one block the detector's self-noise can move the preset beyond the frequency error that the PI loop holds. For every block ``t`` from ``t0 + 4`` to ``t1`` the unit adds ``Gn[t]*conj(Gn[t-4])`` (exact, 28 bits per part) into a 44-bit accumulator ``A``, which starts at zero at ``t0``. ``A`` is then normalized to 14 bits in the same way as ``G``, giving ``(ax, ay)``. The angle of ``(ax, ay)`` comes from 10 CORDIC vectoring iterations on 16-bit ``x`` and ``y``. Starting from ``x = ax``, ``y = ay`` and ``z = 0``, iteration ``i`` (0 to 9) does
 
 * if ``y >= 0``: ``x += y >> i``, ``y -= x >> i`` (with the old ``x``), ``z += T[i]``
 * otherwise: ``x -= y >> i``, ``y += x >> i``, ``z -= T[i]``
 
-with arithmetic shifts and ``T = 17476, 10317, 5451, 2767, 1389, 695, 348, 174, 87, 43``, which is ``round(2^24/(240*pi) * atan(2^-i))``. ``z`` is then in the units of ``delta``. When ``ax <= 0`` the CORDIC is skipped and ``z`` is +8389 for ``ay >= 0`` and -8389 otherwise. The preset is ``z`` limited to ±8389. It sets ``delta`` at entry ``t1 + 48`` and sets the PI integrator to ``preset * 2^16``.
+with arithmetic shifts and ``T = 4369, 2579, 1363, 692, 347, 174, 87, 43, 22, 11``, which is ``round(2^24/(960*pi) * atan(2^-i))``. ``z`` is then in the units of ``delta``. When ``ax <= 0`` the CORDIC is skipped and ``z`` is +8389 for ``ay >= 0`` and -8389 otherwise. A step of ±8389 turns ``G`` by 1.51 rad in four blocks, so every step within the clamp keeps ``ax`` positive apart from noise. The preset is ``z`` limited to ±8389. It sets ``delta`` at entry ``t1 + 48`` and sets the PI integrator to ``preset * 2^16``.
+
+``cfg_acq_log2`` must be at least 2. With 0 or 1 no product enters ``A`` and the preset is +8389. At the reset value of 5, model runs on the test signal of the verification section (five offsets from -400 to 400 ppm, eight seeds each) put the preset 94 units RMS (5.6 ppm) from the line, and 184 units at most.
 
 PI loop
 ^^^^^^^
 
 In Track the error of block ``t`` is ``err = Im(Gn[t])``. With ``kp`` and ``ki`` from the gear in use:
 
-* ``integ = clamp(integ + err * 2^(19 - ki))``
+* ``integ = clamp(integ + err * 2^(16 - ki))``
 * ``prop = err * 2^(19 - kp)``
 * ``delta[t + 48] = clamp(floor((integ + prop) / 2^16))``
 
-The integrator clamps to ±8389 * 2^16 and ``delta`` to ±8389. Because a result acts only 48 blocks after its block, the loop must stay slow. The narrow gear at its reset gains (``KP_NARROW`` 8, ``KI_NARROW`` 15) settles to a few ppm within about eight frames after the preset. The wide gear at its reset gains (``KP_WIDE`` 6, ``KI_WIDE`` 12) overshoots by up to about 900 units (55 ppm) and rings for several frames, so you should set ``GEAR_BLOCKS`` to 0 unless you have chosen wide gains for your line. The wide gear (``cfg_kp_wide``, ``cfg_ki_wide``) serves the first ``cfg_gear_blocks`` tracked blocks, counting the first block of Track as 1, and the narrow gear (``cfg_kp_narrow``, ``cfg_ki_narrow``) serves the rest. Skipped blocks are not counted.
+The integrator clamps to ±8389 * 2^16 and ``delta`` to ±8389. The wide gear (``cfg_kp_wide``, ``cfg_ki_wide``) serves the first ``cfg_gear_blocks`` tracked blocks, counting the first block of Track as 1, and the narrow gear (``cfg_kp_narrow``, ``cfg_ki_narrow``) serves the rest. Skipped blocks are not counted.
+
+A result acts 48 blocks after its block, and the detector sees the middle of the block, so the loop delay is 48.5 blocks. Near lock ``err`` is ``K*theta``, where ``theta`` is the phase of ``G`` in radians and ``K`` is the real part of ``Gn``. The normalization puts ``K`` between 4096 and 8191, so the loop gain can change by a factor of two from one line to the next. One unit of ``delta`` turns ``G`` by ``c = 240*pi*2^-24 = 4.49e-5`` rad per block. The open loop is therefore
+
+``L(z) = K*c*(2^(3 - kp) + 2^(-ki)/(1 - z^-1)) * z^-48.5 / (z - 1)``
+
+and the proportional gain per block is ``K*c*2^(3 - kp)``. Each step of ``kp`` below 8 doubles the proportional gain, and at ``kp`` of 7 the phase margin falls to about 24° for ``K`` near 8191, so ``kp`` should not go below 8. The margins at the reset gains are:
+
+.. csv-table::
+   :header: Gear, kp, ki, K, Proportional gain, Crossover (rad per block), Phase margin, Gain margin
+   :widths: 10, 6, 6, 8, 14, 16, 12, 12
+
+   Wide, 8, 13, 4096, 0.0058, 0.0067, 41°, 14.1 dB
+   Wide, 8, 13, 8191, 0.0115, 0.0121, 38°, 8.0 dB
+   Narrow, 8, 15, 4096, 0.0058, 0.0058, 64°, 14.7 dB
+   Narrow, 8, 15, 8191, 0.0115, 0.0116, 53°, 8.7 dB
+
+The proportional path alone holds lock against a frequency error of up to about ``K/32`` units (128 to 256), which is why the preset has to be close. The wide gear at its reset gains tracks out a preset error faster than the narrow gear but does not pull in sooner, because the phase pull-in is limited by the proportional gain, which both gears share. ``GEAR_BLOCKS`` therefore resets to 0. With ``kp`` of 6 the loop has no phase margin at either end of the ``K`` range, and it overshoots by several hundred units and rings for several frames.
 
 Output and events
 -----------------
@@ -126,10 +145,11 @@ The testbench in ``dv/unit/tr`` drives samples from ``gen.py`` (raised-cosine QP
 
    ``nominal``, both, "Open loop at ``delta = 0``, interpolants bit for bit"
    ``preset``, both, "A synthetic CD spectrum rotating at a chosen rate, acquisition preset, first stuff in block 153, interpolants and moves bit for bit over 600 blocks"
+   ``presetn``, both, "A synthetic CD spectrum rotating at 300 ppm with noise of standard deviation 1000 on each part against an amplitude of 3000, which makes the preset depend on the four-block lag, interpolants and moves bit for bit over 300 blocks"
    ``long0``, both, "10^6 symbols at 0 ppm, exact accounting"
    ``long400``, both, "10^6 symbols with the symbol clock 400 ppm slow and a matching preset, exact accounting and moves"
    ``overflow``, full width, "A held step of -500 ppm (a line beyond the clock contract), one overflow with ``ovf_event`` and ``restart``, exact accounting"
-   ``pull400n`` ``pullm400n``, reduced width, "Closed loop through ``rk_cdc`` with identity coefficients from ±400 ppm with ``GEAR_BLOCKS`` at 0, mean step error over 64 blocks within 450 (27 ppm) in the first window after one frame and within 150 (9 ppm) in the last window of 1250 blocks"
-   ``pull400`` ``pullm400``, reduced width, "The same with the reset gear of 128 blocks. These cases fail the first-frame bound (mean errors of -868 and 961) and are kept as a known issue"
+   ``pull400n`` ``pullm400n``, reduced width, "Closed loop through ``rk_cdc`` with identity coefficients from ±400 ppm at the reset values of ``TR_CFG`` (narrow gear only), mean step error over 64 blocks within 450 (27 ppm) in the first window after one frame and within 150 (9 ppm) in the last window of 1250 blocks"
+   ``pull400`` ``pullm400``, reduced width, "The same with ``GEAR_BLOCKS`` at 128, so the wide gear at its reset gains serves the first 128 tracked blocks and the gear switch is covered"
 
 The synthetic CD stream arrives 22 cycles (full width) or 27 cycles (reduced width) after each output block, the rk_cdc latency, so the full-width cases also check that every loop result is in time. The closed loop runs only in the reduced build because the full-width transforms take too long to build for every case. The restart after a hold and mid-run changes of the cfg inputs are not covered.

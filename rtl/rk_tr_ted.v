@@ -62,6 +62,8 @@ module rk_tr_ted #(
   localparam [STEP_W-1:0] IP_STEP = IP[STEP_W-1:0];
   localparam [`RK_BEAT_W-1:0] LAST_BEAT = BLOCK_BEATS[`RK_BEAT_W-1:0] - 1'b1;
   localparam PIPE = 10;
+  localparam LAG = 4;
+  localparam [15:0] LAG_COUNT = LAG;
   localparam RES = 9;
 
   // Loop states
@@ -83,6 +85,7 @@ module rk_tr_ted #(
   integer                    tag_stage;
   integer                    skip_stage;
   integer                    delta_stage;
+  integer                    history_stage;
 
   // ---------------------------------------------------------------------
   // Godard products
@@ -324,6 +327,7 @@ module rk_tr_ted #(
   reg  [      3:0] acq_log2_next;
   reg  [      8:0] track_count_next;
   reg  [      2:0] action;
+  reg              accumulate;
   reg              wide_gear;
 
   wire [     15:0] acq_length = 16'd1 << acq_log2_reg;
@@ -336,6 +340,7 @@ module rk_tr_ted #(
     acq_log2_next    = acq_log2_reg;
     track_count_next = track_count_reg;
     action           = ACT_NONE;
+    accumulate       = 1'b0;
     wide_gear        = 1'b0;
 
     if (g_valid) begin
@@ -358,6 +363,7 @@ module rk_tr_ted #(
           end
           ST_ACQ: begin
             acq_count_next = acq_count_reg + 16'd1;
+            accumulate     = acq_count_next >= LAG_COUNT;
             if (acq_count_next == acq_length) begin
               action         = ACT_ACQ_LAST;
               state_next     = ST_SETTLE;
@@ -415,6 +421,7 @@ module rk_tr_ted #(
   // Action pipeline, killed by an overflow restart
 
   reg [2:0] action_reg[1:PIPE-1];
+  reg [1:0] accumulate_reg;
   reg [TAG_W-1:0] tag_reg[1:PIPE-1];
 
   always @(posedge clk) begin
@@ -422,8 +429,10 @@ module rk_tr_ted #(
       for (action_stage = 1; action_stage < PIPE; action_stage = action_stage + 1) begin
         action_reg[action_stage] <= ACT_NONE;
       end
+      accumulate_reg <= 2'b00;
     end else begin
-      action_reg[1] <= action;
+      action_reg[1]  <= action;
+      accumulate_reg <= {accumulate_reg[0], accumulate};
       for (action_stage = 2; action_stage < PIPE; action_stage = action_stage + 1) begin
         action_reg[action_stage] <= action_reg[action_stage-1];
       end
@@ -465,8 +474,8 @@ module rk_tr_ted #(
   // ---------------------------------------------------------------------
   // Acquisition: phase step products and their sum
 
-  reg signed [GN_W-1:0] prev_re_reg;
-  reg signed [GN_W-1:0] prev_im_reg;
+  reg signed [GN_W-1:0] history_re_reg[0:LAG-1];
+  reg signed [GN_W-1:0] history_im_reg[0:LAG-1];
   reg signed [D_W-1:0] d_rr_reg;
   reg signed [D_W-1:0] d_ii_reg;
   reg signed [D_W-1:0] d_ir_reg;
@@ -477,14 +486,22 @@ module rk_tr_ted #(
   wire acq_step = (action_reg[1] == ACT_ACQ_FIRST) || (action_reg[1] == ACT_ACQ) ||
       (action_reg[1] == ACT_ACQ_LAST);
 
+  wire signed [GN_W-1:0] lag_re = history_re_reg[LAG-1];
+  wire signed [GN_W-1:0] lag_im = history_im_reg[LAG-1];
+
+  // Multiply by the sum of four blocks earlier
   always @(posedge clk) begin
-    d_rr_reg <= gn_re_reg * prev_re_reg;
-    d_ii_reg <= gn_im_reg * prev_im_reg;
-    d_ir_reg <= gn_im_reg * prev_re_reg;
-    d_ri_reg <= gn_re_reg * prev_im_reg;
+    d_rr_reg <= gn_re_reg * lag_re;
+    d_ii_reg <= gn_im_reg * lag_im;
+    d_ir_reg <= gn_im_reg * lag_re;
+    d_ri_reg <= gn_re_reg * lag_im;
     if (acq_step) begin
-      prev_re_reg <= gn_re_reg;
-      prev_im_reg <= gn_im_reg;
+      history_re_reg[0] <= gn_re_reg;
+      history_im_reg[0] <= gn_im_reg;
+      for (history_stage = 1; history_stage < LAG; history_stage = history_stage + 1) begin
+        history_re_reg[history_stage] <= history_re_reg[history_stage-1];
+        history_im_reg[history_stage] <= history_im_reg[history_stage-1];
+      end
     end
   end
 
@@ -498,7 +515,7 @@ module rk_tr_ted #(
     if (action_reg[2] == ACT_ACQ_FIRST) begin
       acc_re_reg <= {A_W{1'b0}};
       acc_im_reg <= {A_W{1'b0}};
-    end else if (action_reg[2] == ACT_ACQ || action_reg[2] == ACT_ACQ_LAST) begin
+    end else if (accumulate_reg[1]) begin
       acc_re_reg <= acc_re_reg + d_rr_ext + d_ii_ext;
       acc_im_reg <= acc_im_reg + d_ir_ext - d_ri_ext;
     end
@@ -536,16 +553,16 @@ module rk_tr_ted #(
     input integer iteration;
     begin
       case (iteration)
-        0: atan_step = 18'sd17476;
-        1: atan_step = 18'sd10317;
-        2: atan_step = 18'sd5451;
-        3: atan_step = 18'sd2767;
-        4: atan_step = 18'sd1389;
-        5: atan_step = 18'sd695;
-        6: atan_step = 18'sd348;
-        7: atan_step = 18'sd174;
-        8: atan_step = 18'sd87;
-        default: atan_step = 18'sd43;
+        0: atan_step = 18'sd4369;
+        1: atan_step = 18'sd2579;
+        2: atan_step = 18'sd1363;
+        3: atan_step = 18'sd692;
+        4: atan_step = 18'sd347;
+        5: atan_step = 18'sd174;
+        6: atan_step = 18'sd87;
+        7: atan_step = 18'sd43;
+        8: atan_step = 18'sd22;
+        default: atan_step = 18'sd11;
       endcase
     end
   endfunction
@@ -625,7 +642,7 @@ module rk_tr_ted #(
 
   // Scale the error by the gear shifts
   always @(posedge clk) begin
-    inc_reg     <= err_ext <<< (5'd19 - {1'b0, ki_reg});
+    inc_reg     <= err_ext <<< (5'd16 - {1'b0, ki_reg});
     prop_reg[2] <= err_ext <<< (5'd19 - {1'b0, kp_reg});
     prop_reg[3] <= prop_reg[2];
   end

@@ -17,11 +17,12 @@ CD_LATENCY = {1: 22, 4: 27}
 CASES = {
     'nominal': dict(symbols=30000, ppm=0.0, rotation=None, freeze=False, check=200),
     'preset': dict(symbols=60000, ppm=0.0, rotation='stuff', freeze=True, check=600),
+    'presetn': dict(symbols=40000, ppm=0.0, rotation=300.0, freeze=True, check=300, noise=1000),
     'long0': dict(symbols=1000000, ppm=0.0, rotation=None, freeze=False, check=100),
     'long400': dict(symbols=1000000, ppm=400.0, rotation=400.0, freeze=True, check=100),
     'overflow': dict(symbols=600000, ppm=-600.0, rotation=-600.0, freeze=True, check=0),
-    'pull400': dict(symbols=150000, ppm=400.0, rotation='loop', freeze=False, check=0),
-    'pullm400': dict(symbols=150000, ppm=-400.0, rotation='loop', freeze=False, check=0),
+    'pull400': dict(symbols=150000, ppm=400.0, rotation='loop', freeze=False, check=0, gear=128),
+    'pullm400': dict(symbols=150000, ppm=-400.0, rotation='loop', freeze=False, check=0, gear=128),
     'pull400n': dict(symbols=150000, ppm=400.0, rotation='loop', freeze=False, check=0, gear=0),
     'pullm400n': dict(symbols=150000, ppm=-400.0, rotation='loop', freeze=False, check=0, gear=0),
 }
@@ -53,12 +54,17 @@ def line_samples(symbols, ppm, rng):
     return np.clip(np.round(streams), -512, 511).astype(np.int64)
 
 
-def cd_blocks(count, rotation_rad):
+def cd_blocks(count, rotation_rad, noise=0.0, rng=None):
     """Synthetic CD spectrum: bins 128 and 64 of X carry G = A^2 exp(j*r*t)."""
     t = np.arange(count)
     amp = 3000
-    re = np.round(amp * np.cos(rotation_rad * t)).astype(np.int64)
-    im = np.round(amp * np.sin(rotation_rad * t)).astype(np.int64)
+    re = amp * np.cos(rotation_rad * t)
+    im = amp * np.sin(rotation_rad * t)
+    if noise:
+        re = re + rng.normal(0.0, noise, count)
+        im = im + rng.normal(0.0, noise, count)
+    re = np.clip(np.round(re), -8191, 8191).astype(np.int64)
+    im = np.clip(np.round(im), -8191, 8191).astype(np.int64)
     return re, im, np.full(count, amp, np.int64)
 
 
@@ -147,7 +153,7 @@ def main():
             print(f'gen: rotation {rotation:.5f} rad per block puts the first stuff in block {STUFF_BLOCK}')
         else:
             rotation = 240 * np.pi * case['rotation'] * 1e-6
-        cd = cd_blocks(blocks + 1, rotation)
+        cd = cd_blocks(blocks + 1, rotation, case.get('noise', 0.0), np.random.default_rng(11))
         if case['freeze']:
             holds[33:] = True
 
@@ -195,7 +201,7 @@ def main():
         line_delta = round(case['ppm'] * 1e-6 * 2 ** 24)
         f.write(f'{usable} {len(moves)} {check} {CD_LATENCY[args.block_beats]} '
                 f'{use_cd} {int(expect_overflow)} {line_delta} {PULL_TOLERANCE} {SETTLED_TOLERANCE} '
-                f'{case.get("gear", 128)}\n')
+                f'{case.get("gear", 0)}\n')
     print('gen: done')
 
 

@@ -16,6 +16,13 @@ module tb_tr #(
   localparam INT_W = `RK_INT_W;
   localparam SPEC_W = `RK_SPEC_W;
 
+  // TR_CFG reset values
+  localparam logic [3:0] KP_WIDE = 4'd8;
+  localparam logic [3:0] KI_WIDE = 4'd13;
+  localparam logic [3:0] KP_NARROW = 4'd8;
+  localparam logic [3:0] KI_NARROW = 4'd15;
+  localparam logic [3:0] ACQ_LOG2 = 4'd5;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #1 clk = ~clk;
@@ -55,11 +62,11 @@ module tb_tr #(
       .cd_x_im        (cd_x_im),
       .cd_y_re        (cd_y_re),
       .cd_y_im        (cd_y_im),
-      .cfg_kp_wide    (4'd6),
-      .cfg_ki_wide    (4'd12),
-      .cfg_kp_narrow  (4'd8),
-      .cfg_ki_narrow  (4'd15),
-      .cfg_acq_log2   (4'd5),
+      .cfg_kp_wide    (KP_WIDE),
+      .cfg_ki_wide    (KI_WIDE),
+      .cfg_kp_narrow  (KP_NARROW),
+      .cfg_ki_narrow  (KI_NARROW),
+      .cfg_acq_log2   (ACQ_LOG2),
       .cfg_gear_blocks(8'(gear_blocks)),
       .hold           (hold),
       .m_valid        (m_valid),

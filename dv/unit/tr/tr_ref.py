@@ -5,7 +5,8 @@ import numpy as np
 PHI_BITS = 24
 DELTA_MAX = 8389
 EFFECT = 48
-ATAN = [17476, 10317, 5451, 2767, 1389, 695, 348, 174, 87, 43]
+LAG = 4
+ATAN = [4369, 2579, 1363, 692, 347, 174, 87, 43, 22, 11]
 
 
 def rsat(value, shift, width):
@@ -88,8 +89,8 @@ def cordic(ax, ay):
 class Loop:
     """Detector state machine and PI loop, one call per CD block."""
 
-    def __init__(self, kp_wide=6, ki_wide=12, kp_narrow=8, ki_narrow=15,
-                 acq_log2=5, gear_blocks=128):
+    def __init__(self, kp_wide=8, ki_wide=13, kp_narrow=8, ki_narrow=15,
+                 acq_log2=5, gear_blocks=0):
         self.cfg = (kp_wide, ki_wide, kp_narrow, ki_narrow)
         self.acq_log2 = acq_log2
         self.gear_blocks = gear_blocks
@@ -121,14 +122,15 @@ class Loop:
                 self.count = 0
                 self.length = 1 << self.acq_log2
                 self.acc = [0, 0]
-                self.prev = gn
+                self.history = [gn]
             return None
         if self.state == 'acq':
-            pr, pi = self.prev
-            self.acc[0] += gn[0] * pr + gn[1] * pi
-            self.acc[1] += gn[1] * pr - gn[0] * pi
-            self.prev = gn
             self.count += 1
+            if self.count >= LAG:
+                pr, pi = self.history[-LAG]
+                self.acc[0] += gn[0] * pr + gn[1] * pi
+                self.acc[1] += gn[1] * pr - gn[0] * pi
+            self.history.append(gn)
             if self.count == self.length:
                 self.state = 'settle'
                 self.start = block + EFFECT
@@ -147,7 +149,7 @@ class Loop:
         kp, ki = (kp_w, ki_w) if wide else (kp_n, ki_n)
         err = gn[1]
         limit = DELTA_MAX << 16
-        self.integ = max(-limit, min(limit, self.integ + (err << (19 - ki))))
+        self.integ = max(-limit, min(limit, self.integ + (err << (16 - ki))))
         prop = err << (19 - kp)
         delta = max(-DELTA_MAX, min(DELTA_MAX, (self.integ + prop) >> 16))
         return (block + EFFECT, delta)
