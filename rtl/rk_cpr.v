@@ -185,11 +185,11 @@ module rk_cpr #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      qam16_reg <= 1'b0;
+      qam16_reg <= cfg_qam16;
       block_lock_reg <= 1'b0;
       block_sym_reg <= 7'd0;
       block_ref_reg <= {TAG_W{1'b0}};
-      block_qam16_reg <= 1'b0;
+      block_qam16_reg <= cfg_qam16;
       in_valid_reg <= 1'b0;
     end else begin
       in_valid_reg <= s_valid;
