@@ -34,8 +34,7 @@ module rk_sync #(
   localparam SY = `RK_BLOCK_SYMBOLS / BLOCK_BEATS;
   localparam SYM_W = `RK_SYM_W;
   localparam TAG_W = `RK_TAG_W;
-  localparam HISTORY = 238;
-  localparam WINDOW = SY + HISTORY;
+  localparam WINDOW = SY + 4;
   localparam CORR_DELAY = 5;
   localparam INDEX_W = 7;
   localparam HIT_W = 1 + INDEX_W + 26;
@@ -346,47 +345,35 @@ module rk_sync #(
 
   // Correlate matched and crossed
   rk_sync_corr #(
-      .SY      (SY),
-      .SEQUENCE(`RK_SYNC_DIFF_X)
-  ) u_corr_xx (
-      .clk   (clk),
-      .in_re (q_x_re_reg),
-      .in_im (q_x_im_reg),
-      .out_re(corr_xx_re),
-      .out_im(corr_xx_im)
+      .SY        (SY),
+      .SEQUENCE_A(`RK_SYNC_DIFF_X),
+      .SEQUENCE_B(`RK_SYNC_DIFF_Y)
+  ) u_corr_x (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_valid(q_valid),
+      .in_re   (q_x_re_reg),
+      .in_im   (q_x_im_reg),
+      .out_a_re(corr_xx_re),
+      .out_a_im(corr_xx_im),
+      .out_b_re(corr_xy_re),
+      .out_b_im(corr_xy_im)
   );
 
   rk_sync_corr #(
-      .SY      (SY),
-      .SEQUENCE(`RK_SYNC_DIFF_Y)
-  ) u_corr_yy (
-      .clk   (clk),
-      .in_re (q_y_re_reg),
-      .in_im (q_y_im_reg),
-      .out_re(corr_yy_re),
-      .out_im(corr_yy_im)
-  );
-
-  rk_sync_corr #(
-      .SY      (SY),
-      .SEQUENCE(`RK_SYNC_DIFF_Y)
-  ) u_corr_xy (
-      .clk   (clk),
-      .in_re (q_x_re_reg),
-      .in_im (q_x_im_reg),
-      .out_re(corr_xy_re),
-      .out_im(corr_xy_im)
-  );
-
-  rk_sync_corr #(
-      .SY      (SY),
-      .SEQUENCE(`RK_SYNC_DIFF_X)
-  ) u_corr_yx (
-      .clk   (clk),
-      .in_re (q_y_re_reg),
-      .in_im (q_y_im_reg),
-      .out_re(corr_yx_re),
-      .out_im(corr_yx_im)
+      .SY        (SY),
+      .SEQUENCE_A(`RK_SYNC_DIFF_Y),
+      .SEQUENCE_B(`RK_SYNC_DIFF_X)
+  ) u_corr_y (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_valid(q_valid),
+      .in_re   (q_y_re_reg),
+      .in_im   (q_y_im_reg),
+      .out_a_re(corr_yy_re),
+      .out_a_im(corr_yy_im),
+      .out_b_re(corr_yx_re),
+      .out_b_im(corr_yx_im)
   );
 
   rk_delay_ctl #(
