@@ -99,7 +99,7 @@ With ``mu = cfg_mu_shift`` of the snapshot and ``W`` the active weight read back
 
 * ``W_new = sat_14(W - rnd_mu(P))``
 
-per real component. With this scaling the gain of the loop on a common gain error is about ``11.7 * 2^-mu`` per update for QPSK at the nominal level, so steps of ``mu`` = 4 and more are stable. The register default of 10 gives a time constant near 90 updates (700 blocks). Because a weight has 12 fraction bits, a projected gradient below ``2^(mu-1)`` leaves the weight unchanged.
+per real component. With this scaling the gain of the loop on a common gain error is about ``11.7 * 2^-mu`` per update for QPSK at the nominal level. Because each update is formed from active weights that do not yet contain the previous 15 updates, the loop behaves as a gradient step delayed by 15 updates, and it is stable only for a gain well below 1/15. You should therefore use ``mu`` = 8 or more (gain 0.046). The register default of 10 gives a time constant near 90 updates (700 blocks). Because a weight has 12 fraction bits, a projected gradient below ``2^(mu-1)`` leaves the weight unchanged.
 
 Update timing
 -------------
@@ -137,6 +137,184 @@ The latencies below are counted from the cycle that carries beat 0 of a snapshot
 
 At full width rk_mimo presents block ``s`` on ``y_*`` 29 cycles after its beat 0 on ``cd_*``, so the gradient is in the store 106 cycles after the snapshot, six cycles ahead of the earliest possible window. At reduced width the gradient waits in the store for its window.
 
+H estimation from the training
+------------------------------
+
+When frame lock is reported, rk_upd estimates the channel matrix ``H(k)`` of every bin from the training sequence, inverts it through rk_cdiv, combines the inverses of each fold pair and swaps the result in as a training-derived update. The path is enabled by ``cfg_hest_en`` (``UPD_CFG.HEST_EN``, reset 0). While it is 0 the path takes no snapshot of the report and the blind update runs exactly as described above.
+
+Ports of the H path
+^^^^^^^^^^^^^^^^^^^
+
+The H path adds three ports to the list in ``doc/units.rst``.
+
+.. csv-table::
+   :header: Port, Dir, Width, Meaning
+
+   ``cfg_hest_en``, in, 1, Enable H estimation (``UPD_CFG.HEST_EN``)
+   ``swap_train``, out, 1, "With ``swap_req``, the swap carries training-derived weights, so rk_mimo resets its tracker at the swap tag"
+   ``hest_drop``, out, 1, Pulse when an estimate is abandoned or dropped
+
+Report and blocks read back
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+rk_upd samples ``frame_lock``, ``frame_sym`` and ``frame_ref_tag`` with beat 0 of every ``p_*`` block. A report is a ``p_*`` block (tag ``u``) that carries ``frame_lock`` = 1 when the previous ``p_*`` block carried 0, with ``cfg_hest_en`` = 1 and ``freeze`` low in that cycle. A report that arrives while an estimate is in flight is ignored. With ``r = frame_ref_tag`` and ``f = frame_sym`` of the report, the training fills symbols ``f`` to ``f + 239`` counted from symbol 0 of block ``r``, so it lies in blocks ``r``, ``r + 1`` and ``r + 2``. These three CD spectra are read back from the H ring. ``freq_word`` is latched in the cycle of the report and is called ``w`` below. At the report it holds rk_sync's coarse word of the same lock in both builds, because the coarse word is presented 21 cycles after the lock decision.
+
+H ring
+^^^^^^
+
+The H ring holds the CD spectra of consecutive blocks as they leave ``cd_*``, addressed by tag, with the tag of each slot stored beside it. It must still hold block ``r`` when the report has arrived and the three blocks have been read. The distance from block ``r`` on ``cd_*`` to the report on ``p_*`` is the sum of the following parts.
+
+.. csv-table::
+   :header: Part, Full width, Reduced width
+
+   ``r`` to the lock decision block ``t`` (rk_sync places ``r = t - 2`` or ``t - 1``), 2 blocks, 2 blocks
+   Lock decision to the first ``p_*`` block with lock (``u = t + 25`` by tag), 25 blocks, 25 blocks
+   Block ``u`` on ``cd_*`` to block ``u`` on ``p_*`` (rk_mimo 31 or 37 cycles and rk_cpr 38 or 76 cycles), 69 blocks, at most 22 blocks
+   Waiting for the idle transform and reading both polarizations of the three blocks, 10 blocks, at most 7 blocks
+   Total, 106 blocks, 56 blocks
+
+At reduced width the cycles are counted as blocks at the fastest rate of one block per ``B`` cycles. The first two rows were measured in the reduced build with the rk_sync unit test, where the training of block 133 was reported with ``frame_lock`` on the block with tag 159 at the rk_sync input (26 blocks). The third row is the sum of the rk_mimo and rk_cpr latencies in their pages. The ring therefore has 128 slots at full width (tag bits 6 to 0) and 64 slots at reduced width (tag bits 5 to 0). A slot holds both spectra of one block, 256 bins of 28 bits each, so the ring is 1,835,008 bits at full width and 917,504 bits at reduced width. Because only three blocks are read per estimate, the ring sits behind the RAM wrapper ``rk_upd_ram``, which is built of flip-flops in the RTL and can be replaced by a memory macro. A slot whose stored tag is not the wanted one (a block that never arrived, or one already overwritten) abandons the estimate, and ``hest_drop`` pulses.
+
+Time-domain samples
+^^^^^^^^^^^^^^^^^^^
+
+Each of the six spectra (blocks ``r + q`` for ``q`` = 0 to 2, polarizations ``p`` in ``x`` and ``y``) is taken back to time on the 256-point module, with the conjugation folded in:
+
+* ``g_pq = FWD256(S_pq*, 0x55)``, where ``S_pq*`` is bin ``k`` of the spectrum with its imaginary part replaced by ``neg_14`` of it
+* window sample ``m`` of block ``r + q`` is ``conj(g_pq(m))``, the conjugate being exact except that ``neg_14`` is applied
+
+At the default scaling the samples have the interpolant level (RMS 572 per component). The training is read from one sample stream per polarization, ``v_p(j)`` for ``j`` from -6 to 485, which is window sample ``48 + j - 160 q`` of block ``r + q`` with ``q = 0`` for ``j < 160``, ``q = 1`` for ``160 <= j < 320`` and ``q = 2`` for ``j >= 320``. The samples 0 to 479 are the 160 valid samples of the three blocks. The six samples at each end come from the window margins of blocks ``r`` and ``r + 2``, which lie inside the dispersion allowance of the overlap budget.
+
+Derotation
+^^^^^^^^^^
+
+The constant table ``ROT[i] = round(5866 cos(2 pi i/1024)) + j round(5866 sin(2 pi i/1024))`` for ``i`` from 0 to 1023 serves both rotations below. Its magnitude of 5866 (1.4321 with 12 fraction bits) sets the tap scaling.
+
+* ``iota(j) = rnd_15(3 w j) mod 1024``, the phase of interpolant ``j`` in 2^-10 cycles, because an interpolant is 3/4 of a symbol
+* ``d_p(j) = sat_14(rnd_12(v_p(j) conj(ROT[iota(j)])))``, as a complex product per component
+
+Correlation on the 4/3 grid
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Training symbol ``n`` (0 to 239) of polarization ``q`` is ``T_q(n) = (1 - 2 b_2n) + j (1 - 2 b_2n+1)`` with the bits of ``RK_TRAIN_X`` or ``RK_TRAIN_Y``. It sits at symbol ``sigma = f + n`` from the start of block ``r``, that is at interpolant ``4 sigma / 3``. Its polyphase ``phi = sigma mod 3`` and base sample ``j_n = 4 floor(sigma/3) + phi`` place it ``phi/3`` of an interpolant after ``j_n``. Every phase holds exactly 80 training symbols. For the 13 lags ``l`` from -6 to 6 of the equalizer span, each receive polarization ``p``, training polarization ``q`` and phase ``phi``:
+
+* ``C_pqphi(l) = sum over n of phase phi of d_p(j_n + l) conj(T_q(n))``, exact, 22 bits signed per component
+* ``c_pqphi(l) = sat_14(rnd_7(C_pqphi(l)))``
+
+The product with ``conj(T)`` is an exact sum or difference of the two components.
+
+Derotation of the taps
+^^^^^^^^^^^^^^^^^^^^^^
+
+rk_mimo applies its weights ahead of rk_cpr's derotation, so it must see the channel shifted by the frequency offset. Each tap is therefore rotated forward by the offset over its own lag ``l - phi/3`` before the transform:
+
+* ``kappa = rnd_15(w (3 l - phi)) mod 1024``
+* ``e_pqphi(l) = sat_14(rnd_12(c_pqphi(l) ROT[kappa]))``
+
+Forward transform to H(k)
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The taps of each ``p``, ``q`` and ``phi`` are placed at time sample ``l mod 256``, with zeros elsewhere, and transformed:
+
+* ``F_pqphi = FWD256(e_pqphi, 0x00)``
+
+The three phases are brought to the common grid by their fractional delay and summed. With ``nu(k) = k`` for ``k < 128`` and ``k - 256`` otherwise, the constant table ``RAMP_phi(k) = round(2860 exp(j 2 pi nu(k) phi / 768))`` (``RAMP_0 = 2860``) gives
+
+* ``H_pq(k) = sat_14(rnd_12(F_pq0(k) RAMP_0(k) + F_pq1(k) RAMP_1(k) + F_pq2(k) RAMP_2(k)))``
+
+with the sum exact. ``H(k)`` has 12 fraction bits, so a channel that passes both polarizations unchanged gives 4096 in ``H_xx`` and ``H_yy`` in the pass band. The matrix of bin ``k`` goes to rk_cdiv with the entries ``H_xx``, ``H_xy``, ``H_yx`` and ``H_yy`` in the places of a, b, c and d, where ``H_pq`` maps training ``q`` onto received polarization ``p``. The inverse comes back in the weight entry order ``xx``, ``xy``, ``yx``, ``yy``.
+
+.. csv-table::
+   :header: Word, Width, Format
+
+   Time-domain sample ``v``, 14, Signed, RMS 572 per component
+   ``ROT`` and ``RAMP`` entries, 14, Signed, magnitude 5866 and 2860
+   Derotated sample ``d``, 14, "Signed, RMS 819"
+   Correlation sum ``C``, 22, Signed
+   Taps ``c`` and ``e``, 14, "Signed, main tap near 1024 and 1467 for a unit channel"
+   Transform output ``F``, 14, Signed
+   ``H(k)`` and ``H(k)^-1``, 14, "Signed, 12 fraction bits"
+   Power ``P(k)``, 30, Unsigned
+   Fold weight ``c``, 13, "Unsigned, 12 fraction bits, 0 to 4096"
+
+Inversion and the fold-pair combination
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+rk_cdiv inverts two bins per cycle. In cycle ``i`` (0 to 63) engine 0 takes bin ``64 + i`` and engine 1 its fold partner ``128 + i``. In cycle ``64 + i`` engine 0 takes the unfolded bin ``i`` and engine 1 the unfolded bin ``192 + i``. The bin index is sent as the identifier. Each result returns with its ``m_singular`` flag, and both results of a pair come back in the same cycle.
+
+An unfolded bin takes ``W(k) = H(k)^-1``. For a fold pair ``k`` and ``k' = k + 64`` (``k`` from 64 to 127) rk_upd forms the power of each bin and the weight ``c`` with the shared reciprocal:
+
+* ``P(k) = sum over the four entries of re^2 + im^2``, exact
+* ``Q = P(k) + P(k')`` (31 bits). With ``h`` the position of its leading one, ``x = floor(Q 2^(13-h))`` and ``z = floor(P(k) 2^(13-h))``, so ``x`` has bit 13 set and ``z <= x``
+* ``y = recip(x)``, the rk_recip function of the inversion page
+* ``c = min(rnd_15(z y), 4096)`` and ``c' = 4096 - c``
+* ``W(k) = sat_14(rnd_12(c H(k)^-1))`` and ``W(k') = sat_14(rnd_12(c' H(k')^-1))`` per component
+
+Because ``c + c' = 4096``, the folded sum ``W(k) H(k) + W(k') H(k')`` is the identity up to the rounding of ``W``. The flags decide which bins take these values.
+
+.. csv-table::
+   :header: Bins, Flagged, Weights written
+
+   Unfolded bin, no, ``H(k)^-1``
+   Unfolded bin, yes, Previous weights
+   Fold pair, neither, ``c H(k)^-1`` and ``c' H(k')^-1``
+   Fold pair, ``k`` only, 0 for ``k`` and ``H(k')^-1`` for ``k'``
+   Fold pair, ``k'`` only, ``H(k)^-1`` for ``k`` and 0 for ``k'``
+   Fold pair, both, Previous weights for both
+   Any, ``Q = 0``, Previous weights (both bins of the pair are then flagged anyway)
+
+The previous weights are the active weights read back through ``w_rd_*`` in the cycle before each shadow write, as in the blind update.
+
+Shadow write, swap and tracker reset
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The training-derived update takes effect at block ``r + 448`` (``P_H`` = 448 blocks after the first training block), the same in both builds. rk_upd counts the blocks on ``cd_*`` from the report, starting from ``(cd_tag - r) mod 256``, so the 8-bit tag never has to span the distance. The rules follow those of the blind update:
+
+#. The weights are written with ``w_rd_*`` and ``w_wr_*``, one entry and beat per cycle, ``4*B`` writes in all, while ``swap_pend`` is low. They must be complete by beat 0 of block ``r + 447``.
+#. ``swap_req`` and ``swap_train`` are high for the one cycle that carries beat 0 of block ``r + 447`` on ``cd_*``, so rk_ctl gives the swap the tag ``r + 448``.
+#. rk_mimo sets its tracker to identity at the block with that tag, without folding the old tracker into the weights, and drops the tracker errors of earlier blocks. This keeps the training weights from inheriting a tracker rotation that could settle with X and Y exchanged.
+#. From the report until the H path is idle again, the blind path takes no snapshot, opens no write window and requests no swap, and it starts no transform set while the H path uses the 256-point module. Blind updates caught in flight are dropped at their window. After a swap the H path is idle from block ``r + 448``, which is then the first blind snapshot.
+#. If ``freeze`` rises, a block read back from the H ring is missing, or block ``r + 447`` arrives before the writes are done (a firmware swap pending throughout), the estimate is dropped and ``hest_drop`` pulses. The path then finishes its computation without writing or requesting a swap, and the blind path resumes once it is idle.
+
+The H path takes the 256-point module only after the blind path has left it idle for four cycles, so no beat of a blind set is still on its way in. A delay line of the transform latency marks the outputs that belong to the H path.
+
+Pipeline and latency of the H path
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The estimate is a sequence of steps, each started when the previous one is done. The cycle counts below are those of the RTL, with ``L`` the 256-point latency (18 cycles at full width, 22 at reduced width).
+
+.. csv-table::
+   :header: Step, Full width (cycles), Reduced width (cycles)
+
+   "Idle transform, ring read and six time transforms", "4 + 6 + L + 3", "4 + 24 + 4 + L + 3"
+   "Correlation, six passes of ten chunks", 60 + 11, 60 + 11
+   "Twelve forward transforms, ramp and sum", "12 + 5 + L + 5", "48 + 5 + L + 5"
+   "Inversion of 128 bin pairs, combination and store", 128 + 31, 128 + 31
+   "Shadow writes", 4 + 1, 16 + 1
+
+At full width the report arrives up to 96 blocks after block ``r``, and the steps take about 310 cycles, so the writes are done by block ``r + 410``. ``P_H`` = 448 leaves a margin of about 38 blocks. At reduced width the same steps take about 370 cycles, or 37 blocks at the nominal rate, so the result waits for its effect point.
+
+Note that a swap at ``r + 448`` comes more than three frames after the confirming training. The acquisition budget, which expects the training weights during the confirming frame, cannot be met through the ``p_*`` frame values and needs a detection report straight from rk_sync.
+
+Status of the H path
+^^^^^^^^^^^^^^^^^^^^
+
+The H path is built as ``rk_upd_hest`` with the ring (``rk_upd_ring``, ``rk_upd_turn``, ``rk_upd_ram``), the correlation (``rk_upd_hest_corr``), the forward step (``rk_upd_hest_fwd``) and the combination (``rk_upd_hest_comb``). It lints clean in both builds. It is not yet instantiated in rk_upd, so rk_upd does not have the three ports above and still holds ``h_valid`` low. Connecting it takes the transform multiplexer with its owner line, the weight port multiplexer and the blind-path hold described above.
+
+Its unit test has been run in the reduced build only, and every case passed. A first run failed the weight check in the three cases with ``frame_sym`` 119 on one fold pair (bins 99 and 163), where the pair sum ``Q`` crosses a power of two, because the normalizer shifted ``Q`` by the amount found for the previous pair. The shift and ``Q`` are now taken from the same pair, with one more stage on the weight path. The full-width build has not been simulated.
+
+Verification bounds
+^^^^^^^^^^^^^^^^^^^
+
+For a channel whose response lies within the equalizer span, ``H(k)`` must match the true response, shifted by the frequency offset, within the bounds below. The error is taken per entry over the bins where the true response has an entry above 0.25, after one common phase is removed from the estimate. That phase is the carrier phase at the training, which rk_cpr removes. The training is surrounded by random QPSK payload. The correlation over 80 symbols per phase leaves self-noise from the other training and payload symbols, and this self-noise sets the bounds. ``W H`` must lie within 2^-9 of the identity for every unfolded bin that is not flagged and for every folded sum of a pair with at least one unflagged bin, with ``H`` the words sent to rk_cdiv.
+
+.. csv-table::
+   :header: Check, Bound
+
+   RMS entry error of ``H(k)``, 0.20
+   Largest entry error of ``H(k)``, 0.45
+   ``W H`` per unfolded bin and per folded sum, 2^-9 per entry
+
 Storage
 -------
 
@@ -147,13 +325,12 @@ Storage
    Error spectrum, 2, "``o_x`` and ``o_y``, 192 points", tag bit 3
    Tap ring, 16, "``q`` of four entries, 13 lags", tag bits 6 to 3
    Gradient store, 8 / 4, "``P`` of four entries, 256 bins", tag bits 5 to 3 (full) or 4 to 3 (reduced)
-
-The H estimation ring is not built yet. It must hold every consecutive CD spectrum from the block that rk_sync reports back to three blocks before it. At full width the report arrives 24 blocks after the block reaches rk_sync, and that block left ``cd_*`` 29 cycles earlier, so the ring needs 24 + 29 + 3 = 56 blocks, which is rounded up to 64 slots addressed by tag bits 5 to 0. At 2 polarizations, 256 bins and 28 bits per bin that is 917,504 flip-flops.
+   H ring, 128 / 64, "Both CD spectra and the tag of one block, 256 bins", tag bits 6 to 0 (full) or 5 to 0 (reduced)
 
 Ports not yet in use
 --------------------
 
-``h_valid`` is held low and ``h_id``, ``h_re`` and ``h_im`` are zero. The rk_cdiv results (``hi_*``), the CPR phase and decisions (``p_*``), the tracker input (``t_*``), ``freq_word`` and the frame position (``frame_*``) are not read. The lint waivers in the RTL say so.
+``h_valid`` is held low and ``h_id``, ``h_re`` and ``h_im`` are zero. The rk_cdiv results (``hi_*``), the CPR phase and decisions (``p_*``), the tracker input (``t_*``), ``freq_word`` and the frame position (``frame_*``) are not read. The lint waivers in the RTL say so. They come into use when ``rk_upd_hest`` is instantiated (see the status of the H path).
 
 Unit test
 ---------
@@ -173,3 +350,21 @@ The unit test in ``dv/unit/upd`` drives ``cd_*`` with the spectra of a static ch
 Run it with ``scripts/run_test.sh dv/unit/upd 16 4`` or ``160 1``, and add ``qam16`` for the radius-directed error. In 16QAM only the first update and the control checks are judged.
 
 Both builds pass the QPSK run, with the first update within 0.76 LSB of the reference and equal to the model. The 16QAM case has been run at reduced width only, where the first update is within 0.55 LSB and equal to the model. At full width the update that the firmware swap interrupts is dropped, while at reduced width it completes, so the two builds follow different weights after that point. The swap from firmware is timed in cycles here, not in blocks.
+
+H path unit test
+----------------
+
+The unit test in ``dv/unit/hest`` runs the H path (``rk_upd_hest``) with its own 256-point module and rk_cdiv, so the transform is always granted. ``gen.py`` builds the CD spectra of a channel with a polarization rotation of 0.5 rad, a differential group delay of half a symbol, residual dispersion and a raised-cosine pulse with roll-off 0.3, with the training placed at ``frame_sym`` in block 40 and random QPSK payload around it. ``cfg_hest_en`` is tied high in the testbench, the report arrives 40 blocks after the training block, and the active bank is the identity. The independent reference ``hest_ref.py`` follows this page with ``numpy.fft`` in place of the rounded transforms and takes the inversion from ``rk_model.cdiv``.
+
+.. csv-table::
+   :header: Check, Pass condition
+
+   Swap, "One ``swap_req`` with ``swap_train``, on block ``r + 447``, and no ``hest_drop``"
+   Inversion requests, All 256 bins sent to rk_cdiv
+   ``H(k)`` against the reference, Every word within 24 LSB (the design rounds after every transform stage)
+   ``H(k)`` against the channel, The bounds of the verification table above
+   Weights against the combination, "Every weight equal to the combination of this page applied to the design's ``H(k)``"
+   ``W H``, Within 2^-9 of the identity per unfolded bin and folded sum
+
+The case ``ring`` checks the H ring alone. Blocks arrive with random gaps, reads at distances up to the worst report latency must return the stored spectra in time order, and reads beyond the ring must miss. The cases ``f0_o0`` to ``f119_o4`` set ``frame_sym`` to 0, 48 or 119 and the offset to 0, 2 or 4 GHz, and the default case is ``frame_sym`` 48 at 2 GHz. You run a case with ``scripts/run_test.sh dv/unit/hest 16 4 [CASE]``.
+

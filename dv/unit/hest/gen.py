@@ -1,0 +1,70 @@
+#!/usr/bin/env python3
+"""Vectors for the H estimation unit test"""
+
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import hest_ref  # noqa: E402
+
+REF_TAG = 40
+REPORT_DISTANCE = 40
+FIRST_BLOCK = REF_TAG - 2
+STORED_BLOCKS = 7
+CASES = {
+    "": (48, 2e9),
+    "ring": None,
+}
+for sym in (0, 48, 119):
+    for ghz in (0, 2, 4):
+        CASES[f"f{sym}_o{ghz}"] = (sym, ghz * 1e9)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--lane-samples", type=int, required=True)
+    parser.add_argument("--block-beats", type=int, required=True)
+    parser.add_argument("--case", default="")
+    args = parser.parse_args()
+
+    if args.case not in CASES:
+        raise SystemExit(f"gen: unknown case {args.case}")
+    setup = CASES[args.case]
+    params = {"mode": 0}
+    if setup is not None:
+        frame_sym, offset = setup
+        word = int(round(offset / hest_ref.SYMBOL_RATE * 2 ** 23))
+        print(f"gen: frame_sym {frame_sym}, offset {offset / 1e9:.0f} GHz, word {word}")
+        channel = hest_ref.Channel(offset_hz=offset)
+        spec_re, spec_im = hest_ref.make_spectra(channel, frame_sym, 2, STORED_BLOCKS)
+        np.save(os.path.join(args.out, "spec_re.npy"), spec_re)
+        np.save(os.path.join(args.out, "spec_im.npy"), spec_im)
+
+        # One line per block and bin: x_re x_im y_re y_im
+        with open(os.path.join(args.out, "cd.hex"), "w") as handle:
+            for block in range(STORED_BLOCKS):
+                for k in range(256):
+                    words = [spec_re[block, 0, k], spec_im[block, 0, k],
+                             spec_re[block, 1, k], spec_im[block, 1, k]]
+                    value = 0
+                    for index, item in enumerate(words):
+                        value |= (int(item) & 0x3FFF) << (14 * index)
+                    handle.write(f"{value:014x}\n")
+        params = {"mode": 1, "frame_sym": frame_sym, "word": word, "offset": offset,
+                  "ref_tag": REF_TAG, "first_block": FIRST_BLOCK,
+                  "report_distance": REPORT_DISTANCE}
+        print(f"gen: wrote {STORED_BLOCKS} blocks from tag {FIRST_BLOCK}")
+    with open(os.path.join(args.out, "params.json"), "w") as handle:
+        json.dump(params, handle)
+    with open(os.path.join(args.out, "params.txt"), "w") as handle:
+        handle.write(f"{params['mode']} {params.get('frame_sym', 0)} {params.get('word', 0)} "
+                     f"{REF_TAG} {FIRST_BLOCK} {REPORT_DISTANCE}\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,521 @@
+// H estimation unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_hest #(
+    parameter LANE_SAMPLES = 16,
+    parameter BLOCK_BEATS  = 4
+);
+
+  localparam B = BLOCK_BEATS;
+  localparam BF = 256 / B;
+  localparam W = 14;
+  localparam SLOTS = (B == 1) ? 128 : 64;
+  localparam RING_BLOCKS = 1500;
+  localparam REQUEST_EVERY = 37;
+  localparam WATCHDOG = 80000;
+  localparam STORED_BLOCKS = 7;
+  localparam EFFECT = 448;
+  localparam EST_BLOCKS = 560;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // Ring ports
+  reg cd_valid;
+  reg [1:0] cd_beat;
+  reg [7:0] cd_tag;
+  reg [BF*W-1:0] cd_x_re, cd_x_im, cd_y_re, cd_y_im;
+  reg rd_start;
+  reg [7:0] rd_tag;
+  wire rd_busy;
+  wire m_valid;
+  wire [1:0] m_block, m_beat;
+  wire m_pol;
+  wire m_hit;
+  wire [BF*W-1:0] m_re, m_im;
+
+  rk_upd_ring #(
+      .BLOCK_BEATS(B)
+  ) u_ring (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cd_valid(cd_valid),
+      .cd_beat (cd_beat),
+      .cd_tag  (cd_tag),
+      .cd_x_re (cd_x_re),
+      .cd_x_im (cd_x_im),
+      .cd_y_re (cd_y_re),
+      .cd_y_im (cd_y_im),
+      .rd_start(rd_start),
+      .rd_tag  (rd_tag),
+      .rd_busy (rd_busy),
+      .m_valid (m_valid),
+      .m_block (m_block),
+      .m_pol   (m_pol),
+      .m_beat  (m_beat),
+      .m_hit   (m_hit),
+      .m_re    (m_re),
+      .m_im    (m_im)
+  );
+
+
+  // H path with its own transform and inversion
+  reg p_valid;
+  reg [1:0] p_beat;
+  reg frame_lock;
+  reg [6:0] frame_sym;
+  reg [7:0] frame_ref_tag;
+  reg [20:0] freq_word;
+  reg hest_en;
+  reg freeze;
+  reg swap_pend;
+  wire fft_req;
+  wire fft_s_valid;
+  wire [1:0] fft_s_beat;
+  wire [7:0] fft_s_tag;
+  wire [7:0] fft_s_scale;
+  wire [BF*W-1:0] fft_s_re, fft_s_im;
+  wire fft_m_valid;
+  wire [1:0] fft_m_beat;
+  wire [7:0] fft_m_tag;
+  wire [BF*W-1:0] fft_m_re, fft_m_im;
+  wire [1:0] h_valid;
+  wire [15:0] h_id;
+  wire [8*W-1:0] h_re, h_im;
+  wire [1:0] hi_valid;
+  wire [15:0] hi_id;
+  wire [1:0] hi_singular;
+  wire [8*W-1:0] hi_re, hi_im;
+  wire w_active;
+  wire [1:0] w_rd_entry, w_rd_beat;
+  reg [BF*W-1:0] w_rd_re, w_rd_im;
+  wire w_wr_valid;
+  wire [1:0] w_wr_entry, w_wr_beat;
+  wire [BF*W-1:0] w_wr_re, w_wr_im;
+  wire swap_req, swap_train, hold, drop;
+
+  rk_upd_hest #(
+      .BLOCK_BEATS(B)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_hest_en  (hest_en),
+      .freeze       (freeze),
+      .cd_valid     (cd_valid),
+      .cd_beat      (cd_beat),
+      .cd_tag       (cd_tag),
+      .cd_x_re      (cd_x_re),
+      .cd_x_im      (cd_x_im),
+      .cd_y_re      (cd_y_re),
+      .cd_y_im      (cd_y_im),
+      .p_valid      (p_valid),
+      .p_beat       (p_beat),
+      .frame_lock   (frame_lock),
+      .frame_sym    (frame_sym),
+      .frame_ref_tag(frame_ref_tag),
+      .freq_word    (freq_word),
+      .fft_req      (fft_req),
+      .fft_grant    (1'b1),
+      .fft_s_valid  (fft_s_valid),
+      .fft_s_beat   (fft_s_beat),
+      .fft_s_tag    (fft_s_tag),
+      .fft_s_scale  (fft_s_scale),
+      .fft_s_re     (fft_s_re),
+      .fft_s_im     (fft_s_im),
+      .fft_m_valid  (fft_m_valid),
+      .fft_m_beat   (fft_m_beat),
+      .fft_m_tag    (fft_m_tag),
+      .fft_m_re     (fft_m_re),
+      .fft_m_im     (fft_m_im),
+      .h_valid      (h_valid),
+      .h_id         (h_id),
+      .h_re         (h_re),
+      .h_im         (h_im),
+      .hi_valid     (hi_valid),
+      .hi_id        (hi_id),
+      .hi_singular  (hi_singular),
+      .hi_re        (hi_re),
+      .hi_im        (hi_im),
+      .swap_pend    (swap_pend),
+      .w_active     (w_active),
+      .w_rd_entry   (w_rd_entry),
+      .w_rd_beat    (w_rd_beat),
+      .w_rd_re      (w_rd_re),
+      .w_rd_im      (w_rd_im),
+      .w_wr_valid   (w_wr_valid),
+      .w_wr_entry   (w_wr_entry),
+      .w_wr_beat    (w_wr_beat),
+      .w_wr_re      (w_wr_re),
+      .w_wr_im      (w_wr_im),
+      .swap_req     (swap_req),
+      .swap_train   (swap_train),
+      .hold         (hold),
+      .drop         (drop)
+  );
+
+  rk_fft #(
+      .BLOCK_BEATS(B),
+      .INVERSE    (0),
+      .IN_W       (W),
+      .OUT_W      (W)
+  ) u_fft (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .scale  (fft_s_scale),
+      .s_valid(fft_s_valid),
+      .s_beat (fft_s_beat),
+      .s_tag  (fft_s_tag),
+      .s_re   (fft_s_re),
+      .s_im   (fft_s_im),
+      .m_valid(fft_m_valid),
+      .m_beat (fft_m_beat),
+      .m_tag  (fft_m_tag),
+      .m_re   (fft_m_re),
+      .m_im   (fft_m_im),
+      .ovf    ()
+  );
+
+  rk_cdiv #(
+      .LANE_SAMPLES(LANE_SAMPLES),
+      .BLOCK_BEATS (B)
+  ) u_cdiv (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s_valid   (h_valid),
+      .s_id      (h_id),
+      .s_re      (h_re),
+      .s_im      (h_im),
+      .m_valid   (hi_valid),
+      .m_id      (hi_id),
+      .m_re      (hi_re),
+      .m_im      (hi_im),
+      .m_singular(hi_singular)
+  );
+
+  // Active bank model: identity, read one cycle after the address
+  always @(posedge clk) begin
+    integer element;
+    integer bin;
+    for (element = 0; element < BF; element = element + 1) begin
+      bin = element * B + w_rd_beat;
+      w_rd_re[element*W+:W] <= (w_rd_entry == 2'd0 || w_rd_entry == 2'd3) ? 14'd4096 : 14'd0;
+      w_rd_im[element*W+:W] <= 14'd0;
+    end
+  end
+
+  // Record H, the shadow writes and the swap
+  integer mode;
+  integer est_sym;
+  integer est_word;
+  integer ref_tag;
+  integer first_block;
+  integer report_distance;
+  integer h_file;
+  integer w_file;
+  integer h_count;
+  integer w_count;
+  integer swap_count;
+  integer drop_count;
+  integer swap_tag;
+  reg [55:0] cd_mem[0:STORED_BLOCKS*256-1];
+  string out_dir;
+
+  always @(posedge clk) begin
+    integer engine;
+    integer entry;
+    integer element;
+    reg signed [W-1:0] word_re;
+    reg signed [W-1:0] word_im;
+    if (rst_n && mode == 1) begin
+      for (engine = 0; engine < 2; engine = engine + 1) begin
+        if (h_valid[engine]) begin
+          $fwrite(h_file, "%0d", h_id[engine*8+:8]);
+          for (entry = 0; entry < 4; entry = entry + 1) begin
+            word_re = h_re[(engine*4+entry)*W+:W];
+            word_im = h_im[(engine*4+entry)*W+:W];
+            $fwrite(h_file, " %0d %0d", word_re, word_im);
+          end
+          $fwrite(h_file, "\n");
+          h_count = h_count + 1;
+        end
+      end
+      if (w_wr_valid) begin
+        for (element = 0; element < BF; element = element + 1) begin
+          word_re = w_wr_re[element*W+:W];
+          word_im = w_wr_im[element*W+:W];
+          $fwrite(w_file, "%0d %0d %0d %0d %0d\n", w_wr_entry, w_wr_beat, element, word_re,
+                  word_im);
+        end
+        w_count = w_count + 1;
+      end
+      if (swap_req) begin
+        swap_count = swap_count + 1;
+        swap_tag = cd_tag;
+        if (!swap_train) $fatal(1, "tb_hest: swap request without swap_train");
+        $display("tb_hest: swap request on block %0d", cd_tag);
+      end
+      if (drop) begin
+        drop_count = drop_count + 1;
+        $display("tb_hest: estimate dropped at block %0d", cd_tag);
+      end
+    end
+  end
+
+  // Word of a block, beat, bus and element, from a fixed hash
+  function automatic [W-1:0] pattern(input integer block, input integer beat, input integer bus,
+                                     input integer element);
+    reg [31:0] mix;
+    begin
+      mix = block * 32'h9E3779B1 + beat * 32'h85EBCA77 + bus * 32'hC2B2AE3D + element * 32'h27D4EB2F;
+      mix = mix ^ (mix >> 15);
+      mix = mix * 32'h2C1B3C6D;
+      mix = mix ^ (mix >> 12);
+      pattern = mix[W-1:0];
+    end
+  endfunction
+
+  task automatic fill_beat(input integer block, input integer beat);
+    integer element;
+    begin
+      for (element = 0; element < BF; element = element + 1) begin
+        cd_x_re[element*W+:W] = pattern(block, beat, 0, element);
+        cd_x_im[element*W+:W] = pattern(block, beat, 1, element);
+        cd_y_re[element*W+:W] = pattern(block, beat, 2, element);
+        cd_y_im[element*W+:W] = pattern(block, beat, 3, element);
+      end
+    end
+  endtask
+
+  // Distances of the requests from the block being written
+  integer distances[0:5];
+  integer expect_hit[0:5];
+
+  integer block_count;
+  integer request_base;
+  integer request_distance;
+  integer request_index;
+  integer reads_checked;
+  integer hits_seen;
+  integer misses_seen;
+  integer cycle;
+  integer seed;
+
+  // Check every beat that leaves the ring
+  always @(posedge clk) begin
+    integer element;
+    integer block;
+    integer bin;
+    if (rst_n && m_valid) begin
+      block = request_base + m_block;
+      if (m_hit !== expect_hit[request_index]) begin
+        $fatal(1, "tb_hest: block %0d (distance %0d) hit %0d, expected %0d", block,
+               request_distance, m_hit, expect_hit[request_index]);
+      end
+      if (m_hit) begin
+        hits_seen = hits_seen + 1;
+        for (element = 0; element < BF; element = element + 1) begin
+          bin = m_beat * BF + element;
+          if (m_re[element*W+:W] !== pattern(block, bin % B, 2 * m_pol, bin / B) ||
+              m_im[element*W+:W] !== pattern(block, bin % B, 2 * m_pol + 1, bin / B)) begin
+            $fatal(1, "tb_hest: block %0d pol %0d beat %0d element %0d read back %h, expected %h",
+                   block, m_pol, m_beat, element, m_re[element*W+:W],
+                   pattern(block, bin % B, 2 * m_pol, bin / B));
+          end
+        end
+      end else begin
+        misses_seen = misses_seen + 1;
+      end
+      reads_checked = reads_checked + 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle = cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "tb_hest: watchdog at cycle %0d", cycle);
+  end
+
+  // Spectrum beat of a stored block, zero elsewhere
+  task automatic fill_stored(input integer block, input integer beat);
+    integer element;
+    integer slot;
+    reg [55:0] word;
+    begin
+      slot = block - first_block;
+      for (element = 0; element < BF; element = element + 1) begin
+        word = (slot >= 0 && slot < STORED_BLOCKS) ? cd_mem[slot*256+element*B+beat] : 56'd0;
+        cd_x_re[element*W+:W] = word[0+:W];
+        cd_x_im[element*W+:W] = word[W+:W];
+        cd_y_re[element*W+:W] = word[2*W+:W];
+        cd_y_im[element*W+:W] = word[3*W+:W];
+      end
+    end
+  endtask
+
+  task automatic run_ring;
+    integer beat;
+    integer gap;
+    begin
+      // Hit distances up to the worst report latency, then two beyond the ring
+      if (B == 1) begin
+        distances[0] = 3;
+        distances[1] = 50;
+        distances[2] = 99;
+        distances[3] = 120;
+      end else begin
+        distances[0] = 3;
+        distances[1] = 30;
+        distances[2] = 52;
+        distances[3] = 56;
+      end
+      distances[4] = SLOTS + 3;
+      distances[5] = SLOTS + 60;
+      for (int index = 0; index < 6; index++) expect_hit[index] = (index < 4);
+      $display("tb_hest: ring case, %0d slots, B=%0d, %0d blocks", SLOTS, B, RING_BLOCKS);
+
+      // Stream blocks with random gaps and request reads on a fixed schedule
+      for (block_count = 0; block_count < RING_BLOCKS; block_count = block_count + 1) begin
+        for (beat = 0; beat < B; beat = beat + 1) begin
+          cd_valid = 1'b1;
+          cd_beat  = beat[1:0];
+          cd_tag   = block_count[7:0];
+          fill_beat(block_count, beat);
+          rd_start = 1'b0;
+          if (beat == 0 && block_count % REQUEST_EVERY == 0 && block_count >= SLOTS + 64) begin
+            request_index = (block_count / REQUEST_EVERY) % 6;
+            request_distance = distances[request_index];
+            request_base = block_count - request_distance;
+            rd_start = 1'b1;
+            rd_tag = request_base[7:0];
+          end
+          @(negedge clk);
+        end
+        cd_valid = 1'b0;
+        rd_start = 1'b0;
+        gap = (B == 1) ? (($urandom(seed) % 37 == 0) ? 1 : 0) : $urandom(seed) % 7;
+        seed = seed + 1;
+        repeat (gap) @(negedge clk);
+        if (block_count % 300 == 0) begin
+          $display("tb_hest: block %0d, %0d beats read (%0d hits, %0d misses)", block_count,
+                   reads_checked, hits_seen, misses_seen);
+        end
+      end
+      repeat (16) @(negedge clk);
+
+      // Every distance must have been read
+      if (hits_seen < 4 * 6 * B || misses_seen < 2 * B) begin
+        $fatal(1, "tb_hest: too few reads (%0d hits, %0d misses)", hits_seen, misses_seen);
+      end
+      $display("PASS tb_hest: ring, %0d beats read back (%0d hits, %0d misses)", reads_checked,
+               hits_seen, misses_seen);
+    end
+  endtask
+
+  task automatic run_estimate;
+    integer beat;
+    integer gap;
+    integer last_block;
+    begin
+      $readmemh({out_dir, "/cd.hex"}, cd_mem);
+      h_file = $fopen({out_dir, "/h.txt"}, "w");
+      w_file = $fopen({out_dir, "/w.txt"}, "w");
+      last_block = ref_tag + EST_BLOCKS;
+      $display("tb_hest: estimate case, frame_sym %0d, word %0d, training block %0d, report at %0d",
+               est_sym, est_word, ref_tag, ref_tag + report_distance);
+      hest_en = 1'b1;
+
+      // Blocks every cycle at full width with a gap every 37, every 10 cycles at reduced width
+      for (block_count = 0; block_count < last_block && swap_count == 0; block_count = block_count + 1) begin
+        for (beat = 0; beat < B; beat = beat + 1) begin
+          cd_valid = 1'b1;
+          cd_beat  = beat[1:0];
+          cd_tag   = block_count[7:0];
+          fill_stored(block_count, beat);
+          p_valid = 1'b1;
+          p_beat  = beat[1:0];
+          if (beat == 0 && block_count == ref_tag + report_distance) begin
+            frame_lock    = 1'b1;
+            frame_sym     = est_sym[6:0];
+            frame_ref_tag = ref_tag[7:0];
+            freq_word     = est_word[20:0];
+          end
+          @(negedge clk);
+        end
+        cd_valid = 1'b0;
+        p_valid = 1'b0;
+        gap = (B == 1) ? ((block_count % 37 == 36) ? 1 : 0) : 10 - B;
+        repeat (gap) @(negedge clk);
+        if (block_count % 100 == 0) begin
+          $display("tb_hest: block %0d, hold %0d, %0d H bins, %0d writes", block_count, hold,
+                   h_count, w_count);
+        end
+      end
+      repeat (8) @(negedge clk);
+      $fclose(h_file);
+      $fclose(w_file);
+
+      // One swap on block r + 447, all bins sent and all writes done
+      if (drop_count != 0) $fatal(1, "tb_hest: the estimate was dropped");
+      if (swap_count != 1) $fatal(1, "tb_hest: %0d swap requests, expected 1", swap_count);
+      if (swap_tag != (ref_tag + EFFECT - 1) % 256) begin
+        $fatal(1, "tb_hest: swap requested on block %0d, expected %0d", swap_tag,
+               (ref_tag + EFFECT - 1) % 256);
+      end
+      if (h_count != 256) $fatal(1, "tb_hest: %0d bins sent to rk_cdiv, expected 256", h_count);
+      if (w_count != 4 * B) $fatal(1, "tb_hest: %0d shadow writes, expected %0d", w_count, 4 * B);
+      $display("PASS tb_hest: estimate, swap on block %0d, %0d bins, %0d writes", swap_tag,
+               h_count, w_count);
+    end
+  endtask
+
+  initial begin
+    integer params;
+    integer status;
+    seed = 7;
+    cycle = 0;
+    reads_checked = 0;
+    hits_seen = 0;
+    misses_seen = 0;
+    request_index = 0;
+    request_base = 0;
+    request_distance = 0;
+    h_count = 0;
+    w_count = 0;
+    swap_count = 0;
+    drop_count = 0;
+    swap_tag = -1;
+    mode = 0;
+
+    if (!$value$plusargs("out=%s", out_dir)) out_dir = ".";
+    params = $fopen({out_dir, "/params.txt"}, "r");
+    if (params == 0) $fatal(1, "tb_hest: no params.txt in %s", out_dir);
+    status = $fscanf(params, "%d %d %d %d %d %d", mode, est_sym, est_word, ref_tag, first_block,
+                     report_distance);
+    if (status != 6) $fatal(1, "tb_hest: params.txt has %0d fields", status);
+    $fclose(params);
+
+    cd_valid = 1'b0;
+    cd_beat = 2'd0;
+    cd_tag = 8'd0;
+    rd_start = 1'b0;
+    rd_tag = 8'd0;
+    p_valid = 1'b0;
+    p_beat = 2'd0;
+    frame_lock = 1'b0;
+    frame_sym = 7'd0;
+    frame_ref_tag = 8'd0;
+    freq_word = 21'd0;
+    hest_en = 1'b0;
+    freeze = 1'b0;
+    swap_pend = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    if (mode == 0) run_ring;
+    else run_estimate;
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,461 @@
+// H estimation from the training
+
+`include "rk_defs.vh"
+
+module rk_upd_hest #(
+    parameter BLOCK_BEATS = 4
+) (
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire                          cfg_hest_en,
+    input  wire                          freeze,
+    input  wire                          cd_valid,
+    input  wire [                   1:0] cd_beat,
+    input  wire [                   7:0] cd_tag,
+    input  wire [256/BLOCK_BEATS*14-1:0] cd_x_re,
+    input  wire [256/BLOCK_BEATS*14-1:0] cd_x_im,
+    input  wire [256/BLOCK_BEATS*14-1:0] cd_y_re,
+    input  wire [256/BLOCK_BEATS*14-1:0] cd_y_im,
+    input  wire                          p_valid,
+    input  wire [                   1:0] p_beat,
+    input  wire                          frame_lock,
+    input  wire [                   6:0] frame_sym,
+    input  wire [                   7:0] frame_ref_tag,
+    input  wire [                  20:0] freq_word,
+    output wire                          fft_req,
+    input  wire                          fft_grant,
+    output reg                           fft_s_valid,
+    output reg  [                   1:0] fft_s_beat,
+    output reg  [                   7:0] fft_s_tag,
+    output reg  [                   7:0] fft_s_scale,
+    output reg  [256/BLOCK_BEATS*14-1:0] fft_s_re,
+    output reg  [256/BLOCK_BEATS*14-1:0] fft_s_im,
+    input  wire                          fft_m_valid,
+    input  wire [                   1:0] fft_m_beat,
+    // Tag bits 7, 5 and 4 are always zero
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [                   7:0] fft_m_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [256/BLOCK_BEATS*14-1:0] fft_m_re,
+    input  wire [256/BLOCK_BEATS*14-1:0] fft_m_im,
+    output wire [                   1:0] h_valid,
+    output wire [                  15:0] h_id,
+    output wire [            2*4*14-1:0] h_re,
+    output wire [            2*4*14-1:0] h_im,
+    input  wire [                   1:0] hi_valid,
+    input  wire [                  15:0] hi_id,
+    input  wire [                   1:0] hi_singular,
+    input  wire [            2*4*14-1:0] hi_re,
+    input  wire [            2*4*14-1:0] hi_im,
+    input  wire                          swap_pend,
+    output wire                          w_active,
+    output wire [                   1:0] w_rd_entry,
+    output wire [                   1:0] w_rd_beat,
+    input  wire [256/BLOCK_BEATS*14-1:0] w_rd_re,
+    input  wire [256/BLOCK_BEATS*14-1:0] w_rd_im,
+    output wire                          w_wr_valid,
+    output wire [                   1:0] w_wr_entry,
+    output wire [                   1:0] w_wr_beat,
+    output wire [256/BLOCK_BEATS*14-1:0] w_wr_re,
+    output wire [256/BLOCK_BEATS*14-1:0] w_wr_im,
+    output wire                          swap_req,
+    output wire                          swap_train,
+    output wire                          hold,
+    output reg                           drop
+);
+
+  localparam WORD_W = 14;
+  localparam BF = 256 / BLOCK_BEATS;
+  localparam TAG_W = `RK_TAG_W;
+  localparam LAST_BEAT_INT = BLOCK_BEATS - 1;
+  localparam [1:0] LAST_BEAT = LAST_BEAT_INT[1:0];
+  localparam SET_LAST_INT = 4 * BLOCK_BEATS - 1;
+  localparam [3:0] SET_LAST = SET_LAST_INT[3:0];
+  localparam [8:0] EFFECT = 9'd448;
+  localparam [8:0] REQUEST_DISTANCE = EFFECT - 9'd1;
+  localparam [7:0] SCALE_TIME = 8'h55;
+  localparam [7:0] SCALE_FORWARD = 8'h00;
+  localparam [2:0] GRANT_CYCLES = 3'd4;
+  localparam [2:0] IDLE = 3'd0;
+  localparam [2:0] GRANT = 3'd1;
+  localparam [2:0] TIME = 3'd2;
+  localparam [2:0] CORR = 3'd3;
+  localparam [2:0] FORWARD = 3'd4;
+  localparam [2:0] INVERT = 3'd5;
+  localparam [2:0] WRITE = 3'd6;
+  localparam [2:0] ARMED = 3'd7;
+
+  genvar lane;
+
+  // Control
+  reg  [          2:0] state_reg;
+  reg                  lock_seen_reg;
+  reg  [    TAG_W-1:0] last_tag_reg;
+  reg  [    TAG_W-1:0] ref_tag_reg;
+  reg  [          6:0] sym_reg;
+  reg  [         20:0] word_reg;
+  reg  [          8:0] distance_reg;
+  reg  [          2:0] grant_count_reg;
+  reg                  dropped_reg;
+  reg                  time_done_reg;
+  wire                 report;
+  wire                 block_start;
+  wire                 request_block;
+  wire                 late;
+
+  // Ring and time transforms
+  wire                 ring_start;
+  wire                 ring_valid;
+  wire [          1:0] ring_block;
+  wire                 ring_pol;
+  wire [          1:0] ring_beat;
+  wire                 ring_hit;
+  wire [BF*WORD_W-1:0] ring_re;
+  wire [BF*WORD_W-1:0] ring_im;
+  wire [BF*WORD_W-1:0] ring_conj_im;
+  wire                 time_last;
+
+  // Correlation, transforms and combination
+  wire                 corr_ready;
+  wire                 corr_done;
+  wire [    39*10-1:0] tap_index;
+  wire                 tap_pol;
+  wire                 tap_train;
+  wire [          1:0] tap_phase;
+  wire [    13*14-1:0] tap_re;
+  wire [    13*14-1:0] tap_im;
+  wire                 fwd_done;
+  wire                 fwd_valid;
+  wire [          1:0] fwd_beat;
+  wire [          7:0] fwd_tag;
+  wire [BF*WORD_W-1:0] fwd_re;
+  wire [BF*WORD_W-1:0] fwd_im;
+  wire [          6:0] inv_index;
+  wire [   2*4*14-1:0] inv_h_re;
+  wire [   2*4*14-1:0] inv_h_im;
+  wire                 comb_done;
+  wire [BF*WORD_W-1:0] new_re;
+  wire [BF*WORD_W-1:0] new_im;
+  wire [       BF-1:0] new_keep;
+
+  // Shadow write
+  reg  [          4:0] issue_count_reg;
+  reg  [          4:0] done_count_reg;
+  reg                  rd_valid_reg;
+  reg  [          3:0] rd_index_reg;
+  reg                  wr_valid_reg;
+  reg  [          3:0] wr_index_reg;
+  wire                 issue;
+  wire                 suppress;
+  wire                 write_now;
+  wire                 last_write;
+
+  // Track the newest block on cd_*
+  assign block_start = cd_valid && (cd_beat == 2'd0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_tag_reg  <= {TAG_W{1'b0}};
+      lock_seen_reg <= 1'b0;
+    end else begin
+      if (block_start) begin
+        last_tag_reg <= cd_tag;
+      end
+      if (p_valid && (p_beat == 2'd0)) begin
+        lock_seen_reg <= frame_lock;
+      end
+    end
+  end
+
+  // A rising frame lock on the p_* stream is the report
+  assign report = p_valid && (p_beat == 2'd0) && frame_lock && !lock_seen_reg && cfg_hest_en &&
+      !freeze && (state_reg == IDLE);
+
+  always @(posedge clk) begin
+    if (report) begin
+      ref_tag_reg <= frame_ref_tag;
+      sym_reg     <= frame_sym;
+      word_reg    <= freq_word;
+    end
+  end
+
+  // Count blocks from the first training block
+  assign request_block = block_start && (state_reg != IDLE) && ((distance_reg + 9'd1) == REQUEST_DISTANCE);
+  assign late = request_block && (state_reg != ARMED);
+
+  always @(posedge clk) begin
+    if (report) begin
+      distance_reg <= {1'b0, (block_start ? cd_tag : last_tag_reg) - frame_ref_tag};
+    end else if (block_start) begin
+      distance_reg <= distance_reg + 9'd1;
+    end
+  end
+
+  // Sequence the estimate
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg       <= IDLE;
+      grant_count_reg <= 3'd0;
+      dropped_reg     <= 1'b0;
+      time_done_reg   <= 1'b0;
+      drop            <= 1'b0;
+    end else begin
+      drop <= 1'b0;
+      if ((state_reg != IDLE) && !dropped_reg && (freeze || late || (ring_valid && !ring_hit))) begin
+        dropped_reg <= 1'b1;
+        drop        <= 1'b1;
+      end
+      case (state_reg)
+        IDLE: begin
+          dropped_reg   <= 1'b0;
+          time_done_reg <= 1'b0;
+          if (report) begin
+            state_reg       <= GRANT;
+            grant_count_reg <= 3'd0;
+          end
+        end
+        GRANT: begin
+          grant_count_reg <= fft_grant ? (grant_count_reg + 3'd1) : 3'd0;
+          if (fft_grant && (grant_count_reg == GRANT_CYCLES - 3'd1)) begin
+            state_reg <= TIME;
+          end
+        end
+        TIME: begin
+          if (time_last) begin
+            time_done_reg <= 1'b1;
+          end
+          if ((time_done_reg || time_last) && corr_ready) begin
+            state_reg <= CORR;
+          end
+        end
+        CORR: begin
+          if (corr_done) begin
+            state_reg <= FORWARD;
+          end
+        end
+        FORWARD: begin
+          if (fwd_done) begin
+            state_reg <= INVERT;
+          end
+        end
+        INVERT: begin
+          if (comb_done) begin
+            state_reg <= dropped_reg ? IDLE : WRITE;
+          end
+        end
+        WRITE: begin
+          if (dropped_reg) begin
+            state_reg <= IDLE;
+          end else if (last_write) begin
+            state_reg <= ARMED;
+          end
+        end
+        default: begin
+          if (request_block || dropped_reg || freeze) begin
+            state_reg <= IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign fft_req = (state_reg != IDLE) && (state_reg != INVERT) && (state_reg != WRITE) &&
+      (state_reg != ARMED);
+  assign hold = state_reg != IDLE;
+  assign ring_start = (state_reg == GRANT) && fft_grant && (grant_count_reg == GRANT_CYCLES - 3'd1);
+
+  // Ring of CD spectra
+  rk_upd_ring #(
+      .BLOCK_BEATS(BLOCK_BEATS)
+  ) u_ring (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .cd_valid(cd_valid),
+      .cd_beat (cd_beat),
+      .cd_tag  (cd_tag),
+      .cd_x_re (cd_x_re),
+      .cd_x_im (cd_x_im),
+      .cd_y_re (cd_y_re),
+      .cd_y_im (cd_y_im),
+      .rd_start(ring_start),
+      .rd_tag  (ref_tag_reg),
+      .rd_busy (),
+      .m_valid (ring_valid),
+      .m_block (ring_block),
+      .m_pol   (ring_pol),
+      .m_beat  (ring_beat),
+      .m_hit   (ring_hit),
+      .m_re    (ring_re),
+      .m_im    (ring_im)
+  );
+
+  // Conjugate the spectrum on its way into the transform
+  generate
+    for (lane = 0; lane < BF; lane = lane + 1) begin : g_conj
+      wire [WORD_W-1:0] value;
+      assign value = ring_im[lane*WORD_W+:WORD_W];
+      assign ring_conj_im[lane*WORD_W+:WORD_W] = (value == 14'h2000) ? 14'h1FFF : (~value + 14'd1);
+    end
+  endgenerate
+
+  // Feed the shared transform, time transforms first, then the forward sets
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fft_s_valid <= 1'b0;
+      fft_s_beat  <= 2'd0;
+      fft_s_tag   <= 8'd0;
+      fft_s_scale <= SCALE_TIME;
+    end else begin
+      fft_s_valid <= ring_valid || fwd_valid;
+      fft_s_beat  <= ring_valid ? ring_beat : fwd_beat;
+      fft_s_tag   <= ring_valid ? {5'd0, ring_block, ring_pol} : fwd_tag;
+      fft_s_scale <= ring_valid ? SCALE_TIME : SCALE_FORWARD;
+    end
+  end
+
+  always @(posedge clk) begin
+    fft_s_re <= ring_valid ? ring_re : fwd_re;
+    fft_s_im <= ring_valid ? ring_conj_im : fwd_im;
+  end
+
+  assign time_last = fft_m_valid && !fft_m_tag[6] && (fft_m_tag[2:0] == 3'b101) &&
+      (fft_m_beat == LAST_BEAT);
+
+  rk_upd_hest_corr #(
+      .BLOCK_BEATS(BLOCK_BEATS)
+  ) u_corr (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .prepare  (report),
+      .frame_sym(report ? frame_sym : sym_reg),
+      .word     (report ? freq_word : word_reg),
+      .cap_valid(fft_m_valid && !fft_m_tag[6]),
+      .cap_beat (fft_m_beat),
+      .cap_block(fft_m_tag[2:1]),
+      .cap_pol  (fft_m_tag[0]),
+      .cap_re   (fft_m_re),
+      .cap_im   (fft_m_im),
+      .start    ((state_reg == TIME) && (time_done_reg || time_last) && corr_ready),
+      .ready    (corr_ready),
+      .done     (corr_done),
+      .tap_index(tap_index),
+      .rd_pol   (tap_pol),
+      .rd_train (tap_train),
+      .rd_phase (tap_phase),
+      .rd_re    (tap_re),
+      .rd_im    (tap_im)
+  );
+
+  rk_upd_hest_fwd #(
+      .BLOCK_BEATS(BLOCK_BEATS)
+  ) u_fwd (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (corr_done),
+      .done     (fwd_done),
+      .feeding  (),
+      .tap_index(tap_index),
+      .tap_pol  (tap_pol),
+      .tap_train(tap_train),
+      .tap_phase(tap_phase),
+      .tap_re   (tap_re),
+      .tap_im   (tap_im),
+      .fft_valid(fwd_valid),
+      .fft_beat (fwd_beat),
+      .fft_tag  (fwd_tag),
+      .fft_re   (fwd_re),
+      .fft_im   (fwd_im),
+      .res_valid(fft_m_valid && fft_m_tag[6]),
+      .res_beat (fft_m_beat),
+      .res_tag  (fft_m_tag[3:0]),
+      .res_re   (fft_m_re),
+      .res_im   (fft_m_im),
+      .rd_index (inv_index),
+      .rd_re    (inv_h_re),
+      .rd_im    (inv_h_im)
+  );
+
+  rk_upd_hest_comb #(
+      .BLOCK_BEATS(BLOCK_BEATS)
+  ) u_comb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (fwd_done),
+      .done       (comb_done),
+      .rd_index   (inv_index),
+      .rd_re      (inv_h_re),
+      .rd_im      (inv_h_im),
+      .h_valid    (h_valid),
+      .h_id       (h_id),
+      .h_re       (h_re),
+      .h_im       (h_im),
+      .hi_valid   (hi_valid),
+      .hi_id      (hi_id),
+      .hi_singular(hi_singular),
+      .hi_re      (hi_re),
+      .hi_im      (hi_im),
+      .wr_entry   (w_rd_entry),
+      .wr_beat    (w_rd_beat),
+      .w_re       (new_re),
+      .w_im       (new_im),
+      .w_keep     (new_keep)
+  );
+
+  // Read the active weight, write the shadow one cycle later, as the blind update does
+  assign issue = (state_reg == WRITE) && !dropped_reg && !swap_pend && !suppress &&
+      (issue_count_reg <= {1'b0, SET_LAST});
+  assign suppress = wr_valid_reg && swap_pend;
+  assign write_now = wr_valid_reg && !swap_pend;
+  assign last_write = write_now && (done_count_reg == {1'b0, SET_LAST});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issue_count_reg <= 5'd0;
+      done_count_reg  <= 5'd0;
+      rd_valid_reg    <= 1'b0;
+      rd_index_reg    <= 4'd0;
+      wr_valid_reg    <= 1'b0;
+      wr_index_reg    <= 4'd0;
+    end else begin
+      rd_valid_reg <= issue;
+      wr_valid_reg <= rd_valid_reg && !suppress;
+      wr_index_reg <= rd_index_reg;
+      if (state_reg != WRITE) begin
+        issue_count_reg <= 5'd0;
+        done_count_reg  <= 5'd0;
+      end else begin
+        if (issue) begin
+          rd_index_reg    <= issue_count_reg[3:0];
+          issue_count_reg <= issue_count_reg + 5'd1;
+        end else if (suppress) begin
+          issue_count_reg <= {1'b0, wr_index_reg};
+        end
+        if (write_now) begin
+          done_count_reg <= done_count_reg + 5'd1;
+        end
+      end
+    end
+  end
+
+  assign w_active   = state_reg == WRITE;
+  assign w_rd_entry = (BLOCK_BEATS == 1) ? rd_index_reg[1:0] : rd_index_reg[3:2];
+  assign w_rd_beat  = (BLOCK_BEATS == 1) ? 2'd0 : rd_index_reg[1:0];
+  assign w_wr_valid = write_now && (state_reg == WRITE);
+  assign w_wr_entry = (BLOCK_BEATS == 1) ? wr_index_reg[1:0] : wr_index_reg[3:2];
+  assign w_wr_beat  = (BLOCK_BEATS == 1) ? 2'd0 : wr_index_reg[1:0];
+
+  // Keep the active weight where neither inverse can be used
+  generate
+    for (lane = 0; lane < BF; lane = lane + 1) begin : g_merge
+      assign w_wr_re[lane*WORD_W+:WORD_W] = new_keep[lane] ? w_rd_re[lane*WORD_W+:WORD_W] :
+          new_re[lane*WORD_W+:WORD_W];
+      assign w_wr_im[lane*WORD_W+:WORD_W] = new_keep[lane] ? w_rd_im[lane*WORD_W+:WORD_W] :
+          new_im[lane*WORD_W+:WORD_W];
+    end
+  endgenerate
+
+  // Request the swap on block r + 447 so that it takes tag r + 448
+  assign swap_req   = request_block && (state_reg == ARMED) && !dropped_reg && !freeze;
+  assign swap_train = swap_req;
+
+endmodule
