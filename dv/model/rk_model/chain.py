@@ -25,11 +25,12 @@ DEFAULT_CFG = {
     "ingest_cfg_dc_shift": 6, "ingest_cfg_iq_shift": 8, "ingest_cfg_gain_shift": 8,
     "clip_cfg_thresh": 0x10, "clip_cfg_win_log2": 4,
     "los_cfg_on": 0x10, "los_cfg_off": 0x20, "los_cfg_blocks": 8,
-    "tr_cfg_kp_wide": 6, "tr_cfg_ki_wide": 12, "tr_cfg_kp_narrow": 8, "tr_cfg_ki_narrow": 15,
-    "tr_cfg_acq_log2": 5, "tr_cfg_gear_blocks": 0x80,
+    "tr_cfg_kp_wide": 8, "tr_cfg_ki_wide": 13, "tr_cfg_kp_narrow": 8, "tr_cfg_ki_narrow": 15,
+    "tr_cfg_acq_log2": 5, "tr_cfg_gear_blocks": 0,
     "sync_cfg_thresh": 0x400, "sync_cfg_miss_limit": 3,
     "cpr_cfg_slip_blocks_log2": 3,
-    "upd_cfg_mu_shift": 10, "upd_cfg_trk_shift": 4, "upd_cfg_eq_lock_thresh": 0x800,
+    "upd_cfg_mu_shift": 10, "upd_cfg_trk_shift": 6, "upd_cfg_eq_lock_thresh": 0x1800,
+    "upd_cfg_hest_en": 0,
 }
 
 
@@ -119,6 +120,7 @@ class Chain:
         self.cdc.reset(cfg["fft_scale_cd_fwd"])
         self.mimo.reset(bool(cfg["mode_qam16"]), cfg["fft_scale_mimo_inv"])
         self.upd = upd.Upd()
+        self.freq_word = 0
         self.sync = sync.Sync(cfg["sync_cfg_thresh"], cfg["sync_cfg_miss_limit"])
         self.cpr = cpr.Cpr(bool(cfg["mode_qam16"]), cfg["cpr_cfg_slip_blocks_log2"])
         self.demap = demap.Demap(bool(cfg["mode_qam16"]))
@@ -200,8 +202,9 @@ class Chain:
         if adapt["write"] is not None:
             self.mimo.load_shadow(*adapt["write"])
         status["update_event"] = adapt["update_event"]
+        status["hest_drop"] = adapt["hest_drop"]
         if adapt["swap_req"] and not self.mimo.swaps.pending():
-            self.mimo.swap((tag + 1) & 0xFF)
+            self.mimo.swap((tag + 1) & 0xFF, train=adapt["swap_train"])
 
         # Find the frame and recover the carrier
         found = self.sync.process(tag, eq["x_re"], eq["x_im"], eq["y_re"], eq["y_im"],
@@ -213,6 +216,7 @@ class Chain:
         status["freq"] = found["freq"]
         if found["freq"] is not None:
             self.cpr.set_freq(*found["freq"])
+            self.freq_word = found["freq"][0]
         position = (found["frame_lock"], found["frame_sym"], found["frame_ref_tag"])
         corrected = self.cpr.process(tag, eq["x_re"], eq["x_im"], eq["y_re"], eq["y_im"], *position,
                                      slip_blocks_log2=cfg["cpr_cfg_slip_blocks_log2"])
@@ -224,6 +228,11 @@ class Chain:
         records["status"][-2]["cycle_slip"] = (
             int(corrected["slip_x"] != 0) + int(corrected["slip_y"] != 0))
         records["status"][-2]["phase_mon"] = corrected["phase_mon"]
+
+        # Start an H estimate on a rising frame lock of the p_* stream
+        self.upd.report(corrected["tag"], corrected["frame_lock"], corrected["frame_sym"],
+                        corrected["frame_ref_tag"], self.freq_word, hest_en=bool(cfg["upd_cfg_hest_en"]),
+                        freeze=freeze)
 
         # Demap with the frame values that rk_cpr used
         llrs = self.demap.process(corrected["tag"], corrected["x_re"], corrected["x_im"],

@@ -227,8 +227,9 @@ class Mimo:
             return re.copy(), im.copy()
         return re[entry].copy(), im[entry].copy()
 
-    def swap(self, tag):
-        self.swaps.add(tag)
+    def swap(self, tag, train=False):
+        """Request a swap at ``tag``; ``train`` marks training-derived weights, which reset the tracker."""
+        self.swaps.add(tag, "train" if train else True)
 
     def commit(self, tag, qam16, scale):
         self.commits.add(tag, (bool(qam16), scale))
@@ -247,11 +248,18 @@ class Mimo:
         values = self.commits.take(tag)
         if values is not None:
             self.qam16, self.scale = values
-        swap_done = self.swaps.take(tag) is not None
+        swap_value = self.swaps.take(tag)
+        swap_done = swap_value is not None
         if swap_done:
             self.active_re[...] = self.shadow_re
             self.active_im[...] = self.shadow_im
             self.override = False
+
+        # Restart the tracker under training-derived weights
+        if swap_value == "train":
+            self.acc_re, self.acc_im = trk_identity()
+            self.slots_re[...] = 0
+            self.slots_im[...] = 0
 
         # Equalize up to the tracker input
         w_re, w_im = self.read_active()

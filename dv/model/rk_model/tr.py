@@ -9,7 +9,8 @@ FRAC_BITS = 24
 DELTA_MAX = 8389
 EP_TR = 48
 QUEUE = 64
-CORDIC_T = np.array([17476, 10317, 5451, 2767, 1389, 695, 348, 174, 87, 43], dtype=np.int64)
+CORDIC_T = np.array([4369, 2579, 1363, 692, 347, 174, 87, 43, 22, 11], dtype=np.int64)
+ACQ_LAG = 4
 WAIT, ACQUIRE, SETTLE, TRACK = "WAIT", "ACQUIRE", "SETTLE", "TRACK"
 TED_BINS = np.arange(128, 192)
 LATENCY = 9
@@ -97,8 +98,8 @@ def clamp(value, limit):
     return max(-limit, min(limit, value))
 
 
-DEFAULT_CFG = {"kp_wide": 6, "ki_wide": 12, "kp_narrow": 8, "ki_narrow": 15, "acq_log2": 5,
-               "gear_blocks": 0x80}
+DEFAULT_CFG = {"kp_wide": 8, "ki_wide": 13, "kp_narrow": 8, "ki_narrow": 15, "acq_log2": 5,
+               "gear_blocks": 0}
 
 
 class Tr:
@@ -135,7 +136,7 @@ class Tr:
         self.state = WAIT
         self.start_tag = start_tag & 0xFF
         self.acc = (0, 0)
-        self.prev_gn = None
+        self.history = []
         self.integ = 0
         self.tracked = 0
 
@@ -214,10 +215,13 @@ class Tr:
             self.state = ACQUIRE
             self.acq_left = 1 << int(cfg["acq_log2"])
             self.acc = (0, 0)
+            self.history = []
         elif self.state == ACQUIRE:
-            p_re, p_im = self.prev_gn
-            self.acc = (self.acc[0] + gn[0] * p_re + gn[1] * p_im,
-                        self.acc[1] + gn[1] * p_re - gn[0] * p_im)
+            # Accumulate the phase advance over four blocks
+            if len(self.history) >= ACQ_LAG:
+                p_re, p_im = self.history[-ACQ_LAG]
+                self.acc = (self.acc[0] + gn[0] * p_re + gn[1] * p_im,
+                            self.acc[1] + gn[1] * p_re - gn[0] * p_im)
             self.acq_left -= 1
             if self.acq_left == 0:
                 ax, ay = normalize(*self.acc)
@@ -235,10 +239,10 @@ class Tr:
             kp = int(cfg["kp_wide"] if wide else cfg["kp_narrow"])
             ki = int(cfg["ki_wide"] if wide else cfg["ki_narrow"])
             err = gn[1]
-            self.integ = clamp(self.integ + (err << (19 - ki)), DELTA_MAX << 16)
+            self.integ = clamp(self.integ + (err << (16 - ki)), DELTA_MAX << 16)
             prop = err << (19 - kp)
             result = self._queue(tag, clamp((self.integ + prop) >> 16, DELTA_MAX))
-        self.prev_gn = gn
+        self.history = (self.history + [gn])[-ACQ_LAG:]
         return result
 
     def _queue(self, tag, delta):

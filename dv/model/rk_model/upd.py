@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from . import fft, fixed, mimo
+from . import fft, fixed, hest, mimo
 
 SNAPSHOT_EVERY = 8
 KEEP_FIRST = mimo.KEEP_FIRST
@@ -13,6 +13,7 @@ ERROR_SCALE = 0x44
 TAP_SCALE = 0x5A
 SPAN_SCALE = 0x00
 SPAN_LAGS = np.r_[0:7, 250:256]
+RING_SLOTS = 64
 ENTRY_ROWS = ((0, 0), (0, 1), (1, 0), (1, 1))
 
 
@@ -112,8 +113,14 @@ class Upd:
     a callable ``active`` that returns rk_mimo's active bank (re, im), (4,
     256), as it stands for this block. It returns a dict: ``snapshot``
     (this block started one), ``write`` ((re, im) written into the shadow
-    bank during this block, or None), ``update_event`` and ``swap_req``
-    (rk_ctl gives the swap the tag of the next block).
+    bank during this block, or None), ``update_event``, ``swap_req``
+    (rk_ctl gives the swap the tag of the next block), ``swap_train`` (the
+    swap carries training-derived weights) and ``hest_drop``.
+
+    :meth:`report` takes each block of the p_* stream with the frame values
+    that rk_cpr used for it, the frequency word and ``cfg_hest_en``. A rising
+    ``frame_lock`` starts an H estimate from the CD spectra of blocks r to
+    r + 2, which is swapped in at block r + 384.
     """
 
     def __init__(self):
@@ -121,11 +128,64 @@ class Upd:
 
     def reset(self):
         self.pending = []
+        self.ring = {}
+        self.last_lock = False
+        self.estimate = None
+
+    def report(self, tag, frame_lock, frame_sym, frame_ref_tag, word, hest_en=False, freeze=False):
+        """Look at one p_* block; returns True when it starts an estimate."""
+        rising = bool(frame_lock) and not self.last_lock
+        self.last_lock = bool(frame_lock)
+        if not rising or not hest_en or freeze or self.estimate is not None:
+            return False
+        ref = int(frame_ref_tag) & 0xFF
+        spectra = [self.ring.get((ref + q) & 0xFF) for q in range(3)]
+
+        # Stop the blind path until the training swap
+        self.pending = []
+        self.estimate = {"ref": ref, "count": None, "h": None, "drop": False}
+        if any(spectrum is None for spectrum in spectra):
+            self.estimate["drop"] = True
+            return True
+        self.estimate["h"] = hest.estimate(spectra, frame_sym, word)
+        return True
+
+    def _hest_step(self, tag, freeze, active, out):
+        state = self.estimate
+        if state["count"] is None:
+            state["count"] = (tag - state["ref"]) % 256
+        else:
+            state["count"] += 1
+        if state["drop"] or freeze:
+            out["hest_drop"] = True
+            self.estimate = None
+            return
+        if state["count"] == hest.EP_HEST - 1:
+            w_re, w_im = active()
+            new_re, new_im, _ = hest.new_weights(*state["h"], w_re, w_im)
+            out["write"] = (new_re, new_im)
+            out["update_event"] = True
+            out["swap_req"] = True
+            out["swap_train"] = True
+        elif state["count"] >= hest.EP_HEST:
+            self.estimate = None
 
     def process(self, tag, x_re, x_im, y_re, y_im, zx_re, zx_im, zy_re, zy_im, r_re, r_im,
                 freeze=False, qam16=False, mu_shift=10, active=None):
         tag = int(tag) & 0xFF
-        out = {"tag": tag, "snapshot": False, "write": None, "update_event": False, "swap_req": False}
+        out = {"tag": tag, "snapshot": False, "write": None, "update_event": False, "swap_req": False,
+               "swap_train": False, "hest_drop": False}
+
+        # Keep the CD spectrum for an estimate
+        self.ring[tag] = {"x_re": np.array(x_re), "x_im": np.array(x_im),
+                          "y_re": np.array(y_re), "y_im": np.array(y_im)}
+        self.ring.pop((tag - RING_SLOTS) & 0xFF, None)
+
+        # Run the training path while an estimate is in flight
+        if self.estimate is not None:
+            self._hest_step(tag, freeze, active, out)
+            if self.estimate is not None or out["swap_train"]:
+                return out
 
         # Serve earlier snapshots in their write window
         for update in list(self.pending):

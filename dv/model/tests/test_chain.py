@@ -161,3 +161,18 @@ def test_loss_of_signal_freezes_and_releases():
     matrices = [records["mimo"][i]["trk_re"].tolist() for i in frozen]
     assert frozen and all(m == matrices[0] for m in matrices)
     assert chain.counters(records)["CNT_LOS"] == 1
+
+
+def test_defaults_match_register_resets():
+    from rk_model import ctl, tr
+
+    # Match every key of DEFAULT_CFG to its register field
+    fields = {}
+    for register, entry in ctl.REGISTERS.items():
+        for name, _, _, reset, _ in entry["fields"]:
+            fields[f"{register}_{name}".lower()] = reset or 0
+    for key, value in chain.DEFAULT_CFG.items():
+        assert key in fields, key
+        assert value == fields[key], key
+    for key, value in tr.DEFAULT_CFG.items():
+        assert value == fields["tr_cfg_" + key], key

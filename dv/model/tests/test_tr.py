@@ -68,7 +68,7 @@ def test_positions_rule():
 
 
 def test_loop_acquire_then_track():
-    unit = tr.Tr(cfg={"acq_log2": 2})
+    unit = tr.Tr(cfg={"acq_log2": 2, "gear_blocks": 128})
     rng = np.random.default_rng(26)
     step = 0.05
     results = []
@@ -86,13 +86,19 @@ def test_loop_acquire_then_track():
         if result is not None:
             results.append((block, result))
     assert results[0][0] == 4 and results[0][1][0] == 52
+
+    # Check the lag-4 accumulation of the single product of a 4-block acquisition
+    gn = [tr.normalize(*tr.godard(*spectra[block])) for block in (0, 4)]
+    acc = (gn[1][0] * gn[0][0] + gn[1][1] * gn[0][1], gn[1][1] * gn[0][0] - gn[1][0] * gn[0][1])
+    assert results[0][1][1] == tr.clamp(tr.cordic_delta(*tr.normalize(*acc)), tr.DELTA_MAX)
     expected = 0.05 * 2 ** 24 / (240 * np.pi)
     print(f"tr: preset {results[0][1][1]}, expected about {expected:.0f}")
     # Ten CORDIC steps leave up to about T[9] + T[8] of residual angle
-    assert abs(results[0][1][1] - expected) < 2 * 43 + 4
+    assert abs(results[0][1][1] - expected) < 22 + 11 + 4
     assert results[1][0] == 52
 
-    # First tracked block, wide gear with the reset shifts kp 6 and ki 12
+    # Check the first tracked block in the wide gear at its reset gains
+    kp, ki = tr.DEFAULT_CFG["kp_wide"], tr.DEFAULT_CFG["ki_wide"]
     _, err = tr.normalize(*tr.godard(*spectra[52]))
-    integ = (results[0][1][1] << 16) + (err << (19 - 12))
-    assert results[1][1] == ((52 + 48) & 0xFF, tr.clamp((integ + (err << (19 - 6))) >> 16, tr.DELTA_MAX))
+    integ = (results[0][1][1] << 16) + (err << (16 - ki))
+    assert results[1][1] == ((52 + 48) & 0xFF, tr.clamp((integ + (err << (19 - kp))) >> 16, tr.DELTA_MAX))

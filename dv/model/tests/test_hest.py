@@ -1,0 +1,95 @@
+"""H estimation from the training"""
+
+import numpy as np
+import pytest
+
+import rk_channel
+from rk_model import chain, frame, hest
+
+ROTATION = 0.3
+
+
+@pytest.fixture(scope="module")
+def hest_run():
+    config = rk_channel.ChannelConfig(modulation="qpsk", pulse="rrc", esn0_db=20.0, cd_memory=0.0,
+                                      frame_offset=3000, symbols=640 * 120, seed=5, rotation=ROTATION)
+    tx = rk_channel.generate(config)
+    coefficients = rk_channel.cd_table(0.0, pulse="rrc")
+    zeros = np.zeros(256, dtype=np.int64)
+    model = chain.Chain(cfg={"upd_cfg_hest_en": 1}, cd_bank0=(zeros, zeros), cd_bank1=coefficients,
+                        record=("cdc", "mimo", "status"))
+    events = [dict(at=0, kind="commit", tag=0, values={}), dict(at=0, kind="cd_swap", tag=0)]
+    records = model.run(*tx.adc, events=events)
+    print(f"hest: {len(records['status'])} blocks", flush=True)
+    return records
+
+
+def test_tables():
+    assert np.max(np.hypot(hest.ROT_RE, hest.ROT_IM)) < 5867
+    assert hest.RAMP_RE[0].tolist() == [2860] * 256 and not hest.RAMP_IM[0].any()
+    assert hest.ROT_RE[0] == 5866 and hest.ROT_IM[256] == 5866
+
+
+def synthetic_spectra(frame_sym, ref_block=2, blocks=6, seed=3):
+    """CD spectra of an ideal band-limited stream at 4/3 interpolants per symbol, rotated by ROTATION."""
+    rng = np.random.default_rng(seed)
+    symbols = blocks * 120 + 240
+    data = rng.choice([-1, 1], (2, symbols)) + 1j * rng.choice([-1, 1], (2, symbols))
+    start = ref_block * 120 + frame_sym + 120
+    for pol, name in enumerate("xy"):
+        t_re, t_im = frame.training(name, level=1)
+        data[pol, start:start + 240] = t_re + 1j * t_im
+    data = np.array([[np.cos(ROTATION), -np.sin(ROTATION)], [np.sin(ROTATION), np.cos(ROTATION)]]) @ data * 572
+
+    # Resample to 4/3 in the frequency domain, then cut the windows as rk_cdc does
+    points = symbols * 4 // 3
+    spectrum = np.fft.fft(data, axis=1)
+    freq = np.fft.fftfreq(points) * 4 / 3
+    inside = np.abs(freq) < 0.5
+    index = np.round(freq * symbols).astype(int) % symbols
+    stream = np.fft.ifft(np.where(inside, spectrum[:, index], 0), axis=1) * points / symbols
+    out = []
+    for block in range(blocks):
+        first = 160 + 160 * block - 48
+        bins = np.fft.fft(stream[:, first:first + 256], axis=1) / 16
+        re = np.clip(np.floor(bins.real + 0.5), -8192, 8191).astype(np.int64)
+        im = np.clip(np.floor(bins.imag + 0.5), -8192, 8191).astype(np.int64)
+        out.append({"x_re": re[0], "x_im": im[0], "y_re": re[1], "y_im": im[1]})
+    return out
+
+
+def test_estimate_of_a_rotation():
+    frame_sym = 37
+    spectra = synthetic_spectra(frame_sym)
+    h_re, h_im = hest.estimate(spectra[2:5], frame_sym, 0)
+
+    # Compare the pass band with the rotation
+    h = (h_re + 1j * h_im) / 4096.0
+    truth = np.array([np.cos(ROTATION), -np.sin(ROTATION), np.sin(ROTATION), np.cos(ROTATION)])
+    band = np.r_[0:80, 176:256]
+    error = np.abs(h[band] - truth[None, :])
+    print(f"hest: RMS entry error {np.sqrt(np.mean(error ** 2)):.3f}, largest {error.max():.3f}")
+    assert np.sqrt(np.mean(error ** 2)) < 0.20 and error.max() < 0.45
+
+    # Check that the weights invert every bin that is not flagged
+    previous = np.zeros((4, 256), dtype=np.int64)
+    w_re, w_im, flag = hest.new_weights(h_re, h_im, previous, previous)
+    unfolded, folded = hest.apply_check(w_re, w_im, h_re, h_im)
+    both = flag[hest.FOLD_LOW] & flag[hest.FOLD_LOW + 64]
+    assert unfolded[~flag[hest.UNFOLDED]].max() < 8
+    assert folded[~both].max() < 8
+
+
+def test_training_swap_resets_tracker(hest_run):
+    status = hest_run["status"]
+    first = next(index for index, entry in enumerate(status) if entry["frame_lock"])
+    ref = status[first]["frame_ref_tag"]
+    swap = next(index for index in range(first, len(status))
+                if status[index]["mimo_swap_done"] and status[index]["tag"] == (ref + hest.EP_HEST) & 0xFF)
+    assert swap - first < hest.EP_HEST
+    assert hest_run["mimo"][swap]["trk_re"].tolist() == [4096, 0, 0, 4096]
+    assert not np.any(hest_run["mimo"][swap]["trk_im"])
+
+    # Check that the blind path stops between the report and the swap
+    assert not any(entry["update_event"] for entry in status[first + 2:swap - 1])
+    assert not any(entry.get("hest_drop") for entry in status)
