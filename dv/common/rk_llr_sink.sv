@@ -30,6 +30,7 @@ module rk_llr_sink #(
   longint unsigned total_beats = 0;
   longint unsigned cut_beats = 0;
   longint unsigned mismatched_beats = 0;
+  longint unsigned unexpected_beats = 0;
   int unsigned reports = 0;
   longint unsigned sof_seen = 0;
   bit expect_done = 1'b0;
@@ -55,10 +56,10 @@ module rk_llr_sink #(
     end
   endtask
 
-  // Stop comparing at the block that a run-time tag changes
+  // Compare in simulation only the blocks below this one
   task automatic limit(longint unsigned block);
     compare_limit = block;
-    $display("llr sink: segment %0d compared in simulation up to block %0d", segment, block);
+    $display("llr sink: segment %0d compared in simulation below block %0d", segment, block);
   endtask
 
   function automatic void report(string what, int symbol, logic [19:0] expected, logic [19:0] seen);
@@ -143,7 +144,10 @@ module rk_llr_sink #(
               m_llr_x,
               m_llr_y
           );
-        if (expect_file != 0 && !expect_done && blocks < compare_limit) compare();
+        if (expect_file != 0 && blocks < compare_limit) begin
+          if (!expect_done) compare();
+          if (expect_done) unexpected_beats++;
+        end
         if (m_llr_sof) sof_seen++;
         total_beats++;
         if (beat == BLOCK_BEATS - 1) begin
@@ -157,7 +161,7 @@ module rk_llr_sink #(
     end
 
   function automatic bit clean();
-    return mismatched_beats == 0;
+    return mismatched_beats == 0 && unexpected_beats == 0;
   endfunction
 
   task automatic close();

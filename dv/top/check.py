@@ -3,6 +3,8 @@
 import argparse
 import re
 import sys
+import time
+from dataclasses import replace
 from pathlib import Path
 
 import numpy as np
@@ -57,6 +59,70 @@ def read_dump(path, block_beats):
             whole.append(entry)
         out[segment] = whole
     return out
+
+
+def read_beats(path, block_beats):
+    """LLR beats per segment as (block, beat, sof, sof_pos, qam16, x, y), checked to be in stream order."""
+    segments = {}
+    for number, line in enumerate(path.read_text().split("\n"), 1):
+        if not line.strip():
+            continue
+        fields = line.split()
+        if len(fields) != 8:
+            raise SystemExit(f"{path.name}:{number}: unparsed line {line[:80]}")
+        segment, block, beat, sof, position, qam16 = (int(value) for value in fields[:6])
+        beats = segments.setdefault(segment, [])
+        if (block, beat) != divmod(len(beats), block_beats):
+            raise SystemExit(f"{path.name}:{number}: segment {segment} block {block} beat {beat} out of order")
+        beats.append((block, beat, sof, position if sof else 0, qam16, int(fields[6], 16), int(fields[7], 16)))
+    return segments
+
+
+def expected_beats(lines):
+    """The same tuples from lines of expect.hex or gen.expect_lines."""
+    beats = []
+    for line in lines:
+        if not line.strip():
+            continue
+        block, beat, sof, position, qam16 = (int(value) for value in line.split()[:5])
+        x, y = (int(value, 16) for value in line.split()[5:7])
+        beats.append((block, beat, sof, position if sof else 0, qam16, x, y))
+    return beats
+
+
+def decode(word, sy):
+    values = np.array([(word >> (5 * n)) & 0x1F for n in range(4 * sy)], dtype=np.int64)
+    return np.where(values >= 16, values - 32, values).reshape(sy, 4)
+
+
+def compare_beats(seen, expected, block_beats, label):
+    """Every beat seen against the model, including a block cut short at the end of the run."""
+    sy = 120 // block_beats
+    if len(seen) > len(expected):
+        print(f"{label}: {len(seen)} beats seen but the model made only {len(expected)}")
+        return False
+    reports = 0
+    bad = 0
+    for got, want in zip(seen, expected):
+        if got == want:
+            continue
+        bad += 1
+        if reports < MAX_REPORTS:
+            reports += 1
+            block, beat = got[:2]
+            if got[2:5] != want[2:5]:
+                print(f"{label}: block {block} beat {beat} sideband (sof, pos, qam16) expected {want[2:5]} "
+                      f"seen {got[2:5]}")
+            for name, index in (("x", 5), ("y", 6)):
+                symbols = np.flatnonzero((decode(got[index], sy) != decode(want[index], sy)).any(axis=1))
+                if symbols.size:
+                    symbol = int(symbols[0])
+                    print(f"{label}: block {block} beat {beat} {name} symbol {symbol}: expected "
+                          f"{decode(want[index], sy)[symbol]} seen {decode(got[index], sy)[symbol]}, "
+                          f"{symbols.size} symbols differ")
+    blocks, rest = divmod(len(seen), block_beats)
+    print(f"{label}: {len(seen)} beats ({blocks} blocks and {rest} beats) compared, {bad} differ", flush=True)
+    return bad == 0 and len(seen) > 0
 
 
 def read_events(path):
@@ -127,11 +193,11 @@ def config_switches(plan):
     return gen.CASES[plan["case"]].get("channel", {}).get("switch_symbol") is not None
 
 
-def hardware_bits(blocks, qam16):
+def hardware_llrs(blocks, qam16):
     llr_x = np.concatenate([block["llr_x"] for block in blocks])
     llr_y = np.concatenate([block["llr_y"] for block in blocks])
     width = 4 if qam16 else 2
-    return np.stack([llr_x[:, :width], llr_y[:, :width]]) < 0
+    return np.stack([llr_x[:, :width], llr_y[:, :width]])
 
 
 def hardware_ber(blocks, tx, config):
@@ -140,7 +206,9 @@ def hardware_ber(blocks, tx, config):
     if not starts:
         return None
     width = channel.bits_per_symbol(config.modulation)
-    bits = hardware_bits(blocks, config.modulation == "16qam")
+    llrs = hardware_llrs(blocks, config.modulation == "16qam")
+    bits = llrs < 0
+    zero = llrs == 0
     stream = np.arange(bits.shape[1])
     # Take the frame alignment with the lowest error rate over at least half of the stream
     candidates = []
@@ -151,7 +219,9 @@ def hardware_ber(blocks, tx, config):
         if not valid.any():
             continue
         sent = tx.bits[:, index[valid], :width].astype(bool)
-        candidates.append((int(np.count_nonzero(sent != bits[:, valid])), sent.size))
+        # A zero LLR decides nothing, so it counts as half an error
+        wrong = np.count_nonzero((sent != bits[:, valid]) & ~zero[:, valid])
+        candidates.append((wrong + 0.5 * np.count_nonzero(zero[:, valid]), sent.size))
     if not candidates:
         return None
     longest = max(total for _, total in candidates)
@@ -181,8 +251,40 @@ def report_ber(out, blocks, plan, config):
     ber = errors / total if total else float("nan")
     penalty = rk_ber.penalty_db(config.modulation, ber, config.esn0_db)
     float_penalty = rk_ber.penalty_db(config.modulation, float_ber, config.esn0_db)
-    print(f"hardware: BER {ber:.3e} ({errors}/{total}), penalty {penalty:.2f} dB against theory, "
+    print(f"hardware: BER {ber:.3e} ({errors:g}/{total}), penalty {penalty:.2f} dB against theory, "
           f"{penalty - float_penalty:.2f} dB against the float model")
+
+
+# Segments of each case: a reset in the run starts a second one
+SEGMENTS = {"rst_mid": 2, "dprst_mid": 2}
+
+
+def run_time(out):
+    started = out / "started.txt"
+    if not started.exists():
+        return "run time unknown, no started.txt"
+    return f"run time {time.time() - int(started.read_text()):.0f} s"
+
+
+def compare_counters(lines, status):
+    """Stuff and slip counters against the model over exactly the blocks that CNT_BLOCK counted."""
+    counted = {name: int(value) for name, value in re.findall(r"counter (\w+) (\d+)", "\n".join(lines))}
+    if not {"block", "stuff", "tr_slip"} <= set(counted):
+        print("counters not compared: events.txt lacks the counter reads")
+        return False
+    if not status:
+        print("counters not compared: no model timing-recovery events")
+        return False
+    blocks = counted["block"]
+    if blocks > len(status):
+        print(f"CNT_BLOCK {blocks} is beyond the {len(status)} blocks of the model")
+        return False
+    stuff = sum(entry[0] for entry in status[:blocks])
+    slip = sum(entry[1] for entry in status[:blocks])
+    same = (stuff, slip) == (counted["stuff"], counted["tr_slip"])
+    print(f"counters over {blocks} blocks: stuff {counted['stuff']} (model {stuff}), "
+          f"tr_slip {counted['tr_slip']} (model {slip})" + ("" if same else " DIFFER"), flush=True)
+    return same
 
 
 def main():
@@ -197,46 +299,51 @@ def main():
     plan = gen.case_plan(args.case)
     plan["case"] = args.case
     config = gen.case_channel(args.case)
-    for name in ("llr.hex", "events.txt", "channel.npz", "cd_table.hex"):
+    if (out / "frame_offset.txt").exists():
+        config = replace(config, frame_offset=int((out / "frame_offset.txt").read_text()))
+    for name in ("llr.hex", "expect.hex", "events.txt", "channel.npz", "cd_table.hex", "model_tr.txt"):
         if not (out / name).exists():
             print(f"missing {name} in {out}")
             return 1
+    beats = read_beats(out / "llr.hex", args.block_beats)
     segments = read_dump(out / "llr.hex", args.block_beats)
     lines, commands = read_events(out / "events.txt")
     ok = True
 
-    # Tagged commands: rerun the model with the tags the hardware gave
-    if commands:
-        data = np.load(out / "channel.npz")
-        cd_re, cd_im = channel.cd_table(config.cd_memory, rolloff=config.rolloff, pulse=config.pulse)
-        controls = gen.bring_up_controls(plan, cd_re, cd_im)
-        for match in commands:
-            segment = int(match.group(2))
-            events = command_events(match, plan, cd_re, cd_im)
-            print(f"model rerun of segment {segment} with {match.group(1)} at block {match.group(4)}", flush=True)
-            expected = gen.model_blocks(data["adc"], controls, events)
-            ok &= compare(segments.get(segment, []), expected, f"segment {segment} after {match.group(1)}")
-
-    # Stuff and slip counters against the model over the blocks that CNT_BLOCK counted
-    counted = {name: int(value) for name, value in re.findall(r"counter (\w+) (\d+)", "\n".join(lines))}
-    model_tr = out / "model_tr.txt"
-    if args.case == "dprst_mid":
-        print("counters not compared: they run on across the soft reset")
-    elif model_tr.exists() and "block" in counted and model_tr.read_text().strip():
-        events = np.array([[int(v) for v in line.split()] for line in model_tr.read_text().split("\n") if line])
-        blocks = counted["block"]
-        if blocks > len(events):
-            print(f"CNT_BLOCK {blocks} is beyond the {len(events)} blocks of the model")
-            ok = False
-        else:
-            stuff, slip = events[:blocks].sum(axis=0)
-            same = (stuff, slip) == (counted["stuff"], counted["tr_slip"])
-            print(f"counters over {blocks} blocks: stuff {counted['stuff']} (model {stuff}), "
-                  f"tr_slip {counted['tr_slip']} (model {slip})" + ("" if same else " DIFFER"))
-            ok &= same
-    else:
-        print("counters not compared: no model timing-recovery events")
+    # Every segment in full: the model as generated, or rerun with the tags that the hardware gave
+    count = SEGMENTS.get(args.case, 1)
+    if sorted(beats) != list(range(count)):
+        print(f"segments {sorted(beats)} in llr.hex, {count} expected")
         ok = False
+    generated = expected_beats((out / "expect.hex").read_text().split("\n"))
+    model_tr = [tuple(int(v) for v in line.split()) for line in (out / "model_tr.txt").read_text().split("\n")
+                if line.strip()]
+    status = model_tr
+    data = np.load(out / "channel.npz")
+    cd_re, cd_im = channel.cd_table(config.cd_memory, rolloff=config.rolloff, pulse=config.pulse)
+    controls = gen.bring_up_controls(plan, cd_re, cd_im)
+    for segment in range(count):
+        seen = beats.get(segment, [])
+        matches = [match for match in commands if int(match.group(2)) == segment]
+        label = f"segment {segment}"
+        want = generated
+        status = model_tr
+        if matches:
+            events = [event for match in matches for event in command_events(match, plan, cd_re, cd_im)]
+            names = " and ".join(f"{match.group(1)} at block {match.group(4)}" for match in matches)
+            print(f"model rerun of segment {segment} with {names}", flush=True)
+            blocks = gen.model_blocks(data["adc"], controls, events)
+            want = expected_beats(gen.expect_lines(blocks, args.block_beats))
+            status = [(int(s["stuff_event"]), int(s["tr_slip_event"])) for s in gen.model_blocks.status]
+            label += f" after {names}"
+        ok &= compare_beats(seen, want, args.block_beats, label)
+        needed = plan["blocks"] if segment == count - 1 else plan["event_block"]
+        if len(seen) < needed * args.block_beats:
+            print(f"{label}: {len(seen) // args.block_beats} blocks seen, the plan asks for {needed}")
+            ok = False
+
+    # Counters run from the last reset or CNT_CLEAR, which starts the last segment
+    ok &= compare_counters(lines, status)
 
     # Bit-identical builds
     if args.case == "full_width":
@@ -255,6 +362,7 @@ def main():
         report_ber(out, segments[last], plan, config)
     else:
         print("BER not measured: the modulation changes within the run")
+    print(run_time(out))
     print("check " + ("passed" if ok else "FAILED"))
     return 0 if ok else 1
 

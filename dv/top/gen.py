@@ -2,6 +2,7 @@
 """Write the vectors of one rk_rx top-level case"""
 import argparse
 import sys
+import time
 from dataclasses import asdict, replace
 from pathlib import Path
 
@@ -14,7 +15,13 @@ import rk_channel as channel  # noqa: E402
 
 FRAME = channel.FRAME_BLOCKS
 FFT_SCALE = 0x5555
-NOISE_SCALE = 0x100
+
+# Mean symbol energy at the equalizer output in squared LSBs (16QAM levels 256 and 768, QPSK 572)
+SYMBOL_ENERGY = {"16qam": 655360, "qpsk": 654368}
+
+# Frame offset that puts a timing stuff inside a training sequence after frame lock
+FRAME_OFFSET_STUFF = 5528
+STUFF_SYMBOL = 36
 
 BASE = channel.ChannelConfig(modulation="16qam", pulse="rrc", esn0_db=16.0, cd_memory=80.0,
                              frame_offset=5000, symbols=0, seed=101)
@@ -32,19 +39,33 @@ CASES = {
     "commit": dict(channel={}, blocks=6 * FRAME, event_block=5 * FRAME, fft_scale_new=0x5455),
     "mode_change": dict(channel=dict(modulation="qpsk", switch_symbol=5 * FRAME * 120), blocks=6 * FRAME,
                         event_block=5 * FRAME, qam16=0),
+    "stuff_train": dict(channel=dict(modulation="qpsk", esn0_db=9.0, frame_offset=FRAME_OFFSET_STUFF),
+                        blocks=6 * FRAME, qam16=0, stuff_on_training=1),
 }
+
+# Plan entries that the testbench reads
+PLAN_KEYS = ("blocks", "qam16", "noise_scale", "lock", "freeze", "event_block", "fft_scale", "fft_scale_new",
+             "reset_cycles", "max_cycles", "progress")
 
 # Weight (re, im) loaded on xx and yy for the weight swap cases
 SWAP_WEIGHT = (0, 4096)
+
+
+def noise_scale(name):
+    """NOISE_SCALE for the channel's Es/N0: 2^24 over the noise variance per real dimension."""
+    config = replace(BASE, **CASES[name]["channel"])
+    variance = SYMBOL_ENERGY[config.modulation] / 2 / 10 ** (config.esn0_db / 10)
+    return int(round(2 ** 24 / variance))
 
 
 def case_plan(name):
     if name not in CASES:
         raise SystemExit(f"unknown case {name}; known: {', '.join(CASES)}")
     entry = CASES[name]
-    plan = dict(blocks=entry["blocks"], qam16=entry.get("qam16", 1), noise_scale=NOISE_SCALE,
+    plan = dict(blocks=entry["blocks"], qam16=entry.get("qam16", 1), noise_scale=noise_scale(name),
                 lock=entry.get("lock", 1), freeze=entry.get("freeze", 0), event_block=entry.get("event_block", 0),
-                fft_scale=FFT_SCALE, fft_scale_new=entry.get("fft_scale_new", FFT_SCALE), reset_cycles=8)
+                fft_scale=FFT_SCALE, fft_scale_new=entry.get("fft_scale_new", FFT_SCALE), reset_cycles=8,
+                stuff_on_training=entry.get("stuff_on_training", 0))
     return plan
 
 
@@ -108,6 +129,61 @@ def model_blocks(adc, controls, commands):
     return records["llr"]
 
 
+def training_spans(blocks):
+    """(first symbol, frame start block, frame start symbol) of every training sequence the model reports."""
+    return [(index * channel.BLOCK_SYMBOLS + int(block["sof_pos"]), index, int(block["sof_pos"]))
+            for index, block in enumerate(blocks) if block["sof"]]
+
+
+def stuffs_on_training(blocks, status, last_block):
+    """(block, training symbol, frame start block, frame start symbol) of every stuff inside a training.
+
+    The skipped sample lies at the start of the stuffed block, which leaves as LLR symbol 36 of the block
+    with the same tag, because the kept interpolants trail the rk_tr blocks by 48.
+    """
+    landed = []
+    for index, entry in enumerate(status[:last_block]):
+        if not entry["stuff_event"]:
+            continue
+        symbol = index * channel.BLOCK_SYMBOLS + STUFF_SYMBOL
+        for first, start, position in training_spans(blocks):
+            if first <= symbol < first + channel.TRAIN_SYMBOLS:
+                landed.append((index, symbol - first, start, position))
+    return landed
+
+
+def steer_stuff(config, plan, controls, attempts=3):
+    """Move the frames until a stuff lands on a training sequence within the run.
+
+    A new frame offset changes which symbols carry training, which moves the timing loop a little, so
+    each move is checked with a new model run.
+    """
+    for attempt in range(attempts):
+        tx = channel.generate(config)
+        blocks = model_blocks(tx.adc, controls, [])
+        status = model_blocks.status
+        landed = stuffs_on_training(blocks, status, plan["blocks"])
+        for block, offset, start, position in landed:
+            print(f"stuff at block {block} lands on training symbol {offset} of the frame that starts at "
+                  f"block {start} symbol {position} (frame offset {config.frame_offset})", flush=True)
+        if landed:
+            return config, tx, blocks, status
+
+        # Centre the training of the nearest frame on a stuff of the run
+        stuffs = [index * channel.BLOCK_SYMBOLS + STUFF_SYMBOL for index, entry in
+                  enumerate(status[:plan["blocks"] - 1]) if entry["stuff_event"]]
+        spans = [first for first, start, _ in training_spans(blocks) if start < plan["blocks"] - 1]
+        shifts = [symbol - first - channel.TRAIN_SYMBOLS // 2 for symbol in stuffs for first in spans]
+        if not shifts:
+            break
+        shift = min(shifts, key=abs)
+        print(f"attempt {attempt + 1}: no stuff on a training sequence with frame offset {config.frame_offset}, "
+              f"moving the frames by {shift} symbols", flush=True)
+        config = replace(config, frame_offset=(config.frame_offset - shift) % channel.FRAME_SYMBOLS)
+    raise SystemExit(f"no stuff lands on a training sequence within {plan['blocks']} blocks after "
+                     f"{attempts} frame offsets")
+
+
 def expect_lines(blocks, block_beats):
     """Per beat: block beat sof sof_pos qam16 llr_x llr_y, as the LLR sink reads them."""
     sy = 120 // block_beats
@@ -146,6 +222,8 @@ def main():
         raise SystemExit("LANE_SAMPLES and BLOCK_BEATS must be 160/1 or 16/4")
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
+    started = time.time()
+    (out / "started.txt").write_text(f"{int(started)}\n")
 
     plan = case_plan(args.case)
     plan["max_cycles"] = max_cycles(plan, args.lane_samples)
@@ -154,30 +232,33 @@ def main():
     print(f"{args.case}: {config.symbols} symbols, {config.modulation}, Es/N0 {config.esn0_db} dB, "
           f"CD memory {config.cd_memory} samples", flush=True)
 
-    # Channel
-    tx = channel.generate(config)
-    print(f"channel: {tx.adc.shape[1]} samples per lane, {tx.clipped} clipped", flush=True)
+    # Channel and CD banks
+    cd_re, cd_im = channel.cd_table(config.cd_memory, rolloff=config.rolloff, pulse=config.pulse)
+    controls = bring_up_controls(plan, cd_re, cd_im)
+    if plan["stuff_on_training"]:
+        config, tx, blocks, status = steer_stuff(config, plan, controls)
+    else:
+        tx = channel.generate(config)
+        blocks = model_blocks(tx.adc, controls, [])
+        status = model_blocks.status
+    print(f"channel: {tx.adc.shape[1]} samples per lane, {tx.clipped} clipped, frame offset "
+          f"{config.frame_offset}", flush=True)
+    print(f"model: {len(blocks)} LLR blocks", flush=True)
     write_lines(out / "adc.hex", adc_lines(tx.adc, args.lane_samples))
     np.savez_compressed(out / "channel.npz", adc=tx.adc, bits=tx.bits, payload=tx.payload,
                         frame_index=tx.frame_index, config=np.array(repr(asdict(config))))
-
-    # CD banks
-    cd_re, cd_im = channel.cd_table(config.cd_memory, rolloff=config.rolloff, pulse=config.pulse)
+    (out / "frame_offset.txt").write_text(f"{config.frame_offset}\n")
     write_lines(out / "cd_table.hex", cd_words(cd_re, cd_im))
     write_lines(out / "cd_table_alt.hex", cd_words(*rotate_j(cd_re, cd_im)))
 
-    write_lines(out / "plan.txt", [f"{key} {value}" for key, value in plan.items()])
+    write_lines(out / "plan.txt", [f"{key} {value}" for key, value in plan.items() if key in PLAN_KEYS])
     print(f"plan: {plan}", flush=True)
 
-    # Expected LLRs without run-time commands
-    controls = bring_up_controls(plan, cd_re, cd_im)
-    blocks = model_blocks(tx.adc, controls, [])
-    print(f"model: {len(blocks)} LLR blocks", flush=True)
+    # Expected LLRs without run-time commands, and the timing-recovery events per block for the counters
     write_lines(out / "expect.hex", expect_lines(blocks, args.block_beats))
-
-    # Timing-recovery events per block, for the counter check
-    status = getattr(model_blocks, "status", [])
     write_lines(out / "model_tr.txt", [f"{int(s['stuff_event'])} {int(s['tr_slip_event'])}" for s in status])
+
+    print(f"gen done in {time.time() - started:.0f} s", flush=True)
     return 0
 
 

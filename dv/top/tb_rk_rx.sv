@@ -174,6 +174,7 @@ module tb_rk_rx #(
   longint unsigned blocks_after_command = 0;
   longint unsigned segment_start_cycle = 0;
   bit frame_lock_seen = 1'b0;
+  longint unsigned last_lock_cycle = 0;
   bit eq_lock_seen = 1'b0;
   int segment = -1;
 
@@ -184,6 +185,7 @@ module tb_rk_rx #(
     // Watch the status port only once the datapath has been enabled
     if (segment >= 0) begin
       if (st_frame_lock === 1'b1) frame_lock_seen <= 1'b1;
+      if (st_frame_lock === 1'b1) last_lock_cycle <= cycle;
       if (st_eq_lock === 1'b1) eq_lock_seen <= 1'b1;
       if (st_slip === 1'b1) slips <= slips + 1;
       if (st_clip === 1'b1) clip_seen <= 1'b1;
@@ -192,9 +194,24 @@ module tb_rk_rx #(
     end
   end
 
+  // Print the wall-clock time since gen.py started the case
+  task automatic report_run_time();
+    $fflush();
+    void'($system(
+        $sformatf(
+            "test -f %s/started.txt && echo \"run time $(( $(date +%%s) - $(cat %s/started.txt) )) s\"",
+            out_dir,
+            out_dir
+        )
+    ));
+  endtask
+
   // Watchdog and progress
   always @(posedge clk) begin
-    if (cycle >= plan_max_cycles) $fatal(1, "watchdog: no end after %0d cycles", cycle);
+    if (cycle >= plan_max_cycles) begin
+      report_run_time();
+      $fatal(1, "watchdog: no end after %0d cycles", cycle);
+    end
     if (cycle != 0 && cycle % plan_progress == 0)
       $display(
           "cycle %0d: segment %0d blocks %0d compared %0d frame_lock %b eq_lock %b irq %b",
@@ -361,8 +378,15 @@ module tb_rk_rx #(
     segment_start_cycle = first_bvalid_cycle + SOFT_RESET_CYCLES;
     note($sformatf("segment %0d dp_start cycle %0d", segment, segment_start_cycle));
 
+    // Clear the counters while no block moves, so they count this segment alone
+    axi.write(`RK_REG_CMD, 32'h1 << `RK_CMD_CNT_CLEAR_LSB);
+    if (cycle >= segment_start_cycle)
+      $fatal(1, "CNT_CLEAR ended in cycle %0d, after the soft reset", cycle);
+    blocks_at_counter_reset = sink.total_blocks;
+    note($sformatf("counters cleared cycle %0d", cycle));
+
     // Access in the first cycle after the soft reset ends
-    while (cycle + 1 < first_bvalid_cycle + SOFT_RESET_CYCLES) @(negedge clk);
+    while (cycle + 1 < segment_start_cycle) @(negedge clk);
     @(posedge clk);
     axi.check(`RK_REG_LIVE, 32'h0, 32'h1 << `RK_LIVE_SOFT_RST_LSB);
     note($sformatf("read after soft reset cycle %0d", cycle));
@@ -399,7 +423,8 @@ module tb_rk_rx #(
     while (block[7:0] != tag) block++;
     if (block - seen > COMMAND_LATENCY_BLOCKS)
       $fatal(1, "%s tag %0d lies too far ahead", name, tag);
-    sink.limit(block);
+    // The rk_cpr windows look 32 symbols ahead, so the block before the tag already sees the change
+    sink.limit(block - 1);
     blocks_after_command = block + 2 * 128;
     note($sformatf(
          "command %s segment %0d tags %06h block %0d seen %0d at %0d",
@@ -412,6 +437,13 @@ module tb_rk_rx #(
          ));
   endtask
 
+  // Hold the datapath in reset so that the counters stand still while they are read
+  task automatic stop_datapath();
+    axi.write(`RK_REG_CTRL, ctrl_word(0, 0));
+    axi.idle(8);
+    note($sformatf("datapath stopped cycle %0d", cycle));
+  endtask
+
   // Every block out of timing recovery leaves as one LLR block, a pipeline later
   task automatic read_counters();
     logic [31:0] value;
@@ -419,6 +451,7 @@ module tb_rk_rx #(
     blocks_since_counter_reset = sink.total_blocks - blocks_at_counter_reset;
     axi.read(`RK_REG_CNT_BLOCK, value);
     note($sformatf("counter block %0d", value));
+    note($sformatf("blocks in flight %0d", longint'(value) - longint'(blocks_since_counter_reset)));
     if (longint'(value) < blocks_since_counter_reset)
       $fatal(1, "CNT_BLOCK %0d below the %0d LLR blocks seen", value, blocks_since_counter_reset);
     if (longint'(value) > blocks_since_counter_reset + COMMAND_LATENCY_BLOCKS + 1)
@@ -461,22 +494,33 @@ module tb_rk_rx #(
   endtask
 
   task automatic finish();
+    stop_datapath();
     read_counters();
     check_irq();
     sink.close();
     note($sformatf("status port: %0d slips, clip %0d, los %0d", slips, clip_seen, los_seen));
     note($sformatf(
-         "blocks total %0d beats %0d cut %0d compared %0d mismatched beats %0d",
+         "blocks total %0d beats %0d cut %0d compared %0d mismatched beats %0d unexpected beats %0d",
          sink.total_blocks,
          sink.total_beats,
          sink.cut_beats,
          sink.compared_blocks,
-         sink.mismatched_beats
+         sink.mismatched_beats,
+         sink.unexpected_beats
          ));
     $fclose(events);
+    report_run_time();
+    if (sink.unexpected_beats != 0)
+      $fatal(1, "%0d LLR beats left after the model's blocks ended", sink.unexpected_beats);
     if (!sink.clean()) $fatal(1, "%0d LLR beats differ from the model", sink.mismatched_beats);
     if (sink.compared_blocks == 0) $fatal(1, "no LLR block was compared");
     if (plan_lock != 0 && !frame_lock_seen) $fatal(1, "frame lock was never reached");
+    if (plan_lock != 0 && last_lock_cycle < segment_start_cycle)
+      $fatal(
+          1,
+          "frame lock was not regained after the datapath reset of cycle %0d",
+          segment_start_cycle
+      );
     $display(
         "PASS %s LANE_SAMPLES=%0d BLOCK_BEATS=%0d: %0d blocks, %0d compared, frame lock %0d, eq lock %0d",
         case_name, LANE_SAMPLES, BLOCK_BEATS, sink.total_blocks, sink.compared_blocks,
@@ -497,7 +541,7 @@ module tb_rk_rx #(
     bring_up(plan_qam16);
 
     case (case_name)
-      "awgn_16qam", "awgn_qpsk", "full_width": begin
+      "awgn_16qam", "awgn_qpsk", "full_width", "stuff_train": begin
         run_segment(plan_blocks);
       end
 
