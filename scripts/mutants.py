@@ -3,21 +3,27 @@
 
   mutants.py draw N UNIT...   add N rows drawn with shuf from the units' RTL
   mutants.py run [ID...|all]  apply rows (default: those marked ci) to copies of rtl/ and run their tests
+  mutants.py prove ID...      show with eqy that surviving rows leave their module's outputs unchanged
 
 The table dv/mutants.tsv holds deliberate test bugs. It only grows: a row
-leaves it only when its line is gone or the mutant does not build.
+leaves it only when its line is gone or the mutant does not build. Its ci
+column says what make mutants does with a row: yes runs the test, which must
+kill the mutant, eqy repeats the equivalence proof, waived only prints the
+reason kept in the note column, and no leaves the row out.
 """
 import os
 import re
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.tsv"
-HEADER = "id\tunit\tkind\tfile\tline\told\tnew\ttest\tci\n"
+BUILD = Path(os.environ.get("BUILD", ROOT / "build"))
+HEADER = "id\tunit\tkind\tfile\tline\told\tnew\ttest\tci\tnote\n"
 
 # Fixed operator list, tried in this order on a drawn line
 OPERATORS = [
@@ -46,7 +52,7 @@ def read_table():
 
 def write_table(rows):
     keys = HEADER.strip().split("\t")
-    text = HEADER + "".join("\t".join(row[k] for k in keys) + "\n" for row in rows)
+    text = HEADER + "".join("\t".join(row.get(k, "") for k in keys) + "\n" for row in rows)
     TABLE.write_text(text)
 
 
@@ -119,50 +125,168 @@ def draw(count, units):
     write_table(rows)
 
 
-def run_one(row):
-    """Apply one row to a copy of rtl/ and run its test; returns the verdict."""
-    copy = ROOT / "build" / "mutants" / f"m{row['id']}" / "rtl"
+def build_seconds(log):
+    """Verilator's own wall time for the build, or None when it reused a build."""
+    if not log.exists():
+        return None
+    match = re.search(r"Walltime ([0-9.]+) s", log.read_text(errors="replace"))
+    return float(match.group(1)) if match else None
+
+
+def locate(lines, row):
+    """Index of the row's line; a line that moved is found by its text, nearest first."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and row["old"] in lines[index]:
+        return index
+    matches = [number for number, text in enumerate(lines) if text.split("//")[0].strip() == row["old"]]
+    return min(matches, key=lambda number: abs(number - index)) if matches else None
+
+
+def apply(row, copy):
+    """Copy rtl/ and apply one row to the copy; returns the line index or None."""
     if copy.parent.exists():
         shutil.rmtree(copy.parent)
     shutil.copytree(ROOT / "rtl", copy)
     target = copy / Path(row["file"]).name
-    lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or row["old"] not in lines[index]:
-        return "stale"
-    lines[index] = lines[index].replace(row["old"], row["new"], 1)
-    target.write_text("".join(lines))
-    env = dict(os.environ, RTL_DIR=str(copy), BUILD=str(copy.parent / "build"), VL_JOBS="2")
+    lines = target.read_text().splitlines(keepends=True) if target.exists() else []
+    index = locate(lines, row)
+    if index is not None:
+        lines[index] = lines[index].replace(row["old"], row["new"], 1)
+        target.write_text("".join(lines))
+    return index
+
+
+def prove_one(row, lanes, beats):
+    """Show with eqy that one row leaves its module's outputs unchanged."""
+    module = Path(row["file"]).stem
+    work = BUILD / "mutants" / f"p{row['id']}_{lanes}"
+    copy = work / "rtl"
+    if apply(row, copy) is None:
+        print(f"mutant {row['id']}: line not found, nothing to prove", flush=True)
+        return False
+
+    # Read every RTL file and let hierarchy pick the module's own tree
+    source = (copy / Path(row["file"]).name).read_text()
+    overrides = "".join(f" -chparam {name} {value}" for name, value
+                        in (("LANE_SAMPLES", lanes), ("BLOCK_BEATS", beats))
+                        if re.search(rf"parameter\s+(integer\s+)?{name}\b", source))
+    script = ""
+    for side, rtl in (("gold", ROOT / "rtl"), ("gate", copy)):
+        files = " ".join(str(path) for path in sorted(rtl.glob("rk_*.v")))
+        script += (f"[{side}]\nread_verilog -defer -I {rtl} {files}\n"
+                   f"hierarchy -top {module}{overrides}\nprep -top {module}\n\n")
+    script += "[strategy sat]\nuse sat\ndepth 5\n"
+    config = work / f"{module}.eqy"
+    config.write_text(script)
+
+    print(f"mutant {row['id']}: eqy on {module} at LANE_SAMPLES={lanes}", flush=True)
+    start = time.monotonic()
+    if shutil.which("eqy") is None:
+        print(f"mutant {row['id']}: eqy is not installed, so the proof cannot run", flush=True)
+        return False
+    status = subprocess.run(["eqy", "-f", str(config), "-d", str(work / "eqy"), "-j",
+                             os.environ.get("JOBS", "2")], capture_output=True, text=True)
+    summary = [line for line in status.stdout.splitlines() if "proved designs equivalent" in line
+               or "Failed to prove" in line or "ERROR" in line]
+    for line in summary[-3:]:
+        print(f"  {line}")
+    took = time.monotonic() - start
+    if status.returncode == 0 and any("proved designs equivalent" in line for line in summary):
+        print(f"mutant {row['id']}: equivalent at LANE_SAMPLES={lanes} ({took:.0f} s)", flush=True)
+        return True
+    print(f"mutant {row['id']}: not proved (eqy exit {status.returncode}, {took:.0f} s, log {work}/eqy)",
+          flush=True)
+    return False
+
+
+def prove(ids, lanes, beats):
+    rows = [row for row in read_table() if row["id"] in ids]
+    proved = sum(prove_one(row, lanes, beats) for row in rows)
+    print(f"mutants: {proved} of {len(rows)} proved equivalent")
+    return 0 if rows and proved == len(rows) else 1
+
+
+def run_one(row):
+    """Apply one row to a copy of rtl/ and run its test."""
+    start = time.monotonic()
+    result = {"verdict": "stale", "build": None, "line": None}
+    copy = BUILD / "mutants" / f"m{row['id']}" / "rtl"
+    index = apply(row, copy)
+    if index is None:
+        result["seconds"] = time.monotonic() - start
+        return result
+    result["line"] = index + 1
+    print(f"mutant {row['id']}: {row['file']}:{index + 1} applied, running {row['test']}", flush=True)
+
+    # Run the unit's own test on the copy, reduced build only
+    env = dict(os.environ, RTL_DIR=str(copy), BUILD=str(copy.parent / "build"),
+               VL_JOBS=os.environ.get("VL_JOBS", "2"))
     test, _, case = row["test"].partition(":")
     subprocess.run(["bash", str(ROOT / "scripts" / "run_test.sh"), f"dv/unit/{test}", "16", "4"]
                    + ([case] if case else []), env=env, cwd=ROOT, capture_output=True)
     out = copy.parent / "build" / (f"{test}.{case}" if case else test) / "16"
-    return (out / "failure").read_text().strip() if (out / "failure").exists() else "missing"
+    result["verdict"] = (out / "failure").read_text().strip() if (out / "failure").exists() else "missing"
+    result["build"] = build_seconds(out / "build.log")
+    result["seconds"] = time.monotonic() - start
+    return result
 
 
 def run(ids):
     rows = read_table()
+    proofs = []
     if ids == ["all"]:
         pass
     elif ids:
         rows = [row for row in rows if row["id"] in ids]
     else:
+        for row in rows:
+            if row["ci"] == "waived":
+                print(f"mutant {row['id']} ({row['unit']}) waived: {row.get('note', '')}", flush=True)
+        proofs = [row for row in rows if row["ci"] == "eqy"]
         rows = [row for row in rows if row["ci"] == "yes"]
-    print(f"mutants: {len(rows)} deliberate test bugs, {os.environ.get('JOBS', '4')} at a time", flush=True)
-    killed = survived = 0
-    with ThreadPoolExecutor(max_workers=int(os.environ.get("JOBS", "4"))) as pool:
-        for row, verdict in zip(rows, pool.map(run_one, rows)):
+    jobs = int(os.environ.get("JOBS", "4"))
+    print(f"mutants: {len(rows)} deliberate test bugs, {jobs} at a time", flush=True)
+    killed = survived = undecided = 0
+    results = []
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        for row, result in zip(rows, pool.map(run_one, rows)):
+            results.append(result)
+            verdict = result["verdict"]
             where = f"mutant {row['id']} ({row['unit']}, {row['file']}:{row['line']}) against {row['test']}"
+            if result["line"] not in (None, int(row["line"])):
+                where += f", line now {result['line']}"
+            took = f"{result['seconds']:.0f} s"
+            if result["build"] is not None:
+                took += f", build {result['build']:.0f} s"
             if verdict in ("sim", "check"):
                 killed += 1
-                print(f"{where}: killed ({verdict})", flush=True)
-            elif verdict in ("build", "gen"):
-                print(f"{where}: does not build; the row leaves the table", flush=True)
-            else:
+                print(f"{where}: killed ({verdict}, {took})", flush=True)
+            elif verdict == "build":
+                print(f"{where}: does not build; the row leaves the table ({took})", flush=True)
+            elif verdict == "none":
                 survived += 1
-                print(f"{where}: survived ({verdict})", flush=True)
-    print(f"mutants: {killed} killed, {survived} survived")
-    return 0 if survived == 0 else 1
+                print(f"{where}: survived ({took})", flush=True)
+            else:
+                # A stale line, a failed vector generator or a wall-clock time-out decides nothing
+                undecided += 1
+                print(f"{where}: no verdict ({verdict}, {took})", flush=True)
+
+    # Keep the table's line numbers in step with edits to the RTL
+    moved = {row["id"]: str(result["line"]) for row, result in zip(rows, results)
+             if result["line"] not in (None, int(row["line"]))}
+    if moved:
+        table = read_table()
+        for row in table:
+            row["line"] = moved.get(row["id"], row["line"])
+        write_table(table)
+        print(f"mutants: line numbers updated in {TABLE.name} for rows {', '.join(moved)}")
+
+    # Rows that survive their test because they cannot change an output
+    proved = sum(prove_one(row, 16, 4) for row in proofs)
+    undecided += len(proofs) - proved
+    print(f"mutants: {killed} killed, {proved} proved equivalent, {survived} survived, "
+          f"{undecided} without a verdict")
+    return 0 if survived == 0 and undecided == 0 else 1
 
 
 def main():
@@ -171,6 +295,9 @@ def main():
         return 0
     if len(sys.argv) >= 2 and sys.argv[1] == "run":
         return run(sys.argv[2:])
+    if len(sys.argv) >= 3 and sys.argv[1] == "prove":
+        return prove(sys.argv[2:], int(os.environ.get("LANE_SAMPLES", "16")),
+                     int(os.environ.get("BLOCK_BEATS", "4")))
     print(__doc__)
     return 2
 

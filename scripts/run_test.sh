@@ -5,7 +5,7 @@
 # DIR holds tb_*.sv, files.f (RTL files, one per line, relative to the
 # repository root) and optionally gen.py (writes the vectors) and check.py
 # (compares the simulation's output files).  The result line goes to
-# $BUILD/results.txt.
+# $BUILD/results.txt and the seconds of each step to $BUILD/times.txt.
 set -uo pipefail
 
 dir=$1
@@ -20,10 +20,15 @@ out=$build/$test/$lanes
 mkdir -p "$out"
 log=$out/run.log
 label="$test@$lanes"
+gen_seconds=0
+build_seconds=0
+run_seconds=0
 
 finish() {
     echo "${2:-none}" > "$out/failure"
     echo "$1 $label" >> "$build/results.txt"
+    echo "$label $gen_seconds $build_seconds $run_seconds" >> "$build/times.txt"
+    echo "time $label: vectors $gen_seconds s, build $build_seconds s, run $run_seconds s"
     echo "$1 $label"
     exit 0
 }
@@ -31,13 +36,16 @@ finish() {
 echo "== $label: LANE_SAMPLES=$lanes BLOCK_BEATS=$beats"
 
 # Vectors from the model
+step_start=$SECONDS
 if [ -f "$root/$dir/gen.py" ]; then
     if ! python3 "$root/$dir/gen.py" --out "$out" --lane-samples "$lanes" \
         --block-beats "$beats" ${name:+--case "$name"} > "$out/gen.log" 2>&1; then
         tail -20 "$out/gen.log"
+        gen_seconds=$((SECONDS - step_start))
         finish FAIL gen
     fi
 fi
+gen_seconds=$((SECONDS - step_start))
 
 # File list: one path per line, "-f LIST" includes another list
 list_files() {
@@ -54,6 +62,7 @@ list_files() {
 srcs=$(list_files "$root/$dir/files.f")
 
 # Build the testbench once per build, shared by the cases
+step_start=$SECONDS
 tb=$(cd "$root/$dir" && ls tb_*.sv | head -1)
 top=${tb%.sv}
 obj=$build/$(basename "$dir")/obj_$lanes
@@ -69,7 +78,7 @@ if [ ! -x "$obj/V$top" ] || [ -n "$newer" ]; then
     if ! verilator --binary --timing --assert -j "$jobs" \
         -Wno-fatal -Wno-lint -Wno-style \
         --x-assign unique --x-initial unique \
-        -O2 -CFLAGS -O1 \
+        -O2 -CFLAGS "${VL_CFLAGS:--O1}" \
         -I"$rtl" -I"$root/dv/common" \
         -GLANE_SAMPLES="$lanes" -GBLOCK_BEATS="$beats" \
         --top-module "$top" --Mdir "$obj" \
@@ -77,16 +86,20 @@ if [ ! -x "$obj/V$top" ] || [ -n "$newer" ]; then
         grep -m 20 -E '%Error' "$out/build.log"
         rm -f "$obj/V$top"
         flock -u 9
+        build_seconds=$((SECONDS - step_start))
         finish FAIL build
     fi
 fi
 flock -u 9
+build_seconds=$((SECONDS - step_start))
 
 # Simulate
+step_start=$SECONDS
 seed=${SEED:-1}
 timeout "${SIM_TIMEOUT:-1200}" "$obj/V$top" +verilator+rand+reset+2 \
     +verilator+seed+"$seed" +out="$out" ${name:+"+case=$name"} > "$log" 2>&1
 sim_status=$?
+run_seconds=$((SECONDS - step_start))
 if [ "$sim_status" -eq 124 ]; then
     tail -5 "$log"
     echo "wall-clock time-out after ${SIM_TIMEOUT:-1200} s"
@@ -104,7 +117,9 @@ fi
 if [ -f "$root/$dir/check.py" ]; then
     if ! python3 "$root/$dir/check.py" --out "$out" --lane-samples "$lanes" \
         --block-beats "$beats" ${name:+--case "$name"}; then
+        run_seconds=$((SECONDS - step_start))
         finish FAIL check
     fi
 fi
+run_seconds=$((SECONDS - step_start))
 finish PASS
