@@ -58,12 +58,12 @@ unit-%:
 top-%:
 	@scripts/run_test.sh dv/top 16 4 $*
 
-# Synthesis and layout, outside CI
+# Unit synthesis and timing, and the layout of one unit, outside CI
 synth:
-	@bash syn/run.sh synth $(BUILD)/syn
+	@bash syn/run.sh synth $(BUILD)/synth
 
 pnr:
-	@bash syn/run.sh pnr $(BUILD)/pnr
+	@bash syn/run.sh pnr $(BUILD)/synth/pnr
 
 # Deliberate test bugs on copies of the RTL, the rows marked for CI
 mutants:

@@ -1,21 +1,18 @@
-# Rockford-DSP layout configuration for the OpenROAD flow (ASAP7)
+# Unit layout configuration for the OpenROAD flow (ASAP7)
 
-export DESIGN_NAME ?= rk_rx
-export DESIGN_NICKNAME ?= rk_rx_$(LANE_SAMPLES)
+export DESIGN_NAME ?= rk_recip
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 export PLATFORM = asap7
-
-export LANE_SAMPLES ?= 16
-export BLOCK_BEATS ?= 4
 
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 export VERILOG_FILES = $(shell sed -e 's/\#.*//' $(ROOT)/rtl/rk_rx.f | awk 'NF && $$1 !~ /^[-+]/ {print "$(ROOT)/" $$1}')
 export VERILOG_INCLUDE_DIRS = $(ROOT)/rtl
-export VERILOG_TOP_PARAMS = LANE_SAMPLES $(LANE_SAMPLES) BLOCK_BEATS $(BLOCK_BEATS)
+export VERILOG_TOP_PARAMS ?=
 export SDC_FILE = $(ROOT)/syn/constraints.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export SYNTH_HIERARCHICAL = 1
+export SYNTH_HIERARCHICAL ?= 0
 export ADDER_MAP_FILE :=
 
 export CORNER = WC

@@ -1,0 +1,57 @@
+# Unit synthesis to ASAP7 cells
+
+yosys -import
+
+set root $::env(SYN_ROOT)
+set top $::env(SYN_TOP)
+set out $::env(SYN_OUT)
+set lib_dir $::env(SYN_LIB_DIR)
+set period $::env(SYN_PERIOD)
+set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set liberty_args {}
+foreach lib [lsort [glob $lib_dir/ss/*.lib]] {
+  lappend liberty_args -liberty $lib
+}
+
+# Read the RTL with the unit's parameters
+set params {}
+foreach assignment $::env(SYN_PARAMS) {
+  lappend params -G $assignment
+}
+set files {}
+foreach line [split [exec sed -e {s/#.*//} $root/rtl/rk_rx.f] "\n"] {
+  if {[string trim $line] ne ""} {
+    lappend files $root/[string trim $line]
+  }
+}
+read_slang -I $root/rtl {*}$params --top $top {*}$files
+hierarchy -check -top $top
+
+# Map to generic cells
+synth -top $top -flatten -booth
+opt_clean -purge
+
+# Map flip-flops, then logic, to the slow-corner cells
+foreach lib [lsort [glob $lib_dir/ss/*.lib]] {
+  read_liberty -lib $lib
+}
+set dont_use_args {}
+foreach pattern $dont_use {
+  lappend dont_use_args -dont_use $pattern
+}
+dfflibmap {*}$liberty_args {*}$dont_use_args
+opt
+abc -D $period {*}$liberty_args -constr $lib_dir/abc.constr {*}$dont_use_args
+opt_clean -purge
+
+# Name only the flip-flops after their registers. Naming every cell made the
+# rk_demap netlist 650 MB and its timing run took over 30 minutes.
+autoname t:DFF*
+
+# Tie constants and write the netlist
+setundef -zero
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+opt_clean -purge
+check -assert
+tee -o $out/cells.txt stat {*}$liberty_args
+write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
