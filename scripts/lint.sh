@@ -3,8 +3,7 @@
 #
 # Verilator reads the reduced build whole. At full width it needs more than
 # the machine's memory for the whole design, so each unit is linted on its own.
-# rk_sync at full width is left out: Verilator needed more than 5 GB and
-# 9 minutes for it without finishing, and the README lists the gap.
+# rk_sync at full width needs about 3 GB and 7 minutes.
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -16,6 +15,9 @@ python3 scripts/gen_frame.py --check || status=1
 for generator in gen_twiddle gen_sync_tab gen_cpr_tab; do
     python3 "scripts/$generator.py" --check || status=1
 done
+python3 scripts/gen_upd_hest_tab.py --out "$BUILD/rk_upd_hest_tab.vh" > /dev/null &&
+    cmp -s "$BUILD/rk_upd_hest_tab.vh" rtl/rk_upd_hest_tab.vh &&
+    echo "H path rotation table matches scripts/gen_upd_hest_tab.py" || status=1
 mkdir -p "$BUILD"
 python3 scripts/gen_recip_seed.py --out "$BUILD/rk_recip_seed.vh" > /dev/null &&
     cmp -s "$BUILD/rk_recip_seed.vh" rtl/rk_recip_seed.vh &&
@@ -40,11 +42,10 @@ lint_one() {
 export -f lint_one
 mkdir -p "$BUILD"
 
-echo "== verilator rk_rx at LANE_SAMPLES=16, then every unit but rk_sync at LANE_SAMPLES=160"
-echo "NOT RUN lint verilator rk_sync LANE_SAMPLES=160: too large for the machine (see README)"
+echo "== verilator rk_rx at LANE_SAMPLES=16, then every unit at LANE_SAMPLES=160"
 {
     echo "rk_rx 16 4"
-    for unit in ingest tr cdc mimo upd cdiv cpr demap ctl; do
+    for unit in sync ingest tr cdc mimo upd cdiv cpr demap ctl; do
         echo "rk_$unit 160 1"
     done
 } | xargs -P "${JOBS:-4}" -L 1 bash -c 'lint_one "$@"' _ | tee "$BUILD/lint_summary.txt"
