@@ -16,12 +16,12 @@ The architecture was reviewed before design work by working concrete cases throu
      - With an identity channel and a roll-off of 0.1, inverting every bin alone doubles the signal after the 4/3 fold in about 19 of 192 bins (a signal-to-error ratio near 10 dB), and noise-only bins get huge weights.
      - Serious
      - Unfolded bins take H^-1. A fold pair takes c H^-1 and (1 - c) H^-1 with c = P/(P + P'), so the folded sum is exactly I. A flagged bin with an unflagged partner gets zero weight.
-     - Planned: the fold-pair combination is built with H estimation. The per-bin W·H bound of rk_cdiv is covered by ``make unit-cdiv``.
+     - The combination is built in rk_upd_hest_comb, and ``dv/unit/hest`` checks W·H within 2^-9 of identity on unfolded bins and folded sums (cases ``f119_o0`` and ``f48_o2`` in ``make test``). The H path is not yet connected to rk_upd. The per-bin bound of rk_cdiv is covered by ``make unit-cdiv``.
    * - DR-2
      - At a 2 GHz offset the training is shifted six bins, a block window holds the whole training only for some frame offsets and then gives rank 1 per bin, and the first 96 samples of a window are circular wrap.
      - Serious
      - H is estimated in the time domain from a ring of CD snapshots, after an inverse transform to the valid samples, derotation and correlation with both training sequences over the equalizer span.
-     - Planned with H estimation: acquisition at 0, 2 GHz and ±4 GHz and at frame offsets on both sides of 48 mod 120.
+     - ``dv/unit/hest`` checks H against the true channel at frame offsets 0, 48 and 119 and at 0, 2 and 4 GHz (two of the nine cases in ``make test``). The top-level acquisition tests wait for the H path to be connected to rk_upd.
    * - DR-3
      - A serial acquisition (detect, confirm, estimate from the next training, invert 128 bins, lock over a frame) takes at least 572 blocks at full width, and a PI timing loop with a 35-block delay pulls in only about 16 ppm.
      - Serious
@@ -31,7 +31,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - A CD swap and a weight swap requested in one cycle were given tags t and t - L, so L blocks ran new weights with old CD coefficients.
      - Serious
      - All requests of one cycle get one tag at the earliest stage that any of them affects, one command can request both, and rk_upd never writes the shadow bank while a swap is pending.
-     - Tag allocation in ``make unit-ctl``, the bank switch in ``make unit-cdc`` and ``make unit-mimo``, and the top-level ``joint_swap`` case, which still fails on one beat (a known issue in the README).
+     - Tag allocation in ``make unit-ctl``, the bank switch in ``make unit-cdc`` and ``make unit-mimo``, and the top-level ``cd_swap``, ``mimo_swap`` and ``joint_swap`` cases, checked block by block against the model.
    * - DR-5
      - With per-build loop effect points the NCO paths of the two builds diverge from the first correction, one model cannot match both, and the reduced build measures loops ten times faster than the product's.
      - Serious
@@ -41,12 +41,12 @@ The architecture was reviewed before design work by working concrete cases throu
      - Two 32-bit adds in one stage take 2.2 ns at the slow corner against a 1.870 ns period (PI output then NCO accumulate, the Godard sum, the BPS window sums).
      - Serious
      - At most about 1.65 ns of logic per stage: one carry-propagate add wider than 16 bits or two levels of adds of 14 bits or less, and carry-save multi-operand sums.
-     - Planned: ``make synth`` timing of the full-width units. It was not run on the current RTL.
+     - ``make synth`` on single units of the reduced build before layout. rk_mul, rk_cmul, rk_recip, rk_fft_bfly3, rk_sync_cordic, rk_cdiv, rk_ctl and rk_ingest meet 1.870 ns, and rk_demap misses by 84 ps (a known issue in the README). rk_tr, rk_cpr, rk_fft, rk_mimo and every full-width unit were not synthesized.
    * - DR-7
      - With all 72 discards at the front, the last kept symbol draws sinc weights from wrapped samples, an error of -8 dB on that symbol and about 1.2 dB at a 1e-3 reference, which the floating-point model shares.
      - Serious
      - A smooth roll-off to zero at bins ±128, the discard split 36 and 36, and the overlap budget 80 + 12 + 2 + 2 ≤ 96.
-     - The floating-point model against a direct linear-convolution-and-resample reference in ``dv/model/tests``. The implementation-loss measurement against theory is planned with the dispersive channel.
+     - The floating-point model against a direct linear-convolution-and-resample reference in ``dv/model/tests``, and the top-level AWGN cases with 80 samples of dispersion, which print the BER penalty against theory and the floating-point model (the misses are known issues in the README).
    * - DR-8
      - The decision-directed update loop is about 90 blocks at full width, so a gradient loop lags a 1 Mrad/s rotation by 0.11 to 0.22 rad, a penalty of 1.1 to 3.3 dB against 0.5 dB.
      - Serious
@@ -61,7 +61,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - After a datapath reset the bank selects returned to an unwritten bank, rk_mimo resumed on stale weights, and a coefficient write during the reset was accepted into logic held in reset.
      - Serious
      - The CD store and its bank select reset only with ``rst_n``, either reset sets an identity override in rk_mimo until the first tagged swap, and no weight write is accepted during the datapath reset.
-     - ``make unit-ctl`` (a weight write waiting across the soft reset, an access in the first cycle after each reset), ``make unit-mimo`` (identity override), and the top-level ``dprst_mid`` case, which still fails after the reset (a known issue in the README).
+     - ``make unit-ctl`` (a weight write waiting across the soft reset, an access in the first cycle after each reset), ``make unit-mimo`` (identity override), and the top-level ``dprst_mid`` case (reacquisition after the datapath reset, every LLR against the model).
    * - DR-11
      - At +200 ppm the line needs 120.024 symbols per cycle through a 120-symbol port, which no internal design can carry.
      - Serious
@@ -71,7 +71,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - The tracker holds -81 degrees when training-derived weights of -67 degrees swap in, the blind error settles at the next multiple of 90 degrees, X leaves on Y, and rk_sync still locks because it accepts either sequence on either output.
      - Serious
      - On the tag of a training-derived swap the tracker is set to identity without folding it in, and earlier tracker errors are discarded. Frame lock needs each output to match its own training sequence.
-     - The own-sequence rule in ``make unit-sync`` (no lock with exchanged polarizations). The tracker reset is planned with H estimation.
+     - The own-sequence rule in ``make unit-sync`` (no lock with exchanged polarizations). The tracker reset is specified in doc/upd.rst and modelled, and is not built, because the H path is not yet connected.
    * - DR-13
      - Firmware sets the soft-reset bit and then issues a weight write, which waits for the reset to end, while the write that would clear the bit is queued behind it, so the control bus hangs until ``rst_n``.
      - Serious
@@ -81,9 +81,9 @@ The architecture was reviewed before design work by working concrete cases throu
      - H estimated from derotated training is centred on bin 0, but rk_mimo applies its weights before rk_cpr derotates, so at 2 GHz six folded bins lose their signal and intersymbol interference near -15 dB remains.
      - Serious
      - Before the estimated taps are transformed to H(k), each is multiplied by exp(+jωt) with ω the refined offset and t the tap's lag.
-     - Planned with H estimation: W checked against the channel generator's true response at ±4 GHz.
+     - The derotation is built in rk_upd_hest, and ``dv/unit/hest`` checks H against the channel's true response at 0, 2 and 4 GHz.
    * - DR-15
      - At full width rk_sync reports the training tens of blocks after it left rk_cdc, so a ring of the last three snapshots (or of three one-in-eight snapshots) holds payload when H is estimated.
      - Serious
      - The snapshot ring keeps every consecutive block for the worst full-width report latency plus three, addressed by tag, and its storage is budgeted in doc/upd.rst.
-     - Planned with H estimation: the ring contents checked against the training blocks at the worst report latency.
+     - rk_upd_ring holds the blocks by tag, sized in doc/upd.rst from the measured report latency of rk_sync. The ``ring`` case of ``dv/unit/hest`` checks its contents in both builds outside CI.
