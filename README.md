@@ -113,6 +113,7 @@ Checks that were not run, and why:
 | rk_demap misses timing by 84 ps | One noise-scale register drives all 240 multipliers of the stage (2,400 at full width). The fix is a copy of the register per symbol group. |
 | Not built yet | Decision-directed and pilot error, the performance monitor (SNR, pilot BER, noise estimate: `noise_scale` always takes `NOISE_SCALE`) and tap readout beyond single weights. |
 | Implementation loss, acquisition and tracking targets unmet or unmeasured | See Results. |
+| CI takes 43 minutes against its ten-minute aim | Best figure of `.ci/run` on an 8-core machine: lint 5, test 27 and elab 11 minutes. The Verilator C++ compiles of the large units and the top level dominate (the top-level build alone takes 12 minutes), and ccache reuses only 29% of the compiles. |
 | Frequency-domain update step | The update acts on weights 15 updates old, so it is stable only for `UPD_CFG.MU_SHIFT` of 8 or more (reset value 10). |
 | The builds can diverge | `freeze`, loss of signal and a firmware weight swap during an update act by cycle, not by block tag, so after them the two builds can follow different weights. |
 | Datapath reset with the wide timing gear | `top.dprst_mid` failed while `TR_CFG.GEAR_BLOCKS` reset to 128 (every LLR after the soft reset differed from the model and from the first segment). It passes with the present reset value of 0 and the present loop rules. The cause was not traced, and no top-level case runs the wide gear. |
