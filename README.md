@@ -61,14 +61,14 @@ make lint test elab
 | --- | --- |
 | `make lint` | Generated headers and tables against their generators, slang on both builds whole, Verilator `-Wall` on the whole reduced build and on every unit at full width |
 | `make test` | The model's own tests, then the `ci` group of `dv/tests.txt` (unit tests, both builds for the smaller units, and the top-level cases), then the mutant rows marked for CI |
-| `make elab` | Yosys (`read_slang`, `proc`, `check -assert`, no latch cells) on the whole reduced build and on every unit but rk_sync at full width |
+| `make elab` | Yosys (`read_slang`, `proc`, `check -assert`, no latch cells) on the whole reduced build and on every unit at full width (rk_sync alone, because it needs about 10 GB) |
 | `make full` | The `full` group of `dv/tests.txt`: full-width builds of the large units and the full-width top-level run, outside CI |
 | `make unit-NAME`, `make top-CASE` | One unit test in both builds, or one top-level case |
 | `make mutants` | The deliberate test bugs of `dv/mutants.tsv` whose `ci` column is yes (run on a copy of `rtl/`), eqy (equivalence proof repeated) or waived (reason printed) |
 | `make synth` | Each unit of `syn/units.txt` alone, reduced build, Yosys to ASAP7 RVT cells at the slow corner, then OpenSTA against `syn/constraints.sdc` (1.870 ns, 50 ps uncertainty, 400 ps input and output delay). Outside CI |
 | `make pnr` | The OpenROAD flow on one unit from `syn/config.mk`, slow and fast corners. Outside CI |
 
-`make test` ends with a line `N passed, N failed`. Tests that fail and are listed below as known issues are counted apart and do not fail the run. A clean run of `.ci/run` took 43 minutes on an 8-core machine, most of it in the Verilator C++ compiles of the large units and the top level.
+`make test` ends with a line `N passed, N failed`. Tests that fail and are listed below as known issues are counted apart and do not fail the run. A clean run of `.ci/run` took 43 minutes on an 8-core machine, most of it in the Verilator C++ compiles of the large units and the top level, before the full-width elaboration of rk_sync (9 minutes on its own) joined `make elab`.
 
 ## Results
 
@@ -95,7 +95,7 @@ The acquisition target (frame and equalizer lock within four frames of the datap
 
 Checks that were not run, and why:
 
-- Verilator lint and Yosys elaboration of the whole full-width design do not fit the machine (Verilator needed more than 10 GB). `make lint` reads the full-width build unit by unit, rk_sync included, and `make elab` reads every unit but rk_sync at full width (Yosys needed more than 13 GB for rk_sync before its correlation was restructured, and has not been tried since). slang reads both builds whole.
+- Verilator lint and Yosys elaboration of the whole full-width design do not fit the machine (Verilator needed more than 10 GB). `make lint` and `make elab` read the full-width build unit by unit, and slang reads both builds whole.
 - rk_sync and rk_cpr have not been simulated at full width (their Verilator builds did not finish on the shared machine), so bit identity between the builds is unchecked for those two units. The full-width top-level run (`full_width` in `make full`) has not been run.
 - `make synth` has not run rk_tr, rk_cpr, rk_fft, rk_mimo (rk_mimo_trk timed out after 20 minutes) or any full-width unit, and the timing above is before layout with an ideal clock. `make pnr` on rk_recip was stopped in detailed routing after two hours, so no routed figure exists.
 - Coverage and formal proofs are not set up yet.
@@ -113,7 +113,7 @@ Checks that were not run, and why:
 | rk_demap misses timing by 84 ps | One noise-scale register drives all 240 multipliers of the stage (2,400 at full width). The fix is a copy of the register per symbol group. |
 | Not built yet | Decision-directed and pilot error, the performance monitor (SNR, pilot BER, noise estimate: `noise_scale` always takes `NOISE_SCALE`) and tap readout beyond single weights. |
 | Implementation loss, acquisition and tracking targets unmet or unmeasured | See Results. |
-| CI takes 43 minutes against its ten-minute aim | Best figure of `.ci/run` on an 8-core machine: lint 5, test 27 and elab 11 minutes. The Verilator C++ compiles of the large units and the top level dominate (the top-level build alone takes 12 minutes), and ccache reuses only 29% of the compiles. |
+| CI takes about 52 minutes against its ten-minute aim | Best figure of `.ci/run` on an 8-core machine: lint 5, test 27 and elab 11 minutes, plus 9 minutes for the full-width elaboration of rk_sync that joined `make elab` after that run. The Verilator C++ compiles of the large units and the top level dominate (the top-level build alone takes 12 minutes), and ccache reuses only 29% of the compiles. |
 | Frequency-domain update step | The update acts on weights 15 updates old, so it is stable only for `UPD_CFG.MU_SHIFT` of 8 or more (reset value 10). |
 | The builds can diverge | `freeze`, loss of signal and a firmware weight swap during an update act by cycle, not by block tag, so after them the two builds can follow different weights. |
 | Datapath reset with the wide timing gear | `top.dprst_mid` failed while `TR_CFG.GEAR_BLOCKS` reset to 128 (every LLR after the soft reset differed from the model and from the first segment). It passes with the present reset value of 0 and the present loop rules. The cause was not traced, and no top-level case runs the wide gear. |
