@@ -187,6 +187,11 @@ rk_sync
    ``frame_sym``, out, 7, Symbol of the frame start within its block
    ``frame_ref_tag``, out, TAG, Tag of a block in which a frame starts
    ``frame_event`` ``frame_miss_event`` ``frame_loss_event``, out, 1, Counter and status events
+   ``det_valid``, out, 1, Pulse for each detection that the lock search acts on
+   ``det_sym``, out, 7, Symbol of training symbol 0 within its block
+   ``det_tag``, out, TAG, Tag of the block that holds training symbol 0
+   ``det_confirm``, out, 1, With ``det_valid``: the detection confirms an earlier one one frame later
+   ``det_drop``, out, 1, Pulse when a pending first detection is withdrawn
    ``freq_word``, out, 21, Frequency word
    ``freq_tag``, out, TAG, Block at which ``freq_word`` takes effect
    ``freq_upd``, out, 1, Pulse when a new ``freq_word`` and ``freq_tag`` are presented

@@ -46,8 +46,9 @@ rtl/rk_rx.v
 rtl/rk_sync.v
 rtl/rk_sync_cordic.v
 rtl/rk_sync_corr.v
+rtl/rk_sync_count.v
 rtl/rk_sync_fine.v
-rtl/rk_sync_tree.v
+rtl/rk_sync_peak.v
 rtl/rk_sync_word.v
 rtl/rk_tr.v
 rtl/rk_tr_farrow.v

@@ -26,6 +26,11 @@ module rk_sync #(
     output reg                                                  frame_event,
     output reg                                                  frame_miss_event,
     output reg                                                  frame_loss_event,
+    output reg                                                  det_valid,
+    output reg  [                                          6:0] det_sym,
+    output reg  [                                `RK_TAG_W-1:0] det_tag,
+    output reg                                                  det_confirm,
+    output reg                                                  det_drop,
     output wire [                               `RK_FREQ_W-1:0] freq_word,
     output reg  [                                `RK_TAG_W-1:0] freq_tag,
     output reg                                                  freq_upd
@@ -34,10 +39,13 @@ module rk_sync #(
   localparam SY = `RK_BLOCK_SYMBOLS / BLOCK_BEATS;
   localparam SYM_W = `RK_SYM_W;
   localparam TAG_W = `RK_TAG_W;
-  localparam WINDOW = SY + 4;
-  localparam CORR_DELAY = 5;
+  localparam A_W = 5;
+  localparam PRODUCT_W = 2 * A_W;
+  localparam WINDOW = SY + 238;
+  localparam CORR_DELAY = 4;
+  localparam METRIC_DELAY = 4;
   localparam INDEX_W = 7;
-  localparam HIT_W = 1 + INDEX_W + 26;
+  localparam HIT_W = 1 + INDEX_W;
   localparam [INDEX_W-1:0] SY_INDEX = SY[INDEX_W-1:0];
   localparam LABEL_W = TAG_W + 2;
   localparam [1:0] LAST_BEAT = (BLOCK_BEATS == 4) ? 2'd3 : 2'd0;
@@ -68,57 +76,53 @@ module rk_sync #(
   localparam LANE_CHECK = LANE_SAMPLES;
   // verilator lint_on UNUSEDPARAM
 
-  reg  [SY*SYM_W-1:0] in_x_re_reg;
-  reg  [SY*SYM_W-1:0] in_x_im_reg;
-  reg  [SY*SYM_W-1:0] in_y_re_reg;
-  reg  [SY*SYM_W-1:0] in_y_im_reg;
-  reg  [ LABEL_W-1:0] in_label_reg;
-  reg                 in_valid_reg;
-  reg  [    SY*4-1:0] a_x_re_reg;
-  reg  [    SY*4-1:0] a_x_im_reg;
-  reg  [    SY*4-1:0] a_y_re_reg;
-  reg  [    SY*4-1:0] a_y_im_reg;
-  reg  [         3:0] last_x_re_reg;
-  reg  [         3:0] last_x_im_reg;
-  reg  [         3:0] last_y_re_reg;
-  reg  [         3:0] last_y_im_reg;
-  reg  [   SY*32-1:0] product_x_reg;
-  reg  [   SY*32-1:0] product_y_reg;
-  reg  [WINDOW*4-1:0] q_x_re_reg;
-  reg  [WINDOW*4-1:0] q_x_im_reg;
-  reg  [WINDOW*4-1:0] q_y_re_reg;
-  reg  [WINDOW*4-1:0] q_y_im_reg;
-  reg  [   SY*13-1:0] metric_xx_reg;
-  reg  [   SY*13-1:0] metric_yy_reg;
-  reg  [   SY*13-1:0] metric_xy_reg;
-  reg  [   SY*13-1:0] metric_yx_reg;
-  reg  [   SY*26-1:0] peak_reg;
-  reg  [   SY*26-1:0] peak_late_reg;
-  reg  [   SY*14-1:0] match_reg;
-  reg  [   SY*14-1:0] cross_reg;
-  reg  [SY*HIT_W-1:0] hit_reg;
+  reg  [      SY*SYM_W-1:0] in_x_re_reg;
+  reg  [      SY*SYM_W-1:0] in_x_im_reg;
+  reg  [      SY*SYM_W-1:0] in_y_re_reg;
+  reg  [      SY*SYM_W-1:0] in_y_im_reg;
+  reg  [       LABEL_W-1:0] in_label_reg;
+  reg                       in_valid_reg;
+  reg  [        SY*A_W-1:0] a_x_re_reg;
+  reg  [        SY*A_W-1:0] a_x_im_reg;
+  reg  [        SY*A_W-1:0] a_y_re_reg;
+  reg  [        SY*A_W-1:0] a_y_im_reg;
+  reg  [           A_W-1:0] last_x_re_reg;
+  reg  [           A_W-1:0] last_x_im_reg;
+  reg  [           A_W-1:0] last_y_re_reg;
+  reg  [           A_W-1:0] last_y_im_reg;
+  reg  [SY*4*PRODUCT_W-1:0] product_x_reg;
+  reg  [SY*4*PRODUCT_W-1:0] product_y_reg;
+  reg  [        WINDOW-1:0] neg_x_re_reg;
+  reg  [        WINDOW-1:0] neg_x_im_reg;
+  reg  [        WINDOW-1:0] neg_y_re_reg;
+  reg  [        WINDOW-1:0] neg_y_im_reg;
+  reg  [        SY*8*8-1:0] size_reg;
+  reg  [        SY*4*8-1:0] metric_reg;
+  reg  [          SY*9-1:0] match_reg;
+  reg  [          SY*9-1:0] cross_reg;
+  reg  [      SY*HIT_W-1:0] hit_reg;
 
-  wire [    SY*4-1:0] dq_x_re;
-  wire [    SY*4-1:0] dq_x_im;
-  wire [    SY*4-1:0] dq_y_re;
-  wire [    SY*4-1:0] dq_y_im;
-  wire [   SY*12-1:0] corr_xx_re;
-  wire [   SY*12-1:0] corr_xx_im;
-  wire [   SY*12-1:0] corr_yy_re;
-  wire [   SY*12-1:0] corr_yy_im;
-  wire [   SY*12-1:0] corr_xy_re;
-  wire [   SY*12-1:0] corr_xy_im;
-  wire [   SY*12-1:0] corr_yx_re;
-  wire [   SY*12-1:0] corr_yx_im;
-  wire                product_valid;
-  wire                q_valid;
-  wire                corr_valid;
-  wire [ LABEL_W-1:0] corr_label;
-  wire                hit_valid;
-  wire [ LABEL_W-1:0] hit_label;
-  wire [   HIT_W-1:0] beat_hit;
-  wire                beat_valid;
-  wire [ LABEL_W-1:0] beat_label;
+  wire [            SY-1:0] dq_x_re;
+  wire [            SY-1:0] dq_x_im;
+  wire [            SY-1:0] dq_y_re;
+  wire [            SY-1:0] dq_y_im;
+  wire [          SY*8-1:0] count_xx_re;
+  wire [          SY*8-1:0] count_xx_im;
+  wire [          SY*8-1:0] count_yy_re;
+  wire [          SY*8-1:0] count_yy_im;
+  wire [          SY*8-1:0] count_xy_re;
+  wire [          SY*8-1:0] count_xy_im;
+  wire [          SY*8-1:0] count_yx_re;
+  wire [          SY*8-1:0] count_yx_im;
+  wire                      product_valid;
+  wire                      q_valid;
+  wire                      corr_valid;
+  wire [       LABEL_W-1:0] corr_label;
+  wire                      hit_valid;
+  wire [       LABEL_W-1:0] hit_label;
+  wire [         HIT_W-1:0] beat_hit;
+  wire                      beat_valid;
+  wire [       LABEL_W-1:0] beat_label;
 
   genvar n;
 
@@ -139,17 +143,17 @@ module rk_sync #(
     end
   end
 
-  // Reduce every symbol to four bits
+  // Reduce every symbol to five bits
   generate
     for (n = 0; n < SY; n = n + 1) begin : g_reduce
-      wire [3:0] x_re;
-      wire [3:0] x_im;
-      wire [3:0] y_re;
-      wire [3:0] y_im;
+      wire [A_W-1:0] x_re;
+      wire [A_W-1:0] x_im;
+      wire [A_W-1:0] y_re;
+      wire [A_W-1:0] y_im;
 
       rk_rsat #(
           .IN_W (SYM_W),
-          .OUT_W(4),
+          .OUT_W(A_W),
           .SHIFT(7)
       ) u_x_re (
           .in_value (in_x_re_reg[n*SYM_W+:SYM_W]),
@@ -159,7 +163,7 @@ module rk_sync #(
 
       rk_rsat #(
           .IN_W (SYM_W),
-          .OUT_W(4),
+          .OUT_W(A_W),
           .SHIFT(7)
       ) u_x_im (
           .in_value (in_x_im_reg[n*SYM_W+:SYM_W]),
@@ -169,7 +173,7 @@ module rk_sync #(
 
       rk_rsat #(
           .IN_W (SYM_W),
-          .OUT_W(4),
+          .OUT_W(A_W),
           .SHIFT(7)
       ) u_y_re (
           .in_value (in_y_re_reg[n*SYM_W+:SYM_W]),
@@ -179,7 +183,7 @@ module rk_sync #(
 
       rk_rsat #(
           .IN_W (SYM_W),
-          .OUT_W(4),
+          .OUT_W(A_W),
           .SHIFT(7)
       ) u_y_im (
           .in_value (in_y_im_reg[n*SYM_W+:SYM_W]),
@@ -188,10 +192,10 @@ module rk_sync #(
       );
 
       always @(posedge clk) begin
-        a_x_re_reg[n*4+:4] <= x_re;
-        a_x_im_reg[n*4+:4] <= x_im;
-        a_y_re_reg[n*4+:4] <= y_re;
-        a_y_im_reg[n*4+:4] <= y_im;
+        a_x_re_reg[n*A_W+:A_W] <= x_re;
+        a_x_im_reg[n*A_W+:A_W] <= x_im;
+        a_y_re_reg[n*A_W+:A_W] <= y_re;
+        a_y_im_reg[n*A_W+:A_W] <= y_im;
       end
     end
   endgenerate
@@ -211,42 +215,43 @@ module rk_sync #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      last_x_re_reg <= 4'd0;
-      last_x_im_reg <= 4'd0;
-      last_y_re_reg <= 4'd0;
-      last_y_im_reg <= 4'd0;
+      last_x_re_reg <= {A_W{1'b0}};
+      last_x_im_reg <= {A_W{1'b0}};
+      last_y_re_reg <= {A_W{1'b0}};
+      last_y_im_reg <= {A_W{1'b0}};
     end else if (a_valid) begin
-      last_x_re_reg <= a_x_re_reg[(SY-1)*4+:4];
-      last_x_im_reg <= a_x_im_reg[(SY-1)*4+:4];
-      last_y_re_reg <= a_y_re_reg[(SY-1)*4+:4];
-      last_y_im_reg <= a_y_im_reg[(SY-1)*4+:4];
+      last_x_re_reg <= a_x_re_reg[(SY-1)*A_W+:A_W];
+      last_x_im_reg <= a_x_im_reg[(SY-1)*A_W+:A_W];
+      last_y_re_reg <= a_y_re_reg[(SY-1)*A_W+:A_W];
+      last_y_im_reg <= a_y_im_reg[(SY-1)*A_W+:A_W];
     end
   end
 
   // Form the differential products
   generate
     for (n = 0; n < SY; n = n + 1) begin : g_product
-      wire signed [3:0] xr = a_x_re_reg[n*4+:4];
-      wire signed [3:0] xi = a_x_im_reg[n*4+:4];
-      wire signed [3:0] xpr = (n == 0) ? last_x_re_reg : a_x_re_reg[((n==0)?0 : n-1)*4+:4];
-      wire signed [3:0] xpi = (n == 0) ? last_x_im_reg : a_x_im_reg[((n==0)?0 : n-1)*4+:4];
-      wire signed [3:0] yr = a_y_re_reg[n*4+:4];
-      wire signed [3:0] yi = a_y_im_reg[n*4+:4];
-      wire signed [3:0] ypr = (n == 0) ? last_y_re_reg : a_y_re_reg[((n==0)?0 : n-1)*4+:4];
-      wire signed [3:0] ypi = (n == 0) ? last_y_im_reg : a_y_im_reg[((n==0)?0 : n-1)*4+:4];
+      localparam PREVIOUS = (n == 0) ? 0 : n - 1;
+      wire signed [A_W-1:0] xr = a_x_re_reg[n*A_W+:A_W];
+      wire signed [A_W-1:0] xi = a_x_im_reg[n*A_W+:A_W];
+      wire signed [A_W-1:0] xpr = (n == 0) ? last_x_re_reg : a_x_re_reg[PREVIOUS*A_W+:A_W];
+      wire signed [A_W-1:0] xpi = (n == 0) ? last_x_im_reg : a_x_im_reg[PREVIOUS*A_W+:A_W];
+      wire signed [A_W-1:0] yr = a_y_re_reg[n*A_W+:A_W];
+      wire signed [A_W-1:0] yi = a_y_im_reg[n*A_W+:A_W];
+      wire signed [A_W-1:0] ypr = (n == 0) ? last_y_re_reg : a_y_re_reg[PREVIOUS*A_W+:A_W];
+      wire signed [A_W-1:0] ypi = (n == 0) ? last_y_im_reg : a_y_im_reg[PREVIOUS*A_W+:A_W];
 
-      wire signed [7:0] x_rr = xr * xpr;
-      wire signed [7:0] x_ii = xi * xpi;
-      wire signed [7:0] x_ir = xi * xpr;
-      wire signed [7:0] x_ri = xr * xpi;
-      wire signed [7:0] y_rr = yr * ypr;
-      wire signed [7:0] y_ii = yi * ypi;
-      wire signed [7:0] y_ir = yi * ypr;
-      wire signed [7:0] y_ri = yr * ypi;
+      wire signed [PRODUCT_W-1:0] x_rr = xr * xpr;
+      wire signed [PRODUCT_W-1:0] x_ii = xi * xpi;
+      wire signed [PRODUCT_W-1:0] x_ir = xi * xpr;
+      wire signed [PRODUCT_W-1:0] x_ri = xr * xpi;
+      wire signed [PRODUCT_W-1:0] y_rr = yr * ypr;
+      wire signed [PRODUCT_W-1:0] y_ii = yi * ypi;
+      wire signed [PRODUCT_W-1:0] y_ir = yi * ypr;
+      wire signed [PRODUCT_W-1:0] y_ri = yr * ypi;
 
       always @(posedge clk) begin
-        product_x_reg[n*32+:32] <= {x_rr, x_ii, x_ir, x_ri};
-        product_y_reg[n*32+:32] <= {y_rr, y_ii, y_ir, y_ri};
+        product_x_reg[n*4*PRODUCT_W+:4*PRODUCT_W] <= {x_rr, x_ii, x_ir, x_ri};
+        product_y_reg[n*4*PRODUCT_W+:4*PRODUCT_W] <= {y_rr, y_ii, y_ir, y_ri};
       end
     end
   endgenerate
@@ -261,75 +266,40 @@ module rk_sync #(
       .out_data(product_valid)
   );
 
-  // Quantize the products and shift them into the window
+  // Keep only the signs and shift them into the window
   generate
-    for (n = 0; n < SY; n = n + 1) begin : g_quantize
-      wire signed [7:0] x_rr = product_x_reg[n*32+24+:8];
-      wire signed [7:0] x_ii = product_x_reg[n*32+16+:8];
-      wire signed [7:0] x_ir = product_x_reg[n*32+8+:8];
-      wire signed [7:0] x_ri = product_x_reg[n*32+:8];
-      wire signed [7:0] y_rr = product_y_reg[n*32+24+:8];
-      wire signed [7:0] y_ii = product_y_reg[n*32+16+:8];
-      wire signed [7:0] y_ir = product_y_reg[n*32+8+:8];
-      wire signed [7:0] y_ri = product_y_reg[n*32+:8];
-      wire signed [8:0] x_re = x_rr + x_ii;
-      wire signed [8:0] x_im = x_ir - x_ri;
-      wire signed [8:0] y_re = y_rr + y_ii;
-      wire signed [8:0] y_im = y_ir - y_ri;
+    for (n = 0; n < SY; n = n + 1) begin : g_sign
+      wire signed [PRODUCT_W-1:0] x_rr = product_x_reg[n*4*PRODUCT_W+3*PRODUCT_W+:PRODUCT_W];
+      wire signed [PRODUCT_W-1:0] x_ii = product_x_reg[n*4*PRODUCT_W+2*PRODUCT_W+:PRODUCT_W];
+      wire signed [PRODUCT_W-1:0] x_ir = product_x_reg[n*4*PRODUCT_W+PRODUCT_W+:PRODUCT_W];
+      wire signed [PRODUCT_W-1:0] x_ri = product_x_reg[n*4*PRODUCT_W+:PRODUCT_W];
+      wire signed [PRODUCT_W-1:0] y_rr = product_y_reg[n*4*PRODUCT_W+3*PRODUCT_W+:PRODUCT_W];
+      wire signed [PRODUCT_W-1:0] y_ii = product_y_reg[n*4*PRODUCT_W+2*PRODUCT_W+:PRODUCT_W];
+      wire signed [PRODUCT_W-1:0] y_ir = product_y_reg[n*4*PRODUCT_W+PRODUCT_W+:PRODUCT_W];
+      wire signed [PRODUCT_W-1:0] y_ri = product_y_reg[n*4*PRODUCT_W+:PRODUCT_W];
+      wire signed [  PRODUCT_W:0] x_re = x_rr + x_ii;
+      wire signed [  PRODUCT_W:0] x_im = x_ir - x_ri;
+      wire signed [  PRODUCT_W:0] y_re = y_rr + y_ii;
+      wire signed [  PRODUCT_W:0] y_im = y_ir - y_ri;
 
-      rk_rsat #(
-          .IN_W (9),
-          .OUT_W(4),
-          .SHIFT(3)
-      ) u_x_re (
-          .in_value (x_re),
-          .out_value(dq_x_re[n*4+:4]),
-          .overflow ()
-      );
-
-      rk_rsat #(
-          .IN_W (9),
-          .OUT_W(4),
-          .SHIFT(3)
-      ) u_x_im (
-          .in_value (x_im),
-          .out_value(dq_x_im[n*4+:4]),
-          .overflow ()
-      );
-
-      rk_rsat #(
-          .IN_W (9),
-          .OUT_W(4),
-          .SHIFT(3)
-      ) u_y_re (
-          .in_value (y_re),
-          .out_value(dq_y_re[n*4+:4]),
-          .overflow ()
-      );
-
-      rk_rsat #(
-          .IN_W (9),
-          .OUT_W(4),
-          .SHIFT(3)
-      ) u_y_im (
-          .in_value (y_im),
-          .out_value(dq_y_im[n*4+:4]),
-          .overflow ()
-      );
+      assign dq_x_re[n] = x_re[PRODUCT_W];
+      assign dq_x_im[n] = x_im[PRODUCT_W];
+      assign dq_y_re[n] = y_re[PRODUCT_W];
+      assign dq_y_im[n] = y_im[PRODUCT_W];
     end
   endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      q_x_re_reg <= {(WINDOW * 4) {1'b0}};
-      q_x_im_reg <= {(WINDOW * 4) {1'b0}};
-      q_y_re_reg <= {(WINDOW * 4) {1'b0}};
-      q_y_im_reg <= {(WINDOW * 4) {1'b0}};
+      neg_x_re_reg <= {WINDOW{1'b0}};
+      neg_x_im_reg <= {WINDOW{1'b0}};
+      neg_y_re_reg <= {WINDOW{1'b0}};
+      neg_y_im_reg <= {WINDOW{1'b0}};
     end else if (product_valid) begin
-      q_x_re_reg <= {dq_x_re, q_x_re_reg[WINDOW*4-1:SY*4]};
-      q_x_im_reg <= {dq_x_im, q_x_im_reg[WINDOW*4-1:SY*4]};
-      q_y_re_reg <= {dq_y_re, q_y_re_reg[WINDOW*4-1:SY*4]};
-      q_y_im_reg <= {dq_y_im, q_y_im_reg[WINDOW*4-1:SY*4]};
+      neg_x_re_reg <= {dq_x_re, neg_x_re_reg[WINDOW-1:SY]};
+      neg_x_im_reg <= {dq_x_im, neg_x_im_reg[WINDOW-1:SY]};
+      neg_y_re_reg <= {dq_y_re, neg_y_re_reg[WINDOW-1:SY]};
+      neg_y_im_reg <= {dq_y_im, neg_y_im_reg[WINDOW-1:SY]};
     end
   end
 
@@ -349,15 +319,13 @@ module rk_sync #(
       .SEQUENCE_A(`RK_SYNC_DIFF_X),
       .SEQUENCE_B(`RK_SYNC_DIFF_Y)
   ) u_corr_x (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_valid(q_valid),
-      .in_re   (q_x_re_reg),
-      .in_im   (q_x_im_reg),
-      .out_a_re(corr_xx_re),
-      .out_a_im(corr_xx_im),
-      .out_b_re(corr_xy_re),
-      .out_b_im(corr_xy_im)
+      .clk      (clk),
+      .in_neg_re(neg_x_re_reg),
+      .in_neg_im(neg_x_im_reg),
+      .out_a_re (count_xx_re),
+      .out_a_im (count_xx_im),
+      .out_b_re (count_xy_re),
+      .out_b_im (count_xy_im)
   );
 
   rk_sync_corr #(
@@ -365,15 +333,13 @@ module rk_sync #(
       .SEQUENCE_A(`RK_SYNC_DIFF_Y),
       .SEQUENCE_B(`RK_SYNC_DIFF_X)
   ) u_corr_y (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_valid(q_valid),
-      .in_re   (q_y_re_reg),
-      .in_im   (q_y_im_reg),
-      .out_a_re(corr_yy_re),
-      .out_a_im(corr_yy_im),
-      .out_b_re(corr_yx_re),
-      .out_b_im(corr_yx_im)
+      .clk      (clk),
+      .in_neg_re(neg_y_re_reg),
+      .in_neg_im(neg_y_im_reg),
+      .out_a_re (count_yy_re),
+      .out_a_im (count_yy_im),
+      .out_b_re (count_yx_re),
+      .out_b_im (count_yx_im)
   );
 
   rk_delay_ctl #(
@@ -396,37 +362,59 @@ module rk_sync #(
   );
 
   // Apply the detection rule
-  function [12:0] magnitude;
-    input [11:0] re;
-    input [11:0] im;
-    reg [12:0] abs_re;
-    reg [12:0] abs_im;
+  // The distance of a count from the middle is at most 239, so its top bit is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [7:0] size;
+    input [7:0] count;
+    reg [8:0] twice;
+    reg [8:0] distance;
     begin
-      abs_re = re[11] ? -{re[11], re} : {re[11], re};
-      abs_im = im[11] ? -{im[11], im} : {im[11], im};
-      magnitude = abs_re + abs_im;
+      twice = {count, 1'b0};
+      distance = (count >= 8'd120) ? twice - 9'd239 : 9'd239 - twice;
+      size = distance[7:0];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function [7:0] larger;
+    input [7:0] left;
+    input [7:0] right;
+    begin
+      larger = (left >= right) ? left : right;
     end
   endfunction
 
   generate
     for (n = 0; n < SY; n = n + 1) begin : g_metric
       wire [INDEX_W-1:0] position = n;
-      wire signed [12:0] peak_re = $signed(corr_xx_re[n*12+:12]) + $signed(corr_yy_re[n*12+:12]);
-      wire signed [12:0] peak_im = $signed(corr_xx_im[n*12+:12]) + $signed(corr_yy_im[n*12+:12]);
+      wire [7:0] m_xx = metric_reg[n*32+24+:8];
+      wire [7:0] m_yy = metric_reg[n*32+16+:8];
+      wire [7:0] m_xy = metric_reg[n*32+8+:8];
+      wire [7:0] m_yx = metric_reg[n*32+:8];
+      wire [8:0] match = match_reg[n*9+:9];
+      wire [8:0] crossed = cross_reg[n*9+:9];
 
       always @(posedge clk) begin
-        metric_xx_reg[n*13+:13] <= magnitude(corr_xx_re[n*12+:12], corr_xx_im[n*12+:12]);
-        metric_yy_reg[n*13+:13] <= magnitude(corr_yy_re[n*12+:12], corr_yy_im[n*12+:12]);
-        metric_xy_reg[n*13+:13] <= magnitude(corr_xy_re[n*12+:12], corr_xy_im[n*12+:12]);
-        metric_yx_reg[n*13+:13] <= magnitude(corr_yx_re[n*12+:12], corr_yx_im[n*12+:12]);
-        peak_reg[n*26+:26] <= {peak_re, peak_im};
-        match_reg[n*14+:14] <= {1'b0, metric_xx_reg[n*13+:13]} + {1'b0, metric_yy_reg[n*13+:13]};
-        cross_reg[n*14+:14] <= {1'b0, metric_xy_reg[n*13+:13]} + {1'b0, metric_yx_reg[n*13+:13]};
-        peak_late_reg[n*26+:26] <= peak_reg[n*26+:26];
+        size_reg[n*64+:64] <= {
+          size(count_xx_re[n*8+:8]),
+          size(count_xx_im[n*8+:8]),
+          size(count_yy_re[n*8+:8]),
+          size(count_yy_im[n*8+:8]),
+          size(count_xy_re[n*8+:8]),
+          size(count_xy_im[n*8+:8]),
+          size(count_yx_re[n*8+:8]),
+          size(count_yx_im[n*8+:8])
+        };
+        metric_reg[n*32+:32] <= {
+          larger(size_reg[n*64+56+:8], size_reg[n*64+48+:8]),
+          larger(size_reg[n*64+40+:8], size_reg[n*64+32+:8]),
+          larger(size_reg[n*64+24+:8], size_reg[n*64+16+:8]),
+          larger(size_reg[n*64+8+:8], size_reg[n*64+:8])
+        };
+        match_reg[n*9+:9] <= {1'b0, m_xx} + {1'b0, m_yy};
+        cross_reg[n*9+:9] <= {1'b0, m_xy} + {1'b0, m_yx};
         hit_reg[n*HIT_W+:HIT_W] <= {
-          ({2'b00, match_reg[n*14+:14]} >= cfg_thresh) && (match_reg[n*14+:14] > cross_reg[n*14+:14]),
-          position,
-          peak_late_reg[n*26+:26]
+          ({5'd0, match, 2'b00} >= cfg_thresh) && (match > crossed), position
         };
       end
     end
@@ -434,7 +422,7 @@ module rk_sync #(
 
   rk_delay_ctl #(
       .WIDTH(1),
-      .DEPTH(3)
+      .DEPTH(METRIC_DELAY)
   ) u_hit_valid (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -444,7 +432,7 @@ module rk_sync #(
 
   rk_delay #(
       .WIDTH(LABEL_W),
-      .DEPTH(3)
+      .DEPTH(METRIC_DELAY)
   ) u_hit_label (
       .clk     (clk),
       .in_data (corr_label),
@@ -526,32 +514,27 @@ module rk_sync #(
   // Merge the beats of a block
   reg block_found_reg;
   reg [INDEX_W-1:0] block_index_reg;
-  reg [25:0] block_peak_reg;
   reg result_valid_reg;
   reg result_found_reg;
   reg [INDEX_W-1:0] result_index_reg;
-  reg [25:0] result_peak_reg;
   reg [TAG_W-1:0] result_tag_reg;
 
   wire [1:0] beat_number = beat_label[1:0];
   wire [TAG_W-1:0] beat_tag = beat_label[LABEL_W-1:2];
   wire [INDEX_W-1:0] beat_offset = beat_number * SY_INDEX;
-  wire [INDEX_W-1:0] beat_index = beat_hit[HIT_W-2-:INDEX_W] + beat_offset;
+  wire [INDEX_W-1:0] beat_index = beat_hit[INDEX_W-1:0] + beat_offset;
   wire beat_first = beat_number == 2'd0;
   wire merged_found = beat_first ? beat_hit[HIT_W-1] : block_found_reg | beat_hit[HIT_W-1];
   wire take_beat = beat_hit[HIT_W-1] & (beat_first | ~block_found_reg);
   wire [INDEX_W-1:0] merged_index = take_beat ? beat_index : block_index_reg;
-  wire [25:0] merged_peak = take_beat ? beat_hit[25:0] : block_peak_reg;
 
   always @(posedge clk) begin
     if (beat_valid) begin
       block_found_reg <= merged_found;
       block_index_reg <= merged_index;
-      block_peak_reg  <= merged_peak;
     end
     result_found_reg <= merged_found;
     result_index_reg <= merged_index;
-    result_peak_reg  <= merged_peak;
     result_tag_reg   <= beat_tag;
   end
 
@@ -563,7 +546,7 @@ module rk_sync #(
     end
   end
 
-  // Track frame lock
+  // Track frame lock and report detections
   reg [1:0] state_reg;
   reg [TAG_W-1:0] expect_tag_reg;
   reg [INDEX_W-1:0] expect_index_reg;
@@ -573,7 +556,7 @@ module rk_sync #(
   reg pend_lock_reg;
   reg [6:0] pend_sym_reg;
   reg [TAG_W-1:0] pend_ref_reg;
-  reg coarse_start_reg;
+  reg coarse_wait_reg;
   reg [TAG_W-1:0] coarse_tag_reg;
 
   wire expected = result_valid_reg & (result_tag_reg == expect_tag_reg);
@@ -584,6 +567,17 @@ module rk_sync #(
   wire [6:0] found_sym = last_symbol ? 7'd0 : result_index_reg + 7'd1;
   wire [TAG_W-1:0] found_ref = result_tag_reg - (last_symbol ? 8'd1 : 8'd2);
   wire apply_now = s_valid & (s_beat == 2'd0) & pend_valid_reg & (s_tag == pend_tag_reg);
+  wire first_found = result_valid_reg & result_found_reg & ~match;
+  wire det_first = first_found & ~restart & ~hold & (state_reg != LOCKED);
+
+  wire peak_done;
+  wire [TAG_W-1:0] peak_tag;
+  wire [25:0] peak_re;
+  wire [25:0] peak_im;
+  reg peak_ready_reg;
+  reg [TAG_W-1:0] peak_ready_tag_reg;
+  wire coarse_start = coarse_wait_reg & peak_ready_reg & (peak_ready_tag_reg == coarse_tag_reg);
+
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -602,13 +596,20 @@ module rk_sync #(
       frame_event <= 1'b0;
       frame_miss_event <= 1'b0;
       frame_loss_event <= 1'b0;
-      coarse_start_reg <= 1'b0;
+      det_valid <= 1'b0;
+      det_sym <= 7'd0;
+      det_tag <= {TAG_W{1'b0}};
+      det_confirm <= 1'b0;
+      det_drop <= 1'b0;
+      coarse_wait_reg <= 1'b0;
       coarse_tag_reg <= {TAG_W{1'b0}};
     end else begin
       frame_event <= 1'b0;
       frame_miss_event <= 1'b0;
       frame_loss_event <= 1'b0;
-      coarse_start_reg <= 1'b0;
+      det_valid <= 1'b0;
+      det_confirm <= 1'b0;
+      det_drop <= 1'b0;
 
       // Apply a decision at its block
       if (apply_now) begin
@@ -618,11 +619,17 @@ module rk_sync #(
         pend_valid_reg <= 1'b0;
       end
 
+      if (coarse_start) begin
+        coarse_wait_reg <= 1'b0;
+      end
+
       if (restart || hold) begin
         state_reg <= SEARCH;
         pend_valid_reg <= 1'b0;
         frame_lock <= 1'b0;
         frame_loss_event <= state_reg == LOCKED;
+        det_drop <= state_reg == CONFIRM;
+        coarse_wait_reg <= 1'b0;
       end else if (result_valid_reg) begin
         case (state_reg)
           SEARCH: begin
@@ -630,6 +637,9 @@ module rk_sync #(
               state_reg <= CONFIRM;
               expect_tag_reg <= result_tag_reg + 8'd128;
               expect_index_reg <= result_index_reg;
+              det_valid <= 1'b1;
+              det_sym <= found_sym;
+              det_tag <= found_ref;
             end
           end
           CONFIRM: begin
@@ -638,18 +648,28 @@ module rk_sync #(
               expect_tag_reg <= result_tag_reg + 8'd128;
               miss_reg <= 4'd0;
               frame_event <= 1'b1;
+              det_valid <= 1'b1;
+              det_confirm <= 1'b1;
+              det_sym <= found_sym;
+              det_tag <= found_ref;
               pend_valid_reg <= 1'b1;
               pend_tag_reg <= result_tag_reg + LOCK_EFFECT;
               pend_lock_reg <= 1'b1;
               pend_sym_reg <= found_sym;
               pend_ref_reg <= found_ref;
-              coarse_start_reg <= 1'b1;
-              coarse_tag_reg <= result_tag_reg + FREQ_EFFECT;
-            end else if (expected && result_found_reg) begin
-              expect_tag_reg   <= result_tag_reg + 8'd128;
+              coarse_wait_reg <= 1'b1;
+              coarse_tag_reg <= result_tag_reg;
+            end else if (first_found) begin
+              // A newer first detection replaces the pending one
+              expect_tag_reg <= result_tag_reg + 8'd128;
               expect_index_reg <= result_index_reg;
+              det_valid <= 1'b1;
+              det_sym <= found_sym;
+              det_tag <= found_ref;
+              det_drop <= 1'b1;
             end else if (expected) begin
               state_reg <= SEARCH;
+              det_drop  <= 1'b1;
             end
           end
           LOCKED: begin
@@ -657,6 +677,10 @@ module rk_sync #(
               expect_tag_reg <= result_tag_reg + 8'd128;
               miss_reg <= 4'd0;
               frame_event <= 1'b1;
+              det_valid <= 1'b1;
+              det_confirm <= 1'b1;
+              det_sym <= found_sym;
+              det_tag <= found_ref;
             end else if (expected) begin
               expect_tag_reg <= result_tag_reg + 8'd128;
               miss_reg <= miss_next;
@@ -680,11 +704,39 @@ module rk_sync #(
     end
   end
 
-  reg [25:0] coarse_peak_reg;
+  // Correlate at full precision where the confirming detection is expected
+  rk_sync_peak #(
+      .SY         (SY),
+      .BLOCK_BEATS(BLOCK_BEATS)
+  ) u_peak (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (in_valid_reg),
+      .in_tag     (in_label_reg[LABEL_W-1:2]),
+      .in_beat    (in_label_reg[1:0]),
+      .in_x_re    (in_x_re_reg),
+      .in_x_im    (in_x_im_reg),
+      .in_y_re    (in_y_re_reg),
+      .in_y_im    (in_y_im_reg),
+      .watch      (state_reg == CONFIRM),
+      .watch_tag  (expect_tag_reg),
+      .watch_index(expect_index_reg),
+      .done       (peak_done),
+      .done_tag   (peak_tag),
+      .peak_re    (peak_re),
+      .peak_im    (peak_im)
+  );
 
+  // The peak and the confirming result can come in either order
   always @(posedge clk) begin
-    if (result_valid_reg && state_reg == CONFIRM && match) begin
-      coarse_peak_reg <= result_peak_reg;
+    if (!rst_n) begin
+      peak_ready_reg <= 1'b0;
+      peak_ready_tag_reg <= {TAG_W{1'b0}};
+    end else if (peak_done) begin
+      peak_ready_reg <= 1'b1;
+      peak_ready_tag_reg <= peak_tag;
+    end else if (coarse_start || det_first) begin
+      peak_ready_reg <= 1'b0;
     end
   end
 
@@ -728,15 +780,22 @@ module rk_sync #(
   wire             word_done;
   wire [     20:0] word_value;
   reg  [TAG_W-1:0] word_tag_reg;
+  reg  [TAG_W-1:0] coarse_word_tag_reg;
+
+  always @(posedge clk) begin
+    if (coarse_start) begin
+      coarse_word_tag_reg <= coarse_tag_reg + FREQ_EFFECT;
+    end
+  end
 
   rk_sync_cordic #(
       .IN_W(26)
   ) u_coarse_angle (
       .clk  (clk),
       .rst_n(rst_n),
-      .start(coarse_start_reg),
-      .in_x ({{13{coarse_peak_reg[25]}}, coarse_peak_reg[25:13]}),
-      .in_y ({{13{coarse_peak_reg[12]}}, coarse_peak_reg[12:0]}),
+      .start(coarse_start),
+      .in_x (peak_re),
+      .in_y (peak_im),
       .done (coarse_done),
       .angle(coarse_angle)
   );
@@ -772,7 +831,7 @@ module rk_sync #(
     end else begin
       freq_upd <= word_done;
       if (coarse_done) begin
-        word_tag_reg <= coarse_tag_reg;
+        word_tag_reg <= coarse_word_tag_reg;
       end else if (fine_done) begin
         word_tag_reg <= fine_tag;
       end

@@ -14,7 +14,11 @@ module rk_sync_chk #(
     input logic       frame_event,
     input logic       frame_miss_event,
     input logic       frame_loss_event,
-    input logic       freq_upd
+    input logic       freq_upd,
+    input logic       det_valid,
+    input logic [6:0] det_sym,
+    input logic       det_confirm,
+    input logic       det_drop
 );
 
   localparam [1:0] LAST_BEAT = 2'(BLOCK_BEATS - 1);
@@ -46,6 +50,40 @@ module rk_sync_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) freq_upd |=> !freq_upd)
   else $error("rk_sync: freq_upd longer than one cycle");
 
+  // Every first detection ends in exactly one confirmation or drop
+  logic outstanding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= 1'b0;
+    end else if (det_valid && !det_confirm) begin
+      outstanding <= 1'b1;
+    end else if (det_drop || det_valid) begin
+      outstanding <= 1'b0;
+    end
+  end
+
+  drop_has_detection :
+  assert property (@(posedge clk) disable iff (!rst_n) det_drop |-> outstanding)
+  else $error("rk_sync: det_drop without a pending first detection");
+
+  confirm_has_detection :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      det_valid && det_confirm |-> outstanding || frame_lock)
+  else $error("rk_sync: det_confirm without a first detection");
+
+  confirm_with_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) det_confirm |-> det_valid)
+  else $error("rk_sync: det_confirm without det_valid");
+
+  det_position :
+  assert property (@(posedge clk) disable iff (!rst_n) det_valid |-> det_sym <= 7'd119)
+  else $error("rk_sync: det_sym out of range");
+
+  det_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) det_valid |=> !det_valid)
+  else $error("rk_sync: det_valid longer than one cycle");
+
   input_beat_range :
   assert property (@(posedge clk) disable iff (!rst_n) s_valid |-> s_beat <= LAST_BEAT)
   else $error("rk_sync: input beat out of range");
@@ -66,5 +104,9 @@ bind rk_sync rk_sync_chk #(
     .frame_event     (frame_event),
     .frame_miss_event(frame_miss_event),
     .frame_loss_event(frame_loss_event),
-    .freq_upd        (freq_upd)
+    .freq_upd        (freq_upd),
+    .det_valid       (det_valid),
+    .det_sym         (det_sym),
+    .det_confirm     (det_confirm),
+    .det_drop        (det_drop)
 );

@@ -49,33 +49,68 @@ REFS = {pol: reference_symbols(pol) for pol in ("x", "y")}
 
 
 def quantize_symbols(re, im):
-    """a = sat(round(s / 2^7), 4) per dimension."""
-    return fixed.rsat(re, 7, 4), fixed.rsat(im, 7, 4)
+    """a = sat(round(s / 2^7), 5) per dimension."""
+    return fixed.rsat(re, 7, 5), fixed.rsat(im, 7, 5)
 
 
 def differential(a_re, a_im, prev_re=0, prev_im=0):
-    """q = sat(round(a[m] conj(a[m-1]) / 2^3), 4) for a block, with the symbol before it."""
+    """Sign flags (1 for negative) of a[m] conj(a[m-1]) for a block, with the symbol before it."""
     a_re = fixed.as_int(a_re)
     a_im = fixed.as_int(a_im)
     b_re = np.concatenate([[prev_re], a_re[:-1]])
     b_im = np.concatenate([[prev_im], a_im[:-1]])
     p_re = a_re * b_re + a_im * b_im
     p_im = a_im * b_re - a_re * b_im
-    return fixed.rsat(p_re, 3, 4), fixed.rsat(p_im, 3, 4)
+    return (p_re < 0).astype(np.int64), (p_im < 0).astype(np.int64)
 
 
-def correlate(q_re, q_im, pol):
-    """C(e) for every end position of a q stream of length 239 + n - 1.
+def correlate(neg_re, neg_im, pol):
+    """C(e) for every end position of a stream of sign flags of length 239 + n - 1.
 
-    ``q_re``/``q_im``: q values of positions e - 238 .. of the last e.
+    ``neg_re``/``neg_im``: sign flags of positions e - 238 .. of the last e,
+    each standing for q = (1 - 2 neg_re) + j (1 - 2 neg_im).
     Returns (re, im) with one entry per end position.
     """
     d_re, d_im = DIFF[pol]
-    win_re = sliding_window_view(fixed.as_int(q_re), TRAIN - 1)
-    win_im = sliding_window_view(fixed.as_int(q_im), TRAIN - 1)
+    q_re = 1 - 2 * fixed.as_int(neg_re)
+    q_im = 1 - 2 * fixed.as_int(neg_im)
+    win_re = sliding_window_view(q_re, TRAIN - 1)
+    win_im = sliding_window_view(q_im, TRAIN - 1)
     c_re = win_re @ d_re[1:] + win_im @ d_im[1:]
     c_im = win_im @ d_re[1:] - win_re @ d_im[1:]
     return c_re, c_im
+
+
+def metric(c_re, c_im):
+    """M = max(|C_re|, |C_im|)."""
+    return np.maximum(np.abs(c_re), np.abs(c_im))
+
+
+def peak_symbols(re, im):
+    """r = sat(round(s / 2^4), 8) per dimension."""
+    return fixed.rsat(re, 4, 8), fixed.rsat(im, 4, 8)
+
+
+def peak(window, index):
+    """Full-precision correlation P at the end position ``index`` of the last of three blocks.
+
+    ``window`` maps each output to (r_re, r_im) of 360 symbols, three blocks.
+    """
+    start = index + 1
+    p_re = 0
+    p_im = 0
+    for pol in ("x", "y"):
+        r_re, r_im = (fixed.as_int(v) for v in window[pol])
+        a_re = r_re[start + 1:start + TRAIN]
+        a_im = r_im[start + 1:start + TRAIN]
+        b_re = r_re[start:start + TRAIN - 1]
+        b_im = r_im[start:start + TRAIN - 1]
+        d_re, d_im = DIFF[pol]
+        u_re = a_re * b_re + a_im * b_im
+        u_im = a_im * b_re - a_re * b_im
+        p_re += int(np.sum(u_re * d_re[1:] + u_im * d_im[1:]))
+        p_im += int(np.sum(u_im * d_re[1:] - u_re * d_im[1:]))
+    return p_re, p_im
 
 
 def angle(x, y):
@@ -123,8 +158,9 @@ class Sync:
     ``frame_sym`` and ``frame_ref_tag`` as a unit sampling them with beat 0
     of this block sees them, the events ``frame_event``,
     ``frame_miss_event``, ``frame_loss_event``, ``freq`` (a (word, tag)
-    pair when a new word is presented, else None) and the search result
-    ``detect`` (winning index or None) with ``peak``.
+    pair when a new word is presented, else None), the search result
+    ``detect`` (winning index or None) and the detection report ``det``
+    (None, or a dict with ``sym``, ``tag`` and ``confirm``) with ``det_drop``.
     """
 
     def __init__(self, thresh=0x400, miss_limit=3):
@@ -136,22 +172,21 @@ class Sync:
         self.prev = {"x": (0, 0), "y": (0, 0)}
         self.q_hist = {pol: (np.zeros(TRAIN - 2, dtype=np.int64), np.zeros(TRAIN - 2, dtype=np.int64))
                        for pol in ("x", "y")}
+        self.r_hist = {pol: [] for pol in ("x", "y")}
         self.state = SEARCH
         self.x_tag = 0
         self.x_idx = 0
         self.misses = 0
-        self.locked = False
         self.pending = []
         self.frame_lock = False
         self.frame_sym = 0
         self.frame_ref_tag = 0
-        self.candidate = (0, 0)
         self.freq_word = 0
         self.fine_sum = (0, 0)
         self.fine_count = 0
         self.fine_prev = None
 
-    def _search(self, tag, data):
+    def _search(self, data):
         corr = {}
         for out in ("x", "y"):
             re, im = data[out]
@@ -163,20 +198,18 @@ class Sync:
             stream_im = np.concatenate([hist_im, q_im])
             self.q_hist[out] = (stream_re[-(TRAIN - 2):], stream_im[-(TRAIN - 2):])
             for seq in ("x", "y"):
-                corr[out + seq] = correlate(stream_re, stream_im, seq)
-
-        def magnitude(key):
-            return np.abs(corr[key][0]) + np.abs(corr[key][1])
-
-        matched = magnitude("xx") + magnitude("yy")
-        crossed = magnitude("xy") + magnitude("yx")
-        hits = np.flatnonzero((matched >= self.thresh) & (matched > crossed))
+                corr[out + seq] = metric(*correlate(stream_re, stream_im, seq))
+            self.r_hist[out] = (self.r_hist[out] + [peak_symbols(re, im)])[-3:]
+        matched = corr["xx"] + corr["yy"]
+        crossed = corr["xy"] + corr["yx"]
+        hits = np.flatnonzero((4 * matched >= self.thresh) & (matched > crossed))
         if hits.size == 0:
-            return None, None
-        index = int(hits[0])
-        peak = (int(corr["xx"][0][index] + corr["yy"][0][index]),
-                int(corr["xx"][1][index] + corr["yy"][1][index]))
-        return index, peak
+            return None
+        return int(hits[0])
+
+    def _window(self):
+        return {pol: (np.concatenate([r[0] for r in self.r_hist[pol]]),
+                      np.concatenate([r[1] for r in self.r_hist[pol]])) for pol in ("x", "y")}
 
     def _position(self, tag, index):
         if index < SYMBOLS - 1:
@@ -219,11 +252,13 @@ class Sync:
         if miss_limit is not None:
             self.miss_limit = miss_limit
         events = {"frame_event": False, "frame_miss_event": False, "frame_loss_event": False}
+        det = None
+        drop = False
 
-        # Restart and hold drop lock at once
+        # Restart and hold drop lock and a pending first detection at once
         if restart or hold:
-            if self.state == LOCK or self.frame_lock:
-                events["frame_loss_event"] = self.state == LOCK
+            events["frame_loss_event"] = self.state == LOCK
+            drop = self.state == CONFIRM
             self.state = SEARCH
             self.frame_lock = False
             self.pending = []
@@ -239,49 +274,59 @@ class Sync:
 
         data = {"x": (fixed.as_int(x_re), fixed.as_int(x_im)), "y": (fixed.as_int(y_re), fixed.as_int(y_im))}
         freq = self._fine(tag, data)
-        index, peak = self._search(tag, data)
+        index = self._search(data)
+
+        def report(confirm):
+            sym, ref = self._position(tag, index)
+            return {"sym": sym, "tag": ref, "confirm": confirm}
 
         # Step the lock state machine
         apply_tag = (tag + APPLY_BLOCKS + 1) & 0xFF
         limit = max(1, self.miss_limit)
+        match = tag == self.x_tag and index is not None and index == self.x_idx
         if hold:
             pass
         elif self.state == SEARCH:
             if index is not None:
+                det = report(False)
                 self.state = CONFIRM
                 self.x_tag = (tag + FRAME_BLOCKS) & 0xFF
                 self.x_idx = index
-        elif tag == self.x_tag:
-            match = index is not None and index == self.x_idx
-            if self.state == CONFIRM:
-                if match:
-                    self.state = LOCK
-                    self.misses = 0
-                    events["frame_event"] = True
-                    self.x_tag = (self.x_tag + FRAME_BLOCKS) & 0xFF
-                    sym, ref = self._position(tag, index)
-                    self.pending.append((apply_tag, (True, sym, ref)))
-                    self.freq_word = coarse_word(*peak)
-                    freq = (self.freq_word, (tag + FREQ_BLOCKS) & 0xFF)
-                elif index is not None:
-                    self.x_tag = (tag + FRAME_BLOCKS) & 0xFF
-                    self.x_idx = index
-                else:
-                    self.state = SEARCH
-            else:
+        elif self.state == CONFIRM:
+            if match:
+                det = report(True)
+                self.state = LOCK
+                self.misses = 0
+                events["frame_event"] = True
                 self.x_tag = (self.x_tag + FRAME_BLOCKS) & 0xFF
-                if match:
-                    events["frame_event"] = True
+                sym, ref = self._position(tag, index)
+                self.pending.append((apply_tag, (True, sym, ref)))
+                self.freq_word = coarse_word(*peak(self._window(), index))
+                freq = (self.freq_word, (tag + FREQ_BLOCKS) & 0xFF)
+            elif index is not None:
+                # A newer first detection replaces the pending one
+                det = report(False)
+                drop = True
+                self.x_tag = (tag + FRAME_BLOCKS) & 0xFF
+                self.x_idx = index
+            elif tag == self.x_tag:
+                drop = True
+                self.state = SEARCH
+        elif tag == self.x_tag:
+            self.x_tag = (self.x_tag + FRAME_BLOCKS) & 0xFF
+            if match:
+                det = report(True)
+                events["frame_event"] = True
+                self.misses = 0
+            else:
+                events["frame_miss_event"] = True
+                self.misses += 1
+                if self.misses >= limit:
+                    events["frame_loss_event"] = True
+                    self.state = SEARCH
                     self.misses = 0
-                else:
-                    events["frame_miss_event"] = True
-                    self.misses += 1
-                    if self.misses >= limit:
-                        events["frame_loss_event"] = True
-                        self.state = SEARCH
-                        self.misses = 0
-                        self.pending.append((apply_tag, (False, self.frame_sym, self.frame_ref_tag)))
+                    self.pending.append((apply_tag, (False, self.frame_sym, self.frame_ref_tag)))
 
         out.update(events)
-        out.update({"freq": freq, "detect": index, "peak": peak, "state": self.state})
+        out.update({"freq": freq, "detect": index, "det": det, "det_drop": drop, "state": self.state})
         return out

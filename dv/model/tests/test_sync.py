@@ -114,3 +114,46 @@ def test_loss_after_misses():
     events = [(r["frame_miss_event"], r["frame_loss_event"]) for r in more if r["frame_miss_event"] or r["frame_loss_event"]]
     assert events == [(True, False), (True, True)]
     assert not more[-1]["frame_lock"]
+
+
+def test_detection_free_of_level():
+    rng = np.random.default_rng(19)
+    for level in (0.5, 1.5):
+        stream, blocks = make_stream(rng, 3, 140, 2.0e-2, noise=60.0)
+        scaled = {pol: tuple(np.clip(np.round(level * part), -2048, 2047).astype(np.int64) for part in stream[pol])
+                  for pol in stream}
+        results = run(sync.Sync(), scaled, blocks)
+        reports = [r["det"] for r in results if r["det"] is not None]
+        print(f"sync: level {level}, reports {reports}")
+        assert [d["confirm"] for d in reports] == [False, True, True]
+        assert all(d["sym"] == 20 for d in reports)
+
+
+def test_false_first_detection_is_dropped():
+    rng = np.random.default_rng(20)
+    stream, blocks = make_stream(rng, 3, 500 + 128 * 120 + 3000, 0.0)
+    for pol in ("x", "y"):
+        t_re, t_im = frame.training(pol)
+        stream[pol][0][500:740] = t_re
+        stream[pol][1][500:740] = t_im
+    results = run(sync.Sync(), stream, blocks)
+    drops = [block for block, r in enumerate(results) if r["det_drop"]]
+    reports = [(block, r["det"]["sym"], r["det"]["confirm"]) for block, r in enumerate(results) if r["det"]]
+    print(f"sync: reports {reports}, drops at {drops}")
+    assert reports[0][1:] == (500 % 120, False)
+    assert drops == [(739 // 120) + 128]
+    assert [confirm for _, _, confirm in reports[1:]] == [False, True, True]
+    assert any(r["frame_event"] for r in results)
+
+
+def test_words_at_the_range_edge():
+    # 4 GHz at 64 GBd is 1/16 cycle per symbol, 2^19 in the word
+    for freq in (1 / 16, -1 / 16):
+        rng = np.random.default_rng(21)
+        stream, blocks = make_stream(rng, 4, 60, freq)
+        results = run(sync.Sync(), stream, blocks)
+        words = [r["freq"][0] for r in results if r["freq"] is not None]
+        print(f"sync: offset {freq} cycles per symbol, words {words}")
+        assert len(words) >= 2
+        assert abs(words[0] - freq * 2 ** 23) < 2 ** 23 / 240 / 4
+        assert all(abs(word - freq * 2 ** 23) < 10 for word in words[1:])

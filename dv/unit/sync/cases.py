@@ -1,12 +1,22 @@
 """Test cases of the frame search testbench"""
 
-# Frames marked False carry data where the training should be
+# Frames marked False carry data where the training should be. Lists of
+# levels and offsets hold one entry per frame, restarts name the frame in
+# whose block 64 restart is pulsed, and a false copy is a training placed
+# at the given symbol count before the first frame.
 CASES = {
     "lock": dict(frame_sym=37, ref_tag=5, freq=1.5e9, frames=10,
-                 training=[True] * 4 + [False] * 3 + [True] * 3, swap=False),
-    "edge0": dict(frame_sym=0, ref_tag=2, freq=-3.9e9, frames=5, training=[True] * 5, swap=False),
-    "edge119": dict(frame_sym=119, ref_tag=9, freq=3.9e9, frames=5, training=[True] * 5, swap=False),
+                 training=[True] * 4 + [False] * 3 + [True] * 3),
+    "edge0": dict(frame_sym=0, ref_tag=2, freq=-3.9e9, frames=5, training=[True] * 5),
+    "edge119": dict(frame_sym=119, ref_tag=9, freq=3.9e9, frames=5, training=[True] * 5),
     "swap": dict(frame_sym=64, ref_tag=3, freq=0.8e9, frames=4, training=[True] * 4, swap=True),
+    "level": dict(frame_sym=81, ref_tag=4, freq=-2.2e9, frames=7, training=[True] * 7,
+                  level=[0.5, 0.5, 0.75, 1.0, 1.25, 1.5, 1.5], esn0=9.0, qpsk=True),
+    "freq_edge": dict(frame_sym=23, ref_tag=3, frames=16, training=[True, True, True, False] * 4,
+                      freq=[4e9] * 4 + [-4e9] * 4 + [3.99e9] * 4 + [-3.99e9] * 4,
+                      restart=[3, 7, 11]),
+    "false_det": dict(frame_sym=50, ref_tag=160, freq=0.6e9, frames=3, training=[True] * 3,
+                      false_copy=128 * 120 + 3000),
 }
 
 DEFAULT = "lock"
@@ -17,3 +27,17 @@ MISS_LIMIT = 3
 SEED = 7177
 COARSE_BOUND = 2 ** 23 // 240
 FINE_BOUND = 1000
+# Clock edges from the last beat of the training's last block to det_valid
+REPORT_LATENCY = 20
+
+
+def setting(case, key, default=None):
+    """One entry of a case, with per-frame lists left as they are."""
+    return CASES[case].get(key, default)
+
+
+def per_frame(value, frames):
+    """A per-frame list from a scalar or a list."""
+    if isinstance(value, list):
+        return value
+    return [value] * frames

@@ -16,33 +16,75 @@ LOCK_EFFECT = 24
 FREQ_EFFECT = 64
 
 
+def detections(expect):
+    """Block and index of every training end that the search must find, from the layout."""
+    found = {}
+    for index in range(expect["frames"]):
+        if expect["training"][index] and not expect["swap"]:
+            last = expect["start"] + index * FRAME + 239
+            found[last // BLOCK] = last % BLOCK
+    if expect.get("false_copy") is not None:
+        last = expect["false_copy"] + 239
+        found[last // BLOCK] = last % BLOCK
+    return found
+
+
+def position(block, index):
+    if index < BLOCK - 1:
+        return index + 1, (block - 2) % 256
+    return 0, (block - 1) % 256
+
+
 def expected_events(expect):
-    """Lock, frame, miss and loss events from the detection rule, one detection per training."""
-    events = {"lock": [], "frame": [], "miss": [], "loss": [], "fine": []}
+    """Lock changes, counter events, reports and fine blocks from the lock rules, block by block."""
+    events = {"lock": [], "frame": [], "miss": [], "loss": [], "fine": [], "det": [], "drop": []}
+    found = detections(expect)
+    restarts = set(expect.get("restarts", []))
+    first_origin = expect["start"] // BLOCK
     state = "search"
     misses = 0
-    locked_since = None
-    index = 0
-    while (expect["start"] + index * FRAME + 239) // BLOCK < expect["blocks"] - 1:
-        last = expect["start"] + index * FRAME + 239
-        block = last // BLOCK
-        present = index < expect["frames"] and expect["training"][index]
-        found = present and not expect["swap"]
-        index += 1
+    x_block = x_index = None
+    held_from = held_until = None
+    for block in range(expect["blocks"] - 1):
+        # Restart drops lock at once and withdraws a pending first detection
+        if block in restarts:
+            if state == "lock":
+                events["loss"].append(block)
+            if state == "confirm":
+                events["drop"].append(block)
+            if held_from is not None and held_from - 1 <= block - 1:
+                if held_until is None or held_until >= block:
+                    events["lock"].append((0, block))
+                    held_until = block - 1
+            else:
+                held_from = None
+            state = "search"
+            misses = 0
+
+        index = found.get(block)
+        match = block == x_block and index == x_index
         if state == "search":
-            if found:
-                state = "confirm"
+            if index is not None:
+                events["det"].append((block, *position(block, index), 0))
+                state, x_block, x_index = "confirm", block + 128, index
         elif state == "confirm":
-            if found:
-                state = "lock"
-                misses = 0
+            if match:
+                events["det"].append((block, *position(block, index), 1))
                 events["frame"].append(block)
                 events["lock"].append((1, block + LOCK_EFFECT))
-                locked_since = block + LOCK_EFFECT
-            else:
+                held_from, held_until = block + LOCK_EFFECT + 1, None
+                state, x_block, misses = "lock", block + 128, 0
+            elif index is not None:
+                events["det"].append((block, *position(block, index), 0))
+                events["drop"].append(block)
+                x_block, x_index = block + 128, index
+            elif block == x_block:
+                events["drop"].append(block)
                 state = "search"
-        else:
-            if found:
+        elif block == x_block:
+            x_block += 128
+            if match:
+                events["det"].append((block, *position(block, index), 1))
                 events["frame"].append(block)
                 misses = 0
             else:
@@ -51,16 +93,20 @@ def expected_events(expect):
                 if misses >= cases.MISS_LIMIT:
                     events["loss"].append(block)
                     events["lock"].append((0, block + LOCK_EFFECT))
+                    held_until = block + LOCK_EFFECT
                     state = "search"
-                    locked_since = None
-        # A fine estimate needs every reference of the frame after lock is applied
-        origin_block = (expect["start"] + (index - 1) * FRAME) // BLOCK
-        if locked_since is not None and locked_since <= origin_block:
-            if origin_block + 127 < expect["blocks"]:
-                lost = [b for v, b in events["lock"] if v == 0 and b > locked_since]
-                if not lost or lost[0] > origin_block + 127:
-                    events["fine"].append(origin_block + 127)
+
+        # A fine estimate needs every reference of a frame with lock held
+        origin = block - 127
+        if origin >= first_origin and (origin - first_origin) % 128 == 0 and held_from is not None:
+            if held_from <= origin and (held_until is None or held_until >= block):
+                events["fine"].append(block)
     return events
+
+
+def true_word(expect, block):
+    frame_index = min(max((block * BLOCK - expect["start"]) // FRAME, 0), expect["frames"] - 1)
+    return expect["freq"][frame_index] / 64e9 * 2 ** 23
 
 
 def main():
@@ -73,16 +119,14 @@ def main():
     out = Path(args.out)
     expect = json.loads((out / "expect.json").read_text())
     want = expected_events(expect)
-    seen = {"lock": [], "frame": [], "miss": [], "loss": [], "freq": []}
+    seen = {"lock": [], "frame": [], "miss": [], "loss": [], "freq": [], "det": [], "drop": [], "end": []}
     for line in open(out / "events.txt"):
         fields = line.split()
-        values = [int(v) for v in fields[1:]]
-        seen[fields[0]].append(values)
+        seen[fields[0]].append([int(v) for v in fields[1:]])
     failures = []
-    true_word = expect["freq"] / 64e9 * 2 ** 23
     sym = expect["start"] % BLOCK
     ref = (expect["start"] // BLOCK) % 128
-    print(f"check: frame_sym {sym}, frame_ref_tag {ref} mod 128, true word {true_word:.1f}")
+    print(f"check: frame_sym {sym}, frame_ref_tag {ref} mod 128")
 
     # Lock changes at their effect block with the frame position
     got_lock = [(v[0], v[1]) for v in seen["lock"]]
@@ -94,35 +138,59 @@ def main():
             failures.append(f"lock at block {block} reports sym {got_sym} ref {got_ref}")
 
     # Counter events in order
-    for kind in ("frame", "miss", "loss"):
+    for kind in ("frame", "miss", "loss", "drop"):
         count = len(seen[kind])
         print(f"check: {count} {kind} events, expected {len(want[kind])}")
         if count != len(want[kind]):
             failures.append(f"{count} {kind} events, expected {len(want[kind])}")
 
-    # Frequency words: coarse first after each lock, then fine
-    coarse_tags = [(b - LOCK_EFFECT + FREQ_EFFECT) % 256 for v, b in want["lock"] if v == 1]
-    fine_tags = [(b + FREQ_EFFECT) % 256 for b in want["fine"]]
+    # Detection reports with their position and latency
+    got_det = [tuple(v[:3]) for v in seen["det"]]
+    want_det = [tuple(v[1:]) for v in want["det"]]
+    print(f"check: detection reports {got_det}, expected {want_det}")
+    if got_det != want_det:
+        failures.append(f"detection reports {got_det}, expected {want_det}")
+    ends = {block: cycle for block, cycle in seen["end"]}
+    latencies = []
+    for report, expected in zip(seen["det"], want["det"]):
+        if expected[0] in ends:
+            latencies.append(report[4] - ends[expected[0]] - 1)
+    for (block, cycle), expected in zip(seen["drop"], want["drop"]):
+        if expected in ends and expected not in expect.get("restarts", []):
+            latencies.append(cycle - ends[expected] - 1)
+    if latencies:
+        print(f"check: report latency {min(latencies)} to {max(latencies)} clock edges "
+              f"(bound {cases.REPORT_LATENCY})")
+        if max(latencies) > cases.REPORT_LATENCY:
+            failures.append(f"report latency {max(latencies)} over {cases.REPORT_LATENCY}")
+
+    # Frequency words in the order they are measured, each before its block
+    sources = sorted([(b - LOCK_EFFECT, "coarse") for v, b in want["lock"] if v == 1] +
+                     [(b, "fine") for b in want["fine"]])
+    want_tags = [(block + FREQ_EFFECT) % 256 for block, _ in sources]
     got_tags = [v[1] for v in seen["freq"]]
-    print(f"check: freq tags {got_tags}, coarse {coarse_tags}, fine {fine_tags}")
-    if sorted(got_tags) != sorted(coarse_tags + fine_tags):
-        failures.append(f"freq tags {got_tags}, expected {coarse_tags + fine_tags}")
-    for word, tag, block in seen["freq"]:
-        bound = cases.COARSE_BOUND if tag in coarse_tags else cases.FINE_BOUND
-        error = word - true_word
-        print(f"check: word {word} for tag {tag} at block {block}, error {error:.1f} (bound {bound})")
+    print(f"check: freq tags {got_tags}, expected {want_tags}")
+    if got_tags != want_tags:
+        failures.append(f"freq tags {got_tags}, expected {want_tags}")
+    for (word, tag, block), (source, kind) in zip(seen["freq"], sources):
+        bound = cases.COARSE_BOUND if kind == "coarse" else cases.FINE_BOUND
+        error = word - true_word(expect, source)
+        print(f"check: {kind} word {word} for tag {tag} at block {block}, error {error:.1f} (bound {bound})")
         if abs(error) > bound:
             failures.append(f"word {word} for tag {tag} off by {error:.1f}, bound {bound}")
+        if block >= source + FREQ_EFFECT:
+            failures.append(f"word for tag {tag} presented at block {block}, after its block")
 
-    # Same events and words as the transaction-level model
+    # Same events, words and reports as the transaction-level model
     model = model_compare.model_events(out, cases)
     mine = {"lock": got_lock, "frame": len(seen["frame"]), "miss": len(seen["miss"]),
-            "loss": len(seen["loss"]), "freq": [(v[0], v[1]) for v in seen["freq"]]}
-    for key in ("lock", "frame", "miss", "loss", "freq"):
+            "loss": len(seen["loss"]), "freq": [(v[0], v[1]) for v in seen["freq"]],
+            "det": got_det, "drop": len(seen["drop"])}
+    for key in mine:
         if mine[key] != model[key]:
             failures.append(f"{key} differs from rk_model.sync: {mine[key]} against {model[key]}")
     if all(mine[key] == model[key] for key in mine):
-        print("check: lock changes, events and words identical to rk_model.sync")
+        print("check: lock changes, events, reports and words identical to rk_model.sync")
 
     for failure in failures:
         print("FAIL " + failure)

@@ -1,7 +1,8 @@
 rtl/rk_rsat.v
 rtl/rk_delay.v
 rtl/rk_delay_ctl.v
-rtl/rk_sync_tree.v
+rtl/rk_sync_count.v
+rtl/rk_sync_peak.v
 rtl/rk_sync_corr.v
 rtl/rk_sync_cordic.v
 rtl/rk_sync_word.v

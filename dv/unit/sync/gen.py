@@ -25,43 +25,65 @@ def main():
     parser.add_argument("--block-beats", type=int, required=True)
     parser.add_argument("--case", default=cases.DEFAULT)
     args = parser.parse_args()
-    case = cases.CASES[args.case]
+    name = args.case
+    case = cases.CASES[name]
+    frames = case["frames"]
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(cases.SEED)
     start = BLOCK * case["ref_tag"] + case["frame_sym"]
-    count = start + case["frames"] * FRAME + 4 * BLOCK
+    count = start + frames * FRAME + 4 * BLOCK
     count = -(-count // BLOCK) * BLOCK
-    print(f"gen: case {args.case}, {count // BLOCK} blocks, frames start at symbol {start}")
+    swap = cases.setting(name, "swap", False)
+    levels = cases.per_frame(cases.setting(name, "level", 1.0), frames)
+    offsets = cases.per_frame(case["freq"], frames)
+    esn0 = cases.setting(name, "esn0", cases.ESN0_DB)
+    print(f"gen: case {name}, {count // BLOCK} blocks, frames start at symbol {start}")
 
-    # 16QAM data with the training and pilots of each frame
-    levels = np.array([-768, -256, 256, 768])
+    # Data with the training and pilots of each frame
+    if cases.setting(name, "qpsk", False):
+        levels_data = np.array([-572, 572])
+    else:
+        levels_data = np.array([-768, -256, 256, 768])
+    copy = cases.setting(name, "false_copy")
     streams = {}
     for pol in ("x", "y"):
-        data = rng.choice(levels, count) + 1j * rng.choice(levels, count)
-        source = ("y" if pol == "x" else "x") if case["swap"] else pol
+        data = rng.choice(levels_data, count) + 1j * rng.choice(levels_data, count)
+        source = ("y" if pol == "x" else "x") if swap else pol
         train_re, train_im = frame.training(source)
         pilot_re, pilot_im = frame.pilots(source)
-        for index in range(case["frames"]):
+        for index in range(frames):
             origin = start + index * FRAME
             if case["training"][index]:
                 data[origin:origin + 240] = train_re + 1j * train_im
             for j in range(2, 128):
                 data[origin + BLOCK * j] = pilot_re[j - 2] + 1j * pilot_im[j - 2]
+        if copy is not None:
+            data[start - copy:start - copy + 240] = train_re + 1j * train_im
         streams[pol] = data
 
-    # Common carrier, independent noise
+    # Level and offset change at frame starts, before the first frame they take the first entry
+    position = np.arange(count)
+    frame_of = np.clip((position - start) // FRAME, 0, frames - 1)
+    gain = np.array(levels)[frame_of]
+    step = np.array(offsets)[frame_of] / BAUD
+    if copy is not None:
+        print(f"gen: false training copy at symbol {start - copy}")
+
+    # Common carrier, independent noise scaled with the level
     sigma2 = 2 * np.pi * cases.LINEWIDTH / BAUD
     phase = np.cumsum(rng.normal(0, np.sqrt(sigma2), count)) / (2 * np.pi)
-    phase += case["freq"] / BAUD * np.arange(count) + rng.uniform(0, 1)
-    sigma = np.sqrt(2 * 572 ** 2 / (2 * 10 ** (cases.ESN0_DB / 10)))
+    phase += np.concatenate([[0.0], np.cumsum(step[:-1])]) + rng.uniform(0, 1)
+    sigma = np.sqrt(2 * 572 ** 2 / (2 * 10 ** (esn0 / 10)))
     columns = []
     for pol in ("x", "y"):
         rx = streams[pol] * np.exp(2j * np.pi * phase)
         rx += rng.normal(0, sigma, count) + 1j * rng.normal(0, sigma, count)
+        rx *= gain
         columns.append(np.clip(np.floor(rx.real + 0.5), -2048, 2047).astype(np.int64))
         columns.append(np.clip(np.floor(rx.imag + 0.5), -2048, 2047).astype(np.int64))
 
+    restarts = [(start + index * FRAME) // BLOCK + 64 for index in cases.setting(name, "restart", [])]
     np.save(out / "columns.npy", np.array(columns))
     per_beat = BLOCK // args.block_beats
     beats = count // per_beat
@@ -76,10 +98,11 @@ def main():
                 word = (word << (12 * per_beat)) | chunk
             handle.write(f"{word:x}\n")
     with open(out / "params.hex", "w") as handle:
-        for value in (beats, cases.THRESH, cases.MISS_LIMIT):
+        for value in [beats, cases.THRESH, cases.MISS_LIMIT, len(restarts)] + restarts:
             handle.write(f"{value:x}\n")
-    expect = dict(start=start, frames=case["frames"], training=case["training"],
-                  swap=case["swap"], freq=case["freq"], blocks=count // BLOCK)
+    expect = dict(start=start, frames=frames, training=case["training"], swap=swap, freq=offsets,
+                  blocks=count // BLOCK, restarts=restarts,
+                  false_copy=None if copy is None else start - copy)
     (out / "expect.json").write_text(json.dumps(expect))
     print(f"gen: wrote {beats} beats to {out}/in.hex")
     return 0

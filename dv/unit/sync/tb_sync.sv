@@ -31,12 +31,18 @@ module tb_sync #(
   wire frame_event;
   wire frame_miss_event;
   wire frame_loss_event;
+  wire det_valid;
+  wire [6:0] det_sym;
+  wire [7:0] det_tag;
+  wire det_confirm;
+  wire det_drop;
   wire [20:0] freq_word;
   wire [7:0] freq_tag;
   wire freq_upd;
 
   logic [4*BUS_W-1:0] beats_mem[MAX_BEATS];
-  logic [31:0] params[4];
+  logic [31:0] params[16];
+  int restart_block[$];
   string out_dir;
   int event_file;
   int total_beats;
@@ -68,6 +74,11 @@ module tb_sync #(
       .frame_event     (frame_event),
       .frame_miss_event(frame_miss_event),
       .frame_loss_event(frame_loss_event),
+      .det_valid       (det_valid),
+      .det_sym         (det_sym),
+      .det_tag         (det_tag),
+      .det_confirm     (det_confirm),
+      .det_drop        (det_drop),
       .freq_word       (freq_word),
       .freq_tag        (freq_tag),
       .freq_upd        (freq_upd)
@@ -99,6 +110,16 @@ module tb_sync #(
       if (frame_event) $fwrite(event_file, "frame %0d\n", block_in);
       if (frame_miss_event) $fwrite(event_file, "miss %0d\n", block_in);
       if (frame_loss_event) $fwrite(event_file, "loss %0d\n", block_in);
+      if (det_valid) begin
+        $fwrite(event_file, "det %0d %0d %0d %0d %0d\n", det_sym, det_tag, det_confirm, block_in,
+                cycle);
+        $display("tb_sync: detection sym %0d tag %0d confirm %0d at block %0d", det_sym, det_tag,
+                 det_confirm, block_in);
+      end
+      if (det_drop) begin
+        $fwrite(event_file, "drop %0d %0d\n", block_in, cycle);
+        $display("tb_sync: detection dropped at block %0d", block_in);
+      end
       if (freq_upd) begin
         $fwrite(event_file, "freq %0d %0d %0d\n", $signed(freq_word), freq_tag, block_in);
         $display("tb_sync: freq_word %0d for tag %0d at block %0d", $signed(freq_word), freq_tag,
@@ -109,11 +130,22 @@ module tb_sync #(
 
   task automatic drive_beat(input int index);
     @(negedge clk);
+    if (index % BLOCK_BEATS == 0 && restart_block.size() > 0 &&
+        restart_block[0] == index / BLOCK_BEATS) begin
+      void'(restart_block.pop_front());
+      restart = 1'b1;
+      @(negedge clk);
+      restart = 1'b0;
+      $display("tb_sync: restart before block %0d", index / BLOCK_BEATS);
+    end
     s_valid = 1'b1;
     s_beat = 2'(index % BLOCK_BEATS);
     s_tag = 8'(index / BLOCK_BEATS);
     block_in = index / BLOCK_BEATS;
     {s_x_re, s_x_im, s_y_re, s_y_im} = beats_mem[index];
+    if (index % BLOCK_BEATS == BLOCK_BEATS - 1) begin
+      $fwrite(event_file, "end %0d %0d\n", index / BLOCK_BEATS, cycle);
+    end
     @(negedge clk);
     s_valid = 1'b0;
     if (BLOCK_BEATS > 1) begin
@@ -130,6 +162,7 @@ module tb_sync #(
     total_beats = int'(params[0]);
     cfg_thresh = params[1][15:0];
     cfg_miss_limit = params[2][3:0];
+    for (int k = 0; k < int'(params[3]); k++) restart_block.push_back(int'(params[4+k]));
     event_file = $fopen({out_dir, "/events.txt"}, "w");
     $display("tb_sync: %0d beats, SY=%0d", total_beats, SY);
 
