@@ -1,28 +1,26 @@
 Frame search and frequency estimation (rk_sync)
 ===============================================
 
-rk_sync watches the tracker output of rk_mimo, finds the training sequence of every frame by differential correlation, keeps frame lock and measures the carrier frequency offset. It drives the frame position used by rk_cpr, rk_upd and rk_demap and the frequency word used by rk_cpr and rk_upd. It never changes the symbol stream.
+rk_sync watches the tracker output of rk_mimo, finds the training sequence of every frame by differential correlation, keeps frame lock and measures the carrier frequency offset. It drives the frame position used by rk_cpr, rk_upd and rk_demap, the detection report used by rk_upd and the frequency word used by rk_cpr and rk_upd. It never changes the symbol stream.
+
+The search works on the signs of differential products only, so a detection does not depend on the level of the equalizer output. The phase that the signs discard is measured again at full precision, once, at the position where the confirming detection is expected.
 
 Symbols are numbered in stream order. Symbol ``i`` of the block with tag ``t`` sits at position ``120 t + i`` of the stream, and beat ``b`` of the block carries ``i = b*SY`` to ``(b+1)*SY - 1``. Every rule below is stated on this numbering, so the results do not depend on the build. All rounding is round half up (add half an LSB, shift arithmetically), and ``sat(v, W)`` clamps to a signed ``W``-bit word.
 
-Differential products
----------------------
+Differential signs
+------------------
 
-You should expect the input near the nominal level, with QPSK training at ±572 per dimension. Each input symbol ``s`` of both outputs (X and Y) is first reduced to a 4-bit signed value per dimension:
+Each input symbol ``s`` of both outputs (X and Y) is reduced to a 5-bit signed value per dimension, which covers the whole 12-bit input range without clipping:
 
-``a = sat(round(s / 2^7), 4)`` (range −8 to 7)
+``a = sat(round(s / 2^7), 5)`` (range −16 to 15)
 
-The differential product of position ``m`` multiplies by the conjugate of the previous position:
+The differential product of position ``m`` multiplies by the conjugate of the previous position, and only the signs of its parts are kept:
 
-``p_re = a_re[m] a_re[m-1] + a_im[m] a_im[m-1]``
+``p_re = a_re[m] a_re[m-1] + a_im[m] a_im[m-1]``, ``p_im = a_im[m] a_re[m-1] - a_re[m] a_im[m-1]``
 
-``p_im = a_im[m] a_re[m-1] - a_re[m] a_im[m-1]``
+``q[m] = sgn(p_re) + j sgn(p_im)``, where ``sgn(v)`` is −1 for ``v < 0`` and +1 otherwise
 
-and is reduced to 4 bits signed per dimension:
-
-``q = sat(round(p / 2^3), 4)``
-
-The previous position of the first symbol of a beat is the last symbol of the previous beat. After reset the quantized symbol before the first one is taken as 0, and every ``q`` before the first symbol is taken as 0.
+The previous position of the first symbol of a beat is the last symbol of the previous beat. After reset the reduced symbol before the first one is taken as 0, and every ``q`` before the first symbol is taken as ``1 + j``.
 
 Correlation
 -----------
@@ -31,34 +29,38 @@ Let ``T_X[n]`` and ``T_Y[n]`` (``n`` = 0 to 239) be the training symbols of ``rt
 
 ``C_ok(e) = sum over n = 1..239 of q_o[e - 239 + n] conj(D_k[n])``
 
-so ``e`` is the position of the last training symbol when the training starts at ``e - 239``. Multiplying by ``conj(D)`` is exact (a swap and negation), and every sum is exact in 12 bits signed per dimension. The four correlations are XX, YY (matched) and XY, YX (crossed). The detection metric uses the L1 magnitude ``M_ok = |C_ok_re| + |C_ok_im|``.
+so ``e`` is the position of the last training symbol when the training starts at ``e - 239``. Every term is ±1 per dimension, so each part of ``C`` is ``239 - 2N``, with ``N`` the number of negative terms. The RTL counts ``N`` for the real and the imaginary part in a pipelined bit-count tree, and the multiplication by ``conj(D)`` becomes a choice between the two sign flags and an inversion. The four correlations are XX, YY (matched) and XY, YX (crossed). The metric of each is
 
-The sums are exact, so the order of the additions does not change any result. The RTL uses this to share work between end positions and between the two sequences of one output. For every position ``m`` of output ``o`` it forms the 16 triple sums
+``M_ok = max(|C_ok_re|, |C_ok_im|)`` (0 to 239)
 
-``S_o(m; d1, d2) = q_o[m] + j^-d1 q_o[m+1] + j^-d2 q_o[m+2]``
-
-once, when ``q_o[m+2]`` arrives, and keeps them for 234 positions. With ``r[n]`` the code of ``D[n] = j^r[n]``, the correlation is the sum of 79 rotated triples and one closing pair:
-
-``C_ok(e) = sum over g = 0..78 of j^-r[3g+1] S_o(e - 238 + 3g; r[3g+2] - r[3g+1], r[3g+3] - r[3g+1]) + conj(D_k[238]) q_o[e-1] + conj(D_k[239]) q_o[e]``
-
-with the code differences taken modulo 4. A negated triple enters the adder tree inverted, and the count of inversions is added as one constant term. This needs about a third of the adders of 239 separate terms per end position and keeps the full-width build small enough to simulate.
+The larger part is used rather than the sum of both, because it does not depend on the frequency offset. Without noise the training gives ``M`` = 239 on each matched output at every offset within ±4 GHz, while ``|C_re| + |C_im|`` would vary between about 239 and 478.
 
 Detection
 ---------
 
 Position ``e`` is a detection when both of the following hold, with ``cfg_thresh`` unsigned:
 
-* ``M_XX + M_YY >= cfg_thresh``
+* ``4 (M_XX + M_YY) >= cfg_thresh``
 * ``M_XX + M_YY > M_XY + M_YX``
 
-The second rule rejects exchanged polarizations. When output X carries the Y training, the crossed sum is the large one, so no detection is made and lock is never declared.
+The factor 4 keeps the register's reset value of 0x400 at a sum of 256 out of 478. The second rule rejects exchanged polarizations. When output X carries the Y training, the crossed sum is the large one, so no detection is made and lock is never declared.
 
-The first rule ties detection to the input level, because the reduction to 4 bits is coarse. Training at 0.78 of the nominal level or more reduces to ``a`` = ±4 or more and ``q`` = 4 or more, and the matched metric is near 1912 without noise. Below 0.78 of nominal it reduces to ``a`` = ±3 and ``q`` = 2, the metric falls near 956, and with the default ``cfg_thresh`` of 0x400 no frame is found even without noise. You must therefore keep the equalizer output within about 2 dB below its nominal level for frame search to work.
+The probabilities below hold at the reset threshold for DP-QPSK at the SNR where the closed form gives a pre-FEC BER of 1e-2 (Es/N0 = 7.3 dB), and at 6.25 dB. A false detection needs random data to reach a sum of 256, where each part of ``C`` has a standard deviation of 15.5. Its probability is exact for independent signs and is given per end position, so one frame of 15,360 positions has about 6e-28. A miss needs more than 111 of the 478 dominant signs of the two outputs to be wrong. The sign error rate is that of one stripped differential product with AWGN, so equalizer error and the 5-bit reduction are not included. The figures come from ``python3 dv/unit/sync/probability.py``.
 
-Every block gives one search result. When several positions of one block are detections, the one with the lowest symbol index ``i`` wins, and its peak ``P = C_XX(e) + C_YY(e)`` (complex, 13 bits per dimension) is kept with it. The block with tag ``t`` and winning index ``i`` places the training start at
+.. csv-table::
+   :header: Es/N0, Offset, Sign error rate, Miss probability, False detection per position
 
-* ``frame_sym = i + 1`` and ``frame_ref_tag = t - 2`` for ``i`` from 0 to 118
-* ``frame_sym = 0`` and ``frame_ref_tag = t - 1`` for ``i`` = 119
+   7.3 dB, 0, 0.0022, 1.6e-186, 4.0e-32
+   7.3 dB, ±4 GHz, 0.0070, 1.6e-131, 4.0e-32
+   6.25 dB, 0, 0.0075, 1.5e-128, 4.0e-32
+   6.25 dB, ±4 GHz, 0.0167, 7.0e-91, 4.0e-32
+
+The same script runs the model on the training alone at Es/N0 = 9 dB, between 0.5 and 1.5 of the nominal level (±286 to ±858 per dimension) and at offsets of 0, 2 and 4 GHz. In 40 trials per point the matched sum stayed between 470 and 478.
+
+Every block gives one search result. When several positions of one block are detections, the one with the lowest symbol index ``i`` wins. The block with tag ``t`` and winning index ``i`` places the training start at
+
+* ``sym = i + 1`` and ``ref_tag = t - 2`` for ``i`` from 0 to 118
+* ``sym = 0`` and ``ref_tag = t - 1`` for ``i`` = 119
 
 Frame lock
 ----------
@@ -68,15 +70,33 @@ The lock state machine takes one search result per block in tag order. It keeps 
 .. csv-table::
    :header: State, Result, Action, Next state
 
-   SEARCH, detection at index ``i`` in block ``t``, ``x_tag = t + 128`` and ``x_idx = i``, CONFIRM
-   CONFIRM, match in block ``x_tag``, lock is declared (``frame_event``) and the coarse estimate starts, LOCK
-   CONFIRM, other detection in block ``x_tag``, ``x_tag = t + 128`` and ``x_idx = i``, CONFIRM
-   CONFIRM, no detection in block ``x_tag``, none, SEARCH
-   LOCK, match in block ``x_tag``, ``frame_event``, miss count cleared and ``x_tag = x_tag + 128``, LOCK
-   LOCK, no match in block ``x_tag``, ``frame_miss_event`` and the miss count is incremented, ``x_tag = x_tag + 128``, LOCK
+   SEARCH, detection at index ``i`` in block ``t``, first detection reported and ``x_tag = t + 128`` and ``x_idx = i``, CONFIRM
+   CONFIRM, match, confirming detection reported and lock declared (``frame_event``) and the coarse estimate starts, LOCK
+   CONFIRM, any other detection in block ``t``, ``det_drop`` with a new first detection and ``x_tag = t + 128`` and ``x_idx = i``, CONFIRM
+   CONFIRM, no detection in block ``x_tag``, ``det_drop``, SEARCH
+   LOCK, match, confirming detection reported and ``frame_event`` and miss count cleared and ``x_tag = x_tag + 128``, LOCK
+   LOCK, no match in block ``x_tag``, ``frame_miss_event`` and the miss count is incremented and ``x_tag = x_tag + 128``, LOCK
    LOCK, miss count reaches ``cfg_miss_limit``, ``frame_loss_event``, SEARCH
 
-Results of blocks other than ``x_tag`` are ignored in CONFIRM and LOCK. A limit of 0 behaves like 1. ``frame_loss_event`` also pulses when ``restart`` or ``hold`` drops an existing lock. ``restart`` returns the state machine to SEARCH, and ``hold`` keeps it there while it is high.
+A newer detection replaces a pending one, so a false first detection costs no more than the time to the next real training. In LOCK, results other than the match are ignored and not reported. A limit of 0 behaves like 1. ``restart`` returns the state machine to SEARCH, and ``hold`` keeps it there while it is high. Either of them pulses ``frame_loss_event`` when it ends a lock and ``det_drop`` when it ends CONFIRM.
+
+Detection report
+----------------
+
+rk_sync reports each detection that the state machine acts on, directly from the search result, so rk_upd can start its H estimate on the first detection without waiting for frame lock. The outputs are registered and change together.
+
+.. csv-table::
+   :header: Port, Width, Meaning
+
+   ``det_valid``, 1, One-cycle pulse for a detection
+   ``det_sym``, 7, ``sym`` of the detection (symbol of training symbol 0 within its block)
+   ``det_tag``, TAG, ``ref_tag`` of the detection (block that holds training symbol 0)
+   ``det_confirm``, 1, With ``det_valid``: the detection is at the same position one frame after an earlier one and sets or holds frame lock
+   ``det_drop``, 1, One-cycle pulse: the pending first detection is withdrawn and the search restarts
+
+Every report with ``det_confirm`` low is a first detection, and it is followed by exactly one of a report with ``det_confirm`` high at the same ``det_sym`` one frame later, or ``det_drop``. When a new first detection replaces a pending one, ``det_drop`` and the new ``det_valid`` are asserted in the same cycle, and the drop refers to the earlier detection. Note that a drop is decided by the result of block ``x_tag``, so it follows the first detection by 128 blocks plus the same latency as a report. Every decision acts on block tags, so the reports and drops carry the same contents in both builds and only their cycle differs.
+
+The report latency is 15 clock edges from the edge that takes the last beat of the block holding the last training symbol to the edge that sets ``det_valid``, in both builds. At full width the report therefore comes at most 15 blocks after that block, and rk_upd's ring must hold the three training blocks and 15 blocks more.
 
 Frame position outputs
 ----------------------
@@ -88,11 +108,15 @@ A lock decision made on the block with tag ``t`` is applied at the block with ta
 Coarse frequency
 ----------------
 
-When lock is declared, the phase of the confirming peak ``P`` gives the phase advance per symbol. It is measured with the angle function below, giving ``A_c`` in 2^-18 cycles, and the coarse word is
+While the state machine is in CONFIRM, rk_sync captures the three blocks with tags ``x_tag - 2`` to ``x_tag``, which hold the expected training, with each symbol reduced to ``r = sat(round(s / 2^4), 8)`` per dimension. After the last beat of block ``x_tag`` it computes, sixteen pairs per output per cycle,
+
+``P = sum over o = X, Y and n = 1..239 of r_o[m] conj(r_o[m-1]) conj(D_o[n])``, with ``m = 120 (x_tag - 2) + x_idx + 1 + n``
+
+in 26 bits signed per dimension. If the result of block ``x_tag`` matches, the angle of ``P`` gives the phase advance per symbol ``A_c`` in 2^-18 cycles, and the coarse word is
 
 ``W_c = sat(32 A_c, 21)``
 
-It is presented with ``freq_tag = t + 64``, where ``t`` is the tag of the confirming block.
+It is presented with ``freq_tag = t + 64``, where ``t`` is the tag of the confirming block. ``P`` is computed whether or not the match comes, and it is used only with a match in the same block.
 
 Fine frequency
 --------------
@@ -113,6 +137,13 @@ For ``j`` = 1 to 127, when the reference symbol of frame block ``j - 1`` was tak
 
 ``W_f`` is presented with ``freq_tag = t + 64``, where ``t`` is the tag of frame block 127. The fine estimate is unambiguous while ``W`` is within 1/240 cycle per symbol (267 MHz at 64 GBd) of the true offset, which the coarse estimate must meet.
 
+Frequency range
+---------------
+
+``freq_word`` is the offset in 2^-23 cycles per symbol, 21 bits signed, so it spans −2^20 to 2^20 − 1 (±1/8 cycle per symbol, ±8 GHz at 64 GBd). The specified range of ±4 GHz is ±2^19 = ±524288, half of the word's span, so neither estimate saturates inside it. The coarse angle is unambiguous to ±1/2 cycle per symbol.
+
+Exactly at ±4 GHz the phase advance over 120 symbols is 7.5 cycles, so the fine angle ``D`` lies at the ±1/2 cycle cut and its sign is decided by noise. Both signs give the same total ``T``, because ``k`` is taken from the word presented last: ``D = +2^17`` gives ``k = 7`` and ``D = −2^17`` gives ``k = 8`` at +4 GHz. The word at the edge is therefore as accurate as inside the range, which the ``freq_edge`` case checks.
+
 Angle function
 --------------
 
@@ -132,38 +163,42 @@ Latency
 -------
 
 .. csv-table::
-   :header: Path, Full width, Reduced width
+   :header: Path, Cycles in both builds
 
-   Last beat of a block to its search result, 15 cycles, 15 cycles
-   Search result to lock decision and counter events, 1 cycle, 1 cycle
-   Lock decision to frame outputs, block ``t + 24`` by tag, block ``t + 24`` by tag
-   Lock decision to coarse ``freq_upd``, 21 cycles, 21 cycles
-   Last beat of frame block 127 to fine ``freq_upd``, 60 cycles, 60 cycles
+   Last beat of a block to its search result, 14
+   Search result to lock decision, counter events and detection report, 1
+   Last beat of block ``x_tag`` to ``P``, 25 + ``floor((x_idx + 1) / 16)`` (at most 32)
+   ``P`` to coarse ``freq_upd`` (the match comes earlier), 23
+   Last beat of frame block 127 to fine ``freq_upd``, 60
 
-At full width the coarse word is presented 38 blocks after its block and the fine word 60 blocks after frame block 127, both before their effect point of 64 blocks.
+The lock decision is applied to the frame outputs at block ``t + 24`` by tag. At full width the coarse word is presented at most 55 blocks after its block and the fine word 60 blocks after frame block 127, both before their effect point of 64 blocks. ``check.py`` checks in both builds that every word is presented before its block.
 
 Verification
 ------------
 
-The unit test in ``dv/unit/sync`` drives symbol streams with 16QAM data, QPSK training and pilots, 200 kHz combined linewidth and AWGN at Es/N0 = 16 dB, with random gaps between beats. ``check.py`` derives the expected lock changes, counter events and word tags from the frame layout of the stimulus, checks every word against the true offset, and compares all of them with ``rk_model.sync``. You run a case with ``scripts/run_test.sh dv/unit/sync 16 4 [CASE]``.
+The unit test in ``dv/unit/sync`` drives symbol streams with 16QAM data (QPSK in ``level``), QPSK training and pilots, 200 kHz combined linewidth and AWGN at Es/N0 = 16 dB unless stated, with random gaps between beats. ``check.py`` derives the expected lock changes, counter events, detection reports and word tags from the frame layout of the stimulus, checks every word against the true offset and the report latency against 15 edges, and compares all of them with ``rk_model.sync``. You run a case with ``scripts/run_test.sh dv/unit/sync 16 4 [CASE]``.
 
 .. csv-table::
    :header: Case, Frame start, Offset, What it covers
 
    ``lock`` (default), symbol 37, 1.5 GHz, lock after two frames, loss after three missed trainings, relock
-   ``edge0``, symbol 0, −3.9 GHz, detection at index 119 and the range edge
-   ``edge119``, symbol 119, +3.9 GHz, detection at index 118 and the range edge
-   ``swap``, symbol 64, 0.8 GHz, X and Y trainings exchanged, no lock
+   ``edge0``, symbol 0, −3.9 GHz, detection at index 119
+   ``edge119``, symbol 119, +3.9 GHz, detection at index 118
+   ``swap``, symbol 64, 0.8 GHz, X and Y trainings exchanged and no detection or lock
+   ``level``, symbol 81, −2.2 GHz, level 0.5 in the first two frames then 0.75 to 1.5 at Es/N0 = 9 dB with every training detected
+   ``freq_edge``, symbol 23, see text, four segments at +4 and −4 GHz exactly and at ±3.99 GHz with a restart between them
+   ``false_det``, symbol 50, 0.6 GHz, one training copy 18,360 symbols before the first frame dropped and lock on the real trainings
 
 The coarse word must lie within 2^23/240 (34952) of the true offset and every fine word within 1000 (7.6 MHz).
-
-A lint of rk_sync alone at full width (``verilator --lint-only -Wall``) needs about 2.7 GB and 6 minutes, and at reduced width about 0.6 GB and 1 minute. The reduced-width simulator build of the unit test needs about 0.7 GB and 11 minutes on a loaded machine. At full width the Verilator step of the simulator build finishes in about 5 minutes at 2.2 GB, and the C++ compile that follows did not finish within 28 minutes on a loaded machine.
 
 .. csv-table::
    :header: Case, Build, Result
 
-   ``lock``, 16/4, pass (fine words within 98 of the true offset)
+   ``lock``, 16/4, pass (coarse word 2912 and fine words at most 98 from the true offset)
    ``edge0``, 16/4, pass
    ``edge119``, 16/4, pass
-   ``swap``, 16/4, pass
-   all, 160/1, not run (the simulator build was stopped during the C++ compile on the loaded shared machine)
+   ``swap``, 16/4, pass (no report and no lock)
+   ``level``, 16/4, pass (all seven trainings reported from level 0.5)
+   ``freq_edge``, 16/4, pass (fine words 111 below the true offset at +4 GHz and 25 below at −4 GHz)
+   ``false_det``, 16/4, pass (the copy dropped 128 blocks after its report and lock on the second real training)
+   all, 160/1, not run (the simulator build was stopped after 34 minutes in the Verilator front end at 2.6 GB on the loaded shared machine)

@@ -27,8 +27,8 @@ MISS_LIMIT = 3
 SEED = 7177
 COARSE_BOUND = 2 ** 23 // 240
 FINE_BOUND = 1000
-# Clock edges from the last beat of the training's last block to det_valid
-REPORT_LATENCY = 20
+# Clock edges from the last beat of the last training block to det_valid
+REPORT_LATENCY = 15
 
 
 def setting(case, key, default=None):

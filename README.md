@@ -85,18 +85,19 @@ All figures were measured on this RTL with the fixed seeds in the tests. The tar
 | rk_tr elastic stage beyond the clock contract | one overflow with its flag and restart | flagged error | `make test` (`tr.overflow` at 160) |
 | rk_fft against numpy.fft | largest error 0.43 (forward) and 0.41 (inverse) of the bound stated in doc/fft.rst, both builds identical | within the stated bound | `make test` (16), `make full` (160) |
 | rk_cdiv, 5,656 matrices | worst max\|WH - I\| per entry 2^-10.47 | 2^-9 | `make test` (`cdiv`) |
+| rk_sync, seven cases in the reduced build | every lock change, counter event, detection report and word equal to the model, training found between 0.5 and 1.5 of the nominal level, fine words at ±4 GHz within 111 of the true offset, a false first detection dropped and lock taken on the real training, report 15 clock edges after the last training block | every event equal to the model, offset over ±4 GHz | `make test` (`sync.lock`, `edge0`, `edge119`, `swap`, `level`, `freq_edge`, `false_det`) |
 | H estimation path alone, training at frame offsets 119 and 48, 0 and 2 GHz | H within 9.4 LSB of the NumPy reference (bound 24) and 0.174 rms of the true channel (bound 0.2), W·H within 0.21 x 2^-9 of identity on unfolded bins and folded sums | 2^-9 | `make test` (`hest.f119_o0`, `hest.f48_o2`) |
 | rk_cpr, QPSK at the FEC-threshold SNR, 16 frames without a real slip | 1 slip counted on X and 4 on Y, each corrected within 43 blocks | zero slips | `make test` (`cpr.noslip`) |
 | rk_cpr, injected 90 degree step | counted once and corrected within 39 blocks, plus one further real slip on X | counted once | `make test` (`cpr.step`) |
 | Deliberate test bugs, 30 rows | 12 killed, 1 proved equivalent by eqy, 1 waived, 15 not run yet, 1 killed outside CI (see below) | every one killed or proved equivalent, at most two waived | `make test` (mutants step) |
-| Unit timing before layout, reduced build, slow corner | rk_mul +318 ps, rk_cmul +264 ps, rk_recip +211 ps, rk_fft_bfly3 +395 ps, rk_sync_cordic +150 ps, rk_cdiv +177 ps, rk_ctl +315 ps, rk_ingest +83 ps, rk_demap -84 ps | no negative slack at 1.870 ns | `make synth` |
+| Unit timing before layout, reduced build, slow corner | rk_mul +318 ps, rk_cmul +264 ps, rk_recip +211 ps, rk_fft_bfly3 +395 ps, rk_sync_cordic +150 ps, rk_sync_word +577 ps, rk_sync_count +1230 ps, rk_sync_peak +665 ps, rk_sync_fine +771 ps, rk_cdiv +177 ps, rk_ctl +315 ps, rk_ingest +83 ps, rk_demap -84 ps | no negative slack at 1.870 ns | `make synth` |
 
 The acquisition target (frame and equalizer lock within four frames of the datapath enable, with H from the training) and the tracking target (0.5 dB at 1 Mrad/s) were not measured, because the H path is not yet connected and no top-level case runs a rotating channel. In the AWGN cases frame lock comes from the first training and equalizer lock from the blind update.
 
 Checks that were not run, and why:
 
 - Verilator lint and Yosys elaboration of the whole full-width design do not fit the machine (Verilator needed more than 10 GB). `make lint` and `make elab` read the full-width build unit by unit, and slang reads both builds whole.
-- rk_sync and rk_cpr have not been simulated at full width (their Verilator builds did not finish on the shared machine), so bit identity between the builds is unchecked for those two units. The full-width top-level run (`full_width` in `make full`) has not been run.
+- rk_sync and rk_cpr have not been simulated at full width (their Verilator builds did not finish on the shared machine, and the build of rk_sync with the sign search was stopped after 34 minutes in the Verilator front end at 2.6 GB), so bit identity between the builds is unchecked for those two units. The full-width lint and elaboration of rk_sync were not repeated after the change to the sign search. The full-width top-level run (`full_width` in `make full`) has not been run.
 - `make synth` has not run rk_tr, rk_cpr, rk_fft, rk_mimo (rk_mimo_trk timed out after 20 minutes) or any full-width unit, and the timing above is before layout with an ideal clock. `make pnr` on rk_recip was stopped in detailed routing after two hours, so no routed figure exists.
 - Coverage and formal proofs are not set up yet.
 - 15 deliberate test bugs of the larger units have not been run: rows 3, 5, 7, 11, 15, 16, 19, 21, 22, 24, 25, 26, 27, 28 and 30 of `dv/mutants.tsv`. Each needs a Verilator build of its unit of 5 to 20 minutes. Row 18 survived `tr.nominal` and was killed by `tr.pull400n` outside CI, and its line has been rewritten since. Row 6 is waived: its reset value is overwritten in the same cycle as every read is enabled, so no stimulus reaches it, and eqy cannot prove a changed reset value equivalent.
@@ -120,4 +121,3 @@ Checks that were not run, and why:
 | Timing risks found by synthesis and reading | rk_ingest's rounding shift from `cfg_gain_shift` (+83 ps) and rk_sync's CORDIC step (+150 ps) have little margin before layout, and the radix-3 butterfly's last stage and rk_mimo's tracker accumulator have not been timed. |
 | rk_cpr fine search | The fine search returns -2.1 degrees instead of 0 on noiseless points because of its tie rule. |
 | Equalizer lock in 16QAM | The radius-directed error is bounded, so a 16QAM output that has settled at the wrong gain can pass the lock rule. |
-| Frame search level range | The 4-bit reduction of the differential products detects the training only between 0.78 and 1.0 of the nominal level (doc/sync.rst). At Es/N0 9 dB the equalizer output sits near 0.84, and two of seven trainings were missed in the model. |
