@@ -202,3 +202,5 @@ The coarse word must lie within 2^23/240 (34952) of the true offset and every fi
    ``freq_edge``, 16/4, pass (fine words 111 below the true offset at +4 GHz and 25 below at −4 GHz)
    ``false_det``, 16/4, pass (the copy dropped 128 blocks after its report and lock on the second real training)
    all, 160/1, not run (the simulator build was stopped after 34 minutes in the Verilator front end at 2.6 GB on the loaded shared machine)
+
+The rk_sync part of ``make lint`` at full width (``verilator --lint-only -Wall``) is clean. It needed 3.3 GB and 24 minutes on a machine with a load near 40 (8.7 minutes of CPU), measured with ``/usr/bin/time -v``. Note that this is more memory than the 4-bit search needed (2.7 GB), because each end position now has 238 adders in its bit-count trees where the shared triples needed 80, and Verilator's memory follows the count of operations rather than their width. The full-width elaboration in ``make elab`` was not repeated.

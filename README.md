@@ -97,7 +97,7 @@ The acquisition target (frame and equalizer lock within four frames of the datap
 Checks that were not run, and why:
 
 - Verilator lint and Yosys elaboration of the whole full-width design do not fit the machine (Verilator needed more than 10 GB). `make lint` and `make elab` read the full-width build unit by unit, and slang reads both builds whole.
-- rk_sync and rk_cpr have not been simulated at full width (their Verilator builds did not finish on the shared machine, and the build of rk_sync with the sign search was stopped after 34 minutes in the Verilator front end at 2.6 GB), so bit identity between the builds is unchecked for those two units. The full-width lint and elaboration of rk_sync were not repeated after the change to the sign search. The full-width top-level run (`full_width` in `make full`) has not been run.
+- rk_sync and rk_cpr have not been simulated at full width (their Verilator builds did not finish on the shared machine, and the build of rk_sync with the sign search was stopped after 34 minutes in the Verilator front end at 2.6 GB), so bit identity between the builds is unchecked for those two units. The full-width elaboration of rk_sync was not repeated after the change to the sign search, and its full-width lint now needs 3.3 GB (doc/sync.rst). The full-width top-level run (`full_width` in `make full`) has not been run.
 - `make synth` has not run rk_tr, rk_cpr, rk_fft, rk_mimo (rk_mimo_trk timed out after 20 minutes) or any full-width unit, and the timing above is before layout with an ideal clock. `make pnr` on rk_recip was stopped in detailed routing after two hours, so no routed figure exists.
 - Coverage and formal proofs are not set up yet.
 - 15 deliberate test bugs of the larger units have not been run: rows 3, 5, 7, 11, 15, 16, 19, 21, 22, 24, 25, 26, 27, 28 and 30 of `dv/mutants.tsv`. Each needs a Verilator build of its unit of 5 to 20 minutes. Row 18 survived `tr.nominal` and was killed by `tr.pull400n` outside CI, and its line has been rewritten since. Row 6 is waived: its reset value is overwritten in the same cycle as every read is enabled, so no stimulus reaches it, and eqy cannot prove a changed reset value equivalent.
