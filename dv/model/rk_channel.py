@@ -45,6 +45,9 @@ class ChannelConfig:
     pdl_db: float = 0.0
     esn0_db: float = None
     switch_symbol: int = None
+    clip_bursts: tuple = ()
+    los: tuple = ()
+    false_training: int = None
     rms: float = 35.75
     quantize: bool = True
     seed: int = 1
@@ -100,7 +103,12 @@ def map_symbols(bits, modulation):
 
 
 def transmit(config, rng):
-    """Frame the payload of both polarizations from config.frame_offset on."""
+    """Frame the payload of both polarizations from config.frame_offset on.
+
+    With false_training set, one copy of the training of each polarization
+    replaces the payload and pilots from that symbol on. It must not overlap
+    a real training.
+    """
     count = config.symbols
     width = 4 if config.switch_symbol is not None else bits_per_symbol(config.modulation)
     bits = rng.integers(0, 2, size=(2, count, width))
@@ -119,6 +127,16 @@ def transmit(config, rng):
         pilot = kind[frame_index] == 2
         symbols[pol, train] = training[index[frame_index[train]]]
         symbols[pol, pilot] = pilots[index[frame_index[pilot]]]
+
+    # Insert the decoy training
+    if config.false_training is not None:
+        start = config.false_training
+        span = slice(start, start + TRAIN_SYMBOLS)
+        if start < 0 or start + TRAIN_SYMBOLS > count or (kind[frame_index[span]] == 1).any():
+            raise ValueError(f"false training at symbol {start} overlaps a training or the end")
+        for pol in range(2):
+            symbols[pol, span] = frame_reference(pol)[0]
+        payload[span] = False
     return symbols, bits, payload, frame_index
 
 
@@ -231,8 +249,34 @@ def add_noise(field_samples, config, rng, power):
     return field_samples + noise * np.sqrt(sigma2[:, None] / 2.0)
 
 
-def quantize(lanes, config):
-    scale = config.rms / np.sqrt(np.mean(lanes ** 2))
+def stretch_mask(count, stretches):
+    """Samples covered by (first sample, length, ...) stretches."""
+    mask = np.zeros(count, dtype=bool)
+    for stretch in stretches:
+        mask[int(stretch[0]):int(stretch[0]) + int(stretch[1])] = True
+    return mask
+
+
+def apply_los(lanes, config):
+    """Scale the input by the level of each (first sample, length, level) stretch."""
+    out = lanes.copy()
+    for first, length, level in config.los:
+        out[:, int(first):int(first) + int(length)] *= level
+    return out
+
+
+def apply_clip_bursts(lanes, config):
+    """Raise the gain by the factor of each (first sample, length, gain) burst, ahead of the converter."""
+    out = lanes.copy()
+    for first, length, gain in config.clip_bursts:
+        out[:, int(first):int(first) + int(length)] *= gain
+    return out
+
+
+def quantize(lanes, config, reference=None):
+    # Set the level from the samples outside loss of signal and clip bursts
+    level = lanes if reference is None else lanes[:, reference]
+    scale = config.rms / np.sqrt(np.mean(level ** 2))
     scaled = np.round(lanes * scale)
     clipped = int(np.count_nonzero((scaled < ADC_MIN) | (scaled > ADC_MAX)))
     return np.clip(scaled, ADC_MIN, ADC_MAX).astype(np.int64), scale, clipped
@@ -263,12 +307,40 @@ def generate(config):
     lanes = np.stack([samples[0].real, samples[0].imag, samples[1].real, samples[1].imag])
     lanes = np.stack([delay_real(lane, d) for lane, d in zip(lanes, config.skew)])
 
+    # Loss of signal and clipping bursts act on the converter input
+    normal = ~stretch_mask(count, tuple(config.los) + tuple(config.clip_bursts))
+    lanes = apply_clip_bursts(apply_los(lanes, config), config)
+
     if config.quantize:
-        adc, scale, clipped = quantize(lanes, config)
+        adc, scale, clipped = quantize(lanes, config, normal)
     else:
         adc, scale, clipped = lanes, 1.0, 0
     return ChannelOutput(config=config, adc=adc, field=samples, symbols=symbols, bits=bits,
                          payload=payload, frame_index=frame_index, scale=scale, clipped=clipped)
+
+
+def true_response(config, bins=None, time=0.0):
+    """Channel response (len(bins), 2, 2) at the 256 bins of the receiver, at ``time`` seconds.
+
+    It holds the transmit pulse, the dispersion, the polarization rotation and
+    PDL, seen by a receiver whose bins sit at the carrier offset. Entry [k, i, j]
+    takes transmitted polarization j to received polarization i.
+    """
+    if bins is None:
+        bins = np.fft.fftfreq(FWD_POINTS, 1.0 / FWD_POINTS)
+    bins = np.asarray(bins, dtype=float)
+    line_baud = config.baud * (1 + config.ppm * 1e-6)
+    freq = bins * (4.0 / 3.0) * line_baud / FWD_POINTS - config.freq_offset
+    if config.pulse == "rrc":
+        pulse = rrc_spectrum(freq / line_baud, config.rolloff)
+    else:
+        pulse = rrc_spectrum(freq / line_baud, config.rolloff) ** 2
+    k = cd_constant(config.cd_memory, config.adc_rate, config.baud)
+    scalar = pulse * np.exp(1j * np.pi * k * freq ** 2)
+    angle = config.rotation + config.rotation_rate * time
+    matrix = jones(angle, config.retardance)
+    matrix = np.diag([1.0, 10.0 ** (-config.pdl_db / 20.0)]) @ matrix
+    return scalar[:, None, None] * matrix[None, :, :]
 
 
 def excess_taper(bins, start, stop=FWD_POINTS // 2):

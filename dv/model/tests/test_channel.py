@@ -219,3 +219,82 @@ def test_mode_switch():
     assert np.allclose(early, 1.0)
     assert len(np.unique(np.round(late, 6))) == 3
     assert out.bits.shape[-1] == 4
+
+
+@pytest.mark.parametrize("offset", [4e9, -4e9])
+def test_frequency_offset_range_edge(offset):
+    config = replace(CLEAN, freq_offset=offset, symbols=2000)
+    out = channel.generate(config)
+    clean = channel.generate(replace(config, freq_offset=0.0))
+    ratio = out.field[0] / np.where(np.abs(clean.field[0]) > 1e-3, clean.field[0], 1.0)
+    step = np.angle(ratio[1:] * np.conj(ratio[:-1]))
+    usable = (np.abs(clean.field[0][1:]) > 0.1) & (np.abs(clean.field[0][:-1]) > 0.1)
+    measured = np.median(step[usable]) / (2 * np.pi) * config.adc_rate
+    assert abs(measured - offset) < 1e3
+
+
+def test_rotation_start_angle_with_rate():
+    field_samples = np.stack([np.ones(2000, dtype=complex), np.zeros(2000, dtype=complex)])
+    start = np.deg2rad(40.0)
+    config = replace(CLEAN, rotation=start, rotation_rate=1e6)
+    out = channel.apply_rotation(field_samples, config)
+    angle = np.arctan2(np.abs(out[1]), np.abs(out[0]))
+    time = np.arange(2000) / config.adc_rate
+    assert np.isclose(angle[0], start)
+    assert np.allclose(angle, start + 1e6 * time, atol=1e-9)
+
+
+def test_loss_of_signal_stretch():
+    config = replace(CLEAN, quantize=True, esn0_db=20.0, symbols=6000,
+                     los=((2000, 1500, 0.0), (5000, 500, 0.02)))
+    out = channel.generate(config)
+    normal = channel.generate(replace(config, los=()))
+    assert np.all(out.adc[:, 2000:3500] == 0)
+    assert np.abs(out.adc[:, 5000:5500]).max() <= 6
+    # The level is set outside the stretches, so the rest moves by at most one code
+    assert np.abs(out.adc[:, :2000] - normal.adc[:, :2000]).max() <= 1
+    assert abs(np.sqrt(np.mean(out.adc[:, :2000].astype(float) ** 2)) - config.rms) < 1.5
+
+
+def test_clip_bursts():
+    config = replace(CLEAN, quantize=True, esn0_db=20.0, symbols=6000, clip_bursts=((1000, 300, 4.0),))
+    out = channel.generate(config)
+    normal = channel.generate(replace(config, clip_bursts=()))
+    burst = out.adc[:, 1000:1300]
+    assert np.count_nonzero((burst == 127) | (burst == -128)) > 0.3 * burst.size
+    assert np.abs(out.adc[:, 1300:] - normal.adc[:, 1300:]).max() <= 1
+    assert out.clipped > 0.3 * burst.size
+
+
+def test_false_training():
+    config = unit_rate(replace(CLEAN, symbols=channel.FRAME_SYMBOLS, frame_offset=channel.FRAME_SYMBOLS - 9000,
+                               false_training=3000))
+    out = channel.generate(config)
+    for pol in range(2):
+        training, _ = channel.frame_reference(pol)
+        assert np.allclose(out.symbols[pol, 3000:3240], training)
+        assert np.allclose(out.symbols[pol, 9000:9240], training)
+    assert not out.payload[3000:3240].any()
+    assert out.payload[2999] and out.payload[3241]
+    with pytest.raises(ValueError):
+        channel.generate(replace(config, false_training=8900))
+
+
+def test_true_response():
+    bins = np.fft.fftfreq(256, 1.0 / 256)
+    plain = channel.true_response(replace(CLEAN, pulse="rc"), bins)
+    assert np.allclose(plain[:, 0, 1], 0.0) and np.allclose(plain[:, 0, 0], plain[:, 1, 1])
+    assert np.isclose(abs(plain[0, 0, 0]), 1.0) and abs(plain[128, 0, 0]) < 1e-12
+
+    # Dispersion against the compensation table, rotation and PDL as Jones matrices
+    config = replace(CLEAN, pulse="rc", cd_memory=80.0, rotation=0.4, retardance=0.2, pdl_db=3.0)
+    response = channel.true_response(config, bins)
+    compensated = response * channel.cd_response(80.0, pulse="rc")[:, None, None]
+    matrix = np.diag([1.0, 10 ** (-0.15)]) @ channel.jones(0.4, 0.2)
+    band = np.abs(bins) < 80
+    assert np.allclose(compensated[band], matrix[None] * plain[band, 0, 0][:, None, None], atol=1e-3)
+
+    # A carrier offset moves the response by whole bins
+    step = 4.0 / 3.0 * CLEAN.baud / 256
+    moved = channel.true_response(replace(CLEAN, pulse="rc", freq_offset=6 * step), bins)
+    assert np.allclose(np.roll(plain[:, 0, 0], 6), moved[:, 0, 0])
