@@ -1,4 +1,4 @@
-"""Rockford-DSP floating-point receiver"""
+"""Rockford-DSP idealized receiver"""
 from dataclasses import dataclass
 
 import numpy as np

@@ -17,7 +17,7 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 import gen  # noqa: E402
 import rk_ber  # noqa: E402
 import rk_channel as channel  # noqa: E402
-import rk_float  # noqa: E402
+import rk_ideal  # noqa: E402
 
 MAX_REPORTS = 10
 COMMAND = re.compile(r"command (\w+) segment (\d+) tags ([0-9a-f]{6}) block (\d+) seen (\d+) at (\d+)")
@@ -237,8 +237,8 @@ def report_ber(out, blocks, plan, config):
     theory = float(rk_ber.theory(config.modulation, config.esn0_db))
     print(f"theory {config.modulation} at Es/N0 {config.esn0_db} dB: BER {theory:.3e}", flush=True)
 
-    result = rk_float.receive(tx.adc, config)
-    errors, total = rk_float.payload_ber(result, tx, skip=2 * channel.FRAME_SYMBOLS)
+    result = rk_ideal.receive(tx.adc, config)
+    errors, total = rk_ideal.payload_ber(result, tx, skip=2 * channel.FRAME_SYMBOLS)
     float_ber = errors / total
     print(f"float model: BER {float_ber:.3e} ({errors}/{total}), penalty "
           f"{rk_ber.penalty_db(config.modulation, float_ber, config.esn0_db):.2f} dB against theory", flush=True)

@@ -1,4 +1,4 @@
-"""Floating-point receiver tests"""
+"""Idealized receiver tests"""
 import sys
 from pathlib import Path
 
@@ -10,7 +10,7 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 import rk_ber  # noqa: E402
 import rk_channel as channel  # noqa: E402
-import rk_float  # noqa: E402
+import rk_ideal  # noqa: E402
 
 MEMORY = 80.0
 
@@ -22,12 +22,12 @@ def fold_error(pulse, keep=(36, 156)):
     config = channel.ChannelConfig(symbols=40 * 120, cd_memory=MEMORY, pulse=pulse,
                                    quantize=False, seed=5)
     out = channel.generate(config)
-    stream = rk_float.interpolants(out.field, config.adc_rate, config.baud, 0.0)
+    stream = rk_ideal.interpolants(out.field, config.adc_rate, config.baud, 0.0)
     blocks = stream.shape[-1] // 160
     stream = stream[:, :blocks * 160]
     response = channel.cd_response(MEMORY, pulse=pulse)
-    blockwise = rk_float.equalize_blocks(stream, response, keep=keep)
-    reference = rk_float.direct_reference(stream, MEMORY, pulse=pulse)
+    blockwise = rk_ideal.equalize_blocks(stream, response, keep=keep)
+    reference = rk_ideal.direct_reference(stream, MEMORY, pulse=pulse)
 
     # Compare interior blocks only, away from the record edges
     kept = keep[1] - keep[0]
@@ -62,7 +62,7 @@ def test_fold_matches_resampling():
     band = np.abs(np.fft.fftfreq(256, 1.0 / 256)) < 90
     spectrum[band] = rng.normal(size=band.sum()) + 1j * rng.normal(size=band.sum())
     signal = np.fft.ifft(spectrum)
-    symbols = np.fft.ifft(rk_float.fold(spectrum)) * 0.75
+    symbols = np.fft.ifft(rk_ideal.fold(spectrum)) * 0.75
     assert np.allclose(symbols[::3], signal[::4], atol=1e-12)
 
 
@@ -71,8 +71,8 @@ def test_awgn_ber_near_theory(modulation, esn0_db):
     config = channel.ChannelConfig(modulation=modulation, symbols=2 * channel.FRAME_SYMBOLS,
                                    esn0_db=esn0_db, cd_memory=MEMORY, pulse="rrc", seed=11)
     out = channel.generate(config)
-    result = rk_float.receive(out.adc, config)
-    errors, total = rk_float.payload_ber(result, out, skip=200)
+    result = rk_ideal.receive(out.adc, config)
+    errors, total = rk_ideal.payload_ber(result, out, skip=200)
     ber = errors / total
     penalty = rk_ber.penalty_db(modulation, ber, esn0_db)
     print(f"{modulation} at {esn0_db} dB: BER {ber:.3e}, theory {float(rk_ber.theory(modulation, esn0_db)):.3e}, "
@@ -85,11 +85,11 @@ def test_noiseless_symbols():
     config = channel.ChannelConfig(symbols=channel.FRAME_SYMBOLS, cd_memory=MEMORY, pulse="rrc",
                                    quantize=False, frame_offset=1000, seed=12)
     out = channel.generate(config)
-    result = rk_float.receive(out.adc, config)
+    result = rk_ideal.receive(out.adc, config)
     assert result.frame_start == channel.FRAME_SYMBOLS - 1000
     sent = out.symbols[:, result.index[200:-200]]
     assert np.sqrt(np.mean(np.abs(result.symbols[:, 200:-200] - sent) ** 2)) < 0.03
-    assert rk_float.payload_ber(result, out, skip=200)[0] == 0
+    assert rk_ideal.payload_ber(result, out, skip=200)[0] == 0
 
 
 def test_theory_values():
@@ -99,8 +99,8 @@ def test_theory_values():
 
 
 def test_max_log_llr_signs():
-    points = rk_float.constellation("16qam")
-    llr = rk_float.demap(points, "16qam", 0.01)
+    points = rk_ideal.constellation("16qam")
+    llr = rk_ideal.demap(points, "16qam", 0.01)
     bits = (llr < 0).astype(int)
     remapped = channel.map_symbols(bits, "16qam")
     assert np.allclose(remapped, points)
@@ -110,8 +110,8 @@ def test_adaptive_equalizer_rotation_and_pdl():
     config = channel.ChannelConfig(symbols=2 * channel.FRAME_SYMBOLS, esn0_db=16.0, cd_memory=MEMORY, pulse="rrc",
                                    rotation=0.6, retardance=0.4, pdl_db=1.0, seed=3)
     out = channel.generate(config)
-    result = rk_float.receive(out.adc, config)
-    errors, total = rk_float.payload_ber(result, out, skip=25000)
+    result = rk_ideal.receive(out.adc, config)
+    errors, total = rk_ideal.payload_ber(result, out, skip=25000)
     penalty = rk_ber.penalty_db("16qam", errors / total, 16.0)
     print(f"rotation 0.6 rad and 1 dB PDL: BER {errors / total:.3e}, penalty {penalty:.2f} dB")
     assert penalty < 0.6

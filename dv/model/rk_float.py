@@ -1,0 +1,787 @@
+"""Rockford-DSP floating-point model"""
+import numpy as np
+
+from rk_model import cdc, chain, cpr, demap, fixed, frame, ingest, mimo, sync, tr, upd
+
+# Values are kept in the LSB units of the bit-exact datapath, so that every threshold,
+# ring radius and loop gain of the register file applies unchanged. Rounding and word
+# widths are dropped. Limiters that the algorithms rely on (the sign-like reduction of
+# the frame search, the clipped BPS distance, the NCO and step limits) are kept.
+
+TWO_PI = 2 * np.pi
+
+
+def shift_sum(scale):
+    return sum(int(shift) for shift in fft_stage_shifts(scale))
+
+
+def fft_stage_shifts(scale):
+    return [(int(scale) >> (2 * stage)) & 3 for stage in range(4)]
+
+
+def fwd256(samples, scale):
+    return np.fft.fft(samples, axis=-1) / 2.0 ** shift_sum(scale)
+
+
+def inv192(bins, scale):
+    return np.fft.ifft(bins, axis=-1) * 192 / 2.0 ** shift_sum(scale)
+
+
+# Interpolation kernel
+
+KERNEL_REACH = 6
+KERNEL_AMPLITUDES = (150, 200, 250, 300, 350, 400)
+MU_STEPS = 1 << 10
+
+
+def measure_kernel():
+    """Farrow branches (4, taps) and first tap offset, measured from tr.interpolate.
+
+    Every tap offset is driven by an impulse at every fractional position, for several
+    amplitudes of both signs, and a cubic in mu is fitted per tap. The float kernel is
+    therefore whatever kernel the bit-exact model has.
+    """
+    offsets = np.arange(-KERNEL_REACH, KERNEL_REACH + 1)
+    mu = np.arange(MU_STEPS)
+    centre = 4 * KERNEL_REACH
+    response = np.zeros((offsets.size, MU_STEPS))
+    count = 0
+    for amplitude in KERNEL_AMPLITUDES:
+        for sign in (1, -1):
+            stream = np.zeros(8 * KERNEL_REACH, dtype=np.int64)
+            stream[centre] = sign * amplitude
+            for row, offset in enumerate(offsets):
+                p = np.full(MU_STEPS, centre - offset, dtype=np.int64)
+                response[row] += tr.interpolate(stream, p, mu) / (sign * amplitude)
+            count += 1
+    response /= count
+    used = np.flatnonzero(np.abs(response).max(axis=1) > 1e-3)
+    first, last = used[0], used[-1]
+    branches = np.array([np.polyfit(mu / MU_STEPS, response[row], 3)[::-1] for row in range(first, last + 1)]).T
+    return branches, int(offsets[first])
+
+
+KERNEL, KERNEL_FIRST = measure_kernel()
+
+
+def interpolate(stream, p, mu, offset=0):
+    """Float Farrow interpolants of one complex stream at base samples p and fractions mu."""
+    taps = KERNEL.shape[1]
+    index = p[:, None] + KERNEL_FIRST + np.arange(taps)[None, :] - offset
+    values = np.where(index + offset < 0, 0.0, stream[np.clip(index, 0, stream.size - 1)])
+    powers = mu[:, None] ** np.arange(4)[None, :]
+    weights = powers @ KERNEL
+    return np.sum(values * weights, axis=-1)
+
+
+# Front end
+
+
+class Ingest:
+    """rk_ingest in float: deskew by whole samples, DC removal, Gram-Schmidt and gain loops."""
+
+    def __init__(self, cfg):
+        self.cfg = dict(cfg)
+        self.exact = ingest.Ingest(cfg)
+        self.dc = {lane: 0.0 for lane in ingest.LANES}
+        self.rho = {"x": 0.0, "y": 0.0}
+        self.gain = {lane: float(ingest.GAIN_RESET) for lane in ingest.LANES}
+        self.sums = []
+        self.history = {lane: np.zeros(ingest.HISTORY) for lane in ingest.LANES}
+
+    def process(self, xi, xq, yi, yq):
+        cfg = self.cfg
+        codes = {"xi": xi, "xq": xq, "yi": yi, "yq": yq}
+
+        # Take clip and loss-of-signal figures from the codes, which are exact anyway
+        status = self.exact.process(xi, xq, yi, yq)
+
+        # Update the loops from the sums of 32 groups ago
+        if len(self.sums) >= ingest.EP_GROUPS:
+            old = self.sums[-ingest.EP_GROUPS]
+            for lane in ingest.LANES:
+                self.dc[lane] += old["dc"][lane] / 2.0 ** cfg["dc_shift"]
+                self.gain[lane] = max(0.0, self.gain[lane] + old["gain"][lane] / 2.0 ** cfg["gain_shift"])
+            for pol in ("x", "y"):
+                self.rho[pol] += old["iq"][pol] / 2.0 ** cfg["iq_shift"]
+
+        # Deskew and correct
+        out = {}
+        sums = {"dc": {}, "iq": {}, "gain": {}}
+        skewed = {}
+        for index, lane in enumerate(ingest.LANES):
+            delay = 8 + min(max(int(cfg["deskew_int"][index]), -8), 8)
+            fraction = int(cfg["deskew_frac"][index])
+            stream = np.concatenate([self.history[lane], np.asarray(codes[lane], dtype=float)])
+            start = ingest.HISTORY - delay
+            a = stream[start:start + ingest.GROUP]
+            b = stream[start - 1:start - 1 + ingest.GROUP]
+            skewed[lane] = 16 * a + fraction * (b - a)
+            self.history[lane] = stream[-ingest.HISTORY:]
+        for pol in ("x", "y"):
+            lane_i, lane_q = pol + "i", pol + "q"
+            d_i = skewed[lane_i] - self.dc[lane_i] / 256.0
+            d_q = skewed[lane_q] - self.dc[lane_q] / 256.0
+            q_q = d_q - d_i * self.rho[pol] / 256.0 / 4096.0
+            y_i = d_i * self.gain[lane_i] / 2048.0 / 4096.0
+            y_q = q_q * self.gain[lane_q] / 2048.0 / 4096.0
+            out[pol] = y_i + 1j * y_q
+            sums["dc"][lane_i] = np.sum(d_i)
+            sums["dc"][lane_q] = np.sum(d_q)
+            sums["iq"][pol] = np.sum(y_i * y_q)
+            sums["gain"][lane_i] = ingest.GAIN_TARGET - np.sum(y_i * y_i)
+            sums["gain"][lane_q] = ingest.GAIN_TARGET - np.sum(y_q * y_q)
+        self.sums = (self.sums + [sums])[-ingest.EP_GROUPS:]
+        out["los_status"] = status["los_status"]
+        return out
+
+
+# Timing recovery
+
+NORMAL_LEVEL = 2.0 ** 12.5
+
+
+def normalize(value):
+    """Scale a complex value so that its larger component sits mid-way in the 14-bit leading-one range."""
+    largest = max(abs(value.real), abs(value.imag))
+    return value * (NORMAL_LEVEL / largest) if largest > 0 else 0j
+
+
+CORDIC_GAIN = tr.CORDIC_T[0] / np.arctan(1.0)
+
+
+class Tr:
+    """rk_tr in float: Farrow interpolator, NCO, feed-forward preset and PI loop."""
+
+    def __init__(self, cfg):
+        self.cfg = dict(tr.DEFAULT_CFG)
+        self.cfg.update(cfg)
+        self.samples = [np.zeros(0, dtype=complex), np.zeros(0, dtype=complex)]
+        self.offset = 0
+        self.block = 0
+        self.base = 0
+        self.phase = 0.0
+        self.delta = 0.0
+        self.queue = {}
+        self.held = False
+        self._loop_reset(0)
+
+    def _loop_reset(self, start_tag):
+        self.state = tr.WAIT
+        self.start_tag = start_tag & 0xFF
+        self.acc = 0j
+        self.history = []
+        self.integ = 0.0
+        self.tracked = 0
+
+    def push(self, x, y):
+        self.samples = [np.concatenate([self.samples[0], x]), np.concatenate([self.samples[1], y])]
+
+    def next_block(self):
+        tag = self.block & 0xFF
+        if tag in self.queue:
+            self.delta = self.queue.pop(tag)
+
+        # Place the 160 interpolants of the block
+        q = self.phase + np.arange(tr.BLOCK) * self.delta / 2.0 ** tr.FRAC_BITS
+        whole = np.floor(q).astype(np.int64)
+        p = tr.BLOCK * self.block + self.base + np.arange(tr.BLOCK) + whole
+        mu = q - whole
+        if p.max() + KERNEL_FIRST + KERNEL.shape[1] >= self.offset + self.samples[0].size:
+            return None
+        out = {"tag": tag, "delta": self.delta,
+               "x": interpolate(self.samples[0], p, mu, self.offset),
+               "y": interpolate(self.samples[1], p, mu, self.offset)}
+
+        # Advance the NCO
+        total = self.base + self.phase + tr.BLOCK * self.delta / 2.0 ** tr.FRAC_BITS
+        new_base = int(np.floor(total))
+        move = new_base - self.base
+        self.base, self.phase = new_base, total - new_base
+        out["stuff"] = move == 1
+        out["slip"] = move == -1
+        self.block += 1
+
+        # Drop samples that no later block reaches
+        drop = tr.BLOCK * self.block + self.base + KERNEL_FIRST - 1 - self.offset
+        if drop > 0:
+            self.samples = [s[drop:] for s in self.samples]
+            self.offset += drop
+        return out
+
+    def feedback(self, tag, x, y, hold=False):
+        cfg = self.cfg
+        if hold:
+            self.held = True
+            return
+        if self.held:
+            self.held = False
+            self._loop_reset((tag + tr.EP_TR) & 0xFF)
+            self._queue(tag, 0.0)
+            return
+
+        # Sum the Godard products over bins 128 to 191 and their partners 64 below
+        bins = tr.TED_BINS
+        godard = np.sum(x[bins] * np.conj(x[bins - 64])) + np.sum(y[bins] * np.conj(y[bins - 64]))
+        gn = normalize(godard)
+
+        if self.state == tr.WAIT and tag == self.start_tag:
+            self.state = tr.ACQUIRE
+            self.acq_left = 1 << int(cfg["acq_log2"])
+            self.acc = 0j
+            self.history = []
+        elif self.state == tr.ACQUIRE:
+            if len(self.history) >= tr.ACQ_LAG:
+                self.acc += gn * np.conj(self.history[-tr.ACQ_LAG])
+            self.acq_left -= 1
+            if self.acq_left == 0:
+                average = normalize(self.acc)
+                if average.real <= 0:
+                    preset = tr.DELTA_MAX if average.imag >= 0 else -tr.DELTA_MAX
+                else:
+                    preset = float(np.clip(CORDIC_GAIN * np.arctan2(average.imag, average.real),
+                                           -tr.DELTA_MAX, tr.DELTA_MAX))
+                self.integ = preset * 2.0 ** 16
+                self.state = tr.SETTLE
+                self.track_tag = (tag + tr.EP_TR) & 0xFF
+                self.tracked = 0
+                self._queue(tag, preset)
+        elif self.state == tr.SETTLE and tag == self.track_tag:
+            self.state = tr.TRACK
+        if self.state == tr.TRACK:
+            self.tracked += 1
+            wide = self.tracked <= int(cfg["gear_blocks"])
+            kp = int(cfg["kp_wide"] if wide else cfg["kp_narrow"])
+            ki = int(cfg["ki_wide"] if wide else cfg["ki_narrow"])
+            error = gn.imag
+            limit = tr.DELTA_MAX * 2.0 ** 16
+            self.integ = float(np.clip(self.integ + error * 2.0 ** (16 - ki), -limit, limit))
+            proportional = error * 2.0 ** (19 - kp)
+            self._queue(tag, float(np.clip((self.integ + proportional) / 2.0 ** 16, -tr.DELTA_MAX, tr.DELTA_MAX)))
+        self.history = (self.history + [gn])[-tr.ACQ_LAG:]
+
+    def _queue(self, tag, delta):
+        self.queue[(tag + tr.EP_TR) & 0xFF] = delta
+
+
+# CD filter, equalizer and tracker
+
+TRK_ONE = float(mimo.TRK_ONE)
+
+
+def cd_spectrum(old, new, table, scale):
+    """Overlap-save window of 96 old and 160 new interpolants, forward transform and CD table."""
+    return fwd256(np.concatenate([old[-cdc.OLD:], new]), scale) * table
+
+
+def equalize(x, y, weights, scale):
+    """Butterfly with weights (4, 256) in LSBs of 4096, fold 256 onto 192, inverse and keep 120."""
+    w = weights / 4096.0
+    kept = slice(mimo.KEEP_FIRST, mimo.KEEP_FIRST + mimo.SYMBOLS)
+    out = []
+    for u in (w[mimo.XX] * x + w[mimo.XY] * y, w[mimo.YX] * x + w[mimo.YY] * y):
+        folded = np.concatenate([u[0:64], u[64:128] + u[128:192], u[192:256]])
+        out.append(inv192(folded, scale)[kept])
+    return out
+
+
+def blind_error(z, qam16):
+    power = np.abs(z) ** 2
+    if qam16:
+        ring = np.where(power < mimo.RING_EDGES[0], mimo.RING_16QAM[0],
+                        np.where(power < mimo.RING_EDGES[1], mimo.RING_16QAM[1], mimo.RING_16QAM[2]))
+    else:
+        ring = mimo.RING_QPSK
+    d = (power - ring) / 256.0
+    return d, z * d / 1024.0
+
+
+class Mimo:
+    """rk_mimo in float: butterfly, fold, inverse, discard and the per-block tracker."""
+
+    def __init__(self, qam16, scale):
+        self.shadow = np.zeros((4, mimo.BINS), dtype=complex)
+        self.active = np.zeros((4, mimo.BINS), dtype=complex)
+        self.reset(qam16, scale)
+
+    def reset(self, qam16, scale):
+        self.override = True
+        self.qam16 = bool(qam16)
+        self.scale = scale
+        self.swaps = fixed.TagQueue()
+        self.acc = np.array([TRK_ONE, 0, 0, TRK_ONE], dtype=complex)
+        self.slots = np.zeros((mimo.EP_TRK, 4), dtype=complex)
+        self.powers = []
+        self.blocks = 0
+        self.eq_lock = False
+
+    def read_active(self):
+        if self.override:
+            weights = np.zeros((4, mimo.BINS), dtype=complex)
+            weights[mimo.XX] = mimo.ONE
+            weights[mimo.YY] = mimo.ONE
+            return weights
+        return self.active.copy()
+
+    def swap(self, tag, train=False):
+        self.swaps.add(tag, "train" if train else True)
+
+    def process(self, tag, x, y, freeze, trk_shift, eq_lock_thresh):
+        swap_value = self.swaps.take(tag)
+        if swap_value is not None:
+            self.active[...] = self.shadow
+            self.override = False
+        if swap_value == "train":
+            self.acc = np.array([TRK_ONE, 0, 0, TRK_ONE], dtype=complex)
+            self.slots[...] = 0
+
+        tx, ty = equalize(x, y, self.read_active(), self.scale)
+
+        # Apply the tracker with the update due at this block
+        slot = tag % mimo.EP_TRK
+        if not freeze:
+            self.acc = self.acc + self.slots[slot]
+        r = self.acc / 64.0
+        zx = (r[mimo.XX] * tx + r[mimo.XY] * ty) / 4096.0
+        zy = (r[mimo.YX] * tx + r[mimo.YY] * ty) / 4096.0
+
+        # Store the update for the block 16 later
+        dx, ex = blind_error(zx, self.qam16)
+        dy, ey = blind_error(zy, self.qam16)
+        gradient = np.array([np.sum(ex * np.conj(tx)), np.sum(ex * np.conj(ty)),
+                             np.sum(ey * np.conj(tx)), np.sum(ey * np.conj(ty))])
+        identity = np.array([TRK_ONE, 0, 0, TRK_ONE])
+        self.slots[slot] = -(gradient / 2.0 ** (int(trk_shift) + 10) + (self.acc - identity) / 4096.0)
+
+        # Judge the lock window
+        d = np.concatenate([dx, dy])
+        self.powers = (self.powers + [np.sum((d / 16.0) ** 2) / 256.0])[-mimo.LOCK_BLOCKS:]
+        self.blocks += 1
+        total = sum(self.powers)
+        if self.blocks < mimo.LOCK_BLOCKS:
+            self.eq_lock = False
+        elif total < mimo.LOCK_BLOCKS * eq_lock_thresh:
+            self.eq_lock = True
+        elif total >= 2 * mimo.LOCK_BLOCKS * eq_lock_thresh:
+            self.eq_lock = False
+        return {"t": (tx, ty), "z": (zx, zy), "r": r, "eq_lock": self.eq_lock}
+
+
+# Frequency-domain update
+
+
+def snapshot_gradient(x, y, zx, zy, r, qam16):
+    """Projected gradient (4, 256) of one snapshot, as upd.snapshot_gradient in float."""
+    _, ex = blind_error(zx, qam16)
+    _, ey = blind_error(zy, qam16)
+    xx, xy, yx, yy = mimo.XX, mimo.XY, mimo.YX, mimo.YY
+    back_x = np.conj(r[xx]) * ex + np.conj(r[yx]) * ey
+    back_y = np.conj(r[xy]) * ex + np.conj(r[yy]) * ey
+    spectra = []
+    for back in (back_x, back_y):
+        frame_values = np.zeros(mimo.INV_BINS, dtype=complex)
+        frame_values[upd.KEEP_FIRST:upd.KEEP_FIRST + mimo.SYMBOLS] = np.conj(back) / 4096.0
+        spectra.append(inv192(frame_values, upd.ERROR_SCALE))
+    m = upd.error_bin()
+    inputs = (x, y)
+    h = np.empty((4, mimo.BINS), dtype=complex)
+    for entry, (row, col) in enumerate(upd.ENTRY_ROWS):
+        h[entry] = spectra[row][m] * inputs[col] / 512.0
+    taps = fwd256(h, upd.TAP_SCALE)
+    kept = np.zeros_like(taps)
+    kept[:, upd.SPAN_LAGS] = np.conj(taps[:, upd.SPAN_LAGS])
+    return fwd256(kept, upd.SPAN_SCALE)
+
+
+class Upd:
+    """rk_upd in float, blind path: one snapshot in eight, shadow write and swap request."""
+
+    def __init__(self):
+        self.pending = []
+
+    def process(self, tag, x, y, zx, zy, r, freeze, qam16, mu_shift, active):
+        out = {"write": None, "swap_req": False}
+        for update in list(self.pending):
+            if tag == (update["tag"] + upd.WRITE_AFTER) & 0xFF:
+                if freeze:
+                    self.pending.remove(update)
+                    continue
+                out["write"] = active() - update["p"] / 2.0 ** update["mu"]
+                update["written"] = True
+            elif tag == (update["tag"] + upd.SWAP_REQ_AFTER) & 0xFF:
+                self.pending.remove(update)
+                if update.get("written") and not freeze:
+                    out["swap_req"] = True
+        if tag % upd.SNAPSHOT_EVERY == 0 and not freeze:
+            self.pending.append({"tag": tag, "p": snapshot_gradient(x, y, zx, zy, r, qam16), "mu": int(mu_shift)})
+        return out
+
+
+# Frame search and frequency
+
+DIFF = {pol: sync.DIFF[pol][0] + 1j * sync.DIFF[pol][1] for pol in ("x", "y")}
+REFS = {pol: sync.REFS[pol][0] + 1j * sync.REFS[pol][1] for pol in ("x", "y")}
+ANGLE_UNIT = 2.0 ** sync.ANGLE_W / TWO_PI
+
+
+def limit4(value):
+    """The 4-bit limiter of the frame search, without its rounding."""
+    return np.clip(value.real, -8, 7) + 1j * np.clip(value.imag, -8, 7)
+
+
+def angle(value):
+    return np.angle(value) * ANGLE_UNIT
+
+
+class Sync:
+    """rk_sync in float: limited differential correlation, two-detection lock, coarse and fine words."""
+
+    def __init__(self, thresh, miss_limit):
+        self.thresh = thresh
+        self.miss_limit = miss_limit
+        self.prev = {"x": 0j, "y": 0j}
+        self.q_hist = {pol: np.zeros(sync.TRAIN - 2, dtype=complex) for pol in ("x", "y")}
+        self.state = sync.SEARCH
+        self.x_tag = 0
+        self.x_idx = 0
+        self.misses = 0
+        self.pending = []
+        self.frame_lock = False
+        self.frame_sym = 0
+        self.frame_ref_tag = 0
+        self.freq_word = 0.0
+        self.fine_sum = 0j
+        self.fine_count = 0
+        self.fine_prev = None
+
+    def _search(self, data):
+        corr = {}
+        for out in ("x", "y"):
+            a = limit4(data[out] / 128.0)
+            q = limit4(a * np.conj(np.concatenate([[self.prev[out]], a[:-1]])) / 8.0)
+            self.prev[out] = a[-1]
+            stream = np.concatenate([self.q_hist[out], q])
+            self.q_hist[out] = stream[-(sync.TRAIN - 2):]
+            windows = np.lib.stride_tricks.sliding_window_view(stream, sync.TRAIN - 1)
+            for seq in ("x", "y"):
+                corr[out + seq] = windows @ np.conj(DIFF[seq][1:])
+
+        def magnitude(key):
+            return np.abs(corr[key].real) + np.abs(corr[key].imag)
+
+        matched = magnitude("xx") + magnitude("yy")
+        crossed = magnitude("xy") + magnitude("yx")
+        hits = np.flatnonzero((matched >= self.thresh) & (matched > crossed))
+        if hits.size == 0:
+            return None, None
+        index = int(hits[0])
+        return index, corr["xx"][index] + corr["yy"][index]
+
+    def _fine(self, tag, data):
+        if not self.frame_lock:
+            self.fine_prev = None
+            return None
+        block = (tag - self.frame_ref_tag) % sync.FRAME_BLOCKS
+        zs = {pol: data[pol][self.frame_sym] * np.conj(REFS[pol][block]) / 16.0 for pol in ("x", "y")}
+        if block == 0:
+            self.fine_sum = 0j
+            self.fine_count = 0
+        elif self.fine_prev is not None and self.fine_prev[0] == block - 1:
+            self.fine_sum += sum(zs[pol] * np.conj(self.fine_prev[1][pol]) for pol in ("x", "y"))
+            self.fine_count += 1
+        self.fine_prev = (block, zs)
+        if block == sync.FRAME_BLOCKS - 1 and self.fine_count == sync.FRAME_BLOCKS - 1:
+            phase = angle(self.fine_sum)
+            cycles = np.floor((120 * self.freq_word - 32 * phase) / 2.0 ** 23 + 0.5)
+            self.freq_word = (cycles * 2.0 ** 23 + 32 * phase) / 120.0
+            return self.freq_word, (tag + sync.FREQ_BLOCKS) & 0xFF
+        return None
+
+    def process(self, tag, x, y, restart, hold, thresh, miss_limit):
+        self.thresh, self.miss_limit = thresh, miss_limit
+        if restart or hold:
+            self.state = sync.SEARCH
+            self.frame_lock = False
+            self.pending = []
+            self.misses = 0
+        for entry in list(self.pending):
+            if entry[0] == tag:
+                self.frame_lock, self.frame_sym, self.frame_ref_tag = entry[1]
+                self.pending.remove(entry)
+        out = {"frame_lock": self.frame_lock, "frame_sym": self.frame_sym, "frame_ref_tag": self.frame_ref_tag}
+        data = {"x": x, "y": y}
+        freq = self._fine(tag, data)
+        index, peak = self._search(data)
+
+        # Step the lock state machine as the bit-exact model does
+        apply_tag = (tag + sync.APPLY_BLOCKS + 1) & 0xFF
+        if hold:
+            pass
+        elif self.state == sync.SEARCH:
+            if index is not None:
+                self.state = sync.CONFIRM
+                self.x_tag = (tag + sync.FRAME_BLOCKS) & 0xFF
+                self.x_idx = index
+        elif tag == self.x_tag:
+            match = index is not None and index == self.x_idx
+            if self.state == sync.CONFIRM:
+                if match:
+                    self.state = sync.LOCK
+                    self.misses = 0
+                    self.x_tag = (self.x_tag + sync.FRAME_BLOCKS) & 0xFF
+                    if index < sync.SYMBOLS - 1:
+                        position = (index + 1, (tag - 2) & 0xFF)
+                    else:
+                        position = (0, (tag - 1) & 0xFF)
+                    self.pending.append((apply_tag, (True,) + position))
+                    self.freq_word = 32 * angle(peak)
+                    freq = (self.freq_word, (tag + sync.FREQ_BLOCKS) & 0xFF)
+                elif index is not None:
+                    self.x_tag = (tag + sync.FRAME_BLOCKS) & 0xFF
+                    self.x_idx = index
+                else:
+                    self.state = sync.SEARCH
+            else:
+                self.x_tag = (self.x_tag + sync.FRAME_BLOCKS) & 0xFF
+                if match:
+                    self.misses = 0
+                else:
+                    self.misses += 1
+                    if self.misses >= max(1, self.miss_limit):
+                        self.state = sync.SEARCH
+                        self.misses = 0
+                        self.pending.append((apply_tag, (False, self.frame_sym, self.frame_ref_tag)))
+        out["freq"] = freq
+        return out
+
+
+# Carrier recovery
+
+COARSE_PHASES = np.exp(-1j * TWO_PI * (np.arange(cpr.COARSE) - 8) / 64)
+FINE_PHASES = np.exp(-1j * TWO_PI * (np.arange(cpr.FINE) - 4) / 512)
+
+
+def bps_distance(v, qam16):
+    """The BPS metric without its flooring: per-dimension distance over 4, limited to 31."""
+    def one(part):
+        a = np.abs(part)
+        qam = np.where(a < 128, np.abs(a - 64), np.abs(a - 192))
+        return np.minimum(np.where(qam16, qam, np.abs(a - 143)) / 4.0, 31.0)
+
+    return (one(v.real) ** 2 + one(v.imag) ** 2) / 8.0
+
+
+def bps_estimate(r, qam16, pad):
+    """Phase estimates in 2^-9 cycles on the 16 + 8 test phases, as cpr.estimate in float."""
+    u = r / 4.0
+    mode = np.broadcast_to(np.asarray(qam16, dtype=bool), u.shape)
+    v = u[None, :] * COARSE_PHASES[:, None]
+    coarse_metric = np.where(pad[None, :], 0.0, bps_distance(v, mode[None, :]))
+    best_c = np.argmin(cpr.window_sum(coarse_metric), axis=0)
+    centre = np.arange(best_c.size) + cpr.HALF
+    uc = v[best_c, centre]
+    g = uc[None, :] * FINE_PHASES[:, None]
+    best_f = np.argmin(cpr.window_sum(bps_distance(g, mode[None, cpr.HALF:-cpr.HALF])), axis=0)
+    return 8 * best_c[cpr.HALF:-cpr.HALF] + best_f - 68
+
+
+class CprPolarization:
+    def __init__(self):
+        self.tail = np.zeros(cpr.REACH, dtype=complex)
+        self.tail_mode = np.zeros(cpr.REACH, dtype=bool)
+        self.tail_pad = np.ones(cpr.REACH, dtype=bool)
+        self.p_last = 0
+        self.k_last = 0
+        self.offset = 0
+        self.pending = None
+        self.group_sum = 0j
+        self.group_count = 0
+        self.group_valid = False
+        self.unclean_until = None
+
+
+class Cpr:
+    """rk_cpr in float: derotation, BPS over 33 symbols, prefix unwrap and pilot slip correction."""
+
+    def __init__(self, qam16, slip_blocks_log2):
+        self.qam16 = bool(qam16)
+        self.slip_blocks_log2 = slip_blocks_log2
+        self.word = 0.0
+        self.base = 0.0
+        self.freq_pending = None
+        self.pol = {"x": CprPolarization(), "y": CprPolarization()}
+        self.held = None
+
+    def set_freq(self, word, tag):
+        self.freq_pending = (word, tag)
+
+    def process(self, tag, x, y, frame_lock, frame_sym, frame_ref_tag):
+        if self.freq_pending is not None and tag == self.freq_pending[1]:
+            self.word = self.freq_pending[0]
+            self.freq_pending = None
+        theta = self.base + np.arange(cpr.SYMBOLS) * self.word
+        self.base = (self.base + cpr.SYMBOLS * self.word) % 2.0 ** cpr.PHASE_W
+        turn = np.exp(-1j * TWO_PI * theta / 2.0 ** cpr.PHASE_W)
+        block = {"tag": tag, "frame": (bool(frame_lock), int(frame_sym), int(frame_ref_tag) & 0xFF),
+                 "x": x * turn, "y": y * turn}
+        block["mode"] = self.qam16 & ~cpr.known_symbols(tag, *block["frame"])
+        out = None
+        if self.held is not None:
+            out = self._finish(self.held, block)
+        self.held = block
+        return out
+
+    def _finish(self, block, following):
+        tag = block["tag"]
+        lock, frame_sym, ref_tag = block["frame"]
+        out = {"tag": tag, "frame_lock": lock, "frame_sym": frame_sym, "frame_ref_tag": ref_tag}
+        for name, state in self.pol.items():
+            r = block[name]
+            stretch = np.concatenate([state.tail, r, following[name][:cpr.REACH]])
+            modes = np.concatenate([state.tail_mode, block["mode"], following["mode"][:cpr.REACH]])
+            pad = np.concatenate([state.tail_pad, np.zeros(cpr.SYMBOLS + cpr.REACH, dtype=bool)])
+            p = bps_estimate(stretch, modes, pad)
+            state.tail = r[-cpr.REACH:]
+            state.tail_mode = block["mode"][-cpr.REACH:]
+            state.tail_pad = np.zeros(cpr.REACH, dtype=bool)
+            if state.pending is not None and state.pending[0] == tag:
+                state.offset = state.pending[1]
+                state.pending = None
+
+            # Unwrap and correct
+            delta = np.diff(np.concatenate([[state.p_last], p]))
+            step = np.where(delta < -64, 1, np.where(delta > 64, -1, 0))
+            k = (state.k_last + np.cumsum(step)) % 4
+            state.p_last, state.k_last = int(p[-1]), int(k[-1])
+            q = (k + state.offset) % 4
+            symbols = r * np.exp(-1j * TWO_PI * p / 512) * (-1j) ** q
+            out[name] = symbols
+            out["slip_" + name] = self._slip(state, name, tag, lock, frame_sym, ref_tag, symbols)
+        return out
+
+    def _slip(self, state, name, tag, lock, frame_sym, ref_tag, symbols):
+        if not lock:
+            state.group_valid = False
+            return 0
+        size = 1 << min(max(int(self.slip_blocks_log2), 1), 7)
+        block = (tag - ref_tag) % sync.FRAME_BLOCKS
+        clean = state.unclean_until is None or tag == state.unclean_until
+        if clean:
+            state.unclean_until = None
+        z = symbols[frame_sym] * np.conj(REFS[name][block])
+        if block % size == 0:
+            state.group_sum = 0j
+            state.group_count = 0
+            state.group_valid = True
+        if not clean:
+            state.group_valid = False
+        state.group_sum += z
+        state.group_count += 1
+        if block % size != size - 1 or not state.group_valid or state.group_count != size:
+            return 0
+        slip = cpr.slip_quadrant(state.group_sum.real, state.group_sum.imag)
+        if slip:
+            effect = (tag + cpr.EP_SLIP) & 0xFF
+            state.pending = (effect, (state.offset + slip) % 4)
+            state.unclean_until = effect
+        return slip
+
+
+def llr(symbols, noise_scale, qam16):
+    """Max-log LLRs (..., 4) without rounding or saturation, in the units of demap.llr."""
+    scale = noise_scale if qam16 else 572 * noise_scale / 256.0
+    out = np.zeros(symbols.shape + (4,))
+    for column, part in enumerate((symbols.real, symbols.imag)):
+        if qam16:
+            sign = np.where(part > 512, 2 * part - 512, np.where(part < -512, 2 * part + 512, part))
+            out[..., column + 2] = (512 - np.abs(part)) * scale / 32768.0
+        else:
+            sign = part
+        out[..., column] = sign * scale / 32768.0
+    return out
+
+
+class Chain:
+    """Whole receiver in float, block by block, with the schedule of chain.Chain.
+
+    Takes the ADC codes of the four lanes and the CD table (re, im in LSBs of 4096) and
+    returns per-block records: ``llr`` (dicts with ``llr_x``, ``llr_y``, ``sof``, ``sof_pos``),
+    ``status`` (frame and equalizer lock, slips) and, when ``record`` names it, ``mimo`` (tracker
+    outputs). Tagged commands and the H path are not
+    modelled: the table is in use from block 0 and adaptation is blind.
+    """
+
+    def __init__(self, cd_table, cfg=None):
+        self.cfg = dict(chain.DEFAULT_CFG)
+        if cfg:
+            self.cfg.update(cfg)
+        cfg = self.cfg
+        self.table = (np.asarray(cd_table[0]) + 1j * np.asarray(cd_table[1])) / 4096.0
+        self.ingest = Ingest(chain.ingest_cfg(cfg))
+        self.tr = Tr(chain.tr_cfg(cfg))
+        self.mimo = Mimo(cfg["mode_qam16"], cfg["fft_scale_mimo_inv"])
+        self.upd = Upd()
+        self.sync = Sync(cfg["sync_cfg_thresh"], cfg["sync_cfg_miss_limit"])
+        self.cpr = Cpr(cfg["mode_qam16"], cfg["cpr_cfg_slip_blocks_log2"])
+        self.previous = None
+        self.los = False
+
+    def _block(self, block, records):
+        cfg = self.cfg
+        tag = block["tag"]
+        qam16 = bool(cfg["mode_qam16"])
+        status = {"tag": tag, "stuff_event": block["stuff"], "tr_slip_event": block["slip"], "los": self.los}
+
+        # Overlap-save window, forward transform and CD coefficients
+        spectra = []
+        for pol in ("x", "y"):
+            old = np.zeros(cdc.OLD, dtype=complex) if self.previous is None else self.previous[pol]
+            spectra.append(cd_spectrum(old, block[pol], self.table, cfg["fft_scale_cd_fwd"]))
+        self.previous = {"x": block["x"], "y": block["y"]}
+        x, y = spectra
+        self.tr.feedback(tag, x, y, hold=self.los)
+
+        # Equalize, track and adapt
+        freeze = bool(cfg["ctrl_upd_freeze"]) or self.los
+        eq = self.mimo.process(tag, x, y, freeze, cfg["upd_cfg_trk_shift"], cfg["upd_cfg_eq_lock_thresh"])
+        status["eq_lock"] = eq["eq_lock"]
+        zx, zy = eq["z"]
+        if "mimo" in records:
+            records["mimo"].append({"x": zx, "y": zy})
+        adapt = self.upd.process(tag, x, y, zx, zy, eq["r"], freeze, qam16, cfg["upd_cfg_mu_shift"],
+                                 self.mimo.read_active)
+        if adapt["write"] is not None:
+            self.mimo.shadow[...] = adapt["write"]
+        if adapt["swap_req"] and not self.mimo.swaps.pending():
+            self.mimo.swap((tag + 1) & 0xFF)
+
+        # Find the frame, derotate and demap
+        found = self.sync.process(tag, zx, zy, restart=False, hold=self.los, thresh=cfg["sync_cfg_thresh"],
+                                  miss_limit=cfg["sync_cfg_miss_limit"])
+        status["frame_lock"] = found["frame_lock"]
+        if found["freq"] is not None:
+            self.cpr.set_freq(*found["freq"])
+        corrected = self.cpr.process(tag, zx, zy, found["frame_lock"], found["frame_sym"], found["frame_ref_tag"])
+        records["status"].append(status)
+        if corrected is None:
+            return
+        records["status"][-2]["cycle_slip"] = int(corrected["slip_x"] != 0) + int(corrected["slip_y"] != 0)
+        sof, position = demap.block_sof(corrected["tag"], corrected["frame_lock"], corrected["frame_sym"],
+                                        corrected["frame_ref_tag"])
+        records["llr"].append({"tag": corrected["tag"], "sof": sof, "sof_pos": position, "qam16": qam16,
+                               "llr_x": llr(corrected["x"], cfg["noise_scale_value"], qam16),
+                               "llr_y": llr(corrected["y"], cfg["noise_scale_value"], qam16)})
+
+    def run(self, xi, xq, yi, yq, record=("llr", "status")):
+        lanes = [np.asarray(v) for v in (xi, xq, yi, yq)]
+        records = {name: [] for name in set(record) | {"llr", "status"}}
+        for start in range(0, lanes[0].size - ingest.GROUP + 1, ingest.GROUP):
+            group = self.ingest.process(*(lane[start:start + ingest.GROUP] for lane in lanes))
+            self.los = group["los_status"]
+            self.tr.push(group["x"], group["y"])
+            while True:
+                block = self.tr.next_block()
+                if block is None:
+                    break
+                self._block(block, records)
+        return records

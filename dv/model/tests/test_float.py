@@ -1,0 +1,110 @@
+"""Floating-point model tests"""
+import sys
+from dataclasses import replace
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+import rk_channel as channel  # noqa: E402
+import rk_float  # noqa: E402
+import rk_ideal  # noqa: E402
+from rk_model import chain, fft, tr  # noqa: E402
+
+MEMORY = 80.0
+
+# Error per kept symbol position against the direct reference, dB under the signal RMS:
+# the worst position and the mean over all positions
+FOLD_BOUND_DB = (-24.0, -42.0)
+
+# Largest difference of a float interpolant from the bit-exact one, in output LSBs
+KERNEL_TOLERANCE_LSB = 2.0
+
+# Tracker outputs of the float and bit-exact chains, dB under the signal power
+TRACKER_BOUND_DB = -30.0
+
+
+def float_equalizer_error(keep_first=36):
+    """Float CD filter and equalizer (identity weights) against linear convolution and resampling."""
+    config = channel.ChannelConfig(symbols=40 * 120, cd_memory=MEMORY, pulse="rrc", quantize=False, seed=5)
+    out = channel.generate(config)
+    stream = rk_ideal.interpolants(out.field, config.adc_rate, config.baud, 0.0)
+    blocks = stream.shape[-1] // 160
+    table = channel.cd_response(MEMORY, pulse="rrc")
+    weights = np.zeros((4, 256), dtype=complex)
+    weights[0] = weights[3] = 4096.0
+    previous = np.zeros((2, 160), dtype=complex)
+    seen = []
+    for block in range(blocks):
+        new = stream[:, block * 160:(block + 1) * 160]
+        x, y = (rk_float.cd_spectrum(previous[pol], new[pol], table, fft.DEFAULT_SCALE) for pol in range(2))
+        seen.append(rk_float.equalize(x, y, weights, fft.DEFAULT_SCALE))
+        previous = new
+    seen = np.array(seen).transpose(1, 0, 2)
+    reference = rk_ideal.direct_reference(stream[:, :blocks * 160], MEMORY, pulse="rrc")
+
+    # Compare interior blocks, after one complex gain for the transform scaling
+    block = np.arange(2, blocks - 2)[:, None]
+    position = np.arange(120)[None, :]
+    seen = seen[:, 2:blocks - 2, :]
+    expected = reference[:, 120 * block - 72 + keep_first + position]
+    gain = np.vdot(seen.ravel(), expected.ravel()) / np.vdot(seen.ravel(), seen.ravel())
+    rms = np.sqrt(np.mean(np.abs(expected) ** 2))
+    return np.abs(gain * seen - expected) / rms
+
+
+def test_equalizer_against_direct_reference():
+    error = float_equalizer_error()
+    worst_db = 20 * np.log10(error.max(axis=(0, 1)))
+    mean_db = 10 * np.log10(np.mean(error ** 2))
+    print(f"float equalizer: worst kept position {worst_db.max():.1f} dB at symbol {worst_db.argmax()}, "
+          f"mean {mean_db:.1f} dB")
+    assert worst_db.max() < FOLD_BOUND_DB[0]
+    assert mean_db < FOLD_BOUND_DB[1]
+
+
+def test_kernel_follows_the_bit_exact_interpolator():
+    rng = np.random.default_rng(8)
+    stream = rng.integers(-400, 400, 600)
+    p = rng.integers(20, 560, 500)
+    mu = rng.integers(0, 1024, 500)
+    exact = tr.interpolate(stream, p, mu)
+    floating = rk_float.interpolate(stream.astype(complex), p, mu / 1024.0).real
+    print(f"kernel: {rk_float.KERNEL.shape[1]} taps from offset {rk_float.KERNEL_FIRST}, "
+          f"largest difference {np.abs(exact - floating).max():.2f} LSB")
+    assert np.abs(exact - floating).max() < KERNEL_TOLERANCE_LSB
+
+
+@pytest.mark.parametrize("modulation, esn0_db", [("qpsk", 9.0), ("16qam", 16.0)])
+def test_float_chain_follows_the_bit_exact_chain(modulation, esn0_db):
+    config = channel.ChannelConfig(modulation=modulation, symbols=4 * channel.FRAME_SYMBOLS, esn0_db=esn0_db,
+                                   cd_memory=MEMORY, pulse="rrc", frame_offset=5000, seed=21)
+    out = channel.generate(config)
+    table = channel.cd_table(MEMORY, pulse="rrc")
+    qam16 = int(modulation == "16qam")
+    cfg = {"mode_qam16": qam16, "noise_scale_value": 0x100}
+    zeros = np.zeros(256, dtype=np.int64)
+    exact = chain.Chain(cfg=cfg, cd_bank0=(zeros, zeros), cd_bank1=table, record=("mimo", "status")).run(
+        *out.adc, events=[dict(at=0, kind="commit", tag=0, values={}), dict(at=0, kind="cd_swap", tag=0)])
+    floating = rk_float.Chain(table, cfg).run(*out.adc, record=("mimo",))
+
+    # Same locks and timing events
+    for name in ("frame_lock", "eq_lock"):
+        first = [next((i for i, s in enumerate(records["status"]) if s[name]), None) for records in (exact, floating)]
+        print(f"{modulation}: first {name} exact {first[0]}, float {first[1]}")
+        assert first[0] is not None and first[1] is not None and abs(first[0] - first[1]) <= 8
+    stuffs = [sum(s["stuff_event"] for s in records["status"]) for records in (exact, floating)]
+    assert abs(stuffs[0] - stuffs[1]) <= 2
+
+    # Tracker outputs of the second half differ by the fixed-point noise only. The decisions are not
+    # compared, because a cycle slip that one model takes and the other does not turns every later bit.
+    half = len(floating["mimo"]) // 2
+    for pol in ("x", "y"):
+        bits = np.concatenate([block[pol + "_re"] + 1j * block[pol + "_im"] for block in exact["mimo"][half:]])
+        values = np.concatenate([block[pol] for block in floating["mimo"][half:]])
+        error_db = 10 * np.log10(np.mean(np.abs(bits - values) ** 2) / np.mean(np.abs(values) ** 2))
+        print(f"{modulation}: tracker output {pol} differs by {error_db:.1f} dB")
+        assert error_db < TRACKER_BOUND_DB
