@@ -10,7 +10,7 @@ export TMPDIR ?= /tmp
 JOBS ?= 4
 export JOBS
 
-.PHONY: all lint test elab model-test full synth pnr mutants regs clean
+.PHONY: all lint test elab model-test full ber synth pnr mutants regs clean
 
 all: lint test elab
 
@@ -49,6 +49,13 @@ full:
 	@rm -f $(BUILD)/results.txt
 	@bash scripts/run_list.sh full
 	@bash scripts/summary.sh $(BUILD)/results.txt dv/known_issues.txt
+
+# BER points of the full group, then the implementation loss and tracking penalty from them
+ber:
+	@mkdir -p $(BUILD)
+	@awk '$$1 == "full" && $$5 ~ /^ber_/ {print $$2, $$3, $$4, $$5}' dv/tests.txt | \
+	  xargs -P $(JOBS) -L 1 bash scripts/run_test.sh
+	@python3 dv/top/ber.py --build $(BUILD)
 
 # One unit or top-level test in both builds, for example make unit-fft
 unit-%:

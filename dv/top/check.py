@@ -17,10 +17,26 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 import gen  # noqa: E402
 import rk_ber  # noqa: E402
 import rk_channel as channel  # noqa: E402
+import rk_float  # noqa: E402
 import rk_ideal  # noqa: E402
 
 MAX_REPORTS = 10
 COMMAND = re.compile(r"command (\w+) segment (\d+) tags ([0-9a-f]{6}) block (\d+) seen (\d+) at (\d+)")
+LIMIT = re.compile(r"compare limit segment (\d+) block (\d+)")
+ACQUISITION = re.compile(r"acquisition segment (\d+) lanes (\d+) frame_lock (cycle \d+|never) eq_lock (cycle \d+|never)")
+LOS = re.compile(r"los segment (\d+) start (cycle \d+|never) end (cycle \d+|never) "
+                 r"frame_relock (cycle \d+|never) eq_relock (cycle \d+|never)")
+
+# Acquisition target in blocks, and the full-width pipeline latency from the ADC to the lock outputs
+# that the reduced build compresses to a few blocks, so it is added to every reduced-build count
+ACQUISITION_BLOCKS = 4 * channel.FRAME_BLOCKS
+FULL_WIDTH_LATENCY_BLOCKS = 65
+
+# Bound on the equalizer response error against the channel, dB under the response power. At 2 GHz the
+# identity weights leave -21.5 dB and the per-bin inverse of the true response reaches -29.8 dB.
+RESPONSE_BOUND_DB = -25.0
+# A polarization that leaves on the other output has a BER near one half
+POLARIZATION_BER_LIMIT = 0.25
 
 
 def read_dump(path, block_beats):
@@ -189,6 +205,158 @@ def command_events(match, plan, cd_re, cd_im):
     raise SystemExit(f"unknown command {name} in events.txt")
 
 
+def to_blocks(field, lanes):
+    """Blocks of 160 ADC samples per lane in a 'cycle N' field, None for 'never'."""
+    if field == "never":
+        return None
+    return int(field.split()[1]) * lanes / 160.0
+
+
+def lock_line(name, blocks, since):
+    if blocks is None:
+        print(f"{name}: not reached {since}, target {ACQUISITION_BLOCKS} blocks")
+        return False
+    total = blocks + FULL_WIDTH_LATENCY_BLOCKS
+    met = total <= ACQUISITION_BLOCKS
+    print(f"{name}: {blocks:.1f} blocks {since}, {total:.1f} blocks ({total / channel.FRAME_BLOCKS:.2f} frames) "
+          f"with the full-width latency of {FULL_WIDTH_LATENCY_BLOCKS} added, target {ACQUISITION_BLOCKS} "
+          + ("met" if met else "MISSED"), flush=True)
+    return met
+
+
+def report_acquisition(lines, plan, out_dir):
+    """Blocks from the datapath enable (or the end of loss of signal) to frame and equalizer lock."""
+    text = "\n".join(lines)
+    matches = ACQUISITION.findall(text)
+    if not matches:
+        print("acquisition: events.txt lacks the acquisition line")
+        return False
+    segment, lanes, frame_lock, eq_lock = matches[-1]
+    lanes = int(lanes)
+    ok = True
+    model = out_dir / "model_lock.txt"
+    if model.exists():
+        print("model, from ADC sample 0 of the first segment: " + ", ".join(
+            line.replace("_", " ") for line in model.read_text().split("\n") if line.strip()) + " (blocks)")
+    since = f"from the datapath enable of segment {segment}"
+    ok &= lock_line("frame lock", to_blocks(frame_lock, lanes), since)
+    ok &= lock_line("equalizer lock", to_blocks(eq_lock, lanes), since)
+    config = gen.case_channel(plan["case"])
+    if config.los:
+        found = LOS.findall(text)
+        if not found:
+            print("loss of signal: the channel has a stretch but st_los never rose")
+            return False
+        _, start, end, frame_relock, eq_relock = found[-1]
+        start_blocks, end_blocks = to_blocks(start, lanes), to_blocks(end, lanes)
+        print(f"loss of signal: st_los from block {start_blocks} to block {end_blocks} of the segment")
+        if end_blocks is None:
+            print("loss of signal: st_los never fell")
+            return False
+        since = "after st_los fell"
+        for name, field in (("frame relock", frame_relock), ("equalizer relock", eq_relock)):
+            blocks = to_blocks(field, lanes)
+            ok &= lock_line(name, None if blocks is None else blocks - end_blocks, since)
+    return ok
+
+
+def polarization_ber(blocks, tx, config):
+    """BER of each output against its own polarization, on the alignment that hardware_ber picks."""
+    starts = [index * 120 + block["sof_pos"] for index, block in enumerate(blocks) if block["sof"]]
+    if not starts:
+        return None
+    width = channel.bits_per_symbol(config.modulation)
+    llrs = hardware_llrs(blocks, config.modulation == "16qam")
+    stream = np.arange(llrs.shape[1])
+    best = None
+    for frame_start in np.flatnonzero(tx.frame_index == 0):
+        index = stream - starts[0] + frame_start
+        valid = (stream >= starts[0]) & (index >= 0) & (index < tx.bits.shape[1])
+        valid &= tx.payload[np.clip(index, 0, tx.payload.size - 1)]
+        if not valid.any():
+            continue
+        sent = tx.bits[:, index[valid], :width].astype(bool)
+        wrong = (sent != (llrs[:, valid] < 0)).reshape(2, -1).mean(axis=1)
+        if best is None or wrong.sum() < best.sum():
+            best = wrong
+    return best
+
+
+def check_polarizations(blocks, out, config):
+    tx = load_channel(out, config)
+    rates = polarization_ber(blocks, tx, config)
+    if rates is None:
+        print("polarizations: no frame start in the LLR stream")
+        return False
+    ok = bool(np.all(rates < POLARIZATION_BER_LIMIT))
+    print(f"polarizations: BER X on X {rates[0]:.3e}, Y on Y {rates[1]:.3e}, limit {POLARIZATION_BER_LIMIT} "
+          + ("met" if ok else "MISSED (an output carries the other polarization)"), flush=True)
+    return ok
+
+
+def read_weights(path):
+    """Active weights (256, 2, 2) from the W_DATA reads of the testbench, entries xx xy yx yy."""
+    weights = np.zeros((256, 2, 2), dtype=complex)
+    seen = np.zeros((4, 256), dtype=bool)
+    for line in path.read_text().split("\n"):
+        if not line.strip():
+            continue
+        entry, index, word = line.split()
+        entry, index, word = int(entry), int(index), int(word, 16)
+        re_part = ((word & 0x3FFF) ^ 0x2000) - 0x2000
+        im_part = (((word >> 16) & 0x3FFF) ^ 0x2000) - 0x2000
+        weights[index, entry // 2, entry % 2] = (re_part + 1j * im_part) / 4096.0
+        seen[entry, index] = True
+    if not seen.all():
+        raise SystemExit(f"{path.name}: {np.count_nonzero(~seen)} weights missing")
+    return weights
+
+
+def response_error(weights, config):
+    """Error of the folded equalizer response against a common 2x2 matrix and delay, dB under its power.
+
+    The equalized response of an output bin is the sum over its fold pair of W(k) Hcd(k) H(k), with H the
+    channel generator's true response and Hcd the CD table. The timing loop and the tracker may hold any
+    delay and any unitary matrix, so both are fitted before the error is taken. Only output bins whose
+    channel power is within 10 dB of the peak count.
+    """
+    bins = np.fft.fftfreq(256, 1.0 / 256)
+    table_re, table_im = channel.cd_table(config.cd_memory, rolloff=config.rolloff, pulse=config.pulse)
+    table = (table_re + 1j * table_im) / 4096.0
+    combined = weights @ (table[:, None, None] * channel.true_response(config, bins))
+    output = np.fft.fftfreq(192, 1.0 / 192).astype(int)
+    folded = np.zeros((192, 2, 2), dtype=complex)
+    power = np.zeros(192)
+    for index, k in enumerate(bins.astype(int)):
+        target = int(np.flatnonzero(output == ((k + 96) % 192) - 96)[0])
+        folded[target] += combined[index]
+        power[target] += np.sum(np.abs(channel.true_response(config, [k])[0]) ** 2)
+    usable = power > power.max() / 10
+    best = None
+    for delay in np.arange(-8.0, 8.0, 0.05):
+        phase = np.exp(-2j * np.pi * output * delay / 192)
+        aligned = folded[usable] * phase[usable, None, None]
+        matrix = aligned.mean(axis=0)
+        error = np.mean(np.sum(np.abs(aligned - matrix) ** 2, axis=(1, 2))) / np.sum(np.abs(matrix) ** 2)
+        if best is None or error < best[0]:
+            best = (error, delay, matrix)
+    error, delay, matrix = best
+    return 10 * np.log10(error), delay, matrix, int(np.count_nonzero(usable))
+
+
+def check_response(out, config):
+    path = out / "weights.txt"
+    if not path.exists():
+        print("response: weights.txt is missing")
+        return False
+    error_db, delay, matrix, count = response_error(read_weights(path), config)
+    ok = error_db < RESPONSE_BOUND_DB
+    print(f"response at {config.freq_offset / 1e9:g} GHz: error {error_db:.1f} dB over {count} output bins after "
+          f"a delay of {delay:.2f} symbols and the matrix {np.round(matrix, 3).tolist()}, bound {RESPONSE_BOUND_DB} dB "
+          + ("met" if ok else "MISSED"), flush=True)
+    return ok
+
+
 def config_switches(plan):
     return gen.CASES[plan["case"]].get("channel", {}).get("switch_symbol") is not None
 
@@ -230,33 +398,52 @@ def hardware_ber(blocks, tx, config):
     return best
 
 
-def report_ber(out, blocks, plan, config):
+def load_channel(out, config):
     data = np.load(out / "channel.npz")
-    tx = channel.ChannelOutput(config=config, adc=data["adc"], field=None, symbols=None, bits=data["bits"],
-                               payload=data["payload"], frame_index=data["frame_index"], scale=1.0, clipped=0)
+    return channel.ChannelOutput(config=config, adc=data["adc"], field=None, symbols=None, bits=data["bits"],
+                                 payload=data["payload"], frame_index=data["frame_index"], scale=1.0, clipped=0)
+
+
+def float_ber(tx, plan, config):
+    """Payload BER of the floating-point model on the same ADC codes, counted as for the hardware."""
+    table = channel.cd_table(config.cd_memory, rolloff=config.rolloff, pulse=config.pulse)
+    cfg = {"mode_qam16": plan["qam16"], "noise_scale_value": plan["noise_scale"]}
+    records = rk_float.Chain(table, cfg).run(*tx.adc)
+    return hardware_ber(records["llr"], tx, config)
+
+
+def report_ber(out, blocks, plan, config):
+    tx = load_channel(out, config)
     theory = float(rk_ber.theory(config.modulation, config.esn0_db))
     print(f"theory {config.modulation} at Es/N0 {config.esn0_db} dB: BER {theory:.3e}", flush=True)
 
-    result = rk_ideal.receive(tx.adc, config)
-    errors, total = rk_ideal.payload_ber(result, tx, skip=2 * channel.FRAME_SYMBOLS)
-    float_ber = errors / total
-    print(f"float model: BER {float_ber:.3e} ({errors}/{total}), penalty "
-          f"{rk_ber.penalty_db(config.modulation, float_ber, config.esn0_db):.2f} dB against theory", flush=True)
+    # Floating-point model of the same algorithms, and the idealized receiver
+    reference = float_ber(tx, plan, config)
+    float_rate = reference[0] / reference[1] if reference else float("nan")
+    if reference:
+        print(f"float model: BER {float_rate:.3e} ({reference[0]:g}/{reference[1]}), penalty "
+              f"{rk_ber.penalty_db(config.modulation, float_rate, config.esn0_db):.2f} dB against theory", flush=True)
+    else:
+        print("float model: no frame start, BER not measured", flush=True)
+    ideal = rk_ideal.receive(tx.adc, config)
+    errors, total = rk_ideal.payload_ber(ideal, tx, skip=2 * channel.FRAME_SYMBOLS)
+    print(f"idealized receiver: BER {errors / total:.3e} ({errors}/{total})", flush=True)
 
     measured = hardware_ber(blocks, tx, config)
     if measured is None:
         print("hardware: no frame start in the LLR stream, BER not measured")
-        return
+        return None
     errors, total = measured
     ber = errors / total if total else float("nan")
     penalty = rk_ber.penalty_db(config.modulation, ber, config.esn0_db)
-    float_penalty = rk_ber.penalty_db(config.modulation, float_ber, config.esn0_db)
+    float_penalty = rk_ber.penalty_db(config.modulation, float_rate, config.esn0_db)
     print(f"hardware: BER {ber:.3e} ({errors:g}/{total}), penalty {penalty:.2f} dB against theory, "
           f"{penalty - float_penalty:.2f} dB against the float model")
+    return errors, total
 
 
 # Segments of each case: a reset in the run starts a second one
-SEGMENTS = {"rst_mid": 2, "dprst_mid": 2}
+SEGMENTS = {"rst_mid": 2, "dprst_mid": 2, "pdl_dprst": 2}
 
 
 def run_time(out):
@@ -322,8 +509,13 @@ def main():
     data = np.load(out / "channel.npz")
     cd_re, cd_im = channel.cd_table(config.cd_memory, rolloff=config.rolloff, pulse=config.pulse)
     controls = gen.bring_up_controls(plan, cd_re, cd_im)
+    limits = {int(segment): int(block) for segment, block in LIMIT.findall("\n".join(lines))}
     for segment in range(count):
         seen = beats.get(segment, [])
+        if segment in limits:
+            print(f"segment {segment}: compared up to block {limits[segment]}, where adaptation was frozen "
+                  f"for the weight read", flush=True)
+            seen = seen[:limits[segment] * args.block_beats]
         matches = [match for match in commands if int(match.group(2)) == segment]
         label = f"segment {segment}"
         want = generated
@@ -358,7 +550,29 @@ def main():
     if last is None or not segments[last]:
         print("no LLR block was dumped")
         return 1
-    if config.switch_symbol is None:
+    entry = gen.CASES[args.case]
+    if entry.get("acquire"):
+        locked = report_acquisition(lines, plan, out)
+        separate = check_polarizations(segments[last], out, config)
+        if entry["acquire"] == 1:
+            ok &= locked and separate
+    if entry.get("weights"):
+        ok &= check_response(out, config)
+    if entry.get("ber"):
+        # Count the BER point on the hardware alone; ber.py adds the floating-point model
+        measured = hardware_ber(segments[last], load_channel(out, config), config)
+        if measured is None:
+            print("BER point: no frame start in the LLR stream")
+            ok = False
+        else:
+            errors, total = measured
+            (out / "ber.txt").write_text(f"{config.modulation} {config.esn0_db} {config.rotation_rate:g} "
+                                         f"{errors:g} {total}\n")
+            enough = errors >= gen.BER_ERRORS
+            print(f"BER point: {errors:g} errors in {total} bits at Es/N0 {config.esn0_db} dB, "
+                  f"{gen.BER_ERRORS} needed " + ("" if enough else "MISSED"), flush=True)
+            ok &= enough
+    elif config.switch_symbol is None:
         report_ber(out, segments[last], plan, config)
     else:
         print("BER not measured: the modulation changes within the run")

@@ -11,6 +11,7 @@ import numpy as np
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
+import rk_ber  # noqa: E402
 import rk_channel as channel  # noqa: E402
 
 FRAME = channel.FRAME_BLOCKS
@@ -43,9 +44,104 @@ CASES = {
                         blocks=6 * FRAME, qam16=0, stuff_on_training=1),
 }
 
+# LLR symbol of a channel symbol in the AWGN cases, from the bit-exact model (timing stuffs move it by one or two)
+LLR_DELAY = 44
+
+# Symbols of the first real training in the acquisition cases, as (block, position) at the LLR output.
+# The previous training passes at block 76, just before the timing preset takes effect at block 80.
+ACQ_BLOCK = 204
+
+# Reference Es/N0 in dB: the pre-FEC BER of the closed form is 1e-2
+REFERENCE_BER = 1e-2
+REFERENCE_ESN0 = {name: round(rk_ber.required_esn0(name, REFERENCE_BER), 2) for name in ("qpsk", "16qam")}
+
+# Target conditions: dispersion, combined linewidth, carrier offset and rotation
+TARGET = dict(cd_memory=80.0, linewidth=200e3, freq_offset=2e9, rotation_rate=1e6)
+
+# Bit errors per BER point and the Es/N0 steps around the reference
+BER_ERRORS = 5000
+BER_STEPS_DB = {"a": -0.5, "b": 0.0, "c": 0.5}
+
+
+def frame_offset_at(block, position):
+    """Frame offset that puts a training start at LLR symbol position of the given block."""
+    first = block * channel.BLOCK_SYMBOLS + position - LLR_DELAY
+    return (-first) % channel.FRAME_SYMBOLS
+
+
+def acquisition(modulation, seed, position, **extra):
+    esn0 = REFERENCE_ESN0[modulation]
+    entry = dict(channel=dict(modulation=modulation, esn0_db=esn0, seed=seed,
+                              frame_offset=frame_offset_at(ACQ_BLOCK, position), **TARGET),
+                 blocks=6 * FRAME, hest=1, acquire=1, lock=0)
+    if modulation == "qpsk":
+        entry["qam16"] = 0
+    for key in ("blocks", "flow", "event_block", "freeze", "weights", "acquire"):
+        if key in extra:
+            entry[key] = extra.pop(key)
+    entry["channel"].update(extra)
+    return entry
+
+
+def ber_case(modulation, step, rotation=True):
+    """BER point: enough payload blocks after four frames of acquisition for BER_ERRORS at theory.
+
+    Adaptation stays blind, so the floating-point model runs the same path.
+    """
+    esn0 = round(REFERENCE_ESN0[modulation] + BER_STEPS_DB[step], 2)
+    bits = channel.bits_per_symbol(modulation) * 2 * channel.BLOCK_SYMBOLS
+    blocks = int(np.ceil(BER_ERRORS / (float(rk_ber.theory(modulation, esn0)) * bits) / FRAME)) * FRAME
+    conditions = dict(TARGET)
+    if not rotation:
+        conditions["rotation_rate"] = 0.0
+    entry = dict(channel=dict(modulation=modulation, esn0_db=esn0, seed=31, frame_offset=frame_offset_at(ACQ_BLOCK, 60),
+                              **conditions),
+                 blocks=4 * FRAME + blocks, acquire=1, lock=0, ber=1)
+    if modulation == "qpsk":
+        entry["qam16"] = 0
+    return entry
+
+
+# Cases under impairments: acquisition, range edges, resets, decoy training, signal loss, rotation, response.
+# check.py judges their locks (acquire 1) or only prints them (acquire 2), so the testbench does not.
+STEP_4G = 4e9
+IMPAIRED = {}
+for modulation in ("qpsk", "16qam"):
+    for number, (seed, position) in enumerate(((1, 3), (2, 3), (3, 3), (1, 116), (2, 116), (3, 116)), 1):
+        IMPAIRED[f"acq_{modulation}_{number}"] = acquisition(modulation, seed, position)
+IMPAIRED.update({
+    "freq_edge_p": acquisition("qpsk", 4, 60, freq_offset=STEP_4G),
+    "freq_edge_m": acquisition("qpsk", 4, 60, freq_offset=-STEP_4G),
+    "freq_in_p": acquisition("qpsk", 4, 60, freq_offset=0.97 * STEP_4G),
+    "freq_in_m": acquisition("qpsk", 4, 60, freq_offset=-0.97 * STEP_4G),
+    "pdl_reset": acquisition("qpsk", 5, 60, pdl_db=10.0, rotation=0.5, retardance=0.3, esn0_db=12.0),
+    "pdl_dprst": acquisition("qpsk", 5, 60, pdl_db=10.0, rotation=0.5, retardance=0.3, esn0_db=12.0,
+                             flow=1, event_block=3 * FRAME),
+    "false_det": acquisition("qpsk", 6, 60, false_training=(ACQ_BLOCK - 64) * channel.BLOCK_SYMBOLS - LLR_DELAY),
+    "clip_los": acquisition("qpsk", 7, 60, blocks=10 * FRAME,
+                            clip_bursts=tuple((block * 160, 320, 4.0) for block in (560, 590, 620)),
+                            los=((640 * 160, 64 * 160, 0.0),)),
+    "rot40": acquisition("qpsk", 8, 60, rotation=np.deg2rad(40.0)),
+    "resp_2g": acquisition("qpsk", 9, 60, rotation_rate=0.0, weights=1),
+    "resp_4g": acquisition("qpsk", 9, 60, rotation_rate=0.0, freq_offset=STEP_4G, weights=1),
+    "joint_swap_rot": acquisition("qpsk", 10, 60, flow=2, event_block=5 * FRAME, freeze=1, acquire=2),
+})
+for modulation in ("qpsk", "16qam"):
+    for step in BER_STEPS_DB:
+        IMPAIRED[f"ber_{modulation}_{step}"] = ber_case(modulation, step)
+        IMPAIRED[f"ber_{modulation}_static_{step}"] = ber_case(modulation, step, rotation=False)
+for name, entry in IMPAIRED.items():
+    if name.startswith("acq_") or name.startswith("ber_"):
+        continue
+    entry.setdefault("qam16", 0)
+CASES.update(IMPAIRED)
+
 # Plan entries that the testbench reads
 PLAN_KEYS = ("blocks", "qam16", "noise_scale", "lock", "freeze", "event_block", "fft_scale", "fft_scale_new",
-             "reset_cycles", "max_cycles", "progress")
+             "reset_cycles", "max_cycles", "progress", "hest", "flow", "weights")
+
+# Blocks that the weight read runs past the compared stream
+WEIGHT_READ_BLOCKS = 1024
 
 # Weight (re, im) loaded on xx and yy for the weight swap cases
 SWAP_WEIGHT = (0, 4096)
@@ -65,21 +161,24 @@ def case_plan(name):
     plan = dict(blocks=entry["blocks"], qam16=entry.get("qam16", 1), noise_scale=noise_scale(name),
                 lock=entry.get("lock", 1), freeze=entry.get("freeze", 0), event_block=entry.get("event_block", 0),
                 fft_scale=FFT_SCALE, fft_scale_new=entry.get("fft_scale_new", FFT_SCALE), reset_cycles=8,
-                stuff_on_training=entry.get("stuff_on_training", 0))
+                stuff_on_training=entry.get("stuff_on_training", 0), hest=entry.get("hest", 0),
+                flow=entry.get("flow", 0), weights=entry.get("weights", 0))
     return plan
 
 
 def case_channel(name):
     # Cover the segment, the pipeline and two frames of margin
     plan = case_plan(name)
-    symbols = (plan["blocks"] + 256 + 2 * FRAME) * channel.BLOCK_SYMBOLS
-    return replace(BASE, symbols=symbols, **CASES[name]["channel"])
+    blocks = plan["blocks"] + 256 + 2 * FRAME + (WEIGHT_READ_BLOCKS if plan["weights"] else 0)
+    if plan["flow"] == 1:
+        blocks += plan["event_block"]
+    return replace(BASE, symbols=blocks * channel.BLOCK_SYMBOLS, **CASES[name]["channel"])
 
 
 def max_cycles(plan, lane_samples):
     cycles_per_block = 160 // lane_samples
     blocks = plan["blocks"] + plan["event_block"] + 512
-    setup = 20000 + (12000 if plan["freeze"] else 0)
+    setup = 20000 + (12000 if plan["freeze"] or plan["flow"] == 2 else 0) + (20000 if plan["weights"] else 0)
     return int(setup + 1.2 * blocks * cycles_per_block)
 
 
@@ -104,7 +203,7 @@ def rotate_j(re, im):
 def bring_up_controls(plan, cd_re, cd_im):
     """Control state at the start of a segment, as the testbench sets it during the datapath reset."""
     return dict(qam16=plan["qam16"], noise_scale=plan["noise_scale"], fft_scale=plan["fft_scale"],
-                freeze=plan["freeze"], cd_bank=(cd_re, cd_im))
+                freeze=plan["freeze"], cd_bank=(cd_re, cd_im), hest=plan.get("hest", 0))
 
 
 def model_blocks(adc, controls, commands):
@@ -117,7 +216,7 @@ def model_blocks(adc, controls, commands):
 
     cfg = {"mode_qam16": controls["qam16"], "noise_scale_value": controls["noise_scale"],
            "fft_scale_cd_fwd": controls["fft_scale"] & 0xFF, "fft_scale_mimo_inv": controls["fft_scale"] >> 8,
-           "ctrl_upd_freeze": controls["freeze"]}
+           "ctrl_upd_freeze": controls["freeze"], "upd_cfg_hest_en": controls.get("hest", 0)}
     zeros = np.zeros(256, dtype=np.int64)
 
     # Bank 1 is loaded and swapped in with the commit at tag 0, during the datapath reset
@@ -257,6 +356,14 @@ def main():
     # Expected LLRs without run-time commands, and the timing-recovery events per block for the counters
     write_lines(out / "expect.hex", expect_lines(blocks, args.block_beats))
     write_lines(out / "model_tr.txt", [f"{int(s['stuff_event'])} {int(s['tr_slip_event'])}" for s in status])
+
+    # First block of each lock in the model, for the acquisition report
+    locks = []
+    for name in ("frame_lock", "eq_lock"):
+        first = next((index for index, entry in enumerate(status) if entry[name]), None)
+        locks.append(f"{name} {'never' if first is None else first}")
+        print(f"model {name.replace('_', ' ')}: " + ("never" if first is None else f"block {first}"), flush=True)
+    write_lines(out / "model_lock.txt", locks)
 
     print(f"gen done in {time.time() - started:.0f} s", flush=True)
     return 0

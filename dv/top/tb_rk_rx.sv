@@ -160,6 +160,9 @@ module tb_rk_rx #(
   int plan_fft_scale = 'h5555;
   int plan_fft_scale_new = 'h5555;
   int plan_reset_cycles = 8;
+  int plan_hest = 0;
+  int plan_flow = 0;
+  int plan_weights = 0;
   int slips = 0;
   bit clip_seen = 1'b0;
   bit irq_seen = 1'b0;
@@ -177,6 +180,39 @@ module tb_rk_rx #(
   longint unsigned last_lock_cycle = 0;
   bit eq_lock_seen = 1'b0;
   int segment = -1;
+
+  // Lock and loss-of-signal edges of the current segment, 0 while not seen
+  localparam int FLOW_RUN = 0;
+  localparam int FLOW_SOFT_RESET = 1;
+  localparam int FLOW_JOINT_SWAP = 2;
+  longint unsigned watch_from = 1;
+  longint unsigned frame_lock_at = 0;
+  longint unsigned eq_lock_at = 0;
+  longint unsigned los_start_at = 0;
+  longint unsigned los_end_at = 0;
+  longint unsigned frame_relock_at = 0;
+  longint unsigned eq_relock_at = 0;
+  logic frame_lock_last = 1'b0;
+  logic eq_lock_last = 1'b0;
+  logic los_last = 1'b0;
+
+  always @(negedge clk) begin
+    frame_lock_last <= st_frame_lock === 1'b1;
+    eq_lock_last <= st_eq_lock === 1'b1;
+    los_last <= st_los === 1'b1;
+    if (segment >= 0 && cycle >= watch_from) begin
+      if (st_frame_lock === 1'b1 && frame_lock_at < watch_from) frame_lock_at <= cycle;
+      if (st_eq_lock === 1'b1 && eq_lock_at < watch_from) eq_lock_at <= cycle;
+      if (st_los === 1'b1 && !los_last && los_start_at < watch_from) los_start_at <= cycle;
+      if (st_los !== 1'b1 && los_last) los_end_at <= cycle;
+      if (st_frame_lock === 1'b1 && !frame_lock_last && los_end_at >= watch_from &&
+          frame_relock_at < los_end_at)
+        frame_relock_at <= cycle;
+      if (st_eq_lock === 1'b1 && !eq_lock_last && los_end_at >= watch_from &&
+          eq_relock_at < los_end_at)
+        eq_relock_at <= cycle;
+    end
+  end
 
   always @(negedge clk) begin
     cycle <= cycle + 1;
@@ -247,6 +283,9 @@ module tb_rk_rx #(
         "fft_scale": plan_fft_scale = int'(value);
         "fft_scale_new": plan_fft_scale_new = int'(value);
         "reset_cycles": plan_reset_cycles = int'(value);
+        "hest": plan_hest = int'(value);
+        "flow": plan_flow = int'(value);
+        "weights": plan_weights = int'(value);
         default: $fatal(1, "plan.txt: unknown key %s", key);
       endcase
     end
@@ -332,6 +371,7 @@ module tb_rk_rx #(
     axi.write(`RK_REG_NOISE_SCALE, 32'(plan_noise_scale));
     axi.write(`RK_REG_FFT_SCALE, 32'(plan_fft_scale));
     axi.write(`RK_REG_IRQ_EN, 32'h1 << `RK_STATUS_FRAME_LOCK_LSB);
+    axi.write(`RK_REG_UPD_CFG, `RK_REG_UPD_CFG_RESET | (32'(plan_hest) << `RK_UPD_CFG_HEST_EN_LSB));
     axi.check(`RK_REG_MODE, (32'(qam16) << `RK_MODE_QAM16_LSB) | (32'h1 << `RK_MODE_NOISE_OVR_LSB),
               32'h3);
   endtask
@@ -355,6 +395,7 @@ module tb_rk_rx #(
       end
     join
     segment_start_cycle = first_bvalid_cycle;
+    watch_from = segment_start_cycle + 1;
     note($sformatf("segment %0d dp_start cycle %0d", segment, segment_start_cycle));
     axi.check(`RK_REG_LIVE, 32'h0, 32'h1 << `RK_LIVE_SOFT_RST_LSB);
   endtask
@@ -376,6 +417,7 @@ module tb_rk_rx #(
     axi.write(`RK_REG_CTRL, ctrl_word(1, 1));
     sink.start_segment(path("expect.hex"));
     segment_start_cycle = first_bvalid_cycle + SOFT_RESET_CYCLES;
+    watch_from = segment_start_cycle + 1;
     note($sformatf("segment %0d dp_start cycle %0d", segment, segment_start_cycle));
 
     // Clear the counters while no block moves, so they count this segment alone
@@ -480,6 +522,69 @@ module tb_rk_rx #(
     note($sformatf("segment %0d reached block %0d cycle %0d", segment, sink.blocks, cycle));
   endtask
 
+  function automatic string since_start(longint unsigned at);
+    if (at < watch_from) return "never";
+    return $sformatf("cycle %0d", at - segment_start_cycle);
+  endfunction
+
+  // Cycles from the datapath enable of the last segment, converted to blocks by check.py
+  task automatic report_acquisition();
+    string frame_lock;
+    string eq_lock;
+    string los_start;
+    string los_end;
+    string frame_relock;
+    string eq_relock;
+
+    frame_lock = since_start(frame_lock_at);
+    eq_lock = since_start(eq_lock_at);
+    note($sformatf(
+         "acquisition segment %0d lanes %0d frame_lock %s eq_lock %s",
+         segment,
+         LANE_SAMPLES,
+         frame_lock,
+         eq_lock
+         ));
+    if (los_start_at < watch_from && los_end_at < watch_from) return;
+    los_start = since_start(los_start_at);
+    los_end = since_start(los_end_at);
+    frame_relock = since_start(frame_relock_at);
+    eq_relock = since_start(eq_relock_at);
+    note($sformatf(
+         "los segment %0d start %s end %s frame_relock %s eq_relock %s",
+         segment,
+         los_start,
+         los_end,
+         frame_relock,
+         eq_relock
+         ));
+  endtask
+
+  // Freeze adaptation, stop the comparison there and read every active weight
+  task automatic read_weights();
+    int file;
+    logic [31:0] value;
+    int saved;
+
+    sink.limit(sink.blocks);
+    note($sformatf("compare limit segment %0d block %0d", segment, sink.blocks));
+    axi.write(`RK_REG_CTRL, ctrl_word(1, 0) | (32'h1 << `RK_CTRL_UPD_FREEZE_LSB));
+    wait_blocks(sink.blocks + 64);
+    file = $fopen(path("weights.txt"), "w");
+    saved = axi.max_delay;
+    axi.max_delay = 1;
+    for (int entry = 0; entry < 4; entry++) begin
+      axi.write(`RK_REG_W_ADDR, 32'(entry) << 8);
+      for (int bin = 0; bin < 256; bin++) begin
+        axi.read(`RK_REG_W_DATA, value);
+        $fdisplay(file, "%0d %0d %08h", entry, bin, value);
+      end
+    end
+    axi.max_delay = saved;
+    $fclose(file);
+    note($sformatf("weights read block %0d cycle %0d", sink.blocks, cycle));
+  endtask
+
   // Clear the sticky frame lock and see irq fall, since lock gives no new edge while held
   task automatic check_irq();
     if (!frame_lock_seen) return;
@@ -494,6 +599,8 @@ module tb_rk_rx #(
   endtask
 
   task automatic finish();
+    report_acquisition();
+    if (plan_weights != 0) read_weights();
     stop_datapath();
     read_counters();
     check_irq();
@@ -597,7 +704,26 @@ module tb_rk_rx #(
         run_segment(plan_blocks);
       end
 
-      default: $fatal(1, "unknown case %s", case_name);
+      default: begin
+        case (plan_flow)
+          FLOW_RUN: run_segment(plan_blocks);
+          FLOW_SOFT_RESET: begin
+            run_segment(plan_event_block);
+            soft_reset();
+            run_segment(plan_blocks);
+          end
+          FLOW_JOINT_SWAP: begin
+            load_weights(0, 4096);
+            wait_live_clear(32'h1 << `RK_LIVE_CD_SWAP_PEND_LSB, "bring-up cd swap");
+            load_cd_bank("cd_table_alt.hex");
+            run_segment(plan_event_block);
+            tagged_command("joint_swap",
+                           32'h1 << `RK_CMD_CD_SWAP_LSB | 32'h1 << `RK_CMD_MIMO_SWAP_LSB, 0);
+            run_segment(plan_blocks);
+          end
+          default:  $fatal(1, "case %s: unknown flow %0d", case_name, plan_flow);
+        endcase
+      end
     endcase
 
     finish();
