@@ -21,12 +21,12 @@ The architecture was reviewed before design work by working concrete cases throu
      - At a 2 GHz offset the training is shifted six bins, a block window holds the whole training only for some frame offsets and then gives rank 1 per bin, and the first 96 samples of a window are circular wrap.
      - Serious
      - H is estimated in the time domain from a ring of CD snapshots, after an inverse transform to the valid samples, derotation and correlation with both training sequences over the equalizer span.
-     - ``dv/unit/hest`` checks H against the true channel at frame offsets 0, 48 and 119 and at 0, 2 and 4 GHz (two of the nine cases in ``make test``). The top-level acquisition tests wait for the H path to be connected to rk_upd.
+     - ``dv/unit/hest`` checks H against the true channel at frame offsets 0, 48 and 119 and at 0, 2 and 4 GHz (two of the nine cases in ``make test``). The top-level cases ``acq_qpsk_1`` to ``acq_qpsk_6`` and ``acq_16qam_1`` to ``acq_16qam_6`` (training near frame symbol 3 and 116 of a block, three seeds each), ``freq_edge_p``, ``freq_edge_m``, ``freq_in_p`` and ``freq_in_m`` are in ``make test``. They have not been run on this RTL and stand as known issues, because rk_upd does not use the H path yet.
    * - DR-3
      - A serial acquisition (detect, confirm, estimate from the next training, invert 128 bins, lock over a frame) takes at least 572 blocks at full width, and a PI timing loop with a 35-block delay pulls in only about 16 ppm.
      - Serious
      - Feed-forward timing acquisition, H from the first detected training, inversion during the confirming frame with bins streamed into rk_cdiv, equalizer lock over at most 16 blocks, and the four frames counted from the datapath enable with the table loaded.
-     - Feed-forward pull-in in ``make unit-tr``. Frames to lock are printed by the top-level AWGN cases. The acquisition tests at ±200 ppm and after loss of signal are planned.
+     - Feed-forward pull-in in ``make unit-tr``. The top-level ``acq_*`` cases (from reset), ``pdl_dprst`` (after the datapath reset) and ``clip_los`` (after loss of signal) print the blocks to frame and equalizer lock with 65 blocks of full-width latency added and judge them against 512. They are in ``make test``, have not been run on this RTL and stand as known issues. In the bit-exact model, ``acq_16qam_1`` reaches frame lock at block 231 and ``acq_qpsk_1`` (Es/N0 7.33 dB) never does. The runs at ±200 ppm are planned.
    * - DR-4
      - A CD swap and a weight swap requested in one cycle were given tags t and t - L, so L blocks ran new weights with old CD coefficients.
      - Serious
@@ -46,7 +46,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - With all 72 discards at the front, the last kept symbol draws sinc weights from wrapped samples, an error of -8 dB on that symbol and about 1.2 dB at a 1e-3 reference, which the floating-point model shares.
      - Serious
      - A smooth roll-off to zero at bins ±128, the discard split 36 and 36, and the overlap budget 80 + 12 + 2 + 2 ≤ 96.
-     - The floating-point model against a direct linear-convolution-and-resample reference in ``dv/model/tests``, and the top-level AWGN cases with 80 samples of dispersion, which print the BER penalty against theory and the floating-point model (the misses are known issues in the README).
+     - ``test_float.py`` in ``make test`` runs the CD filter and equalizer of the floating-point model (the same algorithms as the RTL) against a direct linear-convolution-and-resample reference: the worst kept symbol position is at -28.1 dB and the mean at -48.1 dB of the signal RMS (bounds -24 and -42 dB). ``test_ideal.py`` does the same for the idealized receiver. The loss against theory is measured by ``make ber``, which has not been run on this RTL.
    * - DR-8
      - The decision-directed update loop is about 90 blocks at full width, so a gradient loop lags a 1 Mrad/s rotation by 0.11 to 0.22 rad, a penalty of 1.1 to 3.3 dB against 0.5 dB.
      - Serious
@@ -81,9 +81,14 @@ The architecture was reviewed before design work by working concrete cases throu
      - H estimated from derotated training is centred on bin 0, but rk_mimo applies its weights before rk_cpr derotates, so at 2 GHz six folded bins lose their signal and intersymbol interference near -15 dB remains.
      - Serious
      - Before the estimated taps are transformed to H(k), each is multiplied by exp(+jωt) with ω the refined offset and t the tap's lag.
-     - The derotation is built in rk_upd_hest, and ``dv/unit/hest`` checks H against the channel's true response at 0, 2 and 4 GHz.
+     - The derotation is built in rk_upd_hest, and ``dv/unit/hest`` checks H against the channel's true response at 0, 2 and 4 GHz. The top-level ``resp_2g`` and ``resp_4g`` read the active weights through ``W_ADDR`` and ``W_DATA`` and check the folded equalizer response against the channel generator's true response within -25 dB. They are in ``make test``, have not been run on this RTL and stand as known issues.
    * - DR-15
      - At full width rk_sync reports the training tens of blocks after it left rk_cdc, so a ring of the last three snapshots (or of three one-in-eight snapshots) holds payload when H is estimated.
      - Serious
      - The snapshot ring keeps every consecutive block for the worst full-width report latency plus three, addressed by tag, and its storage is budgeted in doc/upd.rst.
      - rk_upd_ring holds the blocks by tag, sized in doc/upd.rst from the measured report latency of rk_sync. The ``ring`` case of ``dv/unit/hest`` checks its contents in both builds outside CI.
+   * - DR-20
+     - At a BER of 1e-2, 200 bit errors resolve a point to ±0.11 dB and a penalty to ±0.15 dB, so a true loss of 0.15 dB fails the 0.3 dB target one time in six, and a single slip leaves more errors than the whole count.
+     - Serious
+     - Each curve is measured at three Es/N0 points around the one where the closed form gives 1e-2, with at least 5,000 bit errors per point, slips included, and the penalty is interpolated between the points.
+     - ``make ber`` runs ``ber_qpsk_a`` to ``ber_qpsk_c``, ``ber_16qam_a`` to ``ber_16qam_c`` (-0.5, 0 and +0.5 dB around the point, at 1 Mrad/s) and the same without rotation, then ``dv/top/ber.py`` prints the loss against the floating-point model and theory and the tracking penalty. It has not been run on this RTL.

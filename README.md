@@ -77,8 +77,10 @@ All figures were measured on this RTL with the fixed seeds in the tests. The tar
 | Measurement | Result | Target | Make target |
 | --- | --- | --- | --- |
 | Top level, DP-QPSK at Es/N0 9 dB with 80 samples of dispersion, reduced build | 768 LLR blocks equal to the model bit for bit, frame and equalizer lock reached, 21 timing stuffs and no slip, equal to the model | every LLR equal to the model, exact accounting | `make test` (`top.awgn_qpsk`) |
-| Same run, pre-FEC BER | 6.2e-3: 1.04 dB from theory (2.41e-3), 0.96 dB from the floating-point model (2.63e-3) | 1.0 dB from theory, 0.3 dB from the floating-point model | `make test` (`top.awgn_qpsk`) |
+| Same run, pre-FEC BER | 6.2e-3: 1.04 dB from theory (2.41e-3), 0.96 dB from the idealized receiver (2.63e-3), measured before the floating-point model of the same algorithms existed | 1.0 dB from theory, 0.3 dB from the floating-point model | `make test` (`top.awgn_qpsk`) |
 | Top level, DP-16QAM at Es/N0 16 dB, reduced build | 768 blocks bit-exact, frame and equalizer lock reached, BER 0.31 (floating-point model 1.9e-3, theory 1.8e-3) | as above | `make test` (`top.awgn_16qam`) |
+| Acquisition under the target conditions (80 samples of dispersion, 200 kHz, 2 GHz, 1 Mrad/s, Es/N0 at BER 1e-2), from reset, after the datapath reset and after loss of signal | Not run on this RTL. In the bit-exact model, frame lock at block 231 for `acq_16qam_1` (296 with 65 blocks of full-width latency) and none for `acq_qpsk_1` | frame and equalizer lock within 512 blocks | `make test` (`top.acq_*`, `pdl_dprst`, `clip_los`) |
+| Implementation loss and tracking penalty at BER 1e-2, three points per curve with 5,000 errors each | Not run on this RTL | 0.3 dB from the floating-point model, 1.0 dB from theory, 0.5 dB tracking | `make ber` |
 | Hardware reset and datapath reset in mid-traffic, CD swap, weight swap, both in one block, commit, QPSK to 16QAM change, a timing stuff on a training sequence | every LLR equal to the model, frame lock regained after each reset, stuff and slip counters equal to the model | every LLR equal to the model | `make test` (`top.rst_mid`, `dprst_mid`, `cd_swap`, `mimo_swap`, `joint_swap`, `commit`, `mode_change`, `stuff_train`) |
 | rk_tr at full width, 10^6 symbols at 0 and 400 ppm slow (line at +200 and -200 ppm under the clock contract) | no lost interpolant, exact accounting | zero dropped samples, exact count over 10^6 symbols at ±200 ppm (target set for the reduced top level) | `make test` (`tr.long0`, `tr.long400` at 160) |
 | rk_tr pull-in from ±400 ppm | mean step error -256 and 83 in the first frame, 26 and -7 in the last | 450 and 150 (doc/tr.rst) | `make test` (`tr.pull400`, `tr.pullm400`) |
@@ -91,7 +93,7 @@ All figures were measured on this RTL with the fixed seeds in the tests. The tar
 | Deliberate test bugs, 30 rows | 12 killed, 1 proved equivalent by eqy, 1 waived, 15 not run yet, 1 killed outside CI (see below) | every one killed or proved equivalent, at most two waived | `make test` (mutants step) |
 | Unit timing before layout, reduced build, slow corner | rk_mul +318 ps, rk_cmul +264 ps, rk_recip +211 ps, rk_fft_bfly3 +395 ps, rk_sync_cordic +150 ps, rk_cdiv +177 ps, rk_ctl +315 ps, rk_ingest +83 ps, rk_demap -84 ps | no negative slack at 1.870 ns | `make synth` |
 
-The acquisition target (frame and equalizer lock within four frames of the datapath enable, with H from the training) and the tracking target (0.5 dB at 1 Mrad/s) were not measured, because the H path is not yet connected and no top-level case runs a rotating channel. In the AWGN cases frame lock comes from the first training and equalizer lock from the blind update.
+The acquisition target (frame and equalizer lock within four frames of the datapath enable, with H from the training) and the tracking target (0.5 dB at 1 Mrad/s) were not measured. Their top-level cases exist, but the H path is not yet connected and they have not been run on this RTL. In the AWGN cases frame lock comes from the first training and equalizer lock from the blind update.
 
 Checks that were not run, and why:
 
