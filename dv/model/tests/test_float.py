@@ -1,5 +1,6 @@
-"""Floating-point receiver tests"""
+"""Floating-point model tests"""
 import sys
+from dataclasses import replace
 from pathlib import Path
 
 import numpy as np
@@ -8,110 +9,102 @@ import pytest
 ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
-import rk_ber  # noqa: E402
 import rk_channel as channel  # noqa: E402
 import rk_float  # noqa: E402
+import rk_ideal  # noqa: E402
+from rk_model import chain, fft, tr  # noqa: E402
 
 MEMORY = 80.0
 
-# Worst kept position and mean over the block, dB against the signal RMS
-FOLD_BOUND_DB = {"rrc": (-24.0, -42.0), "rc": (-15.0, -35.0)}
+# Error per kept symbol position against the direct reference, dB under the signal RMS:
+# the worst position and the mean over all positions
+FOLD_BOUND_DB = (-24.0, -42.0)
+
+# Largest difference of a float interpolant from the bit-exact one, in output LSBs
+KERNEL_TOLERANCE_LSB = 2.0
+
+# Tracker outputs of the float and bit-exact chains, dB under the signal power
+TRACKER_BOUND_DB = -30.0
 
 
-def fold_error(pulse, keep=(36, 156)):
-    config = channel.ChannelConfig(symbols=40 * 120, cd_memory=MEMORY, pulse=pulse,
-                                   quantize=False, seed=5)
+def float_equalizer_error(keep_first=36):
+    """Float CD filter and equalizer (identity weights) against linear convolution and resampling."""
+    config = channel.ChannelConfig(symbols=40 * 120, cd_memory=MEMORY, pulse="rrc", quantize=False, seed=5)
     out = channel.generate(config)
-    stream = rk_float.interpolants(out.field, config.adc_rate, config.baud, 0.0)
+    stream = rk_ideal.interpolants(out.field, config.adc_rate, config.baud, 0.0)
     blocks = stream.shape[-1] // 160
-    stream = stream[:, :blocks * 160]
-    response = channel.cd_response(MEMORY, pulse=pulse)
-    blockwise = rk_float.equalize_blocks(stream, response, keep=keep)
-    reference = rk_float.direct_reference(stream, MEMORY, pulse=pulse)
+    table = channel.cd_response(MEMORY, pulse="rrc")
+    weights = np.zeros((4, 256), dtype=complex)
+    weights[0] = weights[3] = 4096.0
+    previous = np.zeros((2, 160), dtype=complex)
+    seen = []
+    for block in range(blocks):
+        new = stream[:, block * 160:(block + 1) * 160]
+        x, y = (rk_float.cd_spectrum(previous[pol], new[pol], table, fft.DEFAULT_SCALE) for pol in range(2))
+        seen.append(rk_float.equalize(x, y, weights, fft.DEFAULT_SCALE))
+        previous = new
+    seen = np.array(seen).transpose(1, 0, 2)
+    reference = rk_ideal.direct_reference(stream[:, :blocks * 160], MEMORY, pulse="rrc")
 
-    # Compare interior blocks only, away from the record edges
-    kept = keep[1] - keep[0]
+    # Compare interior blocks, after one complex gain for the transform scaling
     block = np.arange(2, blocks - 2)[:, None]
-    position = np.arange(kept)[None, :]
-    seen = blockwise[:, block * kept + position]
-    expected = reference[:, 120 * block - 72 + keep[0] + position]
-    rms = np.sqrt(np.mean(np.abs(reference) ** 2))
-    error = np.abs(seen - expected) / rms
-    return error
+    position = np.arange(120)[None, :]
+    seen = seen[:, 2:blocks - 2, :]
+    expected = reference[:, 120 * block - 72 + keep_first + position]
+    gain = np.vdot(seen.ravel(), expected.ravel()) / np.vdot(seen.ravel(), seen.ravel())
+    rms = np.sqrt(np.mean(np.abs(expected) ** 2))
+    return np.abs(gain * seen - expected) / rms
 
 
-@pytest.mark.parametrize("pulse", ["rrc", "rc"])
-def test_fold_discard_against_direct(pulse):
-    error = fold_error(pulse)
+def test_equalizer_against_direct_reference():
+    error = float_equalizer_error()
     worst_db = 20 * np.log10(error.max(axis=(0, 1)))
     mean_db = 10 * np.log10(np.mean(error ** 2))
-    print(f"{pulse}: worst position {worst_db.max():.1f} dB at {worst_db.argmax()}, mean {mean_db:.1f} dB")
-    assert worst_db.max() < FOLD_BOUND_DB[pulse][0]
-    assert mean_db < FOLD_BOUND_DB[pulse][1]
+    print(f"float equalizer: worst kept position {worst_db.max():.1f} dB at symbol {worst_db.argmax()}, "
+          f"mean {mean_db:.1f} dB")
+    assert worst_db.max() < FOLD_BOUND_DB[0]
+    assert mean_db < FOLD_BOUND_DB[1]
 
 
-def test_front_discard_breaks_the_back():
-    # Keeping symbols 72 to 191 leaves the back of the window to the circular wrap
-    error = fold_error("rrc", keep=(72, 192))
-    assert 20 * np.log10(error.max()) > 0.0
+def test_kernel_follows_the_bit_exact_interpolator():
+    rng = np.random.default_rng(8)
+    stream = rng.integers(-400, 400, 600)
+    p = rng.integers(20, 560, 500)
+    mu = rng.integers(0, 1024, 500)
+    exact = tr.interpolate(stream, p, mu)
+    floating = rk_float.interpolate(stream.astype(complex), p, mu / 1024.0).real
+    print(f"kernel: {rk_float.KERNEL.shape[1]} taps from offset {rk_float.KERNEL_FIRST}, "
+          f"largest difference {np.abs(exact - floating).max():.2f} LSB")
+    assert np.abs(exact - floating).max() < KERNEL_TOLERANCE_LSB
 
 
-def test_fold_matches_resampling():
-    rng = np.random.default_rng(2)
-    spectrum = np.zeros(256, dtype=complex)
-    band = np.abs(np.fft.fftfreq(256, 1.0 / 256)) < 90
-    spectrum[band] = rng.normal(size=band.sum()) + 1j * rng.normal(size=band.sum())
-    signal = np.fft.ifft(spectrum)
-    symbols = np.fft.ifft(rk_float.fold(spectrum)) * 0.75
-    assert np.allclose(symbols[::3], signal[::4], atol=1e-12)
-
-
-@pytest.mark.parametrize("modulation, esn0_db", [("16qam", 16.0), ("qpsk", 9.0)])
-def test_awgn_ber_near_theory(modulation, esn0_db):
-    config = channel.ChannelConfig(modulation=modulation, symbols=2 * channel.FRAME_SYMBOLS,
-                                   esn0_db=esn0_db, cd_memory=MEMORY, pulse="rrc", seed=11)
+@pytest.mark.parametrize("modulation, esn0_db", [("qpsk", 9.0), ("16qam", 16.0)])
+def test_float_chain_follows_the_bit_exact_chain(modulation, esn0_db):
+    config = channel.ChannelConfig(modulation=modulation, symbols=4 * channel.FRAME_SYMBOLS, esn0_db=esn0_db,
+                                   cd_memory=MEMORY, pulse="rrc", frame_offset=5000, seed=21)
     out = channel.generate(config)
-    result = rk_float.receive(out.adc, config)
-    errors, total = rk_float.payload_ber(result, out, skip=200)
-    ber = errors / total
-    penalty = rk_ber.penalty_db(modulation, ber, esn0_db)
-    print(f"{modulation} at {esn0_db} dB: BER {ber:.3e}, theory {float(rk_ber.theory(modulation, esn0_db)):.3e}, "
-          f"penalty {penalty:.2f} dB")
-    assert result.frame_start == 0
-    assert penalty < 0.5
+    table = channel.cd_table(MEMORY, pulse="rrc")
+    qam16 = int(modulation == "16qam")
+    cfg = {"mode_qam16": qam16, "noise_scale_value": 0x100}
+    zeros = np.zeros(256, dtype=np.int64)
+    exact = chain.Chain(cfg=cfg, cd_bank0=(zeros, zeros), cd_bank1=table, record=("mimo", "status")).run(
+        *out.adc, events=[dict(at=0, kind="commit", tag=0, values={}), dict(at=0, kind="cd_swap", tag=0)])
+    floating = rk_float.Chain(table, cfg).run(*out.adc, record=("mimo",))
 
+    # Same locks and timing events
+    for name in ("frame_lock", "eq_lock"):
+        first = [next((i for i, s in enumerate(records["status"]) if s[name]), None) for records in (exact, floating)]
+        print(f"{modulation}: first {name} exact {first[0]}, float {first[1]}")
+        assert first[0] is not None and first[1] is not None and abs(first[0] - first[1]) <= 8
+    stuffs = [sum(s["stuff_event"] for s in records["status"]) for records in (exact, floating)]
+    assert abs(stuffs[0] - stuffs[1]) <= 2
 
-def test_noiseless_symbols():
-    config = channel.ChannelConfig(symbols=channel.FRAME_SYMBOLS, cd_memory=MEMORY, pulse="rrc",
-                                   quantize=False, frame_offset=1000, seed=12)
-    out = channel.generate(config)
-    result = rk_float.receive(out.adc, config)
-    assert result.frame_start == channel.FRAME_SYMBOLS - 1000
-    sent = out.symbols[:, result.index[200:-200]]
-    assert np.sqrt(np.mean(np.abs(result.symbols[:, 200:-200] - sent) ** 2)) < 0.03
-    assert rk_float.payload_ber(result, out, skip=200)[0] == 0
-
-
-def test_theory_values():
-    assert np.isclose(rk_ber.theory_qpsk(12.6), 1e-5, rtol=0.05)
-    assert np.isclose(rk_ber.theory_16qam(16.0), 1.79e-3, rtol=0.02)
-    assert np.isclose(rk_ber.required_esn0("16qam", float(rk_ber.theory_16qam(14.0))), 14.0)
-
-
-def test_max_log_llr_signs():
-    points = rk_float.constellation("16qam")
-    llr = rk_float.demap(points, "16qam", 0.01)
-    bits = (llr < 0).astype(int)
-    remapped = channel.map_symbols(bits, "16qam")
-    assert np.allclose(remapped, points)
-
-
-def test_adaptive_equalizer_rotation_and_pdl():
-    config = channel.ChannelConfig(symbols=2 * channel.FRAME_SYMBOLS, esn0_db=16.0, cd_memory=MEMORY, pulse="rrc",
-                                   rotation=0.6, retardance=0.4, pdl_db=1.0, seed=3)
-    out = channel.generate(config)
-    result = rk_float.receive(out.adc, config)
-    errors, total = rk_float.payload_ber(result, out, skip=25000)
-    penalty = rk_ber.penalty_db("16qam", errors / total, 16.0)
-    print(f"rotation 0.6 rad and 1 dB PDL: BER {errors / total:.3e}, penalty {penalty:.2f} dB")
-    assert penalty < 0.6
+    # Tracker outputs of the second half differ by the fixed-point noise only. The decisions are not
+    # compared, because a cycle slip that one model takes and the other does not turns every later bit.
+    half = len(floating["mimo"]) // 2
+    for pol in ("x", "y"):
+        bits = np.concatenate([block[pol + "_re"] + 1j * block[pol + "_im"] for block in exact["mimo"][half:]])
+        values = np.concatenate([block[pol] for block in floating["mimo"][half:]])
+        error_db = 10 * np.log10(np.mean(np.abs(bits - values) ** 2) / np.mean(np.abs(values) ** 2))
+        print(f"{modulation}: tracker output {pol} differs by {error_db:.1f} dB")
+        assert error_db < TRACKER_BOUND_DB
