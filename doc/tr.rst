@@ -19,28 +19,48 @@ where ``theta[0] = 0`` and ``theta[m+1] = theta[m] + 160*delta[m]*2^-24``, all e
 Farrow interpolator
 -------------------
 
-Each interpolant is a Catmull-Rom cubic through ``xa = x[p-1]``, ``xb = x[p]``, ``xc = x[p+1]`` and ``xd = x[p+2]``, evaluated in Horner form. The same positions and ``mu`` serve all four real streams (X and Y, real and imaginary). With 10-bit inputs the coefficient words are exact:
+Each interpolant is a cubic polynomial in the fractional position whose four coefficients (the branches) are six-tap FIR outputs over ``x[p-2]`` to ``x[p+3]``. The same positions and ``mu`` serve all four real streams (X and Y, real and imaginary). The kernel is symmetric about ``p + 1/2``, so each branch works on the sums or differences of the three sample pairs around that point:
+
+* ``s_k = x[p+k] + x[p+1-k]`` and ``d_k = x[p+k] - x[p+1-k]`` for ``k`` = 1, 2, 3 (11 bits, exact)
+* ``w = mu - 512``, the position measured from the centre (-512 to 511)
+
+The coefficients ``C[n][k]`` are 14-bit signed integers in units of 2^-12, generated into ``rtl/rk_tr_farrow_tab.vh`` by ``scripts/gen_tr_farrow.py``:
+
+.. csv-table::
+   :header: Branch n, Pairs used, C[n][1], C[n][2], C[n][3]
+
+   0, ``s_k``, 2536, -671, 239
+   1, ``d_k``, 5038, -421, 79
+   2, ``s_k``, -1982, 2744, -994
+   3, ``d_k``, -3800, 1704, -322
+
+The interpolant is evaluated exactly as follows, with every word at most 14 bits:
 
 .. csv-table::
    :header: Word, Formula, Width
 
-   ``k3``, ``-xa + 3*xb - 3*xc + xd``, 14
-   ``k2``, ``2*xa - 5*xb + 4*xc - xd``, 14
-   ``k1``, ``xc - xa``, 11
-   ``h2``, ``R(k2*1024 + mu*k3, 10, 14)``, 14
-   ``h1``, ``R(k1*1024 + mu*h2, 10, 14)``, 14
-   Interpolant, ``R(xb*2048 + mu*h1, 9, 12)``, 12
+   ``b0``, ``R(C[0][1]*s_1 + C[0][2]*s_2 + C[0][3]*s_3, 10, 14)``, 14
+   ``b1``, ``R(C[1][1]*d_1 + C[1][2]*d_2 + C[1][3]*d_3, 10, 14)``, 14
+   ``b2``, ``R(C[2][1]*s_1 + C[2][2]*s_2 + C[2][3]*s_3, 10, 14)``, 14
+   ``b3``, ``R(C[3][1]*d_1 + C[3][2]*d_2 + C[3][3]*d_3, 10, 14)``, 14
+   ``h2``, ``R(b2*1024 + w*b3, 10, 14)``, 14
+   ``h1``, ``R(b1*1024 + w*h2, 10, 14)``, 14
+   Interpolant, ``R(b0*1024 + w*h1, 10, 12)``, 12
 
-``R(v, s, W)`` rounds half up after a right shift by ``s`` and saturates to ``W`` bits, as in the transforms page. The interpolant is four times the interpolated sample, which takes the nominal RMS from 143 to 572.
+``R(v, s, W)`` rounds half up after a right shift by ``s`` and saturates to ``W`` bits, as in the transforms page. The branches carry four times the sample level and cannot saturate for any 10-bit input. The interpolant is four times the interpolated sample, which takes the nominal RMS from 143 to 572.
+
+The kernel is a weighted least-squares fit over positions ``w/1024`` and frequencies up to half the sample rate, weighted by the power spectrum of the line (root-raised-cosine pulses with a roll-off of 0.1 at 4/3 samples per symbol) plus a floor of 10^-3 that keeps the gain bounded outside the band. Its in-band error, the error power against the signal power averaged over ``mu``, is -31.9 dB for the quantized table (``make lint``, which runs ``scripts/gen_tr_farrow.py --check``). The bit-true formula gives -32.0 dB on a root-raised-cosine line at the nominal level (``make model-test``, ``test_farrow_inband_error``). The closed-form 16QAM pre-FEC BER of 1e-2 falls at an Es/N0 of about 16 dB, so the interpolator error sits about 16 dB below the noise there. A four-tap Catmull-Rom cubic leaves -18.2 dB at the same weighting.
+
+In the RTL each lane registers the pair sums and differences, the twelve constant products, the branches, and then the three multiply and add steps of the Horner evaluation, nine stages in all.
 
 Elastic stage
 -------------
 
-Input samples are written into a circular store of ``N`` samples per stream, one beat of ``LANE_SAMPLES`` samples at a time. ``N`` is 640 at full width and 320 at reduced width. The interpolator reads a window of ``IP + 4`` consecutive samples per beat, starting at the sample before the beat's first base sample. It takes the window with one barrel shift by the read position and then lets every lane ``i`` of the beat choose its four samples starting at offset ``i - 1``, ``i`` or ``i + 1`` of the window for ``floor(q/2^24)`` of -1, 0 or +1.
+Input samples are written into a circular store of ``N`` samples per stream, one beat of ``LANE_SAMPLES`` samples at a time. ``N`` is 640 at full width and 320 at reduced width. The interpolator reads a window of ``IP + 6`` consecutive samples per beat, starting two samples before the beat's first base sample. It takes the window with one barrel shift by the read position and then lets every lane ``i`` of the beat choose its six samples starting at offset ``i - 1``, ``i`` or ``i + 1`` of the window for ``floor(q/2^24)`` of -1, 0 or +1.
 
-The backlog is the number of written samples from the read position of the next block onward. A block starts (beat 0 leaves the NCO) in the first cycle in which the backlog is at least 164, the previous block has issued all its beats, and the unit is not in reset. The beats of a block follow on consecutive cycles. At full width one block can start per cycle. Under the clock contract the line runs up to 400 ppm slower than ``delta = 0`` assumes, so a block takes 160 or 161 samples, and one cycle goes without a block for every 160 stuffs.
+The backlog is the number of written samples from the read position of the next block onward. A block starts (beat 0 leaves the NCO) in the first cycle in which the backlog is at least 166, the previous block has issued all its beats, and the unit is not in reset. The beats of a block follow on consecutive cycles. At full width one block can start per cycle. Under the clock contract the line runs up to 400 ppm slower than ``delta = 0`` assumes, so a block takes 160 or 161 samples, and one cycle goes without a block for every 160 stuffs.
 
-Overflow can only happen at full width, when the line runs faster than the clock contract allows and slips pile up. It is declared in a cycle that writes a beat while the backlog (before that cycle's read) plus ``LANE_SAMPLES`` exceeds ``N``. No block starts in that cycle. The store holds at least 157 net slips before this happens, against the 11 slips that a whole frame (128 blocks) at -500 ppm produces. On overflow the unit drops the oldest ``2*LANE_SAMPLES`` samples of the backlog (the read position moves forward by two beats), sets ``delta`` to 0 from the next block on and restarts acquisition at that block. One dropped beat holds the samples that the cycle's write overwrites, and the second brings the backlog low enough that the next cycle does not overflow again (481 falls to 321 at full width, so the next block can start at once). The first block after the drop (block ``r``) leaves with ``ovf_event`` and ``restart`` asserted on its beat 0. Tags keep counting.
+Overflow can only happen at full width, when the line runs faster than the clock contract allows and slips pile up. It is declared in a cycle that writes a beat while the backlog (before that cycle's read) plus ``LANE_SAMPLES`` exceeds ``N``. No block starts in that cycle. The store holds at least 155 net slips before this happens, against the 11 slips that a whole frame (128 blocks) at -500 ppm produces. On overflow the unit drops the oldest ``2*LANE_SAMPLES`` samples of the backlog (the read position moves forward by two beats), sets ``delta`` to 0 from the next block on and restarts acquisition at that block. One dropped beat holds the samples that the cycle's write overwrites, and the second brings the backlog low enough that the next cycle does not overflow again (481 falls to 321 at full width, so the next block can start at once). The first block after the drop (block ``r``) leaves with ``ovf_event`` and ``restart`` asserted on its beat 0. Tags keep counting.
 
 Timing error detector
 ---------------------
@@ -56,7 +76,7 @@ The phase of ``G`` advances by ``240*pi*(e - delta*2^-24)`` radians per block, w
 Loop
 ----
 
-Every result measured on the CD spectrum of block ``t`` takes effect at block ``t + 48`` (``RK_EP_TR``), in both builds. A result is a new ``delta`` together with the tag ``t + 48`` of the block it applies to. Results enter a 64-entry queue in tag order, at most one per block. When block ``m`` starts and the head of the queue carries tag ``m``, the block takes its ``delta`` and the entry leaves the queue. Otherwise ``delta[m] = delta[m-1]``. At full width a result can be used 47 cycles after block ``t`` starts (9 cycles through rk_tr, 22 through rk_cdc and 16 in the detector), and block ``t + 48`` starts at least 48 cycles after block ``t``, so every result is in time. At reduced width a result waits in the queue until its block.
+Every result measured on the CD spectrum of block ``t`` takes effect at block ``t + 50`` (``RK_EP_TR``), in both builds. A result is a new ``delta`` together with the tag ``t + 50`` of the block it applies to. Results enter a 64-entry queue in tag order, at most one per block. When block ``m`` starts and the head of the queue carries tag ``m``, the block takes its ``delta`` and the entry leaves the queue. Otherwise ``delta[m] = delta[m-1]``. At full width a result can be used 49 cycles after block ``t`` starts (11 cycles through rk_tr, 22 through rk_cdc and 16 in the detector), and block ``t + 50`` starts at least 50 cycles after block ``t``, so every result is in time. At reduced width a result waits in the queue until its block.
 
 The loop moves through four states. The ``cfg_*`` inputs are sampled once per CD spectrum block, when its Godard sum is complete, and ``hold`` is sampled with its beat 0. A block sampled with ``hold`` high makes no update in any state, and it ends Acquire and Settle, because the first block after the hold restarts acquisition.
 
@@ -65,11 +85,11 @@ The loop moves through four states. The ``cfg_*`` inputs are sampled once per CD
    :widths: 12, 30, 58
 
    Wait, "reset, overflow, end of a hold", "Ignore blocks until the tag equals the start tag ``t0``, then go to Acquire with that block as the first."
-   Acquire, from Wait, "Average the phase step over ``2^a`` blocks (``a`` = ``cfg_acq_log2`` sampled at ``t0``). At the last block ``t1 = t0 + 2^a`` write the preset to entry ``t1 + 48`` and go to Settle."
-   Settle, from Acquire, "Ignore blocks until the tag equals ``t1 + 48``, then go to Track with that block as the first."
-   Track, from Settle, "Update the PI loop and write ``delta`` to entry ``t + 48``."
+   Acquire, from Wait, "Average the phase step over ``2^a`` blocks (``a`` = ``cfg_acq_log2`` sampled at ``t0``). At the last block ``t1 = t0 + 2^a`` write the preset to entry ``t1 + 50`` and go to Settle."
+   Settle, from Acquire, "Ignore blocks until the tag equals ``t1 + 50``, then go to Track with that block as the first."
+   Track, from Settle, "Update the PI loop and write ``delta`` to entry ``t + 50``."
 
-After the datapath reset the start tag is 0 and ``delta`` is 0. After an overflow it is the tag of block ``r``. When ``hold`` falls (a block sampled with ``hold`` low after one sampled high) the unit writes ``delta = 0`` to entry ``t + 48`` of that block ``t``, clears the PI state and waits for tag ``t + 48``. A hold only stops updates, so ``delta`` keeps its last value while ``hold`` is high.
+After the datapath reset the start tag is 0 and ``delta`` is 0. After an overflow it is the tag of block ``r``. When ``hold`` falls (a block sampled with ``hold`` low after one sampled high) the unit writes ``delta = 0`` to entry ``t + 50`` of that block ``t``, clears the PI state and waits for tag ``t + 50``. A hold only stops updates, so ``delta`` keeps its last value while ``hold`` is high.
 
 Acquisition
 ^^^^^^^^^^^
@@ -79,7 +99,7 @@ The preset comes from the phase advance of ``G`` over four blocks, because over 
 * if ``y >= 0``: ``x += y >> i``, ``y -= x >> i`` (with the old ``x``), ``z += T[i]``
 * otherwise: ``x -= y >> i``, ``y += x >> i``, ``z -= T[i]``
 
-with arithmetic shifts and ``T = 4369, 2579, 1363, 692, 347, 174, 87, 43, 22, 11``, which is ``round(2^24/(960*pi) * atan(2^-i))``. ``z`` is then in the units of ``delta``. When ``ax <= 0`` the CORDIC is skipped and ``z`` is +8389 for ``ay >= 0`` and -8389 otherwise. A step of ±8389 turns ``G`` by 1.51 rad in four blocks, so every step within the clamp keeps ``ax`` positive apart from noise. The preset is ``z`` limited to ±8389. It sets ``delta`` at entry ``t1 + 48`` and sets the PI integrator to ``preset * 2^16``.
+with arithmetic shifts and ``T = 4369, 2579, 1363, 692, 347, 174, 87, 43, 22, 11``, which is ``round(2^24/(960*pi) * atan(2^-i))``. ``z`` is then in the units of ``delta``. When ``ax <= 0`` the CORDIC is skipped and ``z`` is +8389 for ``ay >= 0`` and -8389 otherwise. A step of ±8389 turns ``G`` by 1.51 rad in four blocks, so every step within the clamp keeps ``ax`` positive apart from noise. The preset is ``z`` limited to ±8389. It sets ``delta`` at entry ``t1 + 50`` and sets the PI integrator to ``preset * 2^16``.
 
 ``cfg_acq_log2`` must be at least 2. With 0 or 1 no product enters ``A`` and the preset is +8389. At the reset value of 5, model runs on the test signal of the verification section (five offsets from -400 to 400 ppm, eight seeds each) put the preset 94 units RMS (5.6 ppm) from the line, and 184 units at most.
 
@@ -90,24 +110,24 @@ In Track the error of block ``t`` is ``err = Im(Gn[t])``. With ``kp`` and ``ki``
 
 * ``integ = clamp(integ + err * 2^(16 - ki))``
 * ``prop = err * 2^(19 - kp)``
-* ``delta[t + 48] = clamp(floor((integ + prop) / 2^16))``
+* ``delta[t + 50] = clamp(floor((integ + prop) / 2^16))``
 
 The integrator clamps to ±8389 * 2^16 and ``delta`` to ±8389. The wide gear (``cfg_kp_wide``, ``cfg_ki_wide``) serves the first ``cfg_gear_blocks`` tracked blocks, counting the first block of Track as 1, and the narrow gear (``cfg_kp_narrow``, ``cfg_ki_narrow``) serves the rest. Skipped blocks are not counted.
 
-A result acts 48 blocks after its block, and the detector sees the middle of the block, so the loop delay is 48.5 blocks. Near lock ``err`` is ``K*theta``, where ``theta`` is the phase of ``G`` in radians and ``K`` is the real part of ``Gn``. The normalization puts ``K`` between 4096 and 8191, so the loop gain can change by a factor of two from one line to the next. One unit of ``delta`` turns ``G`` by ``c = 240*pi*2^-24 = 4.49e-5`` rad per block. The open loop is therefore
+A result acts 50 blocks after its block, and the detector sees the middle of the block, so the loop delay is 50.5 blocks. Near lock ``err`` is ``K*theta``, where ``theta`` is the phase of ``G`` in radians and ``K`` is the real part of ``Gn``. The normalization puts ``K`` between 4096 and 8191, so the loop gain can change by a factor of two from one line to the next. One unit of ``delta`` turns ``G`` by ``c = 240*pi*2^-24 = 4.49e-5`` rad per block. The open loop is therefore
 
-``L(z) = K*c*(2^(3 - kp) + 2^(-ki)/(1 - z^-1)) * z^-48.5 / (z - 1)``
+``L(z) = K*c*(2^(3 - kp) + 2^(-ki)/(1 - z^-1)) * z^-50.5 / (z - 1)``
 
-and the proportional gain per block is ``K*c*2^(3 - kp)``. Each step of ``kp`` below 8 doubles the proportional gain, and at ``kp`` of 7 the phase margin falls to about 24° for ``K`` near 8191, so ``kp`` should not go below 8. The margins at the reset gains are:
+and the proportional gain per block is ``K*c*2^(3 - kp)``. Each step of ``kp`` below 8 doubles the proportional gain, and at ``kp`` of 7 the phase margin falls to about 22° for ``K`` near 8191, so ``kp`` should not go below 8. The margins at the reset gains, computed from ``L(z)`` by ``test_loop_margins`` (``make model-test``), are:
 
 .. csv-table::
    :header: Gear, kp, ki, K, Proportional gain, Crossover (rad per block), Phase margin, Gain margin
    :widths: 10, 6, 6, 8, 14, 16, 12, 12
 
-   Wide, 8, 13, 4096, 0.0058, 0.0067, 41°, 14.1 dB
-   Wide, 8, 13, 8191, 0.0115, 0.0121, 38°, 8.0 dB
-   Narrow, 8, 15, 4096, 0.0058, 0.0058, 64°, 14.7 dB
-   Narrow, 8, 15, 8191, 0.0115, 0.0116, 53°, 8.7 dB
+   Wide, 8, 13, 4096, 0.0058, 0.0067, 40°, 13.7 dB
+   Wide, 8, 13, 8191, 0.0115, 0.0121, 37°, 7.7 dB
+   Narrow, 8, 15, 4096, 0.0058, 0.0058, 63°, 14.4 dB
+   Narrow, 8, 15, 8191, 0.0115, 0.0116, 51°, 8.4 dB
 
 The proportional path alone holds lock against a frequency error of up to about ``K/32`` units (128 to 256), which is why the preset has to be close. The wide gear at its reset gains tracks out a preset error faster than the narrow gear but does not pull in sooner, because the phase pull-in is limited by the proportional gain, which both gears share. ``GEAR_BLOCKS`` therefore resets to 0. With ``kp`` of 6 the loop has no phase margin at either end of the ``K`` range, and it overshoots by several hundred units and rings for several frames.
 
@@ -130,10 +150,10 @@ Latency
 .. csv-table::
    :header: Path, Full width, Reduced width
 
-   Block start to output beat 0 (cycles), 9, 9
+   Block start to output beat 0 (cycles), 11, 11
    Last needed input beat to block start (cycles at the earliest), 1, 1
    CD beat 0 of a block to its loop result in the queue (cycles), 16, 20
-   Loop effect point (blocks), 48, 48
+   Loop effect point (blocks), 50, 50
 
 Verification
 ------------
@@ -144,7 +164,7 @@ The testbench in ``dv/unit/tr`` drives samples from ``gen.py`` (raised-cosine QP
    :header: Case, Builds, What it shows
 
    ``nominal``, both, "Open loop at ``delta = 0``, interpolants bit for bit"
-   ``preset``, both, "A synthetic CD spectrum rotating at a chosen rate, acquisition preset, first stuff in block 153, interpolants and moves bit for bit over 600 blocks"
+   ``preset``, both, "A synthetic CD spectrum rotating at a chosen rate, acquisition preset, first stuff in block 154, interpolants and moves bit for bit over 600 blocks"
    ``presetn``, both, "A synthetic CD spectrum rotating at 300 ppm with noise of standard deviation 1000 on each part against an amplitude of 3000, which makes the preset depend on the four-block lag, interpolants and moves bit for bit over 300 blocks"
    ``long0``, both, "10^6 symbols at 0 ppm, exact accounting"
    ``long400``, both, "10^6 symbols with the symbol clock 400 ppm slow and a matching preset, exact accounting and moves"

@@ -32,7 +32,7 @@
 `define RK_CNT_W 32
 
 // Loop effect points in blocks, the same in both builds
-`define RK_EP_TR 48
+`define RK_EP_TR 50
 `define RK_EP_TRK 16
 `define RK_EP_FREQ 64
 `define RK_EP_SLIP 32

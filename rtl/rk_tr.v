@@ -48,7 +48,8 @@ module rk_tr #(
 
   localparam L = LANE_SAMPLES;
   localparam IP = `RK_BLOCK_SAMPLES / BLOCK_BEATS;
-  localparam WIN = IP + 4;
+  localparam REACH = 3;
+  localparam WIN = IP + 2 * REACH;
   localparam SMP_W = `RK_SMP_W;
   localparam INT_W = `RK_INT_W;
   localparam TAG_W = `RK_TAG_W;
@@ -67,9 +68,10 @@ module rk_tr #(
   localparam MU_W = 10;
   localparam QUEUE_DEPTH = 64;
   localparam QUEUE_W = 6;
-  localparam OUT_DELAY = 8;
+  localparam OUT_DELAY = 10;
 
-  localparam [BACKLOG_W-1:0] NEEDED = `RK_BLOCK_SAMPLES + 4;
+  localparam [BACKLOG_W-1:0] NEEDED = `RK_BLOCK_SAMPLES + 2 * REACH;
+  localparam [BACKLOG_W-1:0] LEAD = REACH - 1;
   localparam [BACKLOG_W-1:0] LANE_COUNT = L[BACKLOG_W-1:0];
   localparam [BACKLOG_W-1:0] STORE_SIZE = N[BACKLOG_W-1:0];
   localparam [BACKLOG_W-1:0] BEAT_SAMPLES = IP[BACKLOG_W-1:0];
@@ -82,6 +84,7 @@ module rk_tr #(
 
   genvar lane;
   genvar slot;
+  genvar tap;
   integer word_index;
 
   // ---------------------------------------------------------------------
@@ -239,9 +242,9 @@ module rk_tr #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      position_reg         <= POS_SIZE[POS_W-1:0] - 1'b1;
+      position_reg         <= POS_SIZE[POS_W-1:0] - LEAD[POS_W-1:0];
       phi_reg              <= {PHI_W{1'b0}};
-      backlog_reg          <= {{(BACKLOG_W - 1) {1'b0}}, 1'b1};
+      backlog_reg          <= LEAD;
       beat_reg             <= {BEAT_W{1'b0}};
       block_reg            <= {TAG_W{1'b0}};
       delta_reg            <= {DELTA_W{1'b0}};
@@ -353,11 +356,14 @@ module rk_tr #(
 
   assign shifted = g_level[0].words;
 
-  // Zero the sample before sample 0
+  // Zero the samples before sample 0
   always @(posedge clk) begin
-    window_reg[0] <= read_mask_reg ? {WORD_W{1'b0}} : shifted[0+:WORD_W];
-    for (word_index = 1; word_index < WIN; word_index = word_index + 1) begin
-      window_reg[word_index] <= shifted[word_index*WORD_W+:WORD_W];
+    for (word_index = 0; word_index < WIN; word_index = word_index + 1) begin
+      if (read_mask_reg && word_index < REACH - 1) begin
+        window_reg[word_index] <= {WORD_W{1'b0}};
+      end else begin
+        window_reg[word_index] <= shifted[word_index*WORD_W+:WORD_W];
+      end
     end
   end
 
@@ -375,14 +381,16 @@ module rk_tr #(
 
       // Only the top fraction bits set the interpolation point
       /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [   Q_W-1:0] lane_q = read_phi_ext + LANE_INDEX * read_delta_ext;
+      wire signed [           Q_W-1:0] lane_q = read_phi_ext + LANE_INDEX * read_delta_ext;
       /* verilator lint_on UNUSEDSIGNAL */
-      reg         [       1:0] choice_reg;
-      reg         [  MU_W-1:0] mu_reg;
-      reg         [WORD_W-1:0] xa;
-      reg         [WORD_W-1:0] xb;
-      reg         [WORD_W-1:0] xc;
-      reg         [WORD_W-1:0] xd;
+      reg         [               1:0] choice_reg;
+      reg         [          MU_W-1:0] mu_reg;
+      reg         [2*REACH*WORD_W-1:0] span;
+      integer                          span_index;
+      wire        [ 2*REACH*SMP_W-1:0] taps_x_re;
+      wire        [ 2*REACH*SMP_W-1:0] taps_x_im;
+      wire        [ 2*REACH*SMP_W-1:0] taps_y_re;
+      wire        [ 2*REACH*SMP_W-1:0] taps_y_im;
 
       // Keep the whole-sample part and the top fraction bits
       always @(posedge clk) begin
@@ -390,24 +398,24 @@ module rk_tr #(
         mu_reg     <= lane_q[PHI_W-1:PHI_W-MU_W];
       end
 
-      // Choose the four neighbours
+      // Choose the span of six neighbours
       always @* begin
-        if (choice_reg == 2'b11 && lane > 0) begin
-          xa = window_reg[(lane>0)?lane-1 : 0];
-          xb = window_reg[lane];
-          xc = window_reg[lane+1];
-          xd = window_reg[lane+2];
-        end else if (choice_reg == 2'b01) begin
-          xa = window_reg[lane+1];
-          xb = window_reg[lane+2];
-          xc = window_reg[lane+3];
-          xd = window_reg[lane+4];
-        end else begin
-          xa = window_reg[lane];
-          xb = window_reg[lane+1];
-          xc = window_reg[lane+2];
-          xd = window_reg[lane+3];
+        for (span_index = 0; span_index < 2 * REACH; span_index = span_index + 1) begin
+          if (choice_reg == 2'b11 && lane > 0) begin
+            span[span_index*WORD_W+:WORD_W] = window_reg[(lane>0)?lane-1+span_index : span_index];
+          end else if (choice_reg == 2'b01) begin
+            span[span_index*WORD_W+:WORD_W] = window_reg[lane+1+span_index];
+          end else begin
+            span[span_index*WORD_W+:WORD_W] = window_reg[lane+span_index];
+          end
         end
+      end
+
+      for (tap = 0; tap < 2 * REACH; tap = tap + 1) begin : g_tap
+        assign taps_x_re[tap*SMP_W+:SMP_W] = span[tap*WORD_W+3*SMP_W+:SMP_W];
+        assign taps_x_im[tap*SMP_W+:SMP_W] = span[tap*WORD_W+2*SMP_W+:SMP_W];
+        assign taps_y_re[tap*SMP_W+:SMP_W] = span[tap*WORD_W+SMP_W+:SMP_W];
+        assign taps_y_im[tap*SMP_W+:SMP_W] = span[tap*WORD_W+:SMP_W];
       end
 
       rk_tr_farrow #(
@@ -415,13 +423,10 @@ module rk_tr #(
           .MU_W (MU_W),
           .OUT_W(INT_W)
       ) u_x_re (
-          .clk(clk),
-          .xa (xa[3*SMP_W+:SMP_W]),
-          .xb (xb[3*SMP_W+:SMP_W]),
-          .xc (xc[3*SMP_W+:SMP_W]),
-          .xd (xd[3*SMP_W+:SMP_W]),
-          .mu (mu_reg),
-          .y  (m_x_re[lane*INT_W+:INT_W])
+          .clk (clk),
+          .taps(taps_x_re),
+          .mu  (mu_reg),
+          .y   (m_x_re[lane*INT_W+:INT_W])
       );
 
       rk_tr_farrow #(
@@ -429,13 +434,10 @@ module rk_tr #(
           .MU_W (MU_W),
           .OUT_W(INT_W)
       ) u_x_im (
-          .clk(clk),
-          .xa (xa[2*SMP_W+:SMP_W]),
-          .xb (xb[2*SMP_W+:SMP_W]),
-          .xc (xc[2*SMP_W+:SMP_W]),
-          .xd (xd[2*SMP_W+:SMP_W]),
-          .mu (mu_reg),
-          .y  (m_x_im[lane*INT_W+:INT_W])
+          .clk (clk),
+          .taps(taps_x_im),
+          .mu  (mu_reg),
+          .y   (m_x_im[lane*INT_W+:INT_W])
       );
 
       rk_tr_farrow #(
@@ -443,13 +445,10 @@ module rk_tr #(
           .MU_W (MU_W),
           .OUT_W(INT_W)
       ) u_y_re (
-          .clk(clk),
-          .xa (xa[SMP_W+:SMP_W]),
-          .xb (xb[SMP_W+:SMP_W]),
-          .xc (xc[SMP_W+:SMP_W]),
-          .xd (xd[SMP_W+:SMP_W]),
-          .mu (mu_reg),
-          .y  (m_y_re[lane*INT_W+:INT_W])
+          .clk (clk),
+          .taps(taps_y_re),
+          .mu  (mu_reg),
+          .y   (m_y_re[lane*INT_W+:INT_W])
       );
 
       rk_tr_farrow #(
@@ -457,13 +456,10 @@ module rk_tr #(
           .MU_W (MU_W),
           .OUT_W(INT_W)
       ) u_y_im (
-          .clk(clk),
-          .xa (xa[0+:SMP_W]),
-          .xb (xb[0+:SMP_W]),
-          .xc (xc[0+:SMP_W]),
-          .xd (xd[0+:SMP_W]),
-          .mu (mu_reg),
-          .y  (m_y_im[lane*INT_W+:INT_W])
+          .clk (clk),
+          .taps(taps_y_im),
+          .mu  (mu_reg),
+          .y   (m_y_im[lane*INT_W+:INT_W])
       );
     end
   endgenerate

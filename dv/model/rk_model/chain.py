@@ -6,7 +6,7 @@ from . import cdc, cpr, demap, fixed, ingest, mimo, sync, tr, upd
 
 GROUP = ingest.GROUP
 ELASTIC_SAMPLES = 640
-ELASTIC_START = 164
+ELASTIC_START = tr.BLOCK + 2 * tr.REACH
 EARLY_SAMPLES = 64 * GROUP
 EXACT_EVENTS = ("dp_reset", "freeze")
 

@@ -1,5 +1,8 @@
 """Timing recovery model (rk_tr)"""
 
+import importlib.util
+from pathlib import Path
+
 import numpy as np
 
 from . import fixed
@@ -7,13 +10,27 @@ from . import fixed
 BLOCK = 160
 FRAC_BITS = 24
 DELTA_MAX = 8389
-EP_TR = 48
+EP_TR = 50
 QUEUE = 64
 CORDIC_T = np.array([4369, 2579, 1363, 692, 347, 174, 87, 43, 22, 11], dtype=np.int64)
 ACQ_LAG = 4
 WAIT, ACQUIRE, SETTLE, TRACK = "WAIT", "ACQUIRE", "SETTLE", "TRACK"
 TED_BINS = np.arange(128, 192)
-LATENCY = 9
+LATENCY = 11
+TAPS = 6
+REACH = TAPS // 2
+
+
+def _kernel():
+    """Quantized Farrow coefficients [order][pair] from the generator of rtl/rk_tr_farrow_tab.vh."""
+    path = Path(__file__).resolve().parents[3] / "scripts" / "gen_tr_farrow.py"
+    spec = importlib.util.spec_from_file_location("rk_gen_tr_farrow", path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module.table()
+
+
+KERNEL = _kernel()
 
 
 def positions(base, phase, delta, block=0):
@@ -29,15 +46,23 @@ def positions(base, phase, delta, block=0):
     return p, mu
 
 
-def farrow(xa, xb, xc, xd, mu):
-    """Catmull-Rom interpolant in Horner form, 12-bit (four times the sample)."""
-    xa, xb, xc, xd, mu = (fixed.as_int(v) for v in (xa, xb, xc, xd, mu))
-    k3 = -xa + 3 * xb - 3 * xc + xd
-    k2 = 2 * xa - 5 * xb + 4 * xc - xd
-    k1 = xc - xa
-    h2 = fixed.rsat(k2 * 1024 + mu * k3, 10, 14)
-    h1 = fixed.rsat(k1 * 1024 + mu * h2, 10, 14)
-    return fixed.rsat(xb * 2048 + mu * h1, 9, 12)
+def farrow(taps, mu):
+    """Six-tap cubic Farrow interpolant, 12-bit (four times the sample).
+
+    ``taps`` holds x[p-2] to x[p+3], ``mu`` the 10-bit fractional position.
+    """
+    taps = [fixed.as_int(v) for v in taps]
+    w = fixed.as_int(mu) - 512
+    sums = [taps[REACH - 1 + k] + taps[REACH - k] for k in range(1, REACH + 1)]
+    diffs = [taps[REACH - 1 + k] - taps[REACH - k] for k in range(1, REACH + 1)]
+    branch = []
+    for order in range(4):
+        pairs = sums if order % 2 == 0 else diffs
+        total = sum(int(KERNEL[order, k]) * pairs[k] for k in range(REACH))
+        branch.append(fixed.rsat(total, 10, 14))
+    h2 = fixed.rsat(branch[2] * 1024 + w * branch[3], 10, 14)
+    h1 = fixed.rsat(branch[1] * 1024 + w * h2, 10, 14)
+    return fixed.rsat(branch[0] * 1024 + w * h1, 10, 12)
 
 
 def interpolate(stream, p, mu, offset=0):
@@ -53,7 +78,7 @@ def interpolate(stream, p, mu, offset=0):
         where = index + shift
         return np.where(where + offset < 0, 0, stream[np.maximum(where, 0)])
 
-    return farrow(take(-1), take(0), take(1), take(2), mu)
+    return farrow([take(shift) for shift in range(1 - REACH, REACH + 1)], mu)
 
 
 def bit_length(value):
@@ -111,7 +136,7 @@ class Tr:
     of 160 interpolants, ``delta``, ``stuff``, ``slip``, ``restart``), or
     None. :meth:`feedback` takes the CD spectrum of a block (rk_cdc output)
     with the configuration and ``hold`` sampled with its beat 0 and runs the
-    loop. Results take effect 48 blocks later.
+    loop. Results take effect ``EP_TR`` blocks later.
     """
 
     def __init__(self, cfg=None):
@@ -154,7 +179,7 @@ class Tr:
         if tag in self.queue:
             self.delta = self.queue.pop(tag)
         p, mu = positions(self.base, self.phase, self.delta, self.block)
-        if p.max() + 2 >= self.available():
+        if p.max() + REACH >= self.available():
             return None
 
         out = {"tag": tag, "delta": self.delta, "restart": self.restart_next}
@@ -172,7 +197,7 @@ class Tr:
         self.block += 1
 
         # Keep the samples that later blocks can still reach
-        keep_from = BLOCK * self.block + self.base - 2
+        keep_from = BLOCK * self.block + self.base - REACH
         drop = keep_from - self.offset
         if drop > 0:
             self.samples = [s[drop:] for s in self.samples]
@@ -181,7 +206,7 @@ class Tr:
 
     def backlog(self):
         """Written samples from the read position of the next block onward (full-width elastic stage)."""
-        return self.available() - (BLOCK * self.block + self.base - 1)
+        return self.available() - (BLOCK * self.block + self.base - (REACH - 1))
 
     def overflow(self, drop=2 * BLOCK):
         """Elastic overflow: skip ``drop`` samples, delta 0 from the next block, restart acquisition there."""

@@ -2,26 +2,59 @@
 
 import numpy as np
 
+import rk_channel as channel
 from rk_model import tr
 
 
-def catmull_rom(xa, xb, xc, xd, mu):
-    return xb + 0.5 * mu * (xc - xa + mu * (2 * xa - 5 * xb + 4 * xc - xd + mu * (3 * (xb - xc) + xd - xa)))
+def float_farrow(taps, mu):
+    kernel = tr.KERNEL / 4096.0
+    v = (mu - 512) / 1024.0
+    out = 0.0
+    for order in range(4):
+        sign = 1 if order % 2 == 0 else -1
+        branch = sum(kernel[order, k - 1] * (taps[2 + k] + sign * taps[3 - k]) for k in range(1, 4))
+        out = out + branch * v ** order
+    return out
+
+
+def rrc_line(count, rng):
+    """Root-raised-cosine line at 4/3 samples per symbol, and a function giving its value at any time."""
+    symbols = count * 3 // 4 + 64
+    sym = (rng.integers(0, 2, symbols) * 2 - 1).astype(float)
+
+    def value(times):
+        t = times[:, None] * 0.75 - np.arange(symbols)[None, :]
+        return channel.pulse_response(t, "rrc", 0.1) @ sym
+
+    return value
 
 
 def test_farrow_against_float():
     rng = np.random.default_rng(24)
-    x = rng.integers(-250, 250, (4, 5000))
+    x = rng.integers(-250, 250, (6, 5000))
     mu = rng.integers(0, 1024, 5000)
-    got = tr.farrow(x[0], x[1], x[2], x[3], mu)
-    ref = 4 * catmull_rom(*(x.astype(float)), mu / 1024)
+    got = tr.farrow(list(x), mu)
+    ref = 4 * float_farrow(x.astype(float), mu)
     inside = np.abs(ref) < 2000
     error = np.abs(got - ref)[inside]
     print(f"farrow: worst error {error.max():.2f} LSB")
-    # Rounding of h2 and h1 reaches the output scaled by up to 2, plus the last half LSB
+    # Branch rounding reaches the output scaled by at most 1.25, plus h2, h1 and the last half LSB
     assert error.max() <= 2.5
-    assert np.array_equal(tr.farrow(x[0], x[1], x[2], x[3], np.zeros(5000, dtype=np.int64)),
-                          np.clip(4 * x[1], -2048, 2047))
+
+
+def test_farrow_inband_error():
+    rng = np.random.default_rng(31)
+    value = rrc_line(6000, rng)
+    samples = value(np.arange(6000, dtype=float))
+    scale = 143 / np.sqrt(np.mean(samples ** 2))
+    stream = np.clip(np.round(samples * scale), -512, 511).astype(np.int64)
+    p = rng.integers(200, 5800, 20000)
+    mu = rng.integers(0, 1024, 20000)
+    got = tr.interpolate(stream, p, mu) / 4.0
+    ref = value(p + mu / 1024.0) * scale
+    error_db = 10 * np.log10(np.mean((got - ref) ** 2) / np.mean(ref ** 2))
+    print(f"farrow: in-band error {error_db:.1f} dB bit-true on a root-raised-cosine line")
+    assert error_db < -26.0
 
 
 def test_blocks_at_zero_delta():
@@ -36,7 +69,8 @@ def test_blocks_at_zero_delta():
             break
         blocks.append(out)
     assert len(blocks) == 4
-    assert np.array_equal(blocks[2]["x_re"], 4 * samples[0][320:480])
+    taps = [samples[0][320 + shift:480 + shift] for shift in range(-2, 4)]
+    assert np.array_equal(blocks[2]["x_re"], tr.farrow(taps, np.zeros(160, dtype=np.int64)))
     assert [b["tag"] for b in blocks] == [0, 1, 2, 3]
 
 
@@ -85,7 +119,7 @@ def test_loop_acquire_then_track():
         result = unit.feedback(block, *spectrum)
         if result is not None:
             results.append((block, result))
-    assert results[0][0] == 4 and results[0][1][0] == 52
+    assert results[0][0] == 4 and results[0][1][0] == 4 + tr.EP_TR
 
     # Check the lag-4 accumulation of the single product of a 4-block acquisition
     gn = [tr.normalize(*tr.godard(*spectra[block])) for block in (0, 4)]
@@ -95,10 +129,29 @@ def test_loop_acquire_then_track():
     print(f"tr: preset {results[0][1][1]}, expected about {expected:.0f}")
     # Ten CORDIC steps leave up to about T[9] + T[8] of residual angle
     assert abs(results[0][1][1] - expected) < 22 + 11 + 4
-    assert results[1][0] == 52
+    assert results[1][0] == 4 + tr.EP_TR
 
     # Check the first tracked block in the wide gear at its reset gains
     kp, ki = tr.DEFAULT_CFG["kp_wide"], tr.DEFAULT_CFG["ki_wide"]
-    _, err = tr.normalize(*tr.godard(*spectra[52]))
+    _, err = tr.normalize(*tr.godard(*spectra[4 + tr.EP_TR]))
     integ = (results[0][1][1] << 16) + (err << (16 - ki))
-    assert results[1][1] == ((52 + 48) & 0xFF, tr.clamp((integ + (err << (19 - kp))) >> 16, tr.DELTA_MAX))
+    assert results[1][1] == ((4 + 2 * tr.EP_TR) & 0xFF, tr.clamp((integ + (err << (19 - kp))) >> 16, tr.DELTA_MAX))
+
+
+def test_loop_margins():
+    c = 240 * np.pi * 2.0 ** -24
+    w = np.linspace(1e-5, np.pi, 400001)
+    z = np.exp(1j * w)
+    rows = []
+    for kp, ki in ((8, 13), (8, 15)):
+        for gain in (4096, 8191):
+            loop = gain * c * (2.0 ** (3 - kp) + 2.0 ** -ki / (1 - 1 / z)) * z ** -(tr.EP_TR + 0.5) / (z - 1)
+            cross = np.argmax(np.abs(loop) < 1)
+            phase = np.unwrap(np.angle(loop))
+            margin = 180 + np.degrees(phase[cross])
+            gain_margin = -20 * np.log10(np.abs(loop[np.argmax(phase < -np.pi)]))
+            print(f"tr loop kp {kp} ki {ki} K {gain}: crossover {w[cross]:.4f} rad per block, "
+                  f"phase margin {margin:.0f} deg, gain margin {gain_margin:.1f} dB")
+            rows.append((margin, gain_margin))
+    assert min(margin for margin, _ in rows) > 30
+    assert min(gain_margin for _, gain_margin in rows) > 6

@@ -29,7 +29,7 @@ CASES = {
 # Mean step error over 64 blocks: first frame after the preset, and settled
 PULL_TOLERANCE = 450
 SETTLED_TOLERANCE = 150
-STUFF_BLOCK = 153
+STUFF_BLOCK = 154
 
 
 def line_samples(symbols, ppm, rng):

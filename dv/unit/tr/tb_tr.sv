@@ -441,16 +441,16 @@ module tb_tr #(
       $display("tb_tr: closed loop, last mean step error %0d (limit %0d)", last_mean, final_tol);
     end
     // Every written sample was consumed, dropped or is still waiting
-    if (consumed + u_dut.backlog_reg - 1 != in_pos)
+    if (consumed + u_dut.backlog_reg - 2 != in_pos)
       $fatal(
           1,
-          "accounting: consumed %0d + backlog %0d - 1 != written %0d",
+          "accounting: consumed %0d + backlog %0d - 2 != written %0d",
           consumed,
           u_dut.backlog_reg,
           in_pos
       );
     $display("PASS tb_tr: %0d blocks, %0d samples consumed, %0d in the backlog", out_blocks,
-             consumed, u_dut.backlog_reg - 1);
+             consumed, u_dut.backlog_reg - 2);
     $finish;
   end
 

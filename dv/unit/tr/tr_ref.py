@@ -4,9 +4,11 @@ import numpy as np
 
 PHI_BITS = 24
 DELTA_MAX = 8389
-EFFECT = 48
+EFFECT = 50
 LAG = 4
 ATAN = [4369, 2579, 1363, 692, 347, 174, 87, 43, 22, 11]
+# Kernel table C[order][pair] of the page
+KERNEL = [[2536, -671, 239], [5038, -421, 79], [-1982, 2744, -994], [-3800, 1704, -322]]
 
 
 def rsat(value, shift, width):
@@ -18,14 +20,17 @@ def rsat(value, shift, width):
     return np.clip(value, low, high)
 
 
-def farrow(xa, xb, xc, xd, mu):
-    """Catmull-Rom interpolant, four times the sample level."""
-    k3 = -xa + 3 * xb - 3 * xc + xd
-    k2 = 2 * xa - 5 * xb + 4 * xc - xd
-    k1 = xc - xa
-    h2 = rsat(k2 * 1024 + mu * k3, 10, 14)
-    h1 = rsat(k1 * 1024 + mu * h2, 10, 14)
-    return rsat(xb * 2048 + mu * h1, 9, 12)
+def farrow(x, mu):
+    """Six-tap Farrow interpolant of x[p-2] .. x[p+3], four times the sample level."""
+    w = mu - 512
+    branch = []
+    for order in range(4):
+        sign = 1 if order % 2 == 0 else -1
+        total = sum(KERNEL[order][k - 1] * (x[2 + k] + sign * x[3 - k]) for k in range(1, 4))
+        branch.append(rsat(total, 10, 14))
+    h2 = rsat(branch[2] * 1024 + w * branch[3], 10, 14)
+    h1 = rsat(branch[1] * 1024 + w * h2, 10, 14)
+    return rsat(branch[0] * 1024 + w * h1, 10, 12)
 
 
 def interpolate(samples, deltas, drops=None):
@@ -37,22 +42,22 @@ def interpolate(samples, deltas, drops=None):
     """
     drops = drops or {}
     streams, count = samples.shape
-    padded = np.concatenate([np.zeros((streams, 1), np.int64), samples], axis=1)
+    padded = np.concatenate([np.zeros((streams, 2), np.int64), samples], axis=1)
     base, phi = 0, 0
     lanes = np.arange(160, dtype=np.int64)
     blocks, moves = [], []
     for m, delta in enumerate(deltas):
         base += drops.get(m, 0)
-        # A block starts once sample base + 162 is in, as in the RTL
-        if 160 * m + base + 163 > count:
+        # A block starts once sample base + 163 is in, as in the RTL
+        if 160 * m + base + 164 > count:
             break
         q = phi + lanes * delta
         whole = q >> PHI_BITS
         mu = (q & ((1 << PHI_BITS) - 1)) >> 14
         p = 160 * m + base + lanes + whole
-        # padded index p + 1 holds sample p
-        xa, xb, xc, xd = (padded[:, p + k] for k in range(4))
-        blocks.append(farrow(xa, xb, xc, xd, mu[None, :]))
+        # padded index p + 2 holds sample p
+        x = [padded[:, p + k] for k in range(6)]
+        blocks.append(farrow(x, mu[None, :]))
         q_end = phi + 160 * delta
         move = q_end >> PHI_BITS
         base += move
