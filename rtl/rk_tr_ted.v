@@ -126,21 +126,22 @@ module rk_tr_ted #(
         x_rr_reg <= xa_re * xb_re;
         x_ii_reg <= xa_im * xb_im;
         x_ir_reg <= xa_im * xb_re;
-        x_ri_reg <= -(xa_re * xb_im);
+        x_ri_reg <= xa_re * xb_im;
         y_rr_reg <= ya_re * yb_re;
         y_ii_reg <= ya_im * yb_im;
         y_ir_reg <= ya_im * yb_re;
-        y_ri_reg <= -(ya_re * yb_im);
+        y_ri_reg <= ya_re * yb_im;
       end
 
       assign re_terms[(4*pair+0)*PROD_W+:PROD_W] = x_rr_reg;
       assign re_terms[(4*pair+1)*PROD_W+:PROD_W] = x_ii_reg;
       assign re_terms[(4*pair+2)*PROD_W+:PROD_W] = y_rr_reg;
       assign re_terms[(4*pair+3)*PROD_W+:PROD_W] = y_ii_reg;
+      // Negate in the sum stage, so the multiplier stage holds the multiply alone
       assign im_terms[(4*pair+0)*PROD_W+:PROD_W] = x_ir_reg;
-      assign im_terms[(4*pair+1)*PROD_W+:PROD_W] = x_ri_reg;
+      assign im_terms[(4*pair+1)*PROD_W+:PROD_W] = -x_ri_reg;
       assign im_terms[(4*pair+2)*PROD_W+:PROD_W] = y_ir_reg;
-      assign im_terms[(4*pair+3)*PROD_W+:PROD_W] = y_ri_reg;
+      assign im_terms[(4*pair+3)*PROD_W+:PROD_W] = -y_ri_reg;
     end
   endgenerate
 
