@@ -33,6 +33,7 @@ CASES = {
     "full_width": dict(channel={}, blocks=2 * FRAME, lock=0),
     "rst_mid": dict(channel={}, blocks=6 * FRAME, event_block=FRAME + 37),
     "dprst_mid": dict(channel={}, blocks=6 * FRAME, event_block=FRAME + 37),
+    "dprst_wide": dict(channel={}, blocks=6 * FRAME, event_block=FRAME + 37, gear_blocks=128),
     "cd_swap": dict(channel={}, blocks=6 * FRAME, event_block=5 * FRAME),
     "mimo_swap": dict(channel={}, blocks=6 * FRAME, event_block=5 * FRAME, freeze=1),
     "joint_swap": dict(channel={}, blocks=6 * FRAME, event_block=5 * FRAME, freeze=1),
@@ -45,7 +46,7 @@ CASES = {
 
 # Plan entries that the testbench reads
 PLAN_KEYS = ("blocks", "qam16", "noise_scale", "lock", "freeze", "event_block", "fft_scale", "fft_scale_new",
-             "reset_cycles", "max_cycles", "progress")
+             "reset_cycles", "max_cycles", "progress", "gear_blocks")
 
 # Weight (re, im) loaded on xx and yy for the weight swap cases
 SWAP_WEIGHT = (0, 4096)
@@ -65,7 +66,7 @@ def case_plan(name):
     plan = dict(blocks=entry["blocks"], qam16=entry.get("qam16", 1), noise_scale=noise_scale(name),
                 lock=entry.get("lock", 1), freeze=entry.get("freeze", 0), event_block=entry.get("event_block", 0),
                 fft_scale=FFT_SCALE, fft_scale_new=entry.get("fft_scale_new", FFT_SCALE), reset_cycles=8,
-                stuff_on_training=entry.get("stuff_on_training", 0))
+                stuff_on_training=entry.get("stuff_on_training", 0), gear_blocks=entry.get("gear_blocks", 0))
     return plan
 
 
@@ -104,7 +105,7 @@ def rotate_j(re, im):
 def bring_up_controls(plan, cd_re, cd_im):
     """Control state at the start of a segment, as the testbench sets it during the datapath reset."""
     return dict(qam16=plan["qam16"], noise_scale=plan["noise_scale"], fft_scale=plan["fft_scale"],
-                freeze=plan["freeze"], cd_bank=(cd_re, cd_im))
+                freeze=plan["freeze"], cd_bank=(cd_re, cd_im), gear_blocks=plan["gear_blocks"])
 
 
 def model_blocks(adc, controls, commands):
@@ -117,7 +118,7 @@ def model_blocks(adc, controls, commands):
 
     cfg = {"mode_qam16": controls["qam16"], "noise_scale_value": controls["noise_scale"],
            "fft_scale_cd_fwd": controls["fft_scale"] & 0xFF, "fft_scale_mimo_inv": controls["fft_scale"] >> 8,
-           "ctrl_upd_freeze": controls["freeze"]}
+           "ctrl_upd_freeze": controls["freeze"], "tr_cfg_gear_blocks": controls["gear_blocks"]}
     zeros = np.zeros(256, dtype=np.int64)
 
     # Bank 1 is loaded and swapped in with the commit at tag 0, during the datapath reset

@@ -160,6 +160,7 @@ module tb_rk_rx #(
   int plan_fft_scale = 'h5555;
   int plan_fft_scale_new = 'h5555;
   int plan_reset_cycles = 8;
+  int plan_gear_blocks = 0;
   int slips = 0;
   bit clip_seen = 1'b0;
   bit irq_seen = 1'b0;
@@ -247,6 +248,7 @@ module tb_rk_rx #(
         "fft_scale": plan_fft_scale = int'(value);
         "fft_scale_new": plan_fft_scale_new = int'(value);
         "reset_cycles": plan_reset_cycles = int'(value);
+        "gear_blocks": plan_gear_blocks = int'(value);
         default: $fatal(1, "plan.txt: unknown key %s", key);
       endcase
     end
@@ -332,6 +334,10 @@ module tb_rk_rx #(
     axi.write(`RK_REG_NOISE_SCALE, 32'(plan_noise_scale));
     axi.write(`RK_REG_FFT_SCALE, 32'(plan_fft_scale));
     axi.write(`RK_REG_IRQ_EN, 32'h1 << `RK_STATUS_FRAME_LOCK_LSB);
+    // Set the wide gear by register, the other timing fields at their reset values
+    if (plan_gear_blocks != 0)
+      axi.write(`RK_REG_TR_CFG, (`RK_REG_TR_CFG_RESET & ~(32'hFF << `RK_TR_CFG_GEAR_BLOCKS_LSB)) |
+                (32'(plan_gear_blocks) << `RK_TR_CFG_GEAR_BLOCKS_LSB));
     axi.check(`RK_REG_MODE, (32'(qam16) << `RK_MODE_QAM16_LSB) | (32'h1 << `RK_MODE_NOISE_OVR_LSB),
               32'h3);
   endtask
@@ -552,7 +558,7 @@ module tb_rk_rx #(
         run_segment(plan_blocks);
       end
 
-      "dprst_mid": begin
+      "dprst_mid", "dprst_wide": begin
         run_segment(plan_event_block);
         soft_reset();
         run_segment(plan_blocks);
