@@ -49,7 +49,7 @@ The interpolant is evaluated exactly as follows, with every word at most 14 bits
 
 ``R(v, s, W)`` rounds half up after a right shift by ``s`` and saturates to ``W`` bits, as in the transforms page. The branches carry four times the sample level and cannot saturate for any 10-bit input. The interpolant is four times the interpolated sample, which takes the nominal RMS from 143 to 572.
 
-The kernel is a weighted least-squares fit over positions ``w/1024`` and frequencies up to half the sample rate, weighted by the power spectrum of the line (root-raised-cosine pulses with a roll-off of 0.1 at 4/3 samples per symbol) plus a floor of 10^-3 that keeps the gain bounded outside the band. Its in-band error, the error power against the signal power averaged over ``mu``, is -31.9 dB for the quantized table (``make lint``, which runs ``scripts/gen_tr_farrow.py --check``). The bit-true formula gives -32.0 dB on a root-raised-cosine line at the nominal level (``make model-test``, ``test_farrow_inband_error``). The closed-form 16QAM pre-FEC BER of 1e-2 falls at an Es/N0 of about 16 dB, so the interpolator error sits about 16 dB below the noise there. A four-tap Catmull-Rom cubic leaves -18.2 dB at the same weighting.
+The kernel is a weighted least-squares fit over positions ``w/1024`` and frequencies up to half the sample rate, weighted by the power spectrum of the line (root-raised-cosine pulses with a roll-off of 0.1 at 4/3 samples per symbol) plus a floor of 10^-3 that keeps the gain bounded outside the band. Its in-band error, the error power against the signal power averaged over ``mu``, is -31.9 dB for the quantized table (``make lint``, which runs ``scripts/gen_tr_farrow.py --check``). The bit-true formula gives -32.0 dB on a root-raised-cosine line at the nominal level (``make model-test``, ``test_farrow_inband_error``). The closed-form 16QAM pre-FEC BER of 1e-2 falls at an Es/N0 of about 16 dB, so the interpolator error sits about 16 dB below the noise there.
 
 In the RTL each lane registers the pair sums and differences, the twelve constant products, the branches, and then the three multiply and add steps of the Horner evaluation, nine stages in all.
 
