@@ -69,14 +69,14 @@ For the CD spectrum block with tag ``t`` the unit forms the Godard sum over the 
 
 ``G[t] = sum over X and Y of sum over k of A[k]*conj(A[k-64])``
 
-The products and the sum are exact (36 bits signed per part). The detector multiplies ``cd_*`` without an input register of its own, so the CD spectrum must come straight from the rk_cdc output registers. The sum is normalized to 14 bits by a leading-one shift. Let ``b`` be the larger bit length of the two parts, where the bit length of ``v`` counts the bits of ``v`` for ``v >= 0`` and of ``-v - 1`` for ``v < 0``. Then ``Gn = G >> max(0, b - 13)`` with an arithmetic (floor) shift, so both parts of ``Gn`` lie in -8192 to 8191.
+The products and the sum are exact (36 bits signed per part). The sum is normalized to 14 bits by a leading-one shift. Let ``b`` be the larger bit length of the two parts, where the bit length of ``v`` counts the bits of ``v`` for ``v >= 0`` and of ``-v - 1`` for ``v < 0``. Then ``Gn = G >> max(0, b - 13)`` with an arithmetic (floor) shift, so both parts of ``Gn`` lie in -8192 to 8191.
 
 The phase of ``G`` advances by ``240*pi*(e - delta*2^-24)`` radians per block, where ``e`` is the relative amount by which the symbol clock is slower than nominal. At 400 ppm and ``delta = 0`` the step is about 0.30 rad per block.
 
 Loop
 ----
 
-Every result measured on the CD spectrum of block ``t`` takes effect at block ``t + 50`` (``RK_EP_TR``), in both builds. A result is a new ``delta`` together with the tag ``t + 50`` of the block it applies to. Results enter a 64-entry queue in tag order, at most one per block. When block ``m`` starts and the head of the queue carries tag ``m``, the block takes its ``delta`` and the entry leaves the queue. Otherwise ``delta[m] = delta[m-1]``. At full width a result can be used 49 cycles after block ``t`` starts (11 cycles through rk_tr, 22 through rk_cdc and 16 in the detector), and block ``t + 50`` starts at least 50 cycles after block ``t``, so every result is in time. At reduced width a result waits in the queue until its block.
+Every result measured on the CD spectrum of block ``t`` takes effect at block ``t + 50`` (``RK_EP_TR``), in both builds. A result is a new ``delta`` together with the tag ``t + 50`` of the block it applies to. Results enter a 64-entry queue in tag order, at most one per block. When block ``m`` starts and the head of the queue carries tag ``m``, the block takes its ``delta`` and the entry leaves the queue. Otherwise ``delta[m] = delta[m-1]``. At full width a result can be used 50 cycles after block ``t`` starts (11 cycles through rk_tr, 22 through rk_cdc and 17 in the detector), and block ``t + 50`` starts at least 50 cycles after block ``t``, so every result is in time. At reduced width a result waits in the queue until its block.
 
 The loop moves through four states. The ``cfg_*`` inputs are sampled once per CD spectrum block, when its Godard sum is complete, and ``hold`` is sampled with its beat 0. A block sampled with ``hold`` high makes no update in any state, and it ends Acquire and Settle, because the first block after the hold restarts acquisition.
 
@@ -152,7 +152,7 @@ Latency
 
    Block start to output beat 0 (cycles), 11, 11
    Last needed input beat to block start (cycles at the earliest), 1, 1
-   CD beat 0 of a block to its loop result in the queue (cycles), 16, 20
+   CD beat 0 of a block to its loop result in the queue (cycles), 17, 21
    Loop effect point (blocks), 50, 50
 
 Verification

@@ -103,25 +103,36 @@ module rk_tr_ted #(
       localparam HI = FIRST_BIN + pair;
       localparam LO = HI - PARTNER_OFFSET;
 
-      wire signed [SPEC_W-1:0] xa_re = cd_x_re[HI*SPEC_W+:SPEC_W];
-      wire signed [SPEC_W-1:0] xa_im = cd_x_im[HI*SPEC_W+:SPEC_W];
-      wire signed [SPEC_W-1:0] xb_re = cd_x_re[LO*SPEC_W+:SPEC_W];
-      wire signed [SPEC_W-1:0] xb_im = cd_x_im[LO*SPEC_W+:SPEC_W];
-      wire signed [SPEC_W-1:0] ya_re = cd_y_re[HI*SPEC_W+:SPEC_W];
-      wire signed [SPEC_W-1:0] ya_im = cd_y_im[HI*SPEC_W+:SPEC_W];
-      wire signed [SPEC_W-1:0] yb_re = cd_y_re[LO*SPEC_W+:SPEC_W];
-      wire signed [SPEC_W-1:0] yb_im = cd_y_im[LO*SPEC_W+:SPEC_W];
+      reg signed [SPEC_W-1:0] xa_re;
+      reg signed [SPEC_W-1:0] xa_im;
+      reg signed [SPEC_W-1:0] xb_re;
+      reg signed [SPEC_W-1:0] xb_im;
+      reg signed [SPEC_W-1:0] ya_re;
+      reg signed [SPEC_W-1:0] ya_im;
+      reg signed [SPEC_W-1:0] yb_re;
+      reg signed [SPEC_W-1:0] yb_im;
 
-      reg signed  [PROD_W-1:0] x_rr_reg;
-      reg signed  [PROD_W-1:0] x_ii_reg;
-      reg signed  [PROD_W-1:0] x_ir_reg;
-      reg signed  [PROD_W-1:0] x_ri_reg;
-      reg signed  [PROD_W-1:0] y_rr_reg;
-      reg signed  [PROD_W-1:0] y_ii_reg;
-      reg signed  [PROD_W-1:0] y_ir_reg;
-      reg signed  [PROD_W-1:0] y_ri_reg;
+      reg signed [PROD_W-1:0] x_rr_reg;
+      reg signed [PROD_W-1:0] x_ii_reg;
+      reg signed [PROD_W-1:0] x_ir_reg;
+      reg signed [PROD_W-1:0] x_ri_reg;
+      reg signed [PROD_W-1:0] y_rr_reg;
+      reg signed [PROD_W-1:0] y_ii_reg;
+      reg signed [PROD_W-1:0] y_ir_reg;
+      reg signed [PROD_W-1:0] y_ri_reg;
 
-      // The operands come straight from the rk_cdc output registers
+      // Register the operands of the pair
+      always @(posedge clk) begin
+        xa_re <= cd_x_re[HI*SPEC_W+:SPEC_W];
+        xa_im <= cd_x_im[HI*SPEC_W+:SPEC_W];
+        xb_re <= cd_x_re[LO*SPEC_W+:SPEC_W];
+        xb_im <= cd_x_im[LO*SPEC_W+:SPEC_W];
+        ya_re <= cd_y_re[HI*SPEC_W+:SPEC_W];
+        ya_im <= cd_y_im[HI*SPEC_W+:SPEC_W];
+        yb_re <= cd_y_re[LO*SPEC_W+:SPEC_W];
+        yb_im <= cd_y_im[LO*SPEC_W+:SPEC_W];
+      end
+
       always @(posedge clk) begin
         x_rr_reg <= xa_re * xb_re;
         x_ii_reg <= xa_im * xb_im;
@@ -145,19 +156,31 @@ module rk_tr_ted #(
     end
   endgenerate
 
+  reg             in_valid_reg;
+  reg             in_first_reg;
+  reg             in_last_reg;
+  reg [TAG_W-1:0] in_tag_reg;
+  reg             in_hold_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
+      in_valid_reg   <= 1'b0;
       prod_valid_reg <= 1'b0;
     end else begin
-      prod_valid_reg <= cd_valid;
+      in_valid_reg   <= cd_valid;
+      prod_valid_reg <= in_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    prod_first_reg <= cd_beat == {`RK_BEAT_W{1'b0}};
-    prod_last_reg  <= cd_beat == LAST_BEAT;
-    prod_tag_reg   <= cd_tag;
-    prod_hold_reg  <= hold;
+    in_first_reg   <= cd_beat == {`RK_BEAT_W{1'b0}};
+    in_last_reg    <= cd_beat == LAST_BEAT;
+    in_tag_reg     <= cd_tag;
+    in_hold_reg    <= hold;
+    prod_first_reg <= in_first_reg;
+    prod_last_reg  <= in_last_reg;
+    prod_tag_reg   <= in_tag_reg;
+    prod_hold_reg  <= in_hold_reg;
   end
 
   // ---------------------------------------------------------------------
