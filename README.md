@@ -81,7 +81,8 @@ All figures were measured on this RTL with the fixed seeds in the tests. The tar
 | Top level, DP-16QAM at Es/N0 16 dB, reduced build | 768 blocks bit-exact, frame and equalizer lock reached, BER 0.31 (floating-point model 1.9e-3, theory 1.8e-3) | as above | `make test` (`top.awgn_16qam`) |
 | Hardware reset and datapath reset in mid-traffic, CD swap, weight swap, both in one block, commit, QPSK to 16QAM change, a timing stuff on a training sequence | every LLR equal to the model, frame lock regained after each reset, stuff and slip counters equal to the model | every LLR equal to the model | `make test` (`top.rst_mid`, `dprst_mid`, `cd_swap`, `mimo_swap`, `joint_swap`, `commit`, `mode_change`, `stuff_train`) |
 | rk_tr at full width, 10^6 symbols at 0 and 400 ppm slow (line at +200 and -200 ppm under the clock contract) | no lost interpolant, exact accounting | zero dropped samples, exact count over 10^6 symbols at ±200 ppm (target set for the reduced top level) | `make test` (`tr.long0`, `tr.long400` at 160) |
-| rk_tr pull-in from ±400 ppm | mean step error -256 and 83 in the first frame, 26 and -7 in the last | 450 and 150 (doc/tr.rst) | `make test` (`tr.pull400`, `tr.pullm400`) |
+| rk_tr pull-in from ±400 ppm | mean step error -157 and 14 in the first frame, 11 and -1 in the last | 450 and 150 (doc/tr.rst) | `make test` (`tr.pull400`, `tr.pullm400`) |
+| rk_tr interpolator in-band error, six-tap Farrow kernel | -31.9 dB for the quantized table, -32.0 dB bit-true on a root-raised-cosine line | 10 dB below the noise at Es/N0 16 dB (-26 dB) | `make lint` (`gen_tr_farrow.py --check`), `make model-test` (`test_farrow_inband_error`) |
 | rk_tr elastic stage beyond the clock contract | one overflow with its flag and restart | flagged error | `make test` (`tr.overflow` at 160) |
 | rk_fft against numpy.fft | largest error 0.43 (forward) and 0.41 (inverse) of the bound stated in doc/fft.rst, both builds identical | within the stated bound | `make test` (16), `make full` (160) |
 | rk_cdiv, 5,656 matrices | worst max\|WH - I\| per entry 2^-10.47 | 2^-9 | `make test` (`cdiv`) |
@@ -89,7 +90,7 @@ All figures were measured on this RTL with the fixed seeds in the tests. The tar
 | rk_cpr, QPSK at the FEC-threshold SNR, 16 frames without a real slip | 1 slip counted on X and 4 on Y, each corrected within 43 blocks | zero slips | `make test` (`cpr.noslip`) |
 | rk_cpr, injected 90 degree step | counted once and corrected within 39 blocks, plus one further real slip on X | counted once | `make test` (`cpr.step`) |
 | Deliberate test bugs, 30 rows | 12 killed, 1 proved equivalent by eqy, 1 waived, 15 not run yet, 1 killed outside CI (see below) | every one killed or proved equivalent, at most two waived | `make test` (mutants step) |
-| Unit timing before layout, reduced build, slow corner | rk_mul +318 ps, rk_cmul +264 ps, rk_recip +211 ps, rk_fft_bfly3 +395 ps, rk_sync_cordic +150 ps, rk_cdiv +177 ps, rk_ctl +315 ps, rk_ingest +83 ps, rk_demap -84 ps | no negative slack at 1.870 ns | `make synth` |
+| Unit timing before layout, reduced build, slow corner | rk_mul +318 ps, rk_cmul +264 ps, rk_recip +211 ps, rk_fft_bfly3 +395 ps, rk_sync_cordic +150 ps, rk_cdiv +177 ps, rk_ctl +315 ps, rk_ingest +83 ps, rk_demap -84 ps, rk_tr_farrow +516 ps, rk_tr_ted -49 ps | no negative slack at 1.870 ns | `make synth` |
 
 The acquisition target (frame and equalizer lock within four frames of the datapath enable, with H from the training) and the tracking target (0.5 dB at 1 Mrad/s) were not measured, because the H path is not yet connected and no top-level case runs a rotating channel. In the AWGN cases frame lock comes from the first training and equalizer lock from the blind update.
 
@@ -97,7 +98,7 @@ Checks that were not run, and why:
 
 - Verilator lint and Yosys elaboration of the whole full-width design do not fit the machine (Verilator needed more than 10 GB). `make lint` and `make elab` read the full-width build unit by unit, and slang reads both builds whole.
 - rk_sync and rk_cpr have not been simulated at full width (their Verilator builds did not finish on the shared machine), so bit identity between the builds is unchecked for those two units. The full-width top-level run (`full_width` in `make full`) has not been run.
-- `make synth` has not run rk_tr, rk_cpr, rk_fft, rk_mimo (rk_mimo_trk timed out after 20 minutes) or any full-width unit, and the timing above is before layout with an ideal clock. `make pnr` on rk_recip was stopped in detailed routing after two hours, so no routed figure exists.
+- `make synth` has not run rk_tr as a whole, because its 160 interpolator lanes at reduced width come to about a million cells (6,637 cells per lane in `make synth`), nor rk_cpr, rk_fft, rk_mimo (rk_mimo_trk timed out after 20 minutes) or any full-width unit, and the timing above is before layout with an ideal clock. `make pnr` on rk_recip was stopped in detailed routing after two hours, so no routed figure exists.
 - Coverage and formal proofs are not set up yet.
 - 15 deliberate test bugs of the larger units have not been run: rows 3, 5, 7, 11, 15, 16, 19, 21, 22, 24, 25, 26, 27, 28 and 30 of `dv/mutants.tsv`. Each needs a Verilator build of its unit of 5 to 20 minutes. Row 18 survived `tr.nominal` and was killed by `tr.pull400n` outside CI, and its line has been rewritten since. Row 6 is waived: its reset value is overwritten in the same cycle as every read is enabled, so no stimulus reaches it, and eqy cannot prove a changed reset value equivalent.
 - CI runs beyond its ten-minute aim, because each large unit and the top level need a Verilator build of 5 to 15 minutes.
@@ -106,17 +107,18 @@ Checks that were not run, and why:
 
 | Issue | Reason or best figure |
 | --- | --- |
-| QPSK implementation loss 0.96 dB against the floating-point model and 1.04 dB against theory | Best figure of `top.awgn_qpsk`. The cubic interpolator of rk_tr (Catmull-Rom, 4 taps) has an in-band error of only 16 to 19 dB at 4/3 samples per symbol. In the model a 6-tap Farrow interpolator brings QPSK to 0.33 dB from theory. It was not built, because two more pipeline stages would push the timing loop past its effect point of 48 blocks at full width. |
-| DP-16QAM BER 0.31 | The same interpolator limits the equalizer output to 13 to 14 dB SNR, so the phase search slips and the pre-FEC BER stays far from theory. With the 6-tap interpolator the model reaches 4.9e-3 (1.1 dB). |
+| QPSK implementation loss 0.96 dB against the floating-point model and 1.04 dB against theory | Best figure of `top.awgn_qpsk`, measured with the four-tap Catmull-Rom interpolator. rk_tr now interpolates with a six-tap Farrow kernel (-31.9 dB) and its timing loop acts at 50 blocks, but the top-level cases have not been run with it, so this figure and the one below are not yet re-measured. |
+| DP-16QAM BER 0.31 | Measured with the four-tap interpolator, which limited the equalizer output to 13 to 14 dB SNR. In the model a six-tap Farrow interpolator reached 4.9e-3 (1.1 dB). |
 | `cpr.step`, `cpr.noslip` fail | With the 33-symbol window of the requirements, the phase search slips a quadrant about once every three frames per polarization at the QPSK threshold SNR, also in floating point. Every slip is counted once and corrected by the pilots within 43 blocks, but the count is not zero. Deciding the coarse phase on two adjacent windows removes the slips in the model and in the RTL, but it widens the window beyond the requirement, so it was not adopted. |
 | H estimation not connected | rk_upd_hest (ring, correlation, transform, inversion through rk_cdiv and the fold-pair combination) is built and passes its unit test in the reduced build, but rk_upd does not instantiate it, so `UPD_CFG.HEST_EN` has no effect and the tracker reset of DR-12 is not built. Its swap lands 448 blocks after the first training block, which misses the four-frame acquisition budget. |
+| rk_tr_ted misses timing by 49 ps | The first eight-term stage of the Godard sum (8 products of 28 bits into one 31-bit word) is too deep for one stage. Splitting it adds a cycle to the detector, which the effect point of 50 blocks no longer covers at full width, so `RK_EP_TR` and the phase margin table would have to move again. |
 | rk_demap misses timing by 84 ps | One noise-scale register drives all 240 multipliers of the stage (2,400 at full width). The fix is a copy of the register per symbol group. |
 | Not built yet | Decision-directed and pilot error, the performance monitor (SNR, pilot BER, noise estimate: `noise_scale` always takes `NOISE_SCALE`) and tap readout beyond single weights. |
 | Implementation loss, acquisition and tracking targets unmet or unmeasured | See Results. |
 | CI takes about 52 minutes against its ten-minute aim | Best figure of `.ci/run` on an 8-core machine: lint 5, test 27 and elab 11 minutes, plus 9 minutes for the full-width elaboration of rk_sync that joined `make elab` after that run. The Verilator C++ compiles of the large units and the top level dominate (the top-level build alone takes 12 minutes), and ccache reuses only 29% of the compiles. |
 | Frequency-domain update step | The update acts on weights 15 updates old, so it is stable only for `UPD_CFG.MU_SHIFT` of 8 or more (reset value 10). |
 | The builds can diverge | `freeze`, loss of signal and a firmware weight swap during an update act by cycle, not by block tag, so after them the two builds can follow different weights. |
-| Datapath reset with the wide timing gear | `top.dprst_mid` failed while `TR_CFG.GEAR_BLOCKS` reset to 128 (every LLR after the soft reset differed from the model and from the first segment). It passes with the present reset value of 0 and the present loop rules. The cause was not traced, and no top-level case runs the wide gear. |
+| Datapath reset with the wide timing gear | `top.dprst_mid` failed while `TR_CFG.GEAR_BLOCKS` reset to 128 (every LLR after the soft reset differed from the model and from the first segment). It passes with the present reset value of 0. `top.dprst_wide` sets the wide gear by register and runs it across a datapath reset, but it has not been run yet, and the cause was not traced. |
 | Timing risks found by synthesis and reading | rk_ingest's rounding shift from `cfg_gain_shift` (+83 ps) and rk_sync's CORDIC step (+150 ps) have little margin before layout, and the radix-3 butterfly's last stage and rk_mimo's tracker accumulator have not been timed. |
 | rk_cpr fine search | The fine search returns -2.1 degrees instead of 0 on noiseless points because of its tie rule. |
 | Equalizer lock in 16QAM | The radius-directed error is bounded, so a 16QAM output that has settled at the wrong gain can pass the lock rule. |
