@@ -83,7 +83,8 @@ All figures were measured on this RTL with the fixed seeds in the tests. The tar
 | Implementation loss and tracking penalty at BER 1e-2, three points per curve with 5,000 errors each | Not run on this RTL | 0.3 dB from the floating-point model, 1.0 dB from theory, 0.5 dB tracking | `make ber` |
 | Hardware reset and datapath reset in mid-traffic, CD swap, weight swap, both in one block, commit, QPSK to 16QAM change, a timing stuff on a training sequence | every LLR equal to the model, frame lock regained after each reset, stuff and slip counters equal to the model | every LLR equal to the model | `make test` (`top.rst_mid`, `dprst_mid`, `cd_swap`, `mimo_swap`, `joint_swap`, `commit`, `mode_change`, `stuff_train`) |
 | rk_tr at full width, 10^6 symbols at 0 and 400 ppm slow (line at +200 and -200 ppm under the clock contract) | no lost interpolant, exact accounting | zero dropped samples, exact count over 10^6 symbols at ±200 ppm (target set for the reduced top level) | `make test` (`tr.long0`, `tr.long400` at 160) |
-| rk_tr pull-in from ±400 ppm | mean step error -256 and 83 in the first frame, 26 and -7 in the last | 450 and 150 (doc/tr.rst) | `make test` (`tr.pull400`, `tr.pullm400`) |
+| rk_tr pull-in from ±400 ppm | mean step error -157 and 14 in the first frame, 11 and -1 in the last | 450 and 150 (doc/tr.rst) | `make test` (`tr.pull400`, `tr.pullm400`) |
+| rk_tr interpolator in-band error, six-tap Farrow kernel | -31.9 dB for the quantized table, -32.0 dB bit-true on a root-raised-cosine line | 10 dB below the noise at Es/N0 16 dB (-26 dB) | `make lint` (`gen_tr_farrow.py --check`), `make model-test` (`test_farrow_inband_error`) |
 | rk_tr elastic stage beyond the clock contract | one overflow with its flag and restart | flagged error | `make test` (`tr.overflow` at 160) |
 | rk_fft against numpy.fft | largest error 0.43 (forward) and 0.41 (inverse) of the bound stated in doc/fft.rst, both builds identical | within the stated bound | `make test` (16), `make full` (160) |
 | rk_cdiv, 5,656 matrices | worst max\|WH - I\| per entry 2^-10.47 | 2^-9 | `make test` (`cdiv`) |
@@ -109,17 +110,18 @@ Checks that were not run, and why:
 
 | Issue | Reason or best figure |
 | --- | --- |
-| QPSK implementation loss 0.96 dB against the floating-point model and 1.04 dB against theory | Best figure of `top.awgn_qpsk`. The cubic interpolator of rk_tr (Catmull-Rom, 4 taps) has an in-band error of only 16 to 19 dB at 4/3 samples per symbol. In the model a 6-tap Farrow interpolator brings QPSK to 0.33 dB from theory. It was not built, because two more pipeline stages would push the timing loop past its effect point of 48 blocks at full width. |
-| DP-16QAM BER 0.31 | The same interpolator limits the equalizer output to 13 to 14 dB SNR, so the phase search slips and the pre-FEC BER stays far from theory. With the 6-tap interpolator the model reaches 4.9e-3 (1.1 dB). |
+| QPSK implementation loss 0.96 dB against the floating-point model and 1.04 dB against theory | Best figure of `top.awgn_qpsk`, measured with the four-tap Catmull-Rom interpolator. rk_tr now interpolates with a six-tap Farrow kernel (-31.9 dB) and its timing loop acts at 50 blocks, but the top-level cases have not been run with it, so this figure and the one below are not yet re-measured. |
+| DP-16QAM BER 0.31 | Measured with the four-tap interpolator, which limited the equalizer output to 13 to 14 dB SNR. In the model a six-tap Farrow interpolator reached 4.9e-3 (1.1 dB). |
 | `cpr.step`, `cpr.noslip` fail | With the 33-symbol window of the requirements, the phase search slips a quadrant about once every three frames per polarization at the QPSK threshold SNR, also in floating point. Every slip is counted once and corrected by the pilots within 43 blocks, but the count is not zero. Deciding the coarse phase on two adjacent windows removes the slips in the model and in the RTL, but it widens the window beyond the requirement, so it was not adopted. |
 | H estimation not connected | rk_upd_hest (ring, correlation, transform, inversion through rk_cdiv and the fold-pair combination) is built and passes its unit test in the reduced build, but rk_upd does not instantiate it, so `UPD_CFG.HEST_EN` has no effect and the tracker reset of DR-12 is not built. Its swap lands 448 blocks after the first training block, which misses the four-frame acquisition budget. |
+| rk_tr_ted misses timing by 49 ps | The first eight-term stage of the Godard sum (8 products of 28 bits into one 31-bit word) is too deep for one stage. Splitting it adds a cycle to the detector, which the effect point of 50 blocks no longer covers at full width, so `RK_EP_TR` and the phase margin table would have to move again. |
 | rk_demap misses timing by 84 ps | One noise-scale register drives all 240 multipliers of the stage (2,400 at full width). The fix is a copy of the register per symbol group. |
 | Not built yet | Decision-directed and pilot error, the performance monitor (SNR, pilot BER, noise estimate: `noise_scale` always takes `NOISE_SCALE`) and tap readout beyond single weights. |
 | Implementation loss, acquisition and tracking targets unmet or unmeasured | See Results. |
 | CI takes about 52 minutes against its ten-minute aim | Best figure of `.ci/run` on an 8-core machine: lint 5, test 27 and elab 11 minutes, plus 9 minutes for the full-width elaboration of rk_sync that joined `make elab` after that run. The Verilator C++ compiles of the large units and the top level dominate (the top-level build alone takes 12 minutes), and ccache reuses only 29% of the compiles. |
 | Frequency-domain update step | The update acts on weights 15 updates old, so it is stable only for `UPD_CFG.MU_SHIFT` of 8 or more (reset value 10). |
 | The builds can diverge | `freeze`, loss of signal and a firmware weight swap during an update act by cycle, not by block tag, so after them the two builds can follow different weights. |
-| Datapath reset with the wide timing gear | `top.dprst_mid` failed while `TR_CFG.GEAR_BLOCKS` reset to 128 (every LLR after the soft reset differed from the model and from the first segment). It passes with the present reset value of 0 and the present loop rules. The cause was not traced, and no top-level case runs the wide gear. |
+| Datapath reset with the wide timing gear | `top.dprst_mid` failed while `TR_CFG.GEAR_BLOCKS` reset to 128 (every LLR after the soft reset differed from the model and from the first segment). It passes with the present reset value of 0. `top.dprst_wide` sets the wide gear by register and runs it across a datapath reset, but it has not been run yet, and the cause was not traced. |
 | Timing risks found by synthesis and reading | rk_ingest's rounding shift from `cfg_gain_shift` (+83 ps) and rk_sync's CORDIC step (+150 ps) have little margin before layout, and the radix-3 butterfly's last stage and rk_mimo's tracker accumulator have not been timed. |
 | rk_cpr fine search | The fine search returns -2.1 degrees instead of 0 on noiseless points because of its tie rule. |
 | Equalizer lock in 16QAM | The radius-directed error is bounded, so a 16QAM output that has settled at the wrong gain can pass the lock rule. |
