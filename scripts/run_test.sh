@@ -53,12 +53,13 @@ list_files() {
         if [ "$first" = "-f" ]; then
             list_files "$root/$second"
         elif [ "${first#rtl/}" != "$first" ]; then
-            echo "$rtl/${first#rtl/}"
+            echo "$rtl_name/${first#rtl/}"
         elif [ -n "$first" ]; then
             echo "$root/$first"
         fi
     done
 }
+rtl_name=$(basename "$rtl")
 srcs=$(list_files "$root/$dir/files.f")
 
 # Build the testbench once per build, shared by the cases
@@ -75,14 +76,16 @@ if [ ! -x "$obj/V$top" ] || [ -n "$newer" ]; then
     # The top level has the longest build, so it gets more compile jobs
     jobs=${VL_JOBS:-2}
     [ "$dir" = dv/top ] && jobs=${VL_TOP_JOBS:-6}
-    if ! verilator --binary --timing --assert -j "$jobs" \
+    # Name the RTL by a relative path, so a mutant copy of rtl/ writes the same
+    # C++ as the original apart from its own change and ccache can reuse the rest
+    if ! (cd "$(dirname "$rtl")" && verilator --binary --timing --assert -j "$jobs" \
         -Wno-fatal -Wno-lint -Wno-style \
         --x-assign unique --x-initial unique \
         -O2 -CFLAGS "${VL_CFLAGS:--O1}" \
-        -I"$rtl" -I"$root/dv/common" \
+        -I"$rtl_name" -I"$root/dv/common" \
         -GLANE_SAMPLES="$lanes" -GBLOCK_BEATS="$beats" \
         --top-module "$top" --Mdir "$obj" \
-        $srcs "$root/$dir/$tb" > "$out/build.log" 2>&1; then
+        $srcs "$root/$dir/$tb") > "$out/build.log" 2>&1; then
         grep -m 20 -E '%Error' "$out/build.log"
         rm -f "$obj/V$top"
         flock -u 9
