@@ -6,11 +6,17 @@ export BUILD
 export TMPDIR ?= /tmp
 
 
-# Test groups are listed in dv/tests.txt
-JOBS ?= 4
-export JOBS
+# Parallel jobs follow the cores this run may use (nproc honours taskset),
+# at most one per 2.5 GB of memory. The top-level build gets all but two of
+# the cores for its compile.
+CORES := $(shell nproc)
+MEMORY_GB := $(shell awk '/MemTotal/ {print int($$2 / 1048576)}' /proc/meminfo)
+JOBS ?= $(shell echo $$(( $(CORES) < $(MEMORY_GB) * 2 / 5 ? $(CORES) : $(MEMORY_GB) * 2 / 5 )))
+VL_JOBS ?= 2
+VL_TOP_JOBS ?= $(shell echo $$(( $(CORES) > 4 ? $(CORES) - 2 : $(CORES) )))
+export JOBS VL_JOBS VL_TOP_JOBS
 
-.PHONY: all lint test elab model-test full synth pnr mutants regs clean
+.PHONY: all lint test elab elab-full model-test full synth pnr mutants regs clean
 
 all: lint test elab
 
@@ -23,18 +29,24 @@ regs:
 lint:
 	@bash scripts/lint.sh
 
-# Elaborate with Yosys and check for latches, loops and driver faults
+# Elaborate with Yosys and check for latches, loops and driver faults: the
+# reduced build whole in CI, every unit at full width in make full
 elab:
 	@mkdir -p $(BUILD)/elab
-	@bash scripts/elab.sh $(BUILD)/elab
+	@bash scripts/elab.sh $(BUILD)/elab reduced
 
-# Self-checking tests: the model, then the unit and top-level tests of CI
+elab-full:
+	@mkdir -p $(BUILD)/elab_full
+	@bash scripts/elab.sh $(BUILD)/elab_full full
+
+# Self-checking tests: the model beside one queue of the unit and top-level
+# tests of CI and the mutant rows marked for CI
 test:
 	@mkdir -p $(BUILD)
-	@rm -f $(BUILD)/results.txt
-	@$(MAKE) --no-print-directory model-test
-	@bash scripts/run_list.sh ci
-	@$(MAKE) --no-print-directory mutants
+	@rm -f $(BUILD)/results.txt $(BUILD)/mutants/v*.json
+	@$(MAKE) --no-print-directory model-test & bash scripts/run_list.sh ci mutants; wait
+	@if python3 scripts/mutants.py report; then echo "PASS mutants" >> $(BUILD)/results.txt; \
+	else echo "FAIL mutants" >> $(BUILD)/results.txt; fi
 	@bash scripts/summary.sh $(BUILD)/results.txt dv/known_issues.txt
 
 model-test:
@@ -43,11 +55,14 @@ model-test:
 	  tail -1 $(BUILD)/pytest.log; echo "PASS model" >> $(BUILD)/results.txt; \
 	else tail -30 $(BUILD)/pytest.log; echo "FAIL model" >> $(BUILD)/results.txt; fi
 
-# Full-width builds of the large units and the full-width top run, outside CI
+# Full-width builds of the large units, the full-width top run and the
+# full-width elaboration, outside CI
 full:
 	@mkdir -p $(BUILD)
 	@rm -f $(BUILD)/results.txt
 	@bash scripts/run_list.sh full
+	@if $(MAKE) --no-print-directory elab-full; then echo "PASS elab-full" >> $(BUILD)/results.txt; \
+	else echo "FAIL elab-full" >> $(BUILD)/results.txt; fi
 	@bash scripts/summary.sh $(BUILD)/results.txt dv/known_issues.txt
 
 # One unit or top-level test in both builds, for example make unit-fft

@@ -4,6 +4,9 @@
   mutants.py draw N UNIT...   add N rows drawn with shuf from the units' RTL
   mutants.py run [ID...|all]  apply rows (default: those marked ci) to copies of rtl/ and run their tests
   mutants.py prove ID...      show with eqy that surviving rows leave their module's outputs unchanged
+  mutants.py list             print the rows that make test runs, one a line
+  mutants.py one ID           run or prove one row and keep its verdict in the build folder
+  mutants.py report           sum up the verdicts kept by one, for the rows marked ci
 
 The table dv/mutants.tsv holds deliberate test bugs. It only grows: a row
 leaves it only when its line is gone or the mutant does not build. Its ci
@@ -11,6 +14,8 @@ column says what make mutants does with a row: yes runs the test, which must
 kill the mutant, eqy repeats the equivalence proof, waived only prints the
 reason kept in the note column, and no leaves the row out.
 """
+import fcntl
+import json
 import os
 import re
 import shutil
@@ -222,6 +227,12 @@ def run_one(row):
     env = dict(os.environ, RTL_DIR=str(copy), BUILD=str(copy.parent / "build"),
                VL_JOBS=os.environ.get("VL_JOBS", "2"))
     test, _, case = row["test"].partition(":")
+
+    # Wait for a running build of the unit, so ccache holds its compiles
+    lock = BUILD / test / "obj_16.lock"
+    if lock.exists():
+        with open(lock) as handle:
+            fcntl.flock(handle, fcntl.LOCK_EX)
     subprocess.run(["bash", str(ROOT / "scripts" / "run_test.sh"), f"dv/unit/{test}", "16", "4"]
                    + ([case] if case else []), env=env, cwd=ROOT, capture_output=True)
     out = copy.parent / "build" / (f"{test}.{case}" if case else test) / "16"
@@ -229,6 +240,57 @@ def run_one(row):
     result["build"] = build_seconds(out / "build.log")
     result["seconds"] = time.monotonic() - start
     return result
+
+
+def verdict_file(row):
+    return BUILD / "mutants" / f"v{row['id']}.json"
+
+
+def describe(row, result):
+    """The verdict of one row as a category and a line to print."""
+    verdict = result["verdict"]
+    where = f"mutant {row['id']} ({row['unit']}, {row['file']}:{row['line']}) against {row['test']}"
+    if result["line"] not in (None, int(row["line"])):
+        where += f", line now {result['line']}"
+    took = f"{result['seconds']:.0f} s"
+    if result["build"] is not None:
+        took += f", build {result['build']:.0f} s"
+    if verdict in ("sim", "check"):
+        return "killed", f"{where}: killed ({verdict}, {took})"
+    if verdict == "equivalent":
+        return "proved", f"mutant {row['id']} ({row['unit']}): proved equivalent ({took})"
+    if verdict == "build":
+        return "unbuilt", f"{where}: does not build; the row leaves the table ({took})"
+    if verdict == "none":
+        return "survived", f"{where}: survived ({took})"
+    # A stale line, a failed vector generator, a time-out or an open proof decides nothing
+    return "undecided", f"{where}: no verdict ({verdict}, {took})"
+
+
+def run_single(row_id):
+    """Run or prove one row and keep the verdict for report."""
+    rows = [row for row in read_table() if row["id"] == row_id]
+    if not rows:
+        print(f"mutant {row_id}: no such row", flush=True)
+        return 1
+    row = rows[0]
+    if row["ci"] == "eqy":
+        start = time.monotonic()
+        index = locate((ROOT / row["file"]).read_text().splitlines(), row)
+        proved = prove_one(row, 16, 4)
+        result = {"verdict": "equivalent" if proved else "open", "build": None,
+                  "line": None if index is None else index + 1,
+                  "seconds": time.monotonic() - start}
+    else:
+        result = run_one(row)
+    verdict_file(row).parent.mkdir(parents=True, exist_ok=True)
+    verdict_file(row).write_text(json.dumps(result))
+    print(describe(row, result)[1], flush=True)
+    return 0
+
+
+def ci_rows():
+    return [row for row in read_table() if row["ci"] in ("yes", "eqy")]
 
 
 def run(ids):
@@ -244,32 +306,27 @@ def run(ids):
                 print(f"mutant {row['id']} ({row['unit']}) waived: {row.get('note', '')}", flush=True)
         proofs = [row for row in rows if row["ci"] == "eqy"]
         rows = [row for row in rows if row["ci"] == "yes"]
-    jobs = int(os.environ.get("JOBS", "4"))
+    jobs = int(os.environ.get("JOBS", len(os.sched_getaffinity(0))))
     print(f"mutants: {len(rows)} deliberate test bugs, {jobs} at a time", flush=True)
-    killed = survived = undecided = 0
     results = []
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         for row, result in zip(rows, pool.map(run_one, rows)):
             results.append(result)
-            verdict = result["verdict"]
-            where = f"mutant {row['id']} ({row['unit']}, {row['file']}:{row['line']}) against {row['test']}"
-            if result["line"] not in (None, int(row["line"])):
-                where += f", line now {result['line']}"
-            took = f"{result['seconds']:.0f} s"
-            if result["build"] is not None:
-                took += f", build {result['build']:.0f} s"
-            if verdict in ("sim", "check"):
-                killed += 1
-                print(f"{where}: killed ({verdict}, {took})", flush=True)
-            elif verdict == "build":
-                print(f"{where}: does not build; the row leaves the table ({took})", flush=True)
-            elif verdict == "none":
-                survived += 1
-                print(f"{where}: survived ({took})", flush=True)
-            else:
-                # A stale line, a failed vector generator or a wall-clock time-out decides nothing
-                undecided += 1
-                print(f"{where}: no verdict ({verdict}, {took})", flush=True)
+            print(describe(row, result)[1], flush=True)
+    proved = sum(prove_one(row, 16, 4) for row in proofs)
+    return summarize(rows, results, len(proofs) - proved, proved)
+
+
+def summarize(rows, results, open_proofs, proved):
+    counts = {"killed": 0, "survived": 0, "undecided": open_proofs}
+    for row, result in zip(rows, results):
+        category = describe(row, result)[0]
+        if category == "proved":
+            proved += 1
+        elif category in counts:
+            counts[category] += 1
+        else:
+            counts["undecided"] += 1
 
     # Keep the table's line numbers in step with edits to the RTL
     moved = {row["id"]: str(result["line"]) for row, result in zip(rows, results)
@@ -281,12 +338,26 @@ def run(ids):
         write_table(table)
         print(f"mutants: line numbers updated in {TABLE.name} for rows {', '.join(moved)}")
 
-    # Rows that survive their test because they cannot change an output
-    proved = sum(prove_one(row, 16, 4) for row in proofs)
-    undecided += len(proofs) - proved
-    print(f"mutants: {killed} killed, {proved} proved equivalent, {survived} survived, "
-          f"{undecided} without a verdict")
-    return 0 if survived == 0 and undecided == 0 else 1
+    print(f"mutants: {counts['killed']} killed, {proved} proved equivalent, {counts['survived']} survived, "
+          f"{counts['undecided']} without a verdict")
+    return 0 if counts["survived"] == 0 and counts["undecided"] == 0 else 1
+
+
+def report():
+    """Sum up the verdicts that one kept for the rows marked ci."""
+    for row in read_table():
+        if row["ci"] == "waived":
+            print(f"mutant {row['id']} ({row['unit']}) waived: {row.get('note', '')}", flush=True)
+    rows = ci_rows()
+    results = []
+    for row in rows:
+        path = verdict_file(row)
+        if path.exists():
+            results.append(json.loads(path.read_text()))
+        else:
+            results.append({"verdict": "missing", "build": None, "line": None, "seconds": 0})
+        print(describe(row, results[-1])[1], flush=True)
+    return summarize(rows, results, 0, 0)
 
 
 def main():
@@ -295,6 +366,14 @@ def main():
         return 0
     if len(sys.argv) >= 2 and sys.argv[1] == "run":
         return run(sys.argv[2:])
+    if len(sys.argv) == 2 and sys.argv[1] == "list":
+        for row in ci_rows():
+            print(row["id"])
+        return 0
+    if len(sys.argv) == 3 and sys.argv[1] == "one":
+        return run_single(sys.argv[2])
+    if len(sys.argv) == 2 and sys.argv[1] == "report":
+        return report()
     if len(sys.argv) >= 3 and sys.argv[1] == "prove":
         return prove(sys.argv[2:], int(os.environ.get("LANE_SAMPLES", "16")),
                      int(os.environ.get("BLOCK_BEATS", "4")))
