@@ -2,11 +2,12 @@
 # Elaborate in Yosys and check for latches, loops and driver faults
 #
 # The reduced build is read whole. The full-width build does not fit the
-# machine's memory whole, so each unit is read on its own at full width.
+# machine's memory whole, so "full" reads each unit on its own at full width.
 # rk_sync at full width needs about 10 GB, so it runs alone after the others.
 set -uo pipefail
 
 out=$1
+width=${2:-reduced}
 root=$(cd "$(dirname "$0")/.." && pwd)
 mkdir -p "$out"
 cd "$root"
@@ -32,12 +33,14 @@ elaborate() {
 export -f elaborate
 export out files
 
-echo "== elab: rk_rx at LANE_SAMPLES=16, then every unit at LANE_SAMPLES=160"
-{
-    echo "rk_rx 16 4"
+if [ "$width" = reduced ]; then
+    echo "== elab: rk_rx at LANE_SAMPLES=16"
+    elaborate rk_rx 16 4 | tee "$out/summary.txt"
+else
+    echo "== elab: every unit at LANE_SAMPLES=160"
     for unit in ingest tr cdc mimo upd cdiv cpr demap ctl; do
         echo "rk_$unit 160 1"
-    done
-} | xargs -P "${JOBS:-4}" -L 1 bash -c 'elaborate "$@"' _ | tee "$out/summary.txt"
-elaborate rk_sync 160 1 | tee -a "$out/summary.txt"
+    done | xargs -P "${JOBS:-4}" -L 1 bash -c 'elaborate "$@"' _ | tee "$out/summary.txt"
+    elaborate rk_sync 160 1 | tee -a "$out/summary.txt"
+fi
 ! grep -q '^FAIL' "$out/summary.txt"
