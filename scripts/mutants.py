@@ -19,6 +19,7 @@ import json
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -189,8 +190,19 @@ def prove_one(row, lanes, beats):
     if shutil.which("eqy") is None:
         print(f"mutant {row['id']}: eqy is not installed, so the proof cannot run", flush=True)
         return False
-    status = subprocess.run(["eqy", "-f", str(config), "-d", str(work / "eqy"), "-j",
-                             os.environ.get("JOBS", "2")], capture_output=True, text=True)
+    # Stop the whole process group on a time-out, because eqy leaves its yosys runs behind
+    limit = int(os.environ.get("EQY_TIMEOUT", "1200"))
+    process = subprocess.Popen(["eqy", "-f", str(config), "-d", str(work / "eqy"), "-j",
+                                os.environ.get("JOBS", "2")], stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=limit)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        print(f"mutant {row['id']}: not proved, eqy stopped after {limit} s (log {work}/eqy)", flush=True)
+        return False
+    status = subprocess.CompletedProcess(process.args, process.returncode, output, "")
     summary = [line for line in status.stdout.splitlines() if "proved designs equivalent" in line
                or "Failed to prove" in line or "ERROR" in line]
     for line in summary[-3:]:
