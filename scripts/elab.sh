@@ -36,11 +36,20 @@ export out files
 if [ "$width" = reduced ]; then
     echo "== elab: rk_rx at LANE_SAMPLES=16"
     elaborate rk_rx 16 4 | tee "$out/summary.txt"
+    expected=1
 else
     echo "== elab: every unit at LANE_SAMPLES=160"
-    for unit in ingest tr cdc mimo upd cdiv cpr demap ctl; do
+    units="ingest tr cdc mimo upd cdiv cpr demap ctl"
+    for unit in $units; do
         echo "rk_$unit 160 1"
     done | xargs -P "${JOBS:-4}" -L 1 bash -c 'elaborate "$@"' _ | tee "$out/summary.txt"
     elaborate rk_sync 160 1 | tee -a "$out/summary.txt"
+    expected=$(($(echo $units | wc -w) + 1))
 fi
-! grep -q '^FAIL' "$out/summary.txt"
+
+# Count the passes too, so an elaboration that was stopped does not pass
+passed=$(grep -c '^PASS' "$out/summary.txt")
+if [ "$passed" -ne "$expected" ]; then
+    echo "FAIL elab: $passed of $expected elaborations passed"
+    exit 1
+fi

@@ -42,13 +42,22 @@ lint_one() {
 export -f lint_one
 mkdir -p "$BUILD"
 
+units="sync ingest tr cdc mimo upd cdiv cpr demap ctl"
 echo "== verilator rk_rx at LANE_SAMPLES=16, then every unit at LANE_SAMPLES=160"
 {
     echo "rk_rx 16 4"
-    for unit in sync ingest tr cdc mimo upd cdiv cpr demap ctl; do
+    for unit in $units; do
         echo "rk_$unit 160 1"
     done
 } | xargs -P "${JOBS:-4}" -L 1 bash -c 'lint_one "$@"' _ | tee "$BUILD/lint_summary.txt"
 grep -q '^FAIL' "$BUILD/lint_summary.txt" && status=1
+
+# Count the passes too, so a lint run that was stopped does not pass
+passed=$(grep -c '^PASS' "$BUILD/lint_summary.txt")
+expected=$(($(echo $units | wc -w) + 1))
+if [ "$passed" -ne "$expected" ]; then
+    echo "FAIL lint: $passed of $expected Verilator runs passed"
+    status=1
+fi
 [ "$status" -eq 0 ] && echo "lint clean"
 exit $status

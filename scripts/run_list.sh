@@ -45,3 +45,13 @@ export -f job
         echo "mutant $id"
     done
 } | xargs -P "$jobs" -L 1 bash -c 'job "$@"' _
+
+# Fail every listed test that left no result, for example after a crash
+results=${BUILD:-$root/build}/results.txt
+awk -v g="$group" '$1 == g {print $2, $3, $5}' dv/tests.txt | while read -r dir lanes name; do
+    label="$(basename "$dir")${name:+.$name}@$lanes"
+    if ! grep -qE "^(PASS|FAIL) $label\$" "$results" 2> /dev/null; then
+        echo "no result: $label"
+        echo "FAIL $label" >> "$results"
+    fi
+done
