@@ -60,15 +60,24 @@ make lint test elab
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Generated headers and tables against their generators, slang on both builds whole, Verilator `-Wall` on the whole reduced build and on every unit at full width |
-| `make test` | The model's own tests, then the `ci` group of `dv/tests.txt` (unit tests, both builds for the smaller units, and the top-level cases), then the mutant rows marked for CI |
-| `make elab` | Yosys (`read_slang`, `proc`, `check -assert`, no latch cells) on the whole reduced build and on every unit at full width (rk_sync alone, because it needs about 10 GB) |
-| `make full` | The `full` group of `dv/tests.txt`: full-width builds of the large units and the full-width top-level run, outside CI |
+| `make test` | The model's own tests, and beside them one queue of the `ci` group of `dv/tests.txt` (unit tests, both builds for the units whose logic or stimulus depends on the build, and the top-level cases) followed by the mutant rows marked for CI |
+| `make elab` | Yosys (`read_slang`, `proc`, `check -assert`, no latch cells) on the whole reduced build |
+| `make elab-full` | The same Yosys checks on every unit at full width (rk_sync alone, because it needs about 10 GB). Outside CI |
+| `make full` | The `full` group of `dv/tests.txt` (full-width builds of the large units, the second build of rk_cdiv and the full-width top-level run), then `make elab-full`. Outside CI |
 | `make unit-NAME`, `make top-CASE` | One unit test in both builds, or one top-level case |
 | `make mutants` | The deliberate test bugs of `dv/mutants.tsv` whose `ci` column is yes (run on a copy of `rtl/`), eqy (equivalence proof repeated) or waived (reason printed) |
 | `make synth` | Each unit of `syn/units.txt` alone, reduced build, Yosys to ASAP7 RVT cells at the slow corner, then OpenSTA against `syn/constraints.sdc` (1.870 ns, 50 ps uncertainty, 400 ps input and output delay). Outside CI |
 | `make pnr` | The OpenROAD flow on one unit from `syn/config.mk`, slow and fast corners. Outside CI |
 
-`make test` ends with a line `N passed, N failed`. Tests that fail and are listed below as known issues are counted apart and do not fail the run. A clean run of `.ci/run` took 43 minutes on an 8-core machine, most of it in the Verilator C++ compiles of the large units and the top level, before the full-width elaboration of rk_sync (9 minutes on its own) joined `make elab`.
+`make test` ends with a line `N passed, N failed`. Tests that fail and are listed below as known issues are counted apart and do not fail the run.
+
+`make test` runs one job per core (`JOBS`, from `nproc`, so `taskset` lowers it) and at most one per 2.5 GB of memory. The queue starts every Verilator build with its first case, in the order of `dv/tests.txt` with the longest builds first, then runs the other cases and last the mutant rows, which wait for their unit's build. The top-level build compiles with all but two of the cores. `.ci/run` runs `make lint` and `make elab` beside `make test` on two slots, because they are a few long single-threaded processes.
+
+ccache holds the C++ compiles, and the RTL is named by relative paths in the Verilator builds, so a mutant copy of `rtl/` recompiles only the files that its change touches. The rk_demap mutant (row 1, `scripts/mutants.py run 1`) rebuilt in 13 s instead of the 30 s of a cold build, with 13 of its 14 compiles from the cache.
+
+Two parts of the old CI moved to `make full`. The full-width Yosys elaboration of every unit took 20 minutes of CI (11 minutes together with the reduced build, and 9 more for rk_sync alone at 10 GB), so `make elab` reads only the whole reduced build and `make elab-full` reads every unit at full width. Verilator `-Wall` of every unit at full width stays in `make lint`. The second build of rk_cdiv runs in `make full`, because rk_cdiv does not use `LANE_SAMPLES` or `BLOCK_BEATS` and its vectors do not depend on them. rk_ctl (build register and beat spacing), rk_demap (start-of-frame position in the beat), rk_ingest (deskew and power over the lane samples) and rk_tr (full-width accounting runs) are still tested in both builds in CI.
+
+The C++ of the builds is compiled with `-O1`. With `-O0` the rk_mimo unit compiled in 156 s instead of 223 s but simulated in 64 s instead of 29 s (`VL_CFLAGS=-O0 scripts/run_test.sh dv/unit/mimo 16 4`, two runs back to back on a shared machine at different load), so `-O0` saves little once the mutant runs, which repeat the simulation, are counted.
 
 ## Results
 
@@ -88,19 +97,19 @@ All figures were measured on this RTL with the fixed seeds in the tests. The tar
 | H estimation path alone, training at frame offsets 119 and 48, 0 and 2 GHz | H within 9.4 LSB of the NumPy reference (bound 24) and 0.174 rms of the true channel (bound 0.2), W·H within 0.21 x 2^-9 of identity on unfolded bins and folded sums | 2^-9 | `make test` (`hest.f119_o0`, `hest.f48_o2`) |
 | rk_cpr, QPSK at the FEC-threshold SNR, 16 frames without a real slip | 1 slip counted on X and 4 on Y, each corrected within 43 blocks | zero slips | `make test` (`cpr.noslip`) |
 | rk_cpr, injected 90 degree step | counted once and corrected within 39 blocks, plus one further real slip on X | counted once | `make test` (`cpr.step`) |
-| Deliberate test bugs, 30 rows | 12 killed, 1 proved equivalent by eqy, 1 waived, 15 not run yet, 1 killed outside CI (see below) | every one killed or proved equivalent, at most two waived | `make test` (mutants step) |
+| Deliberate test bugs, 30 rows | 12 killed, 1 proved equivalent by eqy, 1 waived, 16 not run yet (see below) | every one killed or proved equivalent, at most two waived | `make test` (mutant rows of the queue) |
 | Unit timing before layout, reduced build, slow corner | rk_mul +318 ps, rk_cmul +264 ps, rk_recip +211 ps, rk_fft_bfly3 +395 ps, rk_sync_cordic +150 ps, rk_cdiv +177 ps, rk_ctl +315 ps, rk_ingest +83 ps, rk_demap -84 ps | no negative slack at 1.870 ns | `make synth` |
 
 The acquisition target (frame and equalizer lock within four frames of the datapath enable, with H from the training) and the tracking target (0.5 dB at 1 Mrad/s) were not measured, because the H path is not yet connected and no top-level case runs a rotating channel. In the AWGN cases frame lock comes from the first training and equalizer lock from the blind update.
 
 Checks that were not run, and why:
 
-- Verilator lint and Yosys elaboration of the whole full-width design do not fit the machine (Verilator needed more than 10 GB). `make lint` and `make elab` read the full-width build unit by unit, and slang reads both builds whole.
+- Verilator lint and Yosys elaboration of the whole full-width design do not fit the machine (Verilator needed more than 10 GB). `make lint` and `make elab-full` read the full-width build unit by unit, and slang reads both builds whole.
 - rk_sync and rk_cpr have not been simulated at full width (their Verilator builds did not finish on the shared machine), so bit identity between the builds is unchecked for those two units. The full-width top-level run (`full_width` in `make full`) has not been run.
 - `make synth` has not run rk_tr, rk_cpr, rk_fft, rk_mimo (rk_mimo_trk timed out after 20 minutes) or any full-width unit, and the timing above is before layout with an ideal clock. `make pnr` on rk_recip was stopped in detailed routing after two hours, so no routed figure exists.
 - Coverage and formal proofs are not set up yet.
-- 15 deliberate test bugs of the larger units have not been run: rows 3, 5, 7, 11, 15, 16, 19, 21, 22, 24, 25, 26, 27, 28 and 30 of `dv/mutants.tsv`. Each needs a Verilator build of its unit of 5 to 20 minutes. Row 18 survived `tr.nominal` and was killed by `tr.pull400n` outside CI, and its line has been rewritten since. Row 6 is waived: its reset value is overwritten in the same cycle as every read is enabled, so no stimulus reaches it, and eqy cannot prove a changed reset value equivalent.
-- CI runs beyond its ten-minute aim, because each large unit and the top level need a Verilator build of 5 to 15 minutes.
+- 16 deliberate test bugs of the larger units have not been run: rows 3, 5, 7, 11, 15, 16, 18, 19, 21, 22, 24, 25, 26, 27, 28 and 30 of `dv/mutants.tsv`. Their unit builds (rk_mimo, rk_upd, rk_sync, rk_tr, rk_cpr and rk_cdc) did not finish on the shared machine under the load described below. Row 18 keeps its fault on the rewritten line of rk_tr_ted.v (shift from 5'd16 instead of 5'd19). Row 19 is run against `tr.preset`, because it changes the acquisition sums of the preset. Row 28 is equivalent by the width rules, as row 20 is, but eqy on the flattened rk_tr had not finished partitioning after 35 minutes. Row 6 is waived: its reset value is overwritten in the same cycle as every read is enabled, so no stimulus reaches it, and eqy cannot prove a changed reset value equivalent.
+- The CI time of the present flow has not been measured, on 8 cores or on 2 (`taskset -c 6,7`). A run of `.ci/run` on a fresh clone was stopped after 34 minutes on the shared 8-core machine before its first test had finished, because other jobs kept the load average between 36 and 50 and left less than 1.5 GB of memory free. In that run the kernel stopped the full-width slang run of `make lint` for lack of memory, so that failure says nothing about the RTL.
 
 ## Known issues
 
@@ -113,7 +122,7 @@ Checks that were not run, and why:
 | rk_demap misses timing by 84 ps | One noise-scale register drives all 240 multipliers of the stage (2,400 at full width). The fix is a copy of the register per symbol group. |
 | Not built yet | Decision-directed and pilot error, the performance monitor (SNR, pilot BER, noise estimate: `noise_scale` always takes `NOISE_SCALE`) and tap readout beyond single weights. |
 | Implementation loss, acquisition and tracking targets unmet or unmeasured | See Results. |
-| CI takes about 52 minutes against its ten-minute aim | Best figure of `.ci/run` on an 8-core machine: lint 5, test 27 and elab 11 minutes, plus 9 minutes for the full-width elaboration of rk_sync that joined `make elab` after that run. The Verilator C++ compiles of the large units and the top level dominate (the top-level build alone takes 12 minutes), and ccache reuses only 29% of the compiles. |
+| CI time of the present flow not measured | The last complete run of `.ci/run`, with the old flow, took about 52 minutes on an 8-core machine (lint 5, test 27 and elab 11 minutes, plus 9 minutes for the full-width elaboration of rk_sync). The Verilator C++ compiles of the large units and the top level dominate, and the top-level build alone took 12 minutes. CI aims at half an hour. |
 | Frequency-domain update step | The update acts on weights 15 updates old, so it is stable only for `UPD_CFG.MU_SHIFT` of 8 or more (reset value 10). |
 | The builds can diverge | `freeze`, loss of signal and a firmware weight swap during an update act by cycle, not by block tag, so after them the two builds can follow different weights. |
 | Datapath reset with the wide timing gear | `top.dprst_mid` failed while `TR_CFG.GEAR_BLOCKS` reset to 128 (every LLR after the soft reset differed from the model and from the first segment). It passes with the present reset value of 0 and the present loop rules. The cause was not traced, and no top-level case runs the wide gear. |
