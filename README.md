@@ -97,7 +97,7 @@ All figures were measured on this RTL with the fixed seeds in the tests. The tar
 | H estimation path alone, training at frame offsets 119 and 48, 0 and 2 GHz | H within 9.4 LSB of the NumPy reference (bound 24) and 0.174 rms of the true channel (bound 0.2), W·H within 0.21 x 2^-9 of identity on unfolded bins and folded sums | 2^-9 | `make test` (`hest.f119_o0`, `hest.f48_o2`) |
 | rk_cpr, QPSK at the FEC-threshold SNR, 16 frames without a real slip | 1 slip counted on X and 4 on Y, each corrected within 43 blocks | zero slips | `make test` (`cpr.noslip`) |
 | rk_cpr, injected 90 degree step | counted once and corrected within 39 blocks, plus one further real slip on X | counted once | `make test` (`cpr.step`) |
-| Deliberate test bugs, 30 rows | 12 killed, 1 proved equivalent by eqy, 1 waived, 1 survived (row 21, see below), 15 not run yet | every one killed or proved equivalent, at most two waived | `make test` (mutant rows of the queue) |
+| Deliberate test bugs, 30 rows | 17 killed, 1 proved equivalent by eqy, 1 waived, 2 survived (rows 21 and 26), 1 not proved (row 28), 8 not run yet (see below) | every one killed or proved equivalent, at most two waived | `make test` (mutant rows of the queue) |
 | Unit timing before layout, reduced build, slow corner | rk_mul +318 ps, rk_cmul +264 ps, rk_recip +211 ps, rk_fft_bfly3 +395 ps, rk_sync_cordic +150 ps, rk_cdiv +177 ps, rk_ctl +315 ps, rk_ingest +83 ps, rk_demap -84 ps | no negative slack at 1.870 ns | `make synth` |
 
 The acquisition target (frame and equalizer lock within four frames of the datapath enable, with H from the training) and the tracking target (0.5 dB at 1 Mrad/s) were not measured, because the H path is not yet connected and no top-level case runs a rotating channel. In the AWGN cases frame lock comes from the first training and equalizer lock from the blind update.
@@ -108,7 +108,7 @@ Checks that were not run, and why:
 - rk_sync and rk_cpr have not been simulated at full width (their Verilator builds did not finish on the shared machine), so bit identity between the builds is unchecked for those two units. The full-width top-level run (`full_width` in `make full`) has not been run.
 - `make synth` has not run rk_tr, rk_cpr, rk_fft, rk_mimo (rk_mimo_trk timed out after 20 minutes) or any full-width unit, and the timing above is before layout with an ideal clock. `make pnr` on rk_recip was stopped in detailed routing after two hours, so no routed figure exists.
 - Coverage and formal proofs are not set up yet.
-- 15 deliberate test bugs of the larger units have not been run: rows 3, 5, 7, 11, 15, 16, 18, 19, 22, 24, 25, 26, 27, 28 and 30 of `dv/mutants.tsv`. Their unit builds (rk_mimo, rk_upd, rk_sync, rk_tr and rk_cpr) did not finish on the shared machine under the load described below. Row 21 survived `cdc` (`scripts/mutants.py run 21`). It is expected to be equivalent, because the default it changes is overwritten in every cycle of the reduced build, but `scripts/mutants.py prove 21` stops in Yosys `read_verilog` with an internal assertion on rk_cdc, so no proof exists. Row 18 keeps its fault on the rewritten line of rk_tr_ted.v (shift from 5'd16 instead of 5'd19). Row 19 is run against `tr.preset`, because it changes the acquisition sums of the preset. Row 28 is equivalent by the width rules, as row 20 is, but eqy on the flattened rk_tr had not finished partitioning after 35 minutes. Row 6 is waived: its reset value is overwritten in the same cycle as every read is enabled, so no stimulus reaches it, and eqy cannot prove a changed reset value equivalent.
+- 8 deliberate test bugs have not been run: rows 11, 15, 16, 22, 24, 25, 27 and 30 of `dv/mutants.tsv` (rk_upd and rk_mimo). The builds of their units did not finish in time on the shared machine under the load described below. Rows 3, 5, 7, 18 and 19 were killed (`scripts/mutants.py run`) and joined CI. Row 18 keeps its fault on the rewritten line of rk_tr_ted.v (shift from 5'd16 instead of 5'd19), and row 19 is killed by `tr.preset`. Row 26 survived `cpr.qam16`. It is expected to be equivalent, because both sides give 31 when the distance equals the clamp of 124, but no eqy proof has been run. Row 21 survived `cdc`. It is expected to be equivalent, because the default it changes is overwritten in every cycle of the reduced build, but `scripts/mutants.py prove 21` stops in Yosys `read_verilog` with an internal assertion on rk_cdc, so no proof exists. Row 28 is equivalent by the width rules, as row 20 is, but eqy on the flattened rk_tr had not finished partitioning after 35 minutes. Row 6 is waived: its reset value is overwritten in the same cycle as every read is enabled, so no stimulus reaches it, and eqy cannot prove a changed reset value equivalent.
 - The CI time of the present flow has not been measured, on 8 cores or on 2 (`taskset -c 6,7`). A run of `.ci/run` on a fresh clone was stopped after 34 minutes on the shared 8-core machine before its first test had finished, because other jobs kept the load average between 36 and 50 and left less than 1.5 GB of memory free. In that run the kernel stopped the full-width slang run of `make lint` for lack of memory, so that failure says nothing about the RTL.
 
 ## Known issues
