@@ -2,11 +2,12 @@
 # Elaborate in Yosys and check for latches, loops and driver faults
 #
 # The reduced build is read whole. The full-width build does not fit the
-# machine's memory whole, so each unit is read on its own at full width.
+# machine's memory whole, so "full" reads each unit on its own at full width.
 # rk_sync at full width needs about 10 GB, so it runs alone after the others.
 set -uo pipefail
 
 out=$1
+width=${2:-reduced}
 root=$(cd "$(dirname "$0")/.." && pwd)
 mkdir -p "$out"
 cd "$root"
@@ -32,12 +33,23 @@ elaborate() {
 export -f elaborate
 export out files
 
-echo "== elab: rk_rx at LANE_SAMPLES=16, then every unit at LANE_SAMPLES=160"
-{
-    echo "rk_rx 16 4"
-    for unit in ingest tr cdc mimo upd cdiv cpr demap ctl; do
+if [ "$width" = reduced ]; then
+    echo "== elab: rk_rx at LANE_SAMPLES=16"
+    elaborate rk_rx 16 4 | tee "$out/summary.txt"
+    expected=1
+else
+    echo "== elab: every unit at LANE_SAMPLES=160"
+    units="ingest tr cdc mimo upd cdiv cpr demap ctl"
+    for unit in $units; do
         echo "rk_$unit 160 1"
-    done
-} | xargs -P "${JOBS:-4}" -L 1 bash -c 'elaborate "$@"' _ | tee "$out/summary.txt"
-elaborate rk_sync 160 1 | tee -a "$out/summary.txt"
-! grep -q '^FAIL' "$out/summary.txt"
+    done | xargs -P "${JOBS:-4}" -L 1 bash -c 'elaborate "$@"' _ | tee "$out/summary.txt"
+    elaborate rk_sync 160 1 | tee -a "$out/summary.txt"
+    expected=$(($(echo $units | wc -w) + 1))
+fi
+
+# Count the passes too, so an elaboration that was stopped does not pass
+passed=$(grep -c '^PASS' "$out/summary.txt")
+if [ "$passed" -ne "$expected" ]; then
+    echo "FAIL elab: $passed of $expected elaborations passed"
+    exit 1
+fi
