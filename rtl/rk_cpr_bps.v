@@ -266,7 +266,8 @@ module rk_cpr_bps #(
       .COUNT     (SY),
       .CANDIDATES(FINE),
       .INDEX_W   (3),
-      .SUM_W     (SUM_W)
+      .SUM_W     (SUM_W),
+      .CENTRE    (1)
   ) u_fine_best (
       .clk      (clk),
       .in_sum   (fine_sum),

@@ -117,8 +117,15 @@ def estimate(r_re, r_im, qam16, pad=None):
     uc_im = v_im[best_c, centre]
     g_re, g_im = trial_rotate(uc_re, uc_im, FINE_C, FINE_S, 10)
     fine = window_sum(distance(g_re, g_im, mode[None, HALF:-HALF]))
-    best_f = np.argmin(fine, axis=0)
+    best_f = centre_of_ties(fine)
     return 8 * best_c[HALF:-HALF] + best_f - 68
+
+
+def centre_of_ties(sums):
+    """Middle of the smallest sums along axis 0: (lowest + highest + 1) >> 1."""
+    lowest = np.argmin(sums, axis=0)
+    highest = sums.shape[0] - 1 - np.argmin(sums[::-1], axis=0)
+    return (lowest + highest + 1) >> 1
 
 
 def decide(value, qam16):

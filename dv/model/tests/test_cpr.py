@@ -107,6 +107,30 @@ def test_phase_step_counted_once():
     assert quadrant_errors(late, {"x": sent["x"][120 * (decided_block + 32):]}, "x") < 1e-3
 
 
+def test_no_fine_bias_on_clean_points():
+    rng = np.random.default_rng(5)
+    errors = []
+    for qam16 in (False, True):
+        for _ in range(40):
+            phi = rng.uniform(-1 / 8, 1 / 8)
+            if qam16:
+                levels = np.array([-768, -256, 256, 768])
+                sent = rng.choice(levels, 360) + 1j * rng.choice(levels, 360)
+            else:
+                sent = 572 * (rng.choice([-1, 1], 360) + 1j * rng.choice([-1, 1], 360))
+            values = sent * np.exp(2j * np.pi * phi)
+            re = np.floor(values.real + 0.5).astype(np.int64)
+            im = np.floor(values.imag + 0.5).astype(np.int64)
+            unit = cpr.Cpr(qam16=qam16)
+            for block in range(3):
+                part = slice(120 * block, 120 * block + 120)
+                out = unit.process(block, re[part], im[part], re[part], im[part])
+            errors.append(np.mean((out["p_x"] / 512 - phi + 1 / 8) % 0.25 - 1 / 8))
+        mean = 360 * np.mean(errors)
+        print(f"cpr: qam16={qam16} mean phase error {mean:.3f} degrees on clean points")
+        assert abs(mean) < 0.25
+
+
 def test_phase_output_and_decisions():
     unit = cpr.Cpr(qam16=True)
     levels = np.array([-768, -256, 256, 768])
@@ -115,11 +139,11 @@ def test_phase_output_and_decisions():
     unit.process(0, values, values, values, zeros)
     out = unit.process(1, values, values, values, zeros)
 
-    # Fine phases 1 to 7 all give metric 0 on clean points, and the lowest wins the tie
-    assert np.all(out["p_x"] == 8 * 8 + 1 - 68)
+    # Fine phases 1 to 7 all give metric 0 on clean points, and the middle one wins the tie
+    assert np.all(out["p_x"] == 8 * 8 + 4 - 68)
     assert np.array_equal(out["dec_x"] & 3, np.tile([0, 1, 2, 3], 30))
     assert np.array_equal(out["dec_x"] >> 2, np.tile([0, 1, 2, 3], 30))
-    assert np.all(out["phase_x"] == (128 * -3) & 0xFFFF)
+    assert np.all(out["phase_x"] == 0)
     assert cpr.slip_quadrant(0, 100) == 1 and cpr.slip_quadrant(-100, 0) == 2
     assert cpr.slip_quadrant(0, -100) == 3 and cpr.slip_quadrant(100, 0) == 0
 
