@@ -58,6 +58,7 @@ module rk_cpr #(
   localparam BUFFER_DELAY = 5;
   localparam SEARCH_DELAY = 18;
   localparam CORRECT_DELAY = 6;
+  localparam DELAY_BLOCKS = 28;
   localparam [1:0] LAST_BEAT = (BLOCK_BEATS == 4) ? 2'd3 : 2'd0;
   localparam [14*256-1:0] ROT_COS = `RK_CPR_ROT_C;
   localparam [14*256-1:0] ROT_SIN = `RK_CPR_ROT_S;
@@ -152,8 +153,26 @@ module rk_cpr #(
   wire [           SY*SYM_W-1:0] core_x_im;
   wire [           SY*SYM_W-1:0] core_y_re;
   wire [           SY*SYM_W-1:0] core_y_im;
-  wire [               SY*4-1:0] core_dec_x;
-  wire [               SY*4-1:0] core_dec_y;
+  wire [               SY*9-1:0] core_psi_x;
+  wire [               SY*9-1:0] core_psi_y;
+  wire [                    1:0] core_offset_x;
+  wire [                    1:0] core_offset_y;
+  wire                           line_valid;
+  wire [            LABEL_W-1:0] line_label;
+  wire [           SY*SYM_W-1:0] line_x_re;
+  wire [           SY*SYM_W-1:0] line_x_im;
+  wire [           SY*SYM_W-1:0] line_y_re;
+  wire [           SY*SYM_W-1:0] line_y_im;
+  wire [               SY*4-1:0] line_dec_x;
+  wire [               SY*4-1:0] line_dec_y;
+  wire [              SY*16-1:0] line_phase_x;
+  wire [              SY*16-1:0] line_phase_y;
+  wire                           start_set_x;
+  wire                           start_set_y;
+  wire [                    1:0] start_value_x;
+  wire [                    1:0] start_value_y;
+  wire [              TAG_W-1:0] start_tag_x;
+  wire [              TAG_W-1:0] start_tag_y;
   wire [              SY*16-1:0] core_phase_x;
   wire [              SY*16-1:0] core_phase_y;
   wire [                    1:0] core_beat;
@@ -174,6 +193,10 @@ module rk_cpr #(
   wire                           unwrapped_valid_y;
   wire                           unwrapped_jump_x;
   wire                           unwrapped_jump_y;
+  wire [               SY*9-1:0] fixed_x;
+  wire [               SY*9-1:0] fixed_y;
+  wire                           fixed_jump_x;
+  wire                           fixed_jump_y;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar n;
@@ -595,7 +618,6 @@ module rk_cpr #(
       .in_valid       (unwrap_valid),
       .in_first       (unwrap_label[LABEL_W-TAG_W-1-:2] == 2'd0),
       .in_tag         (unwrap_label[LABEL_W-1-:TAG_W]),
-      .in_qam16       (unwrap_label[0]),
       .in_coarse      (coarse_x),
       .in_fine        (fine_x),
       .in_re          (unwrap_x_re),
@@ -606,8 +628,9 @@ module rk_cpr #(
       .offset_tag     (offset_tag_x),
       .out_re         (core_x_re),
       .out_im         (core_x_im),
-      .out_dec        (core_dec_x),
       .out_phase      (core_phase_x),
+      .out_psi        (core_psi_x),
+      .out_offset     (core_offset_x),
       .unwrapped      (unwrapped_x),
       .unwrapped_valid(unwrapped_valid_x),
       .unwrapped_jump (unwrapped_jump_x)
@@ -621,7 +644,6 @@ module rk_cpr #(
       .in_valid       (unwrap_valid),
       .in_first       (unwrap_label[LABEL_W-TAG_W-1-:2] == 2'd0),
       .in_tag         (unwrap_label[LABEL_W-1-:TAG_W]),
-      .in_qam16       (unwrap_label[0]),
       .in_coarse      (coarse_y),
       .in_fine        (fine_y),
       .in_re          (unwrap_y_re),
@@ -632,8 +654,9 @@ module rk_cpr #(
       .offset_tag     (offset_tag_y),
       .out_re         (core_y_re),
       .out_im         (core_y_im),
-      .out_dec        (core_dec_y),
       .out_phase      (core_phase_y),
+      .out_psi        (core_psi_y),
+      .out_offset     (core_offset_y),
       .unwrapped      (unwrapped_y),
       .unwrapped_valid(unwrapped_valid_y),
       .unwrapped_jump (unwrapped_jump_y)
@@ -660,6 +683,49 @@ module rk_cpr #(
 
   assign core_beat = out_label[LABEL_W-TAG_W-1-:2];
 
+  // Hold the corrected beats until a late slip decision can reach them
+  rk_cpr_line #(
+      .SY          (SY),
+      .BLOCK_BEATS (BLOCK_BEATS),
+      .DELAY_BLOCKS(DELAY_BLOCKS),
+      .LABEL_W     (LABEL_W)
+  ) u_line (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (out_valid),
+      .in_label     (out_label),
+      .in_x_re      (core_x_re),
+      .in_x_im      (core_x_im),
+      .in_y_re      (core_y_re),
+      .in_y_im      (core_y_im),
+      .in_phase_x   (core_phase_x),
+      .in_phase_y   (core_phase_y),
+      .in_psi_x     (core_psi_x),
+      .in_psi_y     (core_psi_y),
+      .in_offset_x  (core_offset_x),
+      .in_offset_y  (core_offset_y),
+      .start_set_x  (start_set_x),
+      .start_value_x(start_value_x),
+      .start_tag_x  (start_tag_x),
+      .start_set_y  (start_set_y),
+      .start_value_y(start_value_y),
+      .start_tag_y  (start_tag_y),
+      .out_valid    (line_valid),
+      .out_label    (line_label),
+      .out_x_re     (line_x_re),
+      .out_x_im     (line_x_im),
+      .out_y_re     (line_y_re),
+      .out_y_im     (line_y_im),
+      .out_dec_x    (line_dec_x),
+      .out_dec_y    (line_dec_y),
+      .out_phase_x  (line_phase_x),
+      .out_phase_y  (line_phase_y),
+      .out_psi_x    (fixed_x),
+      .out_psi_y    (fixed_y),
+      .out_jump_x   (fixed_jump_x),
+      .out_jump_y   (fixed_jump_y)
+  );
+
   // Present the beats of a block on consecutive cycles
   // The centred window releases the last beats of a block with the next
   // block's first beats, so the reduced build holds them here.
@@ -670,18 +736,18 @@ module rk_cpr #(
   ) u_rebeat (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(out_valid),
-      .in_beat(core_beat),
+      .in_valid(line_valid),
+      .in_beat(line_label[LABEL_W-TAG_W-1-:2]),
       .in_data({
-        out_label,
-        core_x_re,
-        core_x_im,
-        core_y_re,
-        core_y_im,
-        core_dec_x,
-        core_dec_y,
-        core_phase_x,
-        core_phase_y
+        line_label,
+        line_x_re,
+        line_x_im,
+        line_y_re,
+        line_y_im,
+        line_dec_x,
+        line_dec_y,
+        line_phase_x,
+        line_phase_y
       }),
       .out_valid(m_valid),
       .out_beat(m_beat),
@@ -714,7 +780,10 @@ module rk_cpr #(
       .slip_event     (slip_event[0]),
       .offset_set     (offset_set_x),
       .offset_value   (offset_value_x),
-      .offset_tag     (offset_tag_x)
+      .offset_tag     (offset_tag_x),
+      .start_set      (start_set_x),
+      .start_value    (start_value_x),
+      .start_tag      (start_tag_x)
   );
 
   rk_cpr_slip #(
@@ -736,7 +805,10 @@ module rk_cpr #(
       .slip_event     (slip_event[1]),
       .offset_set     (offset_set_y),
       .offset_value   (offset_value_y),
-      .offset_tag     (offset_tag_y)
+      .offset_tag     (offset_tag_y),
+      .start_set      (start_set_y),
+      .start_value    (start_value_y),
+      .start_tag      (start_tag_y)
   );
 
   // Capture the last phase

@@ -21,7 +21,10 @@ module rk_cpr_slip #(
     output reg              slip_event,
     output reg              offset_set,
     output reg  [      1:0] offset_value,
-    output reg  [      7:0] offset_tag
+    output reg  [      7:0] offset_tag,
+    output reg              start_set,
+    output reg  [      1:0] start_value,
+    output reg  [      7:0] start_tag
 );
 
   localparam SYM_W = 12;
@@ -32,6 +35,8 @@ module rk_cpr_slip #(
   localparam ACC_W = 22;
   localparam [7:0] EFFECT = `RK_EP_SLIP;
   localparam [1:0] LAST_BEAT = (BLOCK_BEATS == 4) ? 2'd3 : 2'd0;
+  localparam AGES = 16;
+  localparam GAIN_W = 21;
 
   reg         [GROUPS*SYM_W-1:0] pick_re_reg;
   reg         [GROUPS*SYM_W-1:0] pick_im_reg;
@@ -191,7 +196,7 @@ module rk_cpr_slip #(
 
   // Sum the group and decide
   wire [2:0] log2_clamped = (cfg_blocks_log2 == 4'd0) ? 3'd1 :
-      (cfg_blocks_log2 > 4'd7) ? 3'd7 : cfg_blocks_log2[2:0];
+      (cfg_blocks_log2 > 4'd3) ? 3'd3 : cfg_blocks_log2[2:0];
   wire [7:0] group_size = 8'd1 << log2_clamped;
   wire [6:0] group_mask = group_size[6:0] - 7'd1;
   wire group_start = (pilot_frame & group_mask) == 7'd0;
@@ -249,5 +254,87 @@ module rk_cpr_slip #(
       sum_v_reg <= sum_v_next;
     end
   end
+
+  // Sum the pilot gain from every start age
+  // A block gains -U for a slip of 1, -(U + V) for 2 and -V for 3. The sums
+  // run over the last AGES blocks so that the start is known a few cycles
+  // after the decision.
+  reg  [AGES*GAIN_W-1:0] gain1_reg;
+  reg  [AGES*GAIN_W-1:0] gain2_reg;
+  reg  [AGES*GAIN_W-1:0] gain3_reg;
+  reg  [       AGES-1:0] usable_reg;
+  reg                    locate_reg;
+  reg  [            1:0] locate_slip_reg;
+  reg  [            1:0] locate_value_reg;
+  reg  [            7:0] locate_tag_reg;
+
+  wire [     GAIN_W-1:0] block_gain1 = -{{(GAIN_W - Z_W - 1) {block_u_reg[Z_W]}}, block_u_reg};
+  wire [     GAIN_W-1:0] block_gain3 = -{{(GAIN_W - Z_W - 1) {block_v_reg[Z_W]}}, block_v_reg};
+  wire [     GAIN_W-1:0] block_gain2 = block_gain1 + block_gain3;
+  wire                   block_usable = block_lock & block_clean;
+
+  generate
+    for (g = 0; g < AGES; g = g + 1) begin : g_age
+      if (g == 0) begin : g_newest
+        always @(posedge clk) begin
+          if (block_done) begin
+            gain1_reg[0+:GAIN_W] <= block_gain1;
+            gain2_reg[0+:GAIN_W] <= block_gain2;
+            gain3_reg[0+:GAIN_W] <= block_gain3;
+          end
+        end
+      end else begin : g_older
+        always @(posedge clk) begin
+          if (block_done) begin
+            gain1_reg[g*GAIN_W+:GAIN_W] <= gain1_reg[(g-1)*GAIN_W+:GAIN_W] + block_gain1;
+            gain2_reg[g*GAIN_W+:GAIN_W] <= gain2_reg[(g-1)*GAIN_W+:GAIN_W] + block_gain2;
+            gain3_reg[g*GAIN_W+:GAIN_W] <= gain3_reg[(g-1)*GAIN_W+:GAIN_W] + block_gain3;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // Keep the ages reached without an unusable block
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      usable_reg <= {AGES{1'b0}};
+      locate_reg <= 1'b0;
+      locate_slip_reg <= 2'd0;
+      locate_value_reg <= 2'd0;
+      locate_tag_reg <= 8'd0;
+    end else begin
+      locate_reg <= 1'b0;
+      if (block_done) begin
+        usable_reg <= {usable_reg[AGES-2:0] & {(AGES - 1) {block_usable}}, block_usable};
+        if (decide && quadrant != 2'd0) begin
+          locate_reg <= 1'b1;
+          locate_slip_reg <= quadrant;
+          locate_value_reg <= offset_reg + quadrant;
+          locate_tag_reg <= block_tag;
+        end
+      end
+    end
+  end
+
+  // Pick the largest gain, the newest block on a tie
+  wire [AGES*GAIN_W-1:0] gain_pick = (locate_slip_reg == 2'd1) ? gain1_reg :
+      (locate_slip_reg == 2'd2) ? gain2_reg : gain3_reg;
+
+  rk_cpr_slip_start #(
+      .AGES  (AGES),
+      .GAIN_W(GAIN_W)
+  ) u_start (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (locate_reg),
+      .in_gain    (gain_pick),
+      .in_usable  (usable_reg),
+      .in_value   (locate_value_reg),
+      .in_tag     (locate_tag_reg),
+      .start_set  (start_set),
+      .start_value(start_value),
+      .start_tag  (start_tag)
+  );
 
 endmodule

@@ -10,7 +10,6 @@ module rk_cpr_unwrap #(
     input  wire             in_valid,
     input  wire             in_first,
     input  wire [      7:0] in_tag,
-    input  wire             in_qam16,
     input  wire [ SY*4-1:0] in_coarse,
     input  wire [ SY*3-1:0] in_fine,
     input  wire [SY*12-1:0] in_re,
@@ -21,8 +20,9 @@ module rk_cpr_unwrap #(
     input  wire [      7:0] offset_tag,
     output reg  [SY*12-1:0] out_re,
     output reg  [SY*12-1:0] out_im,
-    output reg  [ SY*4-1:0] out_dec,
     output reg  [SY*16-1:0] out_phase,
+    output reg  [ SY*9-1:0] out_psi,
+    output wire [      1:0] out_offset,
     output wire [ SY*9-1:0] unwrapped,
     output reg              unwrapped_valid,
     output reg              unwrapped_jump
@@ -49,7 +49,6 @@ module rk_cpr_unwrap #(
 
   localparam [128*14-1:0] PHASE_COS = `RK_CPR_PHASE_C;
   localparam [128*14-1:0] PHASE_SIN = `RK_CPR_PHASE_S;
-  localparam signed [SYM_W-1:0] DEC_SPLIT = 512;
 
   reg  [  SY*P_W-1:0] estimate_reg;
   reg  [  SY*P_W-1:0] estimate_late_reg;
@@ -79,7 +78,6 @@ module rk_cpr_unwrap #(
   wire                prefix_valid;
   wire                prefix_first;
   wire [         7:0] prefix_tag;
-  wire                late_qam16;
   wire                apply_now;
   wire [         1:0] offset_use;
 
@@ -160,12 +158,12 @@ module rk_cpr_unwrap #(
   );
 
   rk_delay #(
-      .WIDTH(8 + 1),
+      .WIDTH(8),
       .DEPTH(3)
   ) u_prefix_tag (
       .clk     (clk),
-      .in_data ({in_tag, in_qam16}),
-      .out_data({prefix_tag, late_qam16})
+      .in_data (in_tag),
+      .out_data(prefix_tag)
   );
 
   // Apply the slip offset at its block
@@ -190,6 +188,15 @@ module rk_cpr_unwrap #(
       end
     end
   end
+
+  rk_delay #(
+      .WIDTH(2),
+      .DEPTH(3)
+  ) u_out_offset (
+      .clk     (clk),
+      .in_data (offset_use),
+      .out_data(out_offset)
+  );
 
   // Carry the quadrant count across beats
   always @(posedge clk) begin
@@ -286,18 +293,7 @@ module rk_cpr_unwrap #(
       .out_data(turn_theta)
   );
 
-  // Turn, decide and add the phase
-  wire out_qam16;
-
-  rk_delay #(
-      .WIDTH(1),
-      .DEPTH(2)
-  ) u_out_mode (
-      .clk     (clk),
-      .in_data (late_qam16),
-      .out_data(out_qam16)
-  );
-
+  // Turn and add the phase
   always @(posedge clk) begin
     quadrant_late_reg <= quadrant_reg;
     psi_late_reg <= psi_reg;
@@ -307,24 +303,6 @@ module rk_cpr_unwrap #(
     input [SYM_W-1:0] value;
     begin
       negate = (value == {1'b1, {(SYM_W - 1) {1'b0}}}) ? {1'b0, {(SYM_W - 1) {1'b1}}} : -value;
-    end
-  endfunction
-
-  function [1:0] decide;
-    input [SYM_W-1:0] value;
-    input qam16;
-    begin
-      if (!qam16) begin
-        decide = value[SYM_W-1] ? 2'd0 : 2'd3;
-      end else if ($signed(value) < -DEC_SPLIT) begin
-        decide = 2'd0;
-      end else if (value[SYM_W-1]) begin
-        decide = 2'd1;
-      end else if ($signed(value) < DEC_SPLIT) begin
-        decide = 2'd2;
-      end else begin
-        decide = 2'd3;
-      end
     end
   endfunction
 
@@ -361,7 +339,7 @@ module rk_cpr_unwrap #(
       always @(posedge clk) begin
         out_re[n*SYM_W+:SYM_W] <= final_re;
         out_im[n*SYM_W+:SYM_W] <= final_im;
-        out_dec[n*4+:4] <= {decide(final_im, out_qam16), decide(final_re, out_qam16)};
+        out_psi[n*PSI_W+:PSI_W] <= psi_late_reg[n*PSI_W+:PSI_W];
         out_phase[n*16+:16] <= turn_theta[n*16+:16] + {psi_late_reg[n*PSI_W+:PSI_W], 7'd0};
       end
     end

@@ -9,6 +9,9 @@ rtl/rk_cpr_bps.v
 rtl/rk_cpr_metric.v
 rtl/rk_cpr_rotate.v
 rtl/rk_cpr_slip.v
+rtl/rk_cpr_slip_start.v
+rtl/rk_cpr_line_fix.v
+rtl/rk_cpr_line.v
 rtl/rk_cpr_unwrap.v
 rtl/rk_cpr_window.v
 rtl/rk_cpr_window_bank.v

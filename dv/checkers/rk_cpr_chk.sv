@@ -16,7 +16,12 @@ module rk_cpr_chk #(
     input logic                           unwrapped_valid_x,
     input logic                           unwrapped_valid_y,
     input logic                           unwrapped_jump_x,
-    input logic                           unwrapped_jump_y
+    input logic                           unwrapped_jump_y,
+    input logic [(120/BLOCK_BEATS)*9-1:0] fixed_x,
+    input logic [(120/BLOCK_BEATS)*9-1:0] fixed_y,
+    input logic                           line_valid,
+    input logic                           fixed_jump_x,
+    input logic                           fixed_jump_y
 );
 
   localparam SY = 120 / BLOCK_BEATS;
@@ -30,6 +35,11 @@ module rk_cpr_chk #(
   int         slips_y;
   int         jumps_x;
   int         jumps_y;
+  logic [8:0] fixed_last_x;
+  logic [8:0] fixed_last_y;
+  logic       fixed_seen;
+  int         starts_x;
+  int         starts_y;
   logic [1:0] next_beat;
   logic [7:0] next_tag;
   logic       started;
@@ -70,6 +80,44 @@ module rk_cpr_chk #(
       if (slip_event[1]) slips_y <= slips_y + 1;
     end
   end
+
+  // Track the output of the delay line
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fixed_seen <= 1'b0;
+      starts_x   <= 0;
+      starts_y   <= 0;
+    end else if (line_valid) begin
+      fixed_last_x <= fixed_x[(SY-1)*9+:9];
+      fixed_last_y <= fixed_y[(SY-1)*9+:9];
+      fixed_seen   <= 1'b1;
+      if (fixed_jump_x) starts_x <= starts_x + 1;
+      if (fixed_jump_y) starts_y <= starts_y + 1;
+    end
+  end
+
+  // The corrected phase turns only at the located start of a counted slip
+  fixed_steady_x :
+  assert property (@(posedge clk) disable iff (!rst_n) line_valid |-> steady(
+      fixed_x, fixed_last_x, fixed_seen && !fixed_jump_x
+  ))
+  else $error("rk_cpr: corrected phase of X jumped without a slip");
+
+  fixed_steady_y :
+  assert property (@(posedge clk) disable iff (!rst_n) line_valid |-> steady(
+      fixed_y, fixed_last_y, fixed_seen && !fixed_jump_y
+  ))
+  else $error("rk_cpr: corrected phase of Y jumped without a slip");
+
+  start_counted_x :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_valid && fixed_jump_x |-> starts_x < slips_x)
+  else $error("rk_cpr: X turned in the line without a counted slip");
+
+  start_counted_y :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_valid && fixed_jump_y |-> starts_y < slips_y)
+  else $error("rk_cpr: Y turned in the line without a counted slip");
 
   // The unwrapped phase never jumps without a counted slip
   unwrap_steady_x :
@@ -134,5 +182,10 @@ bind rk_cpr rk_cpr_chk #(
     .unwrapped_valid_x(unwrapped_valid_x),
     .unwrapped_valid_y(unwrapped_valid_y),
     .unwrapped_jump_x (unwrapped_jump_x),
-    .unwrapped_jump_y (unwrapped_jump_y)
+    .unwrapped_jump_y (unwrapped_jump_y),
+    .fixed_x          (fixed_x),
+    .fixed_y          (fixed_y),
+    .line_valid       (line_valid),
+    .fixed_jump_x     (fixed_jump_x),
+    .fixed_jump_y     (fixed_jump_y)
 );

@@ -221,13 +221,14 @@ class Chain:
         corrected = self.cpr.process(tag, eq["x_re"], eq["x_im"], eq["y_re"], eq["y_im"], *position,
                                      slip_blocks_log2=cfg["cpr_cfg_slip_blocks_log2"])
         records["status"].append(status)
+        core = self.cpr.core
+        if core is not None:
+            records["status"][-2]["cycle_slip"] = int(core["slip_x"] != 0) + int(core["slip_y"] != 0)
+            records["status"][-2]["phase_mon"] = core["phase_mon"]
         if corrected is None:
             return
         if "cpr" in self.record:
             records["cpr"].append(corrected)
-        records["status"][-2]["cycle_slip"] = (
-            int(corrected["slip_x"] != 0) + int(corrected["slip_y"] != 0))
-        records["status"][-2]["phase_mon"] = corrected["phase_mon"]
 
         # Start an H estimate on a rising frame lock of the p_* stream
         self.upd.report(corrected["tag"], corrected["frame_lock"], corrected["frame_sym"],

@@ -12,6 +12,8 @@ PHASE_W = 23
 EP_SLIP = 32
 COARSE = 16
 FINE = 8
+LOCATE_BLOCKS = 16
+DELAY_BLOCKS = 28
 
 
 def _nearest(value):
@@ -154,6 +156,26 @@ def slip_quadrant(z_re, z_im):
     return 1 if v >= 0 else 2
 
 
+def locate(window, slip):
+    """Age (0 = newest) of the block where a slip of ``slip`` started.
+
+    ``window`` lists (u, v, usable) per block, newest first. The start is the
+    block that maximizes the sum of the pilot gain from it to the newest
+    block, among the usable blocks before the first unusable one; the newest
+    block wins a tie.
+    """
+    best_age = 0
+    best_sum = None
+    total = 0
+    for age, (u, v, usable) in enumerate(window):
+        if not usable:
+            break
+        total += -u if slip == 1 else (-u - v if slip == 2 else -v)
+        if best_sum is None or total > best_sum:
+            best_age, best_sum = age, total
+    return best_age
+
+
 class _Polarization:
     def __init__(self):
         self.tail_re = np.zeros(REACH, dtype=np.int64)
@@ -168,6 +190,9 @@ class _Polarization:
         self.group_count = 0
         self.group_valid = False
         self.unclean_until = None
+        self.window = []
+        self.start = None
+        self.true_offset = 0
 
 
 class Cpr:
@@ -175,15 +200,18 @@ class Cpr:
 
     :meth:`process` takes one block of tracker output (120 symbols per
     polarization) with its tag and the frame position sampled at its beat 0.
-    Because the search windows reach 32 symbols ahead, it returns the output
-    of the previous block (a dict, or None for the first block): corrected
-    symbols ``x_re x_im y_re y_im``, ``phase_x``/``phase_y`` (16-bit
-    unsigned), ``dec_x``/``dec_y`` (I code in bits 1:0, Q code in bits
-    3:2), ``p_x``/``p_y`` (estimates), ``slip_x``/``slip_y`` (slip decided
-    on this block), ``phase_mon``, ``qam16`` and the frame values used for
-    the block (``frame_lock``, ``frame_sym``, ``frame_ref_tag``, the
-    ``m_frame_*`` outputs). :meth:`set_freq` gives a word presented with
-    ``freq_upd``.
+    The search windows reach 32 symbols ahead and the corrected blocks wait
+    ``DELAY_BLOCKS`` blocks for late slip decisions, so it returns the output
+    of the block ``DELAY_BLOCKS + 1`` blocks back (a dict, or None while the
+    line fills): corrected symbols ``x_re x_im y_re y_im``,
+    ``phase_x``/``phase_y`` (16-bit unsigned), ``dec_x``/``dec_y`` (I code
+    in bits 1:0, Q code in bits 3:2), ``p_x``/``p_y`` (estimates),
+    ``psi_x``/``psi_y`` (unwrapped phase), ``fix_x``/``fix_y`` (quarter turns
+    added in the line), ``qam16`` and the frame values used for the block
+    (``frame_lock``, ``frame_sym``, ``frame_ref_tag``, the ``m_frame_*``
+    outputs). :attr:`core` holds the block that left the unwrap in the same
+    call, with ``slip_x``/``slip_y`` (slip decided on it) and ``phase_mon``.
+    :meth:`set_freq` gives a word presented with ``freq_upd``.
     """
 
     def __init__(self, qam16=False, slip_blocks_log2=3):
@@ -199,6 +227,8 @@ class Cpr:
         self.pol = {"x": _Polarization(), "y": _Polarization()}
         self.held = None
         self.phase_mon = 0
+        self.line = []
+        self.core = None
 
     def set_freq(self, word, tag):
         self.freq_pending = (int(word), int(tag) & 0xFF)
@@ -229,12 +259,32 @@ class Cpr:
         for name, (re, im) in (("x", (x_re, x_im)), ("y", (y_re, y_im))):
             block[name] = rotate(re, im, c, s)
 
-        # Emit the held block now that its look-ahead is here
+        # Finish the held block now that its look-ahead is here
         block["mode"] = self.qam16 & ~known_symbols(tag, *block["frame"])
-        out = None
+        self.core = None
         if self.held is not None:
-            out = self._finish(self.held, block)
+            self.core = self._finish(self.held, block)
+            self.line.append(self.core)
         self.held = block
+
+        # Correct the block leaving the delay line
+        if len(self.line) <= DELAY_BLOCKS:
+            return None
+        return self._correct(self.line.pop(0))
+
+    def _correct(self, core):
+        out = dict(core)
+        for name, state in self.pol.items():
+            if state.start is not None and state.start[0] == core["tag"]:
+                state.true_offset = state.start[1]
+                state.start = None
+            fix = (state.true_offset - core["offset_" + name]) % 4
+            sym_re, sym_im = quarter_turn(core[name + "_re"], core[name + "_im"], fix)
+            out[name + "_re"], out[name + "_im"] = sym_re, sym_im
+            out["phase_" + name] = (core["phase_" + name] + (fix << 14)) & 0xFFFF
+            out["psi_" + name] = fixed.wrap(core["psi_" + name] + 128 * fix, 9)
+            out["dec_" + name] = decide(sym_re, core["qam16"]) | (decide(sym_im, core["qam16"]) << 2)
+            out["fix_" + name] = fix
         return out
 
     def _finish(self, block, following):
@@ -275,6 +325,8 @@ class Cpr:
             out["phase_" + name] = (block["theta16"] + 128 * psi) & 0xFFFF
             out["dec_" + name] = decide(sym_re, qam16) | (decide(sym_im, qam16) << 2)
             out["p_" + name] = p
+            out["psi_" + name] = psi
+            out["offset_" + name] = state.offset
             out["slip_" + name] = self._slip(state, name, tag, lock, frame_sym, ref_tag, sym_re, sym_im)
 
         self.phase_mon = int(out["phase_x"][-1])
@@ -284,8 +336,9 @@ class Cpr:
     def _slip(self, state, name, tag, lock, frame_sym, ref_tag, sym_re, sym_im):
         if not lock:
             state.group_valid = False
+            state.window = [(0, 0, False)] + state.window[:LOCATE_BLOCKS - 1]
             return 0
-        size_log2 = min(max(int(self.slip_blocks_log2), 1), 7)
+        size_log2 = min(max(int(self.slip_blocks_log2), 1), 3)
         size = 1 << size_log2
         block = (tag - ref_tag) % sync.FRAME_BLOCKS
         clean = state.unclean_until is None or tag == state.unclean_until
@@ -298,6 +351,7 @@ class Cpr:
         y_re, y_im = int(sym_re[frame_sym]), int(sym_im[frame_sym])
         z_re = y_re * k_re + y_im * k_im
         z_im = y_im * k_re - y_re * k_im
+        state.window = [(z_re - z_im, z_re + z_im, clean)] + state.window[:LOCATE_BLOCKS - 1]
 
         if block % size == 0:
             state.group_sum = (0, 0)
@@ -315,4 +369,6 @@ class Cpr:
             effect = (tag + EP_SLIP) & 0xFF
             state.pending = (effect, (state.offset + slip) % 4)
             state.unclean_until = effect
+            age = locate(state.window, slip)
+            state.start = ((tag - age) & 0xFF, (state.offset + slip) % 4)
         return slip

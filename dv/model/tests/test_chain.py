@@ -4,12 +4,12 @@ import numpy as np
 import pytest
 
 import rk_channel
-from rk_model import chain
+from rk_model import chain, cpr
 
 
 @pytest.fixture(scope="module")
 def qpsk_run():
-    config = rk_channel.ChannelConfig(modulation="qpsk", symbols=3 * 15360 + 2400, esn0_db=20.0, seed=3)
+    config = rk_channel.ChannelConfig(modulation="qpsk", symbols=3 * 15360 + 2400 + 120 * cpr.DELAY_BLOCKS, esn0_db=20.0, seed=3)
     out = rk_channel.generate(config)
     print(f"chain: {out.adc.shape[1]} ADC samples per lane")
     model = chain.Chain(cd_bank0=rk_channel.cd_table(0.0))
@@ -25,7 +25,7 @@ def test_block_accounting(qpsk_run):
     print(f"chain: {groups} groups, {blocks} blocks, {stuffs} stuffs, {slips} slips")
     tags = [b["tag"] for b in records["tr"]]
     assert tags == [i & 0xFF for i in range(blocks)]
-    assert [b["tag"] for b in records["llr"]] == tags[:-1]
+    assert [b["tag"] for b in records["llr"]] == tags[:-1 - cpr.DELAY_BLOCKS]
     assert len(records["cdc"]) == len(records["mimo"]) == blocks
 
     # Interpolants in equal samples read, so the read base moved by the net stuffs
@@ -124,7 +124,7 @@ def test_counters(qpsk_run):
 
 def test_mode_commit_at_tag():
     rng = np.random.default_rng(30)
-    lanes = rng.integers(-40, 40, (4, 160 * 40))
+    lanes = rng.integers(-40, 40, (4, 160 * (40 + cpr.DELAY_BLOCKS)))
     model = chain.Chain(cd_bank0=(np.full(256, 4096), np.zeros(256, dtype=np.int64)))
     events = [{"at": 160 * 20, "kind": "commit", "tag": 22, "values": {"mode_qam16": 1, "fft_scale_cd_fwd": 0x56}}]
     records = model.run(*lanes, events=events)

@@ -99,12 +99,22 @@ def test_phase_step_counted_once():
     received, blocks = impair(rng, sent, 0.0, 1e-4, 15.0, step_at=step_at)
     unit = cpr.Cpr(slip_blocks_log2=3)
     outputs = run(unit, received, blocks, frame_start=70)
-    slips = [(index, o["slip_x"]) for index, o in enumerate(outputs) if o["slip_x"]]
+    slips = [(o["tag"], o["slip_x"]) for o in outputs if o["slip_x"]]
     print(f"cpr: slips {slips}")
     assert len(slips) == 1 and slips[0][1] == 1
-    decided_block = slips[0][0]
-    late = outputs[decided_block + 32:]
-    assert quadrant_errors(late, {"x": sent["x"][120 * (decided_block + 32):]}, "x") < 1e-3
+
+    # The line takes the turn back to the block of the step
+    damaged = [o["tag"] for o in outputs
+               if quadrant_errors([o], {"x": sent["x"][120 * o["tag"]:]}, "x") > 0.2]
+    print(f"cpr: blocks in a wrong quadrant {damaged}")
+    assert set(damaged) <= {60, 61}
+
+
+def test_locate_picks_the_change():
+    window = [(-100, 100, True)] * 3 + [(100, 100, True)] * 5 + [(0, 0, False)]
+    assert cpr.locate(window, 1) == 2
+    assert cpr.locate([(-100, -100, True)] * 4, 2) == 3
+    assert cpr.locate([(100, 100, True)] * 4, 3) == 0
 
 
 def test_no_fine_bias_on_clean_points():
@@ -124,8 +134,8 @@ def test_no_fine_bias_on_clean_points():
             unit = cpr.Cpr(qam16=qam16)
             for block in range(3):
                 part = slice(120 * block, 120 * block + 120)
-                out = unit.process(block, re[part], im[part], re[part], im[part])
-            errors.append(np.mean((out["p_x"] / 512 - phi + 1 / 8) % 0.25 - 1 / 8))
+                unit.process(block, re[part], im[part], re[part], im[part])
+            errors.append(np.mean((unit.core["p_x"] / 512 - phi + 1 / 8) % 0.25 - 1 / 8))
         mean = 360 * np.mean(errors)
         print(f"cpr: qam16={qam16} mean phase error {mean:.3f} degrees on clean points")
         assert abs(mean) < 0.25
@@ -137,7 +147,8 @@ def test_phase_output_and_decisions():
     values = np.tile(levels, 30)
     zeros = np.zeros(120, dtype=np.int64)
     unit.process(0, values, values, values, zeros)
-    out = unit.process(1, values, values, values, zeros)
+    unit.process(1, values, values, values, zeros)
+    out = unit.core
 
     # Fine phases 1 to 7 all give metric 0 on clean points, and the middle one wins the tie
     assert np.all(out["p_x"] == 8 * 8 + 4 - 68)

@@ -17,6 +17,8 @@ SKIP_BLOCKS = 16
 ACQUIRE_BLOCKS = 64
 BER_LIMIT = {False: 0.026, True: 2e-3}
 SPREAD_RATIO = 1.3
+DAMAGE_BLOCKS = 2
+DAMAGE_SYMBOLS = 4
 
 
 def load(out, per_beat):
@@ -45,9 +47,11 @@ def main():
     per_beat = BLOCK // args.block_beats
     values = load(out, per_beat)
     count = len(values)
-    group = 1 << max(1, min(cases.SLIP_LOG2, 7))
-    bound = 2 * group + 32
+    bound = DAMAGE_BLOCKS
     failures = []
+    model = None
+    if case.get("real_only"):
+        model = model_compare.run(out, count // BLOCK, case, cases)
     print(f"check: {count} symbols, correction bound {bound} blocks")
 
     for k, pol in enumerate(("x", "y")):
@@ -74,18 +78,54 @@ def main():
             if stop < len(wrong):
                 ended += 1
                 longest = max(longest, stop - start)
-            if stop - start > bound and start > 0:
+            if stop - start > bound and start >= ACQUIRE_BLOCKS:
                 failures.append(f"{pol}: wrong quadrant from block {start} for {stop - start} blocks")
         counted = len(slips(out)[pol])
-        late = [beat for beat in slips(out)[pol] if beat // args.block_beats >= ACQUIRE_BLOCKS]
+        # A slip is reported while its block is still in the delay line
+        late = [beat for beat in slips(out)[pol]
+                if beat // args.block_beats + cases.DELAY_BLOCKS + 1 >= ACQUIRE_BLOCKS]
         expected = case["expect_" + pol]
         print(f"check: {pol} {len(late)} slips after the first {ACQUIRE_BLOCKS} blocks, {expected} injected")
-        if len(late) != expected:
+        if expected is not None and len(late) != expected:
             failures.append(f"{pol}: {len(late)} slips after acquisition, {expected} injected")
-        print(f"check: {pol} counted {counted} slips for {ended} corrected wrong-quadrant stretches, "
-              f"longest {longest} blocks")
-        if counted != ended:
-            failures.append(f"{pol}: {counted} slips counted for {ended} corrected stretches")
+
+        # Count the damaged blocks around every slip
+        wrong_symbols = np.add.reduceat(quadrant[:len(per_block) * BLOCK] != 0,
+                                        np.arange(0, len(per_block) * BLOCK, BLOCK))
+        damaged = wrong_symbols >= DAMAGE_SYMBOLS
+        damaged[:ACQUIRE_BLOCKS] = False
+        runs = []
+        for block in np.flatnonzero(damaged):
+            if runs and block - runs[-1][-1] <= DAMAGE_BLOCKS:
+                runs[-1].append(block)
+            else:
+                runs.append([block])
+        sizes = [int(np.sum(damaged[run[0]:run[-1] + 1])) for run in runs]
+        print(f"check: {pol} damaged blocks {[int(run[0]) for run in runs]}, sizes {sizes}")
+        for run, size in zip(runs, sizes):
+            if size > DAMAGE_BLOCKS:
+                failures.append(f"{pol}: {size} damaged blocks from block {run[0]}")
+
+        # Every correction must undo a wrong quadrant of the search
+        if model is not None:
+            fix = np.array([block["fix_" + pol] for block in model[:len(per_block)]])
+            before = (per_block - fix) % 4
+            starts_fix = [b for b in range(len(fix)) if fix[b] != 0 and (b == 0 or fix[b] != fix[b - 1])]
+            real = 0
+            for start in starts_fix:
+                stop = start
+                while stop < len(fix) and fix[stop] == fix[start]:
+                    stop += 1
+                inner = before[start + DAMAGE_BLOCKS:stop]
+                if inner.size and np.mean(inner != 0) > 0.5:
+                    real += 1
+                else:
+                    failures.append(f"{pol}: correction from block {start} without a wrong quadrant")
+            print(f"check: {pol} {len(starts_fix)} corrections in the line, {real} of them on a real slip")
+            # Two slips can merge into one stretch when the second starts where the first ends
+            if len(starts_fix) > counted:
+                failures.append(f"{pol}: {len(starts_fix)} corrections for {counted} counted slips")
+        print(f"check: {pol} {ended} wrong-quadrant stretches ended, longest {longest} blocks")
 
         # Decisions against the transmitted symbols where the quadrant is right
         keep = np.zeros(count, dtype=bool)
@@ -112,7 +152,12 @@ def main():
         spread = np.std(mine[SKIP_BLOCKS * BLOCK:])
         spread_ref = np.std(theirs[SKIP_BLOCKS * BLOCK:])
         print(f"check: {pol} phase error rms {spread:.4f} cycles, float reference {spread_ref:.4f}")
-        if spread > SPREAD_RATIO * spread_ref:
+        if "mean_bound" in case:
+            mean = 360 * np.mean(mine[SKIP_BLOCKS * BLOCK:])
+            print(f"check: {pol} mean phase error {mean:.3f} degrees")
+            if abs(mean) > case["mean_bound"]:
+                failures.append(f"{pol}: mean phase error {mean:.3f} degrees")
+        elif spread > SPREAD_RATIO * spread_ref:
             failures.append(f"{pol}: phase error rms {spread:.4f} above {SPREAD_RATIO} times the reference")
 
     # Bit-exact against the transaction-level model

@@ -10,5 +10,8 @@ rtl/rk_cpr_argmin.v
 rtl/rk_cpr_bps.v
 rtl/rk_cpr_unwrap.v
 rtl/rk_cpr_slip.v
+rtl/rk_cpr_slip_start.v
+rtl/rk_cpr_line_fix.v
+rtl/rk_cpr_line.v
 rtl/rk_cpr.v
 dv/checkers/rk_cpr_chk.sv

@@ -33,12 +33,11 @@ def main():
     truth = {}
     for pol in ("x", "y"):
         data, known = stimulus.transmit(rng, blocks, case["qam16"], cases.FRAME_SYM,
-                                        cases.REF_TAG, pol)
-        step = None
-        if pol == "x" and case["step_block"] is not None:
-            step = case["step_block"] * stimulus.BLOCK + 5
-        rx, phase = stimulus.channel(rng, data, case["esn0"], cases.LINEWIDTH,
-                                     cases.FREQ_OFFSET, step, case["step_cycles"])
+                                        cases.REF_TAG, pol, case.get("mode_block"))
+        steps = [(position, cycles) for name, position, cycles in cases.steps(case) if name == pol]
+        for position, cycles in steps:
+            print(f"gen: {pol} steps by {cycles} cycles at block {position // 120} symbol {position % 120}")
+        rx, phase = stimulus.channel(rng, data, case["esn0"], cases.LINEWIDTH, cases.FREQ_OFFSET, steps)
         columns[pol] = stimulus.quantize(rx)
         truth[pol] = (data, known, phase)
         np.save(out / f"tx_{pol}.npy", data)
@@ -62,7 +61,8 @@ def main():
     word = int(np.floor(cases.FREQ_OFFSET / stimulus.BAUD * 2 ** 23 + 0.5))
     params = [blocks * beats, cases.FRAME_SYM, cases.REF_TAG, cases.LOCK_BLOCK,
               word & 0x1FFFFF, cases.FREQ_BLOCK, (cases.FREQ_BLOCK + 64) & 0xFF,
-              int(case["qam16"]), cases.SLIP_LOG2]
+              int(case["qam16"]), cases.SLIP_LOG2, case.get("mode_block", cases.NO_BLOCK),
+              int(not case["qam16"])]
     with open(out / "params.hex", "w") as handle:
         for value in params:
             handle.write(f"{value:x}\n")

@@ -10,8 +10,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 BLOCK = 120
 
 
-def compare(out, values, case, settings):
-    """Run the model on the stimulus and return (blocks compared, first mismatching block or None)."""
+def run(out, blocks, case, settings):
+    """Run the model on the stimulus and return its output blocks."""
     from rk_model import cpr as model_cpr
     rx = {}
     for pol in ("x", "y"):
@@ -21,17 +21,25 @@ def compare(out, values, case, settings):
     model = model_cpr.Cpr(qam16=case["qam16"], slip_blocks_log2=settings.SLIP_LOG2)
     model.commit(0, case["qam16"])
     word = int(np.floor(settings.FREQ_OFFSET / 64e9 * 2 ** 23 + 0.5))
-    blocks = len(values) // BLOCK
     outputs = []
-    for block in range(blocks + 1):
+    for block in range(blocks + 1 + settings.DELAY_BLOCKS):
         if block == settings.FREQ_BLOCK:
             model.set_freq(word, (settings.FREQ_BLOCK + 64) & 0xFF)
+        if block == case.get("mode_block"):
+            model.commit(block & 0xFF, not case["qam16"])
         part = slice(block * BLOCK, (block + 1) * BLOCK)
         result = model.process(block & 0xFF, rx["x"][0][part], rx["x"][1][part], rx["y"][0][part],
                                rx["y"][1][part], frame_lock=block >= settings.LOCK_BLOCK,
                                frame_sym=settings.FRAME_SYM, frame_ref_tag=settings.REF_TAG)
         if result is not None:
             outputs.append(result)
+    return outputs
+
+
+def compare(out, values, case, settings):
+    """Return (blocks compared, first mismatching block or None) against the model."""
+    blocks = len(values) // BLOCK
+    outputs = run(out, blocks, case, settings)
     for index, result in enumerate(outputs[:blocks]):
         got = values[index * BLOCK:(index + 1) * BLOCK]
         want = np.stack([result["x_re"], result["x_im"], result["y_re"], result["y_im"],

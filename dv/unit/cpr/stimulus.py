@@ -25,14 +25,19 @@ def reference_symbol(pol, frame_block):
     return complex(*frame.pilot(pol, frame_block, 1))
 
 
-def transmit(rng, blocks, qam16, frame_sym, ref_tag, pol):
-    """Transmitted symbols of one polarization and a mask of known positions."""
+def transmit(rng, blocks, qam16, frame_sym, ref_tag, pol, mode_block=None):
+    """Transmitted symbols of one polarization and a mask of known positions.
+
+    The modulation is ``qam16`` up to ``mode_block`` and the other one from there.
+    """
     count = blocks * BLOCK
-    if qam16:
-        levels = np.array([-3, -1, 1, 3])
-        data = QAM_STEP * (rng.choice(levels, count) + 1j * rng.choice(levels, count))
-    else:
-        data = QPSK_LEVEL * (rng.choice([-1, 1], count) + 1j * rng.choice([-1, 1], count))
+    levels = np.array([-3, -1, 1, 3])
+    qam = QAM_STEP * (rng.choice(levels, count) + 1j * rng.choice(levels, count))
+    qpsk = QPSK_LEVEL * (rng.choice([-1, 1], count) + 1j * rng.choice([-1, 1], count))
+    mode = np.full(count, bool(qam16))
+    if mode_block is not None:
+        mode[BLOCK * mode_block:] = not qam16
+    data = np.where(mode, qam, qpsk)
     known = np.zeros(count, dtype=bool)
     train_re, train_im = frame.training(pol, 1)
     start = BLOCK * ref_tag + frame_sym
@@ -54,16 +59,19 @@ def transmit(rng, blocks, qam16, frame_sym, ref_tag, pol):
     return data, known
 
 
-def channel(rng, data, esn0_db, linewidth, freq_offset, step_pos=None, step_cycles=0.0):
-    """Phase noise, frequency offset, a phase step and AWGN; returns (rx, phase in cycles)."""
+def channel(rng, data, esn0_db, linewidth, freq_offset, steps=()):
+    """Phase noise, frequency offset, phase steps and AWGN; returns (rx, phase in cycles).
+
+    ``steps`` lists (symbol, cycles). Without ``esn0_db`` no noise is added.
+    """
     count = len(data)
     sigma2 = 2 * np.pi * linewidth / BAUD
     walk = np.cumsum(rng.normal(0.0, np.sqrt(sigma2), count)) / (2 * np.pi)
     phase = walk + freq_offset / BAUD * np.arange(count) + rng.uniform(0, 1)
-    if step_pos is not None:
-        phase[step_pos:] += step_cycles
+    for position, cycles in steps:
+        phase[position:] += cycles
     es = 2 * QPSK_LEVEL ** 2
-    sigma = np.sqrt(es / (2 * 10 ** (esn0_db / 10)))
+    sigma = 0.0 if esn0_db is None else np.sqrt(es / (2 * 10 ** (esn0_db / 10)))
     noise = rng.normal(0, sigma, count) + 1j * rng.normal(0, sigma, count)
     rx = data * np.exp(2j * np.pi * phase) + noise
     return rx, phase

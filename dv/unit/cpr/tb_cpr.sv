@@ -61,7 +61,8 @@ module tb_cpr #(
   int beats_in = 0;
   int latency = -1;
   longint last_out_cycle = 0;
-  localparam LAG = (BLOCK_BEATS == 1) ? 1 : 2;
+  localparam DELAY_BLOCKS = 28;
+  localparam LAG = ((BLOCK_BEATS == 1) ? 1 : 2) + DELAY_BLOCKS * BLOCK_BEATS;
 
   rk_cpr #(
       .LANE_SAMPLES(LANE_SAMPLES),
@@ -183,6 +184,11 @@ module tb_cpr #(
     {s_x_re, s_x_im, s_y_re, s_y_im} = beats_mem[index];
     frame_lock = (block >= int'(params[3]));
     freq_upd = (index == int'(params[5]) * BLOCK_BEATS);
+    if (index == int'(params[9]) * BLOCK_BEATS) begin
+      commit_tag = 8'(block);
+      cfg_qam16  = params[10][0];
+      $display("tb_cpr: mode %0d from block %0d", cfg_qam16, block);
+    end
     @(negedge clk);
     s_valid  = 1'b0;
     freq_upd = 1'b0;
@@ -226,8 +232,10 @@ module tb_cpr #(
     $fclose(slip_file);
 
     // Beats still inside wait for lookahead that never comes, and at reduced
-    // width the block they belong to waits with them
-    if (beats_out != total_beats - ((BLOCK_BEATS == 1) ? 1 : BLOCK_BEATS)) begin
+    // width the block they belong to waits with them. The delay line holds
+    // its own blocks on top.
+    if (beats_out != total_beats - ((BLOCK_BEATS == 1) ? 1 : BLOCK_BEATS) -
+        DELAY_BLOCKS * BLOCK_BEATS) begin
       $fatal(1, "FAIL %0d beats out of %0d in", beats_out, total_beats);
     end
     $display("tb_cpr: the last beat of a block leaves %0d cycles after input beat b+%0d", latency,
