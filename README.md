@@ -86,8 +86,10 @@ All figures were measured on this RTL with the fixed seeds in the tests. The tar
 | rk_fft against numpy.fft | largest error 0.43 (forward) and 0.41 (inverse) of the bound stated in doc/fft.rst, both builds identical | within the stated bound | `make test` (16), `make full` (160) |
 | rk_cdiv, 5,656 matrices | worst max\|WH - I\| per entry 2^-10.47 | 2^-9 | `make test` (`cdiv`) |
 | H estimation path alone, training at frame offsets 119 and 48, 0 and 2 GHz | H within 9.4 LSB of the NumPy reference (bound 24) and 0.174 rms of the true channel (bound 0.2), W·H within 0.21 x 2^-9 of identity on unfolded bins and folded sums | 2^-9 | `make test` (`hest.f119_o0`, `hest.f48_o2`) |
-| rk_cpr, QPSK at the FEC-threshold SNR, 16 frames without a real slip | 1 slip counted on X and 4 on Y, each corrected within 43 blocks | zero slips | `make test` (`cpr.noslip`) |
-| rk_cpr, injected 90 degree step | counted once and corrected within 39 blocks, plus one further real slip on X | counted once | `make test` (`cpr.step`) |
+| rk_cpr, QPSK at the FEC-threshold SNR, 16 frames without an injected step | 4 search slips on X and 2 on Y after the first 64 blocks, each counted once and corrected from its own block with at most 1 damaged block, and no turn of the delay line without a search slip | zero slips | `make test` (`cpr.noslip`, `cpr.nofalse`) |
+| rk_cpr, 10 injected 90 and 180 degree steps at different symbol positions, two inside training blocks and two on the block of a QPSK to 16QAM change | each counted once with at most 1 damaged block | at most 2 damaged blocks, counted once | `make test` (`cpr.step`, `cpr.qam16`, `cpr.step_train`, `cpr.step_mode`) |
+| rk_cpr fine search on noiseless QPSK | mean phase error 0.073 degrees (X) and 0.099 degrees (Y) | 0 within 0.25 degrees | `make test` (`cpr.clean`) |
+| rk_cpr submodules before layout, reduced build, slow corner | rk_cpr_metric +846 ps, rk_cpr_rotate +365 ps, rk_cpr_slip_start +877 ps, rk_cpr_line_fix +364 ps, rk_cpr_slip +461 ps, rk_cpr_argmin +499 ps | no negative slack at 1.870 ns | `make synth` |
 | Deliberate test bugs, 30 rows | 12 killed, 1 proved equivalent by eqy, 1 waived, 15 not run yet, 1 killed outside CI (see below) | every one killed or proved equivalent, at most two waived | `make test` (mutants step) |
 | Unit timing before layout, reduced build, slow corner | rk_mul +318 ps, rk_cmul +264 ps, rk_recip +211 ps, rk_fft_bfly3 +395 ps, rk_sync_cordic +150 ps, rk_cdiv +177 ps, rk_ctl +315 ps, rk_ingest +83 ps, rk_demap -84 ps | no negative slack at 1.870 ns | `make synth` |
 
@@ -108,7 +110,10 @@ Checks that were not run, and why:
 | --- | --- |
 | QPSK implementation loss 0.96 dB against the floating-point model and 1.04 dB against theory | Best figure of `top.awgn_qpsk`. The cubic interpolator of rk_tr (Catmull-Rom, 4 taps) has an in-band error of only 16 to 19 dB at 4/3 samples per symbol. In the model a 6-tap Farrow interpolator brings QPSK to 0.33 dB from theory. It was not built, because two more pipeline stages would push the timing loop past its effect point of 48 blocks at full width. |
 | DP-16QAM BER 0.31 | The same interpolator limits the equalizer output to 13 to 14 dB SNR, so the phase search slips and the pre-FEC BER stays far from theory. With the 6-tap interpolator the model reaches 4.9e-3 (1.1 dB). |
-| `cpr.step`, `cpr.noslip` fail | With the 33-symbol window of the requirements, the phase search slips a quadrant about once every three frames per polarization at the QPSK threshold SNR, also in floating point. Every slip is counted once and corrected by the pilots within 43 blocks, but the count is not zero. Deciding the coarse phase on two adjacent windows removes the slips in the model and in the RTL, but it widens the window beyond the requirement, so it was not adopted. |
+| `cpr.step`, `cpr.noslip` fail | With the 33-symbol window of the requirements, the phase search slips a quadrant about once every five frames per polarization at the QPSK threshold SNR (6 slips in 16 frames on two polarizations in `cpr.noslip`). Every slip is counted once and corrected from its own block through the 28-block delay line, with at most 1 damaged block, but the count is not zero. |
+| rk_cpr not simulated at full width | The reduced build of `dv/unit/cpr` took 69 minutes on the loaded shared machine, so the full-width build was not run and bit identity between the builds is unchecked for rk_cpr. The full-width cases are listed in the `full` group. |
+| rk_cpr timing incomplete | `make synth` of rk_cpr_window_bank did not finish within 40 minutes, and rk_cpr_unwrap, rk_cpr_line, rk_cpr_bps and rk_cpr have not been timed. The hold slack of the timed modules is between -47 and +45 ps with an ideal clock. |
+| rk_cpr delay line cost | The slip correction holds 28 blocks in flip-flops, about 270,000 in either build, and adds 28 blocks to the latency of every rk_cpr output except `slip_event` and `phase_mon`. |
 | H estimation not connected | rk_upd_hest (ring, correlation, transform, inversion through rk_cdiv and the fold-pair combination) is built and passes its unit test in the reduced build, but rk_upd does not instantiate it, so `UPD_CFG.HEST_EN` has no effect and the tracker reset of DR-12 is not built. Its swap lands 448 blocks after the first training block, which misses the four-frame acquisition budget. |
 | rk_demap misses timing by 84 ps | One noise-scale register drives all 240 multipliers of the stage (2,400 at full width). The fix is a copy of the register per symbol group. |
 | Not built yet | Decision-directed and pilot error, the performance monitor (SNR, pilot BER, noise estimate: `noise_scale` always takes `NOISE_SCALE`) and tap readout beyond single weights. |
@@ -118,6 +123,5 @@ Checks that were not run, and why:
 | The builds can diverge | `freeze`, loss of signal and a firmware weight swap during an update act by cycle, not by block tag, so after them the two builds can follow different weights. |
 | Datapath reset with the wide timing gear | `top.dprst_mid` failed while `TR_CFG.GEAR_BLOCKS` reset to 128 (every LLR after the soft reset differed from the model and from the first segment). It passes with the present reset value of 0 and the present loop rules. The cause was not traced, and no top-level case runs the wide gear. |
 | Timing risks found by synthesis and reading | rk_ingest's rounding shift from `cfg_gain_shift` (+83 ps) and rk_sync's CORDIC step (+150 ps) have little margin before layout, and the radix-3 butterfly's last stage and rk_mimo's tracker accumulator have not been timed. |
-| rk_cpr fine search | The fine search returns -2.1 degrees instead of 0 on noiseless points because of its tie rule. |
 | Equalizer lock in 16QAM | The radius-directed error is bounded, so a 16QAM output that has settled at the wrong gain can pass the lock rule. |
 | Frame search level range | The 4-bit reduction of the differential products detects the training only between 0.78 and 1.0 of the nominal level (doc/sync.rst). At Es/N0 9 dB the equalizer output sits near 0.84, and two of seven trainings were missed in the model. |
