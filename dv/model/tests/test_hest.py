@@ -4,7 +4,7 @@ import numpy as np
 import pytest
 
 import rk_channel
-from rk_model import chain, frame, hest
+from rk_model import chain, cpr, frame, hest
 
 ROTATION = 0.3
 
@@ -91,5 +91,7 @@ def test_training_swap_resets_tracker(hest_run):
     assert not np.any(hest_run["mimo"][swap]["trk_im"])
 
     # Check that the blind path stops between the report and the swap
-    assert not any(entry["update_event"] for entry in status[first + 2:swap - 1])
+    # The report rides on the rk_cpr output, which leaves its delay line later.
+    report = first + 2 + cpr.DELAY_BLOCKS
+    assert not any(entry["update_event"] for entry in status[report:swap - 1])
     assert not any(entry.get("hest_drop") for entry in status)
