@@ -89,7 +89,7 @@ All figures were measured on this RTL with the fixed seeds in the tests. The tar
 | rk_cpr, QPSK at the FEC-threshold SNR, 16 frames without an injected step | 4 search slips on X and 2 on Y after the first 64 blocks, each counted once and corrected from its own block with at most 1 damaged block, and no turn of the delay line without a search slip | zero slips | `make test` (`cpr.noslip`, `cpr.nofalse`) |
 | rk_cpr, 10 injected 90 and 180 degree steps at different symbol positions, two inside training blocks and two on the block of a QPSK to 16QAM change | each counted once with at most 1 damaged block | at most 2 damaged blocks, counted once | `make test` (`cpr.step`, `cpr.qam16`, `cpr.step_train`, `cpr.step_mode`) |
 | rk_cpr fine search on noiseless QPSK | mean phase error 0.073 degrees (X) and 0.099 degrees (Y) | 0 within 0.25 degrees | `make test` (`cpr.clean`) |
-| rk_cpr submodules before layout, reduced build, slow corner | rk_cpr_metric +846 ps, rk_cpr_rotate +365 ps, rk_cpr_slip_start +877 ps, rk_cpr_line_fix +364 ps, rk_cpr_slip +461 ps, rk_cpr_argmin +499 ps, rk_cpr_unwrap +287 ps | no negative slack at 1.870 ns | `make synth` |
+| rk_cpr submodules before layout, reduced build, slow corner | rk_cpr_metric +846 ps, rk_cpr_rotate +365 ps, rk_cpr_slip_start +877 ps, rk_cpr_line_fix +364 ps, rk_cpr_slip +461 ps, rk_cpr_argmin +499 ps, rk_cpr_unwrap +287 ps, rk_cpr_line (two blocks deep) +977 ps | no negative slack at 1.870 ns | `make synth` |
 | Deliberate test bugs, 30 rows | 12 killed, 1 proved equivalent by eqy, 1 waived, 15 not run yet, 1 killed outside CI (see below) | every one killed or proved equivalent, at most two waived | `make test` (mutants step) |
 | Unit timing before layout, reduced build, slow corner | rk_mul +318 ps, rk_cmul +264 ps, rk_recip +211 ps, rk_fft_bfly3 +395 ps, rk_sync_cordic +150 ps, rk_cdiv +177 ps, rk_ctl +315 ps, rk_ingest +83 ps, rk_demap -84 ps | no negative slack at 1.870 ns | `make synth` |
 
@@ -112,7 +112,7 @@ Checks that were not run, and why:
 | DP-16QAM BER 0.31 | The same interpolator limits the equalizer output to 13 to 14 dB SNR, so the phase search slips and the pre-FEC BER stays far from theory. With the 6-tap interpolator the model reaches 4.9e-3 (1.1 dB). |
 | `cpr.step`, `cpr.noslip` fail | With the 33-symbol window of the requirements, the phase search slips a quadrant about once every five frames per polarization at the QPSK threshold SNR (6 slips in 16 frames on two polarizations in `cpr.noslip`). Every slip is counted once and corrected from its own block through the 28-block delay line, with at most 1 damaged block, but the count is not zero. |
 | rk_cpr not simulated at full width | The reduced build of `dv/unit/cpr` took 69 minutes on the loaded shared machine, so the full-width build was not run and bit identity between the builds is unchecked for rk_cpr. The full-width cases are listed in the `full` group. |
-| rk_cpr timing incomplete | `make synth` of rk_cpr_window_bank did not finish within 40 minutes, and rk_cpr_line, rk_cpr_bps and rk_cpr have not been timed. The hold slack of the timed modules is between -47 and +45 ps with an ideal clock. |
+| rk_cpr timing incomplete | `make synth` of rk_cpr_window_bank did not finish within 40 minutes, and rk_cpr_bps and rk_cpr as a whole have not been timed. The hold slack of the timed modules is between -47 and +45 ps with an ideal clock. |
 | rk_cpr delay line cost | The slip correction holds 28 blocks in flip-flops, about 270,000 in either build, and adds 28 blocks to the latency of every rk_cpr output except `slip_event` and `phase_mon`. |
 | H estimation not connected | rk_upd_hest (ring, correlation, transform, inversion through rk_cdiv and the fold-pair combination) is built and passes its unit test in the reduced build, but rk_upd does not instantiate it, so `UPD_CFG.HEST_EN` has no effect and the tracker reset of DR-12 is not built. Its swap lands 448 blocks after the first training block, which misses the four-frame acquisition budget. |
 | rk_demap misses timing by 84 ps | One noise-scale register drives all 240 multipliers of the stage (2,400 at full width). The fix is a copy of the register per symbol group. |
