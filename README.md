@@ -99,8 +99,10 @@ All figures were measured on this RTL with the fixed seeds in the tests. The tar
 | rk_cdiv, 5,656 matrices | worst max\|WH - I\| per entry 2^-10.47 | 2^-9 | `make test` (`cdiv`) |
 | rk_sync, seven cases in the reduced build | every lock change, counter event, detection report and word equal to the model, training found between 0.5 and 1.5 of the nominal level, fine words at ±4 GHz within 111 of the true offset, a false first detection dropped and lock taken on the real training, report 15 clock edges after the last training block | every event equal to the model, offset over ±4 GHz | `make test` (`sync.lock`, `edge0`, `edge119`, `swap`, `level`, `freq_edge`, `false_det`) |
 | H estimation path alone, training at frame offsets 119 and 48, 0 and 2 GHz | H within 9.4 LSB of the NumPy reference (bound 24) and 0.174 rms of the true channel (bound 0.2), W·H within 0.21 x 2^-9 of identity on unfolded bins and folded sums | 2^-9 | `make test` (`hest.f119_o0`, `hest.f48_o2`) |
-| rk_cpr, QPSK at the FEC-threshold SNR, 16 frames without a real slip | 1 slip counted on X and 4 on Y, each corrected within 43 blocks | zero slips | `make test` (`cpr.noslip`) |
-| rk_cpr, injected 90 degree step | counted once and corrected within 39 blocks, plus one further real slip on X | counted once | `make test` (`cpr.step`) |
+| rk_cpr, QPSK at the FEC-threshold SNR, 16 frames without an injected step | 4 search slips on X and 2 on Y after the first 64 blocks, each counted once and corrected from its own block with at most 1 damaged block, and no turn of the delay line without a search slip | zero slips | `make test` (`cpr.noslip`, `cpr.nofalse`) |
+| rk_cpr, 10 injected 90 and 180 degree steps at different symbol positions, two inside training blocks and two on the block of a QPSK to 16QAM change | each counted once with at most 1 damaged block | at most 2 damaged blocks, counted once | `make test` (`cpr.step`, `cpr.qam16`, `cpr.step_train`, `cpr.step_mode`) |
+| rk_cpr fine search on noiseless QPSK | mean phase error 0.073 degrees (X) and 0.099 degrees (Y) | 0 within 0.25 degrees | `make test` (`cpr.clean`) |
+| rk_cpr submodules before layout, reduced build, slow corner | rk_cpr_metric +846 ps, rk_cpr_rotate +365 ps, rk_cpr_slip_start +877 ps, rk_cpr_line_fix +364 ps, rk_cpr_slip +461 ps, rk_cpr_argmin +499 ps, rk_cpr_unwrap +287 ps, rk_cpr_line (two blocks deep) +977 ps | no negative slack at 1.870 ns | `make synth` |
 | Deliberate test bugs, 30 rows | 12 killed, 1 proved equivalent by eqy, 1 waived, 15 not run yet, 1 killed outside CI (see below) | every one killed or proved equivalent, at most two waived | `make test` (mutants step) |
 | Unit timing before layout, reduced build, slow corner | rk_mul +318 ps, rk_cmul +264 ps, rk_recip +211 ps, rk_fft_bfly3 +395 ps, rk_sync_cordic +150 ps, rk_sync_word +577 ps, rk_sync_count +1230 ps, rk_sync_peak +665 ps, rk_sync_fine +771 ps, rk_cdiv +177 ps, rk_ctl +315 ps, rk_ingest +83 ps, rk_demap -84 ps | no negative slack at 1.870 ns | `make synth` |
 
@@ -132,5 +134,4 @@ Checks that were not run, and why:
 | The builds can diverge | `freeze`, loss of signal and a firmware weight swap during an update act by cycle, not by block tag, so after them the two builds can follow different weights. |
 | Datapath reset with the wide timing gear | `top.dprst_mid` failed while `TR_CFG.GEAR_BLOCKS` reset to 128 (every LLR after the soft reset differed from the model and from the first segment). It passes with the present reset value of 0. `top.dprst_wide` sets the wide gear by register and runs it across a datapath reset, but it has not been run yet, and the cause was not traced. |
 | Timing risks found by synthesis and reading | rk_ingest's rounding shift from `cfg_gain_shift` (+83 ps) and rk_sync's CORDIC step (+150 ps) have little margin before layout, and the radix-3 butterfly's last stage and rk_mimo's tracker accumulator have not been timed. |
-| rk_cpr fine search | The fine search returns -2.1 degrees instead of 0 on noiseless points because of its tie rule. |
 | Equalizer lock in 16QAM | The radius-directed error is bounded, so a 16QAM output that has settled at the wrong gain can pass the lock rule. |
