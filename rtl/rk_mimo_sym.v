@@ -21,10 +21,6 @@ module rk_mimo_sym (
 
   localparam SYM_W = `RK_SYM_W;
   localparam COEF_W = `RK_COEF_W;
-  localparam PROD_W = SYM_W + COEF_W;
-  localparam SUM_W = PROD_W + 2;
-  localparam SHIFT = 12;
-  localparam SHIFTED_W = SUM_W - SHIFT;
   localparam ERR_W = 14;
   localparam SQ_W = 2 * SYM_W;
   localparam CAND_W = SQ_W + 2;
@@ -32,8 +28,6 @@ module rk_mimo_sym (
   localparam POWER_W = 19;
   localparam GRAD_W = 34;
   localparam GP_W = ERR_W + SYM_W + 1;
-  localparam [SUM_W-1:0] RE_ROUND = (1 << (SHIFT - 1)) + 2;
-  localparam [SUM_W-1:0] IM_ROUND = 1 << (SHIFT - 1);
 
   // Ring constants less the rounding half of the error shift
   localparam [CAND_W-1:0] QPSK_RING = 26'd654368 - 26'd128;
@@ -75,108 +69,22 @@ module rk_mimo_sym (
 
   generate
     for (row = 0; row < 2; row = row + 1) begin : g_row
-      wire signed [COEF_W-1:0] r0_re = r_re[(2*row)*COEF_W+:COEF_W];
-      wire signed [COEF_W-1:0] r0_im = r_im[(2*row)*COEF_W+:COEF_W];
-      wire signed [COEF_W-1:0] r1_re = r_re[(2*row+1)*COEF_W+:COEF_W];
-      wire signed [COEF_W-1:0] r1_im = r_im[(2*row+1)*COEF_W+:COEF_W];
-
-      reg signed [PROD_W-1:0] product_reg[0:7];
-      reg [SUM_W-1:0] re_sum_reg;
-      reg [SUM_W-1:0] re_carry_reg;
-      reg [SUM_W-1:0] im_sum_reg;
-      reg [SUM_W-1:0] im_carry_reg;
-      reg [SYM_W-1:0] z_re_reg;
-      reg [SYM_W-1:0] z_im_reg;
-
-      wire [SUM_W-1:0] term[0:7];
-      wire [SUM_W-1:0] re_sum;
-      wire [SUM_W-1:0] re_carry;
-      wire [SUM_W-1:0] im_sum;
-      wire [SUM_W-1:0] im_carry;
-      // The fraction bits are dropped by the shift
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [SUM_W-1:0] re_total = re_sum_reg + re_carry_reg;
-      wire [SUM_W-1:0] im_total = im_sum_reg + im_carry_reg;
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire [SYM_W-1:0] re_round;
-      wire [SYM_W-1:0] im_round;
-
-      always @(posedge clk) begin
-        product_reg[0] <= r0_re * t_in[0];
-        product_reg[1] <= r0_im * t_in[1];
-        product_reg[2] <= r1_re * t_in[2];
-        product_reg[3] <= r1_im * t_in[3];
-        product_reg[4] <= r0_re * t_in[1];
-        product_reg[5] <= r0_im * t_in[0];
-        product_reg[6] <= r1_re * t_in[3];
-        product_reg[7] <= r1_im * t_in[2];
-      end
-
-      genvar term_index;
-      for (term_index = 0; term_index < 8; term_index = term_index + 1) begin : g_term
-        localparam SUBTRACT = (term_index == 1) || (term_index == 3);
-        wire [SUM_W-1:0] extended = {
-          {(SUM_W - PROD_W) {product_reg[term_index][PROD_W-1]}}, product_reg[term_index]
-        };
-        assign term[term_index] = SUBTRACT ? ~extended : extended;
-      end
-
-      rk_mimo_csa #(
-          .COUNT      (5),
-          .WIDTH      (SUM_W),
-          .SPLIT_LEVEL(0)
-      ) u_re_csa (
-          .clk      (clk),
-          .in_terms ({RE_ROUND, term[3], term[2], term[1], term[0]}),
-          .out_sum  (re_sum),
-          .out_carry(re_carry)
+      rk_mimo_dot #(
+          .DATA_W(SYM_W),
+          .COEF_W(COEF_W)
+      ) u_dot (
+          .clk   (clk),
+          .w0_re (r_re[(2*row)*COEF_W+:COEF_W]),
+          .w0_im (r_im[(2*row)*COEF_W+:COEF_W]),
+          .w1_re (r_re[(2*row+1)*COEF_W+:COEF_W]),
+          .w1_im (r_im[(2*row+1)*COEF_W+:COEF_W]),
+          .a_re  (t_in[0]),
+          .a_im  (t_in[1]),
+          .b_re  (t_in[2]),
+          .b_im  (t_in[3]),
+          .out_re(z_out[row][0]),
+          .out_im(z_out[row][1])
       );
-
-      rk_mimo_csa #(
-          .COUNT      (5),
-          .WIDTH      (SUM_W),
-          .SPLIT_LEVEL(0)
-      ) u_im_csa (
-          .clk      (clk),
-          .in_terms ({IM_ROUND, term[7], term[6], term[5], term[4]}),
-          .out_sum  (im_sum),
-          .out_carry(im_carry)
-      );
-
-      always @(posedge clk) begin
-        re_sum_reg   <= re_sum;
-        re_carry_reg <= re_carry;
-        im_sum_reg   <= im_sum;
-        im_carry_reg <= im_carry;
-      end
-
-      rk_rsat #(
-          .IN_W (SHIFTED_W),
-          .OUT_W(SYM_W),
-          .SHIFT(0)
-      ) u_re_sat (
-          .in_value (re_total[SUM_W-1:SHIFT]),
-          .out_value(re_round),
-          .overflow ()
-      );
-
-      rk_rsat #(
-          .IN_W (SHIFTED_W),
-          .OUT_W(SYM_W),
-          .SHIFT(0)
-      ) u_im_sat (
-          .in_value (im_total[SUM_W-1:SHIFT]),
-          .out_value(im_round),
-          .overflow ()
-      );
-
-      always @(posedge clk) begin
-        z_re_reg <= re_round;
-        z_im_reg <= im_round;
-      end
-
-      assign z_out[row][0] = z_re_reg;
-      assign z_out[row][1] = z_im_reg;
     end
   endgenerate
 

@@ -35,6 +35,7 @@ rtl/rk_mimo.v
 rtl/rk_mimo_bank.v
 rtl/rk_mimo_bfly.v
 rtl/rk_mimo_csa.v
+rtl/rk_mimo_dot.v
 rtl/rk_mimo_rebeat.v
 rtl/rk_mimo_sym.v
 rtl/rk_mimo_trk.v

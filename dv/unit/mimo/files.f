@@ -10,6 +10,7 @@ rtl/rk_fft_outer.v
 rtl/rk_fft_sat.v
 rtl/rk_fft_twiddle.v
 rtl/rk_mimo_csa.v
+rtl/rk_mimo_dot.v
 rtl/rk_mimo_bank.v
 rtl/rk_mimo_bfly.v
 rtl/rk_mimo_rebeat.v
