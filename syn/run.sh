@@ -42,35 +42,62 @@ fi
 
 export SYN_ROOT=$root SYN_LIB_DIR=$lib_dir SYN_PERIOD=1870
 
+# Name the folder of a unit after its parameters
+unit_dir() {
+    local name
+    name=$(IFS=_; echo "$*")
+    echo "$work/${name//=/}"
+}
+
 # Synthesize and time one unit
 run_unit() {
     local top=$1
     shift
-    local out=$work/$top
+    local params=() share=()
+    local word
+    for word in "$@"; do
+        case $word in
+            share=*) IFS=, read -r -a share <<< "${word#share=}" ;;
+            *) params+=("$word") ;;
+        esac
+    done
+    local out
+    out=$(unit_dir "$top" "${params[@]}")
     rm -rf "$out"
     mkdir -p "$out"
     local start=$SECONDS
-    echo "   $top: synthesis started"
-    if ! SYN_TOP=$top SYN_OUT=$out SYN_PARAMS="$*" timeout "${SYN_TIMEOUT:-3600}" \
-        yosys -c "$root/syn/synth.tcl" -l "$out/yosys.log" > /dev/null 2>&1; then
-        echo "FAIL synth $top: yosys failed after $((SECONDS - start)) s (log $out/yosys.log)"
+    echo "   $top${params[*]:+ ${params[*]}}: synthesis started"
+    SYN_TOP=$top SYN_OUT=$out SYN_PARAMS="${params[*]}" SYN_SHARE="${share[*]}" \
+        /usr/bin/time -v -o "$out/yosys.time" timeout "${SYN_TIMEOUT:-3600}" \
+        yosys -c "$root/syn/synth.tcl" -l "$out/yosys.log" > /dev/null 2>&1
+    local status=$?
+    if [ $status -ne 0 ]; then
+        local reason="yosys failed"
+        case $status in
+            124) reason="yosys timed out" ;;
+            137) reason="yosys was killed (signal 9, out of memory on the machine)" ;;
+        esac
+        echo "FAIL synth $top${params[*]:+ ${params[*]}}: $reason after $((SECONDS - start)) s (log $out/yosys.log)"
         return
     fi
     local synth_time=$((SECONDS - start))
-    echo "   $top: synthesis done in $synth_time s, timing"
-    if ! SYN_TOP=$top SYN_OUT=$out timeout "${SYN_TIMEOUT:-3600}" sta -no_splash -exit "$root/syn/sta.tcl" \
+    echo "   $top${params[*]:+ ${params[*]}}: synthesis done in $synth_time s, timing"
+    if ! SYN_TOP=$top SYN_OUT=$out /usr/bin/time -v -o "$out/sta.time" \
+        timeout "${SYN_TIMEOUT:-3600}" sta -no_splash -exit "$root/syn/sta.tcl" \
         > "$out/sta.log" 2>&1 || grep -q '^Error' "$out/sta.log"; then
-        echo "FAIL synth $top: sta failed (log $out/sta.log)"
+        echo "FAIL synth $top${params[*]:+ ${params[*]}}: sta failed or timed out (log $out/sta.log)"
         return
     fi
-    python3 "$root/syn/summary.py" "$top" "$out" "$synth_time" "$*"
+    python3 "$root/syn/summary.py" "$top" "$out" "$synth_time" "${params[*]}" "${share[*]}"
 }
-export -f run_unit
+export -f run_unit unit_dir
 export work root
 
-# Pick the listed units, all of them unless SYN_UNITS names some
+# Pick the listed units, all of them unless SYN_UNITS names some or the
+# extended regular expression SYN_PICK matches some lines
 units=${SYN_UNITS:-}
-sed -e 's/#.*//' "$root/syn/units.txt" | awk 'NF' |
+pick=${SYN_PICK:-.}
+sed -e 's/#.*//' "$root/syn/units.txt" | awk 'NF' | grep -E -- "$pick" |
     while read -r top params; do
         if [ -z "$units" ] || [[ " $units " == *" $top "* ]]; then
             echo "$top${params:+ $params}"
@@ -86,12 +113,13 @@ echo "== synth: units to run $count, slow corner, 1.870 ns, $jobs at a time"
 xargs -P "$jobs" -L 1 bash -c 'run_unit "$@"' _ < "$work/selected.txt" | tee "$work/summary.txt"
 
 # Collect the latest result of every listed unit
-sed -e 's/#.*//' "$root/syn/units.txt" | awk 'NF {print $1}' |
-    while read -r top; do
-        if [ -f "$work/$top/result.txt" ]; then
-            cat "$work/$top/result.txt"
+sed -e 's/#.*//' -e 's/ share=[^ ]*//' "$root/syn/units.txt" | awk 'NF' |
+    while read -r top params; do
+        dir=$(unit_dir $top $params)
+        if [ -f "$dir/result.txt" ]; then
+            cat "$dir/result.txt"
         else
-            echo "$top: no result"
+            echo "$top ${params:--}: no result"
         fi
     done > "$work/results.txt"
 echo "== results of every listed unit in $work/results.txt"

@@ -13,6 +13,7 @@ def fail(top, reason):
 
 def main():
     top, out, synth_time, params = sys.argv[1], Path(sys.argv[2]), sys.argv[3], sys.argv[4]
+    share = sys.argv[5] if len(sys.argv) > 5 else ""
 
     # Read worst setup and hold slack
     slack_text = (out / "slack.txt").read_text() if (out / "slack.txt").exists() else ""
@@ -39,19 +40,31 @@ def main():
     if not cells or not area:
         fail(top, f"no cell count in {out}/cells.txt")
 
+    # Read peak memory of synthesis and timing
+    memory = []
+    for name in ("yosys.time", "sta.time"):
+        peak = re.search(r"Maximum resident set size \(kbytes\): (\d+)",
+                         (out / name).read_text() if (out / name).exists() else "")
+        if not peak:
+            fail(top, f"no peak memory in {out}/{name}")
+        memory.append(int(peak.group(1)) / 1e6)
+
     # Every endpoint must be constrained
     unconstrained = "unconstrained" in (out / "check_setup.txt").read_text().lower()
 
     row = (f"{top} {params or '-'}: setup slack {setup:.1f} ps, hold slack {hold:.1f} ps, "
            f"{cells[-1]} cells, area {float(area[-1]):.1f} um2, synthesis {synth_time} s, "
-           f"worst path {start.group(1)} -> {end.group(1)} ({depth} cells)")
+           f"peak memory {memory[0]:.1f} GB synthesis, {memory[1]:.1f} GB timing, "
+           f"{'shared ' + share + ', ' if share else ''}worst path {start.group(1)} -> {end.group(1)} ({depth} cells)")
     (out / "result.txt").write_text(row + "\n")
     if unconstrained:
-        fail(top, f"unconstrained endpoints ({out}/check_setup.txt); {row}")
+        print(f"FAIL synth {row}, unconstrained endpoints in {out}/check_setup.txt")
+        return
     # Hold is reported only. Before clock tree synthesis the input paths show
     # the 20 ps minimum input delay against 50 ps of uncertainty.
     if setup < 0:
-        fail(top, row)
+        print(f"FAIL synth {row}")
+        return
     print(f"PASS synth {row}")
 
 

@@ -24,11 +24,49 @@ foreach line [split [exec sed -e {s/#.*//} $root/rtl/rk_rx.f] "\n"] {
     lappend files $root/[string trim $line]
   }
 }
-read_slang -I $root/rtl {*}$params --top $top {*}$files
-hierarchy -check -top $top
 
-# Map to generic cells
-synth -top $top -flatten -booth
+# Map one copy of each shared submodule for all its instances. Slang makes a
+# copy per instance (rk_mimo_sym$rk_mimo_trk.g_symbol[3].u_sym), so the
+# instances are pointed at the first copy and it is kept whole. A name with a
+# $ shares only the copies below that path, because copies of one module with
+# other parameters must never be merged.
+set share {}
+if {[info exists ::env(SYN_SHARE)]} {
+  set share $::env(SYN_SHARE)
+}
+if {[llength $share] == 0} {
+  read_slang -I $root/rtl {*}$params --top $top {*}$files
+  hierarchy -check -top $top
+} else {
+  read_slang --keep-hierarchy -I $root/rtl {*}$params --top $top {*}$files
+  hierarchy -check -top $top
+  set group 0
+  foreach pattern $share {
+    if {[string first "\$" $pattern] < 0} {
+      set pattern "$pattern\$"
+    }
+    tee -q -o $out/copies.txt select -list-mod "$pattern*"
+    set handle [open $out/copies.txt]
+    set copies [lsort [split [string trim [read $handle]] "\n"]]
+    close $handle
+    if {[lindex $copies 0] eq ""} {
+      error "no copy of $pattern below $top"
+    }
+    set name [lindex [split $pattern "\$"] 0]_shared$group
+    incr group
+    yosys rename [lindex $copies 0] $name
+    chtype -set $name t:$pattern*
+    setattr -mod -set keep_hierarchy 1 $name
+    log "sharing $name for [llength $copies] instances of $pattern"
+    hierarchy -check -top $top
+  }
+  flatten
+  opt_clean -purge
+}
+
+# Map to generic cells, leaving the logic mapping to the one abc run below as
+# the OpenROAD flow does (-noabc)
+synth -top $top -flatten -booth -noabc
 opt_clean -purge
 
 # Map flip-flops, then logic, to the slow-corner cells
@@ -53,5 +91,5 @@ setundef -zero
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 opt_clean -purge
 check -assert
-tee -o $out/cells.txt stat {*}$liberty_args
+tee -o $out/cells.txt stat -top $top {*}$liberty_args
 write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
