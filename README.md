@@ -65,7 +65,7 @@ make lint test elab
 | `make full` | The `full` group of `dv/tests.txt`: full-width builds of the large units and the full-width top-level run, outside CI |
 | `make unit-NAME`, `make top-CASE` | One unit test in both builds, or one top-level case |
 | `make mutants` | The deliberate test bugs of `dv/mutants.tsv` whose `ci` column is yes (run on a copy of `rtl/`), eqy (equivalence proof repeated) or waived (reason printed) |
-| `make synth` | Each unit of `syn/units.txt` alone, reduced build, Yosys to ASAP7 RVT cells at the slow corner, then OpenSTA against `syn/constraints.sdc` (1.870 ns, 50 ps uncertainty, 400 ps input and output delay). Outside CI |
+| `make synth` | Each line of `syn/units.txt` alone (every unit of the reduced build, and the full-width units listed there), Yosys to ASAP7 RVT cells at the slow corner, then OpenSTA against `syn/constraints.sdc` (1.870 ns, 50 ps uncertainty, 400 ps input and output delay). `SYN_UNITS` or `SYN_PICK` selects lines. Outside CI |
 | `make pnr` | The OpenROAD flow on one unit from `syn/config.mk`, slow and fast corners. Outside CI |
 
 `make test` ends with a line `N passed, N failed`. Tests that fail and are listed below as known issues are counted apart and do not fail the run. A clean run of `.ci/run` took 43 minutes on an 8-core machine, most of it in the Verilator C++ compiles of the large units and the top level, before the full-width elaboration of rk_sync (9 minutes on its own) joined `make elab`.
@@ -89,7 +89,27 @@ All figures were measured on this RTL with the fixed seeds in the tests. The tar
 | rk_cpr, QPSK at the FEC-threshold SNR, 16 frames without a real slip | 1 slip counted on X and 4 on Y, each corrected within 43 blocks | zero slips | `make test` (`cpr.noslip`) |
 | rk_cpr, injected 90 degree step | counted once and corrected within 39 blocks, plus one further real slip on X | counted once | `make test` (`cpr.step`) |
 | Deliberate test bugs, 30 rows | 12 killed, 1 proved equivalent by eqy, 1 waived, 15 not run yet, 1 killed outside CI (see below) | every one killed or proved equivalent, at most two waived | `make test` (mutants step) |
-| Unit timing before layout, reduced build, slow corner | rk_mul +318 ps, rk_cmul +264 ps, rk_recip +211 ps, rk_fft_bfly3 +395 ps, rk_sync_cordic +150 ps, rk_cdiv +177 ps, rk_ctl +315 ps, rk_ingest +83 ps, rk_demap -84 ps | no negative slack at 1.870 ns | `make synth` |
+
+<!-- unit timing table: begin -->
+### Unit timing
+
+`make synth` maps each line of `syn/units.txt` alone to ASAP7 RVT cells and times it at the slow corner before layout, with an ideal clock. The target is no negative setup slack at 1.870 ns. A unit with many identical slices is mapped with one shared copy of the slice (`share=` in `syn/units.txt`). This brought rk_mimo_trk from a run stopped after 20 minutes to 475 s of synthesis and 2.8 GB of timing. Every figure below was measured with `make synth` (`SYN_UNITS` or `SYN_PICK` for a single line).
+
+| Unit | Build | Worst setup slack | Cells | Note |
+| --- | --- | --- | --- | --- |
+| rk_mul | any | +308.1 ps | 804 | |
+| rk_cmul | any | +245.3 ps | 3,486 | |
+| rk_recip | any | +213.4 ps | 2,672 | |
+| rk_fft_bfly3 | any | +408.7 ps | 2,456 | |
+| rk_sync_cordic | any | +155.0 ps | 1,694 | |
+| rk_cdiv | reduced | +176.6 ps | 65,450 | |
+| rk_mimo_trk | reduced | -69.1 ps | 1,038,798 | rk_mimo_sym shared. The failing paths start at `s_tag` with the 400 ps input delay and end in `acc_reg` through the 16-way slot selection. Inside rk_mimo, `s_tag` comes from a register of rk_mimo_rebeat. Measured with abc inside `synth` and before the dot product moved into rk_mimo_dot, which holds the same logic |
+| rk_ingest | reduced | no result | | Yosys was killed at 2.9 GB when the shared machine ran out of memory. The earlier flow gave +83 ps |
+| rk_cdc | reduced | no result | | Stopped after 25 minutes in synthesis on the overloaded machine |
+| rk_ctl, rk_demap, rk_tr, rk_cpr, rk_sync, rk_upd, rk_mimo | reduced | not run | | Listed in `syn/units.txt` but not reached. The earlier flow gave rk_ctl +315 ps and rk_demap -84 ps |
+| rk_tr, rk_cpr, rk_fft | full width | not run | | Listed in `syn/units.txt` but not reached |
+| rk_mimo, rk_sync | full width | not run | | Left out of `syn/units.txt`. rk_sync needs about 10 GB to elaborate, and rk_mimo's tracker alone has four times the cells of the reduced build |
+<!-- unit timing table: end -->
 
 The acquisition target (frame and equalizer lock within four frames of the datapath enable, with H from the training) and the tracking target (0.5 dB at 1 Mrad/s) were not measured, because the H path is not yet connected and no top-level case runs a rotating channel. In the AWGN cases frame lock comes from the first training and equalizer lock from the blind update.
 
@@ -97,7 +117,7 @@ Checks that were not run, and why:
 
 - Verilator lint and Yosys elaboration of the whole full-width design do not fit the machine (Verilator needed more than 10 GB). `make lint` and `make elab` read the full-width build unit by unit, and slang reads both builds whole.
 - rk_sync and rk_cpr have not been simulated at full width (their Verilator builds did not finish on the shared machine), so bit identity between the builds is unchecked for those two units. The full-width top-level run (`full_width` in `make full`) has not been run.
-- `make synth` has not run rk_tr, rk_cpr, rk_fft, rk_mimo (rk_mimo_trk timed out after 20 minutes) or any full-width unit, and the timing above is before layout with an ideal clock. `make pnr` on rk_recip was stopped in detailed routing after two hours, so no routed figure exists.
+- `make synth` has not finished every line of `syn/units.txt` (see Unit timing), and its timing is before layout with an ideal clock. `make pnr` on rk_recip was stopped in detailed routing after two hours, so no routed figure exists.
 - Coverage and formal proofs are not set up yet.
 - 15 deliberate test bugs of the larger units have not been run: rows 3, 5, 7, 11, 15, 16, 19, 21, 22, 24, 25, 26, 27, 28 and 30 of `dv/mutants.tsv`. Each needs a Verilator build of its unit of 5 to 20 minutes. Row 18 survived `tr.nominal` and was killed by `tr.pull400n` outside CI, and its line has been rewritten since. Row 6 is waived: its reset value is overwritten in the same cycle as every read is enabled, so no stimulus reaches it, and eqy cannot prove a changed reset value equivalent.
 - CI runs beyond its ten-minute aim, because each large unit and the top level need a Verilator build of 5 to 15 minutes.
@@ -117,7 +137,7 @@ Checks that were not run, and why:
 | Frequency-domain update step | The update acts on weights 15 updates old, so it is stable only for `UPD_CFG.MU_SHIFT` of 8 or more (reset value 10). |
 | The builds can diverge | `freeze`, loss of signal and a firmware weight swap during an update act by cycle, not by block tag, so after them the two builds can follow different weights. |
 | Datapath reset with the wide timing gear | `top.dprst_mid` failed while `TR_CFG.GEAR_BLOCKS` reset to 128 (every LLR after the soft reset differed from the model and from the first segment). It passes with the present reset value of 0 and the present loop rules. The cause was not traced, and no top-level case runs the wide gear. |
-| Timing risks found by synthesis and reading | rk_ingest's rounding shift from `cfg_gain_shift` (+83 ps) and rk_sync's CORDIC step (+150 ps) have little margin before layout, and the radix-3 butterfly's last stage and rk_mimo's tracker accumulator have not been timed. |
+| Timing risks found by synthesis and reading | rk_ingest's rounding shift from `cfg_gain_shift` (+83 ps) and rk_sync's CORDIC step (+155 ps) have little margin before layout. rk_mimo_trk on its own misses by 69 ps from its tag input (see Unit timing), and rk_mimo as a whole has not been timed. |
 | rk_cpr fine search | The fine search returns -2.1 degrees instead of 0 on noiseless points because of its tie rule. |
 | Equalizer lock in 16QAM | The radius-directed error is bounded, so a 16QAM output that has settled at the wrong gain can pass the lock rule. |
 | Frame search level range | The 4-bit reduction of the differential products detects the training only between 0.78 and 1.0 of the nominal level (doc/sync.rst). At Es/N0 9 dB the equalizer output sits near 0.84, and two of seven trainings were missed in the model. |
