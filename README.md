@@ -106,7 +106,7 @@ All figures were measured on this RTL with the fixed seeds in the tests. The tar
 | rk_mimo_trk | reduced | -69.1 ps | 1,038,798 | rk_mimo_sym shared. The failing paths start at `s_tag` with the 400 ps input delay and end in `acc_reg` through the 16-way slot selection. Inside rk_mimo, `s_tag` comes from a register of rk_mimo_rebeat. Measured with abc inside `synth` and before the dot product moved into rk_mimo_dot, which holds the same logic |
 | rk_fft_outer (forward) | full width | +353.4 ps | 131,492 | The outer radix-4 stage of the 256-point transform, 64 butterflies |
 | rk_fft_outer (inverse) | full width | +382.9 ps | 98,852 | The outer radix-4 stage of the 192-point transform, 48 butterflies |
-| rk_ingest | reduced | no result | | Yosys was killed at 2.9 GB when the shared machine ran out of memory. The earlier flow gave +83 ps |
+| rk_ingest | reduced | no result | | Yosys was killed at 2.9 GB when the shared machine ran out of memory, and a second run timed out after 1,020 s in abc (`SYN_TIMEOUT=1020`). The earlier flow gave +83 ps |
 | rk_cdc | reduced | no result | | Stopped after 25 minutes in synthesis on the overloaded machine |
 | rk_ctl, rk_demap, rk_tr, rk_cpr, rk_sync, rk_upd, rk_mimo | reduced | not run | | Listed in `syn/units.txt` but not reached. The earlier flow gave rk_ctl +315 ps and rk_demap -84 ps |
 | rk_tr, rk_cpr, rk_fft | full width | not run | | Listed in `syn/units.txt` but not reached |
