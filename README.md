@@ -66,7 +66,7 @@ make lint test elab
 | `make full` | The `full` group of `dv/tests.txt` (full-width builds of the large units, the second build of rk_cdiv and the full-width top-level run), then `make elab-full`. Outside CI |
 | `make unit-NAME`, `make top-CASE` | One unit test in both builds, or one top-level case |
 | `make mutants` | The deliberate test bugs of `dv/mutants.tsv` whose `ci` column is yes (run on a copy of `rtl/`), eqy (equivalence proof repeated) or waived (reason printed) |
-| `make synth` | Each unit of `syn/units.txt` alone, reduced build, Yosys to ASAP7 RVT cells at the slow corner, then OpenSTA against `syn/constraints.sdc` (1.870 ns, 50 ps uncertainty, 400 ps input and output delay). Outside CI |
+| `make synth` | Each line of `syn/units.txt` alone (every unit of the reduced build, and the full-width units listed there), Yosys to ASAP7 RVT cells at the slow corner, then OpenSTA against `syn/constraints.sdc` (1.870 ns, 50 ps uncertainty, 400 ps input and output delay). `SYN_UNITS` or `SYN_PICK` selects lines. Outside CI |
 | `make pnr` | The OpenROAD flow on one unit from `syn/config.mk`, slow and fast corners. Outside CI |
 
 `make test` ends with a line `N passed, N failed`. Tests that fail and are listed below as known issues are counted apart and do not fail the run.
