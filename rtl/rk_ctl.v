@@ -102,6 +102,7 @@ module rk_ctl #(
     output wire [`RK_TAG_W-1:0] mimo_swap_tag,
     input  wire                 mimo_swap_done,
     input  wire                 upd_swap_req,
+    input  wire                 upd_swap_train,
     input  wire                 upd_busy,
 
     // Single weight access
@@ -116,7 +117,34 @@ module rk_ctl #(
     input  wire [`RK_COEF_W-1:0] tap_rd_im,
 
     // Demapper scale
-    output wire [15:0] noise_scale,
+    output wire [         15:0] noise_scale,
+    output wire                 mon_scale_valid,
+    output wire [`RK_TAG_W-1:0] mon_scale_tag,
+    output wire [         15:0] mon_scale_x,
+    output wire [         15:0] mon_scale_y,
+
+    // Monitor inputs from rk_cpr and rk_demap
+    input wire                                               mon_valid,
+    input wire [                             `RK_BEAT_W-1:0] mon_beat,
+    input wire [                              `RK_TAG_W-1:0] mon_tag,
+    input wire [`RK_BLOCK_SYMBOLS/BLOCK_BEATS*`RK_SYM_W-1:0] mon_x_re,
+    input wire [`RK_BLOCK_SYMBOLS/BLOCK_BEATS*`RK_SYM_W-1:0] mon_x_im,
+    input wire [`RK_BLOCK_SYMBOLS/BLOCK_BEATS*`RK_SYM_W-1:0] mon_y_re,
+    input wire [`RK_BLOCK_SYMBOLS/BLOCK_BEATS*`RK_SYM_W-1:0] mon_y_im,
+    input wire [        `RK_BLOCK_SYMBOLS/BLOCK_BEATS*4-1:0] mon_dec_x,
+    input wire [        `RK_BLOCK_SYMBOLS/BLOCK_BEATS*4-1:0] mon_dec_y,
+    input wire                                               mon_qam16,
+    input wire                                               mon_frame_lock,
+    input wire [                                        6:0] mon_frame_sym,
+    input wire [                              `RK_TAG_W-1:0] mon_frame_ref_tag,
+    input wire                                               llr_block,
+
+    // Tracker matrix with the rk_mimo output stream
+    input wire                    eq_valid,
+    input wire [  `RK_BEAT_W-1:0] eq_beat,
+    input wire [   `RK_TAG_W-1:0] eq_tag,
+    input wire [4*`RK_COEF_W-1:0] eq_trk_re,
+    input wire [4*`RK_COEF_W-1:0] eq_trk_im,
 
     // Events and status from the units
     input wire                  ev_stuff,
@@ -158,7 +186,8 @@ module rk_ctl #(
   localparam SOFT_W = 7;
   localparam [SOFT_W-1:0] SOFT_LEN = `RK_SOFT_RST_LEN;
   localparam SHADOWS = 14;
-  localparam STATUS_W = 8;
+  localparam STATUS_W = 9;
+  localparam COUNTERS = 23;
   localparam [7:0] BUILD_LANES = LANE_SAMPLES[7:0];
   localparam [3:0] BUILD_BEATS = BLOCK_BEATS[3:0];
   localparam FRAME_W = 7;
@@ -166,6 +195,10 @@ module rk_ctl #(
   localparam [1:0] READ_REG = 2'd0;
   localparam [1:0] READ_CD = 2'd1;
   localparam [1:0] READ_W = 2'd2;
+  localparam [1:0] READ_TRK = 2'd3;
+  localparam [1:0] SPACE_W = 2'd0;
+  localparam [1:0] SPACE_CD1 = 2'd2;
+  localparam [1:0] SPACE_TRK = 2'd3;
 
   // Address, reset value and field mask of each shadowed register
   function [11:0] shadow_addr;
@@ -360,7 +393,39 @@ module rk_ctl #(
   wire [W-1:0] cd_rd_im;
 
   // Counters in map order from CNT_STUFF
-  wire [511:0] counts;
+  wire [COUNTERS*32-1:0] counts;
+
+  // Monitor and tap readout
+  wire mon_cpr_lock;
+  wire [31:0] mon_snr_x;
+  wire [31:0] mon_snr_y;
+  wire [31:0] mon_noise_x;
+  wire [31:0] mon_noise_y;
+  wire [15:0] mon_est_x;
+  wire [15:0] mon_est_y;
+  wire [9:0] mon_errors_x;
+  wire [9:0] mon_bits_x;
+  wire [9:0] mon_errors_y;
+  wire [9:0] mon_bits_y;
+  wire [15:0] mon_snr_windows;
+  wire [15:0] mon_pilot_windows;
+  wire [1:0] pilot_errors_x;
+  wire [1:0] pilot_errors_y;
+  wire tap_read;
+  wire tap_refused;
+  wire [9:0] tap_index;
+  wire [1:0] tap_space;
+  wire [7:0] tap_gen;
+  wire [7:0] tap_trk_tag;
+  wire tap_met;
+  wire [W-1:0] tap_trk_re;
+  wire [W-1:0] tap_trk_im;
+  wire cd_rd_bank;
+  wire [7:0] cd_rd_bin;
+  reg swap_upd_reg;
+  reg swap_train_reg;
+  wire swap_blind_done;
+  wire swap_train_done;
 
   // Protection bits carry no meaning here, and a frame is 128 blocks
   wire unused_inputs = ^{s_axil_awprot, s_axil_arprot, ev_frame_ref_tag[TAG_W-1]};
@@ -496,6 +561,8 @@ module rk_ctl #(
       cd_swap_tag_reg    <= {TAG_W{1'b0}};
       mimo_swap_tag_reg  <= {TAG_W{1'b0}};
       cd_bank_reg        <= 1'b0;
+      swap_upd_reg       <= 1'b0;
+      swap_train_reg     <= 1'b0;
     end else begin
       if (commit_request) begin
         commit_tag_reg <= request_tag;
@@ -505,6 +572,8 @@ module rk_ctl #(
       end
       if (mimo_swap_request) begin
         mimo_swap_tag_reg <= request_tag;
+        swap_upd_reg <= upd_request;
+        swap_train_reg <= upd_request & upd_swap_train;
       end
 
       if (dp_reset_start) begin
@@ -536,6 +605,10 @@ module rk_ctl #(
       end
     end
   end
+
+  // Count applied swaps by their source, a swap of both sources counts as the adaptation's
+  assign swap_blind_done = mimo_swap_done & mimo_swap_pend_reg & swap_upd_reg & ~swap_train_reg;
+  assign swap_train_done = mimo_swap_done & mimo_swap_pend_reg & swap_train_reg;
 
   // Update shadow and active copies
   generate
@@ -576,8 +649,9 @@ module rk_ctl #(
       w_addr_bin_reg   <= 8'd0;
       w_addr_entry_reg <= 2'd0;
     end else begin
-      if (write_fire && aw_addr_reg == `RK_REG_IRQ_EN && w_strb_reg[0]) begin
-        irq_en_reg <= w_data_reg[`RK_IRQ_EN_MASK_MSB:`RK_IRQ_EN_MASK_LSB];
+      if (write_fire && aw_addr_reg == `RK_REG_IRQ_EN) begin
+        irq_en_reg <= (irq_en_reg & ~byte_mask[STATUS_W-1:0]) |
+            (w_data_reg[`RK_IRQ_EN_MASK_MSB:`RK_IRQ_EN_MASK_LSB] & byte_mask[STATUS_W-1:0]);
       end
 
       if (write_fire && aw_addr_reg == `RK_REG_CD_ADDR && w_strb_reg[0]) begin
@@ -617,8 +691,79 @@ module rk_ctl #(
     end
   end
 
-  assign tap_rd_bin   = w_addr_bin_reg;
-  assign tap_rd_entry = w_addr_entry_reg;
+  // Serve the weight port and the CD store from W_ADDR and CD_ADDR or from TAP_ADDR
+  assign tap_read = read_fire & (ar_addr_reg == `RK_REG_TAP_DATA) & ~tap_refused;
+  assign tap_refused = ((tap_space == SPACE_W) | (tap_space == SPACE_TRK)) & ~dp_rst_n_reg;
+  assign tap_rd_bin = (ar_addr_reg == `RK_REG_TAP_DATA) ? tap_index[7:0] : w_addr_bin_reg;
+  assign tap_rd_entry = (ar_addr_reg == `RK_REG_TAP_DATA) ? tap_index[9:8] : w_addr_entry_reg;
+  assign cd_rd_bank = (ar_addr_reg == `RK_REG_TAP_DATA) ? (tap_space == SPACE_CD1) : ~cd_bank_reg;
+  assign cd_rd_bin = (ar_addr_reg == `RK_REG_TAP_DATA) ? tap_index[7:0] : cd_addr_reg;
+
+  rk_ctl_tap u_tap (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .dp_rst_n    (dp_rst_n),
+      .addr_write  (write_fire && aw_addr_reg == `RK_REG_TAP_ADDR),
+      .addr_index  (w_data_reg[`RK_TAP_ADDR_INDEX_MSB:`RK_TAP_ADDR_INDEX_LSB]),
+      .addr_space  (w_data_reg[`RK_TAP_ADDR_SPACE_MSB:`RK_TAP_ADDR_SPACE_LSB]),
+      .addr_strobe (w_strb_reg[1:0]),
+      .read_ok     (tap_read),
+      .index       (tap_index),
+      .space       (tap_space),
+      .stat_gen    (tap_gen),
+      .stat_trk_tag(tap_trk_tag),
+      .stat_met    (tap_met),
+      .trk_re      (tap_trk_re),
+      .trk_im      (tap_trk_im),
+      .swap_done   (mimo_swap_done),
+      .eq_valid    (eq_valid),
+      .eq_beat     (eq_beat),
+      .eq_tag      (eq_tag),
+      .eq_trk_re   (eq_trk_re),
+      .eq_trk_im   (eq_trk_im)
+  );
+
+  // Measure SNR, noise and pilot errors
+  rk_ctl_mon #(
+      .LANE_SAMPLES(LANE_SAMPLES),
+      .BLOCK_BEATS (BLOCK_BEATS)
+  ) u_mon (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .dp_rst_n       (dp_rst_n),
+      .s_valid        (mon_valid),
+      .s_beat         (mon_beat),
+      .s_tag          (mon_tag),
+      .s_x_re         (mon_x_re),
+      .s_x_im         (mon_x_im),
+      .s_y_re         (mon_y_re),
+      .s_y_im         (mon_y_im),
+      .s_dec_x        (mon_dec_x),
+      .s_dec_y        (mon_dec_y),
+      .s_qam16        (mon_qam16),
+      .s_frame_lock   (mon_frame_lock),
+      .s_frame_sym    (mon_frame_sym),
+      .s_frame_ref_tag(mon_frame_ref_tag),
+      .scale_valid    (mon_scale_valid),
+      .scale_tag      (mon_scale_tag),
+      .scale_x        (mon_scale_x),
+      .scale_y        (mon_scale_y),
+      .pilot_errors_x (pilot_errors_x),
+      .pilot_errors_y (pilot_errors_y),
+      .cpr_lock       (mon_cpr_lock),
+      .snr_x          (mon_snr_x),
+      .snr_y          (mon_snr_y),
+      .noise_x        (mon_noise_x),
+      .noise_y        (mon_noise_y),
+      .est_x          (mon_est_x),
+      .est_y          (mon_est_y),
+      .window_errors_x(mon_errors_x),
+      .window_bits_x  (mon_bits_x),
+      .window_errors_y(mon_errors_y),
+      .window_bits_y  (mon_bits_y),
+      .snr_windows    (mon_snr_windows),
+      .pilot_windows  (mon_pilot_windows)
+  );
 
   // Store CD coefficients
   rk_ctl_cd_store u_cd_store (
@@ -628,8 +773,8 @@ module rk_ctl #(
       .wr_bin  (cd_addr_reg),
       .wr_re   (w_data_reg[`RK_CD_DATA_RE_MSB:`RK_CD_DATA_RE_LSB]),
       .wr_im   (w_data_reg[`RK_CD_DATA_IM_MSB:`RK_CD_DATA_IM_LSB]),
-      .rd_bank (~cd_bank_reg),
-      .rd_bin  (cd_addr_reg),
+      .rd_bank (cd_rd_bank),
+      .rd_bin  (cd_rd_bin),
       .rd_re   (cd_rd_re),
       .rd_im   (cd_rd_im),
       .coef0_re(cd_coef0_re),
@@ -645,7 +790,7 @@ module rk_ctl #(
       `RK_REG_MODE, `RK_REG_NOISE_SCALE, `RK_REG_FFT_SCALE, `RK_REG_DESKEW_XI,
       `RK_REG_DESKEW_XQ, `RK_REG_DESKEW_YI, `RK_REG_DESKEW_YQ, `RK_REG_INGEST_CFG,
       `RK_REG_CLIP_CFG, `RK_REG_LOS_CFG, `RK_REG_TR_CFG, `RK_REG_SYNC_CFG, `RK_REG_CPR_CFG,
-      `RK_REG_UPD_CFG:
+      `RK_REG_UPD_CFG, `RK_REG_TAP_ADDR:
       write_resp = RESP_OKAY;
       `RK_REG_CMD: write_resp = cmd_refused ? RESP_SLVERR : RESP_OKAY;
       `RK_REG_CD_DATA: write_resp = (full_strobe && !cd_swap_pend_reg) ? RESP_OKAY : RESP_SLVERR;
@@ -694,6 +839,12 @@ module rk_ctl #(
       .ev_cycle_slip (ev_cycle_slip),
       .ev_singular   (ev_singular),
       .ev_update     (ev_update),
+      .ev_cpr_lock   (mon_cpr_lock),
+      .ev_pilot_x    (pilot_errors_x),
+      .ev_pilot_y    (pilot_errors_y),
+      .ev_swap_blind (swap_blind_done),
+      .ev_swap_train (swap_train_done),
+      .ev_llr_block  (llr_block),
       .cd_swap_done  (cd_swap_done),
       .mimo_swap_done(mimo_swap_done),
       .st_frame_lock (st_frame_lock),
@@ -706,7 +857,9 @@ module rk_ctl #(
 
   // Select read data
   assign read_kind = (ar_addr_reg == `RK_REG_CD_DATA) ? READ_CD :
-      ((ar_addr_reg == `RK_REG_W_DATA) ? READ_W : READ_REG);
+      ((ar_addr_reg == `RK_REG_W_DATA) ? READ_W :
+      ((ar_addr_reg != `RK_REG_TAP_DATA || tap_refused) ? READ_REG :
+      ((tap_space == SPACE_W) ? READ_W : ((tap_space == SPACE_TRK) ? READ_TRK : READ_CD))));
 
   always @(*) begin
     read_value = 32'd0;
@@ -736,6 +889,7 @@ module rk_ctl #(
         read_value[`RK_LIVE_SOFT_RST_LSB] = soft_count_reg != {SOFT_W{1'b0}};
         read_value[`RK_LIVE_CD_BANK_LSB] = cd_bank_reg;
         read_value[`RK_LIVE_FREEZE_LSB] = freeze_reg;
+        read_value[`RK_LIVE_CPR_LOCK_LSB] = mon_cpr_lock;
       end
       `RK_REG_CMD_TAG: begin
         read_value[`RK_CMD_TAG_CD_SWAP_MSB:`RK_CMD_TAG_CD_SWAP_LSB] = cd_swap_tag_reg;
@@ -787,6 +941,37 @@ module rk_ctl #(
       `RK_REG_CNT_FRAME: read_value = counts[13*32+:32];
       `RK_REG_CNT_FRAME_MISS: read_value = counts[14*32+:32];
       `RK_REG_CNT_UPDATE: read_value = counts[15*32+:32];
+      `RK_REG_CNT_FRAME_LOSS: read_value = counts[16*32+:32];
+      `RK_REG_CNT_EQ_LOSS: read_value = counts[17*32+:32];
+      `RK_REG_CNT_PILOT_ERR_X: read_value = counts[18*32+:32];
+      `RK_REG_CNT_PILOT_ERR_Y: read_value = counts[19*32+:32];
+      `RK_REG_CNT_SWAP_BLIND: read_value = counts[20*32+:32];
+      `RK_REG_CNT_SWAP_TRAIN: read_value = counts[21*32+:32];
+      `RK_REG_CNT_LLR_BLOCK: read_value = counts[22*32+:32];
+      `RK_REG_TAP_ADDR: begin
+        read_value[`RK_TAP_ADDR_INDEX_MSB:`RK_TAP_ADDR_INDEX_LSB] = tap_index;
+        read_value[`RK_TAP_ADDR_SPACE_MSB:`RK_TAP_ADDR_SPACE_LSB] = tap_space;
+      end
+      `RK_REG_TAP_DATA: read_resp = tap_refused ? RESP_SLVERR : RESP_OKAY;
+      `RK_REG_TAP_STAT: begin
+        read_value[`RK_TAP_STAT_GEN_MSB:`RK_TAP_STAT_GEN_LSB] = tap_gen;
+        read_value[`RK_TAP_STAT_TRK_TAG_MSB:`RK_TAP_STAT_TRK_TAG_LSB] = tap_trk_tag;
+        read_value[`RK_TAP_STAT_MET_LSB] = tap_met;
+      end
+      `RK_REG_MON_SNR_X: read_value = mon_snr_x;
+      `RK_REG_MON_SNR_Y: read_value = mon_snr_y;
+      `RK_REG_MON_NOISE_X: read_value = mon_noise_x;
+      `RK_REG_MON_NOISE_Y: read_value = mon_noise_y;
+      `RK_REG_MON_SCALE: read_value = {mon_est_y, mon_est_x};
+      `RK_REG_MON_PILOT_X: begin
+        read_value[`RK_MON_PILOT_X_ERRORS_MSB:`RK_MON_PILOT_X_ERRORS_LSB] = mon_errors_x;
+        read_value[`RK_MON_PILOT_X_BITS_MSB:`RK_MON_PILOT_X_BITS_LSB] = mon_bits_x;
+      end
+      `RK_REG_MON_PILOT_Y: begin
+        read_value[`RK_MON_PILOT_Y_ERRORS_MSB:`RK_MON_PILOT_Y_ERRORS_LSB] = mon_errors_y;
+        read_value[`RK_MON_PILOT_Y_BITS_MSB:`RK_MON_PILOT_Y_BITS_LSB] = mon_bits_y;
+      end
+      `RK_REG_MON_WIN: read_value = {mon_pilot_windows, mon_snr_windows};
       default: read_resp = RESP_SLVERR;
     endcase
   end
@@ -816,9 +1001,10 @@ module rk_ctl #(
     end
     if (read_pipe_reg[1]) begin
       case (read_kind_reg)
-        READ_CD: rdata_reg <= {2'b00, cd_rd_im, 2'b00, cd_rd_re};
-        READ_W:  rdata_reg <= {2'b00, tap_rd_im, 2'b00, tap_rd_re};
-        default: rdata_reg <= read_value_reg;
+        READ_CD:  rdata_reg <= {2'b00, cd_rd_im, 2'b00, cd_rd_re};
+        READ_W:   rdata_reg <= {2'b00, tap_rd_im, 2'b00, tap_rd_re};
+        READ_TRK: rdata_reg <= {2'b00, tap_trk_im, 2'b00, tap_trk_re};
+        default:  rdata_reg <= read_value_reg;
       endcase
     end
   end

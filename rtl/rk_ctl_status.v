@@ -8,10 +8,10 @@ module rk_ctl_status (
 
     // Register side
     input  wire         count_clear,
-    input  wire [  7:0] status_clear,
-    input  wire [  7:0] irq_en,
-    output wire [  7:0] status,
-    output wire [511:0] counts,
+    input  wire [  8:0] status_clear,
+    input  wire [  8:0] irq_en,
+    output wire [  8:0] status,
+    output wire [735:0] counts,
 
     // Events
     input wire        ev_stuff,
@@ -31,6 +31,12 @@ module rk_ctl_status (
     input wire [ 1:0] ev_cycle_slip,
     input wire [ 1:0] ev_singular,
     input wire        ev_update,
+    input wire        ev_cpr_lock,
+    input wire [ 1:0] ev_pilot_x,
+    input wire [ 1:0] ev_pilot_y,
+    input wire        ev_swap_blind,
+    input wire        ev_swap_train,
+    input wire        ev_llr_block,
     input wire        cd_swap_done,
     input wire        mimo_swap_done,
 
@@ -43,13 +49,14 @@ module rk_ctl_status (
     output reg irq
 );
 
-  localparam STATUS_W = 8;
+  localparam STATUS_W = 9;
   localparam SLIP_PEND_W = 3;
 
   reg  [   STATUS_W-1:0] status_reg;
   reg                    frame_lock_prev_reg;
   reg                    eq_lock_prev_reg;
   reg                    clip_prev_reg;
+  reg                    cpr_lock_prev_reg;
   reg  [SLIP_PEND_W-1:0] slip_pend_reg;
   wire [   STATUS_W-1:0] status_set;
   wire [            1:0] slip_count;
@@ -68,6 +75,7 @@ module rk_ctl_status (
   assign status_set[`RK_STATUS_ELASTIC_OVF_LSB] = ev_ovf;
   assign status_set[`RK_STATUS_SINGULAR_LSB] = |ev_singular;
   assign status_set[`RK_STATUS_FRAME_LOSS_LSB] = ev_frame_loss;
+  assign status_set[`RK_STATUS_CPR_LOCK_LSB] = ev_cpr_lock & ~cpr_lock_prev_reg;
 
   // A pulse leaves for every counted slip, two slips take two cycles
   assign slip_pend_sum = {1'b0, slip_pend_reg} + {{(SLIP_PEND_W - 1) {1'b0}}, slip_count} -
@@ -79,6 +87,7 @@ module rk_ctl_status (
       frame_lock_prev_reg <= 1'b0;
       eq_lock_prev_reg    <= 1'b0;
       clip_prev_reg       <= 1'b0;
+      cpr_lock_prev_reg   <= 1'b0;
       slip_pend_reg       <= {SLIP_PEND_W{1'b0}};
       irq                 <= 1'b0;
       st_frame_lock       <= 1'b0;
@@ -91,6 +100,7 @@ module rk_ctl_status (
       frame_lock_prev_reg <= ev_frame_lock;
       eq_lock_prev_reg <= ev_eq_lock;
       clip_prev_reg <= ev_clip_status;
+      cpr_lock_prev_reg <= ev_cpr_lock;
       slip_pend_reg       <= slip_pend_sum[SLIP_PEND_W] ? {SLIP_PEND_W{1'b1}} :
           slip_pend_sum[SLIP_PEND_W-1:0];
       irq <= |(status_reg & irq_en);
@@ -245,6 +255,66 @@ module rk_ctl_status (
       .clear    (count_clear),
       .increment(ev_update),
       .count    (counts[15*32+:32])
+  );
+
+  rk_ctl_counter u_count_frame_loss (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (count_clear),
+      .increment(ev_frame_loss),
+      .count    (counts[16*32+:32])
+  );
+
+  rk_ctl_counter u_count_eq_loss (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (count_clear),
+      .increment(eq_lock_prev_reg & ~ev_eq_lock),
+      .count    (counts[17*32+:32])
+  );
+
+  rk_ctl_counter #(
+      .INC_W(2)
+  ) u_count_pilot_x (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (count_clear),
+      .increment(ev_pilot_x),
+      .count    (counts[18*32+:32])
+  );
+
+  rk_ctl_counter #(
+      .INC_W(2)
+  ) u_count_pilot_y (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (count_clear),
+      .increment(ev_pilot_y),
+      .count    (counts[19*32+:32])
+  );
+
+  rk_ctl_counter u_count_swap_blind (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (count_clear),
+      .increment(ev_swap_blind),
+      .count    (counts[20*32+:32])
+  );
+
+  rk_ctl_counter u_count_swap_train (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (count_clear),
+      .increment(ev_swap_train),
+      .count    (counts[21*32+:32])
+  );
+
+  rk_ctl_counter u_count_llr_block (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (count_clear),
+      .increment(ev_llr_block),
+      .count    (counts[22*32+:32])
   );
 
 endmodule

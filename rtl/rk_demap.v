@@ -16,7 +16,13 @@ module rk_demap #(
     input  wire [  `RK_BLOCK_SYMBOLS/BLOCK_BEATS*`RK_SYM_W-1:0] s_y_re,
     input  wire [  `RK_BLOCK_SYMBOLS/BLOCK_BEATS*`RK_SYM_W-1:0] s_y_im,
     input  wire [                                         15:0] noise_scale,
+    input  wire                                                 cfg_noise_ovr,
+    input  wire                                                 mon_scale_valid,
+    input  wire [                                `RK_TAG_W-1:0] mon_scale_tag,
+    input  wire [                                         15:0] mon_scale_x,
+    input  wire [                                         15:0] mon_scale_y,
     input  wire                                                 cfg_qam16,
+    output wire                                                 beat_qam16,
     input  wire                                                 commit_pend,
     input  wire [                                `RK_TAG_W-1:0] commit_tag,
     output reg                                                  commit_done,
@@ -31,7 +37,8 @@ module rk_demap #(
     output wire [`RK_BLOCK_SYMBOLS/BLOCK_BEATS*4*`RK_LLR_W-1:0] m_llr_y,
     output wire                                                 m_llr_sof,
     output wire [                                          6:0] m_llr_sof_pos,
-    output wire                                                 m_llr_qam16
+    output wire                                                 m_llr_qam16,
+    output wire                                                 m_llr_block
 );
 
   // Both builds hand every unit the same parameter pair
@@ -53,37 +60,84 @@ module rk_demap #(
   localparam [LLR_W-1:0] LLR_POS = 5'd15;
   localparam [LLR_W-1:0] LLR_NEG = 5'b10001;
   localparam [6:0] SY_SYMBOLS = SY[6:0];
-  localparam CTL_W = 1 + 1 + 7;
+  localparam CTL_W = 1 + 1 + 1 + 7;
+  localparam GROUP_SYMBOLS = 6;
+  localparam GROUPS = SY / GROUP_SYMBOLS;
 
-  // Applied mode and commit
+  // Applied mode, scale select and scales
   reg                   qam16_reg;
+  reg                   noise_ovr_reg;
+  reg  [          15:0] ovr_scale_reg;
+  reg  [          15:0] est_x_reg;
+  reg  [          15:0] est_y_reg;
+  reg                   est_pend_reg;
+  reg  [ `RK_TAG_W-1:0] est_tag_reg;
+  reg  [          15:0] est_next_x_reg;
+  reg  [          15:0] est_next_y_reg;
   reg                   in_valid_reg;
   reg                   in_qam16_reg;
   reg                   in_sof_reg;
   reg  [           6:0] in_sof_pos_reg;
+  reg                   in_first_reg;
   reg  [DIMS*SYM_W-1:0] in_dim_reg;
-  reg  [          15:0] in_scale_reg;
+  reg  [          15:0] in_scale_x_reg;
+  reg  [          15:0] in_scale_y_reg;
 
+  wire                  first_beat;
   wire                  commit_hit;
-  wire                  beat_qam16;
+  wire                  est_hit;
+  wire                  beat_ovr;
+  wire [          15:0] beat_ovr_scale;
+  wire [          15:0] beat_est_x;
+  wire [          15:0] beat_est_y;
   wire [           6:0] beat_base;
   wire                  frame_block_zero;
   wire                  sof_in_beat;
   wire [DIMS*SYM_W-1:0] dims;
 
-  assign commit_hit = s_valid && (s_beat == {`RK_BEAT_W{1'b0}}) && commit_pend &&
-      (s_tag == commit_tag);
+  assign first_beat = s_valid && (s_beat == {`RK_BEAT_W{1'b0}});
+  assign commit_hit = first_beat && commit_pend && (s_tag == commit_tag);
+  assign est_hit = first_beat && est_pend_reg && (s_tag == est_tag_reg);
   assign beat_qam16 = commit_hit ? cfg_qam16 : qam16_reg;
+  assign beat_ovr = commit_hit ? cfg_noise_ovr : noise_ovr_reg;
+  assign beat_ovr_scale = commit_hit ? noise_scale : ovr_scale_reg;
+  assign beat_est_x = est_hit ? est_next_x_reg : est_x_reg;
+  assign beat_est_y = est_hit ? est_next_y_reg : est_y_reg;
 
+  // The estimates start from the override value until the first window arrives
   always @(posedge clk) begin
     if (!rst_n) begin
-      qam16_reg   <= cfg_qam16;
-      commit_done <= 1'b0;
+      qam16_reg     <= cfg_qam16;
+      noise_ovr_reg <= cfg_noise_ovr;
+      ovr_scale_reg <= noise_scale;
+      est_x_reg     <= noise_scale;
+      est_y_reg     <= noise_scale;
+      est_pend_reg  <= 1'b0;
+      commit_done   <= 1'b0;
     end else begin
       commit_done <= commit_hit;
       if (commit_hit) begin
-        qam16_reg <= cfg_qam16;
+        qam16_reg     <= cfg_qam16;
+        noise_ovr_reg <= cfg_noise_ovr;
+        ovr_scale_reg <= noise_scale;
       end
+      if (est_hit) begin
+        est_x_reg <= est_next_x_reg;
+        est_y_reg <= est_next_y_reg;
+      end
+      if (mon_scale_valid) begin
+        est_pend_reg <= 1'b1;
+      end else if (est_hit) begin
+        est_pend_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mon_scale_valid) begin
+      est_tag_reg    <= mon_scale_tag;
+      est_next_x_reg <= mon_scale_x;
+      est_next_y_reg <= mon_scale_y;
     end
   end
 
@@ -103,8 +157,10 @@ module rk_demap #(
       in_qam16_reg   <= 1'b0;
       in_sof_reg     <= 1'b0;
       in_sof_pos_reg <= 7'd0;
+      in_first_reg   <= 1'b0;
     end else begin
       in_valid_reg   <= s_valid;
+      in_first_reg   <= first_beat;
       in_qam16_reg   <= beat_qam16;
       in_sof_reg     <= s_valid && sof_in_beat;
       in_sof_pos_reg <= (s_valid && sof_in_beat) ? frame_sym - beat_base : 7'd0;
@@ -112,33 +168,50 @@ module rk_demap #(
   end
 
   always @(posedge clk) begin
-    in_dim_reg   <= dims;
-    in_scale_reg <= noise_scale;
+    in_dim_reg     <= dims;
+    in_scale_x_reg <= beat_ovr ? beat_ovr_scale : beat_est_x;
+    in_scale_y_reg <= beat_ovr ? beat_ovr_scale : beat_est_y;
   end
 
-  // Scale per mode
-  reg  [       25:0] qpsk_product_reg;
-  reg  [       15:0] scale_delay_reg;
-  reg  [SCALE_W-1:0] scale_reg;
+  // Scale per mode and polarization
+  reg  [25:0] qpsk_x_reg;
+  reg  [25:0] qpsk_y_reg;
+  reg  [15:0] delay_x_reg;
+  reg  [15:0] delay_y_reg;
   // The rounded fraction is dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [       25:0] qpsk_rounded;
+  wire [25:0] rounded_x;
+  wire [25:0] rounded_y;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire               qam16_d1;
+  wire        qam16_d1;
 
   always @(posedge clk) begin
-    qpsk_product_reg <= in_scale_reg * QPSK_LEVEL[9:0];
-    scale_delay_reg  <= in_scale_reg;
+    qpsk_x_reg  <= in_scale_x_reg * QPSK_LEVEL[9:0];
+    qpsk_y_reg  <= in_scale_y_reg * QPSK_LEVEL[9:0];
+    delay_x_reg <= in_scale_x_reg;
+    delay_y_reg <= in_scale_y_reg;
   end
 
-  assign qpsk_rounded = qpsk_product_reg + 26'd128;
+  assign rounded_x = qpsk_x_reg + 26'd128;
+  assign rounded_y = qpsk_y_reg + 26'd128;
 
-  always @(posedge clk) begin
-    scale_reg <= qam16_d1 ? {2'b00, scale_delay_reg} : qpsk_rounded[25:8];
-  end
+  // Copy the scale per group of six symbols to keep the fan-out of each copy small
+  reg [GROUPS*SCALE_W-1:0] scale_x_reg;
+  reg [GROUPS*SCALE_W-1:0] scale_y_reg;
+
+  genvar group;
+
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      always @(posedge clk) begin
+        scale_x_reg[group*SCALE_W+:SCALE_W] <= qam16_d1 ? {2'b00, delay_x_reg} : rounded_x[25:8];
+        scale_y_reg[group*SCALE_W+:SCALE_W] <= qam16_d1 ? {2'b00, delay_y_reg} : rounded_y[25:8];
+      end
+    end
+  endgenerate
 
   // Side pipeline of mode, valid and sideband
-  wire [CTL_W-1:0] ctl_in = {in_qam16_reg, in_sof_reg, in_sof_pos_reg};
+  wire [CTL_W-1:0] ctl_in = {in_qam16_reg, in_sof_reg, in_first_reg, in_sof_pos_reg};
   wire [CTL_W-1:0] ctl_d1;
   wire [CTL_W-1:0] ctl_out;
 
@@ -176,6 +249,7 @@ module rk_demap #(
 
   assign m_llr_qam16   = ctl_out[CTL_W-1];
   assign m_llr_sof     = ctl_out[CTL_W-2];
+  assign m_llr_block   = ctl_out[CTL_W-3] & m_llr_valid;
   assign m_llr_sof_pos = ctl_out[6:0];
 
   // Per-dimension metrics and LLRs
@@ -188,6 +262,7 @@ module rk_demap #(
       localparam SYMBOL = dim % SY;
       localparam SIGN_LANE = SYMBOL * 4 + PART;
       localparam MAG_LANE = SYMBOL * 4 + 2 + PART;
+      localparam GROUP = SYMBOL / GROUP_SYMBOLS;
 
       wire signed [SYM_W-1:0] value = in_dim_reg[dim*SYM_W+:SYM_W];
       wire signed [METRIC_W-1:0] value_ext = {{(METRIC_W - SYM_W) {value[SYM_W-1]}}, value};
@@ -215,6 +290,9 @@ module rk_demap #(
       wire signed [PROD_W-ROUND_SHIFT-1:0] sign_shifted = sign_rounded[PROD_W-1:ROUND_SHIFT];
       wire signed [PROD_W-ROUND_SHIFT-1:0] mag_shifted = mag_rounded[PROD_W-1:ROUND_SHIFT];
 
+      wire [SCALE_W-1:0] scale_operand = (POL == 0) ? scale_x_reg[GROUP*SCALE_W+:SCALE_W] :
+          scale_y_reg[GROUP*SCALE_W+:SCALE_W];
+
       // Select the metric of the mode
       always @(posedge clk) begin
         if (!in_qam16_reg) begin
@@ -230,8 +308,8 @@ module rk_demap #(
       always @(posedge clk) begin
         sign_operand_reg <= sign_metric_reg;
         mag_operand_reg  <= mag_metric_reg;
-        sign_product_reg <= sign_operand_reg * $signed({1'b0, scale_reg});
-        mag_product_reg  <= mag_operand_reg * $signed({1'b0, scale_reg});
+        sign_product_reg <= sign_operand_reg * $signed({1'b0, scale_operand});
+        mag_product_reg  <= mag_operand_reg * $signed({1'b0, scale_operand});
       end
 
       // Round and saturate to the LLR word

@@ -15,7 +15,12 @@ rtl/rk_cpr_window_bank.v
 rtl/rk_ctl.v
 rtl/rk_ctl_cd_store.v
 rtl/rk_ctl_counter.v
+rtl/rk_ctl_mon.v
+rtl/rk_ctl_mon_err.v
+rtl/rk_ctl_mon_norm.v
+rtl/rk_ctl_mon_scale.v
 rtl/rk_ctl_status.v
+rtl/rk_ctl_tap.v
 rtl/rk_delay.v
 rtl/rk_delay_ctl.v
 rtl/rk_demap.v

@@ -129,6 +129,13 @@ module rk_rx #(
   wire [                COEF_W-1:0] tap_rd_re;
   wire [                COEF_W-1:0] tap_rd_im;
   wire [                      15:0] noise_scale;
+  wire                              cfg_mode_noise_ovr;
+  wire                              mon_scale_valid;
+  wire [                 TAG_W-1:0] mon_scale_tag;
+  wire [                      15:0] mon_scale_x;
+  wire [                      15:0] mon_scale_y;
+  wire                              demap_qam16;
+  wire                              llr_block;
 
   // rk_ingest outputs
   wire                              ing_valid;
@@ -267,7 +274,7 @@ module rk_rx #(
       .dp_rst_n                    (dp_rst_n),
       .freeze                      (freeze),
       .cfg_mode_qam16              (cfg_mode_qam16),
-      .cfg_mode_noise_ovr          (),
+      .cfg_mode_noise_ovr          (cfg_mode_noise_ovr),
       .cfg_noise_scale_value       (),
       .cfg_fft_scale_cd_fwd        (cfg_fft_scale_cd_fwd),
       .cfg_fft_scale_mimo_inv      (cfg_fft_scale_mimo_inv),
@@ -324,6 +331,7 @@ module rk_rx #(
       .mimo_swap_tag               (mimo_swap_tag),
       .mimo_swap_done              (mimo_swap_done),
       .upd_swap_req                (upd_swap_req),
+      .upd_swap_train              (1'b0),
       .upd_busy                    (upd_busy),
       .w_one_valid                 (w_one_valid),
       .w_one_bin                   (w_one_bin),
@@ -335,6 +343,29 @@ module rk_rx #(
       .tap_rd_re                   (tap_rd_re),
       .tap_rd_im                   (tap_rd_im),
       .noise_scale                 (noise_scale),
+      .mon_scale_valid             (mon_scale_valid),
+      .mon_scale_tag               (mon_scale_tag),
+      .mon_scale_x                 (mon_scale_x),
+      .mon_scale_y                 (mon_scale_y),
+      .mon_valid                   (cpr_valid),
+      .mon_beat                    (cpr_beat),
+      .mon_tag                     (cpr_tag),
+      .mon_x_re                    (cpr_x_re),
+      .mon_x_im                    (cpr_x_im),
+      .mon_y_re                    (cpr_y_re),
+      .mon_y_im                    (cpr_y_im),
+      .mon_dec_x                   (cpr_dec_x),
+      .mon_dec_y                   (cpr_dec_y),
+      .mon_qam16                   (demap_qam16),
+      .mon_frame_lock              (cpr_frame_lock),
+      .mon_frame_sym               (cpr_frame_sym),
+      .mon_frame_ref_tag           (cpr_frame_ref_tag),
+      .llr_block                   (llr_block),
+      .eq_valid                    (eq_valid),
+      .eq_beat                     (eq_beat),
+      .eq_tag                      (eq_tag),
+      .eq_trk_re                   (eq_trk_re),
+      .eq_trk_im                   (eq_trk_im),
       .ev_stuff                    (tr_stuff_event),
       .ev_tr_slip                  (tr_slip_event),
       .ev_block                    (tr_block_event),
@@ -617,29 +648,36 @@ module rk_rx #(
       .LANE_SAMPLES(LANE_SAMPLES),
       .BLOCK_BEATS (BLOCK_BEATS)
   ) u_demap (
-      .clk          (clk),
-      .rst_n        (dp_rst_n),
-      .s_valid      (cpr_valid),
-      .s_beat       (cpr_beat),
-      .s_tag        (cpr_tag),
-      .s_x_re       (cpr_x_re),
-      .s_x_im       (cpr_x_im),
-      .s_y_re       (cpr_y_re),
-      .s_y_im       (cpr_y_im),
-      .noise_scale  (noise_scale),
-      .cfg_qam16    (cfg_mode_qam16),
-      .commit_pend  (commit_pend),
-      .commit_tag   (commit_tag),
-      .commit_done  (commit_done),
-      .frame_lock   (cpr_frame_lock),
-      .frame_sym    (cpr_frame_sym),
-      .frame_ref_tag(cpr_frame_ref_tag),
-      .m_llr_valid  (m_llr_valid),
-      .m_llr_x      (m_llr_x),
-      .m_llr_y      (m_llr_y),
-      .m_llr_sof    (m_llr_sof),
-      .m_llr_sof_pos(m_llr_sof_pos),
-      .m_llr_qam16  (m_llr_qam16)
+      .clk            (clk),
+      .rst_n          (dp_rst_n),
+      .s_valid        (cpr_valid),
+      .s_beat         (cpr_beat),
+      .s_tag          (cpr_tag),
+      .s_x_re         (cpr_x_re),
+      .s_x_im         (cpr_x_im),
+      .s_y_re         (cpr_y_re),
+      .s_y_im         (cpr_y_im),
+      .noise_scale    (noise_scale),
+      .cfg_noise_ovr  (cfg_mode_noise_ovr),
+      .mon_scale_valid(mon_scale_valid),
+      .mon_scale_tag  (mon_scale_tag),
+      .mon_scale_x    (mon_scale_x),
+      .mon_scale_y    (mon_scale_y),
+      .cfg_qam16      (cfg_mode_qam16),
+      .beat_qam16     (demap_qam16),
+      .commit_pend    (commit_pend),
+      .commit_tag     (commit_tag),
+      .commit_done    (commit_done),
+      .frame_lock     (cpr_frame_lock),
+      .frame_sym      (cpr_frame_sym),
+      .frame_ref_tag  (cpr_frame_ref_tag),
+      .m_llr_valid    (m_llr_valid),
+      .m_llr_x        (m_llr_x),
+      .m_llr_y        (m_llr_y),
+      .m_llr_sof      (m_llr_sof),
+      .m_llr_sof_pos  (m_llr_sof_pos),
+      .m_llr_qam16    (m_llr_qam16),
+      .m_llr_block    (llr_block)
   );
 
   // Adaptation engine

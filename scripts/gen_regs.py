@@ -37,9 +37,10 @@ REGISTERS = [
         ("ELASTIC_OVF", 5, 5, 0, "The timing-recovery elastic stage overflowed"),
         ("SINGULAR", 6, 6, 0, "An inversion found a singular bin"),
         ("FRAME_LOSS", 7, 7, 0, "Frame lock was lost"),
+        ("CPR_LOCK", 8, 8, 0, "Carrier recovery lock was gained"),
     ]),
     ("IRQ_EN", 0x014, "RW", "Interrupt enable per STATUS bit", [
-        ("MASK", 7, 0, 0, "irq is the OR of STATUS bits whose enable is set"),
+        ("MASK", 8, 0, 0, "irq is the OR of STATUS bits whose enable is set"),
     ]),
     ("LIVE", 0x018, "RO", "Live state", [
         ("FRAME_LOCK", 0, 0, 0, "Frame lock"),
@@ -52,6 +53,7 @@ REGISTERS = [
         ("SOFT_RST", 7, 7, 0, "The datapath reset is active"),
         ("CD_BANK", 8, 8, 0, "Active CD coefficient bank"),
         ("FREEZE", 9, 9, 0, "Adaptation is frozen (register or loss of signal)"),
+        ("CPR_LOCK", 10, 10, 0, "Carrier recovery lock from the last monitor window"),
     ]),
     ("CMD_TAG", 0x01C, "RO", "Tags given to the last commands", [
         ("CD_SWAP", 7, 0, 0, "Tag of the last CD swap"),
@@ -60,7 +62,7 @@ REGISTERS = [
     ]),
     ("MODE", 0x020, "RWS", "Modulation and demapper scale", [
         ("QAM16", 0, 0, 0, "1 selects DP-16QAM, 0 selects DP-QPSK"),
-        ("NOISE_OVR", 1, 1, 1, "1 uses NOISE_SCALE instead of the monitor estimate"),
+        ("NOISE_OVR", 1, 1, 1, "Demapper scale select: 1 uses NOISE_SCALE, 0 the monitor estimate per polarization"),
     ]),
     ("NOISE_SCALE", 0x024, "RWS", "Demapper scale override", [
         ("VALUE", 15, 0, 0x0100, "Inverse noise variance, unsigned, 8 fraction bits"),
@@ -151,6 +153,47 @@ REGISTERS = [
         ("RE", 13, 0, 0, "Real part, signed, 12 fraction bits"),
         ("IM", 29, 16, 0, "Imaginary part, signed, 12 fraction bits"),
     ]),
+    ("TAP_ADDR", 0x0B0, "RW", "Tap readout index", [
+        ("INDEX", 9, 0, 0, "Entry of the next TAP_DATA read; increments after each, wrapping within the space"),
+        ("SPACE", 13, 12, 0, "0 active weights (bin in 7:0, entry in 9:8), 1 CD bank 0, 2 CD bank 1, 3 tracker matrix"),
+    ]),
+    ("TAP_DATA", 0x0B4, "RO", "Tap readout entry at TAP_ADDR", [
+        ("RE", 13, 0, 0, "Real part, signed, 12 fraction bits"),
+        ("IM", 29, 16, 0, "Imaginary part, signed, 12 fraction bits"),
+    ]),
+    ("TAP_STAT", 0x0B8, "RO", "Tap readout state", [
+        ("GEN", 7, 0, 0, "Weight swaps applied since the datapath reset, as seen by the last TAP_DATA read"),
+        ("TRK_TAG", 15, 8, 0, "Tag of the block whose tracker matrix was captured"),
+        ("MET", 16, 16, 0, "A weight swap met the readout since the last TAP_ADDR write"),
+    ]),
+    ("MON_SNR_X", 0x0C0, "RO", "Es/N0 estimate of X over the last window", [
+        ("VALUE", 31, 0, 0, "Linear, 8 fraction bits"),
+    ]),
+    ("MON_SNR_Y", 0x0C4, "RO", "Es/N0 estimate of Y over the last window", [
+        ("VALUE", 31, 0, 0, "Linear, 8 fraction bits"),
+    ]),
+    ("MON_NOISE_X", 0x0C8, "RO", "Decision error power of X over the last window", [
+        ("SUM", 31, 0, 0, "Sum of squared errors in units of 16 squared symbol LSBs"),
+    ]),
+    ("MON_NOISE_Y", 0x0CC, "RO", "Decision error power of Y over the last window", [
+        ("SUM", 31, 0, 0, "Sum of squared errors in units of 16 squared symbol LSBs"),
+    ]),
+    ("MON_SCALE", 0x0D0, "RO", "Demapper scale estimated by the monitor", [
+        ("X", 15, 0, 0, "Inverse noise variance of X, 8 fraction bits"),
+        ("Y", 31, 16, 0, "Inverse noise variance of Y, 8 fraction bits"),
+    ]),
+    ("MON_PILOT_X", 0x0D4, "RO", "Pilot bits of X over the last pilot window", [
+        ("ERRORS", 9, 0, 0, "Pilot bit errors"),
+        ("BITS", 25, 16, 0, "Pilot bits compared"),
+    ]),
+    ("MON_PILOT_Y", 0x0D8, "RO", "Pilot bits of Y over the last pilot window", [
+        ("ERRORS", 9, 0, 0, "Pilot bit errors"),
+        ("BITS", 25, 16, 0, "Pilot bits compared"),
+    ]),
+    ("MON_WIN", 0x0DC, "RO", "Monitor windows completed since rst_n", [
+        ("SNR", 15, 0, 0, "Noise windows, wrapping"),
+        ("PILOT", 31, 16, 0, "Pilot windows, wrapping"),
+    ]),
     ("CNT_STUFF", 0x100, "RO", "Timing stuffs", [("COUNT", 31, 0, 0, "Saturating")]),
     ("CNT_TR_SLIP", 0x104, "RO", "Timing slips", [("COUNT", 31, 0, 0, "Saturating")]),
     ("CNT_BLOCK", 0x108, "RO", "Blocks out of timing recovery", [("COUNT", 31, 0, 0, "Saturating")]),
@@ -167,6 +210,13 @@ REGISTERS = [
     ("CNT_FRAME", 0x134, "RO", "Frames detected", [("COUNT", 31, 0, 0, "Saturating")]),
     ("CNT_FRAME_MISS", 0x138, "RO", "Frames missed while locked", [("COUNT", 31, 0, 0, "Saturating")]),
     ("CNT_UPDATE", 0x13C, "RO", "Weight updates written", [("COUNT", 31, 0, 0, "Saturating")]),
+    ("CNT_FRAME_LOSS", 0x140, "RO", "Frame lock losses", [("COUNT", 31, 0, 0, "Saturating")]),
+    ("CNT_EQ_LOSS", 0x144, "RO", "Equalizer lock losses", [("COUNT", 31, 0, 0, "Saturating")]),
+    ("CNT_PILOT_ERR_X", 0x148, "RO", "Pilot bit errors on X", [("COUNT", 31, 0, 0, "Saturating")]),
+    ("CNT_PILOT_ERR_Y", 0x14C, "RO", "Pilot bit errors on Y", [("COUNT", 31, 0, 0, "Saturating")]),
+    ("CNT_SWAP_BLIND", 0x150, "RO", "Weight swaps applied from blind adaptation", [("COUNT", 31, 0, 0, "Saturating")]),
+    ("CNT_SWAP_TRAIN", 0x154, "RO", "Weight swaps applied from the training", [("COUNT", 31, 0, 0, "Saturating")]),
+    ("CNT_LLR_BLOCK", 0x158, "RO", "LLR blocks out", [("COUNT", 31, 0, 0, "Saturating")]),
 ]
 
 SOFT_RST_CYCLES = 64

@@ -17,7 +17,10 @@ module rk_ctl_chk (
     input logic [31:0] s_axil_rdata,
     input logic [ 1:0] s_axil_rresp,
     input logic        dp_rst_n,
-    input logic        w_one_valid
+    input logic        w_one_valid,
+    input logic        tap_read,
+    input logic [ 1:0] tap_space,
+    input logic        mon_scale_valid
 );
 
   // Count accepted accesses against responses
@@ -91,24 +94,37 @@ module rk_ctl_chk (
   a_w_one_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) w_one_valid |=> !w_one_valid);
 
+  // Check no tap read reaches rk_mimo or the tracker capture in the datapath reset
+  a_tap_outside_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tap_read && (tap_space == 2'd0 || tap_space == 2'd3) |-> dp_rst_n);
+
+  // Check an estimate is a single pulse from a running datapath
+  a_estimate_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mon_scale_valid |-> dp_rst_n ##1 !mon_scale_valid);
+
 endmodule
 
 bind rk_ctl rk_ctl_chk u_rk_ctl_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_wvalid (s_axil_wvalid),
-    .s_axil_wready (s_axil_wready),
-    .s_axil_bvalid (s_axil_bvalid),
-    .s_axil_bready (s_axil_bready),
-    .s_axil_bresp  (s_axil_bresp),
-    .s_axil_arvalid(s_axil_arvalid),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_rvalid (s_axil_rvalid),
-    .s_axil_rready (s_axil_rready),
-    .s_axil_rdata  (s_axil_rdata),
-    .s_axil_rresp  (s_axil_rresp),
-    .dp_rst_n      (dp_rst_n),
-    .w_one_valid   (w_one_valid)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_axil_awvalid (s_axil_awvalid),
+    .s_axil_awready (s_axil_awready),
+    .s_axil_wvalid  (s_axil_wvalid),
+    .s_axil_wready  (s_axil_wready),
+    .s_axil_bvalid  (s_axil_bvalid),
+    .s_axil_bready  (s_axil_bready),
+    .s_axil_bresp   (s_axil_bresp),
+    .s_axil_arvalid (s_axil_arvalid),
+    .s_axil_arready (s_axil_arready),
+    .s_axil_rvalid  (s_axil_rvalid),
+    .s_axil_rready  (s_axil_rready),
+    .s_axil_rdata   (s_axil_rdata),
+    .s_axil_rresp   (s_axil_rresp),
+    .dp_rst_n       (dp_rst_n),
+    .w_one_valid    (w_one_valid),
+    .tap_read       (tap_read),
+    .tap_space      (tap_space),
+    .mon_scale_valid(mon_scale_valid)
 );

@@ -14,7 +14,8 @@ module rk_demap_chk #(
     input logic [120/BLOCK_BEATS*20-1:0] m_llr_x,
     input logic [120/BLOCK_BEATS*20-1:0] m_llr_y,
     input logic                          m_llr_sof,
-    input logic [                   6:0] m_llr_sof_pos
+    input logic [                   6:0] m_llr_sof_pos,
+    input logic                          m_llr_block
 );
 
   localparam SY = 120 / BLOCK_BEATS;
@@ -52,6 +53,9 @@ module rk_demap_chk #(
 
   a_sof_position :
   assert property (@(posedge clk) disable iff (!rst_n) m_llr_sof |-> m_llr_sof_pos < SY);
+
+  a_block_with_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) m_llr_block |-> m_llr_valid);
 
   a_commit_single :
   assert property (@(posedge clk) disable iff (!rst_n) commit_done |=> !commit_done);

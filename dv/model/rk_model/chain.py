@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from . import cdc, cpr, demap, fixed, ingest, mimo, sync, tr, upd
+from . import cdc, cpr, ctl, demap, fixed, ingest, mimo, sync, tr, upd
 
 GROUP = ingest.GROUP
 ELASTIC_SAMPLES = 640
@@ -110,6 +110,7 @@ class Chain:
         self.cdc.load_bank(0, *(cd_bank0 if cd_bank0 is not None else (zeros, zeros)))
         self.cdc.load_bank(1, *(cd_bank1 if cd_bank1 is not None else (zeros, zeros)))
         self.mimo = mimo.Mimo()
+        self.monitor = ctl.Monitor()
         self.freeze_reg = bool(self.cfg["ctrl_upd_freeze"])
         self._reset_units()
 
@@ -123,7 +124,9 @@ class Chain:
         self.freq_word = 0
         self.sync = sync.Sync(cfg["sync_cfg_thresh"], cfg["sync_cfg_miss_limit"])
         self.cpr = cpr.Cpr(bool(cfg["mode_qam16"]), cfg["cpr_cfg_slip_blocks_log2"])
-        self.demap = demap.Demap(bool(cfg["mode_qam16"]))
+        self.demap = demap.Demap(bool(cfg["mode_qam16"]), bool(cfg["mode_noise_ovr"]), cfg["noise_scale_value"])
+        self.monitor.dp_reset()
+        self.swaps_done = 0
         self.block_cfg = dict(cfg)
         self.early_cfg = dict(cfg)
         self.block_commits = fixed.TagQueue()
@@ -142,7 +145,7 @@ class Chain:
             self.cdc.commit(tag, cfg["fft_scale_cd_fwd"])
             self.mimo.commit(tag, bool(cfg["mode_qam16"]), cfg["fft_scale_mimo_inv"])
             self.cpr.commit(tag, bool(cfg["mode_qam16"]))
-            self.demap.commit(tag, bool(cfg["mode_qam16"]))
+            self.demap.commit(tag, bool(cfg["mode_qam16"]), bool(cfg["mode_noise_ovr"]), cfg["noise_scale_value"])
         elif kind == "cd_swap":
             self.cdc.swap(tag)
         elif kind == "mimo_swap":
@@ -192,9 +195,16 @@ class Chain:
                                freeze=freeze, trk_shift=cfg["upd_cfg_trk_shift"],
                                eq_lock_thresh=cfg["upd_cfg_eq_lock_thresh"])
         status["mimo_swap_done"] = eq["swap_done"]
+        if "weights" in self.record:
+            if not records["weights"]:
+                records["weights"].append(mimo.identity_weights())
+            if eq["swap_done"]:
+                records["weights"].append(self.mimo.read_active())
         status["eq_lock"] = eq["eq_lock"]
         if "mimo" in self.record:
             records["mimo"].append(eq)
+        if "trk" in self.record:
+            records["trk"].append((tag, eq["trk_re"], eq["trk_im"]))
         adapt = self.upd.process(tag, spectrum["x_re"], spectrum["x_im"], spectrum["y_re"], spectrum["y_im"],
                                  eq["x_re"], eq["x_im"], eq["y_re"], eq["y_im"], eq["trk_re"], eq["trk_im"],
                                  freeze=freeze, qam16=bool(cfg["mode_qam16"]),
@@ -236,11 +246,19 @@ class Chain:
 
         # Demap with the frame values that rk_cpr used
         llrs = self.demap.process(corrected["tag"], corrected["x_re"], corrected["x_im"],
-                                  corrected["y_re"], corrected["y_im"], cfg["noise_scale_value"],
-                                  corrected["frame_lock"], corrected["frame_sym"],
-                                  corrected["frame_ref_tag"])
+                                  corrected["y_re"], corrected["y_im"], corrected["frame_lock"],
+                                  corrected["frame_sym"], corrected["frame_ref_tag"])
         if "llr" in self.record:
             records["llr"].append(llrs)
+
+        # Measure the block with the mode rk_demap applied to it
+        measured = self.monitor.block(corrected["tag"], corrected["x_re"], corrected["x_im"], corrected["y_re"],
+                                      corrected["y_im"], corrected["dec_x"], corrected["dec_y"], llrs["qam16"],
+                                      corrected["frame_lock"], corrected["frame_sym"], corrected["frame_ref_tag"])
+        if measured["estimate"] is not None:
+            self.demap.estimate(*measured["estimate"])
+        records["mon"].append(dict(tag=measured["tag"], pilot_errors=measured["pilot_errors"],
+                                   cpr_lock=measured["cpr_lock"], registers=self.monitor.registers()))
 
     def _elastic_cycle(self, group, records):
         # The backlog is taken before this cycle's write, so a block never uses the beat written with it
@@ -260,7 +278,7 @@ class Chain:
         lanes = [fixed.as_int(v) for v in (xi, xq, yi, yq)]
         total = lanes[0].size
         events = sorted(events, key=lambda e: e["at"])
-        records = {name: [] for name in ("tr", "cdc", "mimo", "cpr", "llr", "groups", "status")}
+        records = {name: [] for name in ("tr", "cdc", "mimo", "cpr", "llr", "groups", "status", "mon", "weights", "trk")}
         early = 0
         exact = 0
         position = start

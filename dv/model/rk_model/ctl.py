@@ -325,3 +325,128 @@ class Ctl:
                 self.tags[kind] = tag
                 self.commands.append((kind, tag))
         self.value["CMD_TAG"] = self.tags["cd_swap"] | (self.tags["mimo_swap"] << 8) | (self.tags["commit"] << 16)
+
+
+# Performance monitor
+
+SNR_WINDOW_BLOCKS = 64
+PILOT_WINDOW_BLOCKS = 256
+NOISE_EFFECT = 48
+LOCK_PILOT_ERRORS = 8
+LEVELS_16QAM = np.array([-768, -256, 256, 768], dtype=np.int64)
+
+
+def decision_error_power(re, im, dec, known, qam16):
+    """Sum over a block of the squared decision errors of both dimensions, each error saturated to 12 bits."""
+    total = 0
+    for shift, value in ((0, re), (2, im)):
+        code = (fixed.as_int(dec) >> shift) & 3
+        qpsk = np.where(code >= 2, 572, -572)
+        level = np.where(known | (not qam16), qpsk, LEVELS_16QAM[code])
+        error = np.clip(fixed.as_int(value) - level, -2048, 2047)
+        total += int(np.sum(error * error))
+    return total
+
+
+def _shift_round(value, exponent):
+    if exponent <= 7:
+        return value << (7 - exponent)
+    return ((value >> (exponent - 8)) + 1) >> 1
+
+
+def noise_results(total):
+    """(scale, snr) of a window sum: 2^24 over the noise variance, and Es/N0 with 8 fraction bits."""
+    from .cdiv import recip
+
+    clamped = max(int(total), 1 << 13)
+    exponent = clamped.bit_length() - 14
+    inverse = int(recip(np.array([clamped >> exponent]))[0])
+    product = 15 * inverse
+    scale = min(_shift_round(product, exponent), 0xFFFF)
+    return scale, _shift_round(5 * product, exponent)
+
+
+def pilot_errors(dec, pol, tag, frame_lock, frame_sym, frame_ref_tag):
+    """(bit errors, bits) of the pilot of a block for polarization ``pol`` ("x" or "y")."""
+    from . import frame
+
+    frame_block = (int(tag) - int(frame_ref_tag)) % frame.FRAME_BLOCKS
+    if not frame_lock or frame_block < frame.FIRST_PILOT_BLOCK or int(frame_sym) >= 120:
+        return 0, 0
+    ref_re, ref_im = frame.pilot(pol, frame_block)
+    code = int(fixed.as_int(dec)[int(frame_sym)])
+    errors = int(((code >> 1) & 1) == int(ref_re < 0)) + int(((code >> 3) & 1) == int(ref_im < 0))
+    return errors, 2
+
+
+class Monitor:
+    """Block-level performance monitor of rk_ctl.
+
+    :meth:`block` takes each block that leaves rk_cpr with the mode rk_demap
+    applies to it. It returns the pilot bit errors of the block and, when a
+    noise window closes, the estimate for rk_demap as (tag, scale_x,
+    scale_y). ``reports`` holds the MON_* register fields and ``cpr_lock``
+    the live lock. :meth:`dp_reset` restarts the windows and keeps the reports.
+    """
+
+    def __init__(self):
+        self.reports = {"snr_x": 0, "snr_y": 0, "noise_x": 0, "noise_y": 0, "est_x": 0, "est_y": 0,
+                        "errors_x": 0, "errors_y": 0, "bits": 0, "snr_windows": 0, "pilot_windows": 0}
+        self.dp_reset()
+
+    def dp_reset(self):
+        self.window = [0, 0]
+        self.pilot = [0, 0, 0]
+        self.lock_errors = [0, 0]
+        self.lock_held = False
+        self.cpr_lock = False
+
+    def block(self, tag, x_re, x_im, y_re, y_im, dec_x, dec_y, qam16, frame_lock, frame_sym, frame_ref_tag):
+        from . import cpr
+
+        tag = int(tag) & 0xFF
+        known = cpr.known_symbols(tag, frame_lock, frame_sym, frame_ref_tag)
+        power = [decision_error_power(x_re, x_im, dec_x, known, qam16),
+                 decision_error_power(y_re, y_im, dec_y, known, qam16)]
+        out = {"tag": tag, "power": power, "estimate": None, "window": None}
+
+        # Sum the noise window of 64 tags
+        if tag % SNR_WINDOW_BLOCKS == 0:
+            self.window = [0, 0]
+        self.window = [self.window[0] + power[0], self.window[1] + power[1]]
+        if tag % SNR_WINDOW_BLOCKS == SNR_WINDOW_BLOCKS - 1:
+            (scale_x, snr_x), (scale_y, snr_y) = (noise_results(total) for total in self.window)
+            self.reports.update(snr_x=snr_x, snr_y=snr_y, noise_x=self.window[0] >> 4,
+                                noise_y=self.window[1] >> 4, est_x=scale_x, est_y=scale_y,
+                                snr_windows=(self.reports["snr_windows"] + 1) & 0xFFFF)
+            out["estimate"] = ((tag + NOISE_EFFECT) & 0xFF, scale_x, scale_y)
+            out["window"] = dict(self.reports, sums=tuple(self.window))
+
+        # Count pilot bits over 256 tags and lock errors over 64
+        errors_x, bits = pilot_errors(dec_x, "x", tag, frame_lock, frame_sym, frame_ref_tag)
+        errors_y, _ = pilot_errors(dec_y, "y", tag, frame_lock, frame_sym, frame_ref_tag)
+        out["pilot_errors"] = (errors_x, errors_y)
+        if tag == 0:
+            self.pilot = [0, 0, 0]
+        self.pilot = [self.pilot[0] + errors_x, self.pilot[1] + errors_y, self.pilot[2] + bits]
+        if tag == PILOT_WINDOW_BLOCKS - 1:
+            self.reports.update(errors_x=self.pilot[0], errors_y=self.pilot[1], bits=self.pilot[2],
+                                pilot_windows=(self.reports["pilot_windows"] + 1) & 0xFFFF)
+        if tag % SNR_WINDOW_BLOCKS == 0:
+            self.lock_errors = [0, 0]
+            self.lock_held = bool(frame_lock)
+        else:
+            self.lock_held = self.lock_held and bool(frame_lock)
+        self.lock_errors = [self.lock_errors[0] + errors_x, self.lock_errors[1] + errors_y]
+        if tag % SNR_WINDOW_BLOCKS == SNR_WINDOW_BLOCKS - 1:
+            self.cpr_lock = self.lock_held and max(self.lock_errors) <= LOCK_PILOT_ERRORS
+        out["cpr_lock"] = self.cpr_lock
+        return out
+
+    def registers(self):
+        """MON_* register values."""
+        r = self.reports
+        return {"MON_SNR_X": r["snr_x"], "MON_SNR_Y": r["snr_y"], "MON_NOISE_X": r["noise_x"] & 0xFFFFFFFF,
+                "MON_NOISE_Y": r["noise_y"] & 0xFFFFFFFF, "MON_SCALE": r["est_x"] | (r["est_y"] << 16),
+                "MON_PILOT_X": r["errors_x"] | (r["bits"] << 16), "MON_PILOT_Y": r["errors_y"] | (r["bits"] << 16),
+                "MON_WIN": r["snr_windows"] | (r["pilot_windows"] << 16)}

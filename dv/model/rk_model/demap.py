@@ -79,36 +79,61 @@ class Demap:
     """Block-level rk_demap.
 
     :meth:`process` takes one block (120 symbols per polarization) with its
-    tag, the noise scale and the frame position from rk_sync, and returns a
-    dict: ``llr_x`` and ``llr_y`` (120, 4), ``qam16`` (mode used), ``sof``
-    and ``sof_pos`` (block level, see :func:`beat_sideband` for beats) and
-    ``commit_done``.
+    tag and the frame position from rk_sync, and returns a dict: ``llr_x``
+    and ``llr_y`` (120, 4), ``qam16`` (mode used), ``scale_x`` and
+    ``scale_y`` (noise scales used), ``sof`` and ``sof_pos`` (block level,
+    see :func:`beat_sideband` for beats) and ``commit_done``.
+
+    The mode, the scale select (``noise_ovr``) and the override scale are
+    applied at a commit tag. The monitor's estimates are applied at their own
+    tag (:meth:`estimate`), one pending at a time.
     """
 
-    def __init__(self, qam16=False):
-        self.reset(qam16)
+    def __init__(self, qam16=False, noise_ovr=True, noise_scale=0x100):
+        self.reset(qam16, noise_ovr, noise_scale)
 
-    def reset(self, qam16=False):
-        """Datapath reset: the applied mode follows ``cfg_qam16``."""
+    def reset(self, qam16=False, noise_ovr=True, noise_scale=0x100):
+        """Datapath reset: the applied copies follow the inputs, the estimates take the override."""
         self.qam16 = bool(qam16)
+        self.noise_ovr = bool(noise_ovr)
+        self.ovr_scale = int(noise_scale)
+        self.est = (int(noise_scale), int(noise_scale))
+        self.pending = None
         self.commits = fixed.TagQueue()
 
-    def commit(self, tag, qam16):
-        self.commits.add(tag, bool(qam16))
+    def commit(self, tag, qam16, noise_ovr=None, noise_scale=None):
+        self.commits.add(tag, (bool(qam16), noise_ovr, noise_scale))
 
-    def process(self, tag, x_re, x_im, y_re, y_im, noise_scale=0x100,
-                frame_lock=False, frame_sym=0, frame_ref_tag=0):
+    def estimate(self, tag, scale_x, scale_y):
+        """A monitor estimate for the block ``tag``, replacing any pending one."""
+        self.pending = (int(tag) & 0xFF, int(scale_x), int(scale_y))
+
+    def scales(self):
+        return (self.ovr_scale, self.ovr_scale) if self.noise_ovr else self.est
+
+    def process(self, tag, x_re, x_im, y_re, y_im, frame_lock=False, frame_sym=0, frame_ref_tag=0):
         tag = int(tag) & 0xFF
-        qam16 = self.commits.take(tag)
-        commit_done = qam16 is not None
+        committed = self.commits.take(tag)
+        commit_done = committed is not None
         if commit_done:
+            qam16, noise_ovr, noise_scale = committed
             self.qam16 = qam16
+            if noise_ovr is not None:
+                self.noise_ovr = bool(noise_ovr)
+            if noise_scale is not None:
+                self.ovr_scale = int(noise_scale)
+        if self.pending is not None and self.pending[0] == tag:
+            self.est = self.pending[1:]
+            self.pending = None
+        scale_x, scale_y = self.scales()
         sof, position = block_sof(tag, frame_lock, frame_sym, frame_ref_tag)
         return {
             "tag": tag,
-            "llr_x": llr(x_re, x_im, noise_scale, self.qam16),
-            "llr_y": llr(y_re, y_im, noise_scale, self.qam16),
+            "llr_x": llr(x_re, x_im, scale_x, self.qam16),
+            "llr_y": llr(y_re, y_im, scale_y, self.qam16),
             "qam16": self.qam16,
+            "scale_x": scale_x,
+            "scale_y": scale_y,
             "sof": sof,
             "sof_pos": position,
             "commit_done": commit_done,

@@ -92,3 +92,45 @@ def test_weight_port_and_resets():
 
 def test_reset_configuration_matches_chain():
     assert ctl.Ctl().cfg() == chain.DEFAULT_CFG
+
+
+def test_noise_scale_and_snr_from_window_sum():
+    from rk_model import ctl as ctl_model
+
+    # A variance of 8192 squared LSBs over the 15,360 dimensions of a window gives 2^24 / 8192
+    for variance in (300.0, 2000.0, 8192.0, 41200.0, 200000.0):
+        scale, snr = ctl_model.noise_results(int(variance * 15360))
+        assert abs(scale - min(2 ** 24 / variance, 0xFFFF)) <= max(2, 2e-3 * scale)
+        assert abs(snr / 256 - 655360 / (2 * variance)) <= 2e-3 * snr / 256 + 0.01
+    assert ctl_model.noise_results(0)[0] == 0xFFFF
+
+
+def test_monitor_windows_and_pilots():
+    import numpy as np
+    from rk_model import ctl as ctl_model, frame
+
+    monitor = ctl_model.Monitor()
+    rng = np.random.default_rng(3)
+    estimates = []
+    for tag in range(256):
+        re = rng.choice([-572, 572], 120) + rng.integers(-100, 101, 120)
+        im = rng.choice([-572, 572], 120) + rng.integers(-100, 101, 120)
+        dec = np.where(re >= 0, 3, 0) | (np.where(im >= 0, 3, 0) << 2)
+        if (tag - 4) % 128 >= 2:
+            # Put the right pilot at symbol 10, with a wrong I bit on X every 16 blocks
+            ref_re, ref_im = frame.pilot("x", (tag - 4) % 128)
+            dec[10] = (3 if ref_re > 0 else 0) | ((3 if ref_im > 0 else 0) << 2)
+            if tag % 16 == 0:
+                dec[10] ^= 3
+        out = monitor.block(tag, re, im, re, im, dec, dec, False, True, 10, 4)
+        if out["estimate"] is not None:
+            estimates.append(out["estimate"][0])
+        level_re = np.where(dec & 2, 572, -572)
+        level_im = np.where(dec & 8, 572, -572)
+        expected_power = int(np.sum((re - level_re) ** 2 + (im - level_im) ** 2))
+        assert out["power"] == [expected_power, expected_power]
+    assert estimates == [(63 + 48) & 0xFF, (127 + 48) & 0xFF, (191 + 48) & 0xFF, (255 + 48) & 0xFF]
+    registers = monitor.registers()
+    assert registers["MON_WIN"] == 4 | (1 << 16)
+    assert registers["MON_PILOT_X"] & 0x3FF >= 16
+    assert registers["MON_PILOT_X"] >> 16 == 2 * 252

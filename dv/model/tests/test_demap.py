@@ -43,7 +43,7 @@ def test_sideband_and_commit():
     zeros = np.zeros(120, dtype=np.int64)
     modes, done = [], []
     for tag in range(6):
-        out = unit.process(tag, zeros, zeros, zeros, zeros, 0x100, True, 70, 2)
+        out = unit.process(tag, zeros, zeros, zeros, zeros, True, 70, 2)
         modes.append(out["qam16"])
         done.append(out["commit_done"])
         if tag == 2:
@@ -56,3 +56,18 @@ def test_sideband_and_commit():
     assert demap.beat_sideband(True, 70, 1) == ([True], [70])
     assert demap.block_sof(2, True, 120, 2) == (False, 0)
     assert demap.pack_llrs([[1, -1, 0, 15]]) == 0x1 | (0x1F << 5) | (15 << 15)
+
+
+def test_scale_select_and_estimates():
+    unit = demap.Demap(qam16=True, noise_ovr=True, noise_scale=0x100)
+    unit.commit(2, True, noise_ovr=False)
+    unit.estimate(1, 0x200, 0x300)
+    unit.estimate(4, 0x400, 0x500)
+    values = np.full(120, 300, dtype=np.int64)
+    scales = []
+    for tag in range(6):
+        out = unit.process(tag, values, values, values, values)
+        scales.append((out["scale_x"], out["scale_y"]))
+    # The second estimate replaced the first, and the select moved at the commit tag
+    assert scales == [(0x100, 0x100)] * 2 + [(0x100, 0x100)] * 2 + [(0x400, 0x500)] * 2
+    assert out["llr_x"][0, 0] == (300 * 0x400 + 16384) >> 15

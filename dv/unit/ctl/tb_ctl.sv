@@ -18,6 +18,8 @@ module tb_ctl #(
   localparam STREAM_DELAY = 6;
   localparam SWAP_TIMEOUT = 2000;
   localparam HISTORY = 4096;
+  localparam SY = 120 / BLOCK_BEATS;
+  localparam MON_WORDS = 5 + 6 * 120;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -25,128 +27,154 @@ module tb_ctl #(
   always #1 clk = ~clk;
 
   // AXI4-Lite
-  logic awvalid = 1'b0;
-  wire awready;
-  logic [11:0] awaddr = '0;
-  logic wvalid = 1'b0;
-  wire wready;
-  logic [31:0] wdata = '0;
-  logic [3:0] wstrb = '0;
-  wire bvalid;
-  logic bready = 1'b0;
-  wire [1:0] bresp;
-  logic arvalid = 1'b0;
-  wire arready;
-  logic [11:0] araddr = '0;
-  wire rvalid;
-  logic rready = 1'b0;
-  wire [31:0] rdata;
-  wire [1:0] rresp;
+  logic                  awvalid = 1'b0;
+  wire                   awready;
+  logic [          11:0] awaddr = '0;
+  logic                  wvalid = 1'b0;
+  wire                   wready;
+  logic [          31:0] wdata = '0;
+  logic [           3:0] wstrb = '0;
+  wire                   bvalid;
+  logic                  bready = 1'b0;
+  wire  [           1:0] bresp;
+  logic                  arvalid = 1'b0;
+  wire                   arready;
+  logic [          11:0] araddr = '0;
+  wire                   rvalid;
+  logic                  rready = 1'b0;
+  wire  [          31:0] rdata;
+  wire  [           1:0] rresp;
 
   // Datapath side
-  wire dp_rst_n;
-  wire freeze;
-  wire commit_pend;
-  wire [TAG_W-1:0] commit_tag;
-  logic commit_done = 1'b0;
-  logic tr_valid = 1'b0;
-  logic [1:0] tr_beat = '0;
-  logic [TAG_W-1:0] tr_tag = '0;
-  logic cdc_valid = 1'b0;
-  logic [1:0] cdc_beat = '0;
-  logic [TAG_W-1:0] cdc_tag = '0;
-  wire [256*W-1:0] cd_coef0_re;
-  wire [256*W-1:0] cd_coef0_im;
-  wire [256*W-1:0] cd_coef1_re;
-  wire [256*W-1:0] cd_coef1_im;
-  wire cd_bank_sel;
-  wire cd_swap_pend;
-  wire [TAG_W-1:0] cd_swap_tag;
-  logic cd_swap_done = 1'b0;
-  wire mimo_swap_pend;
-  wire [TAG_W-1:0] mimo_swap_tag;
-  logic mimo_swap_done = 1'b0;
-  logic upd_swap_req = 1'b0;
-  logic upd_busy = 1'b0;
-  wire w_one_valid;
-  wire [7:0] w_one_bin;
-  wire [1:0] w_one_entry;
-  wire [W-1:0] w_one_re;
-  wire [W-1:0] w_one_im;
-  wire [7:0] tap_rd_bin;
-  wire [1:0] tap_rd_entry;
-  logic [W-1:0] tap_rd_re;
-  logic [W-1:0] tap_rd_im;
-  wire [15:0] noise_scale;
+  wire                   dp_rst_n;
+  wire                   freeze;
+  wire                   commit_pend;
+  wire  [     TAG_W-1:0] commit_tag;
+  logic                  commit_done = 1'b0;
+  logic                  tr_valid = 1'b0;
+  logic [           1:0] tr_beat = '0;
+  logic [     TAG_W-1:0] tr_tag = '0;
+  logic                  cdc_valid = 1'b0;
+  logic [           1:0] cdc_beat = '0;
+  logic [     TAG_W-1:0] cdc_tag = '0;
+  wire  [     256*W-1:0] cd_coef0_re;
+  wire  [     256*W-1:0] cd_coef0_im;
+  wire  [     256*W-1:0] cd_coef1_re;
+  wire  [     256*W-1:0] cd_coef1_im;
+  wire                   cd_bank_sel;
+  wire                   cd_swap_pend;
+  wire  [     TAG_W-1:0] cd_swap_tag;
+  logic                  cd_swap_done = 1'b0;
+  wire                   mimo_swap_pend;
+  wire  [     TAG_W-1:0] mimo_swap_tag;
+  logic                  mimo_swap_done = 1'b0;
+  logic                  upd_swap_req = 1'b0;
+  logic                  upd_busy = 1'b0;
+  wire                   w_one_valid;
+  wire  [           7:0] w_one_bin;
+  wire  [           1:0] w_one_entry;
+  wire  [         W-1:0] w_one_re;
+  wire  [         W-1:0] w_one_im;
+  wire  [           7:0] tap_rd_bin;
+  wire  [           1:0] tap_rd_entry;
+  logic [         W-1:0] tap_rd_re;
+  logic [         W-1:0] tap_rd_im;
+  wire  [          15:0] noise_scale;
+
+  // Monitor, tracker and swap source inputs
+  logic                  mon_valid = 1'b0;
+  logic [           1:0] mon_beat = '0;
+  logic [     TAG_W-1:0] mon_tag = '0;
+  logic [     SY*12-1:0] mon_x_re = '0;
+  logic [     SY*12-1:0] mon_x_im = '0;
+  logic [     SY*12-1:0] mon_y_re = '0;
+  logic [     SY*12-1:0] mon_y_im = '0;
+  logic [      SY*4-1:0] mon_dec_x = '0;
+  logic [      SY*4-1:0] mon_dec_y = '0;
+  logic                  mon_qam16 = 1'b0;
+  logic                  mon_frame_lock = 1'b0;
+  logic [           6:0] mon_frame_sym = '0;
+  logic [     TAG_W-1:0] mon_frame_ref_tag = '0;
+  logic                  llr_block = 1'b0;
+  logic                  eq_valid = 1'b0;
+  logic [           1:0] eq_beat = '0;
+  logic [     TAG_W-1:0] eq_tag = '0;
+  logic [       4*W-1:0] eq_trk_re = '0;
+  logic [       4*W-1:0] eq_trk_im = '0;
+  logic                  upd_swap_train = 1'b0;
+  wire                   mon_scale_valid;
+  wire  [     TAG_W-1:0] mon_scale_tag;
+  wire  [          15:0] mon_scale_x;
+  wire  [          15:0] mon_scale_y;
 
   // Events
-  logic ev_stuff = 1'b0;
-  logic ev_tr_slip = 1'b0;
-  logic ev_block = 1'b0;
-  logic ev_ovf = 1'b0;
-  logic [31:0] ev_nco_step = '0;
-  logic ev_clip_valid = 1'b0;
-  logic [31:0] ev_clip_count = '0;
-  logic ev_clip_status = 1'b0;
-  logic ev_los_status = 1'b0;
-  logic ev_los = 1'b0;
-  logic ev_frame = 1'b0;
-  logic ev_frame_miss = 1'b0;
-  logic ev_frame_loss = 1'b0;
-  logic ev_frame_lock = 1'b0;
-  logic [6:0] ev_frame_sym = '0;
-  logic [TAG_W-1:0] ev_frame_ref_tag = '0;
+  logic                  ev_stuff = 1'b0;
+  logic                  ev_tr_slip = 1'b0;
+  logic                  ev_block = 1'b0;
+  logic                  ev_ovf = 1'b0;
+  logic [          31:0] ev_nco_step = '0;
+  logic                  ev_clip_valid = 1'b0;
+  logic [          31:0] ev_clip_count = '0;
+  logic                  ev_clip_status = 1'b0;
+  logic                  ev_los_status = 1'b0;
+  logic                  ev_los = 1'b0;
+  logic                  ev_frame = 1'b0;
+  logic                  ev_frame_miss = 1'b0;
+  logic                  ev_frame_loss = 1'b0;
+  logic                  ev_frame_lock = 1'b0;
+  logic [           6:0] ev_frame_sym = '0;
+  logic [     TAG_W-1:0] ev_frame_ref_tag = '0;
   logic [`RK_FREQ_W-1:0] ev_freq_word = '0;
-  logic ev_eq_lock = 1'b0;
-  logic [1:0] ev_cycle_slip = '0;
-  logic [15:0] ev_phase_mon = '0;
-  logic [1:0] ev_singular = '0;
-  logic ev_update = 1'b0;
-  wire st_frame_lock;
-  wire st_eq_lock;
-  wire st_slip;
-  wire st_clip;
-  wire st_los;
-  wire irq;
+  logic                  ev_eq_lock = 1'b0;
+  logic [           1:0] ev_cycle_slip = '0;
+  logic [          15:0] ev_phase_mon = '0;
+  logic [           1:0] ev_singular = '0;
+  logic                  ev_update = 1'b0;
+  wire                   st_frame_lock;
+  wire                   st_eq_lock;
+  wire                   st_slip;
+  wire                   st_clip;
+  wire                   st_los;
+  wire                   irq;
 
   // Configuration outputs, packed in register layout for checking
-  wire cfg_mode_qam16;
-  wire cfg_mode_noise_ovr;
-  wire [15:0] cfg_noise_scale_value;
-  wire [7:0] cfg_fft_scale_cd_fwd;
-  wire [7:0] cfg_fft_scale_mimo_inv;
-  wire [4:0] cfg_deskew_xi_int;
-  wire [3:0] cfg_deskew_xi_frac;
-  wire [4:0] cfg_deskew_xq_int;
-  wire [3:0] cfg_deskew_xq_frac;
-  wire [4:0] cfg_deskew_yi_int;
-  wire [3:0] cfg_deskew_yi_frac;
-  wire [4:0] cfg_deskew_yq_int;
-  wire [3:0] cfg_deskew_yq_frac;
-  wire cfg_ingest_cfg_dc_en;
-  wire cfg_ingest_cfg_iq_en;
-  wire cfg_ingest_cfg_gain_en;
-  wire [3:0] cfg_ingest_cfg_dc_shift;
-  wire [3:0] cfg_ingest_cfg_iq_shift;
-  wire [3:0] cfg_ingest_cfg_gain_shift;
-  wire [15:0] cfg_clip_cfg_thresh;
-  wire [3:0] cfg_clip_cfg_win_log2;
-  wire [11:0] cfg_los_cfg_on;
-  wire [11:0] cfg_los_cfg_off;
-  wire [7:0] cfg_los_cfg_blocks;
-  wire [3:0] cfg_tr_cfg_kp_wide;
-  wire [3:0] cfg_tr_cfg_ki_wide;
-  wire [3:0] cfg_tr_cfg_kp_narrow;
-  wire [3:0] cfg_tr_cfg_ki_narrow;
-  wire [3:0] cfg_tr_cfg_acq_log2;
-  wire [7:0] cfg_tr_cfg_gear_blocks;
-  wire [15:0] cfg_sync_cfg_thresh;
-  wire [3:0] cfg_sync_cfg_miss_limit;
-  wire [3:0] cfg_cpr_cfg_slip_blocks_log2;
-  wire [3:0] cfg_upd_cfg_mu_shift;
-  wire [3:0] cfg_upd_cfg_trk_shift;
-  wire [15:0] cfg_upd_cfg_eq_lock_thresh;
-  wire        cfg_upd_cfg_hest_en;
+  wire                   cfg_mode_qam16;
+  wire                   cfg_mode_noise_ovr;
+  wire  [          15:0] cfg_noise_scale_value;
+  wire  [           7:0] cfg_fft_scale_cd_fwd;
+  wire  [           7:0] cfg_fft_scale_mimo_inv;
+  wire  [           4:0] cfg_deskew_xi_int;
+  wire  [           3:0] cfg_deskew_xi_frac;
+  wire  [           4:0] cfg_deskew_xq_int;
+  wire  [           3:0] cfg_deskew_xq_frac;
+  wire  [           4:0] cfg_deskew_yi_int;
+  wire  [           3:0] cfg_deskew_yi_frac;
+  wire  [           4:0] cfg_deskew_yq_int;
+  wire  [           3:0] cfg_deskew_yq_frac;
+  wire                   cfg_ingest_cfg_dc_en;
+  wire                   cfg_ingest_cfg_iq_en;
+  wire                   cfg_ingest_cfg_gain_en;
+  wire  [           3:0] cfg_ingest_cfg_dc_shift;
+  wire  [           3:0] cfg_ingest_cfg_iq_shift;
+  wire  [           3:0] cfg_ingest_cfg_gain_shift;
+  wire  [          15:0] cfg_clip_cfg_thresh;
+  wire  [           3:0] cfg_clip_cfg_win_log2;
+  wire  [          11:0] cfg_los_cfg_on;
+  wire  [          11:0] cfg_los_cfg_off;
+  wire  [           7:0] cfg_los_cfg_blocks;
+  wire  [           3:0] cfg_tr_cfg_kp_wide;
+  wire  [           3:0] cfg_tr_cfg_ki_wide;
+  wire  [           3:0] cfg_tr_cfg_kp_narrow;
+  wire  [           3:0] cfg_tr_cfg_ki_narrow;
+  wire  [           3:0] cfg_tr_cfg_acq_log2;
+  wire  [           7:0] cfg_tr_cfg_gear_blocks;
+  wire  [          15:0] cfg_sync_cfg_thresh;
+  wire  [           3:0] cfg_sync_cfg_miss_limit;
+  wire  [           3:0] cfg_cpr_cfg_slip_blocks_log2;
+  wire  [           3:0] cfg_upd_cfg_mu_shift;
+  wire  [           3:0] cfg_upd_cfg_trk_shift;
+  wire  [          15:0] cfg_upd_cfg_eq_lock_thresh;
+  wire                   cfg_upd_cfg_hest_en;
 
   rk_ctl #(
       .LANE_SAMPLES(LANE_SAMPLES),
@@ -233,6 +261,7 @@ module tb_ctl #(
       .mimo_swap_tag(mimo_swap_tag),
       .mimo_swap_done(mimo_swap_done),
       .upd_swap_req(upd_swap_req),
+      .upd_swap_train(upd_swap_train),
       .upd_busy(upd_busy),
       .w_one_valid(w_one_valid),
       .w_one_bin(w_one_bin),
@@ -244,6 +273,29 @@ module tb_ctl #(
       .tap_rd_re(tap_rd_re),
       .tap_rd_im(tap_rd_im),
       .noise_scale(noise_scale),
+      .mon_scale_valid(mon_scale_valid),
+      .mon_scale_tag(mon_scale_tag),
+      .mon_scale_x(mon_scale_x),
+      .mon_scale_y(mon_scale_y),
+      .mon_valid(mon_valid),
+      .mon_beat(mon_beat),
+      .mon_tag(mon_tag),
+      .mon_x_re(mon_x_re),
+      .mon_x_im(mon_x_im),
+      .mon_y_re(mon_y_re),
+      .mon_y_im(mon_y_im),
+      .mon_dec_x(mon_dec_x),
+      .mon_dec_y(mon_dec_y),
+      .mon_qam16(mon_qam16),
+      .mon_frame_lock(mon_frame_lock),
+      .mon_frame_sym(mon_frame_sym),
+      .mon_frame_ref_tag(mon_frame_ref_tag),
+      .llr_block(llr_block),
+      .eq_valid(eq_valid),
+      .eq_beat(eq_beat),
+      .eq_tag(eq_tag),
+      .eq_trk_re(eq_trk_re),
+      .eq_trk_im(eq_trk_im),
       .ev_stuff(ev_stuff),
       .ev_tr_slip(ev_tr_slip),
       .ev_block(ev_block),
@@ -312,7 +364,11 @@ module tb_ctl #(
       12: value = {28'd0, cfg_cpr_cfg_slip_blocks_log2};
       default:
       value = {
-        7'd0, cfg_upd_cfg_hest_en, cfg_upd_cfg_eq_lock_thresh, cfg_upd_cfg_trk_shift, cfg_upd_cfg_mu_shift
+        7'd0,
+        cfg_upd_cfg_hest_en,
+        cfg_upd_cfg_eq_lock_thresh,
+        cfg_upd_cfg_trk_shift,
+        cfg_upd_cfg_mu_shift
       };
     endcase
     return value;
@@ -383,6 +439,7 @@ module tb_ctl #(
   bit bvalid_prev = 1'b0;
   int unsigned bvalid_rise = 0;
   bit weight_bank = 1'b0;
+  string out_dir;
   int unsigned w_one_count = 0;
   int unsigned w_one_last_cycle = 0;
   int unsigned slip_pulses = 0;
@@ -486,6 +543,20 @@ module tb_ctl #(
 
   always @(posedge clk) begin
     if (mimo_swap_done) weight_bank <= ~weight_bank;
+  end
+
+  // Weight swaps since the datapath reset, and the estimates the monitor sends
+  int swaps_since_dp = 0;
+  int scales_seen[$];
+
+  always @(posedge clk) begin
+    if (!dp_rst_n) swaps_since_dp <= 0;
+    else if (mimo_swap_done) swaps_since_dp <= swaps_since_dp + 1;
+    if (mon_scale_valid) begin
+      scales_seen.push_back(int'(mon_scale_tag));
+      scales_seen.push_back(int'(mon_scale_x));
+      scales_seen.push_back(int'(mon_scale_y));
+    end
   end
 
   // AXI4-Lite master with random order and backpressure
@@ -646,7 +717,11 @@ module tb_ctl #(
     read_expect(`RK_REG_CPR_PHASE, 32'h0);
     read_expect(`RK_REG_CD_ADDR, 32'h0);
     read_expect(`RK_REG_W_ADDR, 32'h0);
-    for (logic [11:0] addr = 12'h100; addr <= 12'h13C; addr += 4) read_expect(addr, 32'h0);
+    for (logic [11:0] addr = 12'h100; addr <= 12'h158; addr += 4) read_expect(addr, 32'h0);
+    for (logic [11:0] addr = 12'h0C0; addr <= 12'h0DC; addr += 4) read_expect(addr, 32'h0);
+    read_expect(`RK_REG_TAP_ADDR, 32'h0);
+    read_expect(`RK_REG_TAP_STAT, 32'h0);
+    check(!mon_scale_valid, "no monitor estimate after reset");
     check(!dp_rst_n && !commit_pend && !cd_swap_pend && !mimo_swap_pend && !cd_bank_sel,
           "control outputs after reset");
     check(!irq && !st_frame_lock && !st_eq_lock && !st_slip && !st_clip && !st_los && !freeze,
@@ -669,11 +744,13 @@ module tb_ctl #(
         12'h084,
         12'h098,
         12'h0A8,
-        12'h140,
+        12'h15C,
         12'hFFC,
         12'h022
     };
-    logic [11:0] read_only[9] = '{
+    logic [11:0] read_only[11] = '{
+        12'h0C0,
+        12'h0DC,
         12'h000,
         12'h004,
         12'h018,
@@ -1040,8 +1117,10 @@ module tb_ctl #(
     logic [31:0] data;
     $display("tb_ctl: event counters");
     write_ok(`RK_REG_CMD, 32'h8);
-    for (logic [11:0] addr = 12'h100; addr <= 12'h13C; addr += 4) begin
-      if (addr != `RK_REG_CNT_CD_SWAP && addr != `RK_REG_CNT_MIMO_SWAP) read_expect(addr, 32'h0);
+    for (logic [11:0] addr = 12'h100; addr <= 12'h158; addr += 4) begin
+      if (addr != `RK_REG_CNT_CD_SWAP && addr != `RK_REG_CNT_MIMO_SWAP &&
+          addr != `RK_REG_CNT_SWAP_BLIND && addr != `RK_REG_CNT_SWAP_TRAIN)
+        read_expect(addr, 32'h0);
     end
     pulses = slip_pulses;
     for (int step = 0; step < 5; step++) begin
@@ -1056,7 +1135,13 @@ module tb_ctl #(
       ev_singular <= 2'b01;
       ev_clip_valid <= 1'b1;
       ev_clip_count <= {8'd255, 8'd4, 8'd3, 8'(step)};
+      ev_frame_loss <= (step < 4);
+      ev_eq_lock <= 1'b1;
+      llr_block <= 1'b1;
       @(negedge clk);
+      ev_frame_loss <= 1'b0;
+      ev_eq_lock <= (step == 4);
+      llr_block <= 1'b0;
       {ev_stuff, ev_tr_slip, ev_block, ev_frame, ev_frame_miss, ev_update} <= '0;
       ev_cycle_slip <= '0;
       ev_singular <= '0;
@@ -1077,6 +1162,12 @@ module tb_ctl #(
     read_expect(`RK_REG_CNT_FRAME, 1);
     read_expect(`RK_REG_CNT_FRAME_MISS, 3);
     read_expect(`RK_REG_CNT_UPDATE, 5);
+    read_expect(`RK_REG_CNT_FRAME_LOSS, 4);
+    read_expect(`RK_REG_CNT_EQ_LOSS, 4);
+    read_expect(`RK_REG_CNT_LLR_BLOCK, 5);
+    ev_eq_lock <= 1'b0;
+    wait_cycles(2);
+    read_expect(`RK_REG_CNT_EQ_LOSS, 5);
 
     // Clear against an event in the same cycle
     fork
@@ -1086,11 +1177,18 @@ module tb_ctl #(
         ev_stuff <= 1'b1;
         ev_clip_valid <= 1'b1;
         ev_clip_count <= 32'h0000_0007;
+        ev_frame_loss <= 1'b1;
+        llr_block <= 1'b1;
         @(negedge clk);
         ev_stuff <= 1'b0;
         ev_clip_valid <= 1'b0;
+        ev_frame_loss <= 1'b0;
+        llr_block <= 1'b0;
       end
     join
+    read_expect(`RK_REG_CNT_FRAME_LOSS, 1);
+    read_expect(`RK_REG_CNT_LLR_BLOCK, 1);
+    read_expect(`RK_REG_CNT_EQ_LOSS, 0);
     read_expect(`RK_REG_CNT_STUFF, 1);
     read_expect(`RK_REG_CNT_CLIP_XI, 7);
     read_expect(`RK_REG_CNT_BLOCK, 0);
@@ -1108,6 +1206,220 @@ module tb_ctl #(
       ev_clip_valid <= 1'b0;
     end
     read_expect(`RK_REG_CNT_CLIP_YQ, 32'hFFFF_FFFF);
+    @(negedge clk);
+    force dut.u_status.u_count_pilot_x.count = 32'hFFFF_FFFE;
+    @(negedge clk);
+    release dut.u_status.u_count_pilot_x.count;
+    force dut.pilot_errors_x = 2'd3;
+    repeat (2) @(negedge clk);
+    release dut.pilot_errors_x;
+    read_expect(`RK_REG_CNT_PILOT_ERR_X, 32'hFFFF_FFFF);
+  endtask
+
+  // Test: monitor windows, estimates, pilot errors and CPR lock against the model
+  task automatic test_monitor();
+    int fd;
+    int code;
+    int blocks;
+    int words[MON_WORDS];
+    int expected_scales[$];
+    string kind;
+    string name;
+    int value;
+    int live;
+    int sticky;
+    $display("tb_ctl: performance monitor");
+    write_ok(`RK_REG_CTRL, 32'h0);
+    write_ok(`RK_REG_CTRL, 32'h1);
+    write_ok(`RK_REG_CMD, 32'h8);
+    write_ok(`RK_REG_STATUS, 32'h1FF);
+    scales_seen.delete();
+    fd = $fopen({out_dir, "/mon_stim.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/mon_stim.txt", out_dir);
+    code = $fscanf(fd, "%d", blocks);
+    for (int block = 0; block < blocks; block++) begin
+      foreach (words[i]) begin
+        code = $fscanf(fd, "%d", words[i]);
+        if (code != 1) $fatal(1, "mon_stim.txt block %0d word %0d unreadable", block, i);
+      end
+      for (int beat = 0; beat < BLOCK_BEATS; beat++) begin
+        @(negedge clk);
+        mon_valid <= 1'b1;
+        mon_beat <= 2'(beat);
+        mon_tag <= TAG_W'(words[0]);
+        mon_frame_lock <= words[1][0];
+        mon_frame_sym <= 7'(words[2]);
+        mon_frame_ref_tag <= TAG_W'(words[3]);
+        mon_qam16 <= words[4][0];
+        // Write the symbols with blocking assignments, because nonblocking part-select writes in
+        // this loop were lost at full width
+        for (int sym = 0; sym < SY; sym++) begin
+          mon_x_re[sym*12+:12] = 12'(words[5+0*120+beat*SY+sym]);
+          mon_x_im[sym*12+:12] = 12'(words[5+1*120+beat*SY+sym]);
+          mon_y_re[sym*12+:12] = 12'(words[5+2*120+beat*SY+sym]);
+          mon_y_im[sym*12+:12] = 12'(words[5+3*120+beat*SY+sym]);
+          mon_dec_x[sym*4+:4] = 4'(words[5+4*120+beat*SY+sym]);
+          mon_dec_y[sym*4+:4] = 4'(words[5+5*120+beat*SY+sym]);
+        end
+        if ($urandom_range(0, 3) == 0) begin
+          @(negedge clk);
+          mon_valid <= 1'b0;
+        end
+      end
+      @(negedge clk);
+      mon_valid <= 1'b0;
+      if (block % 64 == 63) $display("tb_ctl: %0d monitor blocks sent", block + 1);
+    end
+    $fclose(fd);
+    wait_cycles(40);
+
+    fd = $fopen({out_dir, "/mon_expect.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/mon_expect.txt", out_dir);
+    while ($fscanf(
+        fd, "%s", kind
+    ) == 1) begin
+      if (kind == "scale") begin
+        for (int i = 0; i < 3; i++) begin
+          code = $fscanf(fd, "%d", value);
+          expected_scales.push_back(value);
+        end
+      end else if (kind == "reg" || kind == "count") begin
+        code = $fscanf(fd, "%s %d", name, value);
+        case (name)
+          "MON_SNR_X": read_expect(`RK_REG_MON_SNR_X, value);
+          "MON_SNR_Y": read_expect(`RK_REG_MON_SNR_Y, value);
+          "MON_NOISE_X": read_expect(`RK_REG_MON_NOISE_X, value);
+          "MON_NOISE_Y": read_expect(`RK_REG_MON_NOISE_Y, value);
+          "MON_SCALE": read_expect(`RK_REG_MON_SCALE, value);
+          "MON_PILOT_X": read_expect(`RK_REG_MON_PILOT_X, value);
+          "MON_PILOT_Y": read_expect(`RK_REG_MON_PILOT_Y, value);
+          "MON_WIN": read_expect(`RK_REG_MON_WIN, value);
+          "CNT_PILOT_ERR_X": read_expect(`RK_REG_CNT_PILOT_ERR_X, value);
+          "CNT_PILOT_ERR_Y": read_expect(`RK_REG_CNT_PILOT_ERR_Y, value);
+          default: $fatal(1, "mon_expect.txt: unknown register %s", name);
+        endcase
+      end else if (kind == "lock") begin
+        code = $fscanf(fd, "%d %d", live, sticky);
+        read_expect(`RK_REG_LIVE, 32'(live) << `RK_LIVE_CPR_LOCK_LSB,
+                    32'h1 << `RK_LIVE_CPR_LOCK_LSB);
+        read_expect(`RK_REG_STATUS, 32'(sticky) << `RK_STATUS_CPR_LOCK_LSB,
+                    32'h1 << `RK_STATUS_CPR_LOCK_LSB);
+      end else begin
+        $fatal(1, "mon_expect.txt: unknown line %s", kind);
+      end
+    end
+    $fclose(fd);
+    check(scales_seen.size() == expected_scales.size(), $sformatf(
+          "%0d estimate words, %0d expected", scales_seen.size(), expected_scales.size()));
+    foreach (expected_scales[i])
+      check(scales_seen[i] == expected_scales[i], $sformatf(
+            "estimate word %0d: %0d, model %0d", i, scales_seen[i], expected_scales[i]));
+
+    // Registers keep their values through a datapath reset, the CPR lock does not
+    write_ok(`RK_REG_CTRL, 32'h0);
+    read_expect(`RK_REG_LIVE, 32'h0, 32'h1 << `RK_LIVE_CPR_LOCK_LSB);
+    read_expect(`RK_REG_MON_WIN, 32'h0001_0004);
+    write_ok(`RK_REG_CTRL, 32'h1);
+  endtask
+
+  // Test: tap readout of the CD banks, weights and tracker, and refusal during the datapath reset
+  task automatic test_tap();
+    logic [31:0] data;
+    logic [31:0] live;
+    logic [1:0] resp;
+    logic [4*W-1:0] first_re;
+    logic [4*W-1:0] first_im;
+    int bank;
+    $display("tb_ctl: tap readout");
+
+    // Both CD banks
+    read_expect(`RK_REG_LIVE, 32'h0, 32'h1 << `RK_LIVE_CD_SWAP_PEND_LSB);
+    axi_read(`RK_REG_LIVE, live, resp);
+    bank = live[`RK_LIVE_CD_BANK_LSB] ? 0 : 1;
+    write_ok(`RK_REG_CD_ADDR, 32'd250);
+    for (int bin = 250; bin < 256; bin++)
+      write_ok(`RK_REG_CD_DATA, {2'b0, 14'(bin * 7), 2'b0, 14'(bin)});
+    write_ok(`RK_REG_TAP_ADDR, (32'(bank + 1) << 12) | 32'd250);
+    for (int bin = 250; bin < 256; bin++)
+      read_expect(`RK_REG_TAP_DATA, {2'b0, 14'(bin * 7), 2'b0, 14'(bin)});
+    read_expect(`RK_REG_TAP_ADDR, 32'(bank + 1) << 12);
+    write_ok(`RK_REG_CMD, 32'h2);
+    wait_clear("cd");
+    write_ok(`RK_REG_TAP_ADDR, (32'(bank + 1) << 12) | 32'd251);
+    read_expect(`RK_REG_TAP_DATA, {2'b0, 14'(251 * 7), 2'b0, 14'(251)});
+
+    // Weights from one bank, then a readout that meets a swap
+    write_ok(`RK_REG_TAP_ADDR, 32'h0000_03FE);
+    for (int step = 0; step < 3; step++) begin
+      logic [10:0] request = (step < 2) ? {weight_bank, 2'd3, 8'(254 + step)} : {weight_bank, 10'd0};
+      read_expect(`RK_REG_TAP_DATA, {2'b00, ~tap_value(request), 2'b00, tap_value(request)});
+    end
+    read_expect(`RK_REG_TAP_ADDR, 32'h1);
+    read_expect(`RK_REG_TAP_STAT, 32'(swaps_since_dp % 256), 32'h1_00FF);
+    write_ok(`RK_REG_CMD, 32'h4);
+    wait_clear("mimo");
+    begin
+      logic [10:0] request = {weight_bank, 2'd0, 8'd1};
+      read_expect(`RK_REG_TAP_DATA, {2'b00, ~tap_value(request), 2'b00, tap_value(request)});
+    end
+    read_expect(`RK_REG_TAP_STAT, 32'h1_0000 | 32'(swaps_since_dp % 256), 32'h1_00FF);
+    write_ok(`RK_REG_TAP_ADDR, 32'h0);
+    read_expect(`RK_REG_TAP_STAT, 32'h0, 32'h1_0000);
+
+    // Swap counts by source
+    read_expect(`RK_REG_CNT_SWAP_BLIND, 0);
+    read_expect(`RK_REG_CNT_SWAP_TRAIN, 0);
+    for (int train = 0; train < 2; train++) begin
+      @(negedge clk);
+      upd_swap_req   <= 1'b1;
+      upd_swap_train <= train[0];
+      @(negedge clk);
+      upd_swap_req   <= 1'b0;
+      upd_swap_train <= 1'b0;
+      wait_clear("mimo");
+    end
+    read_expect(`RK_REG_CNT_SWAP_BLIND, 1);
+    read_expect(`RK_REG_CNT_SWAP_TRAIN, 1);
+
+    // Tracker matrix captured on entry 0
+    for (int entry = 0; entry < 4; entry++) begin
+      first_re[entry*W+:W] = W'($urandom());
+      first_im[entry*W+:W] = W'($urandom());
+    end
+    @(negedge clk);
+    eq_valid <= 1'b1;
+    eq_beat <= '0;
+    eq_tag <= 8'h5A;
+    eq_trk_re <= first_re;
+    eq_trk_im <= first_im;
+    @(negedge clk);
+    eq_valid <= 1'b0;
+    write_ok(`RK_REG_TAP_ADDR, 32'h3000);
+    read_expect(`RK_REG_TAP_DATA, {2'b00, first_im[0+:W], 2'b00, first_re[0+:W]});
+    @(negedge clk);
+    eq_valid <= 1'b1;
+    eq_tag <= 8'h5B;
+    eq_trk_re <= ~first_re;
+    eq_trk_im <= ~first_im;
+    @(negedge clk);
+    eq_valid <= 1'b0;
+    for (int entry = 1; entry < 4; entry++)
+      read_expect(`RK_REG_TAP_DATA, {2'b00, first_im[entry*W+:W], 2'b00, first_re[entry*W+:W]});
+    read_expect(`RK_REG_TAP_STAT, 32'h5A00, 32'hFF00);
+    read_expect(`RK_REG_TAP_ADDR, 32'h3000);
+    read_expect(`RK_REG_TAP_DATA, {2'b00, ~first_im[0+:W], 2'b00, ~first_re[0+:W]});
+    read_expect(`RK_REG_TAP_STAT, 32'h5B00, 32'hFF00);
+
+    // Weight and tracker reads are refused during the datapath reset, CD reads are not
+    write_ok(`RK_REG_CTRL, 32'h0);
+    for (int space = 0; space < 4; space++) begin
+      write_ok(`RK_REG_TAP_ADDR, 32'(space) << 12);
+      axi_read(`RK_REG_TAP_DATA, data, resp);
+      check((space == 0 || space == 3) ? (resp == SLVERR && data == 0) : resp == OKAY, $sformatf(
+            "TAP_DATA read of space %0d during the datapath reset", space));
+      read_expect(`RK_REG_TAP_ADDR, (32'(space) << 12) | ((space == 0 || space == 3) ? 0 : 1));
+    end
+    write_ok(`RK_REG_CTRL, 32'h1);
   endtask
 
   // Test: soft reset with a weight write waiting across it
@@ -1227,8 +1539,10 @@ module tb_ctl #(
       end
     join
     check(low_cycles == bvalid_rise - first + `RK_SOFT_RST_LEN, $sformatf(
-          "dp_rst_n low for %0d cycles, second write %0d cycles after the first", low_cycles,
-          bvalid_rise - first));
+          "dp_rst_n low for %0d cycles, second write %0d cycles after the first",
+          low_cycles,
+          bvalid_rise - first
+          ));
     read_expect(`RK_REG_CTRL, 32'h1);
   endtask
 
@@ -1271,6 +1585,8 @@ module tb_ctl #(
     test_weights();
     test_status();
     test_counters();
+    test_monitor();
+    test_tap();
     test_soft_reset();
     test_soft_restart();
     test_same_cycle();
@@ -1279,6 +1595,7 @@ module tb_ctl #(
   endtask
 
   initial begin
+    if (!$value$plusargs("out=%s", out_dir)) $fatal(1, "missing +out=DIR");
     $display("tb_ctl: LANE_SAMPLES=%0d BLOCK_BEATS=%0d", LANE_SAMPLES, BLOCK_BEATS);
     run_all();
     $display("PASS tb_ctl: %0d checks", checks);

@@ -58,23 +58,29 @@ def main():
     blocks = 48
     reset_cycles = 6
 
-    # Commit plan: 16QAM from tag 10, QPSK again from tag 30
-    commits = {10: 1, 30: 0}
+    # Commit plan per tag: mode, scale select and override scale
+    commits = {6: (0, 1, 0x2A0), 10: (1, 0, 0x40), 20: (1, 1, 0x1000), 26: (1, 0, 0x1000), 30: (0, 0, 0x100),
+               40: (0, 1, 0xFFFF)}
+    scale_choices = [0x100, 0x40, 0x1000, 0x2A0, 0xFFFF, 0x10, 0x7F3]
     stim = []
     expect = []
-    mode = 0
-    cfg_qam16 = 0
+    cfg_qam16, cfg_ovr, cfg_ns = 0, 1, 0x100
+    mode, ovr, ovr_scale = 0, 1, 0x100
+    est = (0x100, 0x100)
+    est_pending = None
     pending = None
+    model = demap.Demap(qam16=False, noise_ovr=True, noise_scale=0x100)
     cycle = 0
 
-    def idle_line(valid, beat, tag, ns, fl, fs, fr, vals, done, rst_n=1):
+    def idle_line(valid, beat, tag, fl, fs, fr, vals, done, rst_n=1, mon=(0, 0, 0, 0)):
         cp, ct = (1, pending[0]) if pending else (0, 0)
-        return [valid, beat, tag, ns, cfg_qam16, cp, ct, fl, fs, fr, done, rst_n] + list(vals)
+        return ([valid, beat, tag, cfg_ns, cfg_qam16, cp, ct, fl, fs, fr, done, rst_n, cfg_ovr] + list(mon) +
+                list(vals))
 
     # Reset with junk on the bus
     for _ in range(reset_cycles):
         junk = rng.integers(-2048, 2048, 4 * sy)
-        stim.append([1, 0, 0, 256, 0, 0, 0, 1, 0, 0, 0, 0] + list(junk))
+        stim.append(idle_line(1, 0, 0, 1, 0, 0, junk, 0, rst_n=0))
         cycle += 1
 
     # Blocks in flight when the second reset starts are lost
@@ -82,12 +88,15 @@ def main():
     done_next = 0
     print(f"gen: {blocks} blocks, {sy} symbols per beat, {beats} beats per block")
     for tag in range(blocks):
-        # Stage the commit a few blocks ahead and flip the input early
+        # Stage the commit a few blocks ahead and change the inputs early
         if tag + 3 in commits:
             pending = (tag + 3, commits[tag + 3])
+            model.commit(tag + 3, *(bool(v) for v in commits[tag + 3][:2]), commits[tag + 3][2])
         if pending and tag >= pending[0] - 2:
-            cfg_qam16 = pending[1]
-        ns = int(rng.choice([0x100, 0x40, 0x1000, 0x2A0, 0xFFFF, 0x10]))
+            cfg_qam16, cfg_ovr, cfg_ns = pending[1]
+        elif rng.random() < 0.5:
+            # The override input moves between commits, and no block may use it
+            cfg_ns = int(rng.choice(scale_choices))
         frame_lock = int(tag >= 4 and tag % 9 != 0)
         if rng.random() < 0.4:
             frame_ref = (tag + int(rng.choice([0, 128]))) % 256
@@ -95,18 +104,31 @@ def main():
             frame_ref = int(rng.integers(0, 256))
         frame_sym = int(rng.integers(0, 128))
 
-        # Reset in mid-traffic, right behind the previous block, with the mode input changed
+        # Reset in mid-traffic, right behind the previous block, with the inputs changed
         if tag == MID_RESET_BLOCK:
-            cfg_qam16 = 1
+            cfg_qam16, cfg_ovr, cfg_ns = 1, 0, 0x2A0
             for _ in range(MID_RESET_CYCLES):
                 junk = rng.integers(-2048, 2048, 4 * sy)
-                stim.append(idle_line(1, 0, tag, ns, 0, 0, 0, junk, 0, rst_n=0))
-            mode = 1
+                stim.append(idle_line(1, 0, tag, 0, 0, 0, junk, 0, rst_n=0))
+            mode, ovr, ovr_scale = 1, 0, 0x2A0
+            est = (0x2A0, 0x2A0)
+            est_pending = None
+            model.reset(True, False, 0x2A0)
+
+        # Estimates from the monitor on beat 0, some replaced before their tag
+        mon = (0, 0, 0, 0)
+        if tag % 3 == 0 or (tag % 9 == 1 and tag > 1):
+            target = (tag + (3 if tag % 3 == 0 else 1)) & 0xFF
+            mon = (1, target, int(rng.choice(scale_choices)), int(rng.choice(scale_choices)))
 
         for beat in range(beats):
             hit = pending is not None and beat == 0 and tag == pending[0]
             if hit:
-                mode = pending[1]
+                mode, ovr, ovr_scale = pending[1]
+            if beat == 0 and est_pending is not None and est_pending[0] == tag:
+                est = est_pending[1:]
+                est_pending = None
+            scale = (ovr_scale, ovr_scale) if ovr else est
             # Symbols near the constellation, plus full-range values
             if mode:
                 pts = rng.choice(LEVELS_16QAM, 4 * sy)
@@ -118,32 +140,38 @@ def main():
             vals = np.clip(np.round(vals), -2048, 2047).astype(int)
 
             beat_cycles.append(len(stim))
-            stim.append(idle_line(1, beat, tag, ns, frame_lock, frame_sym, frame_ref,
-                                  vals, done_next))
+            stim.append(idle_line(1, beat, tag, frame_lock, frame_sym, frame_ref, vals, done_next,
+                                  mon=mon if beat == 0 else (0, 0, 0, 0)))
             done_next = 1 if hit else 0
             if hit:
                 pending = None
             cycle += 1
 
             # Reference LLRs, dimension order x_re x_im y_re y_im
-            sigma2 = 256.0 * 65536.0 / ns
             y = vals.astype(float)
-            llr = np.zeros((4 * sy, 4, 2), dtype=int)
-            if mode:
-                sign, mag = maxlog_16qam(y, sigma2)
-                # 16QAM uses the scale as given, so the match is exact
-                slo, shi = bounds(sign, 0.0)
-                mlo, mhi = bounds(mag, 0.0)
-            else:
-                sign = maxlog_qpsk(y, sigma2)
-                # The QPSK scale is rounded to an integer, so allow its error
-                slack = 0.5 * 2048.0 / 32768.0 + 1e-9
-                slo, shi = bounds(sign, slack)
-                mlo = mhi = np.zeros(4 * sy, dtype=int)
+            slo, shi, mlo, mhi = (np.zeros(4 * sy, dtype=int) for _ in range(4))
+            for pol in range(2):
+                part = slice(2 * pol * sy, (2 * pol + 2) * sy)
+                sigma2 = 256.0 * 65536.0 / scale[pol]
+                if mode:
+                    sign, mag = maxlog_16qam(y[part], sigma2)
+                    # 16QAM uses the scale as given, so the match is exact
+                    slo[part], shi[part] = bounds(sign, 0.0)
+                    mlo[part], mhi[part] = bounds(mag, 0.0)
+                else:
+                    # The QPSK scale is rounded to an integer, so allow its error
+                    slack = 0.5 * 2048.0 / 32768.0 + 1e-9
+                    slo[part], shi[part] = bounds(maxlog_qpsk(y[part], sigma2), slack)
             # Bit-exact values from the transaction-level model
-            exact_x = demap.llr(vals[0:sy], vals[sy:2 * sy], ns, bool(mode))
-            exact_y = demap.llr(vals[2 * sy:3 * sy], vals[3 * sy:4 * sy], ns, bool(mode))
+            exact_x = demap.llr(vals[0:sy], vals[sy:2 * sy], scale[0], bool(mode))
+            exact_y = demap.llr(vals[2 * sy:3 * sy], vals[3 * sy:4 * sy], scale[1], bool(mode))
             exact = np.concatenate([exact_x, exact_y])
+            if beat == 0:
+                block_out = model.process(tag, *(np.zeros(120, dtype=np.int64) for _ in range(4)))
+                if (block_out["scale_x"], block_out["scale_y"], block_out["qam16"]) != (*scale, bool(mode)):
+                    raise SystemExit(f"block {tag}: the model applies {block_out['scale_x']:#x} "
+                                     f"{block_out['scale_y']:#x} mode {block_out['qam16']}, the rules "
+                                     f"{scale[0]:#x} {scale[1]:#x} mode {mode}")
             base = beat * sy
             sof = int(frame_lock and (tag - frame_ref) % 128 == 0
                       and base <= frame_sym < base + sy)
@@ -159,18 +187,22 @@ def main():
                             mlo[im_i], mhi[im_i], exact[cell, 3]]
             expect.append(row)
 
+        # The estimate is pending from the end of beat 0
+        if mon[0]:
+            est_pending = mon[1:]
+            model.estimate(*mon[1:])
+
         # Gap between blocks, none before the mid-traffic reset
         gap = 0 if tag + 1 == MID_RESET_BLOCK else int(rng.integers(0, 5))
         for _ in range(gap):
             junk = rng.integers(-2048, 2048, 4 * sy)
-            stim.append(idle_line(0, 0, 0, ns, frame_lock, frame_sym, frame_ref, junk,
-                                  done_next))
+            stim.append(idle_line(0, 0, 0, frame_lock, frame_sym, frame_ref, junk, done_next))
             done_next = 0
             cycle += 1
 
     # Drain
     for _ in range(12):
-        stim.append(idle_line(0, 0, 0, 256, 0, 0, 0, np.zeros(4 * sy, dtype=int), done_next))
+        stim.append(idle_line(0, 0, 0, 0, 0, 0, np.zeros(4 * sy, dtype=int), done_next))
         done_next = 0
 
     # Drop the beats whose pipeline saw the reset

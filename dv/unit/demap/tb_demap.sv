@@ -9,7 +9,7 @@ module tb_demap #(
 
   localparam SY = 120 / BLOCK_BEATS;
   localparam LATENCY = 5;
-  localparam STIM_HEAD = 12;
+  localparam STIM_HEAD = 17;
   localparam STIM_COLS = STIM_HEAD + 4 * SY;
   localparam EXP_COLS = 3 + 24 * SY;
   localparam MAX_CYCLES = 2000;
@@ -27,6 +27,14 @@ module tb_demap #(
   logic [SY*12-1:0] s_y_im = '0;
   logic [15:0] noise_scale = 16'h100;
   logic cfg_qam16 = 1'b0;
+  logic cfg_noise_ovr = 1'b1;
+  logic mon_scale_valid = 1'b0;
+  logic [7:0] mon_scale_tag = '0;
+  logic [15:0] mon_scale_x = '0;
+  logic [15:0] mon_scale_y = '0;
+  wire beat_qam16;
+  wire m_llr_block;
+  int blocks_out = 0;
   logic commit_pend = 1'b0;
   logic [7:0] commit_tag = '0;
   logic frame_lock = 1'b0;
@@ -44,29 +52,36 @@ module tb_demap #(
       .LANE_SAMPLES(LANE_SAMPLES),
       .BLOCK_BEATS (BLOCK_BEATS)
   ) dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_valid      (s_valid),
-      .s_beat       (s_beat),
-      .s_tag        (s_tag),
-      .s_x_re       (s_x_re),
-      .s_x_im       (s_x_im),
-      .s_y_re       (s_y_re),
-      .s_y_im       (s_y_im),
-      .noise_scale  (noise_scale),
-      .cfg_qam16    (cfg_qam16),
-      .commit_pend  (commit_pend),
-      .commit_tag   (commit_tag),
-      .commit_done  (commit_done),
-      .frame_lock   (frame_lock),
-      .frame_sym    (frame_sym),
-      .frame_ref_tag(frame_ref_tag),
-      .m_llr_valid  (m_llr_valid),
-      .m_llr_x      (m_llr_x),
-      .m_llr_y      (m_llr_y),
-      .m_llr_sof    (m_llr_sof),
-      .m_llr_sof_pos(m_llr_sof_pos),
-      .m_llr_qam16  (m_llr_qam16)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_valid        (s_valid),
+      .s_beat         (s_beat),
+      .s_tag          (s_tag),
+      .s_x_re         (s_x_re),
+      .s_x_im         (s_x_im),
+      .s_y_re         (s_y_re),
+      .s_y_im         (s_y_im),
+      .noise_scale    (noise_scale),
+      .cfg_noise_ovr  (cfg_noise_ovr),
+      .mon_scale_valid(mon_scale_valid),
+      .mon_scale_tag  (mon_scale_tag),
+      .mon_scale_x    (mon_scale_x),
+      .mon_scale_y    (mon_scale_y),
+      .cfg_qam16      (cfg_qam16),
+      .beat_qam16     (beat_qam16),
+      .commit_pend    (commit_pend),
+      .commit_tag     (commit_tag),
+      .commit_done    (commit_done),
+      .frame_lock     (frame_lock),
+      .frame_sym      (frame_sym),
+      .frame_ref_tag  (frame_ref_tag),
+      .m_llr_valid    (m_llr_valid),
+      .m_llr_x        (m_llr_x),
+      .m_llr_y        (m_llr_y),
+      .m_llr_sof      (m_llr_sof),
+      .m_llr_sof_pos  (m_llr_sof_pos),
+      .m_llr_qam16    (m_llr_qam16),
+      .m_llr_block    (m_llr_block)
   );
 
   always #1 clk = ~clk;
@@ -125,6 +140,11 @@ module tb_demap #(
     frame_lock = stim[row][7][0];
     frame_sym = stim[row][8][6:0];
     frame_ref_tag = stim[row][9][7:0];
+    cfg_noise_ovr = stim[row][12][0];
+    mon_scale_valid = stim[row][13][0];
+    mon_scale_tag = stim[row][14][7:0];
+    mon_scale_x = stim[row][15][15:0];
+    mon_scale_y = stim[row][16][15:0];
     for (int sym = 0; sym < SY; sym++) begin
       s_x_re[sym*12+:12] = stim[row][STIM_HEAD+0*SY+sym][11:0];
       s_x_im[sym*12+:12] = stim[row][STIM_HEAD+1*SY+sym][11:0];
@@ -172,6 +192,8 @@ module tb_demap #(
     if (commit_done !== stim[row][10][0])
       $fatal(1, "cycle %0d: commit_done %0b, expected %0d", row, commit_done, stim[row][10]);
     if (commit_done) done_pulses++;
+    if (m_llr_block) blocks_out++;
+    if (m_llr_block && !m_llr_valid) $fatal(1, "cycle %0d: block pulse without valid", row);
     if (!m_llr_valid) begin
       if (m_llr_sof !== 1'b0) $fatal(1, "cycle %0d: sof without valid", row);
       return;
@@ -217,7 +239,9 @@ module tb_demap #(
     end
     @(negedge clk);
     if (checked != beats) $fatal(1, "checked %0d beats of %0d", checked, beats);
-    if (done_pulses != 2) $fatal(1, "%0d commit_done pulses, expected 2", done_pulses);
+    if (done_pulses != 6) $fatal(1, "%0d commit_done pulses, expected 6", done_pulses);
+    if (blocks_out * BLOCK_BEATS != beats)
+      $fatal(1, "%0d block pulses for %0d beats", blocks_out, beats);
     $display("tb_demap: %0d beats, %0d in 16QAM, %0d with sof, %0d saturated LLRs", checked,
              qam16_beats, sof_beats, saturated);
     if (sof_beats == 0 || saturated == 0 || qam16_beats == 0)
