@@ -287,6 +287,176 @@ def compare_counters(lines, status):
     return same
 
 
+# Cases whose monitor registers and tap readout are compared with the model
+MONITOR_CASES = ("mon_snr9", "mon_snr12", "tap_read")
+SNR_TOLERANCE_DB = 1.5
+
+
+def model_monitor(path):
+    """Per model block: tag, pilot errors of X and Y, CPR lock and the MON_* registers after the block."""
+    rows = []
+    for line in path.read_text().split("\n"):
+        if not line.strip():
+            continue
+        fields = line.split()
+        tag, errors_x, errors_y, lock = (int(value) for value in fields[:4])
+        registers = {name: int(value) for name, value in (field.split("=") for field in fields[4:])}
+        rows.append(dict(tag=tag, errors=(errors_x, errors_y), lock=lock, registers=registers))
+    return rows
+
+
+def compare_monitor(lines, out, config, llr_blocks):
+    """MON_* registers against the model, pilot error counters over the blocks seen, SNR against the channel."""
+    seen = {name: int(value) for name, value in re.findall(r"monitor (\w+) (\d+)", "\n".join(lines))}
+    if "MON_WIN" not in seen or not (out / "model_mon.txt").exists():
+        print("monitor not compared: the register reads or model_mon.txt are missing")
+        return False
+    rows = model_monitor(out / "model_mon.txt")
+    ok = True
+    windows = seen["MON_WIN"]
+    print(f"monitor: {windows & 0xFFFF} noise windows and {windows >> 16} pilot windows", flush=True)
+    if windows & 0xFFFF == 0 or windows >> 16 == 0:
+        print("monitor: no complete window to compare")
+        ok = False
+    match = next((row for row in rows if row["registers"]["MON_WIN"] == windows), None)
+    if match is None:
+        print(f"monitor: the model never reaches MON_WIN {windows:#x}")
+        return False
+    for name, want in match["registers"].items():
+        same = seen.get(name) == want
+        ok &= same
+        print(f"monitor {name}: {seen.get(name)} (model {want})" + ("" if same else " DIFFER"))
+
+    # Pilot errors count per cycle, so blocks still inside rk_demap may already be counted
+    for pol, name in ((0, "CNT_PILOT_ERR_X"), (1, "CNT_PILOT_ERR_Y")):
+        sums = [sum(row["errors"][pol] for row in rows[:count]) for count in range(llr_blocks, llr_blocks + 3)]
+        same = seen.get(name) in sums
+        ok &= same
+        print(f"monitor {name}: {seen.get(name)} (model {sums[0]} to {sums[-1]})" + ("" if same else " DIFFER"))
+    same = abs(seen.get("CNT_LLR_BLOCK", -10) - llr_blocks) <= 1
+    ok &= same
+    print(f"monitor CNT_LLR_BLOCK: {seen.get('CNT_LLR_BLOCK')} ({llr_blocks} blocks seen)" +
+          ("" if same else " DIFFER"))
+    same = seen.get("CNT_SWAP_BLIND") == seen.get("CNT_MIMO_SWAP")
+    ok &= same
+    print(f"monitor CNT_SWAP_BLIND {seen.get('CNT_SWAP_BLIND')}, CNT_MIMO_SWAP {seen.get('CNT_MIMO_SWAP')}" +
+          ("" if same else " DIFFER"))
+    locked = [row["lock"] for row in rows[:llr_blocks + 2]]
+    sticky = (seen.get("STATUS", 0) >> 8) & 1
+    same = sticky == int(any(locked)) or (sticky and any(row["lock"] for row in rows[:llr_blocks + 3]))
+    ok &= bool(same)
+    print(f"monitor STATUS.CPR_LOCK {sticky} (model {int(any(locked))})" + ("" if same else " DIFFER"))
+
+    # The noise window measures the equalized stream, so the chain's own loss is part of the tolerance
+    for name in ("MON_SNR_X", "MON_SNR_Y"):
+        value = seen.get(name, 0)
+        estimate = 10 * np.log10(value / 256) if value else float("-inf")
+        error = estimate - config.esn0_db
+        same = abs(error) <= SNR_TOLERANCE_DB
+        ok &= same
+        print(f"monitor {name}: Es/N0 {estimate:.2f} dB against the channel's {config.esn0_db:.2f} dB, "
+              f"{error:+.2f} dB (bound {SNR_TOLERANCE_DB} dB)" + ("" if same else " OUTSIDE"), flush=True)
+    return ok
+
+
+def compare_taps(out, cd_re, cd_im, lines):
+    """Tap readout against the loaded CD banks and the model's weights and tracker matrices."""
+    path = out / "taps.txt"
+    if not path.exists() or not (out / "model_taps.npz").exists():
+        print("taps not compared: taps.txt or model_taps.npz is missing")
+        return False
+    model = np.load(out / "model_taps.npz")
+    weights, trk, trk_tags = model["weights"], model["trk"], model["trk_tags"]
+    banks = {0: gen.cd_words(*gen.rotate_j(cd_re, cd_im)), 1: gen.cd_words(cd_re, cd_im)}
+    ok = True
+    cd_bad = 0
+    trk_words = {}
+    entries = {}
+    batches = []
+    trk_read = None
+    for line in path.read_text().split("\n"):
+        fields = line.split()
+        if not fields:
+            continue
+        if fields[0] == "cd":
+            bank, index = int(fields[1]), int(fields[2])
+            cd_bad += int(fields[3]) != int(banks[bank][index], 16)
+        elif fields[0] == "trk":
+            trk_words[int(fields[1])] = int(fields[2], 16)
+        elif fields[0] == "trk_tag":
+            trk_read = (int(fields[1]), int(fields[2]))
+        elif fields[0] == "w":
+            entries[int(fields[1])] = int(fields[2], 16)
+        elif fields[0] == "gen":
+            batches.append(tuple(int(value) for value in fields[1:]))
+        else:
+            print(f"taps.txt: unparsed line {line[:60]}")
+            return False
+    print(f"taps: {cd_bad} of 512 CD coefficients differ from the loaded banks", flush=True)
+    ok &= cd_bad == 0
+
+    def word(re_value, im_value):
+        return (int(re_value) & 0x3FFF) | ((int(im_value) & 0x3FFF) << 16)
+
+    # The tracker matrix of the captured tag, at the model block nearest to the read
+    if trk_read is None or len(trk_words) != 4:
+        print("taps: tracker readout incomplete")
+        ok = False
+    else:
+        tag, near = trk_read
+        candidates = [index for index in range(len(trk)) if trk_tags[index] == tag]
+        index = min(candidates, key=lambda i: abs(i - near)) if candidates else None
+        if index is None:
+            print(f"taps: no model block has tag {tag}")
+            ok = False
+        else:
+            want = [word(trk[index][0][entry], trk[index][1][entry]) for entry in range(4)]
+            got = [trk_words[entry] for entry in range(4)]
+            same = want == got
+            ok &= same
+            print(f"taps: tracker of block {index} (tag {tag}) " + ("equal to the model" if same else
+                  f"DIFFERS: {[hex(v) for v in got]} against {[hex(v) for v in want]}"), flush=True)
+
+    # Every weight against the model's bank of a generation seen around its batch
+    if len(entries) != 1024 or len(batches) != 64:
+        print(f"taps: {len(entries)} weights in {len(batches)} batches, 1024 in 64 expected")
+        return False
+    offset = 0
+    previous = None
+    bad = 0
+    met_batches = 0
+    unwrapped = []
+    for batch, before, after, _ in batches:
+        low = before + offset
+        if previous is not None and low < previous:
+            offset += 256
+            low += 256
+        high = after + offset
+        if high < low:
+            offset += 256
+            high += 256
+        previous = high
+        unwrapped.append((low, high))
+        met_batches += high != low
+        for entry_index in range(batch * 16, batch * 16 + 16):
+            entry, bin_index = entry_index >> 8, entry_index & 0xFF
+            options = [word(weights[g][0][entry][bin_index], weights[g][1][entry][bin_index])
+                       for g in range(low, high + 1) if g < len(weights)]
+            bad += entries[entry_index] not in options
+    met = batches[-1][3]
+    spanned = unwrapped[-1][1] > unwrapped[0][0] + 1
+    print(f"taps: {bad} of 1024 weights match no model bank of their generations {unwrapped[0][0]} to "
+          f"{unwrapped[-1][1]}, {met_batches} batches met a swap, TAP_STAT.MET {met}", flush=True)
+    ok &= bad == 0
+    if spanned and not met:
+        print("taps: the readout spanned several swaps but TAP_STAT.MET is clear")
+        ok = False
+    if met_batches == 0:
+        print("taps: no weight swap met the readout, so that case was not driven")
+        ok = False
+    return ok
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -344,6 +514,13 @@ def main():
 
     # Counters run from the last reset or CNT_CLEAR, which starts the last segment
     ok &= compare_counters(lines, status)
+
+    # Monitor and tap readout
+    if args.case in MONITOR_CASES:
+        llr_blocks = len(beats.get(count - 1, [])) // args.block_beats
+        ok &= compare_monitor(lines, out, config, llr_blocks)
+    if plan["tap_read"]:
+        ok &= compare_taps(out, cd_re, cd_im, lines)
 
     # Bit-identical builds
     if args.case == "full_width":

@@ -39,13 +39,17 @@ CASES = {
     "commit": dict(channel={}, blocks=6 * FRAME, event_block=5 * FRAME, fft_scale_new=0x5455),
     "mode_change": dict(channel=dict(modulation="qpsk", switch_symbol=5 * FRAME * 120), blocks=6 * FRAME,
                         event_block=5 * FRAME, qam16=0),
+    "mon_snr9": dict(channel=dict(modulation="qpsk", esn0_db=9.0), blocks=6 * FRAME, qam16=0, noise_ovr=0),
+    "mon_snr12": dict(channel=dict(modulation="qpsk", esn0_db=12.0), blocks=6 * FRAME, qam16=0, noise_ovr=0),
+    "tap_read": dict(channel=dict(modulation="qpsk", esn0_db=9.0), blocks=11 * FRAME, event_block=3 * FRAME,
+                     qam16=0, tap_read=1),
     "stuff_train": dict(channel=dict(modulation="qpsk", esn0_db=9.0, frame_offset=FRAME_OFFSET_STUFF),
                         blocks=6 * FRAME, qam16=0, stuff_on_training=1),
 }
 
 # Plan entries that the testbench reads
 PLAN_KEYS = ("blocks", "qam16", "noise_scale", "lock", "freeze", "event_block", "fft_scale", "fft_scale_new",
-             "reset_cycles", "max_cycles", "progress")
+             "reset_cycles", "max_cycles", "progress", "noise_ovr", "tap_read")
 
 # Weight (re, im) loaded on xx and yy for the weight swap cases
 SWAP_WEIGHT = (0, 4096)
@@ -65,7 +69,8 @@ def case_plan(name):
     plan = dict(blocks=entry["blocks"], qam16=entry.get("qam16", 1), noise_scale=noise_scale(name),
                 lock=entry.get("lock", 1), freeze=entry.get("freeze", 0), event_block=entry.get("event_block", 0),
                 fft_scale=FFT_SCALE, fft_scale_new=entry.get("fft_scale_new", FFT_SCALE), reset_cycles=8,
-                stuff_on_training=entry.get("stuff_on_training", 0))
+                stuff_on_training=entry.get("stuff_on_training", 0), noise_ovr=entry.get("noise_ovr", 1),
+                tap_read=entry.get("tap_read", 0))
     return plan
 
 
@@ -79,7 +84,7 @@ def case_channel(name):
 def max_cycles(plan, lane_samples):
     cycles_per_block = 160 // lane_samples
     blocks = plan["blocks"] + plan["event_block"] + 512
-    setup = 20000 + (12000 if plan["freeze"] else 0)
+    setup = 20000 + (12000 if plan["freeze"] else 0) + (12000 if plan["tap_read"] else 0)
     return int(setup + 1.2 * blocks * cycles_per_block)
 
 
@@ -104,10 +109,10 @@ def rotate_j(re, im):
 def bring_up_controls(plan, cd_re, cd_im):
     """Control state at the start of a segment, as the testbench sets it during the datapath reset."""
     return dict(qam16=plan["qam16"], noise_scale=plan["noise_scale"], fft_scale=plan["fft_scale"],
-                freeze=plan["freeze"], cd_bank=(cd_re, cd_im))
+                freeze=plan["freeze"], cd_bank=(cd_re, cd_im), noise_ovr=plan["noise_ovr"])
 
 
-def model_blocks(adc, controls, commands):
+def model_blocks(adc, controls, commands, record=("llr",)):
     """Expected LLR blocks from the bit-exact model.
 
     controls is the bring-up state of the segment. commands holds chain
@@ -116,16 +121,18 @@ def model_blocks(adc, controls, commands):
     from rk_model import chain
 
     cfg = {"mode_qam16": controls["qam16"], "noise_scale_value": controls["noise_scale"],
+           "mode_noise_ovr": controls["noise_ovr"],
            "fft_scale_cd_fwd": controls["fft_scale"] & 0xFF, "fft_scale_mimo_inv": controls["fft_scale"] >> 8,
            "ctrl_upd_freeze": controls["freeze"]}
     zeros = np.zeros(256, dtype=np.int64)
 
     # Bank 1 is loaded and swapped in with the commit at tag 0, during the datapath reset
     model = chain.Chain(cfg=cfg, cd_bank0=(zeros, zeros), cd_bank1=controls["cd_bank"], cd_bank_sel=0,
-                        record=("llr",))
+                        record=record)
     events = [dict(at=0, kind="commit", tag=0, values={}), dict(at=0, kind="cd_swap", tag=0)]
     records = model.run(*adc, events=events + list(commands))
     model_blocks.status = records["status"]
+    model_blocks.records = records
     return records["llr"]
 
 
@@ -239,7 +246,8 @@ def main():
         config, tx, blocks, status = steer_stuff(config, plan, controls)
     else:
         tx = channel.generate(config)
-        blocks = model_blocks(tx.adc, controls, [])
+        record = ("llr", "weights", "trk") if plan["tap_read"] else ("llr",)
+        blocks = model_blocks(tx.adc, controls, [], record=record)
         status = model_blocks.status
     print(f"channel: {tx.adc.shape[1]} samples per lane, {tx.clipped} clipped, frame offset "
           f"{config.frame_offset}", flush=True)
@@ -257,6 +265,18 @@ def main():
     # Expected LLRs without run-time commands, and the timing-recovery events per block for the counters
     write_lines(out / "expect.hex", expect_lines(blocks, args.block_beats))
     write_lines(out / "model_tr.txt", [f"{int(s['stuff_event'])} {int(s['tr_slip_event'])}" for s in status])
+
+    # Monitor registers after every block, and the weights and tracker matrices for the tap readout
+    records = model_blocks.records
+    write_lines(out / "model_mon.txt", [
+        f"{entry['tag']} {entry['pilot_errors'][0]} {entry['pilot_errors'][1]} {int(entry['cpr_lock'])} " +
+        " ".join(f"{name}={value}" for name, value in entry["registers"].items()) for entry in records["mon"]])
+    if plan["tap_read"]:
+        weights = np.array([np.stack(bank) for bank in records["weights"]], dtype=np.int64)
+        trk = np.array([np.stack([re, im]) for _, re, im in records["trk"]], dtype=np.int64)
+        np.savez_compressed(out / "model_taps.npz", weights=weights, trk=trk,
+                            trk_tags=np.array([tag for tag, _, _ in records["trk"]]))
+        print(f"model: {len(weights) - 1} weight swaps, {len(trk)} tracker matrices", flush=True)
 
     print(f"gen done in {time.time() - started:.0f} s", flush=True)
     return 0

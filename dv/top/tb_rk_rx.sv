@@ -160,6 +160,8 @@ module tb_rk_rx #(
   int plan_fft_scale = 'h5555;
   int plan_fft_scale_new = 'h5555;
   int plan_reset_cycles = 8;
+  int plan_noise_ovr = 1;
+  int plan_tap_read = 0;
   int slips = 0;
   bit clip_seen = 1'b0;
   bit irq_seen = 1'b0;
@@ -247,6 +249,8 @@ module tb_rk_rx #(
         "fft_scale": plan_fft_scale = int'(value);
         "fft_scale_new": plan_fft_scale_new = int'(value);
         "reset_cycles": plan_reset_cycles = int'(value);
+        "noise_ovr": plan_noise_ovr = int'(value);
+        "tap_read": plan_tap_read = int'(value);
         default: $fatal(1, "plan.txt: unknown key %s", key);
       endcase
     end
@@ -328,12 +332,13 @@ module tb_rk_rx #(
     axi.check(`RK_REG_BUILD, (32'(BLOCK_BEATS) << `RK_BUILD_BLOCK_BEATS_LSB) | 32'(LANE_SAMPLES),
               32'hFFF);
     axi.write(`RK_REG_CTRL, ctrl_word(0, 0));
-    axi.write(`RK_REG_MODE, (32'(qam16) << `RK_MODE_QAM16_LSB) | (32'h1 << `RK_MODE_NOISE_OVR_LSB));
+    axi.write(`RK_REG_MODE, (32'(qam16) << `RK_MODE_QAM16_LSB) |
+              (32'(plan_noise_ovr) << `RK_MODE_NOISE_OVR_LSB));
     axi.write(`RK_REG_NOISE_SCALE, 32'(plan_noise_scale));
     axi.write(`RK_REG_FFT_SCALE, 32'(plan_fft_scale));
     axi.write(`RK_REG_IRQ_EN, 32'h1 << `RK_STATUS_FRAME_LOCK_LSB);
-    axi.check(`RK_REG_MODE, (32'(qam16) << `RK_MODE_QAM16_LSB) | (32'h1 << `RK_MODE_NOISE_OVR_LSB),
-              32'h3);
+    axi.check(`RK_REG_MODE, (32'(qam16) << `RK_MODE_QAM16_LSB) |
+              (32'(plan_noise_ovr) << `RK_MODE_NOISE_OVR_LSB), 32'h3);
   endtask
 
   // Commands written while the datapath is in reset apply to block 0
@@ -474,6 +479,91 @@ module tb_rk_rx #(
     note($sformatf("frame_pos symbol %0d block %0d", value[6:0], value[14:8]));
   endtask
 
+  // Read the monitor registers, which keep their values through the datapath reset
+  task automatic read_monitor();
+    logic [31:0] value;
+    string names[$] = '{
+        "MON_SNR_X",
+        "MON_SNR_Y",
+        "MON_NOISE_X",
+        "MON_NOISE_Y",
+        "MON_SCALE",
+        "MON_PILOT_X",
+        "MON_PILOT_Y",
+        "MON_WIN",
+        "CNT_PILOT_ERR_X",
+        "CNT_PILOT_ERR_Y",
+        "CNT_LLR_BLOCK",
+        "CNT_SWAP_BLIND",
+        "CNT_MIMO_SWAP",
+        "LIVE"
+    };
+    logic [11:0] addrs[$] = '{
+        `RK_REG_MON_SNR_X,
+        `RK_REG_MON_SNR_Y,
+        `RK_REG_MON_NOISE_X,
+        `RK_REG_MON_NOISE_Y,
+        `RK_REG_MON_SCALE,
+        `RK_REG_MON_PILOT_X,
+        `RK_REG_MON_PILOT_Y,
+        `RK_REG_MON_WIN,
+        `RK_REG_CNT_PILOT_ERR_X,
+        `RK_REG_CNT_PILOT_ERR_Y,
+        `RK_REG_CNT_LLR_BLOCK,
+        `RK_REG_CNT_SWAP_BLIND,
+        `RK_REG_CNT_MIMO_SWAP,
+        `RK_REG_LIVE
+    };
+    for (int index = 0; index < names.size(); index++) begin
+      axi.read(addrs[index], value);
+      note($sformatf("monitor %s %0d", names[index], value));
+    end
+    axi.read(`RK_REG_STATUS, value);
+    note($sformatf("monitor STATUS %0d", value));
+  endtask
+
+  // Read every tap under traffic, the weights in batches of 16 with the swap generation around each
+  task automatic tap_readout();
+    int file;
+    logic [31:0] value;
+    logic [31:0] stat;
+    logic [31:0] stat_before;
+
+    file = $fopen(path("taps.txt"), "w");
+    axi.max_delay = 0;
+    note($sformatf("tap readout starts cycle %0d block %0d", cycle, sink.blocks));
+    for (int bank = 0; bank < 2; bank++) begin
+      axi.write(`RK_REG_TAP_ADDR, 32'(bank + 1) << `RK_TAP_ADDR_SPACE_LSB);
+      for (int bin = 0; bin < 256; bin++) begin
+        axi.read(`RK_REG_TAP_DATA, value);
+        $fdisplay(file, "cd %0d %0d %08h", bank, bin, value);
+      end
+    end
+    axi.write(`RK_REG_TAP_ADDR, 32'h3 << `RK_TAP_ADDR_SPACE_LSB);
+    for (int entry = 0; entry < 4; entry++) begin
+      axi.read(`RK_REG_TAP_DATA, value);
+      $fdisplay(file, "trk %0d %08h", entry, value);
+    end
+    axi.read(`RK_REG_TAP_STAT, stat);
+    $fdisplay(file, "trk_tag %0d %0d", stat[15:8], sink.blocks);
+    axi.write(`RK_REG_TAP_ADDR, 32'h0);
+    axi.read(`RK_REG_TAP_STAT, stat_before);
+    for (int batch = 0; batch < 64; batch++) begin
+      for (int entry = 0; entry < 16; entry++) begin
+        axi.read(`RK_REG_TAP_DATA, value);
+        $fdisplay(file, "w %0d %08h", batch * 16 + entry, value);
+      end
+      axi.read(`RK_REG_TAP_STAT, stat);
+      $fdisplay(file, "gen %0d %0d %0d %0d", batch, stat_before[7:0], stat[7:0], stat[16]);
+      stat_before = stat;
+    end
+    axi.read(`RK_REG_TAP_ADDR, value);
+    if (value != 0) $fatal(1, "TAP_ADDR reads %08h after 1024 weights, 0 expected", value);
+    $fclose(file);
+    axi.max_delay = 3;
+    note($sformatf("tap readout ends cycle %0d block %0d", cycle, sink.blocks));
+  endtask
+
   // Run at least two frames past the last tagged block as well
   task automatic run_segment(longint unsigned count);
     wait_blocks(count > blocks_after_command ? count : blocks_after_command);
@@ -496,6 +586,7 @@ module tb_rk_rx #(
   task automatic finish();
     stop_datapath();
     read_counters();
+    read_monitor();
     check_irq();
     sink.close();
     note($sformatf("status port: %0d slips, clip %0d, los %0d", slips, clip_seen, los_seen));
@@ -541,7 +632,15 @@ module tb_rk_rx #(
     bring_up(plan_qam16);
 
     case (case_name)
-      "awgn_16qam", "awgn_qpsk", "full_width", "stuff_train": begin
+      "awgn_16qam", "awgn_qpsk", "full_width", "stuff_train", "mon_snr9", "mon_snr12": begin
+        run_segment(plan_blocks);
+      end
+
+      "tap_read": begin
+        wait_live_clear(32'h1 << `RK_LIVE_CD_SWAP_PEND_LSB, "bring-up cd swap");
+        load_cd_bank("cd_table_alt.hex");
+        run_segment(plan_event_block);
+        tap_readout();
         run_segment(plan_blocks);
       end
 
@@ -592,7 +691,8 @@ module tb_rk_rx #(
 
       "mode_change": begin
         run_segment(plan_event_block);
-        axi.write(`RK_REG_MODE, (32'h1 << `RK_MODE_QAM16_LSB) | (32'h1 << `RK_MODE_NOISE_OVR_LSB));
+        axi.write(`RK_REG_MODE, (32'h1 << `RK_MODE_QAM16_LSB) |
+                  (32'(plan_noise_ovr) << `RK_MODE_NOISE_OVR_LSB));
         tagged_command("commit", 32'h1 << `RK_CMD_COMMIT_LSB, 16);
         run_segment(plan_blocks);
       end
