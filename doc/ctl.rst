@@ -1,7 +1,7 @@
 Control unit (rk_ctl)
 =====================
 
-rk_ctl is the AXI4-Lite slave of ``rk_rx``. It holds the register file of ``doc/registers.inc``, the shadow and active copies of the configuration, the CD coefficient store, the tag allocator for commits and swaps, the single-weight access path to rk_mimo, the sticky status with its interrupt, and the event counters. It drives the datapath reset ``dp_rst_n``. rk_ctl is the only unit on the hardware reset ``rst_n``. This page describes the behaviour that a model of rk_ctl needs. What software sees is summarized in ``doc/interface.rst``.
+rk_ctl is the AXI4-Lite slave of ``rk_rx``. It holds the register file of ``doc/registers.inc``, the shadow and active copies of the configuration, the CD coefficient store, the tag allocator for commits and swaps, the single-weight access path to rk_mimo, the sticky status with its interrupt, the event counters, the performance monitor and the tap readout. It drives the datapath reset ``dp_rst_n``. rk_ctl is the only unit on the hardware reset ``rst_n``. This page describes the behaviour that a model of rk_ctl needs. What software sees is summarized in ``doc/interface.rst``.
 
 Ports
 -----
@@ -83,8 +83,24 @@ The ports shared with other units are listed in ``doc/units.rst``. Every field o
      - 1
      - rk_upd
      - ``CNT_UPDATE``
+   * - ``mon_*``
+     - stream
+     - rk_cpr, rk_demap
+     - Corrected symbols, decisions and frame position of rk_cpr's output, with ``beat_qam16`` of rk_demap as ``mon_qam16``
+   * - ``llr_block``
+     - 1
+     - rk_demap
+     - ``CNT_LLR_BLOCK``
+   * - ``eq_valid`` ``eq_beat`` ``eq_tag`` ``eq_trk_re`` ``eq_trk_im``
+     - stream
+     - rk_mimo
+     - Tracker matrix for the tap readout
+   * - ``upd_swap_train``
+     - 1
+     - rk_upd
+     - Marks ``upd_swap_req`` as training-derived (tied to 0 in ``rk_rx``, because rk_upd does not drive it yet)
 
-``cd_swap_done`` and ``mimo_swap_done`` also count in ``CNT_CD_SWAP`` and ``CNT_MIMO_SWAP``. ``FRAME_POS.BLOCK`` is ``(t - ev_frame_ref_tag) mod 128`` for the tag ``t`` of the last block seen on the ``cdc_*`` stream.
+``cd_swap_done`` and ``mimo_swap_done`` also count in ``CNT_CD_SWAP`` and ``CNT_MIMO_SWAP``. ``CNT_FRAME_LOSS`` counts ``ev_frame_loss`` and ``CNT_EQ_LOSS`` the falling edges of ``ev_eq_lock``. ``CNT_SINGULAR`` counts the flagged bins of rk_cdiv (``m_singular`` with ``m_valid``), which is routed in ``rk_rx``. A weight swap whose request included ``upd_swap_req`` counts in ``CNT_SWAP_TRAIN`` when ``upd_swap_train`` was high with it and in ``CNT_SWAP_BLIND`` otherwise, in the cycle of its ``mimo_swap_done``. A firmware swap alone counts in neither. ``FRAME_POS.BLOCK`` is ``(t - ev_frame_ref_tag) mod 128`` for the tag ``t`` of the last block seen on the ``cdc_*`` stream.
 
 AXI4-Lite timing
 ----------------
@@ -123,7 +139,7 @@ Register access
 Shadow copies and commit
 ------------------------
 
-A write to a register with access RWS changes only its shadow copy. When a ``CMD`` write with ``COMMIT`` is performed, every shadow copy is copied to the active copy (the ``cfg_*`` outputs) at the end of that cycle, and ``commit_pend`` is set with ``commit_tag`` from the tag allocator. ``commit_pend`` is cleared by ``commit_done``. ``noise_scale`` is the active ``NOISE_SCALE.VALUE`` for either value of ``MODE.NOISE_OVR``, because the monitor estimate does not exist yet.
+A write to a register with access RWS changes only its shadow copy. When a ``CMD`` write with ``COMMIT`` is performed, every shadow copy is copied to the active copy (the ``cfg_*`` outputs) at the end of that cycle, and ``commit_pend`` is set with ``commit_tag`` from the tag allocator. ``commit_pend`` is cleared by ``commit_done``. ``noise_scale`` is the active ``NOISE_SCALE.VALUE`` and ``cfg_mode_noise_ovr`` the active ``MODE.NOISE_OVR``, and rk_demap applies both at the commit tag.
 
 Tag allocation
 --------------
@@ -183,6 +199,35 @@ A ``W_DATA`` write drives ``w_one_valid`` for one cycle, in the cycle after the 
 
 A ``W_DATA`` read presents ``W_ADDR`` on ``tap_rd_bin`` and ``tap_rd_entry`` and returns the active weight that rk_mimo returns two cycles later. Every ``W_DATA`` read and every ``W_DATA`` write that returns OKAY increments ``W_ADDR.BIN`` by one, wrapping from 255 to 0, and leaves ``W_ADDR.ENTRY`` unchanged.
 
+Performance monitor
+-------------------
+
+The monitor watches every beat that leaves rk_cpr. For each dimension of each symbol it takes the decision level of the code in ``mon_dec_*``: ±256 or ±768 in 16QAM, and ±572 in QPSK and for training and pilot symbols in both modes (marked from the frame position as rk_cpr marks them). The error ``e = sat12(y - level)`` is squared, and the squares of both dimensions of the 120 symbols of a block are summed per polarization.
+
+A noise window holds the 64 blocks with tags ``64k`` to ``64k + 63``. Its sum ``S`` (36 bits) closes with the last beat of the block whose tag is ``64k + 63``. From ``S`` the monitor forms, per polarization:
+
+#. ``Sc = max(S, 2^13)``, ``x = floor(Sc / 2^e)`` with ``e`` chosen so that ``x`` has 14 bits (8192 to 16383)
+#. ``y = recip(x)``, the Newton-Raphson reciprocal of rk_recip (``y`` close to ``2^27 / x``)
+#. ``P = 15 y``, because the window holds ``15 * 2^10`` dimensions
+#. the estimate ``min(0xFFFF, R(P))`` and the SNR ``R(5 P)``, where ``R(v) = v * 2^(7-e)`` for ``e <= 7`` and ``floor((floor(v / 2^(e-8)) + 1) / 2)`` otherwise
+
+The estimate is ``2^24 / sigma^2`` with 8 fraction bits, the noise scale of rk_demap. The SNR is Es/N0 with 8 fraction bits, taken at the nominal symbol energy of 655,360 squared LSBs. The estimate leaves on ``mon_scale_*`` with the tag of the window's last block plus ``RK_EP_NOISE`` (48). ``MON_NOISE_*`` hold ``floor(S / 16)``, and ``MON_SNR_*``, ``MON_SCALE`` and ``MON_WIN.SNR`` are updated when the estimate leaves.
+
+A pilot window holds the blocks with tags 0 to 255. A locked block whose frame block ``j`` is 2 to 127 and whose ``frame_sym`` is below 120 carries a pilot at symbol ``frame_sym``. Its two sign bits per polarization (bits 1 and 3 of the decision code, where 1 means a positive level and so bit 0) are compared with the pilot bits of ``rtl/rk_frame_tab.vh``. The errors count in ``CNT_PILOT_ERR_X`` and ``CNT_PILOT_ERR_Y`` in the cycle after the beat is decided, and the sums of the window go to ``MON_PILOT_*`` with the last beat of tag 255.
+
+CPR lock is decided for each noise window. It is 1 when every block of the window was frame-locked at rk_cpr's output and each polarization had at most 8 pilot bit errors in the window. It shows in ``LIVE.CPR_LOCK``, and its rising edge sets ``STATUS.CPR_LOCK``.
+
+The windows, the CPR lock and the estimate in flight are reset by either reset. The ``MON_*`` registers are reset only by ``rst_n``, so they keep the last windows through a datapath reset. ``MON_WIN`` counts windows since ``rst_n`` and wraps.
+
+Tap readout
+-----------
+
+``TAP_ADDR.SPACE`` selects what ``TAP_DATA`` reads: 0 the active equalizer weights (bin in ``INDEX[7:0]``, entry in ``INDEX[9:8]``), 1 and 2 the CD coefficient banks 0 and 1, and 3 the tracker matrix (entry in ``INDEX[1:0]``, ``xx`` ``xy`` ``yx`` ``yy``). After each ``TAP_DATA`` read that returns OKAY, ``INDEX`` increments and wraps within its space (1024, 256 or 4 entries). A write of ``TAP_ADDR`` with ``wstrb[0]`` sets ``INDEX[7:0]``, and with ``wstrb[1]`` sets ``INDEX[9:8]`` and ``SPACE``.
+
+A weight read presents the bin and entry on ``tap_rd_*`` in the cycle the read is performed and returns the active weight that rk_mimo returns two cycles later. A CD read returns the bank entry as it was in that cycle. A read of tracker entry 0 captures the matrix of the last block seen with beat 0 on ``eq_*`` and its tag (``TAP_STAT.TRK_TAG``), and reads of entries 0 to 3 return the captured matrix.
+
+``TAP_STAT.GEN`` is the number of ``mimo_swap_done`` pulses since the datapath reset (modulo 256), counted up to and including the cycle in which the last weight read was performed. It names the bank that read saw, because rk_mimo switches banks at the end of the cycle before ``mimo_swap_done``. ``TAP_STAT.MET`` is set when a weight read sees a different ``GEN`` from the first weight read after the last ``TAP_ADDR`` write, and it is cleared by a ``TAP_ADDR`` write.
+
 Status, interrupt and counters
 ------------------------------
 
@@ -199,7 +244,7 @@ Collisions
    * - ``STATUS`` write of 1 and a hardware set of the same bit in one cycle
      - The bit stays set
    * - ``CMD.CNT_CLEAR`` and an event in one cycle
-     - The counter is cleared and the event is counted, so it reads the event's increment
+     - The counter is cleared and the event is counted, so it reads the event's increment (every ``CNT_*`` register)
    * - A write and a read due in the same cycle
      - The write is performed first and the read returns the written value
    * - ``CD_DATA`` write while a CD swap is pending
@@ -210,6 +255,14 @@ Collisions
      - SLVERR, dropped
    * - ``W_DATA`` read and a weight swap
      - Returns the entry from whichever bank rk_mimo holds active when it serves the read, the order is free
+   * - ``TAP_DATA`` weight read and a weight swap
+     - Returns the bank active in the cycle the read is performed, ``TAP_STAT.GEN`` names it, and ``TAP_STAT.MET`` is set if the readout now spans two banks
+   * - ``TAP_DATA`` weight or tracker read during the datapath reset
+     - SLVERR with data 0, ``INDEX`` unchanged. CD reads are performed
+   * - Monitor estimate and a commit of ``MODE.NOISE_OVR`` for the same block
+     - Both apply to that block in rk_demap
+   * - A second estimate while one is pending in rk_demap
+     - The second replaces the first
    * - ``upd_swap_req`` and a ``CMD`` write in one cycle
      - One tag for all requests, ``MIMO_SWAP`` and ``upd_swap_req`` are one swap
    * - ``CTRL.SOFT_RST`` written as 1 while a soft reset runs
@@ -219,3 +272,31 @@ Resets
 ------
 
 ``dp_rst_n`` is registered. It is low while ``rst_n`` is low, while ``CTRL.DP_EN`` is 0 and while a soft reset runs. It is computed from the values these conditions take at the end of the cycle, so it changes in the cycle in which ``bvalid`` is first asserted for the ``CTRL`` write that changes it. A write of 1 to ``CTRL.SOFT_RST`` loads a counter with 64 at the end of the cycle in which the write is performed. The counter counts down once per cycle, and ``CTRL.SOFT_RST`` and ``LIVE.SOFT_RST`` read 1 while it is not zero. ``dp_rst_n`` is therefore low for exactly 64 cycles, starting in the cycle in which ``bvalid`` is first asserted for the write.
+
+Verification
+------------
+
+The unit test in ``dv/unit/ctl`` drives the AXI port with random delays and a model of the tagged streams and the swap units. Besides the register file, commands, tags, the CD store, weight access, status and resets, it covers:
+
+* every counter with its events, a clear in the same cycle as events of ``CNT_FRAME_LOSS`` and ``CNT_LLR_BLOCK``, and saturation of ``CNT_PILOT_ERR_X``
+* 260 blocks on ``mon_*`` from ``gen.py``, with 16QAM from block 128, unlocked blocks and noisy pilots, against ``rk_model.ctl.Monitor``: every estimate on ``mon_scale_*`` with its tag, every ``MON_*`` register, the pilot error counters and the CPR lock, live and sticky, then a datapath reset that keeps the registers and clears the lock
+* ``TAP_DATA`` reads of both CD banks, of the weights from one bank and across a swap (``GEN`` and ``MET``), of the captured tracker matrix while the next block arrives, and of each space during the datapath reset
+* the swap counters for a firmware swap, a blind swap and a training-derived swap
+
+The bound checker ``rk_ctl_chk`` also asserts that no weight or tracker tap read is performed during the datapath reset and that an estimate is a single pulse outside it.
+
+.. csv-table::
+   :header: Build, Command, Result
+
+   Reduced width, ``scripts/run_test.sh dv/unit/ctl 16 4``, "Pass (5,104 checks)"
+
+The top-level cases ``mon_snr9`` and ``mon_snr12`` run DP-QPSK at Es/N0 9 dB and 12 dB with ``MODE.NOISE_OVR`` at 0, so every LLR also checks the estimate path into rk_demap against the model. ``check.py`` compares every ``MON_*`` register read after the run with the model, the pilot error counters with the model over the blocks seen, and ``MON_SNR_X`` and ``MON_SNR_Y`` with the channel's Es/N0, which they must match within 1.5 dB. The case ``tap_read`` reads every tap under traffic from block 384 and compares the CD banks with the loaded tables, the tracker matrix with the model's matrix of the captured tag, and each weight with the model's bank of a generation seen around its batch of 16 reads, and it requires that the readout meets a swap with ``TAP_STAT.MET`` set.
+
+The RTL has not run these cases yet. The model alone (``python3 dv/top/gen.py --case mon_snr9`` and ``--case mon_snr12``, reduced build) gives the following estimates after frame lock.
+
+.. csv-table::
+   :header: Case, Channel Es/N0, Model ``MON_SNR`` X and Y, Pilot errors of the last window
+   :widths: 20, 20, 35, 25
+
+   ``mon_snr9``, 9 dB, "9.04 to 9.22 dB", "2 of 504 bits"
+   ``mon_snr12``, 12 dB, "11.27 to 11.59 dB", "0 of 504 bits"

@@ -25,10 +25,10 @@ LLR ``j`` of symbol ``i`` of a beat is placed in bits ``[20*i + 5*j +: 5]`` of `
 LLR arithmetic
 --------------
 
-``noise_scale`` is the inverse of the noise variance per real dimension, unsigned with 8 fraction bits, with the variance counted in units of ``A^2`` (``A`` = 256 symbol LSBs). It equals ``2^24 / sigma^2`` when ``sigma^2`` is in squared symbol LSBs. Each beat uses one scale ``S``:
+A noise scale ``N`` is the inverse of the noise variance per real dimension, unsigned with 8 fraction bits, with the variance counted in units of ``A^2`` (``A`` = 256 symbol LSBs). It equals ``2^24 / sigma^2`` when ``sigma^2`` is in squared symbol LSBs. Each polarization of a block uses its own ``N`` (see Noise scale below), from which its scale ``S`` is formed:
 
-* 16QAM: ``S = noise_scale``
-* QPSK: ``S = floor((572*noise_scale + 128) / 256)``
+* 16QAM: ``S = N``
+* QPSK: ``S = floor((572*N + 128) / 256)``
 
 Each dimension value ``y`` (12-bit signed, ``x_re`` ``x_im`` ``y_re`` ``y_im`` alike) gives one or two metrics.
 
@@ -47,12 +47,29 @@ which is the max-log LLR ``(min over bit 1 of |y - s|^2 - min over bit 0 of |y -
 
 As an example, with ``noise_scale`` 0x100 a 16QAM dimension at ``y = 300`` gives a sign LLR of ``floor((300*256 + 16384) / 32768) = 2`` and a magnitude LLR of ``floor((212*256 + 16384) / 32768) = 2``.
 
-Mode and commit
----------------
+Mode, scale select and commit
+-----------------------------
 
-``cfg_qam16`` is tagged. The unit keeps an applied copy, which follows the input while ``rst_n`` is low. After reset it loads ``cfg_qam16`` when beat 0 of the block whose tag equals ``commit_tag`` is presented while ``commit_pend`` is high. That block and the blocks after it use the new mode. ``commit_done`` is asserted for one cycle, in the cycle after that beat 0, and ends the commit. ``m_llr_qam16`` shows the mode used for each output beat.
+``cfg_qam16``, ``cfg_noise_ovr`` and ``noise_scale`` are tagged. The unit keeps an applied copy of each, which follows the input while ``rst_n`` is low. After reset it loads all three when beat 0 of the block whose tag equals ``commit_tag`` is presented while ``commit_pend`` is high. That block and the blocks after it use the new values. ``commit_done`` is asserted for one cycle, in the cycle after that beat 0, and ends the commit. ``m_llr_qam16`` shows the mode used for each output beat, and ``beat_qam16`` shows the mode applied to the beat at the input in the same cycle, for the monitor in rk_ctl.
 
-``noise_scale`` is not tagged. It is sampled with each input beat, so you should change it only between blocks if you need every beat of a block to use one scale.
+Noise scale
+-----------
+
+The applied ``cfg_noise_ovr`` selects the scale of both polarizations. When it is 1, ``N`` is the applied ``noise_scale`` (``MODE.NOISE_OVR``, reset value 1, so firmware owns the scale after reset). When it is 0, ``N`` is the estimate of each polarization.
+
+The estimates ``E_x`` and ``E_y`` come from the monitor in rk_ctl on ``mon_scale_x`` and ``mon_scale_y``. A cycle with ``mon_scale_valid`` makes the values and ``mon_scale_tag`` pending, and replaces any estimate still pending. The pending estimate becomes ``E_x`` and ``E_y`` when beat 0 of the block whose tag equals ``mon_scale_tag`` is presented, and that block is the first to use it. While ``rst_n`` is low the pending estimate is dropped and ``E_x`` and ``E_y`` follow ``noise_scale``, so the first blocks after a reset use the firmware value until the monitor delivers. The monitor gives each estimate the tag of the last block of its window plus ``RK_EP_NOISE`` (48), so a change of scale reaches the same block in both builds. A commit and an estimate that take effect on the same block are both applied to it.
+
+.. csv-table::
+   :header: Port, Dir, Width, Meaning
+
+   ``cfg_noise_ovr``, in, 1, "Scale select, tagged, 1 for ``noise_scale``"
+   ``mon_scale_valid``, in, 1, "An estimate is presented"
+   ``mon_scale_tag``, in, TAG, "Block that first uses the estimate"
+   ``mon_scale_x`` ``mon_scale_y``, in, 16, "Estimates ``E_x`` and ``E_y``"
+   ``beat_qam16``, out, 1, "Mode applied to the input beat of this cycle"
+   ``m_llr_block``, out, 1, "High with beat 0 of every output block"
+
+The scale registers of the multiplier stage are copied once per group of six symbols and per polarization. One register that drove every multiplier of the stage missed the clock by 84 ps before layout (``make synth``). The slack with the copies has not been measured yet.
 
 Frame sideband
 --------------
@@ -72,17 +89,19 @@ Every output appears 5 cycles after its input beat in both builds, together with
 Verification
 ------------
 
-The unit test in ``dv/unit/demap`` sends 48 blocks with noisy QPSK and 16QAM symbols, 15% of them drawn over the whole 12-bit range so that the LLRs saturate. Each block takes a noise scale from 0x10 to 0xFFFF. The mode moves to 16QAM at tag 10 and back to QPSK at tag 30 by tagged commits, with ``cfg_qam16`` changed two blocks before each commit tag. A reset of 3 cycles follows block 35 with no gap, while ``cfg_qam16`` is 1, so that the beats in flight are lost and the next blocks run in 16QAM without a commit. The frame reference is set so that several blocks are frame block 0, and ``frame_lock`` drops now and then.
+The unit test in ``dv/unit/demap`` sends 48 blocks with noisy QPSK and 16QAM symbols, 15% of them drawn over the whole 12-bit range so that the LLRs saturate. Six tagged commits change the mode, the scale select and the override scale (tags 6, 10, 20, 26, 30 and 40), with the inputs changed two blocks before each commit tag. Between commits ``noise_scale`` changes at random, and no block may use it. Estimates from 0x10 to 0xFFFF arrive on beat 0 of every third block for the block three tags later, and some are replaced by a later estimate before their tag. A reset of 3 cycles follows block 35 with no gap, while ``cfg_qam16`` is 1 and ``cfg_noise_ovr`` is 0, so that the beats in flight are lost and the next blocks run in 16QAM on the reset scale without a commit. The frame reference is set so that several blocks are frame block 0, and ``frame_lock`` drops now and then.
 
 .. csv-table::
    :header: Check, Reference, Bound
    :widths: 40, 40, 20
 
-   Every LLR, "closed-form max-log over the constellation with ``sigma^2 = 2^24 / noise_scale``", "exact in 16QAM, one step in QPSK where the rounded ``S`` can move the rounding"
+   Every LLR, "closed-form max-log over the constellation with ``sigma^2 = 2^24 / N`` per polarization", "exact in 16QAM, one step in QPSK where the rounded ``S`` can move the rounding"
+   Scale and mode of every block, rules of this page against ``rk_model.demap``, exact
    Every LLR, transaction-level model, exact
    ``m_llr_valid``, input valid five cycles earlier with no reset in between, exact
    ``m_llr_qam16`` ``m_llr_sof`` ``m_llr_sof_pos``, rules of this page, exact
-   ``commit_done``, cycle after each commit block (two pulses), exact
+   ``commit_done``, cycle after each commit block (six pulses), exact
+   ``m_llr_block``, one pulse with beat 0 of every output block, exact
 
 The bound checker ``rk_demap_chk`` asserts consecutive input beats, no valid during reset, no LLR of -16, the sideband only with valid and within the beat, and single ``commit_done`` pulses.
 

@@ -195,6 +195,22 @@ Weights
 
 ``W_DATA`` reads return the active equalizer weight at ``W_ADDR`` (bin and entry 0 xx, 1 xy, 2 yx, 3 yy). ``W_DATA`` writes go to the shadow weight bank, which becomes active on the next weight swap. A write is only performed while adaptation is frozen (``CTRL.UPD_FREEZE`` or loss of signal) and no weight update or weight swap is in progress. ``W_ADDR.BIN`` increments after every ``W_DATA`` read and every accepted ``W_DATA`` write. After either reset the equalizer uses the identity until the first weight swap.
 
+Performance monitor
+-------------------
+
+The receiver measures the decision error power of each polarization over windows of 64 blocks (tags ``64k`` to ``64k + 63``). At the end of each window it updates ``MON_NOISE_X`` and ``MON_NOISE_Y`` (the sum of squared errors over the window's 15,360 dimensions, divided by 16), ``MON_SNR_X`` and ``MON_SNR_Y`` (Es/N0 with 8 fraction bits, so ``10 log10(MON_SNR / 256)`` is the SNR in dB) and ``MON_SCALE`` (the demapper scale ``2^24 / sigma^2`` that the window gives). Training and pilot symbols are measured against their QPSK levels in both modes.
+
+When ``MODE.NOISE_OVR`` is 0 the demapper uses the estimate of each polarization, from the block 48 tags after the window's last block. When it is 1 (the reset value) the demapper uses ``NOISE_SCALE`` for both. A commit applies both fields at its tag, and after either reset the demapper uses ``NOISE_SCALE`` until the first estimate arrives.
+
+Pilot bit errors are counted in ``CNT_PILOT_ERR_X`` and ``CNT_PILOT_ERR_Y`` and summed over windows of 256 blocks (tags 0 to 255) in ``MON_PILOT_X`` and ``MON_PILOT_Y``, with the number of pilot bits compared. The pilot BER of the window is ``ERRORS / BITS``. ``LIVE.CPR_LOCK`` is 1 when every block of the last 64-block window was frame-locked and each polarization had at most 8 pilot bit errors, and ``STATUS.CPR_LOCK`` is set when it rises. ``MON_WIN`` counts the windows, so you can tell a new value from an old one. The monitor registers keep their values through a datapath reset.
+
+Tap readout
+-----------
+
+You read the taps through ``TAP_ADDR`` and ``TAP_DATA``. Write ``TAP_ADDR`` with the space and the first index, then read ``TAP_DATA`` once per entry, and the index steps by itself. Space 0 holds the 1,024 active equalizer weights (bin in bits 7:0 of the index, entry in bits 9:8), spaces 1 and 2 the 256 coefficients of CD banks 0 and 1, and space 3 the four entries of the polarization tracker matrix. A read of tracker entry 0 captures the whole matrix of the latest block, and ``TAP_STAT.TRK_TAG`` gives that block's tag.
+
+The weights change at every weight swap, so a readout under traffic can span several banks. ``TAP_STAT.GEN`` gives the number of weight swaps since the datapath reset (modulo 256) as seen by the last weight read, and ``TAP_STAT.MET`` is set when the weight reads since the last ``TAP_ADDR`` write saw more than one bank. If you need one bank, read ``TAP_STAT`` after the readout and repeat the readout while ``MET`` is 1, or freeze adaptation first.
+
 Resets
 ------
 
@@ -214,7 +230,7 @@ Resets
      - Every datapath unit and loop, pending commands, tags restart at 0, the equalizer weights are overridden by the identity
      - Registers, counters, ``STATUS``, the CD coefficients and ``LIVE.CD_BANK``
 
-After ``rst_n``, ``CTRL.DP_EN`` is 0, so the datapath stays in reset until you set it. ``CTRL.SOFT_RST`` and ``LIVE.SOFT_RST`` read 1 while the soft reset runs and clear by themselves. While the datapath is in reset, ``m_llr_valid`` is low, the ADC samples are discarded and every register except the weight port stays accessible.
+After ``rst_n``, ``CTRL.DP_EN`` is 0, so the datapath stays in reset until you set it. ``CTRL.SOFT_RST`` and ``LIVE.SOFT_RST`` read 1 while the soft reset runs and clear by themselves. While the datapath is in reset, ``m_llr_valid`` is low, the ADC samples are discarded and every register except the weight port and the weight and tracker spaces of ``TAP_DATA`` stays accessible.
 
 Errors
 ------
@@ -265,6 +281,8 @@ Errors
      - SLVERR
    * - ``W_DATA`` write during a soft reset
      - Waits, then is performed when the soft reset ends
+   * - ``TAP_DATA`` read of the weights or the tracker while the datapath is in reset
+     - SLVERR, reads 0, and ``TAP_ADDR`` does not step
 
 Simultaneous requests
 ---------------------
@@ -277,13 +295,17 @@ Simultaneous requests
    * - Write of 1 to a ``STATUS`` bit and the event that sets it, in one cycle
      - The bit stays set
    * - ``CMD.CNT_CLEAR`` and an event of a counter, in one cycle
-     - The counter reads the event's increment
+     - The counter reads the event's increment, for every ``CNT_*`` register
    * - Write and read in the same cycle
      - The write goes first, and the read returns the written value
    * - ``CD_DATA`` read while a CD swap is pending
      - Returns the inactive bank at the time of the read
    * - ``W_DATA`` read and a weight swap
      - Returns the weight of either bank, the order is free
+   * - ``TAP_DATA`` weight read and a weight swap
+     - Returns the bank active in the cycle the read is taken, ``TAP_STAT.GEN`` names it, and ``TAP_STAT.MET`` is set if the readout now spans two banks
+   * - A monitor estimate and a commit of ``MODE.NOISE_OVR`` that reach the same block
+     - Both apply to that block
    * - A command and a weight swap requested by the adaptation, in one cycle
      - Both get the command's tag, and two weight swaps are one swap
    * - ``CTRL.SOFT_RST`` written as 1 during a soft reset

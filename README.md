@@ -32,6 +32,8 @@ Rockford-DSP is the receive DSP of a pluggable coherent transceiver. The block `
 - Every feedback loop takes effect a fixed number of blocks after the block it measured (doc/specification.rst), the same in both builds.
 - Swaps of the CD coefficient bank and of the equalizer weights, register commits and mode changes are bound to block tags. Requests made in one cycle share one tag.
 - Identity override of the equalizer after either reset, a self-clearing datapath reset, and a CD store that only the hardware reset clears.
+- Performance monitor in rk_ctl: Es/N0 and decision error power per polarization over 64-block windows, pilot BER per polarization over 256-block windows, frame, equalizer and CPR lock live and sticky, and saturating counters of frame and equalizer lock losses, pilot bit errors, blind and training-derived weight swaps and LLR blocks. The window's noise estimate drives the demapper scale of each polarization through rk_recip, 48 blocks after the window, unless `MODE.NOISE_OVR` selects `NOISE_SCALE` (its reset value).
+- Tap readout through `TAP_ADDR` and `TAP_DATA` of every active equalizer weight, both CD coefficient banks and the tracker matrix, with the swap generation of each weight read and a flag when a readout meets a weight swap.
 - Hand-written Verilog-2005, about 17,100 lines in `rtl/`, every multiplier registered on both sides, all storage in flip-flops.
 
 ## Layout
@@ -110,8 +112,9 @@ Checks that were not run, and why:
 | DP-16QAM BER 0.31 | The same interpolator limits the equalizer output to 13 to 14 dB SNR, so the phase search slips and the pre-FEC BER stays far from theory. With the 6-tap interpolator the model reaches 4.9e-3 (1.1 dB). |
 | `cpr.step`, `cpr.noslip` fail | With the 33-symbol window of the requirements, the phase search slips a quadrant about once every three frames per polarization at the QPSK threshold SNR, also in floating point. Every slip is counted once and corrected by the pilots within 43 blocks, but the count is not zero. Deciding the coarse phase on two adjacent windows removes the slips in the model and in the RTL, but it widens the window beyond the requirement, so it was not adopted. |
 | H estimation not connected | rk_upd_hest (ring, correlation, transform, inversion through rk_cdiv and the fold-pair combination) is built and passes its unit test in the reduced build, but rk_upd does not instantiate it, so `UPD_CFG.HEST_EN` has no effect and the tracker reset of DR-12 is not built. Its swap lands 448 blocks after the first training block, which misses the four-frame acquisition budget. |
-| rk_demap misses timing by 84 ps | One noise-scale register drives all 240 multipliers of the stage (2,400 at full width). The fix is a copy of the register per symbol group. |
-| Not built yet | Decision-directed and pilot error, the performance monitor (SNR, pilot BER, noise estimate: `noise_scale` always takes `NOISE_SCALE`) and tap readout beyond single weights. |
+| rk_demap timing unmeasured after the fix | One noise-scale register drove all 240 multipliers of the stage (2,400 at full width) and missed by 84 ps. The scale register is now copied per polarization and group of six symbols, but `make synth` has not been rerun on rk_demap or on the new rk_ctl_mon. |
+| `top.mon_snr9`, `top.mon_snr12`, `top.tap_read` not run | The monitor and tap readout cases are in the CI list, but their top-level build has not run. The existing top-level cases have not been rerun since the monitor, the tap readout and the per-polarization demapper scale were added. |
+| Not built yet | Decision-directed and pilot error. rk_upd has no output that marks a training-derived swap, so `upd_swap_train` is tied to 0 in `rk_rx` and `CNT_SWAP_TRAIN` stays 0 at the top level. |
 | Implementation loss, acquisition and tracking targets unmet or unmeasured | See Results. |
 | CI takes about 52 minutes against its ten-minute aim | Best figure of `.ci/run` on an 8-core machine: lint 5, test 27 and elab 11 minutes, plus 9 minutes for the full-width elaboration of rk_sync that joined `make elab` after that run. The Verilator C++ compiles of the large units and the top level dominate (the top-level build alone takes 12 minutes), and ccache reuses only 29% of the compiles. |
 | Frequency-domain update step | The update acts on weights 15 updates old, so it is stable only for `UPD_CFG.MU_SHIFT` of 8 or more (reset value 10). |
