@@ -289,6 +289,9 @@ The bound checker ``rk_ctl_chk`` also asserts that no weight or tracker tap read
    :header: Build, Command, Result
 
    Reduced width, ``scripts/run_test.sh dv/unit/ctl 16 4``, "Pass (5,104 checks)"
+   Full width, ``scripts/run_test.sh dv/unit/ctl 160 1``, "Pass (2,791 checks)"
+
+The monitor alone (``rk_ctl_mon`` in ``syn/units.txt``, reduced build) has a setup slack of +240 ps before layout in ``make synth``, with 97,310 cells. Its worst path is the seed multiply of rk_recip.
 
 The top-level cases ``mon_snr9`` and ``mon_snr12`` run DP-QPSK at Es/N0 9 dB and 12 dB with ``MODE.NOISE_OVR`` at 0, so every LLR also checks the estimate path into rk_demap against the model. ``check.py`` compares every ``MON_*`` register read after the run with the model, the pilot error counters with the model over the blocks seen, and ``MON_SNR_X`` and ``MON_SNR_Y`` with the channel's Es/N0, which they must match within 1.5 dB. The case ``tap_read`` reads every tap under traffic from block 384 and compares the CD banks with the loaded tables, the tracker matrix with the model's matrix of the captured tag, and each weight with the model's bank of a generation seen around its batch of 16 reads, and it requires that the readout meets a swap with ``TAP_STAT.MET`` set.
 
