@@ -69,7 +69,7 @@ The estimates ``E_x`` and ``E_y`` come from the monitor in rk_ctl on ``mon_scale
    ``beat_qam16``, out, 1, "Mode applied to the input beat of this cycle"
    ``m_llr_block``, out, 1, "High with beat 0 of every output block"
 
-The scale registers of the multiplier stage are copied once per group of six symbols and per polarization. One register that drove every multiplier of the stage missed the clock by 84 ps before layout (``make synth``). The slack with the copies has not been measured yet.
+The scale registers of the multiplier stage are copied once per group of six symbols and per polarization. One register that drove every multiplier of the stage missed the clock by 84 ps before layout (``make synth``). With the copies the stage still misses by 51 ps (``make synth``, reduced build), and its worst path is now the multiply itself.
 
 Frame sideband
 --------------

@@ -112,7 +112,7 @@ Checks that were not run, and why:
 | DP-16QAM BER 0.31 | The same interpolator limits the equalizer output to 13 to 14 dB SNR, so the phase search slips and the pre-FEC BER stays far from theory. With the 6-tap interpolator the model reaches 4.9e-3 (1.1 dB). |
 | `cpr.step`, `cpr.noslip` fail | With the 33-symbol window of the requirements, the phase search slips a quadrant about once every three frames per polarization at the QPSK threshold SNR, also in floating point. Every slip is counted once and corrected by the pilots within 43 blocks, but the count is not zero. Deciding the coarse phase on two adjacent windows removes the slips in the model and in the RTL, but it widens the window beyond the requirement, so it was not adopted. |
 | H estimation not connected | rk_upd_hest (ring, correlation, transform, inversion through rk_cdiv and the fold-pair combination) is built and passes its unit test in the reduced build, but rk_upd does not instantiate it, so `UPD_CFG.HEST_EN` has no effect and the tracker reset of DR-12 is not built. Its swap lands 448 blocks after the first training block, which misses the four-frame acquisition budget. |
-| rk_demap timing unmeasured after the fix | One noise-scale register drove all 240 multipliers of the stage (2,400 at full width) and missed by 84 ps. The scale register is now copied per polarization and group of six symbols, but `make synth` has not been rerun on rk_demap. The new rk_ctl_mon has +240 ps of setup slack before layout (`make synth`, reduced build). |
+| rk_demap misses timing by 51 ps | One noise-scale register drove all 240 multipliers of the stage (2,400 at full width) and missed by 84 ps. The scale register is now copied per polarization and group of six symbols, and rk_demap still misses by 51 ps (`make synth`, reduced build). Its worst path is now the 14 x 18 multiply itself, from a scale copy to the product register. The new rk_ctl_mon has +240 ps of setup slack before layout (`make synth`, reduced build). |
 | `top.mon_snr9`, `top.mon_snr12`, `top.tap_read` not run | The monitor and tap readout cases are in the CI list, but their top-level build has not run. The existing top-level cases have not been rerun since the monitor, the tap readout and the per-polarization demapper scale were added. |
 | Not built yet | Decision-directed and pilot error. rk_upd has no output that marks a training-derived swap, so `upd_swap_train` is tied to 0 in `rk_rx` and `CNT_SWAP_TRAIN` stays 0 at the top level. |
 | Implementation loss, acquisition and tracking targets unmet or unmeasured | See Results. |
