@@ -32,6 +32,8 @@ Rockford-DSP is the receive DSP of a pluggable coherent transceiver. The block `
 - Every feedback loop takes effect a fixed number of blocks after the block it measured (doc/specification.rst), the same in both builds.
 - Swaps of the CD coefficient bank and of the equalizer weights, register commits and mode changes are bound to block tags. Requests made in one cycle share one tag.
 - Identity override of the equalizer after either reset, a self-clearing datapath reset, and a CD store that only the hardware reset clears.
+- Performance monitor in rk_ctl: Es/N0 and decision error power per polarization over 64-block windows, pilot BER per polarization over 256-block windows, frame, equalizer and CPR lock live and sticky, and saturating counters of frame and equalizer lock losses, pilot bit errors, blind and training-derived weight swaps and LLR blocks. The window's noise estimate drives the demapper scale of each polarization through rk_recip, 48 blocks after the window, unless `MODE.NOISE_OVR` selects `NOISE_SCALE` (its reset value).
+- Tap readout through `TAP_ADDR` and `TAP_DATA` of every active equalizer weight, both CD coefficient banks and the tracker matrix, with the swap generation of each weight read and a flag when a readout meets a weight swap.
 - Hand-written Verilog-2005, about 17,100 lines in `rtl/`, every multiplier registered on both sides, all storage in flip-flops.
 
 ## Layout
