@@ -138,13 +138,12 @@ class Ingest:
 
 # Timing recovery
 
-NORMAL_LEVEL = 2.0 ** 12.5
-
-
 def normalize(value):
-    """Scale a complex value so that its larger component sits mid-way in the 14-bit leading-one range."""
+    """Leading-one shift of a complex value to 14 bits, as tr.normalize without the floor."""
     largest = max(abs(value.real), abs(value.imag))
-    return value * (NORMAL_LEVEL / largest) if largest > 0 else 0j
+    if largest < 2.0 ** 13:
+        return complex(value)
+    return value / 2.0 ** (int(np.floor(np.log2(largest))) - 12)
 
 
 CORDIC_GAIN = tr.CORDIC_T[0] / np.arctan(1.0)
