@@ -5,7 +5,7 @@ from rk_model import cdc, chain, cpr, demap, fixed, frame, ingest, mimo, sync, t
 
 # Values are kept in the LSB units of the bit-exact datapath, so that every threshold,
 # ring radius and loop gain of the register file applies unchanged. Rounding and word
-# widths are dropped. Limiters that the algorithms rely on (the sign-like reduction of
+# widths are dropped. Limiters that the algorithms rely on (the sign reduction of
 # the frame search, the clipped BPS distance, the NCO and step limits) are kept.
 
 TWO_PI = 2 * np.pi
@@ -186,7 +186,7 @@ class Tr:
         whole = np.floor(q).astype(np.int64)
         p = tr.BLOCK * self.block + self.base + np.arange(tr.BLOCK) + whole
         mu = q - whole
-        if p.max() + KERNEL_FIRST + KERNEL.shape[1] >= self.offset + self.samples[0].size:
+        if p.max() + tr.REACH >= self.offset + self.samples[0].size:
             return None
         out = {"tag": tag, "delta": self.delta,
                "x": interpolate(self.samples[0], p, mu, self.offset),
@@ -423,9 +423,9 @@ REFS = {pol: sync.REFS[pol][0] + 1j * sync.REFS[pol][1] for pol in ("x", "y")}
 ANGLE_UNIT = 2.0 ** sync.ANGLE_W / TWO_PI
 
 
-def limit4(value):
-    """The 4-bit limiter of the frame search, without its rounding."""
-    return np.clip(value.real, -8, 7) + 1j * np.clip(value.imag, -8, 7)
+def signs(value):
+    """Unit signs per dimension, negative where the part is below zero."""
+    return (1 - 2 * (value.real < 0)) + 1j * (1 - 2 * (value.imag < 0))
 
 
 def angle(value):
@@ -433,13 +433,14 @@ def angle(value):
 
 
 class Sync:
-    """rk_sync in float: limited differential correlation, two-detection lock, coarse and fine words."""
+    """rk_sync in float: sign correlation, two-detection lock, coarse and fine words."""
 
     def __init__(self, thresh, miss_limit):
         self.thresh = thresh
         self.miss_limit = miss_limit
         self.prev = {"x": 0j, "y": 0j}
         self.q_hist = {pol: np.zeros(sync.TRAIN - 2, dtype=complex) for pol in ("x", "y")}
+        self.r_hist = {pol: [] for pol in ("x", "y")}
         self.state = sync.SEARCH
         self.x_tag = 0
         self.x_idx = 0
@@ -456,25 +457,37 @@ class Sync:
     def _search(self, data):
         corr = {}
         for out in ("x", "y"):
-            a = limit4(data[out] / 128.0)
-            q = limit4(a * np.conj(np.concatenate([[self.prev[out]], a[:-1]])) / 8.0)
+            a = data[out] / 128.0
+            q = signs(a * np.conj(np.concatenate([[self.prev[out]], a[:-1]])))
             self.prev[out] = a[-1]
             stream = np.concatenate([self.q_hist[out], q])
             self.q_hist[out] = stream[-(sync.TRAIN - 2):]
             windows = np.lib.stride_tricks.sliding_window_view(stream, sync.TRAIN - 1)
             for seq in ("x", "y"):
-                corr[out + seq] = windows @ np.conj(DIFF[seq][1:])
-
-        def magnitude(key):
-            return np.abs(corr[key].real) + np.abs(corr[key].imag)
-
-        matched = magnitude("xx") + magnitude("yy")
-        crossed = magnitude("xy") + magnitude("yx")
-        hits = np.flatnonzero((matched >= self.thresh) & (matched > crossed))
+                c = windows @ np.conj(DIFF[seq][1:])
+                corr[out + seq] = np.maximum(np.abs(c.real), np.abs(c.imag))
+            self.r_hist[out] = (self.r_hist[out] + [data[out] / 16.0])[-3:]
+        matched = corr["xx"] + corr["yy"]
+        crossed = corr["xy"] + corr["yx"]
+        hits = np.flatnonzero((4 * matched >= self.thresh) & (matched > crossed))
         if hits.size == 0:
-            return None, None
-        index = int(hits[0])
-        return index, corr["xx"][index] + corr["yy"][index]
+            return None
+        return int(hits[0])
+
+    def _peak(self, index):
+        start = index + 1
+        total = 0j
+        for pol in ("x", "y"):
+            r = np.concatenate(self.r_hist[pol])
+            u = r[start + 1:start + sync.TRAIN] * np.conj(r[start:start + sync.TRAIN - 1])
+            total += np.sum(u * np.conj(DIFF[pol][1:]))
+        return total
+
+    @staticmethod
+    def _position(tag, index):
+        if index < sync.SYMBOLS - 1:
+            return index + 1, (tag - 2) & 0xFF
+        return 0, (tag - 1) & 0xFF
 
     def _fine(self, tag, data):
         if not self.frame_lock:
@@ -510,10 +523,11 @@ class Sync:
         out = {"frame_lock": self.frame_lock, "frame_sym": self.frame_sym, "frame_ref_tag": self.frame_ref_tag}
         data = {"x": x, "y": y}
         freq = self._fine(tag, data)
-        index, peak = self._search(data)
+        index = self._search(data)
 
-        # Step the lock state machine as the bit-exact model does
+        # Step the lock state machine
         apply_tag = (tag + sync.APPLY_BLOCKS + 1) & 0xFF
+        match = tag == self.x_tag and index is not None and index == self.x_idx
         if hold:
             pass
         elif self.state == sync.SEARCH:
@@ -521,35 +535,30 @@ class Sync:
                 self.state = sync.CONFIRM
                 self.x_tag = (tag + sync.FRAME_BLOCKS) & 0xFF
                 self.x_idx = index
-        elif tag == self.x_tag:
-            match = index is not None and index == self.x_idx
-            if self.state == sync.CONFIRM:
-                if match:
-                    self.state = sync.LOCK
-                    self.misses = 0
-                    self.x_tag = (self.x_tag + sync.FRAME_BLOCKS) & 0xFF
-                    if index < sync.SYMBOLS - 1:
-                        position = (index + 1, (tag - 2) & 0xFF)
-                    else:
-                        position = (0, (tag - 1) & 0xFF)
-                    self.pending.append((apply_tag, (True,) + position))
-                    self.freq_word = 32 * angle(peak)
-                    freq = (self.freq_word, (tag + sync.FREQ_BLOCKS) & 0xFF)
-                elif index is not None:
-                    self.x_tag = (tag + sync.FRAME_BLOCKS) & 0xFF
-                    self.x_idx = index
-                else:
-                    self.state = sync.SEARCH
-            else:
+        elif self.state == sync.CONFIRM:
+            if match:
+                self.state = sync.LOCK
+                self.misses = 0
                 self.x_tag = (self.x_tag + sync.FRAME_BLOCKS) & 0xFF
-                if match:
+                self.pending.append((apply_tag, (True,) + self._position(tag, index)))
+                word = 32 * angle(self._peak(index))
+                self.freq_word = float(np.clip(word, -2.0 ** (sync.FREQ_W - 1), 2.0 ** (sync.FREQ_W - 1) - 1))
+                freq = (self.freq_word, (tag + sync.FREQ_BLOCKS) & 0xFF)
+            elif index is not None:
+                self.x_tag = (tag + sync.FRAME_BLOCKS) & 0xFF
+                self.x_idx = index
+            elif tag == self.x_tag:
+                self.state = sync.SEARCH
+        elif tag == self.x_tag:
+            self.x_tag = (self.x_tag + sync.FRAME_BLOCKS) & 0xFF
+            if match:
+                self.misses = 0
+            else:
+                self.misses += 1
+                if self.misses >= max(1, self.miss_limit):
+                    self.state = sync.SEARCH
                     self.misses = 0
-                else:
-                    self.misses += 1
-                    if self.misses >= max(1, self.miss_limit):
-                        self.state = sync.SEARCH
-                        self.misses = 0
-                        self.pending.append((apply_tag, (False, self.frame_sym, self.frame_ref_tag)))
+                    self.pending.append((apply_tag, (False, self.frame_sym, self.frame_ref_tag)))
         out["freq"] = freq
         return out
 
@@ -597,10 +606,17 @@ class CprPolarization:
         self.group_count = 0
         self.group_valid = False
         self.unclean_until = None
+        self.window = []
+        self.start = None
+        self.true_offset = 0
 
 
 class Cpr:
-    """rk_cpr in float: derotation, BPS over 33 symbols, prefix unwrap and pilot slip correction."""
+    """rk_cpr in float: derotation, BPS over 33 symbols, prefix unwrap and pilot slip correction.
+
+    process returns the block cpr.DELAY_BLOCKS + 1 blocks back, and core holds the block that
+    left the unwrap in the same call, as in cpr.Cpr.
+    """
 
     def __init__(self, qam16, slip_blocks_log2):
         self.qam16 = bool(qam16)
@@ -610,6 +626,8 @@ class Cpr:
         self.freq_pending = None
         self.pol = {"x": CprPolarization(), "y": CprPolarization()}
         self.held = None
+        self.line = []
+        self.core = None
 
     def set_freq(self, word, tag):
         self.freq_pending = (word, tag)
@@ -624,10 +642,24 @@ class Cpr:
         block = {"tag": tag, "frame": (bool(frame_lock), int(frame_sym), int(frame_ref_tag) & 0xFF),
                  "x": x * turn, "y": y * turn}
         block["mode"] = self.qam16 & ~cpr.known_symbols(tag, *block["frame"])
-        out = None
+        self.core = None
         if self.held is not None:
-            out = self._finish(self.held, block)
+            self.core = self._finish(self.held, block)
+            self.line.append(self.core)
         self.held = block
+
+        # Correct the block leaving the delay line
+        if len(self.line) <= cpr.DELAY_BLOCKS:
+            return None
+        return self._correct(self.line.pop(0))
+
+    def _correct(self, core):
+        out = dict(core)
+        for name, state in self.pol.items():
+            if state.start is not None and state.start[0] == core["tag"]:
+                state.true_offset = state.start[1]
+                state.start = None
+            out[name] = core[name] * (-1j) ** ((state.true_offset - core["offset_" + name]) % 4)
         return out
 
     def _finish(self, block, following):
@@ -655,19 +687,26 @@ class Cpr:
             q = (k + state.offset) % 4
             symbols = r * np.exp(-1j * TWO_PI * p / 512) * (-1j) ** q
             out[name] = symbols
+            out["offset_" + name] = state.offset
             out["slip_" + name] = self._slip(state, name, tag, lock, frame_sym, ref_tag, symbols)
         return out
 
     def _slip(self, state, name, tag, lock, frame_sym, ref_tag, symbols):
         if not lock:
             state.group_valid = False
+            state.window = [(0, 0, False)] + state.window[:cpr.LOCATE_BLOCKS - 1]
             return 0
-        size = 1 << min(max(int(self.slip_blocks_log2), 1), 7)
+        size = 1 << min(max(int(self.slip_blocks_log2), 1), 3)
         block = (tag - ref_tag) % sync.FRAME_BLOCKS
         clean = state.unclean_until is None or tag == state.unclean_until
         if clean:
             state.unclean_until = None
+
+        # Strip the reference and keep the gain for locating a slip
         z = symbols[frame_sym] * np.conj(REFS[name][block])
+        state.window = [(z.real - z.imag, z.real + z.imag, clean)] + state.window[:cpr.LOCATE_BLOCKS - 1]
+
+        # Sum the group and decide
         if block % size == 0:
             state.group_sum = 0j
             state.group_count = 0
@@ -683,6 +722,8 @@ class Cpr:
             effect = (tag + cpr.EP_SLIP) & 0xFF
             state.pending = (effect, (state.offset + slip) % 4)
             state.unclean_until = effect
+            age = cpr.locate(state.window, slip)
+            state.start = ((tag - age) & 0xFF, (state.offset + slip) % 4)
         return slip
 
 
@@ -762,9 +803,11 @@ class Chain:
             self.cpr.set_freq(*found["freq"])
         corrected = self.cpr.process(tag, zx, zy, found["frame_lock"], found["frame_sym"], found["frame_ref_tag"])
         records["status"].append(status)
+        core = self.cpr.core
+        if core is not None:
+            records["status"][-2]["cycle_slip"] = int(core["slip_x"] != 0) + int(core["slip_y"] != 0)
         if corrected is None:
             return
-        records["status"][-2]["cycle_slip"] = int(corrected["slip_x"] != 0) + int(corrected["slip_y"] != 0)
         sof, position = demap.block_sof(corrected["tag"], corrected["frame_lock"], corrected["frame_sym"],
                                         corrected["frame_ref_tag"])
         records["llr"].append({"tag": corrected["tag"], "sof": sof, "sof_pos": position, "qam16": qam16,
