@@ -187,6 +187,11 @@ rk_sync
    ``frame_sym``, out, 7, Symbol of the frame start within its block
    ``frame_ref_tag``, out, TAG, Tag of a block in which a frame starts
    ``frame_event`` ``frame_miss_event`` ``frame_loss_event``, out, 1, Counter and status events
+   ``det_valid``, out, 1, "Pulse per detection, with or without frame lock"
+   ``det_sym`` ``det_tag``, out, 7/TAG, Position of training symbol 0 of the detection (as ``frame_sym`` and ``frame_ref_tag``)
+   ``det_confirm``, out, 1, With ``det_valid``: the detection is at the same position one frame after an earlier one
+   ``det_drop``, out, 1, Pulse when a first detection finds no confirmation one frame later and the search restarts
+   ``det_peak``, out, 26, "Peak ``C_XX + C_YY`` of the detection, real part in bits 25 to 13"
    ``freq_word``, out, 21, Frequency word
    ``freq_tag``, out, TAG, Block at which ``freq_word`` takes effect
    ``freq_upd``, out, 1, Pulse when a new ``freq_word`` and ``freq_tag`` are presented

@@ -565,6 +565,12 @@ module rk_rx #(
       .frame_event     (sync_frame_event),
       .frame_miss_event(sync_frame_miss_event),
       .frame_loss_event(sync_frame_loss_event),
+      .det_valid       (),
+      .det_sym         (),
+      .det_tag         (),
+      .det_confirm     (),
+      .det_drop        (),
+      .det_peak        (),
       .freq_word       (sync_freq_word),
       .freq_tag        (sync_freq_tag),
       .freq_upd        (sync_freq_upd)

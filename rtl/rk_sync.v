@@ -26,6 +26,12 @@ module rk_sync #(
     output reg                                                  frame_event,
     output reg                                                  frame_miss_event,
     output reg                                                  frame_loss_event,
+    output reg                                                  det_valid,
+    output reg  [                                          6:0] det_sym,
+    output reg  [                                `RK_TAG_W-1:0] det_tag,
+    output reg                                                  det_confirm,
+    output reg                                                  det_drop,
+    output reg  [                                         25:0] det_peak,
     output wire [                               `RK_FREQ_W-1:0] freq_word,
     output reg  [                                `RK_TAG_W-1:0] freq_tag,
     output reg                                                  freq_upd
@@ -584,6 +590,28 @@ module rk_sync #(
   wire [6:0] found_sym = last_symbol ? 7'd0 : result_index_reg + 7'd1;
   wire [TAG_W-1:0] found_ref = result_tag_reg - (last_symbol ? 8'd1 : 8'd2);
   wire apply_now = s_valid & (s_beat == 2'd0) & pend_valid_reg & (s_tag == pend_tag_reg);
+  wire stopped = restart | hold;
+
+  // Report every detection and every unconfirmed first detection
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      det_valid   <= 1'b0;
+      det_sym     <= 7'd0;
+      det_tag     <= {TAG_W{1'b0}};
+      det_confirm <= 1'b0;
+      det_drop    <= 1'b0;
+    end else begin
+      det_valid   <= result_valid_reg & result_found_reg & ~stopped;
+      det_sym     <= found_sym;
+      det_tag     <= found_ref;
+      det_confirm <= match & (state_reg != SEARCH);
+      det_drop    <= (state_reg == CONFIRM) & (stopped | (expected & ~match));
+    end
+  end
+
+  always @(posedge clk) begin
+    det_peak <= result_peak_reg;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin

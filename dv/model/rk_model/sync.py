@@ -221,6 +221,8 @@ class Sync:
         events = {"frame_event": False, "frame_miss_event": False, "frame_loss_event": False}
 
         # Restart and hold drop lock at once
+        det = {"det_valid": False, "det_sym": 0, "det_tag": 0, "det_confirm": False, "det_peak": None,
+               "det_drop": (restart or hold) and self.state == CONFIRM}
         if restart or hold:
             if self.state == LOCK or self.frame_lock:
                 events["frame_loss_event"] = self.state == LOCK
@@ -240,6 +242,15 @@ class Sync:
         data = {"x": (fixed.as_int(x_re), fixed.as_int(x_im)), "y": (fixed.as_int(y_re), fixed.as_int(y_im))}
         freq = self._fine(tag, data)
         index, peak = self._search(tag, data)
+
+        # Report the detection of this block
+        if index is not None and not (restart or hold):
+            det["det_valid"] = True
+            det["det_sym"], det["det_tag"] = self._position(tag, index)
+            det["det_peak"] = peak
+            det["det_confirm"] = self.state != SEARCH and tag == self.x_tag and index == self.x_idx
+        if self.state == CONFIRM and tag == self.x_tag and not (restart or hold):
+            det["det_drop"] = det["det_drop"] or index is None or index != self.x_idx
 
         # Step the lock state machine
         apply_tag = (tag + APPLY_BLOCKS + 1) & 0xFF
@@ -283,5 +294,6 @@ class Sync:
                         self.pending.append((apply_tag, (False, self.frame_sym, self.frame_ref_tag)))
 
         out.update(events)
+        out.update(det)
         out.update({"freq": freq, "detect": index, "peak": peak, "state": self.state})
         return out

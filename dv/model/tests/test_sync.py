@@ -114,3 +114,27 @@ def test_loss_after_misses():
     events = [(r["frame_miss_event"], r["frame_loss_event"]) for r in more if r["frame_miss_event"] or r["frame_loss_event"]]
     assert events == [(True, False), (True, True)]
     assert not more[-1]["frame_lock"]
+
+
+def test_detection_reports():
+    rng = np.random.default_rng(19)
+    offset = 170
+    stream, blocks = make_stream(rng, 3, offset, 1.0e-4)
+    results = run(sync.Sync(), stream, blocks, start_tag=20)
+    reports = [(block, r["det_sym"], r["det_tag"], r["det_confirm"]) for block, r in enumerate(results)
+               if r["det_valid"]]
+    print(f"sync: detection reports {reports}")
+    first = (offset + 239) // 120
+    assert reports[0] == (first, offset % 120, (20 + offset // 120) & 0xFF, False)
+    assert reports[1] == (first + 128, offset % 120, (20 + offset // 120 + 128) & 0xFF, True)
+    assert not any(r["det_drop"] for r in results)
+    first_word = sync.coarse_word(*results[first]["det_peak"])
+    assert abs(first_word - 1.0e-4 * 2 ** 23) < 2 ** 23 / 240 / 4
+
+    # A lone training is dropped one frame later
+    lone, count = make_stream(rng, 1, offset, 0.0)
+    silent = {pol: (np.concatenate([lone[pol][0], np.zeros(120 * 200, dtype=np.int64)]),
+                    np.concatenate([lone[pol][1], np.zeros(120 * 200, dtype=np.int64)])) for pol in "xy"}
+    results = run(sync.Sync(), silent, count + 200)
+    drops = [block for block, r in enumerate(results) if r["det_drop"]]
+    assert drops == [first + 128]
