@@ -18,6 +18,8 @@ module rk_mimo_trk #(
     input  wire [                                        3:0] cfg_trk_shift,
     input  wire [                                       15:0] cfg_eq_lock_thresh,
     input  wire                                               freeze,
+    input  wire                                               train_swap,
+    input  wire [                              `RK_TAG_W-1:0] train_tag,
     output wire                                               m_valid,
     output wire [                             `RK_BEAT_W-1:0] m_beat,
     output wire [                              `RK_TAG_W-1:0] m_tag,
@@ -43,6 +45,7 @@ module rk_mimo_trk #(
   localparam LEAK_W = ACC_W + 1 - LEAK_SHIFT;
   localparam COMPONENTS = 8;
   localparam SLOTS = 16;
+  localparam [`RK_TAG_W-1:0] STALE_SPAN = SLOTS;
   localparam GRAD_W = 34;
   localparam STEP_BASE = 10;
   localparam STEP_W = GRAD_W - STEP_BASE;
@@ -131,6 +134,24 @@ module rk_mimo_trk #(
     end
   endgenerate
 
+  // Hold a training swap until its block reaches the tracker
+  reg              restart_pend_reg;
+  reg  [TAG_W-1:0] restart_tag_reg;
+  reg              discard_reg;
+  wire             restart = block_start && restart_pend_reg && (s_tag == restart_tag_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      restart_pend_reg <= 1'b0;
+      restart_tag_reg  <= {TAG_W{1'b0}};
+    end else if (train_swap) begin
+      restart_pend_reg <= 1'b1;
+      restart_tag_reg  <= train_tag;
+    end else if (restart) begin
+      restart_pend_reg <= 1'b0;
+    end
+  end
+
   // Step the matrix once per block
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -141,7 +162,9 @@ module rk_mimo_trk #(
       block_start_reg <= block_start;
       if (block_start) begin
         shift_reg <= cfg_trk_shift;
-        if (!freeze) begin
+        if (restart) begin
+          acc_reg <= ACC_IDENTITY;
+        end else if (!freeze) begin
           acc_reg <= acc_next;
         end
       end
@@ -383,9 +406,23 @@ module rk_mimo_trk #(
     end
   endgenerate
 
-  // Write the update into the slot of its tag, one cycle before block tag + 16 can read it
-  wire write_update = `RK_TRK_VALID(13) && (`RK_TRK_BEAT(13) == LAST_BEAT);
+  // Write the update into the slot of its tag, one cycle before block tag + 16 can read it.
+  // Updates of blocks ahead of a restart are still in the pipe and are dropped.
+  wire write_last = `RK_TRK_VALID(13) && (`RK_TRK_BEAT(13) == LAST_BEAT);
+  wire [TAG_W-1:0] write_age = restart_tag_reg - `RK_TRK_TAG(13);
+  wire write_stale = discard_reg && (write_age != {TAG_W{1'b0}}) && (write_age <= STALE_SPAN);
+  wire write_update = write_last && !write_stale;
   wire [3:0] write_index = `RK_TRK_SLOT(13);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      discard_reg <= 1'b0;
+    end else if (restart) begin
+      discard_reg <= 1'b1;
+    end else if (write_last && (write_age == {TAG_W{1'b0}})) begin
+      discard_reg <= 1'b0;
+    end
+  end
 
   genvar slot;
 
@@ -400,7 +437,7 @@ module rk_mimo_trk #(
   endgenerate
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || restart) begin
       slot_valid_reg <= {SLOTS{1'b0}};
     end else if (write_update) begin
       slot_valid_reg[write_index] <= 1'b1;

@@ -226,6 +226,15 @@ module rk_rx #(
   wire [                       1:0] upd_w_rd_entry;
   wire [                BEAT_W-1:0] upd_w_rd_beat;
   wire                              upd_swap_req;
+  wire                              upd_swap_train;
+  reg                               mimo_swap_train_reg;
+  wire                              cfg_upd_cfg_hest_en;
+  wire                              sync_det_valid;
+  wire [                       6:0] sync_det_sym;
+  wire [                 TAG_W-1:0] sync_det_tag;
+  wire                              sync_det_confirm;
+  wire                              sync_det_drop;
+  wire [                      25:0] sync_det_peak;
   wire                              upd_busy;
   wire                              upd_update_event;
   wire [                       1:0] upd_h_valid;
@@ -302,7 +311,7 @@ module rk_rx #(
       .cfg_upd_cfg_mu_shift        (cfg_upd_cfg_mu_shift),
       .cfg_upd_cfg_trk_shift       (cfg_upd_cfg_trk_shift),
       .cfg_upd_cfg_eq_lock_thresh  (cfg_upd_cfg_eq_lock_thresh),
-      .cfg_upd_cfg_hest_en         (),
+      .cfg_upd_cfg_hest_en         (cfg_upd_cfg_hest_en),
       .commit_pend                 (commit_pend),
       .commit_tag                  (commit_tag),
       .commit_done                 (commit_done),
@@ -521,6 +530,7 @@ module rk_rx #(
       .tap_rd_im         (tap_rd_im),
       .swap_pend         (mimo_swap_pend),
       .swap_tag          (mimo_swap_tag),
+      .swap_train        (mimo_swap_train_reg),
       .swap_done         (mimo_swap_done),
       .t_valid           (trk_in_valid),
       .t_beat            (trk_in_beat),
@@ -565,12 +575,12 @@ module rk_rx #(
       .frame_event     (sync_frame_event),
       .frame_miss_event(sync_frame_miss_event),
       .frame_loss_event(sync_frame_loss_event),
-      .det_valid       (),
-      .det_sym         (),
-      .det_tag         (),
-      .det_confirm     (),
-      .det_drop        (),
-      .det_peak        (),
+      .det_valid       (sync_det_valid),
+      .det_sym         (sync_det_sym),
+      .det_tag         (sync_det_tag),
+      .det_confirm     (sync_det_confirm),
+      .det_drop        (sync_det_drop),
+      .det_peak        (sync_det_peak),
       .freq_word       (sync_freq_word),
       .freq_tag        (sync_freq_tag),
       .freq_upd        (sync_freq_upd)
@@ -648,6 +658,17 @@ module rk_rx #(
       .m_llr_qam16  (m_llr_qam16)
   );
 
+  // Mark a pending weight swap that carries training-derived weights
+  always @(posedge clk) begin
+    if (!dp_rst_n) begin
+      mimo_swap_train_reg <= 1'b0;
+    end else if (upd_swap_req && !mimo_swap_pend) begin
+      mimo_swap_train_reg <= upd_swap_train;
+    end else if (mimo_swap_done) begin
+      mimo_swap_train_reg <= 1'b0;
+    end
+  end
+
   // Adaptation engine
   rk_upd #(
       .LANE_SAMPLES(LANE_SAMPLES),
@@ -689,6 +710,13 @@ module rk_rx #(
       .frame_lock   (cpr_frame_lock),
       .frame_sym    (cpr_frame_sym),
       .frame_ref_tag(cpr_frame_ref_tag),
+      .det_valid    (sync_det_valid),
+      .det_sym      (sync_det_sym),
+      .det_tag      (sync_det_tag),
+      .det_confirm  (sync_det_confirm),
+      .det_drop     (sync_det_drop),
+      .det_peak     (sync_det_peak),
+      .cfg_hest_en  (cfg_upd_cfg_hest_en),
       .cfg_qam16    (cfg_mode_qam16),
       .cfg_mu_shift (cfg_upd_cfg_mu_shift),
       .freeze       (freeze),
@@ -702,9 +730,11 @@ module rk_rx #(
       .w_rd_re      (mimo_w_rd_re),
       .w_rd_im      (mimo_w_rd_im),
       .swap_req     (upd_swap_req),
+      .swap_train   (upd_swap_train),
       .swap_pend    (mimo_swap_pend),
       .busy         (upd_busy),
       .update_event (upd_update_event),
+      .hest_drop    (),
       .h_valid      (upd_h_valid),
       .h_id         (upd_h_id),
       .h_re         (upd_h_re),

@@ -37,20 +37,32 @@ module rk_upd #(
     input  wire [120/BLOCK_BEATS*12-1:0] y_y_im,
     input  wire [              4*14-1:0] y_trk_re,
     input  wire [              4*14-1:0] y_trk_im,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Decision-directed and pilot error are not built yet
     input  wire                          p_valid,
     input  wire [                   1:0] p_beat,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Decision-directed and pilot error are not built yet
     input  wire [                   7:0] p_tag,
     input  wire [120/BLOCK_BEATS*16-1:0] p_phase_x,
     input  wire [120/BLOCK_BEATS*16-1:0] p_phase_y,
     input  wire [ 120/BLOCK_BEATS*4-1:0] p_dec_x,
     input  wire [ 120/BLOCK_BEATS*4-1:0] p_dec_y,
     input  wire [                  20:0] freq_word,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                          frame_lock,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [                   6:0] frame_sym,
     input  wire [                   7:0] frame_ref_tag,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                          det_valid,
+    input  wire [                   6:0] det_sym,
+    input  wire [                   7:0] det_tag,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A confirming report needs no action of its own
+    input  wire                          det_confirm,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                          det_drop,
+    input  wire [                  25:0] det_peak,
+    input  wire                          cfg_hest_en,
     input  wire                          cfg_qam16,
     input  wire [                   3:0] cfg_mu_shift,
     input  wire                          freeze,
@@ -64,21 +76,20 @@ module rk_upd #(
     input  wire [256/BLOCK_BEATS*14-1:0] w_rd_re,
     input  wire [256/BLOCK_BEATS*14-1:0] w_rd_im,
     output wire                          swap_req,
+    output wire                          swap_train,
     input  wire                          swap_pend,
     output wire                          busy,
     output reg                           update_event,
+    output wire                          hest_drop,
     output wire [                   1:0] h_valid,
     output wire [                  15:0] h_id,
     output wire [            2*4*14-1:0] h_re,
     output wire [            2*4*14-1:0] h_im,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // H estimation and the fold-pair combination are not built yet
     input  wire [                   1:0] hi_valid,
     input  wire [                  15:0] hi_id,
     input  wire [                   1:0] hi_singular,
     input  wire [            2*4*14-1:0] hi_re,
     input  wire [            2*4*14-1:0] hi_im
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam WORD_W = 14;
@@ -206,6 +217,32 @@ module rk_upd #(
   wire                 write_pop;
   wire [BF*WORD_W-1:0] step_re;
   wire [BF*WORD_W-1:0] step_im;
+  wire                 blind_swap_req;
+  wire [          1:0] blind_rd_entry;
+  wire [          1:0] blind_rd_beat;
+
+  // H path
+  wire                 hest_hold;
+  wire                 hest_w_active;
+  wire [          1:0] hest_rd_entry;
+  wire [          1:0] hest_rd_beat;
+  wire                 hest_wr_valid;
+  wire [          1:0] hest_wr_entry;
+  wire [          1:0] hest_wr_beat;
+  wire [BF*WORD_W-1:0] hest_wr_re;
+  wire [BF*WORD_W-1:0] hest_wr_im;
+  wire                 hest_swap_req;
+  wire                 hest_fft_s_valid;
+  wire [          1:0] hest_fft_s_beat;
+  wire [    TAG_W-1:0] hest_fft_s_tag;
+  wire [          7:0] hest_fft_s_scale;
+  wire [BF*WORD_W-1:0] hest_fft_s_re;
+  wire [BF*WORD_W-1:0] hest_fft_s_im;
+  wire                 hest_fft_m_valid;
+  wire [          1:0] hest_fft_m_beat;
+  wire [    TAG_W-1:0] hest_fft_m_tag;
+  wire [BF*WORD_W-1:0] hest_fft_m_re;
+  wire [BF*WORD_W-1:0] hest_fft_m_im;
 
   // Track the block entering rk_mimo
   always @(posedge clk) begin
@@ -217,7 +254,7 @@ module rk_upd #(
   end
 
   // Start a snapshot on every eighth block unless frozen
-  assign snap_start = cd_valid && (cd_beat == 2'd0) && (cd_tag[2:0] == 3'd0) && !freeze;
+  assign snap_start = cd_valid && (cd_beat == 2'd0) && (cd_tag[2:0] == 3'd0) && !freeze && !hest_hold;
   assign snap_write = snap_start || (cd_valid && (cd_beat != 2'd0) && snap_run_reg);
 
   always @(posedge clk) begin
@@ -492,8 +529,8 @@ module rk_upd #(
       .in_re   (fft_re),
       .in_im   (fft_im),
       .rd_slot (write_head[2:0] & GRAD_MASK),
-      .rd_entry(w_rd_entry),
-      .rd_beat (w_rd_beat),
+      .rd_entry(blind_rd_entry),
+      .rd_beat (blind_rd_beat),
       .mu_shift(mu_reg),
       .step_re (step_re),
       .step_im (step_im)
@@ -583,13 +620,18 @@ module rk_upd #(
   end
 
   // A write cut short by the request block is dropped without a swap
-  assign swap_req = request_block && all_written && !freeze;
-  assign busy = write_state_reg == WRITE_RUN;
-  assign w_rd_entry = (BLOCK_BEATS == 1) ? rd_index_reg[1:0] : rd_index_reg[3:2];
-  assign w_rd_beat = (BLOCK_BEATS == 1) ? 2'd0 : rd_index_reg[1:0];
-  assign w_wr_valid = write_now && (write_state_reg == WRITE_RUN);
-  assign w_wr_entry = (BLOCK_BEATS == 1) ? wr_index_reg[1:0] : wr_index_reg[3:2];
-  assign w_wr_beat = (BLOCK_BEATS == 1) ? 2'd0 : wr_index_reg[1:0];
+  assign blind_swap_req = request_block && all_written && !freeze;
+  assign busy = (write_state_reg == WRITE_RUN) || hest_w_active;
+  assign blind_rd_entry = (BLOCK_BEATS == 1) ? rd_index_reg[1:0] : rd_index_reg[3:2];
+  assign blind_rd_beat = (BLOCK_BEATS == 1) ? 2'd0 : rd_index_reg[1:0];
+  assign w_wr_valid = (write_now && (write_state_reg == WRITE_RUN)) || hest_wr_valid;
+  assign w_wr_entry = hest_w_active ? hest_wr_entry :
+      ((BLOCK_BEATS == 1) ? wr_index_reg[1:0] : wr_index_reg[3:2]);
+  assign w_wr_beat = hest_w_active ? hest_wr_beat : ((BLOCK_BEATS == 1) ? 2'd0 : wr_index_reg[1:0]);
+  assign w_rd_entry = hest_w_active ? hest_rd_entry : blind_rd_entry;
+  assign w_rd_beat = hest_w_active ? hest_rd_beat : blind_rd_beat;
+  assign swap_req = blind_swap_req || hest_swap_req;
+  assign swap_train = hest_swap_req;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -624,17 +666,97 @@ module rk_upd #(
       );
 
       if (index < BF) begin : g_re
-        assign w_wr_re[index*WORD_W+:WORD_W] = weight;
+        assign w_wr_re[index*WORD_W+:WORD_W] = hest_w_active ?
+            hest_wr_re[index*WORD_W+:WORD_W] : weight;
       end else begin : g_im
-        assign w_wr_im[(index-BF)*WORD_W+:WORD_W] = weight;
+        assign w_wr_im[(index-BF)*WORD_W+:WORD_W] = hest_w_active ?
+            hest_wr_im[(index-BF)*WORD_W+:WORD_W] : weight;
       end
     end
   endgenerate
 
-  // Later work: H estimation toward rk_cdiv
-  assign h_valid = 2'b00;
-  assign h_id = 16'd0;
-  assign h_re = {(2 * 4 * WORD_W) {1'b0}};
-  assign h_im = {(2 * 4 * WORD_W) {1'b0}};
+  // Estimate H from the training on its own transform
+  rk_upd_hest #(
+      .BLOCK_BEATS(BLOCK_BEATS)
+  ) u_hest (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg_hest_en(cfg_hest_en),
+      .freeze     (freeze),
+      .cd_valid   (cd_valid),
+      .cd_beat    (cd_beat),
+      .cd_tag     (cd_tag),
+      .cd_x_re    (cd_x_re),
+      .cd_x_im    (cd_x_im),
+      .cd_y_re    (cd_y_re),
+      .cd_y_im    (cd_y_im),
+      .p_valid    (p_valid),
+      .p_beat     (p_beat),
+      .frame_lock (frame_lock),
+      .det_valid  (det_valid),
+      .det_sym    (det_sym),
+      .det_tag    (det_tag),
+      .det_drop   (det_drop),
+      .det_peak   (det_peak),
+      .fft_req    (),
+      .fft_grant  (1'b1),
+      .fft_s_valid(hest_fft_s_valid),
+      .fft_s_beat (hest_fft_s_beat),
+      .fft_s_tag  (hest_fft_s_tag),
+      .fft_s_scale(hest_fft_s_scale),
+      .fft_s_re   (hest_fft_s_re),
+      .fft_s_im   (hest_fft_s_im),
+      .fft_m_valid(hest_fft_m_valid),
+      .fft_m_beat (hest_fft_m_beat),
+      .fft_m_tag  (hest_fft_m_tag),
+      .fft_m_re   (hest_fft_m_re),
+      .fft_m_im   (hest_fft_m_im),
+      .h_valid    (h_valid),
+      .h_id       (h_id),
+      .h_re       (h_re),
+      .h_im       (h_im),
+      .hi_valid   (hi_valid),
+      .hi_id      (hi_id),
+      .hi_singular(hi_singular),
+      .hi_re      (hi_re),
+      .hi_im      (hi_im),
+      .swap_pend  (swap_pend),
+      .w_active   (hest_w_active),
+      .w_rd_entry (hest_rd_entry),
+      .w_rd_beat  (hest_rd_beat),
+      .w_rd_re    (w_rd_re),
+      .w_rd_im    (w_rd_im),
+      .w_wr_valid (hest_wr_valid),
+      .w_wr_entry (hest_wr_entry),
+      .w_wr_beat  (hest_wr_beat),
+      .w_wr_re    (hest_wr_re),
+      .w_wr_im    (hest_wr_im),
+      .swap_req   (hest_swap_req),
+      .swap_train (),
+      .hold       (hest_hold),
+      .drop       (hest_drop)
+  );
+
+  rk_fft #(
+      .BLOCK_BEATS(BLOCK_BEATS),
+      .INVERSE    (0),
+      .IN_W       (WORD_W),
+      .OUT_W      (WORD_W)
+  ) u_hest_fft (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .scale  (hest_fft_s_scale),
+      .s_valid(hest_fft_s_valid),
+      .s_beat (hest_fft_s_beat),
+      .s_tag  (hest_fft_s_tag),
+      .s_re   (hest_fft_s_re),
+      .s_im   (hest_fft_s_im),
+      .m_valid(hest_fft_m_valid),
+      .m_beat (hest_fft_m_beat),
+      .m_tag  (hest_fft_m_tag),
+      .m_re   (hest_fft_m_re),
+      .m_im   (hest_fft_m_im),
+      .ovf    ()
+  );
 
 endmodule

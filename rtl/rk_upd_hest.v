@@ -19,9 +19,11 @@ module rk_upd_hest #(
     input  wire                          p_valid,
     input  wire [                   1:0] p_beat,
     input  wire                          frame_lock,
-    input  wire [                   6:0] frame_sym,
-    input  wire [                   7:0] frame_ref_tag,
-    input  wire [                  20:0] freq_word,
+    input  wire                          det_valid,
+    input  wire [                   6:0] det_sym,
+    input  wire [                   7:0] det_tag,
+    input  wire                          det_drop,
+    input  wire [                  25:0] det_peak,
     output wire                          fft_req,
     input  wire                          fft_grant,
     output reg                           fft_s_valid,
@@ -71,37 +73,50 @@ module rk_upd_hest #(
   localparam [1:0] LAST_BEAT = LAST_BEAT_INT[1:0];
   localparam SET_LAST_INT = 4 * BLOCK_BEATS - 1;
   localparam [3:0] SET_LAST = SET_LAST_INT[3:0];
-  localparam [8:0] EFFECT = 9'd448;
+  localparam [8:0] EFFECT = `RK_EP_HEST;
   localparam [8:0] REQUEST_DISTANCE = EFFECT - 9'd1;
+  localparam [8:0] WINDOW_DISTANCE = EFFECT - 9'd8;
+  localparam [8:0] STOP_DISTANCE = EFFECT - 9'd127;
   localparam [7:0] SCALE_TIME = 8'h55;
   localparam [7:0] SCALE_FORWARD = 8'h00;
   localparam [2:0] GRANT_CYCLES = 3'd4;
-  localparam [2:0] IDLE = 3'd0;
-  localparam [2:0] GRANT = 3'd1;
-  localparam [2:0] TIME = 3'd2;
-  localparam [2:0] CORR = 3'd3;
-  localparam [2:0] FORWARD = 3'd4;
-  localparam [2:0] INVERT = 3'd5;
-  localparam [2:0] WRITE = 3'd6;
-  localparam [2:0] ARMED = 3'd7;
+  localparam [3:0] IDLE = 4'd0;
+  localparam [3:0] GRANT = 4'd1;
+  localparam [3:0] TIME = 4'd2;
+  localparam [3:0] CORR = 4'd3;
+  localparam [3:0] FORWARD = 4'd4;
+  localparam [3:0] INVERT = 4'd5;
+  localparam [3:0] WAIT = 4'd6;
+  localparam [3:0] WRITE = 4'd7;
+  localparam [3:0] ARMED = 4'd8;
 
   genvar lane;
 
   // Control
-  reg  [          2:0] state_reg;
+  reg  [          3:0] state_reg;
   reg                  lock_seen_reg;
+  reg                  search_reg;
   reg  [    TAG_W-1:0] last_tag_reg;
   reg  [    TAG_W-1:0] ref_tag_reg;
   reg  [          6:0] sym_reg;
+  reg  [         25:0] peak_reg;
   reg  [         20:0] word_reg;
+  reg                  prepared_reg;
   reg  [          8:0] distance_reg;
   reg  [          2:0] grant_count_reg;
   reg                  dropped_reg;
   reg                  time_done_reg;
+  reg                  cordic_start_reg;
   wire                 report;
   wire                 block_start;
+  wire [          8:0] block_distance;
+  wire                 window_block;
   wire                 request_block;
   wire                 late;
+  wire                 lock_lost;
+  wire                 cordic_done;
+  wire [         17:0] cordic_angle;
+  wire [         20:0] word_next;
 
   // Ring and time transforms
   wire                 ring_start;
@@ -167,27 +182,80 @@ module rk_upd_hest #(
     end
   end
 
-  // A rising frame lock on the p_* stream is the report
-  assign report = p_valid && (p_beat == 2'd0) && frame_lock && !lock_seen_reg && cfg_hest_en &&
-      !freeze && (state_reg == IDLE);
+  // Take a detection while searching
+  assign lock_lost = p_valid && (p_beat == 2'd0) && !frame_lock && lock_seen_reg;
+  assign report = det_valid && search_reg && cfg_hest_en && !freeze && (state_reg == IDLE);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      search_reg <= 1'b1;
+    end else if (report) begin
+      search_reg <= 1'b0;
+    end else if (det_drop || lock_lost || (request_block && dropped_reg)) begin
+      search_reg <= 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     if (report) begin
-      ref_tag_reg <= frame_ref_tag;
-      sym_reg     <= frame_sym;
-      word_reg    <= freq_word;
+      ref_tag_reg <= det_tag;
+      sym_reg     <= det_sym;
+      peak_reg    <= det_peak;
+    end
+  end
+
+  // Turn the detection peak into the coarse word
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cordic_start_reg <= 1'b0;
+    end else begin
+      cordic_start_reg <= report;
+    end
+  end
+
+  rk_sync_cordic #(
+      .IN_W(26)
+  ) u_angle (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(cordic_start_reg),
+      .in_x ({{13{peak_reg[25]}}, peak_reg[25:13]}),
+      .in_y ({{13{peak_reg[12]}}, peak_reg[12:0]}),
+      .done (cordic_done),
+      .angle(cordic_angle)
+  );
+
+  // Saturate 32 times the angle to the word width
+  assign word_next = ((cordic_angle[17:15] == 3'b000) || (cordic_angle[17:15] == 3'b111)) ?
+      {cordic_angle[15:0], 5'd0} : (cordic_angle[17] ? 21'h100000 : 21'h0FFFFF);
+
+  always @(posedge clk) begin
+    if (cordic_done) begin
+      word_reg <= word_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prepared_reg <= 1'b0;
+    end else if (report) begin
+      prepared_reg <= 1'b0;
+    end else if (cordic_done) begin
+      prepared_reg <= 1'b1;
     end
   end
 
   // Count blocks from the first training block
-  assign request_block = block_start && (state_reg != IDLE) && ((distance_reg + 9'd1) == REQUEST_DISTANCE);
-  assign late = request_block && (state_reg != ARMED);
+  assign block_distance = distance_reg + 9'd1;
+  assign window_block = block_start && (state_reg != IDLE) && (block_distance == WINDOW_DISTANCE);
+  assign request_block = block_start && (state_reg != IDLE) && (block_distance == REQUEST_DISTANCE);
+  assign late = (window_block && (state_reg != WAIT)) || (request_block && (state_reg != ARMED));
 
   always @(posedge clk) begin
     if (report) begin
-      distance_reg <= {1'b0, (block_start ? cd_tag : last_tag_reg) - frame_ref_tag};
+      distance_reg <= {1'b0, (block_start ? cd_tag : last_tag_reg) - det_tag};
     end else if (block_start) begin
-      distance_reg <= distance_reg + 9'd1;
+      distance_reg <= block_distance;
     end
   end
 
@@ -201,67 +269,74 @@ module rk_upd_hest #(
       drop            <= 1'b0;
     end else begin
       drop <= 1'b0;
-      if ((state_reg != IDLE) && !dropped_reg && (freeze || late || (ring_valid && !ring_hit))) begin
+      if ((state_reg != IDLE) && !dropped_reg && ((block_start && freeze) || late || det_drop ||
+                                                  (ring_valid && !ring_hit))) begin
         dropped_reg <= 1'b1;
         drop        <= 1'b1;
       end
-      case (state_reg)
-        IDLE: begin
-          dropped_reg   <= 1'b0;
-          time_done_reg <= 1'b0;
-          if (report) begin
-            state_reg       <= GRANT;
-            grant_count_reg <= 3'd0;
+      if (request_block) begin
+        state_reg <= IDLE;
+      end else begin
+        case (state_reg)
+          IDLE: begin
+            dropped_reg   <= 1'b0;
+            time_done_reg <= 1'b0;
+            if (report) begin
+              state_reg       <= GRANT;
+              grant_count_reg <= 3'd0;
+            end
           end
-        end
-        GRANT: begin
-          grant_count_reg <= fft_grant ? (grant_count_reg + 3'd1) : 3'd0;
-          if (fft_grant && (grant_count_reg == GRANT_CYCLES - 3'd1)) begin
-            state_reg <= TIME;
+          GRANT: begin
+            grant_count_reg <= fft_grant ? (grant_count_reg + 3'd1) : 3'd0;
+            if (fft_grant && (grant_count_reg == GRANT_CYCLES - 3'd1)) begin
+              state_reg <= TIME;
+            end
           end
-        end
-        TIME: begin
-          if (time_last) begin
-            time_done_reg <= 1'b1;
+          TIME: begin
+            if (time_last) begin
+              time_done_reg <= 1'b1;
+            end
+            if ((time_done_reg || time_last) && prepared_reg && corr_ready) begin
+              state_reg <= CORR;
+            end
           end
-          if ((time_done_reg || time_last) && corr_ready) begin
-            state_reg <= CORR;
+          CORR: begin
+            if (corr_done) begin
+              state_reg <= FORWARD;
+            end
           end
-        end
-        CORR: begin
-          if (corr_done) begin
-            state_reg <= FORWARD;
+          FORWARD: begin
+            if (fwd_done) begin
+              state_reg <= INVERT;
+            end
           end
-        end
-        FORWARD: begin
-          if (fwd_done) begin
-            state_reg <= INVERT;
+          INVERT: begin
+            if (comb_done) begin
+              state_reg <= WAIT;
+            end
           end
-        end
-        INVERT: begin
-          if (comb_done) begin
-            state_reg <= dropped_reg ? IDLE : WRITE;
+          WAIT: begin
+            if (window_block && !dropped_reg) begin
+              state_reg <= WRITE;
+            end
           end
-        end
-        WRITE: begin
-          if (dropped_reg) begin
-            state_reg <= IDLE;
-          end else if (last_write) begin
-            state_reg <= ARMED;
+          WRITE: begin
+            if (last_write) begin
+              state_reg <= ARMED;
+            end
           end
-        end
-        default: begin
-          if (request_block || dropped_reg || freeze) begin
-            state_reg <= IDLE;
+          default: begin
           end
-        end
-      endcase
+        endcase
+      end
     end
   end
 
-  assign fft_req = (state_reg != IDLE) && (state_reg != INVERT) && (state_reg != WRITE) &&
-      (state_reg != ARMED);
-  assign hold = state_reg != IDLE;
+  assign fft_req = (state_reg == GRANT) || (state_reg == TIME) || (state_reg == CORR) ||
+      (state_reg == FORWARD);
+
+  // Stop blind snapshots whose update would meet the training swap
+  assign hold = (state_reg != IDLE) && !dropped_reg && (block_distance >= STOP_DISTANCE);
   assign ring_start = (state_reg == GRANT) && fft_grant && (grant_count_reg == GRANT_CYCLES - 3'd1);
 
   // Ring of CD spectra
@@ -326,9 +401,9 @@ module rk_upd_hest #(
   ) u_corr (
       .clk      (clk),
       .rst_n    (rst_n),
-      .prepare  (report),
-      .frame_sym(report ? frame_sym : sym_reg),
-      .word     (report ? freq_word : word_reg),
+      .prepare  (cordic_done),
+      .frame_sym(sym_reg),
+      .word     (cordic_done ? word_next : word_reg),
       .cap_valid(fft_m_valid && !fft_m_tag[6]),
       .cap_beat (fft_m_beat),
       .cap_block(fft_m_tag[2:1]),
@@ -454,7 +529,7 @@ module rk_upd_hest #(
     end
   endgenerate
 
-  // Request the swap on block r + 447 so that it takes tag r + 448
+  // Request the swap one block ahead of its tag
   assign swap_req   = request_block && (state_reg == ARMED) && !dropped_reg && !freeze;
   assign swap_train = swap_req;
 

@@ -217,6 +217,7 @@ class Chain:
         if found["freq"] is not None:
             self.cpr.set_freq(*found["freq"])
             self.freq_word = found["freq"][0]
+        self.upd.detection(found, hest_en=bool(cfg["upd_cfg_hest_en"]), freeze=freeze)
         position = (found["frame_lock"], found["frame_sym"], found["frame_ref_tag"])
         corrected = self.cpr.process(tag, eq["x_re"], eq["x_im"], eq["y_re"], eq["y_im"], *position,
                                      slip_blocks_log2=cfg["cpr_cfg_slip_blocks_log2"])
@@ -229,10 +230,8 @@ class Chain:
             int(corrected["slip_x"] != 0) + int(corrected["slip_y"] != 0))
         records["status"][-2]["phase_mon"] = corrected["phase_mon"]
 
-        # Start an H estimate on a rising frame lock of the p_* stream
-        self.upd.report(corrected["tag"], corrected["frame_lock"], corrected["frame_sym"],
-                        corrected["frame_ref_tag"], self.freq_word, hest_en=bool(cfg["upd_cfg_hest_en"]),
-                        freeze=freeze)
+        # Restart the H path search when frame lock falls on the p_* stream
+        self.upd.lock(corrected["frame_lock"])
 
         # Demap with the frame values that rk_cpr used
         llrs = self.demap.process(corrected["tag"], corrected["x_re"], corrected["x_im"],

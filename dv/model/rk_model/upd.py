@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from . import fft, fixed, hest, mimo
+from . import fft, fixed, hest, mimo, sync
 
 SNAPSHOT_EVERY = 8
 KEEP_FIRST = mimo.KEEP_FIRST
@@ -15,6 +15,11 @@ SPAN_SCALE = 0x00
 SPAN_LAGS = np.r_[0:7, 250:256]
 RING_SLOTS = 64
 ENTRY_ROWS = ((0, 0), (0, 1), (1, 0), (1, 1))
+
+
+def sync_word(peak):
+    """Coarse word of a detection peak, as rk_sync forms it at lock."""
+    return sync.coarse_word(*peak)
 
 
 def neg14(value):
@@ -117,10 +122,11 @@ class Upd:
     (rk_ctl gives the swap the tag of the next block), ``swap_train`` (the
     swap carries training-derived weights) and ``hest_drop``.
 
-    :meth:`report` takes each block of the p_* stream with the frame values
-    that rk_cpr used for it, the frequency word and ``cfg_hest_en``. A rising
-    ``frame_lock`` starts an H estimate from the CD spectra of blocks r to
-    r + 2, which is swapped in at block r + 384.
+    :meth:`detection` takes each rk_sync result with its detection report.
+    While searching, a detection starts an H estimate from the CD spectra of
+    blocks r to r + 2, written at block r + P - 8 and swapped in at block
+    r + P (``hest.EP_HEST``). :meth:`lock` takes ``frame_lock`` of each p_*
+    block, and a falling lock restarts the search.
     """
 
     def __init__(self):
@@ -130,45 +136,65 @@ class Upd:
         self.pending = []
         self.ring = {}
         self.last_lock = False
+        self.search = True
         self.estimate = None
 
-    def report(self, tag, frame_lock, frame_sym, frame_ref_tag, word, hest_en=False, freeze=False):
-        """Look at one p_* block; returns True when it starts an estimate."""
-        rising = bool(frame_lock) and not self.last_lock
+    def lock(self, frame_lock):
+        """Look at ``frame_lock`` of one p_* block."""
+        if self.last_lock and not frame_lock:
+            self.search = True
         self.last_lock = bool(frame_lock)
-        if not rising or not hest_en or freeze or self.estimate is not None:
-            return False
-        ref = int(frame_ref_tag) & 0xFF
-        spectra = [self.ring.get((ref + q) & 0xFF) for q in range(3)]
 
-        # Stop the blind path until the training swap
-        self.pending = []
-        self.estimate = {"ref": ref, "count": None, "h": None, "drop": False}
+    def detection(self, found, hest_en=False, freeze=False):
+        """Take one rk_sync result; returns True when it starts an estimate."""
+        start = found["det_valid"] and self.search and hest_en and not freeze and self.estimate is None
+        if found["det_drop"]:
+            if self.estimate is not None and not self.estimate["drop"]:
+                self.estimate["drop"] = True
+                self.estimate["drop_event"] = True
+            if not start:
+                self.search = True
+        if not start:
+            return False
+        self.search = False
+        ref = int(found["det_tag"]) & 0xFF
+        spectra = [self.ring.get((ref + q) & 0xFF) for q in range(3)]
+        self.estimate = {"ref": ref, "count": None, "h": None, "drop": False, "drop_event": False}
         if any(spectrum is None for spectrum in spectra):
             self.estimate["drop"] = True
+            self.estimate["drop_event"] = True
             return True
-        self.estimate["h"] = hest.estimate(spectra, frame_sym, word)
+        word = sync_word(found["det_peak"])
+        self.estimate["h"] = hest.estimate(spectra, found["det_sym"], word)
+        self.estimate["word"] = word
         return True
 
     def _hest_step(self, tag, freeze, active, out):
+        """Advance the estimate by one block; returns True while blind snapshots must wait."""
         state = self.estimate
         if state["count"] is None:
             state["count"] = (tag - state["ref"]) % 256
         else:
             state["count"] += 1
-        if state["drop"] or freeze:
+        if freeze and not state["drop"]:
+            state["drop"] = True
+            state["drop_event"] = True
+        if state["drop_event"]:
             out["hest_drop"] = True
-            self.estimate = None
-            return
-        if state["count"] == hest.EP_HEST - 1:
+            state["drop_event"] = False
+        count = state["count"]
+        if count == hest.EP_HEST - 8 and not state["drop"]:
             w_re, w_im = active()
-            new_re, new_im, _ = hest.new_weights(*state["h"], w_re, w_im)
-            out["write"] = (new_re, new_im)
-            out["update_event"] = True
-            out["swap_req"] = True
-            out["swap_train"] = True
-        elif state["count"] >= hest.EP_HEST:
+            state["new"] = hest.new_weights(*state["h"], w_re, w_im)
+            out["write"] = state["new"][:2]
+        elif count == hest.EP_HEST - 1:
+            if not state["drop"]:
+                out["swap_req"] = True
+                out["swap_train"] = True
+            else:
+                self.search = True
             self.estimate = None
+        return state["drop"] is False and count >= hest.EP_HEST - 127
 
     def process(self, tag, x_re, x_im, y_re, y_im, zx_re, zx_im, zy_re, zy_im, r_re, r_im,
                 freeze=False, qam16=False, mu_shift=10, active=None):
@@ -182,10 +208,9 @@ class Upd:
         self.ring.pop((tag - RING_SLOTS) & 0xFF, None)
 
         # Run the training path while an estimate is in flight
+        hold = False
         if self.estimate is not None:
-            self._hest_step(tag, freeze, active, out)
-            if self.estimate is not None or out["swap_train"]:
-                return out
+            hold = self._hest_step(tag, freeze, active, out)
 
         # Serve earlier snapshots in their write window
         for update in list(self.pending):
@@ -203,7 +228,7 @@ class Upd:
                     out["swap_req"] = True
 
         # Take a snapshot of this block
-        if tag % SNAPSHOT_EVERY == 0 and not freeze:
+        if tag % SNAPSHOT_EVERY == 0 and not freeze and not hold:
             p_re, p_im = snapshot_gradient(x_re, x_im, y_re, y_im, zx_re, zx_im, zy_re, zy_im,
                                            r_re, r_im, qam16)
             self.pending.append({"tag": tag, "p_re": p_re, "p_im": p_im, "mu": int(mu_shift)})

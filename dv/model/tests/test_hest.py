@@ -83,13 +83,16 @@ def test_estimate_of_a_rotation():
 def test_training_swap_resets_tracker(hest_run):
     status = hest_run["status"]
     first = next(index for index, entry in enumerate(status) if entry["frame_lock"])
-    ref = status[first]["frame_ref_tag"]
-    swap = next(index for index in range(first, len(status))
-                if status[index]["mimo_swap_done"] and status[index]["tag"] == (ref + hest.EP_HEST) & 0xFF)
-    assert swap - first < hest.EP_HEST
+
+    # The estimate starts on the detection one frame ahead of the confirming one
+    ref = (status[first]["frame_ref_tag"] - 128) & 0xFF
+    start = next(index for index in range(first) if status[index]["tag"] == ref and first - index < 256)
+    swap = start + hest.EP_HEST
+    print(f"hest: training block at index {start}, lock at {first}, swap at {swap}")
+    assert status[swap]["mimo_swap_done"] and status[swap]["tag"] == (ref + hest.EP_HEST) & 0xFF
     assert hest_run["mimo"][swap]["trk_re"].tolist() == [4096, 0, 0, 4096]
     assert not np.any(hest_run["mimo"][swap]["trk_im"])
 
-    # Check that the blind path stops between the report and the swap
-    assert not any(entry["update_event"] for entry in status[first + 2:swap - 1])
+    # Check that no blind update is written next to the training swap
+    assert not any(entry["update_event"] for entry in status[swap - 15:swap + 112])
     assert not any(entry.get("hest_drop") for entry in status)

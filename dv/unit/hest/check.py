@@ -65,6 +65,9 @@ def main():
     if params["mode"] == 0:
         print("check: ring case, checked in the testbench")
         return
+    if params["drop_distance"]:
+        print("check: drop case, checked in the testbench")
+        return
     failures = []
 
     # H against the reference of the page

@@ -10,18 +10,22 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import hest_ref  # noqa: E402
+from rk_model import sync  # noqa: E402
 
 REF_TAG = 40
-REPORT_DISTANCE = 40
+REPORT_DISTANCE = 50
+DROP_DISTANCE = 180
+PEAK_MAGNITUDE = 3000
 FIRST_BLOCK = REF_TAG - 2
 STORED_BLOCKS = 7
 CASES = {
-    "": (48, 2e9),
+    "": (48, 2e9, 0),
     "ring": None,
+    "drop": (48, 2e9, DROP_DISTANCE),
 }
 for sym in (0, 48, 119):
     for ghz in (0, 2, 4):
-        CASES[f"f{sym}_o{ghz}"] = (sym, ghz * 1e9)
+        CASES[f"f{sym}_o{ghz}"] = (sym, ghz * 1e9, 0)
 
 
 def main():
@@ -37,9 +41,13 @@ def main():
     setup = CASES[args.case]
     params = {"mode": 0}
     if setup is not None:
-        frame_sym, offset = setup
-        word = int(round(offset / hest_ref.SYMBOL_RATE * 2 ** 23))
-        print(f"gen: frame_sym {frame_sym}, offset {offset / 1e9:.0f} GHz, word {word}")
+        frame_sym, offset, drop_distance = setup
+
+        # Report a correlation peak whose angle gives the offset, and use the word it yields
+        step = 2 * np.pi * offset / hest_ref.SYMBOL_RATE
+        peak = (int(round(PEAK_MAGNITUDE * np.cos(step))), int(round(PEAK_MAGNITUDE * np.sin(step))))
+        word = sync.coarse_word(*peak)
+        print(f"gen: frame_sym {frame_sym}, offset {offset / 1e9:.0f} GHz, peak {peak}, word {word}")
         channel = hest_ref.Channel(offset_hz=offset)
         spec_re, spec_im = hest_ref.make_spectra(channel, frame_sym, 2, STORED_BLOCKS)
         np.save(os.path.join(args.out, "spec_re.npy"), spec_re)
@@ -57,13 +65,15 @@ def main():
                     handle.write(f"{value:014x}\n")
         params = {"mode": 1, "frame_sym": frame_sym, "word": word, "offset": offset,
                   "ref_tag": REF_TAG, "first_block": FIRST_BLOCK,
-                  "report_distance": REPORT_DISTANCE}
+                  "report_distance": REPORT_DISTANCE, "drop_distance": drop_distance,
+                  "peak": peak}
         print(f"gen: wrote {STORED_BLOCKS} blocks from tag {FIRST_BLOCK}")
     with open(os.path.join(args.out, "params.json"), "w") as handle:
         json.dump(params, handle)
     with open(os.path.join(args.out, "params.txt"), "w") as handle:
         handle.write(f"{params['mode']} {params.get('frame_sym', 0)} {params.get('word', 0)} "
-                     f"{REF_TAG} {FIRST_BLOCK} {REPORT_DISTANCE}\n")
+                     f"{REF_TAG} {FIRST_BLOCK} {REPORT_DISTANCE} {params.get('drop_distance', 0)} "
+                     f"{params.get('peak', (0, 0))[0]} {params.get('peak', (0, 0))[1]}\n")
 
 
 if __name__ == "__main__":

@@ -1,6 +1,7 @@
 // H estimation unit testbench
 
 `timescale 1ns / 1ps
+`include "rk_defs.vh"
 
 module tb_hest #(
     parameter LANE_SAMPLES = 16,
@@ -15,7 +16,7 @@ module tb_hest #(
   localparam REQUEST_EVERY = 37;
   localparam WATCHDOG = 80000;
   localparam STORED_BLOCKS = 7;
-  localparam EFFECT = 448;
+  localparam EFFECT = `RK_EP_HEST;
   localparam EST_BLOCKS = 560;
 
   reg clk = 1'b0;
@@ -65,9 +66,11 @@ module tb_hest #(
   reg p_valid;
   reg [1:0] p_beat;
   reg frame_lock;
-  reg [6:0] frame_sym;
-  reg [7:0] frame_ref_tag;
-  reg [20:0] freq_word;
+  reg det_valid;
+  reg [6:0] det_sym;
+  reg [7:0] det_tag;
+  reg det_drop;
+  reg [25:0] det_peak;
   reg hest_en;
   reg freeze;
   reg swap_pend;
@@ -113,9 +116,11 @@ module tb_hest #(
       .p_valid      (p_valid),
       .p_beat       (p_beat),
       .frame_lock   (frame_lock),
-      .frame_sym    (frame_sym),
-      .frame_ref_tag(frame_ref_tag),
-      .freq_word    (freq_word),
+      .det_valid    (det_valid),
+      .det_sym      (det_sym),
+      .det_tag      (det_tag),
+      .det_drop     (det_drop),
+      .det_peak     (det_peak),
       .fft_req      (fft_req),
       .fft_grant    (1'b1),
       .fft_s_valid  (fft_s_valid),
@@ -212,6 +217,10 @@ module tb_hest #(
   integer ref_tag;
   integer first_block;
   integer report_distance;
+  integer drop_distance;
+  integer peak_re;
+  integer peak_im;
+  integer ready_block;
   integer h_file;
   integer w_file;
   integer h_count;
@@ -259,6 +268,11 @@ module tb_hest #(
       if (drop) begin
         drop_count = drop_count + 1;
         $display("tb_hest: estimate dropped at block %0d", cd_tag);
+      end
+      if (dut.state_reg == dut.INVERT && dut.comb_done) begin
+        ready_block = block_count;
+        $display("tb_hest: weights ready on block %0d, %0d blocks after the training block",
+                 block_count, block_count - ref_tag);
       end
     end
   end
@@ -426,7 +440,7 @@ module tb_hest #(
       hest_en = 1'b1;
 
       // Blocks every cycle at full width with a gap every 37, every 10 cycles at reduced width
-      for (block_count = 0; block_count < last_block && swap_count == 0; block_count = block_count + 1) begin
+      for (block_count = 0; block_count < last_block; block_count = block_count + 1) begin
         for (beat = 0; beat < B; beat = beat + 1) begin
           cd_valid = 1'b1;
           cd_beat  = beat[1:0];
@@ -434,13 +448,16 @@ module tb_hest #(
           fill_stored(block_count, beat);
           p_valid = 1'b1;
           p_beat  = beat[1:0];
-          if (beat == 0 && block_count == ref_tag + report_distance) begin
-            frame_lock    = 1'b1;
-            frame_sym     = est_sym[6:0];
-            frame_ref_tag = ref_tag[7:0];
-            freq_word     = est_word[20:0];
+          det_valid = beat == 0 && block_count == ref_tag + report_distance;
+          det_drop = beat == 0 && drop_distance > 0 && block_count == ref_tag + drop_distance;
+          if (det_valid) begin
+            det_sym  = est_sym[6:0];
+            det_tag  = ref_tag[7:0];
+            det_peak = {peak_re[12:0], peak_im[12:0]};
           end
           @(negedge clk);
+          det_valid = 1'b0;
+          det_drop  = 1'b0;
         end
         cd_valid = 1'b0;
         p_valid = 1'b0;
@@ -455,7 +472,17 @@ module tb_hest #(
       $fclose(h_file);
       $fclose(w_file);
 
-      // One swap on block r + 447, all bins sent and all writes done
+      // A dropped estimate writes nothing and requests no swap
+      if (drop_distance > 0) begin
+        if (drop_count != 1) $fatal(1, "tb_hest: %0d drops, expected 1", drop_count);
+        if (swap_count != 0 || w_count != 0) begin
+          $fatal(1, "tb_hest: dropped estimate made %0d swaps and %0d writes", swap_count, w_count);
+        end
+        $display("PASS tb_hest: estimate dropped on the report at block %0d, no write and no swap",
+                 ref_tag + drop_distance);
+      end else begin
+
+      // One swap on block r + P - 1, all bins sent and all writes done
       if (drop_count != 0) $fatal(1, "tb_hest: the estimate was dropped");
       if (swap_count != 1) $fatal(1, "tb_hest: %0d swap requests, expected 1", swap_count);
       if (swap_tag != (ref_tag + EFFECT - 1) % 256) begin
@@ -466,6 +493,7 @@ module tb_hest #(
       if (w_count != 4 * B) $fatal(1, "tb_hest: %0d shadow writes, expected %0d", w_count, 4 * B);
       $display("PASS tb_hest: estimate, swap on block %0d, %0d bins, %0d writes", swap_tag,
                h_count, w_count);
+      end
     end
   endtask
 
@@ -490,9 +518,9 @@ module tb_hest #(
     if (!$value$plusargs("out=%s", out_dir)) out_dir = ".";
     params = $fopen({out_dir, "/params.txt"}, "r");
     if (params == 0) $fatal(1, "tb_hest: no params.txt in %s", out_dir);
-    status = $fscanf(params, "%d %d %d %d %d %d", mode, est_sym, est_word, ref_tag, first_block,
-                     report_distance);
-    if (status != 6) $fatal(1, "tb_hest: params.txt has %0d fields", status);
+    status = $fscanf(params, "%d %d %d %d %d %d %d %d %d", mode, est_sym, est_word, ref_tag,
+                     first_block, report_distance, drop_distance, peak_re, peak_im);
+    if (status != 9) $fatal(1, "tb_hest: params.txt has %0d fields", status);
     $fclose(params);
 
     cd_valid = 1'b0;
@@ -503,9 +531,12 @@ module tb_hest #(
     p_valid = 1'b0;
     p_beat = 2'd0;
     frame_lock = 1'b0;
-    frame_sym = 7'd0;
-    frame_ref_tag = 8'd0;
-    freq_word = 21'd0;
+    det_valid = 1'b0;
+    det_sym = 7'd0;
+    det_tag = 8'd0;
+    det_drop = 1'b0;
+    det_peak = 26'd0;
+    ready_block = -1;
     hest_en = 1'b0;
     freeze = 1'b0;
     swap_pend = 1'b0;

@@ -141,6 +141,7 @@ module tb_mimo #(
       .tap_rd_im         (tap_rd_im),
       .swap_pend         (swap_pend),
       .swap_tag          (swap_tag),
+      .swap_train        (1'b0),
       .swap_done         (swap_done),
       .t_valid           (t_valid),
       .t_beat            (t_beat),

@@ -15,6 +15,17 @@ rtl/rk_upd_espec.v
 rtl/rk_upd_grad.v
 rtl/rk_upd_taps.v
 rtl/rk_upd_gstore.v
+rtl/rk_mul.v
+rtl/rk_cmul.v
+rtl/rk_recip.v
+rtl/rk_sync_cordic.v
+rtl/rk_upd_ram.v
+rtl/rk_upd_turn.v
+rtl/rk_upd_ring.v
+rtl/rk_upd_hest_corr.v
+rtl/rk_upd_hest_fwd.v
+rtl/rk_upd_hest_comb.v
+rtl/rk_upd_hest.v
 rtl/rk_upd.v
 dv/checkers/rk_upd_chk.sv
 dv/checkers/rk_fft_chk.sv
