@@ -41,11 +41,13 @@ CASES = {
                         event_block=5 * FRAME, qam16=0),
     "stuff_train": dict(channel=dict(modulation="qpsk", esn0_db=9.0, frame_offset=FRAME_OFFSET_STUFF),
                         blocks=6 * FRAME, qam16=0, stuff_on_training=1),
+    "hest_acq": dict(channel=dict(modulation="qpsk", esn0_db=12.0, freq_offset=2e9), blocks=8 * FRAME,
+                     qam16=0, hest_en=1),
 }
 
 # Plan entries that the testbench reads
 PLAN_KEYS = ("blocks", "qam16", "noise_scale", "lock", "freeze", "event_block", "fft_scale", "fft_scale_new",
-             "reset_cycles", "max_cycles", "progress")
+             "reset_cycles", "max_cycles", "progress", "hest_en")
 
 # Weight (re, im) loaded on xx and yy for the weight swap cases
 SWAP_WEIGHT = (0, 4096)
@@ -65,7 +67,7 @@ def case_plan(name):
     plan = dict(blocks=entry["blocks"], qam16=entry.get("qam16", 1), noise_scale=noise_scale(name),
                 lock=entry.get("lock", 1), freeze=entry.get("freeze", 0), event_block=entry.get("event_block", 0),
                 fft_scale=FFT_SCALE, fft_scale_new=entry.get("fft_scale_new", FFT_SCALE), reset_cycles=8,
-                stuff_on_training=entry.get("stuff_on_training", 0))
+                stuff_on_training=entry.get("stuff_on_training", 0), hest_en=entry.get("hest_en", 0))
     return plan
 
 
@@ -104,7 +106,7 @@ def rotate_j(re, im):
 def bring_up_controls(plan, cd_re, cd_im):
     """Control state at the start of a segment, as the testbench sets it during the datapath reset."""
     return dict(qam16=plan["qam16"], noise_scale=plan["noise_scale"], fft_scale=plan["fft_scale"],
-                freeze=plan["freeze"], cd_bank=(cd_re, cd_im))
+                freeze=plan["freeze"], cd_bank=(cd_re, cd_im), hest_en=plan["hest_en"])
 
 
 def model_blocks(adc, controls, commands):
@@ -117,7 +119,7 @@ def model_blocks(adc, controls, commands):
 
     cfg = {"mode_qam16": controls["qam16"], "noise_scale_value": controls["noise_scale"],
            "fft_scale_cd_fwd": controls["fft_scale"] & 0xFF, "fft_scale_mimo_inv": controls["fft_scale"] >> 8,
-           "ctrl_upd_freeze": controls["freeze"]}
+           "ctrl_upd_freeze": controls["freeze"], "upd_cfg_hest_en": controls.get("hest_en", 0)}
     zeros = np.zeros(256, dtype=np.int64)
 
     # Bank 1 is loaded and swapped in with the commit at tag 0, during the datapath reset

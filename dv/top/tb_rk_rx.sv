@@ -15,6 +15,8 @@ module tb_rk_rx #(
   localparam logic [31:0] ID_VALUE = `RK_REG_ID_RESET;
   localparam longint unsigned SOFT_RESET_CYCLES = `RK_SOFT_RST_LEN;
   localparam longint unsigned COMMAND_LATENCY_BLOCKS = 255;
+  // ADC to the rk_sync input at full width, in blocks: rk_ingest 9, rk_tr 10, rk_cdc 22, rk_mimo 29
+  localparam longint unsigned FULL_WIDTH_LATENCY_BLOCKS = 70;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -160,6 +162,7 @@ module tb_rk_rx #(
   int plan_fft_scale = 'h5555;
   int plan_fft_scale_new = 'h5555;
   int plan_reset_cycles = 8;
+  int plan_hest_en = 0;
   int slips = 0;
   bit clip_seen = 1'b0;
   bit irq_seen = 1'b0;
@@ -177,6 +180,32 @@ module tb_rk_rx #(
   longint unsigned last_lock_cycle = 0;
   bit eq_lock_seen = 1'b0;
   int segment = -1;
+  int acq_segment = -1;
+  longint unsigned sync_blocks = 0;
+  bit frame_lock_timed = 1'b0;
+  bit eq_lock_timed = 1'b0;
+
+  // Count blocks at the rk_sync input and time the first locks of each segment
+  always @(negedge clk) begin
+    if (segment != acq_segment) begin
+      acq_segment <= segment;
+      sync_blocks <= 0;
+      frame_lock_timed <= 1'b0;
+      eq_lock_timed <= 1'b0;
+    end else if (segment >= 0) begin
+      if (dut.eq_valid === 1'b1 && dut.eq_beat == 0) sync_blocks <= sync_blocks + 1;
+      if (st_frame_lock === 1'b1 && !frame_lock_timed) begin
+        frame_lock_timed <= 1'b1;
+        $display("acquisition: segment %0d frame lock after %0d blocks, %0d at full width",
+                 segment, sync_blocks, sync_blocks + FULL_WIDTH_LATENCY_BLOCKS);
+      end
+      if (st_eq_lock === 1'b1 && !eq_lock_timed) begin
+        eq_lock_timed <= 1'b1;
+        $display("acquisition: segment %0d equalizer lock after %0d blocks, %0d at full width",
+                 segment, sync_blocks, sync_blocks + FULL_WIDTH_LATENCY_BLOCKS);
+      end
+    end
+  end
 
   always @(negedge clk) begin
     cycle <= cycle + 1;
@@ -247,6 +276,7 @@ module tb_rk_rx #(
         "fft_scale": plan_fft_scale = int'(value);
         "fft_scale_new": plan_fft_scale_new = int'(value);
         "reset_cycles": plan_reset_cycles = int'(value);
+        "hest_en": plan_hest_en = int'(value);
         default: $fatal(1, "plan.txt: unknown key %s", key);
       endcase
     end
@@ -332,6 +362,8 @@ module tb_rk_rx #(
     axi.write(`RK_REG_NOISE_SCALE, 32'(plan_noise_scale));
     axi.write(`RK_REG_FFT_SCALE, 32'(plan_fft_scale));
     axi.write(`RK_REG_IRQ_EN, 32'h1 << `RK_STATUS_FRAME_LOCK_LSB);
+    if (plan_hest_en != 0)
+      axi.write(`RK_REG_UPD_CFG, `RK_REG_UPD_CFG_RESET | (32'h1 << `RK_UPD_CFG_HEST_EN_LSB));
     axi.check(`RK_REG_MODE, (32'(qam16) << `RK_MODE_QAM16_LSB) | (32'h1 << `RK_MODE_NOISE_OVR_LSB),
               32'h3);
   endtask
