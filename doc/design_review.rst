@@ -16,7 +16,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - With an identity channel and a roll-off of 0.1, inverting every bin alone doubles the signal after the 4/3 fold in about 19 of 192 bins (a signal-to-error ratio near 10 dB), and noise-only bins get huge weights.
      - Serious
      - Unfolded bins take H^-1. A fold pair takes c H^-1 and (1 - c) H^-1 with c = P/(P + P'), so the folded sum is exactly I. A flagged bin with an unflagged partner gets zero weight.
-     - The combination is built in rk_upd_hest_comb, and ``dv/unit/hest`` checks W·H within 2^-9 of identity on unfolded bins and folded sums (cases ``f119_o0`` and ``f48_o2`` in ``make test``). The H path is not yet connected to rk_upd. The per-bin bound of rk_cdiv is covered by ``make unit-cdiv``.
+     - The combination is built in rk_upd_hest_comb, and ``dv/unit/hest`` checks W·H within 2^-9 of identity on unfolded bins and folded sums (cases ``f119_o0`` and ``f48_o2`` in ``make test``). rk_upd runs the H path when ``UPD_CFG.HEST_EN`` is set. The per-bin bound of rk_cdiv is covered by ``make unit-cdiv``.
    * - DR-2
      - At a 2 GHz offset the training is shifted six bins, a block window holds the whole training only for some frame offsets and then gives rank 1 per bin, and the first 96 samples of a window are circular wrap.
      - Serious
@@ -71,7 +71,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - The tracker holds -81 degrees when training-derived weights of -67 degrees swap in, the blind error settles at the next multiple of 90 degrees, X leaves on Y, and rk_sync still locks because it accepts either sequence on either output.
      - Serious
      - On the tag of a training-derived swap the tracker is set to identity without folding it in, and earlier tracker errors are discarded. Frame lock needs each output to match its own training sequence.
-     - The own-sequence rule in ``make unit-sync`` (no lock with exchanged polarizations). The tracker reset is specified in doc/upd.rst and modelled, and is not built, because the H path is not yet connected.
+     - The own-sequence rule in ``make unit-sync`` (no lock with exchanged polarizations). The tracker reset is built in rk_mimo_trk and runs in the top-level ``hest_acq`` case, which compares every LLR after the training-derived swap with the model. The model test ``test_training_swap_resets_tracker`` checks the identity matrix on the swap tag.
    * - DR-13
      - Firmware sets the soft-reset bit and then issues a weight write, which waits for the reset to end, while the write that would clear the bit is queued behind it, so the control bus hangs until ``rst_n``.
      - Serious
@@ -87,3 +87,23 @@ The architecture was reviewed before design work by working concrete cases throu
      - Serious
      - The snapshot ring keeps every consecutive block for the worst full-width report latency plus three, addressed by tag, and its storage is budgeted in doc/upd.rst.
      - rk_upd_ring holds the blocks by tag, sized in doc/upd.rst from the measured report latency of rk_sync. The ``ring`` case of ``dv/unit/hest`` checks its contents in both builds outside CI.
+   * - DR-16
+     - After either reset a flagged bin of the first training-derived swap kept its previous weights, which were shadow entries never written. One full-scale bin puts a tone on every symbol, and the frame search never sees the training.
+     - Serious
+     - A flagged bin copies its active entry, which reads as the identity under the override, and every update is formed from the active weights read back.
+     - ``dv/unit/hest`` (``f119_o0``, ``f48_o2`` and the default case) checks every written weight against the combination applied to the active bank read back, with 56 flagged bins in the default case. The top-level case with high polarization-dependent loss right after each reset is not written.
+   * - DR-17
+     - The acquisition budget left out about 65 blocks of full-width pipeline from the ADC to the lock outputs, which the reduced build compresses to a few blocks, so a reduced-build test passed a design that misses four frames.
+     - Serious
+     - The budget is counted at the full-width status port, the training-derived swap must land within 150 blocks of the training block, and reduced-build tests add the full-width latency back.
+     - The top-level ``hest_acq`` case prints blocks to frame lock and to equalizer lock with the 70 blocks of full-width latency added. The budget in doc/specification.rst shows the present design missing four frames, and the H path swaps 416 blocks after the training block.
+   * - DR-18
+     - A noise peak passes the threshold, the H path correlates payload against the training, and near-random weights swap in with the tracker at identity. No confirming detection can pass that equalizer, and only loss of signal restarts acquisition.
+     - Serious
+     - Without a confirming detection at the same position one frame after the first, the training-derived weights are withdrawn and the search restarts.
+     - rk_sync reports ``det_drop``, and the H path drops its estimate before the write (``P_H`` is longer than the confirmation). ``dv/unit/hest`` case ``drop`` checks that no weight is written and no swap requested, and the model test ``test_detection_reports`` checks the report for a lone training. The top-level case with a false training copy is not written.
+   * - DR-19
+     - A request, loss of signal or freeze raised in one cycle reaches rk_cdc about 15 blocks later at full width and 2 blocks later at reduced width, so 13 blocks get different coefficients in the two builds.
+     - Serious
+     - Internal events take effect at the triggering block's tag plus a fixed constant. Firmware commands take a tag from rk_ctl, and the model runs on that tag.
+     - The H path counts every step in blocks from the training block, and it samples ``freeze`` at block starts. Freeze, loss of signal and a firmware swap that meets an update still act on the cycle elsewhere, and no full-width run against the reduced-build vectors covers them.

@@ -118,6 +118,7 @@ rk_mimo
    ``tap_rd_bin`` ``tap_rd_entry``, in, 8/2, Single read of the active bank for rk_ctl
    ``tap_rd_re`` ``tap_rd_im``, out, COEF, Active weight two cycles later
    ``swap_pend`` ``swap_tag``, in, 1/TAG, Pending weight swap from rk_ctl
+   ``swap_train``, in, 1, "The pending swap carries training-derived weights, so the tracker restarts at identity on its tag"
    ``swap_done``, out, 1, Pulse when the block with the swap tag enters the butterfly
    ``t_valid`` ``t_beat`` ``t_tag``, out, 1/2/TAG, Tracker input stream
    ``t_x_re`` ``t_x_im`` ``t_y_re`` ``t_y_im``, out, SY*SYM, Tracker input symbols
@@ -143,6 +144,9 @@ rk_upd
    ``p_dec_x`` ``p_dec_y``, in, SY*4, Decisions per symbol
    ``freq_word``, in, 21, Frequency word from rk_sync
    ``frame_lock`` ``frame_sym`` ``frame_ref_tag``, in, 1/7/TAG, Frame values of the ``p_*`` block (``m_frame_*`` of rk_cpr)
+   ``det_valid`` ``det_sym`` ``det_tag``, in, 1/7/TAG, Detection report from rk_sync
+   ``det_confirm`` ``det_drop`` ``det_peak``, in, 1/1/26, Confirmation and drop of a detection and its correlation peak
+   ``cfg_hest_en``, in, 1, Enable H estimation
    ``cfg_qam16``, in, 1, Modulation
    ``cfg_mu_shift``, in, 4, Step size
    ``freeze``, in, 1, Freeze adaptation
@@ -150,9 +154,11 @@ rk_upd
    ``w_rd_entry`` ``w_rd_beat``, out, 2/2, Wide read request to rk_mimo
    ``w_rd_re`` ``w_rd_im``, in, BF*COEF, Active weights
    ``swap_req``, out, 1, Request a weight swap
+   ``swap_train``, out, 1, With ``swap_req``: the swap carries training-derived weights
    ``swap_pend``, in, 1, A weight swap is pending
    ``busy``, out, 1, An update is writing the shadow bank
    ``update_event``, out, 1, Pulse per update written
+   ``hest_drop``, out, 1, Pulse when an H estimate is abandoned
    ``h_valid`` ``h_id``, out, 2/16, Two H matrices to rk_cdiv (one per engine)
    ``h_re`` ``h_im``, out, 2*4*COEF, H entries a b c d per engine
    ``hi_valid`` ``hi_id`` ``hi_singular``, in, 2/16/2, Inverses from rk_cdiv

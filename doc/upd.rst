@@ -140,40 +140,50 @@ At full width rk_mimo presents block ``s`` on ``y_*`` 29 cycles after its beat 0
 H estimation from the training
 ------------------------------
 
-When frame lock is reported, rk_upd estimates the channel matrix ``H(k)`` of every bin from the training sequence, inverts it through rk_cdiv, combines the inverses of each fold pair and swaps the result in as a training-derived update. The path is enabled by ``cfg_hest_en`` (``UPD_CFG.HEST_EN``, reset 0). While it is 0 the path takes no snapshot of the report and the blind update runs exactly as described above.
+When rk_sync reports a detection of the training, rk_upd estimates the channel matrix ``H(k)`` of every bin from the training blocks, inverts it through rk_cdiv, combines the inverses of each fold pair and swaps the result in as a training-derived update. The estimate starts on the first detection and does not wait for frame lock. The path has its own 256-point module, so the blind update keeps its transforms. It is enabled by ``cfg_hest_en`` (``UPD_CFG.HEST_EN``, reset 0). While it is 0 no report is taken and the blind update runs exactly as described above.
 
 Ports of the H path
 ^^^^^^^^^^^^^^^^^^^
 
-The H path adds three ports to the list in ``doc/units.rst``.
+The H path adds these ports to the list in ``doc/units.rst``. The ``det_*`` ports come straight from rk_sync.
 
 .. csv-table::
    :header: Port, Dir, Width, Meaning
 
    ``cfg_hest_en``, in, 1, Enable H estimation (``UPD_CFG.HEST_EN``)
+   ``det_valid``, in, 1, One-cycle pulse for every detection that rk_sync makes
+   ``det_sym``, in, 7, Symbol position of training symbol 0 within its block
+   ``det_tag``, in, 8, Tag of the block that holds training symbol 0
+   ``det_confirm``, in, 1, With ``det_valid``: the detection confirms an earlier one (not used by rk_upd)
+   ``det_drop``, in, 1, One-cycle pulse when a first detection found no confirmation one frame later
+   ``det_peak``, in, 26, "Peak ``C_XX + C_YY`` of the detection, real part in bits 25 to 13"
    ``swap_train``, out, 1, "With ``swap_req``, the swap carries training-derived weights, so rk_mimo resets its tracker at the swap tag"
-   ``hest_drop``, out, 1, Pulse when an estimate is abandoned or dropped
+   ``hest_drop``, out, 1, Pulse when an estimate is abandoned
 
 Report and blocks read back
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-rk_upd samples ``frame_lock``, ``frame_sym`` and ``frame_ref_tag`` with beat 0 of every ``p_*`` block. A report is a ``p_*`` block (tag ``u``) that carries ``frame_lock`` = 1 when the previous ``p_*`` block carried 0, with ``cfg_hest_en`` = 1 and ``freeze`` low in that cycle. A report that arrives while an estimate is in flight is ignored. With ``r = frame_ref_tag`` and ``f = frame_sym`` of the report, the training fills symbols ``f`` to ``f + 239`` counted from symbol 0 of block ``r``, so it lies in blocks ``r``, ``r + 1`` and ``r + 2``. These three CD spectra are read back from the H ring. ``freq_word`` is latched in the cycle of the report and is called ``w`` below. At the report it holds rk_sync's coarse word of the same lock in both builds, because the coarse word is presented 21 cycles after the lock decision.
+The H path searches after a reset. A report is a ``det_valid`` pulse that arrives while the path is searching and idle, with ``cfg_hest_en`` = 1 and ``freeze`` low in that cycle. A report ends the search. The search starts again when rk_sync pulses ``det_drop``, when ``frame_lock`` falls on the ``p_*`` stream (sampled with beat 0 of every block), or when an estimate ends without a swap. A successful swap therefore holds the training weights until frame lock is lost.
+
+With ``r = det_tag`` and ``f = det_sym`` of the report, the training fills symbols ``f`` to ``f + 239`` counted from symbol 0 of block ``r``, so it lies in blocks ``r``, ``r + 1`` and ``r + 2``. These three CD spectra are read back from the H ring.
+
+The frequency word ``w`` of the estimate comes from the detection itself, because rk_sync presents a word only at frame lock. The angle of ``det_peak`` is taken with rk_sync's CORDIC (``doc/sync.rst``), and ``w = sat_21(32 A)`` as for rk_sync's coarse word. The angle takes 20 cycles and runs while the ring is read.
 
 H ring
 ^^^^^^
 
-The H ring holds the CD spectra of consecutive blocks as they leave ``cd_*``, addressed by tag, with the tag of each slot stored beside it. It must still hold block ``r`` when the report has arrived and the three blocks have been read. The distance from block ``r`` on ``cd_*`` to the report on ``p_*`` is the sum of the following parts.
+The H ring holds the CD spectra of consecutive blocks as they leave ``cd_*``, addressed by tag, with the tag of each slot stored beside it. It must still hold block ``r`` when the report has arrived and the three blocks have been read. The distance from block ``r`` on ``cd_*`` to the end of the read is the sum of the following parts. At reduced width the cycles are counted as blocks at the fastest rate of one block per ``B`` cycles.
 
 .. csv-table::
    :header: Part, Full width, Reduced width
 
-   ``r`` to the lock decision block ``t`` (rk_sync places ``r = t - 2`` or ``t - 1``), 2 blocks, 2 blocks
-   Lock decision to the first ``p_*`` block with lock (``u = t + 25`` by tag), 25 blocks, 25 blocks
-   Block ``u`` on ``cd_*`` to block ``u`` on ``p_*`` (rk_mimo 31 or 37 cycles and rk_cpr 38 or 76 cycles), 69 blocks, at most 22 blocks
-   Waiting for the idle transform and reading both polarizations of the three blocks, 10 blocks, at most 7 blocks
-   Total, 106 blocks, 56 blocks
+   ``r`` to the detection block (``r + 2`` for ``f`` from 0 to 118), 2 blocks, 2 blocks
+   Detection block on ``cd_*`` to the same block on ``y_*`` (rk_mimo), 29 cycles, 35 cycles
+   Last beat on ``y_*`` to ``det_valid`` (search result and two registers), 17 cycles, 17 cycles
+   Reading both polarizations of the three blocks, 10 cycles, 28 cycles
+   Total, 58 blocks, at most 22 blocks
 
-At reduced width the cycles are counted as blocks at the fastest rate of one block per ``B`` cycles. The first two rows were measured in the reduced build with the rk_sync unit test, where the training of block 133 was reported with ``frame_lock`` on the block with tag 159 at the rk_sync input (26 blocks). The third row is the sum of the rk_mimo and rk_cpr latencies in their pages. The ring therefore has 128 slots at full width (tag bits 6 to 0) and 64 slots at reduced width (tag bits 5 to 0). A slot holds both spectra of one block, 256 bins of 28 bits each, so the ring is 1,835,008 bits at full width and 917,504 bits at reduced width. Because only three blocks are read per estimate, the ring sits behind the RAM wrapper ``rk_upd_ram``, which is built of flip-flops in the RTL and can be replaced by a memory macro. A slot whose stored tag is not the wanted one (a block that never arrived, or one already overwritten) abandons the estimate, and ``hest_drop`` pulses.
+The ring has 128 slots at full width (tag bits 6 to 0) and 64 slots at reduced width (tag bits 5 to 0). A slot holds both spectra of one block, 256 bins of 28 bits each, so the ring is 1,835,008 bits at full width and 917,504 bits at reduced width. Because only three blocks are read per estimate, the ring sits behind the RAM wrapper ``rk_upd_ram``, which is built of flip-flops in the RTL and can be replaced by a memory macro. A slot whose stored tag is not the wanted one (a block that never arrived, or one already overwritten) abandons the estimate, and ``hest_drop`` pulses. Note that 64 slots would cover the full-width latency as well.
 
 Time-domain samples
 ^^^^^^^^^^^^^^^^^^^
@@ -268,15 +278,15 @@ The previous weights are the active weights read back through ``w_rd_*`` in the 
 Shadow write, swap and tracker reset
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The training-derived update takes effect at block ``r + 448`` (``P_H`` = 448 blocks after the first training block), the same in both builds. rk_upd counts the blocks on ``cd_*`` from the report, starting from ``(cd_tag - r) mod 256``, so the 8-bit tag never has to span the distance. The rules follow those of the blind update:
+The training-derived update takes effect at block ``r + P_H``, with ``P_H`` = 416 (``RK_EP_HEST``), the same in both builds. rk_upd counts the blocks on ``cd_*`` from the report, starting from ``(cd_tag - r) mod 256``, so the 8-bit tag never has to span the distance. Every step below is bound to a block count, never to the cycle in which a computation ends, so the two builds agree.
 
-#. The weights are written with ``w_rd_*`` and ``w_wr_*``, one entry and beat per cycle, ``4*B`` writes in all, while ``swap_pend`` is low. They must be complete by beat 0 of block ``r + 447``.
-#. ``swap_req`` and ``swap_train`` are high for the one cycle that carries beat 0 of block ``r + 447`` on ``cd_*``, so rk_ctl gives the swap the tag ``r + 448``.
-#. rk_mimo sets its tracker to identity at the block with that tag, without folding the old tracker into the weights, and drops the tracker errors of earlier blocks. This keeps the training weights from inheriting a tracker rotation that could settle with X and Y exchanged.
-#. From the report until the H path is idle again, the blind path takes no snapshot, opens no write window and requests no swap, and it starts no transform set while the H path uses the 256-point module. Blind updates caught in flight are dropped at their window. After a swap the H path is idle from block ``r + 448``, which is then the first blind snapshot.
-#. If ``freeze`` rises, a block read back from the H ring is missing, or block ``r + 447`` arrives before the writes are done (a firmware swap pending throughout), the estimate is dropped and ``hest_drop`` pulses. The path then finishes its computation without writing or requesting a swap, and the blind path resumes once it is idle.
+#. The weights wait in the combination store until block ``r + P_H - 8`` arrives on ``cd_*``. They are then written with ``w_rd_*`` and ``w_wr_*``, one entry and beat per cycle, ``4*B`` writes in all, while ``swap_pend`` is low.
+#. ``swap_req`` and ``swap_train`` are high for the one cycle that carries beat 0 of block ``r + P_H - 1`` on ``cd_*``, so rk_ctl gives the swap the tag ``r + P_H``.
+#. rk_mimo sets its tracker to identity at the block with that tag, without folding the old tracker into the weights, and drops the tracker updates of earlier blocks that are still in its pipeline. This keeps the training weights from inheriting a tracker rotation that could settle with X and Y exchanged.
+#. The blind path takes no snapshot of a block ``r + P_H - 127`` to ``r + P_H - 1``. Its last update is then swapped in at block ``r + P_H - 8`` at the latest, before the training weights are written, and its first update after the swap is measured on the training weights.
+#. If ``freeze`` is high at the start of a block, a block read back from the H ring is missing, ``det_drop`` pulses, or the weights are not ready when block ``r + P_H - 8`` arrives, the estimate is dropped and ``hest_drop`` pulses. The path then writes nothing and requests no swap, the blind snapshots are no longer stopped, and the path stays busy until block ``r + P_H - 1`` so that the next report is taken at the same block in both builds.
 
-The H path takes the 256-point module only after the blind path has left it idle for four cycles, so no beat of a blind set is still on its way in. A delay line of the transform latency marks the outputs that belong to the H path.
+A false first detection is therefore withdrawn before its weights go live. Its ``det_drop`` arrives one frame after the detection plus the report latency (at most block ``r + 188`` at full width), well ahead of the write at ``r + P_H - 8``.
 
 Pipeline and latency of the H path
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -286,22 +296,30 @@ The estimate is a sequence of steps, each started when the previous one is done.
 .. csv-table::
    :header: Step, Full width (cycles), Reduced width (cycles)
 
-   "Idle transform, ring read and six time transforms", "4 + 6 + L + 3", "4 + 24 + 4 + L + 3"
+   "Ring read and six time transforms", "4 + 6 + L + 3", "4 + 24 + 4 + L + 3"
+   "Angle of the peak and correlation set-up, in parallel with the step above", 1 + 20 + 41, 1 + 20 + 41
    "Correlation, six passes of ten chunks", 60 + 11, 60 + 11
    "Twelve forward transforms, ramp and sum", "12 + 5 + L + 5", "48 + 5 + L + 5"
    "Inversion of 128 bin pairs, combination and store", 128 + 31, 128 + 31
-   "Shadow writes", 4 + 1, 16 + 1
+   "Shadow writes, from block ``r + P_H - 8``", 4 + 1, 16 + 1
 
-At full width the report arrives up to 96 blocks after block ``r``, and the steps take about 310 cycles, so the writes are done by block ``r + 410``. ``P_H`` = 448 leaves a margin of about 38 blocks. At reduced width the same steps take about 370 cycles, or 37 blocks at the nominal rate, so the result waits for its effect point.
+The budget of ``P_H`` at full width, worst training position first, is given in blocks after block ``r`` on ``cd_*``:
 
-Note that a swap at ``r + 448`` comes more than three frames after the confirming training. The acquisition budget, which expects the training weights during the confirming frame, cannot be met through the ``p_*`` frame values and needs a detection report straight from rk_sync.
+.. csv-table::
+   :header: Step, Blocks, Ends by block
+
+   Report (ring table above without the read), 48, r + 48
+   "Set-up, correlation, forward transforms, inversion and combination", 335, r + 383
+   Margin for timing stuffs and arbitration, 25, r + 408
+   Shadow writes and swap request, 7, r + 415
+   Swap, 1, r + 416
+
+The reduced build takes about 370 cycles for the same steps, or 37 blocks at the nominal rate, so its weights wait for their write block. The inversion with two rk_cdiv engines and the serial correlation are the long steps. A swap within 150 blocks of the training block, which the acquisition budget asks for, needs the correlation and the inversion run in parallel at full width, and that is not built.
 
 Status of the H path
 ^^^^^^^^^^^^^^^^^^^^
 
-The H path is built as ``rk_upd_hest`` with the ring (``rk_upd_ring``, ``rk_upd_turn``, ``rk_upd_ram``), the correlation (``rk_upd_hest_corr``), the forward step (``rk_upd_hest_fwd``) and the combination (``rk_upd_hest_comb``). It lints clean in both builds. It is not yet instantiated in rk_upd, so rk_upd does not have the three ports above and still holds ``h_valid`` low. Connecting it takes the transform multiplexer with its owner line, the weight port multiplexer and the blind-path hold described above.
-
-Its unit test has been run in the reduced build only, and every case passed. A first run failed the weight check in the three cases with ``frame_sym`` 119 on one fold pair (bins 99 and 163), where the pair sum ``Q`` crosses a power of two, because the normalizer shifted ``Q`` by the amount found for the previous pair. The shift and ``Q`` are now taken from the same pair, with one more stage on the weight path. The full-width build has not been simulated.
+The H path is built as ``rk_upd_hest`` with the ring (``rk_upd_ring``, ``rk_upd_turn``, ``rk_upd_ram``), the correlation (``rk_upd_hest_corr``), the forward step (``rk_upd_hest_fwd``) and the combination (``rk_upd_hest_comb``), and rk_upd instantiates it with its own 256-point module. Its unit test has been run in the reduced build only (see the H path unit test).
 
 Verification bounds
 ^^^^^^^^^^^^^^^^^^^
@@ -326,11 +344,12 @@ Storage
    Tap ring, 16, "``q`` of four entries, 13 lags", tag bits 6 to 3
    Gradient store, 8 / 4, "``P`` of four entries, 256 bins", tag bits 5 to 3 (full) or 4 to 3 (reduced)
    H ring, 128 / 64, "Both CD spectra and the tag of one block, 256 bins", tag bits 6 to 0 (full) or 5 to 0 (reduced)
+   Combination store, 1, "New weights of four entries, 256 bins", none
 
 Ports not yet in use
 --------------------
 
-``h_valid`` is held low and ``h_id``, ``h_re`` and ``h_im`` are zero. The rk_cdiv results (``hi_*``), the CPR phase and decisions (``p_*``), the tracker input (``t_*``), ``freq_word`` and the frame position (``frame_*``) are not read. The lint waivers in the RTL say so. They come into use when ``rk_upd_hest`` is instantiated (see the status of the H path).
+The CPR phase and decisions (``p_phase_*``, ``p_dec_*``, ``p_tag``), the tracker input (``t_*``), ``freq_word``, ``frame_sym``, ``frame_ref_tag`` and ``det_confirm`` are not read. The lint waivers in the RTL say so. The decision-directed and pilot errors will use them.
 
 Unit test
 ---------
@@ -354,17 +373,17 @@ Both builds pass the QPSK run, with the first update within 0.76 LSB of the refe
 H path unit test
 ----------------
 
-The unit test in ``dv/unit/hest`` runs the H path (``rk_upd_hest``) with its own 256-point module and rk_cdiv, so the transform is always granted. ``gen.py`` builds the CD spectra of a channel with a polarization rotation of 0.5 rad, a differential group delay of half a symbol, residual dispersion and a raised-cosine pulse with roll-off 0.3, with the training placed at ``frame_sym`` in block 40 and random QPSK payload around it. ``cfg_hest_en`` is tied high in the testbench, the report arrives 40 blocks after the training block, and the active bank is the identity. The independent reference ``hest_ref.py`` follows this page with ``numpy.fft`` in place of the rounded transforms and takes the inversion from ``rk_model.cdiv``.
+The unit test in ``dv/unit/hest`` runs the H path (``rk_upd_hest``) with its own 256-point module and rk_cdiv, as rk_upd does. ``gen.py`` builds the CD spectra of a channel with a polarization rotation of 0.5 rad, a differential group delay of half a symbol, residual dispersion and a raised-cosine pulse with roll-off 0.3, with the training placed at ``frame_sym`` in block 40 and random QPSK payload around it. ``cfg_hest_en`` is tied high in the testbench, the detection report arrives 50 blocks after the training block, and the active bank is the identity. The report carries a peak of magnitude 3000 at the angle of the channel offset, and the word that rk_sync's coarse rule gives for that peak is the one the reference uses. The independent reference ``hest_ref.py`` follows this page with ``numpy.fft`` in place of the rounded transforms and takes the inversion from ``rk_model.cdiv``.
 
 .. csv-table::
    :header: Check, Pass condition
 
-   Swap, "One ``swap_req`` with ``swap_train``, on block ``r + 447``, and no ``hest_drop``"
+   Swap, "One ``swap_req`` with ``swap_train``, on block ``r + P_H - 1``, and no ``hest_drop``"
    Inversion requests, All 256 bins sent to rk_cdiv
    ``H(k)`` against the reference, Every word within 24 LSB (the design rounds after every transform stage)
    ``H(k)`` against the channel, The bounds of the verification table above
    Weights against the combination, "Every weight equal to the combination of this page applied to the design's ``H(k)``"
    ``W H``, Within 2^-9 of the identity per unfolded bin and folded sum
+   Withdrawal (case ``drop``), "``det_drop`` at block ``r + 180`` drops the estimate once, with no shadow write and no swap"
 
 The case ``ring`` checks the H ring alone. Blocks arrive with random gaps, reads at distances up to the worst report latency must return the stored spectra in time order, and reads beyond the ring must miss. The cases ``f0_o0`` to ``f119_o4`` set ``frame_sym`` to 0, 48 or 119 and the offset to 0, 2 or 4 GHz, and the default case is ``frame_sym`` 48 at 2 GHz. You run a case with ``scripts/run_test.sh dv/unit/hest 16 4 [CASE]``.
-
