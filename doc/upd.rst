@@ -381,6 +381,7 @@ The unit test in ``dv/unit/hest`` runs the H path (``rk_upd_hest``) with its own
    Swap, "One ``swap_req`` with ``swap_train``, on block ``r + P_H - 1``, and no ``hest_drop``"
    Inversion requests, All 256 bins sent to rk_cdiv
    ``H(k)`` against the reference, Every word within 24 LSB (the design rounds after every transform stage)
+   ``H(k)`` and weights against ``rk_model.hest``, Every word equal
    ``H(k)`` against the channel, The bounds of the verification table above
    Weights against the combination, "Every weight equal to the combination of this page applied to the design's ``H(k)``"
    ``W H``, Within 2^-9 of the identity per unfolded bin and folded sum

@@ -10,6 +10,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import hest_ref  # noqa: E402
+from rk_model import hest  # noqa: E402
 
 # The transforms of the design round after every stage and the reference rounds
 # once, so the words of H may differ by a few LSB.
@@ -80,6 +81,15 @@ def main():
     if diff > H_TOLERANCE:
         failures.append("H differs from the reference")
 
+    # H and weights against the bit-exact model
+    spectra = [{"x_re": spec_re[b, 0], "x_im": spec_im[b, 0], "y_re": spec_re[b, 1], "y_im": spec_im[b, 1]}
+               for b in range(2, 5)]
+    model_re, model_im = hest.estimate(spectra, params["frame_sym"], params["word"])
+    differ = int(np.sum((model_re != h_re) | (model_im != h_im)))
+    print(f"check: H against rk_model.hest, {differ} words differ")
+    if differ:
+        failures.append("H differs from the model")
+
     # H against the true response, up to one common phase
     channel = hest_ref.Channel(offset_hz=params["offset"])
     true_h = channel.true_h()
@@ -100,6 +110,12 @@ def main():
     previous_re[:, 3] = 4096
     expect_re, expect_im, singular = hest_ref.combine(h_re, h_im, previous_re,
                                                       np.zeros_like(previous_re))
+    identity_re = previous_re.T.copy()
+    model_w_re, model_w_im, _ = hest.new_weights(h_re, h_im, identity_re, np.zeros_like(identity_re))
+    differ = int(np.sum((model_w_re.T != w_re) | (model_w_im.T != w_im)))
+    print(f"check: weights against rk_model.hest, {differ} words differ")
+    if differ:
+        failures.append("weights differ from the model")
     mismatch = int(np.sum((w_re != expect_re) | (w_im != expect_im)))
     print(f"check: weights against the combination, {mismatch} words differ, "
           f"{int(singular.sum())} bins flagged")
