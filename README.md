@@ -85,13 +85,13 @@ All figures were measured on this RTL with the fixed seeds in the tests. The tar
 | rk_tr elastic stage beyond the clock contract | one overflow with its flag and restart | flagged error | `make test` (`tr.overflow` at 160) |
 | rk_fft against numpy.fft | largest error 0.43 (forward) and 0.41 (inverse) of the bound stated in doc/fft.rst, both builds identical | within the stated bound | `make test` (16), `make full` (160) |
 | rk_cdiv, 5,656 matrices | worst max\|WH - I\| per entry 2^-10.47 | 2^-9 | `make test` (`cdiv`) |
-| H estimation path alone, training at frame offsets 119 and 48, 0 and 2 GHz | H within 9.4 LSB of the NumPy reference (bound 24) and 0.174 rms of the true channel (bound 0.2), W·H within 0.21 x 2^-9 of identity on unfolded bins and folded sums | 2^-9 | `make test` (`hest.f119_o0`, `hest.f48_o2`) |
+| H estimation path alone, training at frame offsets 119 and 48, 0 and 2 GHz, word from the detection peak | H within 11 LSB of the NumPy reference (bound 24) and 0.174 rms of the true channel (bound 0.2), W·H within 0.25 x 2^-9 of identity on unfolded bins and folded sums, a dropped detection writes nothing | 2^-9 | `make test` (`hest.f119_o0`, `hest.f48_o2`, `hest.drop`) |
 | rk_cpr, QPSK at the FEC-threshold SNR, 16 frames without a real slip | 1 slip counted on X and 4 on Y, each corrected within 43 blocks | zero slips | `make test` (`cpr.noslip`) |
 | rk_cpr, injected 90 degree step | counted once and corrected within 39 blocks, plus one further real slip on X | counted once | `make test` (`cpr.step`) |
 | Deliberate test bugs, 30 rows | 12 killed, 1 proved equivalent by eqy, 1 waived, 15 not run yet, 1 killed outside CI (see below) | every one killed or proved equivalent, at most two waived | `make test` (mutants step) |
 | Unit timing before layout, reduced build, slow corner | rk_mul +318 ps, rk_cmul +264 ps, rk_recip +211 ps, rk_fft_bfly3 +395 ps, rk_sync_cordic +150 ps, rk_cdiv +177 ps, rk_ctl +315 ps, rk_ingest +83 ps, rk_demap -84 ps | no negative slack at 1.870 ns | `make synth` |
 
-The acquisition target (frame and equalizer lock within four frames of the datapath enable, with H from the training) and the tracking target (0.5 dB at 1 Mrad/s) were not measured, because the H path is not yet connected and no top-level case runs a rotating channel. In the AWGN cases frame lock comes from the first training and equalizer lock from the blind update.
+The acquisition target (frame and equalizer lock within four frames of the datapath enable, with H from the training) is not met. In the bit-exact model of `top.hest_acq` (QPSK at Es/N0 12 dB, 2 GHz offset, 80 samples of dispersion) the H path starts on the detection of training block 86, frame lock comes at block 241 (311 with the 70 blocks of full-width latency) and the training-derived swap at block 502, after which equalizer lock is lost until block 1400. The tracking target (0.5 dB at 1 Mrad/s) was not measured, because no top-level case runs a rotating channel.
 
 Checks that were not run, and why:
 
@@ -109,7 +109,8 @@ Checks that were not run, and why:
 | QPSK implementation loss 0.96 dB against the floating-point model and 1.04 dB against theory | Best figure of `top.awgn_qpsk`. The cubic interpolator of rk_tr (Catmull-Rom, 4 taps) has an in-band error of only 16 to 19 dB at 4/3 samples per symbol. In the model a 6-tap Farrow interpolator brings QPSK to 0.33 dB from theory. It was not built, because two more pipeline stages would push the timing loop past its effect point of 48 blocks at full width. |
 | DP-16QAM BER 0.31 | The same interpolator limits the equalizer output to 13 to 14 dB SNR, so the phase search slips and the pre-FEC BER stays far from theory. With the 6-tap interpolator the model reaches 4.9e-3 (1.1 dB). |
 | `cpr.step`, `cpr.noslip` fail | With the 33-symbol window of the requirements, the phase search slips a quadrant about once every three frames per polarization at the QPSK threshold SNR, also in floating point. Every slip is counted once and corrected by the pilots within 43 blocks, but the count is not zero. Deciding the coarse phase on two adjacent windows removes the slips in the model and in the RTL, but it widens the window beyond the requirement, so it was not adopted. |
-| H estimation not connected | rk_upd_hest (ring, correlation, transform, inversion through rk_cdiv and the fold-pair combination) is built and passes its unit test in the reduced build, but rk_upd does not instantiate it, so `UPD_CFG.HEST_EN` has no effect and the tracker reset of DR-12 is not built. Its swap lands 448 blocks after the first training block, which misses the four-frame acquisition budget. |
+| H path too slow for the acquisition budget | rk_upd runs the H path from rk_sync's first detection when `UPD_CFG.HEST_EN` is set, but its swap lands 416 blocks after the training block (`RK_EP_HEST`) against the 150 that four frames allow. The correlation and the inversion with two rk_cdiv engines are serial at full width. The H path has not been simulated at full width. |
+| Training-derived weights raise the error at 12 dB | The weights are the inverse of H per bin (zero forcing), which lifts the noise of the weak roll-off bins. In the model of `top.hest_acq` the mean CMA distance rises from about 750 to 1250 after the swap, the tracker gain settles near 0.68, and equalizer lock is lost from block 507 to 1400. |
 | rk_demap misses timing by 84 ps | One noise-scale register drives all 240 multipliers of the stage (2,400 at full width). The fix is a copy of the register per symbol group. |
 | Not built yet | Decision-directed and pilot error, the performance monitor (SNR, pilot BER, noise estimate: `noise_scale` always takes `NOISE_SCALE`) and tap readout beyond single weights. |
 | Implementation loss, acquisition and tracking targets unmet or unmeasured | See Results. |
