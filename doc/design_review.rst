@@ -71,7 +71,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - The tracker holds -81 degrees when training-derived weights of -67 degrees swap in, the blind error settles at the next multiple of 90 degrees, X leaves on Y, and rk_sync still locks because it accepts either sequence on either output.
      - Serious
      - On the tag of a training-derived swap the tracker is set to identity without folding it in, and earlier tracker errors are discarded. Frame lock needs each output to match its own training sequence.
-     - The own-sequence rule in ``make unit-sync`` (no lock with exchanged polarizations). The tracker reset is built in rk_mimo_trk and runs in the top-level ``hest_acq`` case, which compares every LLR after the training-derived swap with the model. The model test ``test_training_swap_resets_tracker`` checks the identity matrix on the swap tag.
+     - The own-sequence rule in ``make unit-sync`` (no lock with exchanged polarizations). The tracker reset is built in rk_mimo_trk, and the model test ``test_training_swap_resets_tracker`` checks the identity matrix on the swap tag. The top-level ``hest_acq`` case, which compares every LLR after the training-derived swap with the model, is written but has not run.
    * - DR-13
      - Firmware sets the soft-reset bit and then issues a weight write, which waits for the reset to end, while the write that would clear the bit is queued behind it, so the control bus hangs until ``rst_n``.
      - Serious
@@ -96,7 +96,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - The acquisition budget left out about 65 blocks of full-width pipeline from the ADC to the lock outputs, which the reduced build compresses to a few blocks, so a reduced-build test passed a design that misses four frames.
      - Serious
      - The budget is counted at the full-width status port, the training-derived swap must land within 150 blocks of the training block, and reduced-build tests add the full-width latency back.
-     - The top-level ``hest_acq`` case prints blocks to frame lock and to equalizer lock with the 70 blocks of full-width latency added. The budget in doc/specification.rst shows the present design missing four frames, and the H path swaps 416 blocks after the training block.
+     - The budget in doc/specification.rst is counted at the status port and shows the present design missing four frames, with the H path swapping 416 blocks after the training block. The top-level ``hest_acq`` case prints blocks to frame lock and to equalizer lock with the 70 blocks of full-width latency added, and it has not run yet.
    * - DR-18
      - A noise peak passes the threshold, the H path correlates payload against the training, and near-random weights swap in with the tracker at identity. No confirming detection can pass that equalizer, and only loss of signal restarts acquisition.
      - Serious
