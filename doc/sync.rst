@@ -98,6 +98,22 @@ Every report with ``det_confirm`` low is a first detection, and it is followed b
 
 The report latency is 15 clock edges from the edge that takes the last beat of the block holding the last training symbol to the edge that sets ``det_valid``, in both builds. At full width the report therefore comes at most 15 blocks after that block, and rk_upd's ring must hold the three training blocks and 15 blocks more.
 
+Detection peak
+--------------
+
+The H path in rk_upd needs a frequency estimate with the first detection, before frame lock. rk_sync gives it the peak ``P`` of the coarse estimate (see below), which is measured at the position where the first detection expects its confirmation, one frame later. The peak has its own strobe and tag, and rk_upd waits for it.
+
+.. csv-table::
+   :header: Port, Width, Meaning
+
+   ``det_peak_valid``, 1, One-cycle pulse when the peak of a first detection is presented
+   ``det_peak_tag``, TAG, ``det_tag`` of the first detection whose expected position gave the peak
+   ``det_peak``, 26, "Normalized peak, real part in bits 25 to 13 and imaginary part in bits 12 to 0, both signed"
+
+Both parts of ``P`` are shifted right (arithmetic shift) by the same number of bits, the smallest that brings each into the range −4096 to 4095. The angle is kept to within the rounding of the shifted parts, and the shift takes one cycle per bit.
+
+A peak is presented for every first detection that is still pending when the last beat of block ``x_tag`` enters, whether or not the match comes. It is not presented for a first detection that was replaced before then, nor for a confirming report. When the match does not come, ``det_drop`` follows as described above, so a consumer that has taken the first detection drops it. The peak follows the last beat of block ``x_tag`` by at most 32 + 15 = 47 cycles in both builds (the table below and up to 13 shifts plus two registers). It therefore arrives at most 128 blocks plus 47 cycles after the first detection's block, which at full width is within 175 blocks of that block.
+
 Frame position outputs
 ----------------------
 
@@ -169,6 +185,7 @@ Latency
    Search result to lock decision, counter events and detection report, 1
    Last beat of block ``x_tag`` to ``P``, 25 + ``floor((x_idx + 1) / 16)`` (at most 32)
    ``P`` to coarse ``freq_upd`` (the match comes earlier), 23
+   ``P`` to ``det_peak_valid``, 2 to 15
    Last beat of frame block 127 to fine ``freq_upd``, 60
 
 The lock decision is applied to the frame outputs at block ``t + 24`` by tag. At full width the coarse word is presented at most 55 blocks after its block and the fine word 60 blocks after frame block 127, both before their effect point of 64 blocks. ``check.py`` checks in both builds that every word is presented before its block.

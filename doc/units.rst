@@ -192,6 +192,9 @@ rk_sync
    ``det_tag``, out, TAG, Tag of the block that holds training symbol 0
    ``det_confirm``, out, 1, With ``det_valid``: the detection confirms an earlier one one frame later
    ``det_drop``, out, 1, Pulse when a pending first detection is withdrawn
+   ``det_peak_valid``, out, 1, Pulse when the peak of a first detection is presented
+   ``det_peak_tag``, out, TAG, ``det_tag`` of the first detection that the peak belongs to
+   ``det_peak``, out, 26, "Normalized peak, real part in bits 25 to 13, imaginary part in bits 12 to 0"
    ``freq_word``, out, 21, Frequency word
    ``freq_tag``, out, TAG, Block at which ``freq_word`` takes effect
    ``freq_upd``, out, 1, Pulse when a new ``freq_word`` and ``freq_tag`` are presented

@@ -31,6 +31,9 @@ module rk_sync #(
     output reg  [                                `RK_TAG_W-1:0] det_tag,
     output reg                                                  det_confirm,
     output reg                                                  det_drop,
+    output reg                                                  det_peak_valid,
+    output reg  [                                `RK_TAG_W-1:0] det_peak_tag,
+    output reg  [                                         25:0] det_peak,
     output wire [                               `RK_FREQ_W-1:0] freq_word,
     output reg  [                                `RK_TAG_W-1:0] freq_tag,
     output reg                                                  freq_upd
@@ -558,6 +561,8 @@ module rk_sync #(
   reg [TAG_W-1:0] pend_ref_reg;
   reg coarse_wait_reg;
   reg [TAG_W-1:0] coarse_tag_reg;
+  reg [TAG_W-1:0] first_expect_reg;
+  reg [TAG_W-1:0] first_ref_reg;
 
   wire expected = result_valid_reg & (result_tag_reg == expect_tag_reg);
   wire match = expected & result_found_reg & (result_index_reg == expect_index_reg);
@@ -603,6 +608,8 @@ module rk_sync #(
       det_drop <= 1'b0;
       coarse_wait_reg <= 1'b0;
       coarse_tag_reg <= {TAG_W{1'b0}};
+      first_expect_reg <= {TAG_W{1'b0}};
+      first_ref_reg <= {TAG_W{1'b0}};
     end else begin
       frame_event <= 1'b0;
       frame_miss_event <= 1'b0;
@@ -637,6 +644,8 @@ module rk_sync #(
               state_reg <= CONFIRM;
               expect_tag_reg <= result_tag_reg + 8'd128;
               expect_index_reg <= result_index_reg;
+              first_expect_reg <= result_tag_reg + 8'd128;
+              first_ref_reg <= found_ref;
               det_valid <= 1'b1;
               det_sym <= found_sym;
               det_tag <= found_ref;
@@ -663,6 +672,8 @@ module rk_sync #(
               // A newer first detection replaces the pending one
               expect_tag_reg <= result_tag_reg + 8'd128;
               expect_index_reg <= result_index_reg;
+              first_expect_reg <= result_tag_reg + 8'd128;
+              first_ref_reg <= found_ref;
               det_valid <= 1'b1;
               det_sym <= found_sym;
               det_tag <= found_ref;
@@ -737,6 +748,47 @@ module rk_sync #(
       peak_ready_tag_reg <= peak_tag;
     end else if (coarse_start || det_first) begin
       peak_ready_reg <= 1'b0;
+    end
+  end
+
+  // Normalize the peak of a first detection for the H path
+  // The peak is shifted right one bit per cycle until both parts fit 13 bits. The report is
+  // an event, so the few cycles cost nothing and keep the shifter out of the timing path.
+  reg normalize_busy_reg;
+  reg [25:0] normalize_re_reg;
+  reg [25:0] normalize_im_reg;
+  reg [TAG_W-1:0] normalize_tag_reg;
+
+  wire re_fits = (&normalize_re_reg[25:12]) | ~(|normalize_re_reg[25:12]);
+  wire im_fits = (&normalize_im_reg[25:12]) | ~(|normalize_im_reg[25:12]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      normalize_busy_reg <= 1'b0;
+      normalize_re_reg <= 26'd0;
+      normalize_im_reg <= 26'd0;
+      normalize_tag_reg <= {TAG_W{1'b0}};
+      det_peak_valid <= 1'b0;
+      det_peak_tag <= {TAG_W{1'b0}};
+      det_peak <= 26'd0;
+    end else begin
+      det_peak_valid <= 1'b0;
+      if (peak_done && (peak_tag == first_expect_reg)) begin
+        normalize_busy_reg <= 1'b1;
+        normalize_re_reg   <= peak_re;
+        normalize_im_reg   <= peak_im;
+        normalize_tag_reg  <= first_ref_reg;
+      end else if (normalize_busy_reg) begin
+        if (re_fits && im_fits) begin
+          normalize_busy_reg <= 1'b0;
+          det_peak_valid <= 1'b1;
+          det_peak_tag <= normalize_tag_reg;
+          det_peak <= {normalize_re_reg[12:0], normalize_im_reg[12:0]};
+        end else begin
+          normalize_re_reg <= {normalize_re_reg[25], normalize_re_reg[25:1]};
+          normalize_im_reg <= {normalize_im_reg[25], normalize_im_reg[25:1]};
+        end
+      end
     end
   end
 

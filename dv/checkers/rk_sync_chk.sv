@@ -18,7 +18,8 @@ module rk_sync_chk #(
     input logic       det_valid,
     input logic [6:0] det_sym,
     input logic       det_confirm,
-    input logic       det_drop
+    input logic       det_drop,
+    input logic       det_peak_valid
 );
 
   localparam [1:0] LAST_BEAT = 2'(BLOCK_BEATS - 1);
@@ -84,6 +85,10 @@ module rk_sync_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) det_valid |=> !det_valid)
   else $error("rk_sync: det_valid longer than one cycle");
 
+  det_peak_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) det_peak_valid |=> !det_peak_valid)
+  else $error("rk_sync: det_peak_valid longer than one cycle");
+
   input_beat_range :
   assert property (@(posedge clk) disable iff (!rst_n) s_valid |-> s_beat <= LAST_BEAT)
   else $error("rk_sync: input beat out of range");
@@ -108,5 +113,6 @@ bind rk_sync rk_sync_chk #(
     .det_valid       (det_valid),
     .det_sym         (det_sym),
     .det_confirm     (det_confirm),
-    .det_drop        (det_drop)
+    .det_drop        (det_drop),
+    .det_peak_valid  (det_peak_valid)
 );

@@ -143,6 +143,14 @@ def fine_word(sum_re, sum_im, last_word):
     return int(fixed.sat((total * RECIP_120 + (1 << 27)) >> 28, FREQ_W))
 
 
+def normalize_peak(peak_re, peak_im):
+    """Shift both parts right together until each fits 13 bits signed."""
+    while not (-4096 <= peak_re < 4096 and -4096 <= peak_im < 4096):
+        peak_re >>= 1
+        peak_im >>= 1
+    return peak_re, peak_im
+
+
 def strip(re, im, k_re, k_im):
     """z = sat(round(s conj(K) / 2^4), 8) for K of ±1 per dimension."""
     z_re = re * k_re + im * k_im
@@ -161,6 +169,9 @@ class Sync:
     pair when a new word is presented, else None), the search result
     ``detect`` (winning index or None) and the detection report ``det``
     (None, or a dict with ``sym``, ``tag`` and ``confirm``) with ``det_drop``.
+    ``det_peak`` is None, or a dict with the ``tag`` of a first detection and
+    the normalized ``peak`` measured at its confirming position one frame
+    later, present in the block of that position.
     """
 
     def __init__(self, thresh=0x400, miss_limit=3):
@@ -176,6 +187,8 @@ class Sync:
         self.state = SEARCH
         self.x_tag = 0
         self.x_idx = 0
+        self.first_tag = 0
+        self.first_ref = 0
         self.misses = 0
         self.pending = []
         self.frame_lock = False
@@ -276,6 +289,14 @@ class Sync:
         freq = self._fine(tag, data)
         index = self._search(data)
 
+        # Measure the peak where a first detection expects its confirmation
+        det_peak = None
+        window_peak = None
+        if self.state == CONFIRM and tag == self.x_tag:
+            window_peak = peak(self._window(), self.x_idx)
+            if tag == self.first_tag:
+                det_peak = {"tag": self.first_ref, "peak": normalize_peak(*window_peak)}
+
         def report(confirm):
             sym, ref = self._position(tag, index)
             return {"sym": sym, "tag": ref, "confirm": confirm}
@@ -292,6 +313,8 @@ class Sync:
                 self.state = CONFIRM
                 self.x_tag = (tag + FRAME_BLOCKS) & 0xFF
                 self.x_idx = index
+                self.first_tag = self.x_tag
+                self.first_ref = det["tag"]
         elif self.state == CONFIRM:
             if match:
                 det = report(True)
@@ -301,7 +324,7 @@ class Sync:
                 self.x_tag = (self.x_tag + FRAME_BLOCKS) & 0xFF
                 sym, ref = self._position(tag, index)
                 self.pending.append((apply_tag, (True, sym, ref)))
-                self.freq_word = coarse_word(*peak(self._window(), index))
+                self.freq_word = coarse_word(*window_peak)
                 freq = (self.freq_word, (tag + FREQ_BLOCKS) & 0xFF)
             elif index is not None:
                 # A newer first detection replaces the pending one
@@ -309,6 +332,8 @@ class Sync:
                 drop = True
                 self.x_tag = (tag + FRAME_BLOCKS) & 0xFF
                 self.x_idx = index
+                self.first_tag = self.x_tag
+                self.first_ref = det["tag"]
             elif tag == self.x_tag:
                 drop = True
                 self.state = SEARCH
@@ -328,5 +353,5 @@ class Sync:
                     self.pending.append((apply_tag, (False, self.frame_sym, self.frame_ref_tag)))
 
         out.update(events)
-        out.update({"freq": freq, "detect": index, "det": det, "det_drop": drop, "state": self.state})
+        out.update({"freq": freq, "detect": index, "det": det, "det_drop": drop, "det_peak": det_peak, "state": self.state})
         return out

@@ -119,7 +119,8 @@ def main():
     out = Path(args.out)
     expect = json.loads((out / "expect.json").read_text())
     want = expected_events(expect)
-    seen = {"lock": [], "frame": [], "miss": [], "loss": [], "freq": [], "det": [], "drop": [], "end": []}
+    seen = {"lock": [], "frame": [], "miss": [], "loss": [], "freq": [], "det": [], "drop": [], "peak": [],
+            "end": []}
     for line in open(out / "events.txt"):
         fields = line.split()
         seen[fields[0]].append([int(v) for v in fields[1:]])
@@ -185,7 +186,7 @@ def main():
     model = model_compare.model_events(out, cases)
     mine = {"lock": got_lock, "frame": len(seen["frame"]), "miss": len(seen["miss"]),
             "loss": len(seen["loss"]), "freq": [(v[0], v[1]) for v in seen["freq"]],
-            "det": got_det, "drop": len(seen["drop"])}
+            "det": got_det, "drop": len(seen["drop"]), "peak": [tuple(v[:3]) for v in seen["peak"]]}
     for key in mine:
         if mine[key] != model[key]:
             failures.append(f"{key} differs from rk_model.sync: {mine[key]} against {model[key]}")

@@ -36,6 +36,9 @@ module tb_sync #(
   wire [7:0] det_tag;
   wire det_confirm;
   wire det_drop;
+  wire det_peak_valid;
+  wire [7:0] det_peak_tag;
+  wire [25:0] det_peak;
   wire [20:0] freq_word;
   wire [7:0] freq_tag;
   wire freq_upd;
@@ -79,6 +82,9 @@ module tb_sync #(
       .det_tag         (det_tag),
       .det_confirm     (det_confirm),
       .det_drop        (det_drop),
+      .det_peak_valid  (det_peak_valid),
+      .det_peak_tag    (det_peak_tag),
+      .det_peak        (det_peak),
       .freq_word       (freq_word),
       .freq_tag        (freq_tag),
       .freq_upd        (freq_upd)
@@ -115,6 +121,12 @@ module tb_sync #(
                 cycle);
         $display("tb_sync: detection sym %0d tag %0d confirm %0d at block %0d", det_sym, det_tag,
                  det_confirm, block_in);
+      end
+      if (det_peak_valid) begin
+        $fwrite(event_file, "peak %0d %0d %0d %0d\n", det_peak_tag, $signed(det_peak[25:13]),
+                $signed(det_peak[12:0]), block_in);
+        $display("tb_sync: detection peak tag %0d (%0d, %0d) at block %0d", det_peak_tag,
+                 $signed(det_peak[25:13]), $signed(det_peak[12:0]), block_in);
       end
       if (det_drop) begin
         $fwrite(event_file, "drop %0d %0d\n", block_in, cycle);
