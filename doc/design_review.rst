@@ -96,7 +96,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - The acquisition budget left out about 65 blocks of full-width pipeline from the ADC to the lock outputs, which the reduced build compresses to a few blocks, so a reduced-build test passed a design that misses four frames.
      - Serious
      - The budget is counted at the full-width status port, the training-derived swap must land within 150 blocks of the training block, and reduced-build tests add the full-width latency back.
-     - The budget in doc/specification.rst is counted at the status port and shows the present design missing four frames, with the H path swapping 416 blocks after the training block. The top-level ``hest_acq`` case prints blocks to frame lock and to equalizer lock with the 70 blocks of full-width latency added, and it has not run yet.
+     - The budget in doc/specification.rst is counted at the status port and shows the present design missing four frames, with the H path swapping 576 blocks after the training block. The top-level ``hest_acq`` case prints blocks to frame lock and to equalizer lock with the 70 blocks of full-width latency added, and it has not run yet.
    * - DR-18
      - A noise peak passes the threshold, the H path correlates payload against the training, and near-random weights swap in with the tracker at identity. No confirming detection can pass that equalizer, and only loss of signal restarts acquisition.
      - Serious

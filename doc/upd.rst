@@ -156,7 +156,9 @@ The H path adds these ports to the list in ``doc/units.rst``. The ``det_*`` port
    ``det_tag``, in, 8, Tag of the block that holds training symbol 0
    ``det_confirm``, in, 1, With ``det_valid``: the detection confirms an earlier one (not used by rk_upd)
    ``det_drop``, in, 1, One-cycle pulse when a first detection found no confirmation one frame later
-   ``det_peak``, in, 26, "Peak ``C_XX + C_YY`` of the detection, real part in bits 25 to 13"
+   ``det_peak_valid``, in, 1, One-cycle pulse when rk_sync presents the peak of a first detection
+   ``det_peak_tag``, in, 8, ``det_tag`` of the first detection that the peak belongs to
+   ``det_peak``, in, 26, "Normalized peak ``P`` of rk_sync's coarse estimate, real part in bits 25 to 13"
    ``swap_train``, out, 1, "With ``swap_req``, the swap carries training-derived weights, so rk_mimo resets its tracker at the swap tag"
    ``hest_drop``, out, 1, Pulse when an estimate is abandoned
 
@@ -167,7 +169,9 @@ The H path searches after a reset. A report is a ``det_valid`` pulse that arrive
 
 With ``r = det_tag`` and ``f = det_sym`` of the report, the training fills symbols ``f`` to ``f + 239`` counted from symbol 0 of block ``r``, so it lies in blocks ``r``, ``r + 1`` and ``r + 2``. These three CD spectra are read back from the H ring.
 
-The frequency word ``w`` of the estimate comes from the detection itself, because rk_sync presents a word only at frame lock. The angle of ``det_peak`` is taken with rk_sync's CORDIC (``doc/sync.rst``), and ``w = sat_21(32 A)`` as for rk_sync's coarse word. The angle takes 20 cycles and runs while the ring is read.
+The frequency word ``w`` of the estimate comes from the detection peak, because rk_sync presents a word only at frame lock. rk_sync measures the peak at the position where the first detection expects its confirmation, one frame later, and presents it with ``det_peak_valid`` and ``det_peak_tag`` (``doc/sync.rst``). After a report the path waits for the first peak with ``det_peak_tag = r`` and ignores every other peak. The angle ``A`` of ``det_peak`` is taken with rk_sync's CORDIC, and ``w = sat_21(32 A)`` as for rk_sync's coarse word. The ring read and the time transforms run while the path waits, and the correlation starts once the angle is in.
+
+Note that rk_sync presents no peak for a confirming report. If the path takes a confirming report (after an earlier estimate was dropped while frame lock is held), no peak comes, and the estimate is dropped when block ``r + P_H - 8`` arrives.
 
 H ring
 ^^^^^^
@@ -278,13 +282,13 @@ The previous weights are the active weights read back through ``w_rd_*`` in the 
 Shadow write, swap and tracker reset
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The training-derived update takes effect at block ``r + P_H``, with ``P_H`` = 416 (``RK_EP_HEST``), the same in both builds. rk_upd counts the blocks on ``cd_*`` from the report, starting from ``(cd_tag - r) mod 256``, so the 8-bit tag never has to span the distance. Every step below is bound to a block count, never to the cycle in which a computation ends, so the two builds agree.
+The training-derived update takes effect at block ``r + P_H``, with ``P_H`` = 576 (``RK_EP_HEST``), the same in both builds. rk_upd counts the blocks on ``cd_*`` from the report, starting from ``(cd_tag - r) mod 256``, so the 8-bit tag never has to span the distance. Every step below is bound to a block count, never to the cycle in which a computation ends, so the two builds agree.
 
 #. The weights wait in the combination store until block ``r + P_H - 8`` arrives on ``cd_*``. They are then written with ``w_rd_*`` and ``w_wr_*``, one entry and beat per cycle, ``4*B`` writes in all, while ``swap_pend`` is low.
 #. ``swap_req`` and ``swap_train`` are high for the one cycle that carries beat 0 of block ``r + P_H - 1`` on ``cd_*``, so rk_ctl gives the swap the tag ``r + P_H``.
 #. rk_mimo sets its tracker to identity at the block with that tag, without folding the old tracker into the weights, and drops the tracker updates of earlier blocks that are still in its pipeline. This keeps the training weights from inheriting a tracker rotation that could settle with X and Y exchanged.
 #. The blind path takes no snapshot of a block ``r + P_H - 127`` to ``r + P_H - 1``. Its last update is then swapped in at block ``r + P_H - 8`` at the latest, before the training weights are written, and its first update after the swap is measured on the training weights.
-#. If ``freeze`` is high at the start of a block, a block read back from the H ring is missing, ``det_drop`` pulses, or the weights are not ready when block ``r + P_H - 8`` arrives, the estimate is dropped and ``hest_drop`` pulses. The path then writes nothing and requests no swap, the blind snapshots are no longer stopped, and the path stays busy until block ``r + P_H - 1`` so that the next report is taken at the same block in both builds.
+#. If ``freeze`` is high at the start of a block, a block read back from the H ring is missing, ``det_drop`` pulses, or the weights are not ready when block ``r + P_H - 8`` arrives (which includes a peak that never came), the estimate is dropped and ``hest_drop`` pulses. The path then writes nothing and requests no swap, the blind snapshots are no longer stopped, and the path stays busy until block ``r + P_H - 1`` so that the next report is taken at the same block in both builds.
 
 A false first detection is therefore withdrawn before its weights go live. Its ``det_drop`` arrives one frame after the detection plus the report latency (at most block ``r + 188`` at full width), well ahead of the write at ``r + P_H - 8``.
 
@@ -297,7 +301,7 @@ The estimate is a sequence of steps, each started when the previous one is done.
    :header: Step, Full width (cycles), Reduced width (cycles)
 
    "Ring read and six time transforms", "4 + 6 + L + 3", "4 + 24 + 4 + L + 3"
-   "Angle of the peak and correlation set-up, in parallel with the step above", 1 + 20 + 41, 1 + 20 + 41
+   "Angle of the peak and correlation set-up, from ``det_peak_valid``", 1 + 20 + 41, 1 + 20 + 41
    "Correlation, six passes of ten chunks", 60 + 11, 60 + 11
    "Twelve forward transforms, ramp and sum", "12 + 5 + L + 5", "48 + 5 + L + 5"
    "Inversion of 128 bin pairs, combination and store", 128 + 31, 128 + 31
@@ -308,13 +312,15 @@ The budget of ``P_H`` at full width, worst training position first, is given in 
 .. csv-table::
    :header: Step, Blocks, Ends by block
 
-   Report (ring table above without the read), 48, r + 48
-   "Set-up, correlation, forward transforms, inversion and combination", 335, r + 383
-   Margin for timing stuffs and arbitration, 25, r + 408
-   Shadow writes and swap request, 7, r + 415
-   Swap, 1, r + 416
+   "Peak (block ``r + 130`` on ``cd_*``, 29 cycles to ``y_*``, 2 registers and 47 cycles in rk_sync)", 208, r + 208
+   "Set-up, correlation, forward transforms, inversion and combination", 335, r + 543
+   Margin for timing stuffs and arbitration, 25, r + 568
+   Shadow writes and swap request, 7, r + 575
+   Swap, 1, r + 576
 
-The reduced build takes about 370 cycles for the same steps, or 37 blocks at the nominal rate, so its weights wait for their write block. The inversion with two rk_cdiv engines and the serial correlation are the long steps. A swap within 150 blocks of the training block, which the acquisition budget asks for, needs the correlation and the inversion run in parallel at full width, and that is not built.
+The peak sets the budget because it comes one frame after the report. The ring read and the time transforms end long before it.
+
+The reduced build takes about 370 cycles for the same steps, or 37 blocks at the nominal rate, so its weights wait for their write block. The inversion with two rk_cdiv engines and the serial correlation are the long steps. A swap within 150 blocks of the training block, which the acquisition budget asks for, cannot be reached while the word waits for the peak of the confirming position, and the correlation and the inversion are also serial at full width.
 
 Status of the H path
 ^^^^^^^^^^^^^^^^^^^^
@@ -373,7 +379,7 @@ Both builds pass the QPSK run, with the first update within 0.76 LSB of the refe
 H path unit test
 ----------------
 
-The unit test in ``dv/unit/hest`` runs the H path (``rk_upd_hest``) with its own 256-point module and rk_cdiv, as rk_upd does. ``gen.py`` builds the CD spectra of a channel with a polarization rotation of 0.5 rad, a differential group delay of half a symbol, residual dispersion and a raised-cosine pulse with roll-off 0.3, with the training placed at ``frame_sym`` in block 40 and random QPSK payload around it. ``cfg_hest_en`` is tied high in the testbench, the detection report arrives 50 blocks after the training block, and the active bank is the identity. The report carries a peak of magnitude 3000 at the angle of the channel offset, and the word that rk_sync's coarse rule gives for that peak is the one the reference uses. The independent reference ``hest_ref.py`` follows this page with ``numpy.fft`` in place of the rounded transforms and takes the inversion from ``rk_model.cdiv``.
+The unit test in ``dv/unit/hest`` runs the H path (``rk_upd_hest``) with its own 256-point module and rk_cdiv, as rk_upd does. ``gen.py`` builds the CD spectra of a channel with a polarization rotation of 0.5 rad, a differential group delay of half a symbol, residual dispersion and a raised-cosine pulse with roll-off 0.3, with the training placed at ``frame_sym`` in block 40 and random QPSK payload around it. ``cfg_hest_en`` is tied high in the testbench, the detection report arrives 50 blocks after the training block, and the active bank is the identity. The peak comes 208 blocks after the training block, the latest it can come at full width, one block after a peak with another tag that the path must ignore. It has a magnitude of 3000 at the angle of the channel offset, and the word that rk_sync's coarse rule gives for that peak is the one the reference uses. The independent reference ``hest_ref.py`` follows this page with ``numpy.fft`` in place of the rounded transforms and takes the inversion from ``rk_model.cdiv``.
 
 .. csv-table::
    :header: Check, Pass condition

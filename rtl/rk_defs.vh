@@ -37,7 +37,7 @@
 `define RK_EP_FREQ 64
 `define RK_EP_SLIP 32
 `define RK_EP_UPD 120
-`define RK_EP_HEST 416
+`define RK_EP_HEST 576
 
 // Resets
 `define RK_SOFT_RST_CYCLES 64

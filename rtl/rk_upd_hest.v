@@ -23,6 +23,8 @@ module rk_upd_hest #(
     input  wire [                   6:0] det_sym,
     input  wire [                   7:0] det_tag,
     input  wire                          det_drop,
+    input  wire                          det_peak_valid,
+    input  wire [                   7:0] det_peak_tag,
     input  wire [                  25:0] det_peak,
     output wire                          fft_req,
     input  wire                          fft_grant,
@@ -73,10 +75,10 @@ module rk_upd_hest #(
   localparam [1:0] LAST_BEAT = LAST_BEAT_INT[1:0];
   localparam SET_LAST_INT = 4 * BLOCK_BEATS - 1;
   localparam [3:0] SET_LAST = SET_LAST_INT[3:0];
-  localparam [8:0] EFFECT = `RK_EP_HEST;
-  localparam [8:0] REQUEST_DISTANCE = EFFECT - 9'd1;
-  localparam [8:0] WINDOW_DISTANCE = EFFECT - 9'd8;
-  localparam [8:0] STOP_DISTANCE = EFFECT - 9'd127;
+  localparam [9:0] EFFECT = `RK_EP_HEST;
+  localparam [9:0] REQUEST_DISTANCE = EFFECT - 10'd1;
+  localparam [9:0] WINDOW_DISTANCE = EFFECT - 10'd8;
+  localparam [9:0] STOP_DISTANCE = EFFECT - 10'd127;
   localparam [7:0] SCALE_TIME = 8'h55;
   localparam [7:0] SCALE_FORWARD = 8'h00;
   localparam [2:0] GRANT_CYCLES = 3'd4;
@@ -100,16 +102,18 @@ module rk_upd_hest #(
   reg  [    TAG_W-1:0] ref_tag_reg;
   reg  [          6:0] sym_reg;
   reg  [         25:0] peak_reg;
+  reg                  peak_wait_reg;
   reg  [         20:0] word_reg;
   reg                  prepared_reg;
-  reg  [          8:0] distance_reg;
+  reg  [          9:0] distance_reg;
   reg  [          2:0] grant_count_reg;
   reg                  dropped_reg;
   reg                  time_done_reg;
   reg                  cordic_start_reg;
   wire                 report;
   wire                 block_start;
-  wire [          8:0] block_distance;
+  wire                 peak_take;
+  wire [          9:0] block_distance;
   wire                 window_block;
   wire                 request_block;
   wire                 late;
@@ -200,7 +204,27 @@ module rk_upd_hest #(
     if (report) begin
       ref_tag_reg <= det_tag;
       sym_reg     <= det_sym;
-      peak_reg    <= det_peak;
+    end
+  end
+
+  // Wait for the peak of the reported detection
+  // rk_sync measures the peak at the confirming position one frame later, so it arrives
+  // about 130 blocks after the report. Peaks of other detections are ignored.
+  assign peak_take = peak_wait_reg && det_peak_valid && (det_peak_tag == ref_tag_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      peak_wait_reg <= 1'b0;
+    end else if (report) begin
+      peak_wait_reg <= 1'b1;
+    end else if (peak_take || (state_reg == IDLE)) begin
+      peak_wait_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (peak_take) begin
+      peak_reg <= det_peak;
     end
   end
 
@@ -209,7 +233,7 @@ module rk_upd_hest #(
     if (!rst_n) begin
       cordic_start_reg <= 1'b0;
     end else begin
-      cordic_start_reg <= report;
+      cordic_start_reg <= peak_take;
     end
   end
 
@@ -246,14 +270,14 @@ module rk_upd_hest #(
   end
 
   // Count blocks from the first training block
-  assign block_distance = distance_reg + 9'd1;
+  assign block_distance = distance_reg + 10'd1;
   assign window_block = block_start && (state_reg != IDLE) && (block_distance == WINDOW_DISTANCE);
   assign request_block = block_start && (state_reg != IDLE) && (block_distance == REQUEST_DISTANCE);
   assign late = (window_block && (state_reg != WAIT)) || (request_block && (state_reg != ARMED));
 
   always @(posedge clk) begin
     if (report) begin
-      distance_reg <= {1'b0, (block_start ? cd_tag : last_tag_reg) - det_tag};
+      distance_reg <= {2'b00, (block_start ? cd_tag : last_tag_reg) - det_tag};
     end else if (block_start) begin
       distance_reg <= block_distance;
     end

@@ -217,7 +217,13 @@ class Chain:
         if found["freq"] is not None:
             self.cpr.set_freq(*found["freq"])
             self.freq_word = found["freq"][0]
-        self.upd.detection(found, hest_en=bool(cfg["upd_cfg_hest_en"]), freeze=freeze)
+
+        # Pass the detection report and peak to the H path
+        det = found["det"]
+        report = {"det_valid": det is not None, "det_sym": det["sym"] if det else 0,
+                  "det_tag": det["tag"] if det else 0, "det_drop": found["det_drop"],
+                  "det_peak": found["det_peak"]}
+        self.upd.detection(report, hest_en=bool(cfg["upd_cfg_hest_en"]), freeze=freeze)
         position = (found["frame_lock"], found["frame_sym"], found["frame_ref_tag"])
         corrected = self.cpr.process(tag, eq["x_re"], eq["x_im"], eq["y_re"], eq["y_im"], *position,
                                      slip_blocks_log2=cfg["cpr_cfg_slip_blocks_log2"])

@@ -122,10 +122,11 @@ class Upd:
     (rk_ctl gives the swap the tag of the next block), ``swap_train`` (the
     swap carries training-derived weights) and ``hest_drop``.
 
-    :meth:`detection` takes each rk_sync result with its detection report.
-    While searching, a detection starts an H estimate from the CD spectra of
-    blocks r to r + 2, written at block r + P - 8 and swapped in at block
-    r + P (``hest.EP_HEST``). :meth:`lock` takes ``frame_lock`` of each p_*
+    :meth:`detection` takes each rk_sync result with its detection report
+    and peak. While searching, a detection starts an H estimate from the CD
+    spectra of blocks r to r + 2. The estimate is formed when the peak with
+    tag r arrives, written at block r + P - 8 and swapped in at block r + P
+    (``hest.EP_HEST``). Without that peak by block r + P - 8 it is dropped. :meth:`lock` takes ``frame_lock`` of each p_*
     block, and a falling lock restarts the search.
     """
 
@@ -154,20 +155,27 @@ class Upd:
                 self.estimate["drop_event"] = True
             if not start:
                 self.search = True
-        if not start:
-            return False
-        self.search = False
-        ref = int(found["det_tag"]) & 0xFF
-        spectra = [self.ring.get((ref + q) & 0xFF) for q in range(3)]
-        self.estimate = {"ref": ref, "count": None, "h": None, "drop": False, "drop_event": False}
-        if any(spectrum is None for spectrum in spectra):
-            self.estimate["drop"] = True
-            self.estimate["drop_event"] = True
-            return True
-        word = sync_word(found["det_peak"])
-        self.estimate["h"] = hest.estimate(spectra, found["det_sym"], word)
-        self.estimate["word"] = word
-        return True
+        if start:
+            self.search = False
+            ref = int(found["det_tag"]) & 0xFF
+            spectra = [self.ring.get((ref + q) & 0xFF) for q in range(3)]
+            self.estimate = {"ref": ref, "count": None, "h": None, "drop": False, "drop_event": False,
+                             "sym": found["det_sym"], "spectra": spectra, "wait": True}
+            if any(spectrum is None for spectrum in spectra):
+                self.estimate["drop"] = True
+                self.estimate["drop_event"] = True
+                self.estimate["spectra"] = None
+
+        # Form the estimate when the peak of its detection arrives
+        peak = found.get("det_peak")
+        state = self.estimate
+        if peak is not None and state is not None and state["wait"] and (int(peak["tag"]) & 0xFF) == state["ref"]:
+            state["wait"] = False
+            if state["spectra"] is not None:
+                word = sync_word(peak["peak"])
+                state["h"] = hest.estimate(state["spectra"], state["sym"], word)
+                state["word"] = word
+        return start
 
     def _hest_step(self, tag, freeze, active, out):
         """Advance the estimate by one block; returns True while blind snapshots must wait."""
@@ -183,6 +191,11 @@ class Upd:
             out["hest_drop"] = True
             state["drop_event"] = False
         count = state["count"]
+
+        # Drop an estimate whose peak has not come by its write block
+        if count == hest.EP_HEST - 8 and not state["drop"] and state["h"] is None:
+            state["drop"] = True
+            out["hest_drop"] = True
         if count == hest.EP_HEST - 8 and not state["drop"]:
             w_re, w_im = active()
             state["new"] = hest.new_weights(*state["h"], w_re, w_im)

@@ -12,7 +12,7 @@ ROTATION = 0.3
 @pytest.fixture(scope="module")
 def hest_run():
     config = rk_channel.ChannelConfig(modulation="qpsk", pulse="rrc", esn0_db=20.0, cd_memory=0.0,
-                                      frame_offset=3000, symbols=640 * 120, seed=5, rotation=ROTATION)
+                                      frame_offset=3000, symbols=800 * 120, seed=5, rotation=ROTATION)
     tx = rk_channel.generate(config)
     coefficients = rk_channel.cd_table(0.0, pulse="rrc")
     zeros = np.zeros(256, dtype=np.int64)

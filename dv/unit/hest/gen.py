@@ -15,6 +15,7 @@ from rk_model import sync  # noqa: E402
 REF_TAG = 40
 REPORT_DISTANCE = 50
 DROP_DISTANCE = 180
+PEAK_DISTANCE = 208
 PEAK_MAGNITUDE = 3000
 FIRST_BLOCK = REF_TAG - 2
 STORED_BLOCKS = 7
@@ -66,14 +67,15 @@ def main():
         params = {"mode": 1, "frame_sym": frame_sym, "word": word, "offset": offset,
                   "ref_tag": REF_TAG, "first_block": FIRST_BLOCK,
                   "report_distance": REPORT_DISTANCE, "drop_distance": drop_distance,
-                  "peak": peak}
+                  "peak": peak, "peak_distance": PEAK_DISTANCE}
         print(f"gen: wrote {STORED_BLOCKS} blocks from tag {FIRST_BLOCK}")
     with open(os.path.join(args.out, "params.json"), "w") as handle:
         json.dump(params, handle)
     with open(os.path.join(args.out, "params.txt"), "w") as handle:
         handle.write(f"{params['mode']} {params.get('frame_sym', 0)} {params.get('word', 0)} "
                      f"{REF_TAG} {FIRST_BLOCK} {REPORT_DISTANCE} {params.get('drop_distance', 0)} "
-                     f"{params.get('peak', (0, 0))[0]} {params.get('peak', (0, 0))[1]}\n")
+                     f"{params.get('peak', (0, 0))[0]} {params.get('peak', (0, 0))[1]} "
+                     f"{params.get('peak_distance', 0)}\n")
 
 
 if __name__ == "__main__":

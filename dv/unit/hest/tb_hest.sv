@@ -17,7 +17,7 @@ module tb_hest #(
   localparam WATCHDOG = 80000;
   localparam STORED_BLOCKS = 7;
   localparam EFFECT = `RK_EP_HEST;
-  localparam EST_BLOCKS = 560;
+  localparam EST_BLOCKS = EFFECT + 144;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -70,6 +70,8 @@ module tb_hest #(
   reg [6:0] det_sym;
   reg [7:0] det_tag;
   reg det_drop;
+  reg det_peak_valid;
+  reg [7:0] det_peak_tag;
   reg [25:0] det_peak;
   reg hest_en;
   reg freeze;
@@ -120,6 +122,8 @@ module tb_hest #(
       .det_sym      (det_sym),
       .det_tag      (det_tag),
       .det_drop     (det_drop),
+      .det_peak_valid(det_peak_valid),
+      .det_peak_tag (det_peak_tag),
       .det_peak     (det_peak),
       .fft_req      (fft_req),
       .fft_grant    (1'b1),
@@ -218,6 +222,7 @@ module tb_hest #(
   integer first_block;
   integer report_distance;
   integer drop_distance;
+  integer peak_distance;
   integer peak_re;
   integer peak_im;
   integer ready_block;
@@ -437,6 +442,7 @@ module tb_hest #(
       last_block = ref_tag + EST_BLOCKS;
       $display("tb_hest: estimate case, frame_sym %0d, word %0d, training block %0d, report at %0d",
                est_sym, est_word, ref_tag, ref_tag + report_distance);
+      $display("tb_hest: peak at block %0d", ref_tag + peak_distance);
       hest_en = 1'b1;
 
       // Blocks every cycle at full width with a gap every 37, every 10 cycles at reduced width
@@ -451,13 +457,25 @@ module tb_hest #(
           det_valid = beat == 0 && block_count == ref_tag + report_distance;
           det_drop = beat == 0 && drop_distance > 0 && block_count == ref_tag + drop_distance;
           if (det_valid) begin
-            det_sym  = est_sym[6:0];
-            det_tag  = ref_tag[7:0];
+            det_sym = est_sym[6:0];
+            det_tag = ref_tag[7:0];
+          end
+
+          // Send the peak late, just after a stray peak of another detection
+          if (beat == 0 && block_count == ref_tag + peak_distance - 1) begin
+            det_peak_valid = 1'b1;
+            det_peak_tag = ref_tag[7:0] + 8'd1;
+            det_peak = {peak_im[12:0], peak_re[12:0]};
+          end
+          if (beat == 0 && block_count == ref_tag + peak_distance) begin
+            det_peak_valid = 1'b1;
+            det_peak_tag = ref_tag[7:0];
             det_peak = {peak_re[12:0], peak_im[12:0]};
           end
           @(negedge clk);
           det_valid = 1'b0;
           det_drop  = 1'b0;
+          det_peak_valid = 1'b0;
         end
         cd_valid = 1'b0;
         p_valid = 1'b0;
@@ -518,9 +536,9 @@ module tb_hest #(
     if (!$value$plusargs("out=%s", out_dir)) out_dir = ".";
     params = $fopen({out_dir, "/params.txt"}, "r");
     if (params == 0) $fatal(1, "tb_hest: no params.txt in %s", out_dir);
-    status = $fscanf(params, "%d %d %d %d %d %d %d %d %d", mode, est_sym, est_word, ref_tag,
-                     first_block, report_distance, drop_distance, peak_re, peak_im);
-    if (status != 9) $fatal(1, "tb_hest: params.txt has %0d fields", status);
+    status = $fscanf(params, "%d %d %d %d %d %d %d %d %d %d", mode, est_sym, est_word, ref_tag,
+                     first_block, report_distance, drop_distance, peak_re, peak_im, peak_distance);
+    if (status != 10) $fatal(1, "tb_hest: params.txt has %0d fields", status);
     $fclose(params);
 
     cd_valid = 1'b0;
@@ -535,6 +553,8 @@ module tb_hest #(
     det_sym = 7'd0;
     det_tag = 8'd0;
     det_drop = 1'b0;
+    det_peak_valid = 1'b0;
+    det_peak_tag = 8'd0;
     det_peak = 26'd0;
     ready_block = -1;
     hest_en = 1'b0;

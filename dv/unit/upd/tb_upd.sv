@@ -111,6 +111,8 @@ module tb_upd #(
       .det_tag      (8'd0),
       .det_confirm  (1'b0),
       .det_drop     (1'b0),
+      .det_peak_valid(1'b0),
+      .det_peak_tag (8'd0),
       .det_peak     (26'd0),
       .cfg_hest_en  (1'b0),
       .cfg_qam16    (qam16[0]),

@@ -110,7 +110,7 @@ Checks that were not run, and why:
 | QPSK implementation loss 0.96 dB against the floating-point model and 1.04 dB against theory | Best figure of `top.awgn_qpsk`. The cubic interpolator of rk_tr (Catmull-Rom, 4 taps) has an in-band error of only 16 to 19 dB at 4/3 samples per symbol. In the model a 6-tap Farrow interpolator brings QPSK to 0.33 dB from theory. It was not built, because two more pipeline stages would push the timing loop past its effect point of 48 blocks at full width. |
 | DP-16QAM BER 0.31 | The same interpolator limits the equalizer output to 13 to 14 dB SNR, so the phase search slips and the pre-FEC BER stays far from theory. With the 6-tap interpolator the model reaches 4.9e-3 (1.1 dB). |
 | `cpr.step`, `cpr.noslip` fail | With the 33-symbol window of the requirements, the phase search slips a quadrant about once every three frames per polarization at the QPSK threshold SNR, also in floating point. Every slip is counted once and corrected by the pilots within 43 blocks, but the count is not zero. Deciding the coarse phase on two adjacent windows removes the slips in the model and in the RTL, but it widens the window beyond the requirement, so it was not adopted. |
-| H path too slow for the acquisition budget | rk_upd runs the H path from rk_sync's first detection when `UPD_CFG.HEST_EN` is set, but its swap lands 416 blocks after the training block (`RK_EP_HEST`) against the 150 that four frames allow. The correlation and the inversion with two rk_cdiv engines are serial at full width. The H path has not been simulated at full width. |
+| H path too slow for the acquisition budget | rk_upd runs the H path from rk_sync's first detection when `UPD_CFG.HEST_EN` is set, but its swap lands 576 blocks after the training block (`RK_EP_HEST`) against the 150 that four frames allow. Its frequency word waits for rk_sync's peak at the confirming position one frame later, and the correlation and the inversion with two rk_cdiv engines are serial at full width. The H path has not been simulated at full width. |
 | Training-derived weights raise the error at 12 dB | The weights are the inverse of H per bin (zero forcing), which lifts the noise of the weak roll-off bins. In the model of `top.hest_acq` the mean CMA distance rises from about 750 to 1250 after the swap, the tracker gain settles near 0.68, and equalizer lock is lost from block 507 to 1400. |
 | rk_demap misses timing by 84 ps | One noise-scale register drives all 240 multipliers of the stage (2,400 at full width). The fix is a copy of the register per symbol group. |
 | Not built yet | Decision-directed and pilot error, the performance monitor (SNR, pilot BER, noise estimate: `noise_scale` always takes `NOISE_SCALE`) and tap readout beyond single weights. |
