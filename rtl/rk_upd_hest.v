@@ -113,6 +113,7 @@ module rk_upd_hest #(
   wire                 report;
   wire                 block_start;
   wire                 peak_take;
+  wire                 corr_start;
   wire [          9:0] block_distance;
   wire                 window_block;
   wire                 request_block;
@@ -417,6 +418,11 @@ module rk_upd_hest #(
     fft_s_im <= ring_valid ? ring_conj_im : fwd_im;
   end
 
+  // Start the correlation only with the word in hand, because the peak can come after the
+  // time transforms
+  assign corr_start = (state_reg == TIME) && (time_done_reg || time_last) && prepared_reg &&
+      corr_ready;
+
   assign time_last = fft_m_valid && !fft_m_tag[6] && (fft_m_tag[2:0] == 3'b101) &&
       (fft_m_beat == LAST_BEAT);
 
@@ -434,7 +440,7 @@ module rk_upd_hest #(
       .cap_pol  (fft_m_tag[0]),
       .cap_re   (fft_m_re),
       .cap_im   (fft_m_im),
-      .start    ((state_reg == TIME) && (time_done_reg || time_last) && corr_ready),
+      .start    (corr_start),
       .ready    (corr_ready),
       .done     (corr_done),
       .tap_index(tap_index),
