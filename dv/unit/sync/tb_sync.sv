@@ -39,6 +39,8 @@ module tb_sync #(
   wire det_peak_valid;
   wire [7:0] det_peak_tag;
   wire [25:0] det_peak;
+  wire signed [12:0] det_peak_re = det_peak[25:13];
+  wire signed [12:0] det_peak_im = det_peak[12:0];
   wire [20:0] freq_word;
   wire [7:0] freq_tag;
   wire freq_upd;
@@ -123,10 +125,10 @@ module tb_sync #(
                  det_confirm, block_in);
       end
       if (det_peak_valid) begin
-        $fwrite(event_file, "peak %0d %0d %0d %0d\n", det_peak_tag, $signed(det_peak[25:13]),
-                $signed(det_peak[12:0]), block_in);
+        $fwrite(event_file, "peak %0d %0d %0d %0d\n", det_peak_tag, det_peak_re, det_peak_im,
+                block_in);
         $display("tb_sync: detection peak tag %0d (%0d, %0d) at block %0d", det_peak_tag,
-                 $signed(det_peak[25:13]), $signed(det_peak[12:0]), block_in);
+                 det_peak_re, det_peak_im, block_in);
       end
       if (det_drop) begin
         $fwrite(event_file, "drop %0d %0d\n", block_in, cycle);
