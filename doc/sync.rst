@@ -193,7 +193,7 @@ The lock decision is applied to the frame outputs at block ``t + 24`` by tag. At
 Verification
 ------------
 
-The unit test in ``dv/unit/sync`` drives symbol streams with 16QAM data (QPSK in ``level``), QPSK training and pilots, 200 kHz combined linewidth and AWGN at Es/N0 = 16 dB unless stated, with random gaps between beats. ``check.py`` derives the expected lock changes, counter events, detection reports and word tags from the frame layout of the stimulus, checks every word against the true offset and the report latency against 15 edges, and compares all of them with ``rk_model.sync``. You run a case with ``scripts/run_test.sh dv/unit/sync 16 4 [CASE]``.
+The unit test in ``dv/unit/sync`` drives symbol streams with 16QAM data (QPSK in ``level``), QPSK training and pilots, 200 kHz combined linewidth and AWGN at Es/N0 = 16 dB unless stated, with random gaps between beats. ``check.py`` derives the expected lock changes, counter events, detection reports and word tags from the frame layout of the stimulus, checks every word against the true offset and the report latency against 15 edges, and compares all of them with ``rk_model.sync``. The detection peaks, with their tags and both parts, are compared with the model as well. You run a case with ``scripts/run_test.sh dv/unit/sync 16 4 [CASE]``.
 
 .. csv-table::
    :header: Case, Frame start, Offset, What it covers

@@ -39,11 +39,17 @@ module tb_sync #(
   wire det_peak_valid;
   wire [7:0] det_peak_tag;
   wire [25:0] det_peak;
-  wire signed [12:0] det_peak_re = det_peak[25:13];
-  wire signed [12:0] det_peak_im = det_peak[12:0];
   wire [20:0] freq_word;
   wire [7:0] freq_tag;
   wire freq_upd;
+
+  // Decode a 13-bit part by masking and subtracting, because this Verilator prints a positive
+  // $signed part-select of det_peak with the bits above it
+  function automatic int peak_part(input logic [25:0] peak, input int shift);
+    int value;
+    value = int'((peak >> shift) & 26'h1FFF);
+    return (value >= 4096) ? value - 8192 : value;
+  endfunction
 
   logic [4*BUS_W-1:0] beats_mem[MAX_BEATS];
   logic [31:0] params[16];
@@ -125,10 +131,10 @@ module tb_sync #(
                  det_confirm, block_in);
       end
       if (det_peak_valid) begin
-        $fwrite(event_file, "peak %0d %0d %0d %0d\n", det_peak_tag, det_peak_re, det_peak_im,
-                block_in);
+        $fwrite(event_file, "peak %0d %0d %0d %0d\n", det_peak_tag, peak_part(det_peak, 13),
+                peak_part(det_peak, 0), block_in);
         $display("tb_sync: detection peak tag %0d (%0d, %0d) at block %0d", det_peak_tag,
-                 det_peak_re, det_peak_im, block_in);
+                 peak_part(det_peak, 13), peak_part(det_peak, 0), block_in);
       end
       if (det_drop) begin
         $fwrite(event_file, "drop %0d %0d\n", block_in, cycle);
