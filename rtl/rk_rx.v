@@ -233,6 +233,17 @@ module rk_rx #(
   wire [                       1:0] upd_w_rd_entry;
   wire [                BEAT_W-1:0] upd_w_rd_beat;
   wire                              upd_swap_req;
+  wire                              upd_swap_train;
+  reg                               mimo_swap_train_reg;
+  wire                              cfg_upd_cfg_hest_en;
+  wire                              sync_det_valid;
+  wire [                       6:0] sync_det_sym;
+  wire [                 TAG_W-1:0] sync_det_tag;
+  wire                              sync_det_confirm;
+  wire                              sync_det_drop;
+  wire                              sync_det_peak_valid;
+  wire [                 TAG_W-1:0] sync_det_peak_tag;
+  wire [                      25:0] sync_det_peak;
   wire                              upd_busy;
   wire                              upd_update_event;
   wire [                       1:0] upd_h_valid;
@@ -309,7 +320,7 @@ module rk_rx #(
       .cfg_upd_cfg_mu_shift        (cfg_upd_cfg_mu_shift),
       .cfg_upd_cfg_trk_shift       (cfg_upd_cfg_trk_shift),
       .cfg_upd_cfg_eq_lock_thresh  (cfg_upd_cfg_eq_lock_thresh),
-      .cfg_upd_cfg_hest_en         (),
+      .cfg_upd_cfg_hest_en         (cfg_upd_cfg_hest_en),
       .commit_pend                 (commit_pend),
       .commit_tag                  (commit_tag),
       .commit_done                 (commit_done),
@@ -552,6 +563,7 @@ module rk_rx #(
       .tap_rd_im         (tap_rd_im),
       .swap_pend         (mimo_swap_pend),
       .swap_tag          (mimo_swap_tag),
+      .swap_train        (mimo_swap_train_reg),
       .swap_done         (mimo_swap_done),
       .t_valid           (trk_in_valid),
       .t_beat            (trk_in_beat),
@@ -596,11 +608,14 @@ module rk_rx #(
       .frame_event     (sync_frame_event),
       .frame_miss_event(sync_frame_miss_event),
       .frame_loss_event(sync_frame_loss_event),
-      .det_valid       (),
-      .det_sym         (),
-      .det_tag         (),
-      .det_confirm     (),
-      .det_drop        (),
+      .det_valid       (sync_det_valid),
+      .det_sym         (sync_det_sym),
+      .det_tag         (sync_det_tag),
+      .det_confirm     (sync_det_confirm),
+      .det_drop        (sync_det_drop),
+      .det_peak_valid  (sync_det_peak_valid),
+      .det_peak_tag    (sync_det_peak_tag),
+      .det_peak        (sync_det_peak),
       .freq_word       (sync_freq_word),
       .freq_tag        (sync_freq_tag),
       .freq_upd        (sync_freq_upd)
@@ -685,72 +700,94 @@ module rk_rx #(
       .m_llr_block    (llr_block)
   );
 
+  // Mark a pending weight swap that carries training-derived weights
+  always @(posedge clk) begin
+    if (!dp_rst_n) begin
+      mimo_swap_train_reg <= 1'b0;
+    end else if (upd_swap_req && !mimo_swap_pend) begin
+      mimo_swap_train_reg <= upd_swap_train;
+    end else if (mimo_swap_done) begin
+      mimo_swap_train_reg <= 1'b0;
+    end
+  end
+
   // Adaptation engine
   rk_upd #(
       .LANE_SAMPLES(LANE_SAMPLES),
       .BLOCK_BEATS (BLOCK_BEATS)
   ) u_upd (
-      .clk          (clk),
-      .rst_n        (dp_rst_n),
-      .cd_valid     (cdc_valid),
-      .cd_beat      (cdc_beat),
-      .cd_tag       (cdc_tag),
-      .cd_x_re      (cdc_x_re),
-      .cd_x_im      (cdc_x_im),
-      .cd_y_re      (cdc_y_re),
-      .cd_y_im      (cdc_y_im),
-      .t_valid      (trk_in_valid),
-      .t_beat       (trk_in_beat),
-      .t_tag        (trk_in_tag),
-      .t_x_re       (trk_in_x_re),
-      .t_x_im       (trk_in_x_im),
-      .t_y_re       (trk_in_y_re),
-      .t_y_im       (trk_in_y_im),
-      .y_valid      (eq_valid),
-      .y_beat       (eq_beat),
-      .y_tag        (eq_tag),
-      .y_x_re       (eq_x_re),
-      .y_x_im       (eq_x_im),
-      .y_y_re       (eq_y_re),
-      .y_y_im       (eq_y_im),
-      .y_trk_re     (eq_trk_re),
-      .y_trk_im     (eq_trk_im),
-      .p_valid      (cpr_valid),
-      .p_beat       (cpr_beat),
-      .p_tag        (cpr_tag),
-      .p_phase_x    (cpr_phase_x),
-      .p_phase_y    (cpr_phase_y),
-      .p_dec_x      (cpr_dec_x),
-      .p_dec_y      (cpr_dec_y),
-      .freq_word    (sync_freq_word),
-      .frame_lock   (cpr_frame_lock),
-      .frame_sym    (cpr_frame_sym),
-      .frame_ref_tag(cpr_frame_ref_tag),
-      .cfg_qam16    (cfg_mode_qam16),
-      .cfg_mu_shift (cfg_upd_cfg_mu_shift),
-      .freeze       (freeze),
-      .w_wr_valid   (upd_w_wr_valid),
-      .w_wr_entry   (upd_w_wr_entry),
-      .w_wr_beat    (upd_w_wr_beat),
-      .w_wr_re      (upd_w_wr_re),
-      .w_wr_im      (upd_w_wr_im),
-      .w_rd_entry   (upd_w_rd_entry),
-      .w_rd_beat    (upd_w_rd_beat),
-      .w_rd_re      (mimo_w_rd_re),
-      .w_rd_im      (mimo_w_rd_im),
-      .swap_req     (upd_swap_req),
-      .swap_pend    (mimo_swap_pend),
-      .busy         (upd_busy),
-      .update_event (upd_update_event),
-      .h_valid      (upd_h_valid),
-      .h_id         (upd_h_id),
-      .h_re         (upd_h_re),
-      .h_im         (upd_h_im),
-      .hi_valid     (cdiv_valid),
-      .hi_id        (cdiv_id),
-      .hi_singular  (cdiv_singular),
-      .hi_re        (cdiv_re),
-      .hi_im        (cdiv_im)
+      .clk           (clk),
+      .rst_n         (dp_rst_n),
+      .cd_valid      (cdc_valid),
+      .cd_beat       (cdc_beat),
+      .cd_tag        (cdc_tag),
+      .cd_x_re       (cdc_x_re),
+      .cd_x_im       (cdc_x_im),
+      .cd_y_re       (cdc_y_re),
+      .cd_y_im       (cdc_y_im),
+      .t_valid       (trk_in_valid),
+      .t_beat        (trk_in_beat),
+      .t_tag         (trk_in_tag),
+      .t_x_re        (trk_in_x_re),
+      .t_x_im        (trk_in_x_im),
+      .t_y_re        (trk_in_y_re),
+      .t_y_im        (trk_in_y_im),
+      .y_valid       (eq_valid),
+      .y_beat        (eq_beat),
+      .y_tag         (eq_tag),
+      .y_x_re        (eq_x_re),
+      .y_x_im        (eq_x_im),
+      .y_y_re        (eq_y_re),
+      .y_y_im        (eq_y_im),
+      .y_trk_re      (eq_trk_re),
+      .y_trk_im      (eq_trk_im),
+      .p_valid       (cpr_valid),
+      .p_beat        (cpr_beat),
+      .p_tag         (cpr_tag),
+      .p_phase_x     (cpr_phase_x),
+      .p_phase_y     (cpr_phase_y),
+      .p_dec_x       (cpr_dec_x),
+      .p_dec_y       (cpr_dec_y),
+      .freq_word     (sync_freq_word),
+      .frame_lock    (cpr_frame_lock),
+      .frame_sym     (cpr_frame_sym),
+      .frame_ref_tag (cpr_frame_ref_tag),
+      .det_valid     (sync_det_valid),
+      .det_sym       (sync_det_sym),
+      .det_tag       (sync_det_tag),
+      .det_confirm   (sync_det_confirm),
+      .det_drop      (sync_det_drop),
+      .det_peak_valid(sync_det_peak_valid),
+      .det_peak_tag  (sync_det_peak_tag),
+      .det_peak      (sync_det_peak),
+      .cfg_hest_en   (cfg_upd_cfg_hest_en),
+      .cfg_qam16     (cfg_mode_qam16),
+      .cfg_mu_shift  (cfg_upd_cfg_mu_shift),
+      .freeze        (freeze),
+      .w_wr_valid    (upd_w_wr_valid),
+      .w_wr_entry    (upd_w_wr_entry),
+      .w_wr_beat     (upd_w_wr_beat),
+      .w_wr_re       (upd_w_wr_re),
+      .w_wr_im       (upd_w_wr_im),
+      .w_rd_entry    (upd_w_rd_entry),
+      .w_rd_beat     (upd_w_rd_beat),
+      .w_rd_re       (mimo_w_rd_re),
+      .w_rd_im       (mimo_w_rd_im),
+      .swap_req      (upd_swap_req),
+      .swap_train    (upd_swap_train),
+      .swap_pend     (mimo_swap_pend),
+      .busy          (upd_busy),
+      .update_event  (upd_update_event),
+      .hest_drop     (),
+      .h_valid       (upd_h_valid),
+      .h_id          (upd_h_id),
+      .h_re          (upd_h_re),
+      .h_im          (upd_h_im),
+      .hi_valid      (cdiv_valid),
+      .hi_id         (cdiv_id),
+      .hi_singular   (cdiv_singular),
+      .hi_re         (cdiv_re),
+      .hi_im         (cdiv_im)
   );
 
   // Channel inversion engines

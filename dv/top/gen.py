@@ -47,6 +47,8 @@ CASES = {
                      qam16=0, tap_read=1),
     "stuff_train": dict(channel=dict(modulation="qpsk", esn0_db=9.0, frame_offset=FRAME_OFFSET_STUFF),
                         blocks=6 * FRAME, qam16=0, stuff_on_training=1),
+    "hest_acq": dict(channel=dict(modulation="qpsk", esn0_db=12.0, freq_offset=2e9), blocks=8 * FRAME,
+                     qam16=0, hest=1),
 }
 
 # LLR symbol of a channel symbol in the AWGN cases, from the bit-exact model (timing stuffs move it by one or two)

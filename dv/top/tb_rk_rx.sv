@@ -15,6 +15,8 @@ module tb_rk_rx #(
   localparam logic [31:0] ID_VALUE = `RK_REG_ID_RESET;
   localparam longint unsigned SOFT_RESET_CYCLES = `RK_SOFT_RST_LEN;
   localparam longint unsigned COMMAND_LATENCY_BLOCKS = 255;
+  // ADC to the rk_sync input at full width, in blocks: rk_ingest 9, rk_tr 10, rk_cdc 22, rk_mimo 29
+  localparam longint unsigned FULL_WIDTH_LATENCY_BLOCKS = 70;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -183,6 +185,32 @@ module tb_rk_rx #(
   longint unsigned last_lock_cycle = 0;
   bit eq_lock_seen = 1'b0;
   int segment = -1;
+  int acq_segment = -1;
+  longint unsigned sync_blocks = 0;
+  bit frame_lock_timed = 1'b0;
+  bit eq_lock_timed = 1'b0;
+
+  // Count blocks at the rk_sync input and time the first locks of each segment
+  always @(negedge clk) begin
+    if (segment != acq_segment) begin
+      acq_segment <= segment;
+      sync_blocks <= 0;
+      frame_lock_timed <= 1'b0;
+      eq_lock_timed <= 1'b0;
+    end else if (segment >= 0) begin
+      if (dut.eq_valid === 1'b1 && dut.eq_beat == 0) sync_blocks <= sync_blocks + 1;
+      if (st_frame_lock === 1'b1 && !frame_lock_timed) begin
+        frame_lock_timed <= 1'b1;
+        $display("acquisition: segment %0d frame lock after %0d blocks, %0d at full width",
+                 segment, sync_blocks, sync_blocks + FULL_WIDTH_LATENCY_BLOCKS);
+      end
+      if (st_eq_lock === 1'b1 && !eq_lock_timed) begin
+        eq_lock_timed <= 1'b1;
+        $display("acquisition: segment %0d equalizer lock after %0d blocks, %0d at full width",
+                 segment, sync_blocks, sync_blocks + FULL_WIDTH_LATENCY_BLOCKS);
+      end
+    end
+  end
 
   // Lock and loss-of-signal edges of the current segment, 0 while not seen
   localparam int FLOW_RUN = 0;

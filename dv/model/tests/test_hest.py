@@ -12,7 +12,7 @@ ROTATION = 0.3
 @pytest.fixture(scope="module")
 def hest_run():
     config = rk_channel.ChannelConfig(modulation="qpsk", pulse="rrc", esn0_db=20.0, cd_memory=0.0,
-                                      frame_offset=3000, symbols=640 * 120, seed=5, rotation=ROTATION)
+                                      frame_offset=3000, symbols=800 * 120, seed=5, rotation=ROTATION)
     tx = rk_channel.generate(config)
     coefficients = rk_channel.cd_table(0.0, pulse="rrc")
     zeros = np.zeros(256, dtype=np.int64)
@@ -83,15 +83,16 @@ def test_estimate_of_a_rotation():
 def test_training_swap_resets_tracker(hest_run):
     status = hest_run["status"]
     first = next(index for index, entry in enumerate(status) if entry["frame_lock"])
-    ref = status[first]["frame_ref_tag"]
-    swap = next(index for index in range(first, len(status))
-                if status[index]["mimo_swap_done"] and status[index]["tag"] == (ref + hest.EP_HEST) & 0xFF)
-    assert swap - first < hest.EP_HEST
+
+    # The estimate starts on the detection one frame ahead of the confirming one
+    ref = (status[first]["frame_ref_tag"] - 128) & 0xFF
+    start = next(index for index in range(first) if status[index]["tag"] == ref and first - index < 256)
+    swap = start + hest.EP_HEST
+    print(f"hest: training block at index {start}, lock at {first}, swap at {swap}")
+    assert status[swap]["mimo_swap_done"] and status[swap]["tag"] == (ref + hest.EP_HEST) & 0xFF
     assert hest_run["mimo"][swap]["trk_re"].tolist() == [4096, 0, 0, 4096]
     assert not np.any(hest_run["mimo"][swap]["trk_im"])
 
-    # Check that the blind path stops between the report and the swap
-    # The report rides on the rk_cpr output, which leaves its delay line later.
-    report = first + 2 + cpr.DELAY_BLOCKS
-    assert not any(entry["update_event"] for entry in status[report:swap - 1])
+    # Check that no blind update is written next to the training swap
+    assert not any(entry["update_event"] for entry in status[swap - 15:swap + 112])
     assert not any(entry.get("hest_drop") for entry in status)
