@@ -749,8 +749,11 @@ def main():
             print(f"BER point: {errors:g} errors in {total} bits at Es/N0 {config.esn0_db} dB, "
                   f"{gen.BER_ERRORS} needed " + ("" if enough else "MISSED"), flush=True)
             ok &= enough
-    elif config.switch_symbol is None:
+    elif args.case.startswith("awgn_"):
         report_ber(out, segments[last], plan, config)
+    elif config.switch_symbol is None:
+        # Leave the BER to the AWGN and BER cases, because the two reference receivers take minutes
+        print("BER not measured: reported by the AWGN and BER cases only")
     else:
         print("BER not measured: the modulation changes within the run")
     print(run_time(out))
