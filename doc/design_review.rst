@@ -41,7 +41,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - Two 32-bit adds in one stage take 2.2 ns at the slow corner against a 1.870 ns period (PI output then NCO accumulate, the Godard sum, the BPS window sums).
      - Serious
      - At most about 1.65 ns of logic per stage: one carry-propagate add wider than 16 bits or two levels of adds of 14 bits or less, and carry-save multi-operand sums.
-     - ``make synth`` on single units of the reduced build before layout. rk_mul, rk_cmul, rk_recip, rk_fft_bfly3, rk_sync_cordic, rk_cdiv, rk_ctl and rk_ingest meet 1.870 ns, and rk_demap misses by 84 ps (a known issue in the README). rk_tr, rk_cpr, rk_fft, rk_mimo and every full-width unit were not synthesized.
+     - ``make synth`` on single units and submodules before layout (README, unit timing). Every timed module meets 1.870 ns except rk_tr_ted (-49 ps, the first stage of the Godard sum), rk_demap (-51 ps, the 14 x 18 multiply) and rk_mimo_trk (-69 ps, a path from an input port with the 400 ps input delay). rk_ingest, rk_cdc, rk_ctl, rk_tr, rk_cpr, rk_sync, rk_upd and rk_mimo as whole units, and every full-width unit but the outer transform stages, have not been timed.
    * - DR-7
      - With all 72 discards at the front, the last kept symbol draws sinc weights from wrapped samples, an error of -8 dB on that symbol and about 1.2 dB at a 1e-3 reference, which the floating-point model shares.
      - Serious
@@ -56,7 +56,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - QPSK at its FEC-threshold BER puts about 4% of pilots in the wrong quadrant, and single-pilot decisions double the BER and count about 8.5e7 false slips per second.
      - Serious
      - Slip decisions from pilots summed over a stated number of blocks, with one correction and one count per decision.
-     - ``make unit-cpr``: zero slips at the threshold SNR without a real slip, and one counted and corrected slip for an injected 90 degree step. Both cases fail today because the phase search itself slips (a known issue in the README).
+     - ``make unit-cpr``: ``cpr.step``, ``cpr.step_train`` and ``cpr.step_mode`` count each injected step once with at most one damaged block, and ``cpr.nofalse`` finds no correction without a search slip. ``cpr.noslip`` (zero slips at the threshold SNR) and ``cpr.step`` (one count for one step) still fail, because the phase search itself slips about once per five frames per polarization with the 33-symbol window (a known issue in the README).
    * - DR-10
      - After a datapath reset the bank selects returned to an unwritten bank, rk_mimo resumed on stale weights, and a coefficient write during the reset was accepted into logic held in reset.
      - Serious

@@ -443,7 +443,7 @@ def report_ber(out, blocks, plan, config):
 
 
 # Segments of each case: a reset in the run starts a second one
-SEGMENTS = {"rst_mid": 2, "dprst_mid": 2, "pdl_dprst": 2}
+SEGMENTS = {"rst_mid": 2, "dprst_mid": 2, "dprst_wide": 2, "pdl_dprst": 2}
 
 
 def run_time(out):
