@@ -7,22 +7,25 @@ Rockford-DSP is the receive DSP of a pluggable coherent transceiver. The block `
         |
    rk_ingest   deskew, DC removal, Gram-Schmidt IQ, gain balance, clip and power
         |
-   rk_tr       cubic Farrow interpolator, NCO, elastic stage  <------------+
-        |      blocks of 160 interpolants with a tag                       |
+   rk_tr       six-tap cubic Farrow, NCO, elastic stage  <------------------+
+        |      blocks of 160 interpolants with a tag                        |
    rk_cdc      overlap-save window, rk_fft forward 256, x Hcd(k)            |
         +-------------------------------------------------------------------+ Godard TED, PI loop
-        +------> rk_upd    blind error, constrained gradient (own rk_fft), shadow weights
+        +------> rk_upd    blind error, constrained gradient (own rk_fft), shadow weights,
+        |                  H from the training on the detection report (UPD_CFG.HEST_EN)
    rk_mimo     2x2 butterfly per bin, fold 256 -> 192, rk_fft inverse 192,
         |      discard 36 + 36, 2x2 polarization tracker
-        +------> rk_sync   frame search, frequency word
+        +------> rk_sync   frame search on signs, detection report, frequency word
    rk_cpr      derotation, BPS 16 + 8 phases, unwrap, pilot slip correction
+        |      from the slip block through a 28-block delay line
         |
    rk_demap    noise-scaled max-log LLRs
         |
  LLR stream (120/BLOCK_BEATS symbols x 4 x 5 bit per polarization, frame sideband)
 
  rk_ctl        AXI4-Lite registers, shadow configuration, CD coefficient store,
-               tags for swaps and commits, status, interrupt and counters
+               tags for swaps and commits, status, interrupt and counters,
+               performance monitor and tap readout
  rk_cdiv       two 2x2 inversion engines with the Newton-Raphson reciprocal rk_recip
 ```
 
@@ -34,7 +37,11 @@ Rockford-DSP is the receive DSP of a pluggable coherent transceiver. The block `
 - Identity override of the equalizer after either reset, a self-clearing datapath reset, and a CD store that only the hardware reset clears.
 - Performance monitor in rk_ctl: Es/N0 and decision error power per polarization over 64-block windows, pilot BER per polarization over 256-block windows, frame, equalizer and CPR lock live and sticky, and saturating counters of frame and equalizer lock losses, pilot bit errors, blind and training-derived weight swaps and LLR blocks. The window's noise estimate drives the demapper scale of each polarization through rk_recip, 48 blocks after the window, unless `MODE.NOISE_OVR` selects `NOISE_SCALE` (its reset value).
 - Tap readout through `TAP_ADDR` and `TAP_DATA` of every active equalizer weight, both CD coefficient banks and the tracker matrix, with the swap generation of each weight read and a flag when a readout meets a weight swap.
-- Hand-written Verilog-2005, about 17,100 lines in `rtl/`, every multiplier registered on both sides, all storage in flip-flops.
+- Timing recovery with a six-tap cubic Farrow interpolator whose coefficients are fitted over the occupied band (`scripts/gen_tr_farrow.py`), feed-forward acquisition and a PI loop that acts 50 blocks after the block it measured.
+- Frame search on the signs of the differential products, so detection does not depend on the signal level, with a detection report on every training found and a drop when the confirming detection does not come.
+- Carrier slips corrected from the block where they started: the corrected symbols pass a 28-block delay line, and a step is counted once with at most one damaged block in the unit tests.
+- H estimation from the first detected training inside rk_upd (`UPD_CFG.HEST_EN`, off after reset), with the polarization tracker set to identity on the swap of its weights.
+- Hand-written Verilog-2005, about 19,600 lines in `rtl/`, every multiplier registered on both sides, all storage in flip-flops.
 
 ## Layout
 
@@ -66,6 +73,7 @@ make lint test elab
 | `make elab` | Yosys (`read_slang`, `proc`, `check -assert`, no latch cells) on the whole reduced build |
 | `make elab-full` | The same Yosys checks on every unit at full width (rk_sync alone, because it needs about 10 GB). Outside CI |
 | `make full` | The `full` group of `dv/tests.txt` (full-width builds of the large units, the second build of rk_cdiv and the full-width top-level run), then `make elab-full`. Outside CI |
+| `make ber` | The BER points of the `full` group, then `dv/top/ber.py`, which prints the implementation loss against the floating-point model and theory and the tracking penalty. Outside CI |
 | `make unit-NAME`, `make top-CASE` | One unit test in both builds, or one top-level case |
 | `make mutants` | The deliberate test bugs of `dv/mutants.tsv` whose `ci` column is yes (run on a copy of `rtl/`), eqy (equivalence proof repeated) or waived (reason printed) |
 | `make synth` | Each line of `syn/units.txt` alone (every unit of the reduced build, and the full-width units listed there), Yosys to ASAP7 RVT cells at the slow corner, then OpenSTA against `syn/constraints.sdc` (1.870 ns, 50 ps uncertainty, 400 ps input and output delay). `SYN_UNITS` or `SYN_PICK` selects lines. Outside CI |
@@ -75,7 +83,7 @@ make lint test elab
 
 `make test` runs one job per core (`JOBS`, from `nproc`, so `taskset` lowers it) and at most one per 2.5 GB of memory. The queue starts every Verilator build with its first case, in the order of `dv/tests.txt` with the longest builds first, then runs the other cases and last the mutant rows, which wait for their unit's build. The top-level build compiles with all but two of the cores. `.ci/run` runs `make lint` and `make elab` beside `make test` on two slots, because they are a few long single-threaded processes.
 
-ccache holds the C++ compiles, and the RTL is named by relative paths in the Verilator builds, so a mutant copy of `rtl/` recompiles only the files that its change touches. The rk_demap mutant (row 1, `scripts/mutants.py run 1`) rebuilt in 13 s instead of the 30 s of a cold build, with 13 of its 14 compiles from the cache.
+ccache holds the C++ compiles, and the RTL is named by relative paths in the Verilator builds, so a mutant copy of `rtl/` recompiles only the files that its change touches. An rk_demap mutant rebuilt in 13 s instead of the 30 s of a cold build, with 13 of its 14 compiles from the cache.
 
 Two parts of the old CI moved to `make full`. The full-width Yosys elaboration of every unit took 20 minutes of CI (11 minutes together with the reduced build, and 9 more for rk_sync alone at 10 GB), so `make elab` reads only the whole reduced build and `make elab-full` reads every unit at full width. Verilator `-Wall` of every unit at full width stays in `make lint`. The second build of rk_cdiv runs in `make full`, because rk_cdiv does not use `LANE_SAMPLES` or `BLOCK_BEATS` and its vectors do not depend on them. rk_ctl (build register and beat spacing), rk_demap (start-of-frame position in the beat), rk_ingest (deskew and power over the lane samples) and rk_tr (full-width accounting runs) are still tested in both builds in CI.
 
@@ -83,57 +91,86 @@ The C++ of the builds is compiled with `-O1`. With `-O0` the rk_mimo unit compil
 
 ## Results
 
-All figures were measured on this RTL with the fixed seeds in the tests. The targets are the requirements' figures. BER figures count a zero LLR as half an error.
+All figures were measured on this RTL with the fixed seeds in the tests, in the reduced build unless the row says otherwise. The targets are the requirements' figures. BER figures count a zero LLR as half an error.
 
 | Measurement | Result | Target | Make target |
 | --- | --- | --- | --- |
-| Top level, DP-QPSK at Es/N0 9 dB with 80 samples of dispersion, reduced build | 768 LLR blocks equal to the model bit for bit, frame and equalizer lock reached, 21 timing stuffs and no slip, equal to the model | every LLR equal to the model, exact accounting | `make test` (`top.awgn_qpsk`) |
-| Same run, pre-FEC BER | 6.2e-3: 1.04 dB from theory (2.41e-3), 0.96 dB from the idealized receiver (2.63e-3), measured before the floating-point model of the same algorithms existed | 1.0 dB from theory, 0.3 dB from the floating-point model | `make test` (`top.awgn_qpsk`) |
-| Top level, DP-16QAM at Es/N0 16 dB, reduced build | 768 blocks bit-exact, frame and equalizer lock reached, BER 0.31 (floating-point model 1.9e-3, theory 1.8e-3) | as above | `make test` (`top.awgn_16qam`) |
-| Acquisition under the target conditions (80 samples of dispersion, 200 kHz, 2 GHz, 1 Mrad/s, Es/N0 at BER 1e-2), from reset, after the datapath reset and after loss of signal | Not run on this RTL. In the bit-exact model, frame lock at block 231 for `acq_16qam_1` (296 with 65 blocks of full-width latency) and none for `acq_qpsk_1` | frame and equalizer lock within 512 blocks | `make test` (`top.acq_*`, `pdl_dprst`, `clip_los`) |
-| Implementation loss and tracking penalty at BER 1e-2, three points per curve with 5,000 errors each | Not run on this RTL | 0.3 dB from the floating-point model, 1.0 dB from theory, 0.5 dB tracking | `make ber` |
-| Hardware reset and datapath reset in mid-traffic, CD swap, weight swap, both in one block, commit, QPSK to 16QAM change, a timing stuff on a training sequence | every LLR equal to the model, frame lock regained after each reset, stuff and slip counters equal to the model | every LLR equal to the model | `make test` (`top.rst_mid`, `dprst_mid`, `cd_swap`, `mimo_swap`, `joint_swap`, `commit`, `mode_change`, `stuff_train`) |
+| Top level, DP-QPSK at Es/N0 9 dB with 80 samples of dispersion | 768 LLR blocks equal to the model bit for bit, frame and equalizer lock reached, 22 timing stuffs and no slip, equal to the model | every LLR equal to the model, exact accounting | `make test` (`top.awgn_qpsk`) |
+| Same run, pre-FEC BER (one point, about 800 bit errors) | 3.96e-3 against 2.41e-3 from theory and 3.52e-3 from the floating-point model of the same algorithms: 0.52 dB from theory and 0.13 dB from the floating-point model at this point, with about 800 bit errors. Not yet read at BER 1e-2 | 1.0 dB from theory, 0.3 dB from the floating-point model, read at BER 1e-2 | `make test` (`top.awgn_qpsk`) |
+| Top level, DP-16QAM at Es/N0 16 dB | 768 blocks bit-exact, frame and equalizer lock reached, BER 7.2e-3 against 1.8e-3 from theory: 1.62 dB from theory and 0.41 dB from the floating-point model at this point, with about 2,900 bit errors | as above | `make test` (`top.awgn_16qam`) |
+| Hardware reset and datapath reset in mid-traffic (also with the wide timing gear), CD swap, weight swap, both in one block, commit, QPSK to 16QAM change, a timing stuff on a training sequence | every LLR equal to the model, frame lock regained after each reset, stuff and slip counters equal to the model, except the QPSK to 16QAM change, whose LLRs differ by one LSB from 118 blocks after the mode commit (known issue) | every LLR equal to the model | `make test` (`top.rst_mid`, `dprst_mid`, `dprst_wide`, `cd_swap`, `mimo_swap`, `joint_swap`, `commit`, `mode_change`, `stuff_train`) |
+| Performance monitor and tap readout | In the SNR cases every LLR equals the model, but the monitor register check fails, and the tap readout case has 608 LLR beats that differ from the model (known issues). In the bit-exact model the SNR estimate reads 9.04 to 9.22 dB on a 9 dB channel and 11.27 to 11.59 dB on a 12 dB channel | SNR within 1.5 dB (doc/ctl.rst), pilot BER and taps equal to the model | `make test` (`top.mon_snr9`, `mon_snr12`, `tap_read`) |
+| H path from the training, QPSK at Es/N0 12 dB, 2 GHz | Every LLR equal to the model and frame lock after 241 blocks (311 with 70 blocks of full-width latency), until `rk_upd_chk` stops the run about 800 blocks in (known issue) | every LLR equal to the model | `make test` (`top.hest_acq`) |
+| Acquisition and impairment cases under the target conditions (80 samples of dispersion, 200 kHz, 2 GHz, 1 Mrad/s, Es/N0 at BER 1e-2) | `freq_edge_p`, `pdl_reset`, `false_det` and `rot40`: every LLR equal to the model, no frame lock in 768 blocks. `acq_qpsk_1`, `acq_16qam_1` and `resp_2g` set `HEST_EN` and stop on the `rk_upd_chk` assertion. `clip_los`: LLRs differ from the block where the signal is lost | frame and equalizer lock within 512 blocks, every LLR equal to the model | `make test` (`top.acq_qpsk_1`, `acq_16qam_1`, `freq_edge_p`, `pdl_reset`, `false_det`, `clip_los`, `rot40`, `resp_2g`), `make full` (the other 16) |
+| Implementation loss and tracking penalty at BER 1e-2, three points per curve with 5,000 errors each | Not run. In the bit-exact and the floating-point model, both modulations give a BER near 0.49 under the target conditions with blind adaptation | 0.3 dB from the floating-point model, 1.0 dB from theory, 0.5 dB tracking | `make ber` |
 | rk_tr at full width, 10^6 symbols at 0 and 400 ppm slow (line at +200 and -200 ppm under the clock contract) | no lost interpolant, exact accounting | zero dropped samples, exact count over 10^6 symbols at ±200 ppm (target set for the reduced top level) | `make test` (`tr.long0`, `tr.long400` at 160) |
 | rk_tr pull-in from ±400 ppm | mean step error -157 and 14 in the first frame, 11 and -1 in the last | 450 and 150 (doc/tr.rst) | `make test` (`tr.pull400`, `tr.pullm400`) |
-| rk_tr interpolator in-band error, six-tap Farrow kernel | -31.9 dB for the quantized table, -32.0 dB bit-true on a root-raised-cosine line | 10 dB below the noise at Es/N0 16 dB (-26 dB) | `make lint` (`gen_tr_farrow.py --check`), `make model-test` (`test_farrow_inband_error`) |
+| rk_tr interpolator in-band error, six-tap Farrow kernel | -31.9 dB for the quantized table, -32.0 dB bit-true on a root-raised-cosine line | 10 dB below the noise at Es/N0 16 dB (-26 dB) | `make lint` (`gen_tr_farrow.py --check`), `make test` (model test `test_farrow_inband_error`) |
+| rk_tr timing loop at its effect point of 50 blocks | phase margin 63 and 51 degrees (narrow gear), 40 and 37 degrees (wide gear) | stated in doc/tr.rst | `make test` (model test `test_loop_margins`) |
 | rk_tr elastic stage beyond the clock contract | one overflow with its flag and restart | flagged error | `make test` (`tr.overflow` at 160) |
 | rk_fft against numpy.fft | largest error 0.43 (forward) and 0.41 (inverse) of the bound stated in doc/fft.rst, both builds identical | within the stated bound | `make test` (16), `make full` (160) |
 | rk_cdiv, 5,656 matrices | worst max\|WH - I\| per entry 2^-10.47 | 2^-9 | `make test` (`cdiv`) |
-| rk_sync, seven cases in the reduced build | every lock change, counter event, detection report and word equal to the model, training found between 0.5 and 1.5 of the nominal level, fine words at ±4 GHz within 111 of the true offset, a false first detection dropped and lock taken on the real training, report 15 clock edges after the last training block | every event equal to the model, offset over ±4 GHz | `make test` (`sync.lock`, `edge0`, `edge119`, `swap`, `level`, `freq_edge`, `false_det`) |
-| H estimation path alone, training at frame offsets 119 and 48, 0 and 2 GHz | H within 9.4 LSB of the NumPy reference (bound 24) and 0.174 rms of the true channel (bound 0.2), W·H within 0.21 x 2^-9 of identity on unfolded bins and folded sums | 2^-9 | `make test` (`hest.f119_o0`, `hest.f48_o2`) |
-| rk_cpr, QPSK at the FEC-threshold SNR, 16 frames without an injected step | 4 search slips on X and 2 on Y after the first 64 blocks, each counted once and corrected from its own block with at most 1 damaged block, and no turn of the delay line without a search slip | zero slips | `make test` (`cpr.noslip`, `cpr.nofalse`) |
-| rk_cpr, 10 injected 90 and 180 degree steps at different symbol positions, two inside training blocks and two on the block of a QPSK to 16QAM change | each counted once with at most 1 damaged block | at most 2 damaged blocks, counted once | `make test` (`cpr.step`, `cpr.qam16`, `cpr.step_train`, `cpr.step_mode`) |
+| rk_sync, seven cases | every lock change, counter event, detection report, peak and word equal to the model, training found between 0.5 and 1.5 of the nominal level, fine words at ±4 GHz within 111 of the true offset, a false first detection dropped and lock taken on the real training | every event equal to the model, offset over ±4 GHz | `make test` (`sync.lock`, `edge0`, `edge119`, `swap`, `level`, `freq_edge`, `false_det`) |
+| H estimation path alone, training at frame offsets 119 and 48, 0 and 2 GHz | H within 11 LSB of the NumPy reference (bound 24) and 0.174 rms of the true channel (bound 0.2), W·H within 0.25 x 2^-9 of identity on unfolded bins and folded sums, every H and weight equal to the model, a dropped detection writes nothing | 2^-9 | `make test` (`hest.f119_o0`, `hest.f48_o2`, `hest.drop`) |
+| rk_cpr, QPSK at the FEC-threshold SNR, 16 frames without an injected step | 4 search slips on X and 2 on Y, each counted once and corrected from its own block with at most 1 damaged block, and no correction without a search slip | zero slips | `make test` (`cpr.noslip`, `cpr.nofalse`) |
+| rk_cpr, injected 90 and 180 degree steps at several symbol positions, inside training blocks and on the block of a QPSK to 16QAM change | each counted once with at most 1 damaged block | at most 2 damaged blocks, counted once | `make test` (`cpr.step`, `cpr.qam16`, `cpr.step_train`, `cpr.step_mode`) |
 | rk_cpr fine search on noiseless QPSK | mean phase error 0.073 degrees (X) and 0.099 degrees (Y) | 0 within 0.25 degrees | `make test` (`cpr.clean`) |
-| rk_cpr submodules before layout, reduced build, slow corner | rk_cpr_metric +846 ps, rk_cpr_rotate +365 ps, rk_cpr_slip_start +877 ps, rk_cpr_line_fix +364 ps, rk_cpr_slip +461 ps, rk_cpr_argmin +499 ps, rk_cpr_unwrap +287 ps, rk_cpr_line (two blocks deep) +977 ps | no negative slack at 1.870 ns | `make synth` |
-| Deliberate test bugs, 30 rows | 12 killed, 1 proved equivalent by eqy, 1 waived, 15 not run yet, 1 killed outside CI (see below) | every one killed or proved equivalent, at most two waived | `make test` (mutants step) |
-| Unit timing before layout, reduced build, slow corner | rk_mul +318 ps, rk_cmul +264 ps, rk_recip +211 ps, rk_fft_bfly3 +395 ps, rk_sync_cordic +150 ps, rk_sync_word +577 ps, rk_sync_count +1230 ps, rk_sync_peak +665 ps, rk_sync_fine +771 ps, rk_cdiv +177 ps, rk_ctl +315 ps, rk_ingest +83 ps, rk_demap -84 ps | no negative slack at 1.870 ns | `make synth` |
+| rk_ctl and rk_demap, both builds | every register, counter, monitor field and tap readout equal to the unit model, including a clear against an increment and a readout against a swap | equal to the model | `make test` (`ctl`, `demap`) |
+| Deliberate test bugs, 30 rows | 20 killed in CI (rows 2 to 5, 7 to 10, 12 to 15, 17 to 19, 23 to 25, 29 and 31), 2 proved equivalent by eqy (20 and 26), 1 waived (6), 7 without a verdict (see known issues) | every one killed or proved equivalent, at most two waived | `make test` (mutants step) |
+| CI time | 59 minutes on 6 cores of this machine (`taskset -c 0-5`), 290 CPU-minutes in all, so at least 145 minutes on 2 cores (not measured) | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
 
-The acquisition target (frame and equalizer lock within four frames of the datapath enable, with H from the training) and the tracking target (0.5 dB at 1 Mrad/s) were not measured. Their top-level cases exist, but the H path is not yet connected and they have not been run on this RTL. In the AWGN cases frame lock comes from the first training and equalizer lock from the blind update.
+<!-- unit timing table: begin -->
+### Unit timing
+
+`make synth` maps each line of `syn/units.txt` alone to ASAP7 RVT cells and times it at the slow corner before layout, with an ideal clock. The target is no negative setup slack at 1.870 ns. A unit with many identical slices is mapped with one shared copy of the slice (`share=` in `syn/units.txt`), which brought rk_mimo_trk from a run stopped after 20 minutes to 475 s of synthesis and 2.8 GB of timing. Every figure below was measured with `make synth` (`SYN_UNITS` or `SYN_PICK` for a single line). Hold slack before clock-tree synthesis is -47 ps on every unit, from the input delay against the uncertainty, and is reported only.
+
+| Unit | Build | Worst setup slack | Note |
+| --- | --- | --- | --- |
+| rk_mul | any | +308 ps | |
+| rk_cmul | any | +245 ps | |
+| rk_recip | any | +213 ps | |
+| rk_fft_bfly3 | any | +409 ps | |
+| rk_cdiv | reduced | +177 ps | |
+| rk_sync_cordic, rk_sync_word, rk_sync_count, rk_sync_peak, rk_sync_fine | reduced | +150, +577, +1230, +665, +771 ps | |
+| rk_tr_farrow, rk_tr_ted | reduced | +516 ps, -49 ps | rk_tr_ted fails in the first eight-term stage of the Godard sum |
+| rk_cpr_metric, rk_cpr_rotate, rk_cpr_slip_start, rk_cpr_line_fix, rk_cpr_slip, rk_cpr_argmin, rk_cpr_unwrap, rk_cpr_line | reduced | +846, +365, +877, +364, +461, +499, +287, +977 ps | rk_cpr_line timed two blocks deep |
+| rk_ctl_mon | reduced | +240 ps | worst path in rk_recip |
+| rk_demap | reduced | -51 ps | the 14 x 18 scale multiply, after one scale copy per symbol group |
+| rk_mimo_trk | reduced | -69 ps | from the `s_tag` input with the 400 ps input delay through the slot selection to `acc_reg`. Inside rk_mimo `s_tag` comes from a register, which was not timed |
+| rk_fft_outer, forward and inverse | full width | +353 ps, +383 ps | the outer radix-4 stages, 64 and 48 butterflies |
+| rk_ingest, rk_cdc | reduced | no result | stopped on the shared machine (out of memory, and a time-out after 1,020 s in abc) |
+| rk_ctl, rk_tr, rk_cpr, rk_sync, rk_upd, rk_mimo as whole units | reduced | not run | listed in `syn/units.txt` |
+| rk_tr, rk_cpr, rk_fft | full width | not run | listed in `syn/units.txt` |
+| rk_mimo, rk_sync | full width | not run | left out of `syn/units.txt`: rk_sync needs about 10 GB to elaborate, and rk_mimo's tracker has four times the 1.04 million cells of the reduced build |
+<!-- unit timing table: end -->
 
 Checks that were not run, and why:
 
-- Verilator lint and Yosys elaboration of the whole full-width design do not fit the machine (Verilator needed more than 10 GB). `make lint` and `make elab` read the full-width build unit by unit, and slang reads both builds whole.
-- rk_sync and rk_cpr have not been simulated at full width (their Verilator builds did not finish on the shared machine, and the build of rk_sync with the sign search was stopped after 34 minutes in the Verilator front end at 2.6 GB), so bit identity between the builds is unchecked for those two units. The full-width elaboration of rk_sync was not repeated after the change to the sign search, and its full-width lint now needs 3.3 GB (doc/sync.rst). The full-width top-level run (`full_width` in `make full`) has not been run.
-- `make synth` has not run rk_tr, rk_cpr, rk_fft, rk_mimo (rk_mimo_trk timed out after 20 minutes) or any full-width unit, and the timing above is before layout with an ideal clock. `make pnr` on rk_recip was stopped in detailed routing after two hours, so no routed figure exists.
+- Verilator lint and Yosys elaboration of the whole full-width design do not fit the machine (Verilator needed more than 10 GB). `make lint` reads the full-width build unit by unit, `make elab-full` does the same in Yosys outside CI, and slang reads both builds whole.
+- rk_sync and rk_cpr have not been simulated at full width (the builds did not finish on the shared machine), so bit identity between the builds is unchecked for those two units. The full-width top-level run (`full_width` in `make full`) has not been run. `make full` and `make elab-full` were not run with this RTL.
+- `make synth` has not finished every line of `syn/units.txt` (see unit timing), and its timing is before layout with an ideal clock. `make pnr` was not run with this RTL, so no routed figure exists.
 - Coverage and formal proofs are not set up yet.
-- 8 deliberate test bugs have not been run: rows 11, 15, 16, 22, 24, 25, 27 and 30 of `dv/mutants.tsv` (rk_upd and rk_mimo). The builds of their units did not finish in time on the shared machine under the load described below. Rows 3, 5, 7, 18 and 19 were killed (`scripts/mutants.py run`) and joined CI. Row 18 keeps its fault on the rewritten line of rk_tr_ted.v (shift from 5'd16 instead of 5'd19), and row 19 is killed by `tr.preset`. Row 26 survived `cpr.qam16`. It is expected to be equivalent, because both sides give 31 when the distance equals the clamp of 124, but no eqy proof has been run. Row 21 survived `cdc`. It is expected to be equivalent, because the default it changes is overwritten in every cycle of the reduced build, but `scripts/mutants.py prove 21` stops in Yosys `read_verilog` with an internal assertion on rk_cdc, so no proof exists. Row 28 is equivalent by the width rules, as row 20 is, but eqy on the flattened rk_tr had not finished partitioning after 35 minutes. Row 6 is waived: its reset value is overwritten in the same cycle as every read is enabled, so no stimulus reaches it, and eqy cannot prove a changed reset value equivalent.
-- The CI time of the present flow has not been measured, on 8 cores or on 2 (`taskset -c 6,7`). A run of `.ci/run` on a fresh clone was stopped after 34 minutes on the shared 8-core machine before its first test had finished, because other jobs kept the load average between 36 and 50 and left less than 1.5 GB of memory free. In that run the kernel stopped the full-width slang run of `make lint` for lack of memory, so that failure says nothing about the RTL.
+- `make ber` has not been run, so no penalty at the BER 1e-2 point exists. The 16 impairment cases of the `full` group have not been run on this RTL.
+- Mutant rows 27 and 30 have not been run, and rows 21 and 28 have no proof (known issues).
+- `.ci/run` was not measured on 2 cores. A run under `taskset -c 6,7` beside the 6-core run was stopped after 16 minutes, because the two runs together left less than 1 GB of memory free. The 6-core run used 290 CPU-minutes, so a 2-core run needs at least 145 minutes.
 
 ## Known issues
 
 | Issue | Reason or best figure |
 | --- | --- |
-| QPSK implementation loss 0.96 dB against the floating-point model and 1.04 dB against theory | Best figure of `top.awgn_qpsk`, measured with the four-tap Catmull-Rom interpolator. rk_tr now interpolates with a six-tap Farrow kernel (-31.9 dB) and its timing loop acts at 50 blocks, but the top-level cases have not been run with it, so this figure and the one below are not yet re-measured. |
-| DP-16QAM BER 0.31 | Measured with the four-tap interpolator, which limited the equalizer output to 13 to 14 dB SNR. In the model a six-tap Farrow interpolator reached 4.9e-3 (1.1 dB). |
-| `cpr.step`, `cpr.noslip` fail | With the 33-symbol window of the requirements, the phase search slips a quadrant about once every three frames per polarization at the QPSK threshold SNR, also in floating point. Every slip is counted once and corrected by the pilots within 43 blocks, but the count is not zero. Deciding the coarse phase on two adjacent windows removes the slips in the model and in the RTL, but it widens the window beyond the requirement, so it was not adopted. |
-| H estimation not connected | rk_upd_hest (ring, correlation, transform, inversion through rk_cdiv and the fold-pair combination) is built and passes its unit test in the reduced build, but rk_upd does not instantiate it, so `UPD_CFG.HEST_EN` has no effect and the tracker reset of DR-12 is not built. Its swap lands 448 blocks after the first training block, which misses the four-frame acquisition budget. |
-| rk_tr_ted misses timing by 49 ps | The first eight-term stage of the Godard sum (8 products of 28 bits into one 31-bit word) is too deep for one stage. Splitting it adds a cycle to the detector, which the effect point of 50 blocks no longer covers at full width, so `RK_EP_TR` and the phase margin table would have to move again. |
-| rk_demap misses timing by 84 ps | One noise-scale register drives all 240 multipliers of the stage (2,400 at full width). The fix is a copy of the register per symbol group. |
-| Not built yet | Decision-directed and pilot error, the performance monitor (SNR, pilot BER, noise estimate: `noise_scale` always takes `NOISE_SCALE`) and tap readout beyond single weights. |
-| Implementation loss, acquisition and tracking targets unmet or unmeasured | See Results. |
-| CI time of the present flow not measured | The last complete run of `.ci/run`, with the old flow, took about 52 minutes on an 8-core machine (lint 5, test 27 and elab 11 minutes, plus 9 minutes for the full-width elaboration of rk_sync). The Verilator C++ compiles of the large units and the top level dominate, and the top-level build alone took 12 minutes. CI aims at half an hour. |
+| Acquisition target missed | Frame lock comes at block 536 and equalizer lock at 552 at the full-width status port by the budget in doc/specification.rst, against 512. With `UPD_CFG.HEST_EN` the training-derived swap lands 576 blocks after the training block (`RK_EP_HEST`), against 150, because the H path waits for the peak that rk_sync measures one frame after the first detection and then runs its steps one after another. Under the target conditions the impairment cases reach no frame lock (`top.freq_edge_p`, `pdl_reset`, `false_det`, `rot40`). |
+| `top.hest_acq` and the impairment cases with `HEST_EN` stop on an assertion | `rk_upd_chk` reports that a gradient slot of the blind update is overwritten while the H path runs (about 800 blocks into `top.hest_acq`, `acq_qpsk_1`, `acq_16qam_1`, `resp_2g`). Until then every LLR equals the model. The cause has not been traced. |
+| Training-derived weights raise the error at Es/N0 12 dB | In the model of `top.hest_acq` the error power rises from about 750 to 1250 after the training-derived swap and equalizer lock is lost from block 507 to 1400, because the per-bin inverse amplifies noise in the weak roll-off bins. |
+| `top.mode_change` fails | Found when the slip delay line of rk_cpr, the H path and the tagged demapper scale were merged. From 118 blocks after the commit that changes QPSK to 16QAM, LLRs differ from the model by one LSB in some symbols. Every LLR before that point is equal. The cause has not been traced. |
+| `top.mon_snr9`, `top.mon_snr12`, `top.tap_read` fail | In the SNR cases every LLR equals the model, but the check of the monitor registers fails because the model's window register never reaches the value that the hardware reports at the end of the run. In `top.tap_read` 608 LLR beats differ from the model from block 1146 on. |
+| `top.clip_los` fails | LLRs differ from the block where the signal is lost, because loss of signal, freeze and a firmware swap that meets an update still act by cycle, not by block tag. After them the two builds can also follow different weights. |
+| Not built yet | Decision-directed and pilot error, an equalizer lock rule for 16QAM that rejects an output at the wrong gain, the count of flagged singular bins from rk_upd, and the training-swap count (`CNT_SWAP_TRAIN` input tied to 0). |
+| Implementation loss and tracking penalty not measured at BER 1e-2 | `make ber` has not been run. At single points `top.awgn_qpsk` is 0.52 dB from theory and 0.13 dB from the floating-point model, and `top.awgn_16qam` 1.62 dB from theory and 0.41 dB from the floating-point model, against 1.0 and 0.3 dB. Under the target conditions with blind adaptation both the bit-exact and the floating-point model give a BER near 0.49, so the targets cannot be met until acquisition works there. |
+| `cpr.step`, `cpr.noslip` fail | With the 33-symbol window of the requirements, the phase search slips a quadrant about once every five frames per polarization at the QPSK threshold SNR, also in floating point. Every slip is counted once and corrected from its own block with at most one damaged block (`cpr.step_train`, `cpr.step_mode`, `cpr.nofalse` pass), but the count is not zero. |
+| Timing misses before layout | rk_tr_ted by 49 ps (first eight-term stage of the Godard sum; splitting it needs `RK_EP_TR` 51 and a new phase margin table), rk_demap by 51 ps (the 14 x 18 scale multiply), rk_mimo_trk by 69 ps on a path from an input port. Many whole units are not timed (see unit timing). |
+| Slip delay line area and latency | The 28-block delay line of rk_cpr holds about 270,000 flip-flops in either build, and every rk_cpr output to rk_upd now comes 28 blocks later. The margin of the update effect point (`RK_EP_UPD` = 120) at full width has not been rechecked. |
+| rk_sync area and cycle-timed restart | rk_sync_peak has about 119,000 cells in either build. `restart` and `hold` of rk_sync still act by cycle, so at full width up to 14 blocks of search results in flight can make the builds diverge after a restart. |
 | Frequency-domain update step | The update acts on weights 15 updates old, so it is stable only for `UPD_CFG.MU_SHIFT` of 8 or more (reset value 10). |
-| The builds can diverge | `freeze`, loss of signal and a firmware weight swap during an update act by cycle, not by block tag, so after them the two builds can follow different weights. |
-| Datapath reset with the wide timing gear | `top.dprst_mid` failed while `TR_CFG.GEAR_BLOCKS` reset to 128 (every LLR after the soft reset differed from the model and from the first segment). It passes with the present reset value of 0. `top.dprst_wide` sets the wide gear by register and runs it across a datapath reset, but it has not been run yet, and the cause was not traced. |
-| Timing risks found by synthesis and reading | rk_ingest's rounding shift from `cfg_gain_shift` (+83 ps) and rk_sync's CORDIC step (+150 ps) have little margin before layout, and the radix-3 butterfly's last stage and rk_mimo's tracker accumulator have not been timed. |
+| Mutant rows without a verdict | Rows 11 and 16 (rk_upd) and 22 (rk_mimo) survive their unit tests, and no case that kills them or proof exists yet. Row 21 (rk_cdc) is expected to be equivalent, because the default it changes is overwritten in every cycle of the reduced build, but `scripts/mutants.py prove 21` stops in Yosys `read_verilog` with an internal assertion on rk_cdc. Row 28 (rk_tr) is equivalent by the width rules, as row 20 is, but eqy on the flattened rk_tr had not finished partitioning after 35 minutes. Rows 27 and 30 have not been run. Row 1 left the table because its line left rk_demap, and row 31 was drawn in its place with `scripts/mutants.py draw 1 demap`. Row 6 is waived: its reset value is overwritten in the same cycle as every read is enabled, so no stimulus reaches it, and eqy cannot prove a changed reset value equivalent. |
+| CI time | `.ci/run` took 59 minutes on 6 cores against the aim of 30 minutes on 8, and its 290 CPU-minutes put a 2-core run at 145 minutes or more, past the 120 minutes that a CI run may take. The top-level Verilator build takes 37 minutes (about 270 MB of C++, which Verilator compiles in four large groups), the unit builds of rk_upd, rk_cpr, rk_mimo, rk_upd_hest and rk_sync 17 to 27 minutes each, the full-width Verilator lint of every unit 31 minutes beside the tests, and ccache reused 39% of the compiles. |
 | Equalizer lock in 16QAM | The radius-directed error is bounded, so a 16QAM output that has settled at the wrong gain can pass the lock rule. |
