@@ -188,7 +188,7 @@ The H ring holds the CD spectra of consecutive blocks as they leave ``cd_*``, ad
    Reading both polarizations of the three blocks, 10 cycles, 28 cycles
    Total, 58 blocks, at most 22 blocks
 
-The ring has 128 slots at full width (tag bits 6 to 0) and 64 slots at reduced width (tag bits 5 to 0). A slot holds both spectra of one block, 256 bins of 28 bits each, so the ring is 1,835,008 bits at full width and 917,504 bits at reduced width. Because only three blocks are read per estimate, the ring sits behind the RAM wrapper ``rk_upd_ram``, which is built of flip-flops in the RTL and can be replaced by a memory macro. A slot whose stored tag is not the wanted one (a block that never arrived, or one already overwritten) abandons the estimate, and ``hest_drop`` pulses. Note that 64 slots would cover the full-width latency as well.
+The ring has 128 slots at full width (tag bits 6 to 0) and 64 slots at reduced width (tag bits 5 to 0). A slot holds both spectra of one block, 256 bins of 28 bits each, so the ring is 1,835,008 bits at full width and 917,504 bits at reduced width. Because only three blocks are read per estimate, the ring sits behind the RAM wrapper ``rk_ram``, which is built of flip-flops in the RTL and can be replaced by a memory macro. A slot whose stored tag is not the wanted one (a block that never arrived, or one already overwritten) abandons the estimate, and ``hest_drop`` pulses. Note that 64 slots would cover the full-width latency as well.
 
 Time-domain samples
 ^^^^^^^^^^^^^^^^^^^
@@ -328,7 +328,7 @@ The reduced build takes about 370 cycles for the same steps, or 37 blocks at the
 Status of the H path
 ^^^^^^^^^^^^^^^^^^^^
 
-The H path is built as ``rk_upd_hest`` with the ring (``rk_upd_ring``, ``rk_upd_turn``, ``rk_upd_ram``), the correlation (``rk_upd_hest_corr``), the forward step (``rk_upd_hest_fwd``) and the combination (``rk_upd_hest_comb``), and rk_upd instantiates it with its own 256-point module. Its unit test has been run in the reduced build only (see the H path unit test).
+The H path is built as ``rk_upd_hest`` with the ring (``rk_upd_ring``, ``rk_upd_turn``, ``rk_ram``), the correlation (``rk_upd_hest_corr``), the forward step (``rk_upd_hest_fwd``) and the combination (``rk_upd_hest_comb``), and rk_upd instantiates it with its own 256-point module. Its unit test has been run in the reduced build only (see the H path unit test).
 
 Verification bounds
 ^^^^^^^^^^^^^^^^^^^

@@ -48,9 +48,8 @@ module rk_cpr_line #(
   localparam LINE_W = LABEL_W + 2 * POL_W;
   localparam TAG_W = 8;
 
-  reg  [ LINE_W-1:0] line_reg      [0:DEPTH-1];
   reg  [  DEPTH-1:0] full_reg;
-  reg  [ LINE_W-1:0] pop_reg;
+  wire [ LINE_W-1:0] pop_reg;
   reg                pop_valid_reg;
 
   wire [ LINE_W-1:0] line_in;
@@ -61,9 +60,12 @@ module rk_cpr_line #(
   wire               pop_first;
   wire               pop_qam16;
 
-  genvar stage;
+  localparam PTR_W = $clog2(DEPTH);
+  localparam [PTR_W-1:0] LAST = DEPTH - 1;
 
-  // Shift one beat in per input beat
+  reg  [  PTR_W-1:0] ptr_reg;
+
+  // Pack one beat
   assign line_in = {
     in_label,
     in_x_re,
@@ -78,21 +80,28 @@ module rk_cpr_line #(
     in_offset_y
   };
 
+  // Write the newest beat over the oldest, which is read in the same cycle
   always @(posedge clk) begin
-    if (in_valid) begin
-      line_reg[0] <= line_in;
+    if (!rst_n) begin
+      ptr_reg <= {PTR_W{1'b0}};
+    end else if (in_valid) begin
+      ptr_reg <= (ptr_reg == LAST) ? {PTR_W{1'b0}} : ptr_reg + 1'b1;
     end
   end
 
-  generate
-    for (stage = 1; stage < DEPTH; stage = stage + 1) begin : g_stage
-      always @(posedge clk) begin
-        if (in_valid) begin
-          line_reg[stage] <= line_reg[stage-1];
-        end
-      end
-    end
-  endgenerate
+  rk_ram #(
+      .WIDTH (LINE_W),
+      .ADDR_W(PTR_W),
+      .DEPTH (DEPTH)
+  ) u_line (
+      .clk    (clk),
+      .wr_en  (in_valid),
+      .wr_addr(ptr_reg),
+      .wr_data(line_in),
+      .rd_en  (in_valid),
+      .rd_addr(ptr_reg),
+      .rd_data(pop_reg)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -103,12 +112,6 @@ module rk_cpr_line #(
       if (in_valid) begin
         full_reg <= {full_reg[DEPTH-2:0], 1'b1};
       end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (in_valid) begin
-      pop_reg <= line_reg[DEPTH-1];
     end
   end
 

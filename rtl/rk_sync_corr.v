@@ -16,13 +16,15 @@ module rk_sync_corr #(
 
   localparam TERMS = 239;
 
-  // Read one differential code
-  function integer code_at;
+  // Mark the terms of one differential code
+  function [TERMS-1:0] code_mask;
     input [479:0] codes;
-    input integer n;
+    input [1:0] code;
+    integer n;
     begin
-      code_at = 0;
-      code_at[1:0] = codes[n*2+:2];
+      for (n = 1; n <= TERMS; n = n + 1) begin
+        code_mask[n-1] = codes[n*2+:2] == code;
+      end
     end
   endfunction
 
@@ -31,37 +33,26 @@ module rk_sync_corr #(
 
   genvar s;
   genvar i;
-  genvar n;
 
   // Count the negative terms of every end position
   generate
     for (s = 0; s < 2; s = s + 1) begin : g_sequence
       localparam [479:0] SEQUENCE = (s == 0) ? SEQUENCE_A : SEQUENCE_B;
+      localparam [TERMS-1:0] MASK0 = code_mask(SEQUENCE, 2'd0);
+      localparam [TERMS-1:0] MASK1 = code_mask(SEQUENCE, 2'd1);
+      localparam [TERMS-1:0] MASK2 = code_mask(SEQUENCE, 2'd2);
+      localparam [TERMS-1:0] MASK3 = code_mask(SEQUENCE, 2'd3);
 
       for (i = 0; i < SY; i = i + 1) begin : g_end
         wire [TERMS-1:0] term_re;
         wire [TERMS-1:0] term_im;
 
-        // Multiply by conj(D) as a choice of sign flag and an inversion
-        for (n = 1; n <= TERMS; n = n + 1) begin : g_term
-          localparam CODE = code_at(SEQUENCE, n);
-          wire neg_re = in_neg_re[i+n-1];
-          wire neg_im = in_neg_im[i+n-1];
+        wire [TERMS-1:0] window_re = in_neg_re[i+:TERMS];
+        wire [TERMS-1:0] window_im = in_neg_im[i+:TERMS];
 
-          if (CODE == 0) begin : g_code0
-            assign term_re[n-1] = neg_re;
-            assign term_im[n-1] = neg_im;
-          end else if (CODE == 1) begin : g_code1
-            assign term_re[n-1] = neg_im;
-            assign term_im[n-1] = ~neg_re;
-          end else if (CODE == 2) begin : g_code2
-            assign term_re[n-1] = ~neg_re;
-            assign term_im[n-1] = ~neg_im;
-          end else begin : g_code3
-            assign term_re[n-1] = ~neg_im;
-            assign term_im[n-1] = neg_re;
-          end
-        end
+        // Multiply by conj(D) as a choice of sign flag and an inversion
+        assign term_re = (window_re & MASK0) | (window_im & MASK1) | (~window_re & MASK2) | (~window_im & MASK3);
+        assign term_im = (window_im & MASK0) | (~window_re & MASK1) | (~window_im & MASK2) | (window_re & MASK3);
 
         rk_sync_count #(
             .COUNT(TERMS),

@@ -145,7 +145,7 @@ module rk_upd_ring #(
   end
 
   // Spectra of both polarizations in one word
-  rk_upd_ram #(
+  rk_ram #(
       .WIDTH (4 * LANE_W),
       .ADDR_W(ADDR_W)
   ) u_ram (

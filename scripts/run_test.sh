@@ -124,15 +124,19 @@ flock 9
 newer=$(find "$root/$dir" "$rtl" "$root/dv/common" "$root/dv/checkers" -newer "$obj/V$top" \
     -name '*.*v*' 2> /dev/null | head -1)
 if [ ! -x "$obj/V$top" ] || [ -n "$newer" ]; then
-    # Compile the run-once code at -O0 and the per-cycle code at -O1, and split
-    # long functions, because gcc at -O1 slows down faster than a function grows.
-    # A unit build keeps each C++ file apart, so a mutant recompiles only the
-    # files its change touches. The top level gets more jobs and 12 groups.
+    # Compile the run-once code at -O0 and split long functions, because gcc at
+    # -O1 slows down faster than a function grows. A unit build compiles its
+    # per-cycle code at -O0 too, because its cases run for seconds, and keeps
+    # each C++ file apart, so a mutant recompiles only the files its change
+    # touches. The top level compiles its per-cycle code at -O1 with more jobs
+    # and 12 groups.
     jobs=${VL_JOBS:-2}
     groups=0
+    opt_fast=${VL_OPT_FAST:--O0}
     if [ "$dir" = dv/top ]; then
         jobs=${VL_TOP_JOBS:-6}
         groups=12
+        opt_fast=${VL_OPT_FAST:--O1}
     fi
     # Name the RTL by a relative path, so a mutant copy of rtl/ writes the same
     # C++ as the original apart from its own change and ccache can reuse the rest
@@ -140,7 +144,7 @@ if [ ! -x "$obj/V$top" ] || [ -n "$newer" ]; then
         -Wno-fatal -Wno-lint -Wno-style \
         --x-assign unique --x-initial unique \
         -O2 --output-groups "$groups" --output-split-cfuncs 2000 \
-        -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" ${VL_CFLAGS:+-CFLAGS "$VL_CFLAGS"} \
+        -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=$opt_fast OPT_GLOBAL=$opt_fast" ${VL_CFLAGS:+-CFLAGS "$VL_CFLAGS"} \
         -I"$rtl_name" -I"$root/dv/common" \
         -GLANE_SAMPLES="$lanes" -GBLOCK_BEATS="$beats" \
         --top-module "$top" --Mdir "$obj" \

@@ -12,6 +12,7 @@ rtl/rk_cpr_unwrap.v
 rtl/rk_cpr_slip.v
 rtl/rk_cpr_slip_start.v
 rtl/rk_cpr_line_fix.v
+rtl/rk_ram.v
 rtl/rk_cpr_line.v
 rtl/rk_cpr_derotate.v
 rtl/rk_cpr_history.v

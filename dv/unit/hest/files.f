@@ -14,7 +14,7 @@ rtl/rk_fft.v
 rtl/rk_recip.v
 rtl/rk_cdiv_engine.v
 rtl/rk_cdiv.v
-rtl/rk_upd_ram.v
+rtl/rk_ram.v
 rtl/rk_upd_turn.v
 rtl/rk_upd_ring.v
 rtl/rk_upd_hest_corr.v

@@ -19,7 +19,7 @@ rtl/rk_mul.v
 rtl/rk_cmul.v
 rtl/rk_recip.v
 rtl/rk_sync_cordic.v
-rtl/rk_upd_ram.v
+rtl/rk_ram.v
 rtl/rk_upd_turn.v
 rtl/rk_upd_ring.v
 rtl/rk_upd_hest_corr.v

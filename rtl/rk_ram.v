@@ -1,8 +1,9 @@
 // Simple dual-port RAM
 
-module rk_upd_ram #(
+module rk_ram #(
     parameter WIDTH  = 8,
-    parameter ADDR_W = 4
+    parameter ADDR_W = 4,
+    parameter DEPTH  = 1 << ADDR_W
 ) (
     input  wire              clk,
     input  wire              wr_en,
@@ -14,7 +15,7 @@ module rk_upd_ram #(
 );
 
   // Flip-flop array; a memory macro with the same ports can replace it
-  reg [WIDTH-1:0] mem[0:(1<<ADDR_W)-1];
+  reg [WIDTH-1:0] mem[0:DEPTH-1];
 
   always @(posedge clk) begin
     if (wr_en) begin
@@ -22,7 +23,8 @@ module rk_upd_ram #(
     end
   end
 
-  // Read one cycle after the address
+  // Read one cycle after the address. A read of the address written in the
+  // same cycle returns the old word, so a macro must be read-first.
   always @(posedge clk) begin
     if (rd_en) begin
       rd_data <= mem[rd_addr];
