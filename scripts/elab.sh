@@ -16,7 +16,7 @@ files=$(sed -e 's/#.*//' rtl/rk_rx.f | awk 'NF {print $1}' | tr '\n' ' ')
 elaborate() {
     local top=$1 lanes=$2 beats=$3
     local log=$out/${top}_$lanes.log
-    if timeout 2400 yosys -q -l "$log" -p "
+    if timeout 4800 yosys -q -l "$log" -p "
         read_slang -I rtl -G LANE_SAMPLES=$lanes -G BLOCK_BEATS=$beats --top $top $files
         hierarchy -check -top $top
         proc

@@ -113,9 +113,12 @@ list_files() {
 rtl_name=$(basename "$rtl")
 srcs=$(list_files "$root/$dir/files.f")
 
-# Build the testbench once per build, shared by the cases
+# Build the testbench once per build, shared by the cases. A Verilator
+# configuration file (sim.vlt) in the testbench folder goes in first.
 start_step build
 tb=$(cd "$root/$dir" && ls tb_*.sv | head -1)
+config=
+[ -f "$root/$dir/sim.vlt" ] && config=$root/$dir/sim.vlt
 top=${tb%.sv}
 obj=$build/$(basename "$dir")/obj_$lanes
 mkdir -p "$obj"
@@ -125,18 +128,20 @@ newer=$(find "$root/$dir" "$rtl" "$root/dv/common" "$root/dv/checkers" -newer "$
     -name '*.*v*' 2> /dev/null | head -1)
 if [ ! -x "$obj/V$top" ] || [ -n "$newer" ]; then
     # Compile the run-once code at -O0 and split long functions, because gcc at
-    # -O1 slows down faster than a function grows. A unit build compiles its
-    # per-cycle code at -O0 too, because its cases run for seconds, and keeps
-    # each C++ file apart, so a mutant recompiles only the files its change
-    # touches. The top level compiles its per-cycle code at -O1 with more jobs
-    # and 12 groups.
+    # -O1 slows down faster than a function grows. The per-cycle code is built
+    # at -O1 only where the cases simulate long enough to repay the compile.
+    # A unit build keeps each C++ file apart, so a mutant recompiles only the
+    # files its change touches. The top level gets more jobs and 12 groups.
     jobs=${VL_JOBS:-2}
     groups=0
-    opt_fast=${VL_OPT_FAST:--O0}
+    case $dir in
+        dv/top | dv/unit/cpr | dv/unit/sync) opt_fast=-O1 ;;
+        *) opt_fast=-O0 ;;
+    esac
+    opt_fast=${VL_OPT_FAST:-$opt_fast}
     if [ "$dir" = dv/top ]; then
         jobs=${VL_TOP_JOBS:-6}
         groups=12
-        opt_fast=${VL_OPT_FAST:--O1}
     fi
     # Name the RTL by a relative path, so a mutant copy of rtl/ writes the same
     # C++ as the original apart from its own change and ccache can reuse the rest
@@ -148,7 +153,7 @@ if [ ! -x "$obj/V$top" ] || [ -n "$newer" ]; then
         -I"$rtl_name" -I"$root/dv/common" \
         -GLANE_SAMPLES="$lanes" -GBLOCK_BEATS="$beats" \
         --top-module "$top" --Mdir "$obj" \
-        $srcs "$root/$dir/$tb") > "$out/build.log" 2>&1; then
+        $config $srcs "$root/$dir/$tb") > "$out/build.log" 2>&1; then
         grep -m 20 -E '%Error' "$out/build.log"
         rm -f "$obj/V$top"
         flock -u 9
