@@ -61,7 +61,7 @@ module rk_cpr_line #(
   wire               pop_qam16;
 
   localparam PTR_W = $clog2(DEPTH);
-  localparam [PTR_W-1:0] LAST = DEPTH - 1;
+  localparam integer LAST = DEPTH - 1;
 
   reg  [  PTR_W-1:0] ptr_reg;
 
@@ -85,7 +85,7 @@ module rk_cpr_line #(
     if (!rst_n) begin
       ptr_reg <= {PTR_W{1'b0}};
     end else if (in_valid) begin
-      ptr_reg <= (ptr_reg == LAST) ? {PTR_W{1'b0}} : ptr_reg + 1'b1;
+      ptr_reg <= (ptr_reg == LAST[PTR_W-1:0]) ? {PTR_W{1'b0}} : ptr_reg + 1'b1;
     end
   end
 
