@@ -89,26 +89,21 @@ ccache holds the C++ compiles, and the RTL is named by relative paths in the Ver
 
 Two parts of the old CI moved to `make full`. The full-width Yosys elaboration of every unit took 20 minutes of CI (11 minutes together with the reduced build, and 9 more for rk_sync alone at 10 GB), so `make elab` reads only the whole reduced build and `make elab-full` reads every unit at full width. Verilator `-Wall` of every unit at full width stays in `make lint`. The second build of rk_cdiv runs in `make full`, because rk_cdiv does not use `LANE_SAMPLES` or `BLOCK_BEATS` and its vectors do not depend on them. rk_ctl (build register and beat spacing), rk_demap (start-of-frame position in the beat), rk_ingest (deskew and power over the lane samples) and rk_tr (full-width accounting runs) are still tested in both builds in CI.
 
-`scripts/run_test.sh` compiles the run-once C++ (constructors, reset and initial code) at `-O0` and the per-cycle code at `-O1`, and Verilator splits every function longer than 2,000 statements, because gcc at `-O1` slows down much faster than a function grows. A unit build compiles each C++ file on its own, so that ccache can reuse every file that a mutant leaves unchanged. The top-level build puts its 210 files into 12 groups, because loading its precompiled header of about 200 MB takes about a second of CPU for each compile. `VL_CFLAGS` overrides both levels, for example `VL_CFLAGS=-O0` for a debug build.
+`scripts/run_test.sh` compiles the run-once C++ (constructors, reset and initial code) at `-O0` and lets Verilator split every function longer than 2,000 statements, because gcc slows down much faster than a function grows (the split halved the C++ compile of the rk_cdc testbench, from 214 to 112 CPU-seconds). The per-cycle code is compiled at `-O1` for the top level, rk_cpr and rk_sync, whose cases simulate long enough to repay it, and at `-O0` for the other units. A unit build compiles each C++ file on its own, so that ccache can reuse every file that a mutant leaves unchanged. The top-level build puts its files into 12 groups, because loading its precompiled header takes about a second of CPU for each compile. Its Verilator configuration `dv/top/sim.vlt` keeps one copy of each module that both polarizations use (rk_cpr_bps, rk_cpr_unwrap, rk_fft, rk_ingest_pol, rk_sync_corr), which Verilator otherwise inlines into every instance of the whole design. `VL_OPT_FAST` sets the per-cycle level, and `VL_CFLAGS` overrides both levels, for example `VL_CFLAGS=-O0` for a debug build.
+
+The table gives the CPU seconds behind these settings, each pair measured on the same RTL without ccache on the shared machine.
+
+| Build | Compared | Verilator and C++ compile | Simulation |
+| --- | --- | --- | --- |
+| rk_mimo unit (`mimo`) | per-cycle code at `-O1`, `-O0` | 218, 163 | 18, 22 |
+| rk_cpr unit (`cpr.nofalse`) | per-cycle code at `-O1`, `-O0` | 271, 184 | 32, 81 |
+| Top level (`awgn_qpsk`) | shared modules inlined, kept out of line | Verilator 317, 286 (320 MB and 242 MB of C++), then C++ 972, 958 | 39, 22 |
+
+The slip line of rk_cpr addressed by a pointer and the constant masks of the rk_sync correlation brought the top-level C++ from 454 MB to 320 MB before `dv/top/sim.vlt`.
 
 `scripts/run_test.sh` writes the wall and CPU seconds of the vectors, the build and the run of every test to `build/times.txt`, and `.ci/run` prints the CPU seconds of lint, test and elab. Each mutant row prints its CPU seconds, and `python3 scripts/mutants.py report` prints their sum.
 
 Top-level cases whose channel and bring-up registers are the same share one run of the bit-exact model. The first of them stores its vectors in `build/model_runs`, under a hash of the channel settings, the registers and the model's sources, and the others copy them (in the `ci` group `awgn_16qam`, `rst_mid`, `dprst_mid`, `cd_swap` and `commit`, and `mimo_swap` with `joint_swap`). A mutant row copies the vectors of its unit's own run of the same case.
-
-The table gives the C++ compile of the rk_cdc testbench alone (28 MB of C++ before the split), with `make -j2 -f Vtb_cdc.mk` in the build folder that `scripts/run_test.sh dv/unit/cdc 16 4` writes, without ccache, on the shared machine.
-
-| C++ options | CPU time, user and system |
-| --- | --- |
-| `-O1` for all code, two groups each of per-cycle and run-once files (the old flow) | 293 s |
-| Run-once code at `-O0`, per-cycle code at `-O1`, the same groups | 213 s |
-| The same, with each file on its own | 214 s |
-| The same, with functions split at 2,000 statements (the flow now) | 112 s |
-| The flow now, with functions split at 500 statements | 114 s |
-| The flow now, with the per-cycle code at `-O0` as well | 86 s |
-
-In the top-level build a group of 15.9 MB of per-cycle code took 91 CPU-seconds at `-O1` and 0.8 GB, and a group of 7.3 MB of run-once code 13 CPU-seconds at `-O0` (`make -f Vtb_rk_rx.mk Vtb_rk_rx_vm_classes_3.o` and `Vtb_rk_rx_vm_classes_Slow_3.o` in the build folder of `scripts/run_test.sh dv/top 16 4`). Its 192 MB of per-cycle and 103 MB of run-once code therefore need about 21 CPU-minutes to compile.
-
-The per-cycle code stays at `-O1`, because after the split `-O0` saved only a quarter of the compile and made the rk_cdc simulation about four times slower (0.15 s against 0.04 s), while each top-level case simulates for 15 to 65 s.
 
 ## Results
 
