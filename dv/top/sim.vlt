@@ -1,4 +1,4 @@
-// Verilator configuration of the top-level build
+// Top-level simulation settings
 
 `verilator_config
 
