@@ -482,6 +482,181 @@ def compare_counters(lines, status):
     return same
 
 
+# Timing recovery holds delta at 0 until the preset of the reset TR_CFG.ACQ_LOG2 takes effect (doc/tr.rst)
+PRESET_BLOCKS = 2 ** 5 + 50
+# STATUS bits
+STATUS_ELASTIC_OVF = 5
+
+
+def frame_alignment(llrs, start, tx):
+    """Channel symbol of the training that starts at LLR symbol start, chosen by the lowest BER of its frame."""
+    width = llrs.shape[2]
+    stream = np.arange(start, min(start + channel.FRAME_SYMBOLS, llrs.shape[1]))
+    best = None
+    for frame_start in np.flatnonzero(tx.frame_index == 0):
+        index = stream - start + frame_start
+        valid = (index < tx.bits.shape[1]) & tx.payload[np.clip(index, 0, tx.payload.size - 1)]
+        if not valid.any():
+            continue
+        wrong = np.mean(tx.bits[:, index[valid], :width].astype(bool) != (llrs[:, stream[valid]] < 0))
+        if best is None or wrong < best[0]:
+            best = (wrong, int(frame_start))
+    return None if best is None else best[1]
+
+
+def frame_starts(blocks):
+    return [index * channel.BLOCK_SYMBOLS + int(block["sof_pos"]) for index, block in enumerate(blocks)
+            if block["sof"]]
+
+
+def check_accounting(lines, blocks, out, config):
+    """Dropped samples, and the LLR symbol count against the symbols that the channel sent."""
+    text = "\n".join(lines)
+    counted = {name: int(value) for name, value in re.findall(r"counter (\w+) (\d+)", text)}
+    status = [int(value, 16) for value in re.findall(r"^status ([0-9a-f]+)$", text, re.MULTILINE)]
+    if not {"block", "stuff", "tr_slip", "ovf"} <= set(counted) or not status:
+        print("accounting: events.txt lacks the counter or STATUS reads")
+        return False
+    ok = True
+
+    # Overflow counter and sticky bit
+    overflow = (status[-1] >> STATUS_ELASTIC_OVF) & 1
+    same = counted["ovf"] == 0 and overflow == 0
+    ok &= same
+    print(f"accounting: CNT_OVF {counted['ovf']}, STATUS.ELASTIC_OVF {overflow}" + ("" if same else " DIFFER"),
+          flush=True)
+
+    # Samples consumed by the rk_tr blocks against the symbols that the channel sent in them
+    line_baud = config.baud * (1 + config.ppm * 1e-6)
+    slow = 1 - line_baud * 4 / 3 / config.adc_rate
+    count = counted["block"]
+    consumed = 160 * count + counted["stuff"] - counted["tr_slip"]
+    sent = consumed * line_baud / config.adc_rate
+    made = channel.BLOCK_SYMBOLS * count
+    bound = 0.75 * 160 * abs(slow) * PRESET_BLOCKS + 2
+    same = abs(made - sent) <= bound
+    ok &= same
+    print(f"accounting: {count} blocks out of timing recovery consumed {consumed} samples, which carry "
+          f"{sent:.1f} symbols of the line ({config.ppm:+g} ppm, symbol clock {slow * 1e6:.1f} ppm slower than "
+          f"delta 0), against {made} symbols made, {made - sent:+.1f} (bound {bound:.1f})"
+          + ("" if same else " OUTSIDE"), flush=True)
+
+    # One frame start per frame from the first to the end, on one alignment with the channel
+    starts = frame_starts(blocks)
+    if not starts:
+        print("accounting: no frame start in the LLR stream")
+        return False
+    total = len(blocks) * channel.BLOCK_SYMBOLS
+    gaps = np.diff(starts)
+    regular = bool(np.all(gaps == channel.FRAME_SYMBOLS)) and total - starts[-1] <= channel.FRAME_SYMBOLS
+    ok &= regular
+    print(f"accounting: {len(starts)} frame starts from LLR symbol {starts[0]}, "
+          + ("each one frame after the one before" if regular else
+             f"gaps {sorted(set(gaps.tolist()))} and {total - starts[-1]} symbols after the last, NOT one frame"),
+          flush=True)
+    tx = load_channel(out, config)
+    llrs = hardware_llrs(blocks, config.modulation == "16qam")
+    first = frame_alignment(llrs, starts[0], tx)
+    if first is None:
+        print("accounting: no channel frame matches the first frame start")
+        return False
+    width = llrs.shape[2]
+    worst = 0.0
+    for begin in starts:
+        stream = np.arange(begin, min(begin + channel.FRAME_SYMBOLS, total))
+        index = stream - starts[0] + first
+        valid = (index < tx.bits.shape[1]) & tx.payload[np.clip(index, 0, tx.payload.size - 1)]
+        wrong = np.mean(tx.bits[:, index[valid], :width].astype(bool) != (llrs[:, stream[valid]] < 0))
+        worst = max(worst, float(wrong))
+    span = total - starts[0]
+    same = worst < POLARIZATION_BER_LIMIT
+    ok &= same
+    print(f"accounting: {span} LLR symbols per polarization from the first frame start to the end of the stream "
+          f"on channel symbols {first} to {first + span - 1}, worst frame BER {worst:.3e} (limit "
+          f"{POLARIZATION_BER_LIMIT})" + ("" if same else " MISSED, the stream left its alignment"), flush=True)
+    return ok
+
+
+def quadrants(symbols, sent, valid):
+    """Quarter turns from the sent symbol to the received one, per block, or -1 where too few symbols count."""
+    turns = np.stack([np.sum(np.where(valid, (symbols * np.conj(sent * 1j ** k)).real, 0.0), axis=-1)
+                      for k in range(4)])
+    out = np.argmax(turns, axis=0)
+    return np.where(valid.sum(axis=-1) >= channel.BLOCK_SYMBOLS // 4, out, -1)
+
+
+def count_changes(sequence):
+    known = sequence[sequence >= 0]
+    return int(np.count_nonzero(np.diff(known) != 0))
+
+
+def check_slips(lines, blocks, out, config, model_tr):
+    """Carrier slips per 10^6 symbols from the phase of the model against the symbols sent, and from st_slip.
+
+    The span starts at the first block with CPR lock in the model, because until the frequency word of the
+    confirmed frame takes effect the carrier turns through every quadrant.
+    """
+    text = "\n".join(lines)
+    port = re.search(r"status port: (\d+) slips", text)
+    counted = re.search(r"counter block (\d+)", text)
+    path = out / "model_cpr.npz"
+    if port is None or counted is None or not path.exists() or not (out / "model_mon.txt").exists():
+        print("slips: events.txt lacks the status port or CNT_BLOCK line, or model_cpr.npz or model_mon.txt "
+              "is missing")
+        return False
+    starts = frame_starts(blocks)
+    locked = [index for index, row in enumerate(model_monitor(out / "model_mon.txt")[:len(blocks)]) if row["lock"]]
+    if not starts or not locked:
+        print("slips: no frame start in the LLR stream, or no CPR lock in the model")
+        return False
+    ok = True
+
+    # st_slip against the model, which decides a slip some blocks before its block leaves as LLRs
+    seen = int(port.group(1))
+    sums = np.cumsum([0] + [entry[2] for entry in model_tr])
+    low, high = len(blocks), min(int(counted.group(1)), len(model_tr))
+    possible = sorted(set(sums[low:high + 1].tolist()))
+    same = seen in possible
+    ok &= same
+    print(f"slips: st_slip pulsed {seen} times (model " +
+          (f"{possible[0]} to {possible[-1]}" if possible else "none") + f" over blocks {low} to {high})"
+          + ("" if same else " DIFFER"), flush=True)
+
+    # Quarter turns of the model's corrected symbols against the sent ones, before and after the pilot correction
+    tx = load_channel(out, config)
+    first = frame_alignment(hardware_llrs(blocks, config.modulation == "16qam"), starts[0], tx)
+    model = np.load(path)
+    symbols = model["symbols"][:len(blocks)]
+    begin = locked[0]
+    stream = np.arange(len(blocks) * channel.BLOCK_SYMBOLS).reshape(len(blocks), channel.BLOCK_SYMBOLS)
+    index = stream - starts[0] + first
+    valid = (stream >= begin * channel.BLOCK_SYMBOLS) & (index >= 0) & (index < tx.bits.shape[1])
+    index = np.clip(index, 0, tx.bits.shape[1] - 1)
+    valid &= tx.payload[index]
+    width = channel.bits_per_symbol(config.modulation)
+    span = (len(blocks) - begin) * channel.BLOCK_SYMBOLS
+    window = slice(begin, len(blocks))
+    true_slips = 0
+    counter_slips = int(sums[len(blocks)] - sums[begin])
+    for pol in range(2):
+        sent = channel.map_symbols(tx.bits[pol][index, :width], config.modulation)
+        after = quadrants(symbols[:, pol], sent, valid)
+        before = np.where(after >= 0, (after + model["offsets"][:len(blocks), pol]
+                                       + model["turns"][:len(blocks), pol]) % 4, -1)
+        slips = count_changes(before[window])
+        known = after[window][after[window] >= 0]
+        wrong = int(np.count_nonzero(known != np.bincount(known, minlength=4).argmax())) if known.size else 0
+        true_slips += slips
+        print(f"slips: polarization {'XY'[pol]} {slips} quarter turns of the carrier estimate against the sent "
+              f"symbols, {wrong} output blocks off the main quarter turn after the pilot correction", flush=True)
+    rate = 1e6 / (2 * span)
+    print(f"slips from block {begin} (first CPR lock in the model) to block {len(blocks)}, {span} symbols per "
+          f"polarization: {true_slips * rate:.1f} per 10^6 symbols of both polarizations from the phase against "
+          f"the sent symbols, {counter_slips * rate:.1f} from the slip decisions that the model counts "
+          f"({true_slips} and {counter_slips} slips)", flush=True)
+    return ok
+
+
 # Cases whose monitor registers and tap readout are compared with the model
 MONITOR_CASES = ("mon_snr9", "mon_snr12", "tap_read")
 SNR_TOLERANCE_DB = 1.5
@@ -736,6 +911,10 @@ def main():
         print("no LLR block was dumped")
         return 1
     entry = gen.CASES[args.case]
+    if entry.get("accounting"):
+        ok &= check_accounting(lines, segments[last], out, config)
+    if entry.get("slips"):
+        ok &= check_slips(lines, segments[last], out, config, model_tr)
     if entry.get("acquire"):
         locked = report_acquisition(lines, plan, out)
         separate = check_polarizations(segments[last], out, config)

@@ -162,11 +162,31 @@ for modulation in ("qpsk", "16qam"):
     for step in BER_STEPS_DB:
         IMPAIRED[f"ber_{modulation}_{step}"] = ber_case(modulation, step)
         IMPAIRED[f"ber_{modulation}_static_{step}"] = ber_case(modulation, step, rotation=False)
+
+# Slip rate runs: the BER point at the reference Es/N0 on its own seed, four times as long, with the locks
+# and polarizations printed only
+SLIP_SEED = 32
+SLIP_LENGTH = 4
+for modulation in ("qpsk", "16qam"):
+    entry = ber_case(modulation, "b")
+    entry["channel"]["seed"] = SLIP_SEED
+    entry["blocks"] *= SLIP_LENGTH
+    del entry["ber"]
+    entry.update(acquire=2, slips=1)
+    IMPAIRED[f"slip_{modulation}"] = entry
 for name, entry in IMPAIRED.items():
-    if name.startswith("acq_") or name.startswith("ber_"):
+    if name.startswith("acq_") or name.startswith("ber_") or name.startswith("slip_"):
         continue
     entry.setdefault("qam16", 0)
 CASES.update(IMPAIRED)
+
+# Throughput runs: 10^6 symbols per polarization with the line 200 ppm fast and slow, and the converter at the
+# slowest clock that the contract allows, 200 ppm above 4/3 of the nominal symbol rate
+CONTRACT_ADC_RATE = 4.0 / 3.0 * channel.BAUD * (1 + 200e-6)
+THROUGHPUT_SYMBOLS = 10 ** 6
+THROUGHPUT_BLOCKS = -(-THROUGHPUT_SYMBOLS // channel.BLOCK_SYMBOLS)
+for name, ppm in (("thru_p200", 200.0), ("thru_m200", -200.0)):
+    CASES[name] = dict(channel=dict(ppm=ppm, adc_rate=CONTRACT_ADC_RATE), blocks=THROUGHPUT_BLOCKS, accounting=1)
 
 # Plan entries that the testbench reads
 PLAN_KEYS = ("blocks", "qam16", "noise_scale", "lock", "freeze", "event_block", "fft_scale", "fft_scale_new",
@@ -368,6 +388,15 @@ def expect_lines(blocks, block_beats):
     return lines
 
 
+def save_corrected(path, blocks):
+    """Corrected symbols of every rk_cpr output block, with the slip offset and the quarter turns of the line."""
+    symbols = np.array([[block[f"{pol}_re"] + 1j * block[f"{pol}_im"] for pol in "xy"] for block in blocks],
+                       dtype=np.complex64)
+    offsets = np.array([[block[f"offset_{pol}"] for pol in "xy"] for block in blocks], dtype=np.int8)
+    turns = np.array([[block[f"fix_{pol}"] for pol in "xy"] for block in blocks], dtype=np.int8)
+    np.savez_compressed(path, symbols=symbols, offsets=offsets, turns=turns)
+
+
 def write_lines(path, lines):
     path.write_text("\n".join(lines) + "\n")
 
@@ -455,6 +484,8 @@ def main():
     else:
         tx = channel.generate(config)
         record = ("llr", "weights", "trk") if plan["tap_read"] else ("llr",)
+        if CASES[args.case].get("slips"):
+            record += ("cpr",)
         blocks = model_blocks(tx.adc, controls, [], record=record)
         status = model_blocks.status
     print(f"channel: {tx.adc.shape[1]} samples per lane, {tx.clipped} clipped, frame offset "
@@ -472,7 +503,10 @@ def main():
 
     # Expected LLRs without run-time commands, and the timing-recovery events per block for the counters
     write_lines(out / "expect.hex", expect_lines(blocks, args.block_beats))
-    write_lines(out / "model_tr.txt", [f"{int(s['stuff_event'])} {int(s['tr_slip_event'])}" for s in status])
+    write_lines(out / "model_tr.txt", [f"{int(s['stuff_event'])} {int(s['tr_slip_event'])} "
+                                       f"{int(s.get('cycle_slip', 0))} {int(s['ovf_event'])}" for s in status])
+    if CASES[args.case].get("slips"):
+        save_corrected(out / "model_cpr.npz", model_blocks.records["cpr"])
 
     # First block of each lock in the model, for the acquisition report
     locks = []
@@ -497,6 +531,7 @@ def main():
     if cache_root:
         names = ["adc.hex", "channel.npz", "frame_offset.txt", "cd_table.hex", "cd_table_alt.hex", "expect.hex",
                  "model_tr.txt", "model_lock.txt", "model_mon.txt"] + (["model_taps.npz"] if plan["tap_read"] else [])
+        names += ["model_cpr.npz"] if CASES[args.case].get("slips") else []
         keep_vectors(out, cache, args.case, names)
     print(f"gen done in {time.time() - started:.0f} s", flush=True)
     return 0
