@@ -482,6 +482,112 @@ def compare_counters(lines, status):
     return same
 
 
+# Counters and the model events they count, per block and per rk_ingest group
+BLOCK_COUNTERS = {"cycle_slip": "cycle_slip", "cd_swap": "cd_swap_done", "mimo_swap": "mimo_swap_done",
+                  "frame": "frame_event", "frame_miss": "frame_miss_event", "update": "update_event",
+                  "frame_loss": "frame_loss_event"}
+GROUP_COUNTERS = {"clip_xi": "clip_xi", "clip_xq": "clip_xq", "clip_yi": "clip_yi", "clip_yq": "clip_yq",
+                  "los": "los_event"}
+# STATUS bits set by a model event (bit, stream, event), the locks and clip status on their rising edge
+STATUS_EVENTS = ((0, "block", "frame_lock"), (1, "block", "eq_lock"), (2, "block", "cycle_slip"),
+                 (3, "group", "clip_status"), (4, "group", "los_event"), (5, "block", "ovf_event"),
+                 (7, "block", "frame_loss_event"))
+# Cycles between the last ADC beat that rk_ingest takes and the datapath stop that the testbench notes
+STOP_CYCLES = 64
+
+
+def read_model_events(lines):
+    """Block and group event columns from model_events.txt or gen.event_lines."""
+    names = {}
+    rows = {"block": [], "group": []}
+    for line in lines:
+        fields = line.split()
+        if not fields:
+            continue
+        if fields[0] in rows:
+            names[fields[0]] = fields[1:]
+        elif fields[0] in ("b", "g"):
+            rows["block" if fields[0] == "b" else "group"].append([int(value) for value in fields[1:]])
+        else:
+            raise SystemExit(f"model events: unparsed line {line[:60]}")
+    out = {}
+    for kind, table in rows.items():
+        if kind not in names:
+            raise SystemExit(f"model events: no {kind} header")
+        columns = np.array(table, dtype=np.int64).reshape(-1, len(names[kind]))
+        out[kind] = {name: columns[:, index] for index, name in enumerate(names[kind])}
+    return out
+
+
+def possible_counts(events, low, high):
+    """Event counts over the first n entries, for every n from low to high."""
+    sums = np.concatenate([[0], np.cumsum(events)])
+    return sorted(set(sums[low:high + 1].tolist()))
+
+
+def compare_events(lines, events, llr_blocks, lanes, sticky):
+    """Event counters (and, on one segment, the sticky STATUS bits) against the model at the datapath stop.
+
+    The stop catches blocks inside the pipeline, so a counter may hold the events of any number of blocks
+    from those that left as LLRs to those that left rk_tr, and of groups up to those taken before the stop.
+    """
+    text = "\n".join(lines)
+    counted = {name: int(value) for name, value in re.findall(r"counter (\w+) (\d+)", text)}
+    starts = re.findall(r"segment \d+ dp_start cycle (\d+)", text)
+    stop = re.search(r"datapath stopped cycle (\d+)", text)
+    status = re.findall(r"^status ([0-9a-f]+)$", text, re.MULTILINE)
+    port = re.search(r"status port: (\d+) slips", text)
+    needed = set(BLOCK_COUNTERS) | set(GROUP_COUNTERS) | {"block", "eq_loss"}
+    if not needed <= set(counted) or not starts or stop is None or not status or port is None:
+        print(f"event counters not compared: events.txt lacks {sorted(needed - set(counted))} or the "
+              f"dp_start, stop, STATUS or status port lines")
+        return False
+    blocks, groups = dict(events["block"]), events["group"]
+
+    # The model loads the CD bank with a swap at tag 0 of every segment, but after a soft reset the hardware
+    # keeps its bank and makes no swap
+    if "counters cleared" in text:
+        blocks["cd_swap_done"] = np.concatenate([[0], blocks["cd_swap_done"][1:]])
+    block_range = (llr_blocks, min(counted["block"], len(blocks["cycle_slip"])))
+    fed = (int(stop.group(1)) - int(starts[-1])) * lanes // 160
+    group_range = (max(0, fed - STOP_CYCLES * lanes // 160 - 2), min(fed, len(groups["los_event"])))
+    table = [(name, counted[name], possible_counts(blocks[event], *block_range))
+             for name, event in BLOCK_COUNTERS.items()]
+
+    # The datapath stop drops an equalizer lock that is still held, and that falling edge counts as well
+    eq_lock = blocks["eq_lock"]
+    falls = np.cumsum(np.concatenate([[0, 0], (eq_lock[:-1] == 1) & (eq_lock[1:] == 0)]))
+    held = np.concatenate([[0], eq_lock])
+    losses = sorted(set((falls + held)[block_range[0]:block_range[1] + 1].tolist()))
+    table.append(("eq_loss", counted["eq_loss"], losses))
+    table.append(("st_slip", int(port.group(1)), possible_counts(blocks["cycle_slip"], *block_range)))
+    table += [(name, counted[name], possible_counts(groups[event], *group_range))
+              for name, event in GROUP_COUNTERS.items()]
+    ok = True
+    for name, seen, possible in table:
+        same = seen in possible
+        ok &= same
+        print(f"counter {name}: {seen} (model {possible[0]}" + (f" to {possible[-1]})" if len(possible) > 1 else ")")
+              + ("" if same else " DIFFER"))
+    print(f"event counters over blocks {block_range[0]} to {block_range[1]} and groups {group_range[0]} to "
+          f"{group_range[1]} of the model", flush=True)
+    if not sticky:
+        print("STATUS bits not compared: a datapath reset keeps them from the earlier segment")
+        return ok
+
+    value = int(status[-1], 16)
+    for bit, kind, event in STATUS_EVENTS:
+        low, high = block_range if kind == "block" else group_range
+        stream = (blocks if kind == "block" else groups)[event]
+        possible = sorted({int(np.any(stream[:count])) for count in (low, high)})
+        seen = (value >> bit) & 1
+        same = seen in possible
+        ok &= same
+        print(f"STATUS bit {bit} ({event}): {seen} (model {' or '.join(str(v) for v in possible)})"
+              + ("" if same else " DIFFER"))
+    return ok
+
+
 # Timing recovery holds delta at 0 until the preset of the reset TR_CFG.ACQ_LOG2 takes effect (doc/tr.rst)
 PRESET_BLOCKS = 2 ** 5 + 50
 # STATUS bits
@@ -604,23 +710,21 @@ def check_slips(lines, blocks, out, config, model_tr):
         print("slips: events.txt lacks the status port or CNT_BLOCK line, or model_cpr.npz or model_mon.txt "
               "is missing")
         return False
-    starts = frame_starts(blocks)
-    locked = [index for index, row in enumerate(model_monitor(out / "model_mon.txt")[:len(blocks)]) if row["lock"]]
-    if not starts or not locked:
-        print("slips: no frame start in the LLR stream, or no CPR lock in the model")
-        return False
-    ok = True
-
     # st_slip against the model, which decides a slip some blocks before its block leaves as LLRs
     seen = int(port.group(1))
     sums = np.cumsum([0] + [entry[2] for entry in model_tr])
     low, high = len(blocks), min(int(counted.group(1)), len(model_tr))
     possible = sorted(set(sums[low:high + 1].tolist()))
-    same = seen in possible
-    ok &= same
+    ok = seen in possible
     print(f"slips: st_slip pulsed {seen} times (model " +
           (f"{possible[0]} to {possible[-1]}" if possible else "none") + f" over blocks {low} to {high})"
-          + ("" if same else " DIFFER"), flush=True)
+          + ("" if ok else " DIFFER"), flush=True)
+
+    starts = frame_starts(blocks)
+    locked = [index for index, row in enumerate(model_monitor(out / "model_mon.txt")[:len(blocks)]) if row["lock"]]
+    if not starts or not locked:
+        print("slips: rate not measured, because the LLR stream has no frame start or the model no CPR lock")
+        return False
 
     # Quarter turns of the model's corrected symbols against the sent ones, before and after the pilot correction
     tx = load_channel(out, config)
@@ -841,7 +945,8 @@ def main():
     config = gen.case_channel(args.case)
     if (out / "frame_offset.txt").exists():
         config = replace(config, frame_offset=int((out / "frame_offset.txt").read_text()))
-    for name in ("llr.hex", "expect.hex", "events.txt", "channel.npz", "cd_table.hex", "model_tr.txt"):
+    for name in ("llr.hex", "expect.hex", "events.txt", "channel.npz", "cd_table.hex", "model_tr.txt",
+                 "model_events.txt"):
         if not (out / name).exists():
             print(f"missing {name} in {out}")
             return 1
@@ -859,6 +964,7 @@ def main():
     model_tr = [tuple(int(v) for v in line.split()) for line in (out / "model_tr.txt").read_text().split("\n")
                 if line.strip()]
     status = model_tr
+    generated_events = read_model_events((out / "model_events.txt").read_text().split("\n"))
     data = np.load(out / "channel.npz")
     cd_re, cd_im = gen.cd_bank(config, plan)
     controls = gen.bring_up_controls(plan, cd_re, cd_im)
@@ -873,12 +979,14 @@ def main():
         label = f"segment {segment}"
         want = generated
         status = model_tr
+        model_events = generated_events
         if matches:
             events = [event for match in matches for event in command_events(match, plan, cd_re, cd_im)]
             names = " and ".join(f"{match.group(1)} at block {match.group(4)}" for match in matches)
             print(f"model rerun of segment {segment} with {names}", flush=True)
-            blocks = gen.model_blocks(data["adc"], controls, events)
+            blocks = gen.model_blocks(data["adc"], controls, events, record=("llr", "groups"))
             want = expected_beats(gen.expect_lines(blocks, args.block_beats))
+            model_events = read_model_events(gen.event_lines(gen.model_blocks.records))
             status = [(int(s["stuff_event"]), int(s["tr_slip_event"])) for s in gen.model_blocks.status]
             label += f" after {names}"
         ok &= compare_beats(seen, want, args.block_beats, label)
@@ -889,6 +997,8 @@ def main():
 
     # Counters run from the last reset or CNT_CLEAR, which starts the last segment
     ok &= compare_counters(lines, status)
+    llr_blocks = len(beats.get(count - 1, [])) // args.block_beats
+    ok &= compare_events(lines, model_events, llr_blocks, args.lane_samples, sticky=count == 1)
 
     # Monitor and tap readout
     if args.case in MONITOR_CASES:

@@ -341,7 +341,7 @@ def steer_stuff(config, plan, controls, attempts=3):
     """
     for attempt in range(attempts):
         tx = channel.generate(config)
-        blocks = model_blocks(tx.adc, controls, [])
+        blocks = model_blocks(tx.adc, controls, [], record=("llr", "groups"))
         status = model_blocks.status
         landed = stuffs_on_training(blocks, status, plan["blocks"])
         for block, offset, start, position in landed:
@@ -385,6 +385,21 @@ def expect_lines(blocks, block_beats):
             here = int(sof) and beat * sy <= position < (beat + 1) * sy
             lines.append(f"{index} {beat} {int(here)} {position - beat * sy if here else 0} "
                          f"{int(block['qam16'])} {words[0]} {words[1]}")
+    return lines
+
+
+# Per-block and per-group model events behind the CNT_* and STATUS bits that check.py compares
+BLOCK_EVENTS = ("cycle_slip", "cd_swap_done", "mimo_swap_done", "frame_event", "frame_miss_event", "update_event",
+                "frame_loss_event", "eq_lock", "frame_lock", "ovf_event")
+GROUP_EVENTS = ("clip_xi", "clip_xq", "clip_yi", "clip_yq", "clip_status", "los_event")
+
+
+def event_lines(records):
+    """One line per block, then one per group, as check.py reads them back with read_model_events."""
+    lines = [" ".join(("block",) + BLOCK_EVENTS), " ".join(("group",) + GROUP_EVENTS)]
+    lines += ["b " + " ".join(str(int(entry.get(name, 0))) for name in BLOCK_EVENTS) for entry in records["status"]]
+    lines += ["g " + " ".join(str(int(value)) for value in (*group["clip_count"], group["clip_status"],
+                                                            group["los_event"])) for group in records["groups"]]
     return lines
 
 
@@ -483,7 +498,7 @@ def main():
         config, tx, blocks, status = steer_stuff(config, plan, controls)
     else:
         tx = channel.generate(config)
-        record = ("llr", "weights", "trk") if plan["tap_read"] else ("llr",)
+        record = ("llr", "groups", "weights", "trk") if plan["tap_read"] else ("llr", "groups")
         if CASES[args.case].get("slips"):
             record += ("cpr",)
         blocks = model_blocks(tx.adc, controls, [], record=record)
@@ -505,6 +520,7 @@ def main():
     write_lines(out / "expect.hex", expect_lines(blocks, args.block_beats))
     write_lines(out / "model_tr.txt", [f"{int(s['stuff_event'])} {int(s['tr_slip_event'])} "
                                        f"{int(s.get('cycle_slip', 0))} {int(s['ovf_event'])}" for s in status])
+    write_lines(out / "model_events.txt", event_lines(model_blocks.records))
     if CASES[args.case].get("slips"):
         save_corrected(out / "model_cpr.npz", model_blocks.records["cpr"])
 
@@ -530,7 +546,8 @@ def main():
 
     if cache_root:
         names = ["adc.hex", "channel.npz", "frame_offset.txt", "cd_table.hex", "cd_table_alt.hex", "expect.hex",
-                 "model_tr.txt", "model_lock.txt", "model_mon.txt"] + (["model_taps.npz"] if plan["tap_read"] else [])
+                 "model_tr.txt", "model_events.txt", "model_lock.txt", "model_mon.txt"]
+        names += ["model_taps.npz"] if plan["tap_read"] else []
         names += ["model_cpr.npz"] if CASES[args.case].get("slips") else []
         keep_vectors(out, cache, args.case, names)
     print(f"gen done in {time.time() - started:.0f} s", flush=True)

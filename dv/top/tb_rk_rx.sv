@@ -699,6 +699,46 @@ module tb_rk_rx #(
     note($sformatf("status %02h", value[7:0]));
     axi.read(`RK_REG_FRAME_POS, value);
     note($sformatf("frame_pos symbol %0d block %0d", value[6:0], value[14:8]));
+    read_event_counters();
+  endtask
+
+  // Read the event counters that check.py compares with the model
+  task automatic read_event_counters();
+    logic [31:0] value;
+    string names[$] = '{
+        "cycle_slip",
+        "clip_xi",
+        "clip_xq",
+        "clip_yi",
+        "clip_yq",
+        "los",
+        "cd_swap",
+        "mimo_swap",
+        "frame",
+        "frame_miss",
+        "update",
+        "frame_loss",
+        "eq_loss"
+    };
+    logic [11:0] addrs[$] = '{
+        `RK_REG_CNT_CYCLE_SLIP,
+        `RK_REG_CNT_CLIP_XI,
+        `RK_REG_CNT_CLIP_XQ,
+        `RK_REG_CNT_CLIP_YI,
+        `RK_REG_CNT_CLIP_YQ,
+        `RK_REG_CNT_LOS,
+        `RK_REG_CNT_CD_SWAP,
+        `RK_REG_CNT_MIMO_SWAP,
+        `RK_REG_CNT_FRAME,
+        `RK_REG_CNT_FRAME_MISS,
+        `RK_REG_CNT_UPDATE,
+        `RK_REG_CNT_FRAME_LOSS,
+        `RK_REG_CNT_EQ_LOSS
+    };
+    for (int index = 0; index < names.size(); index++) begin
+      axi.read(addrs[index], value);
+      note($sformatf("counter %s %0d", names[index], value));
+    end
   endtask
 
   // Read the monitor registers, which keep their values through the datapath reset
