@@ -525,11 +525,13 @@ def possible_counts(events, low, high):
     return sorted(set(sums[low:high + 1].tolist()))
 
 
-def compare_events(lines, events, llr_blocks, lanes, sticky):
+def compare_events(lines, events, llr_blocks, lanes, sticky, limit=None):
     """Event counters (and, on one segment, the sticky STATUS bits) against the model at the datapath stop.
 
     The stop catches blocks inside the pipeline, so a counter may hold the events of any number of blocks
     from those that left as LLRs to those that left rk_tr, and of groups up to those taken before the stop.
+    After a compare limit the model no longer follows the blocks, so the model's count at the limit is only
+    a lower bound for the block events.
     """
     text = "\n".join(lines)
     counted = {name: int(value) for name, value in re.findall(r"counter (\w+) (\d+)", text)}
@@ -549,6 +551,8 @@ def compare_events(lines, events, llr_blocks, lanes, sticky):
     if "counters cleared" in text:
         blocks["cd_swap_done"] = np.concatenate([[0], blocks["cd_swap_done"][1:]])
     block_range = (llr_blocks, min(counted["block"], len(blocks["cycle_slip"])))
+    if limit is not None:
+        block_range = (limit, limit)
     fed = (int(stop.group(1)) - int(starts[-1])) * lanes // 160
     group_range = (max(0, fed - STOP_CYCLES * lanes // 160 - 2), min(fed, len(groups["los_event"])))
     table = [(name, counted[name], possible_counts(blocks[event], *block_range))
@@ -558,17 +562,18 @@ def compare_events(lines, events, llr_blocks, lanes, sticky):
     eq_lock = blocks["eq_lock"]
     falls = np.cumsum(np.concatenate([[0, 0], (eq_lock[:-1] == 1) & (eq_lock[1:] == 0)]))
     held = np.concatenate([[0], eq_lock])
-    losses = sorted(set((falls + held)[block_range[0]:block_range[1] + 1].tolist()))
+    losses = sorted(set((falls + (held if limit is None else 0))[block_range[0]:block_range[1] + 1].tolist()))
     table.append(("eq_loss", counted["eq_loss"], losses))
     table.append(("st_slip", int(port.group(1)), possible_counts(blocks["cycle_slip"], *block_range)))
     table += [(name, counted[name], possible_counts(groups[event], *group_range))
               for name, event in GROUP_COUNTERS.items()]
     ok = True
     for name, seen, possible in table:
-        same = seen in possible
+        bound = limit is not None and name not in GROUP_COUNTERS
+        same = seen >= possible[0] if bound else seen in possible
         ok &= same
-        print(f"counter {name}: {seen} (model {possible[0]}" + (f" to {possible[-1]})" if len(possible) > 1 else ")")
-              + ("" if same else " DIFFER"))
+        print(f"counter {name}: {seen} (model " + ("at least " if bound else "") + f"{possible[0]}"
+              + (f" to {possible[-1]})" if len(possible) > 1 else ")") + ("" if same else " DIFFER"))
     print(f"event counters over blocks {block_range[0]} to {block_range[1]} and groups {group_range[0]} to "
           f"{group_range[1]} of the model", flush=True)
     if not sticky:
@@ -580,6 +585,8 @@ def compare_events(lines, events, llr_blocks, lanes, sticky):
         low, high = block_range if kind == "block" else group_range
         stream = (blocks if kind == "block" else groups)[event]
         possible = sorted({int(np.any(stream[:count])) for count in (low, high)})
+        if kind == "block" and limit is not None and possible == [0]:
+            possible = [0, 1]
         seen = (value >> bit) & 1
         same = seen in possible
         ok &= same
@@ -998,7 +1005,8 @@ def main():
     # Counters run from the last reset or CNT_CLEAR, which starts the last segment
     ok &= compare_counters(lines, status)
     llr_blocks = len(beats.get(count - 1, [])) // args.block_beats
-    ok &= compare_events(lines, model_events, llr_blocks, args.lane_samples, sticky=count == 1)
+    ok &= compare_events(lines, model_events, llr_blocks, args.lane_samples, sticky=count == 1,
+                         limit=limits.get(count - 1))
 
     # Monitor and tap readout
     if args.case in MONITOR_CASES:
