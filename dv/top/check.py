@@ -717,6 +717,7 @@ def check_slips(lines, blocks, out, config, model_tr):
         print("slips: events.txt lacks the status port or CNT_BLOCK line, or model_cpr.npz or model_mon.txt "
               "is missing")
         return False
+
     # st_slip against the model, which decides a slip some blocks before its block leaves as LLRs
     seen = int(port.group(1))
     sums = np.cumsum([0] + [entry[2] for entry in model_tr])
