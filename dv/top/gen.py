@@ -162,11 +162,31 @@ for modulation in ("qpsk", "16qam"):
     for step in BER_STEPS_DB:
         IMPAIRED[f"ber_{modulation}_{step}"] = ber_case(modulation, step)
         IMPAIRED[f"ber_{modulation}_static_{step}"] = ber_case(modulation, step, rotation=False)
+
+# Slip rate runs: the BER point at the reference Es/N0 on its own seed, four times as long, with the locks
+# and polarizations printed only
+SLIP_SEED = 32
+SLIP_LENGTH = 4
+for modulation in ("qpsk", "16qam"):
+    entry = ber_case(modulation, "b")
+    entry["channel"]["seed"] = SLIP_SEED
+    entry["blocks"] *= SLIP_LENGTH
+    del entry["ber"]
+    entry.update(acquire=2, slips=1)
+    IMPAIRED[f"slip_{modulation}"] = entry
 for name, entry in IMPAIRED.items():
-    if name.startswith("acq_") or name.startswith("ber_"):
+    if name.startswith("acq_") or name.startswith("ber_") or name.startswith("slip_"):
         continue
     entry.setdefault("qam16", 0)
 CASES.update(IMPAIRED)
+
+# Throughput runs: 10^6 symbols per polarization with the line 200 ppm fast and slow, and the converter at the
+# slowest clock that the contract allows, 200 ppm above 4/3 of the nominal symbol rate
+CONTRACT_ADC_RATE = 4.0 / 3.0 * channel.BAUD * (1 + 200e-6)
+THROUGHPUT_SYMBOLS = 10 ** 6
+THROUGHPUT_BLOCKS = -(-THROUGHPUT_SYMBOLS // channel.BLOCK_SYMBOLS)
+for name, ppm in (("thru_p200", 200.0), ("thru_m200", -200.0)):
+    CASES[name] = dict(channel=dict(ppm=ppm, adc_rate=CONTRACT_ADC_RATE), blocks=THROUGHPUT_BLOCKS, accounting=1)
 
 # Plan entries that the testbench reads
 PLAN_KEYS = ("blocks", "qam16", "noise_scale", "lock", "freeze", "event_block", "fft_scale", "fft_scale_new",
@@ -321,7 +341,7 @@ def steer_stuff(config, plan, controls, attempts=3):
     """
     for attempt in range(attempts):
         tx = channel.generate(config)
-        blocks = model_blocks(tx.adc, controls, [])
+        blocks = model_blocks(tx.adc, controls, [], record=("llr", "groups"))
         status = model_blocks.status
         landed = stuffs_on_training(blocks, status, plan["blocks"])
         for block, offset, start, position in landed:
@@ -366,6 +386,30 @@ def expect_lines(blocks, block_beats):
             lines.append(f"{index} {beat} {int(here)} {position - beat * sy if here else 0} "
                          f"{int(block['qam16'])} {words[0]} {words[1]}")
     return lines
+
+
+# Per-block and per-group model events behind the CNT_* and STATUS bits that check.py compares
+BLOCK_EVENTS = ("cycle_slip", "cd_swap_done", "mimo_swap_done", "frame_event", "frame_miss_event", "update_event",
+                "frame_loss_event", "eq_lock", "frame_lock", "ovf_event")
+GROUP_EVENTS = ("clip_xi", "clip_xq", "clip_yi", "clip_yq", "clip_status", "los_event")
+
+
+def event_lines(records):
+    """One line per block, then one per group, as check.py reads them back with read_model_events."""
+    lines = [" ".join(("block",) + BLOCK_EVENTS), " ".join(("group",) + GROUP_EVENTS)]
+    lines += ["b " + " ".join(str(int(entry.get(name, 0))) for name in BLOCK_EVENTS) for entry in records["status"]]
+    lines += ["g " + " ".join(str(int(value)) for value in (*group["clip_count"], group["clip_status"],
+                                                            group["los_event"])) for group in records["groups"]]
+    return lines
+
+
+def save_corrected(path, blocks):
+    """Corrected symbols of every rk_cpr output block, with the slip offset and the quarter turns of the line."""
+    symbols = np.array([[block[f"{pol}_re"] + 1j * block[f"{pol}_im"] for pol in "xy"] for block in blocks],
+                       dtype=np.complex64)
+    offsets = np.array([[block[f"offset_{pol}"] for pol in "xy"] for block in blocks], dtype=np.int8)
+    turns = np.array([[block[f"fix_{pol}"] for pol in "xy"] for block in blocks], dtype=np.int8)
+    np.savez_compressed(path, symbols=symbols, offsets=offsets, turns=turns)
 
 
 def write_lines(path, lines):
@@ -454,7 +498,9 @@ def main():
         config, tx, blocks, status = steer_stuff(config, plan, controls)
     else:
         tx = channel.generate(config)
-        record = ("llr", "weights", "trk") if plan["tap_read"] else ("llr",)
+        record = ("llr", "groups", "weights", "trk") if plan["tap_read"] else ("llr", "groups")
+        if CASES[args.case].get("slips"):
+            record += ("cpr",)
         blocks = model_blocks(tx.adc, controls, [], record=record)
         status = model_blocks.status
     print(f"channel: {tx.adc.shape[1]} samples per lane, {tx.clipped} clipped, frame offset "
@@ -472,7 +518,11 @@ def main():
 
     # Expected LLRs without run-time commands, and the timing-recovery events per block for the counters
     write_lines(out / "expect.hex", expect_lines(blocks, args.block_beats))
-    write_lines(out / "model_tr.txt", [f"{int(s['stuff_event'])} {int(s['tr_slip_event'])}" for s in status])
+    write_lines(out / "model_tr.txt", [f"{int(s['stuff_event'])} {int(s['tr_slip_event'])} "
+                                       f"{int(s.get('cycle_slip', 0))} {int(s['ovf_event'])}" for s in status])
+    write_lines(out / "model_events.txt", event_lines(model_blocks.records))
+    if CASES[args.case].get("slips"):
+        save_corrected(out / "model_cpr.npz", model_blocks.records["cpr"])
 
     # First block of each lock in the model, for the acquisition report
     locks = []
@@ -496,7 +546,9 @@ def main():
 
     if cache_root:
         names = ["adc.hex", "channel.npz", "frame_offset.txt", "cd_table.hex", "cd_table_alt.hex", "expect.hex",
-                 "model_tr.txt", "model_lock.txt", "model_mon.txt"] + (["model_taps.npz"] if plan["tap_read"] else [])
+                 "model_tr.txt", "model_events.txt", "model_lock.txt", "model_mon.txt"]
+        names += ["model_taps.npz"] if plan["tap_read"] else []
+        names += ["model_cpr.npz"] if CASES[args.case].get("slips") else []
         keep_vectors(out, cache, args.case, names)
     print(f"gen done in {time.time() - started:.0f} s", flush=True)
     return 0
