@@ -55,12 +55,13 @@ model-test:
 	  tail -1 $(BUILD)/pytest.log; echo "PASS model" >> $(BUILD)/results.txt; \
 	else tail -30 $(BUILD)/pytest.log; echo "FAIL model" >> $(BUILD)/results.txt; fi
 
-# Full-width builds of the large units, the full-width top run and the
-# full-width elaboration, outside CI
+# Full-width builds of the large units, the full-width top run, the long
+# top-level cases (up to 90 minutes each) and the full-width elaboration,
+# outside CI
 full:
 	@mkdir -p $(BUILD)
 	@rm -f $(BUILD)/results.txt
-	@bash scripts/run_list.sh full
+	@SIM_TIMEOUT=$${SIM_TIMEOUT:-5400} bash scripts/run_list.sh full
 	@if $(MAKE) --no-print-directory elab-full; then echo "PASS elab-full" >> $(BUILD)/results.txt; \
 	else echo "FAIL elab-full" >> $(BUILD)/results.txt; fi
 	@bash scripts/summary.sh $(BUILD)/results.txt dv/known_issues.txt
