@@ -61,7 +61,10 @@ rtl/rk_sync_cordic.v
 rtl/rk_sync_corr.v
 rtl/rk_sync_count.v
 rtl/rk_sync_fine.v
+rtl/rk_sync_freq.v
+rtl/rk_sync_lock.v
 rtl/rk_sync_peak.v
+rtl/rk_sync_search.v
 rtl/rk_sync_word.v
 rtl/rk_tag_flags.v
 rtl/rk_tr.v

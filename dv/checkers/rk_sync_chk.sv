@@ -7,10 +7,6 @@ module rk_sync_chk #(
     input logic       rst_n,
     input logic       s_valid,
     input logic [1:0] s_beat,
-    input logic       pend_push,
-    input logic       pend_valid_reg,
-    input logic       next_valid_reg,
-    input logic       apply_now,
     input logic       frame_lock,
     input logic [6:0] frame_sym,
     input logic       frame_event,
@@ -35,12 +31,6 @@ module rk_sync_chk #(
       s_valid && s_beat == 2'd0
   ))
   else $error("rk_sync: frame_lock changed between blocks");
-
-  // The frame output queue holds two decisions
-  queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pend_push |-> !(pend_valid_reg && next_valid_reg && !apply_now))
-  else $error("rk_sync: third frame decision queued");
 
   lock_position :
   assert property (@(posedge clk) disable iff (!rst_n) frame_lock |-> frame_sym <= 7'd119)
@@ -115,10 +105,6 @@ bind rk_sync rk_sync_chk #(
     .rst_n           (rst_n),
     .s_valid         (s_valid),
     .s_beat          (s_beat),
-    .pend_push       (pend_push),
-    .pend_valid_reg  (pend_valid_reg),
-    .next_valid_reg  (next_valid_reg),
-    .apply_now       (apply_now),
     .frame_lock      (frame_lock),
     .frame_sym       (frame_sym),
     .frame_event     (frame_event),

@@ -1,0 +1,230 @@
+// Coarse and fine frequency word
+
+`include "rk_defs.vh"
+
+module rk_sync_freq #(
+    parameter SY = 120,
+    parameter BLOCK_BEATS = 1
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    s_valid,
+    input  wire [  `RK_BEAT_W-1:0] s_beat,
+    input  wire                    in_valid,
+    input  wire [   `RK_TAG_W-1:0] in_tag,
+    input  wire [             1:0] in_beat,
+    input  wire [SY*`RK_SYM_W-1:0] in_x_re,
+    input  wire [SY*`RK_SYM_W-1:0] in_x_im,
+    input  wire [SY*`RK_SYM_W-1:0] in_y_re,
+    input  wire [SY*`RK_SYM_W-1:0] in_y_im,
+    input  wire                    frame_lock,
+    input  wire [             6:0] frame_sym,
+    input  wire [   `RK_TAG_W-1:0] frame_ref_tag,
+    input  wire                    watch,
+    input  wire [   `RK_TAG_W-1:0] watch_tag,
+    input  wire [             6:0] watch_index,
+    input  wire                    det_first,
+    input  wire [   `RK_TAG_W-1:0] first_expect,
+    input  wire [   `RK_TAG_W-1:0] first_ref,
+    input  wire                    coarse_wait,
+    input  wire [   `RK_TAG_W-1:0] coarse_tag,
+    output wire                    coarse_start,
+    output reg                     det_peak_valid,
+    output reg  [   `RK_TAG_W-1:0] det_peak_tag,
+    output reg  [            25:0] det_peak,
+    output wire [  `RK_FREQ_W-1:0] freq_word,
+    output reg  [   `RK_TAG_W-1:0] freq_tag,
+    output reg                     freq_upd
+);
+
+  localparam TAG_W = `RK_TAG_W;
+  localparam [TAG_W-1:0] FREQ_EFFECT = `RK_EP_FREQ;
+
+  wire peak_done;
+  wire [TAG_W-1:0] peak_tag;
+  wire [25:0] peak_re;
+  wire [25:0] peak_im;
+  reg peak_ready_reg;
+  reg [TAG_W-1:0] peak_ready_tag_reg;
+
+  assign coarse_start = coarse_wait & peak_ready_reg & (peak_ready_tag_reg == coarse_tag);
+
+  // Correlate at full precision where the confirming detection is expected
+  rk_sync_peak #(
+      .SY         (SY),
+      .BLOCK_BEATS(BLOCK_BEATS)
+  ) u_peak (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (in_valid),
+      .in_tag     (in_tag),
+      .in_beat    (in_beat),
+      .in_x_re    (in_x_re),
+      .in_x_im    (in_x_im),
+      .in_y_re    (in_y_re),
+      .in_y_im    (in_y_im),
+      .watch      (watch),
+      .watch_tag  (watch_tag),
+      .watch_index(watch_index),
+      .done       (peak_done),
+      .done_tag   (peak_tag),
+      .peak_re    (peak_re),
+      .peak_im    (peak_im)
+  );
+
+  // The peak and the confirming result can come in either order
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      peak_ready_reg <= 1'b0;
+      peak_ready_tag_reg <= {TAG_W{1'b0}};
+    end else if (peak_done) begin
+      peak_ready_reg <= 1'b1;
+      peak_ready_tag_reg <= peak_tag;
+    end else if (coarse_start || det_first) begin
+      peak_ready_reg <= 1'b0;
+    end
+  end
+
+  // Normalize the peak of a first detection for the H path
+  // The peak is shifted right one bit per cycle until both parts fit 13 bits. The report is
+  // an event, so the few cycles cost nothing and keep the shifter out of the timing path.
+  reg normalize_busy_reg;
+  reg [25:0] normalize_re_reg;
+  reg [25:0] normalize_im_reg;
+  reg [TAG_W-1:0] normalize_tag_reg;
+
+  wire re_fits = (&normalize_re_reg[25:12]) | ~(|normalize_re_reg[25:12]);
+  wire im_fits = (&normalize_im_reg[25:12]) | ~(|normalize_im_reg[25:12]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      normalize_busy_reg <= 1'b0;
+      normalize_re_reg <= 26'd0;
+      normalize_im_reg <= 26'd0;
+      normalize_tag_reg <= {TAG_W{1'b0}};
+      det_peak_valid <= 1'b0;
+      det_peak_tag <= {TAG_W{1'b0}};
+      det_peak <= 26'd0;
+    end else begin
+      det_peak_valid <= 1'b0;
+      if (peak_done && (peak_tag == first_expect)) begin
+        normalize_busy_reg <= 1'b1;
+        normalize_re_reg   <= peak_re;
+        normalize_im_reg   <= peak_im;
+        normalize_tag_reg  <= first_ref;
+      end else if (normalize_busy_reg) begin
+        if (re_fits && im_fits) begin
+          normalize_busy_reg <= 1'b0;
+          det_peak_valid <= 1'b1;
+          det_peak_tag <= normalize_tag_reg;
+          det_peak <= {normalize_re_reg[12:0], normalize_im_reg[12:0]};
+        end else begin
+          normalize_re_reg <= {normalize_re_reg[25], normalize_re_reg[25:1]};
+          normalize_im_reg <= {normalize_im_reg[25], normalize_im_reg[25:1]};
+        end
+      end
+    end
+  end
+
+  // Measure the frame-long phase advance
+  wire             fine_start;
+  wire [     25:0] fine_re;
+  wire [     25:0] fine_im;
+  wire [TAG_W-1:0] fine_tag;
+
+  rk_sync_fine #(
+      .SY         (SY),
+      .BLOCK_BEATS(BLOCK_BEATS)
+  ) u_fine (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_valid      (s_valid),
+      .s_beat       (s_beat),
+      .frame_lock   (frame_lock),
+      .frame_sym    (frame_sym),
+      .frame_ref_tag(frame_ref_tag),
+      .in_valid     (in_valid),
+      .in_tag       (in_tag),
+      .in_beat      (in_beat),
+      .in_x_re      (in_x_re),
+      .in_x_im      (in_x_im),
+      .in_y_re      (in_y_re),
+      .in_y_im      (in_y_im),
+      .fine_start   (fine_start),
+      .fine_re      (fine_re),
+      .fine_im      (fine_im),
+      .fine_tag     (fine_tag)
+  );
+
+  // Compute angles and the word
+  wire             coarse_done;
+  wire [     17:0] coarse_angle;
+  wire             fine_done;
+  wire [     17:0] fine_angle;
+  wire             word_done;
+  wire [     20:0] word_value;
+  reg  [TAG_W-1:0] word_tag_reg;
+  reg  [TAG_W-1:0] coarse_word_tag_reg;
+
+  always @(posedge clk) begin
+    if (coarse_start) begin
+      coarse_word_tag_reg <= coarse_tag + FREQ_EFFECT;
+    end
+  end
+
+  rk_sync_cordic #(
+      .IN_W(26)
+  ) u_coarse_angle (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(coarse_start),
+      .in_x (peak_re),
+      .in_y (peak_im),
+      .done (coarse_done),
+      .angle(coarse_angle)
+  );
+
+  rk_sync_cordic #(
+      .IN_W(26)
+  ) u_fine_angle (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(fine_start),
+      .in_x (fine_re),
+      .in_y (fine_im),
+      .done (fine_done),
+      .angle(fine_angle)
+  );
+
+  rk_sync_word u_word (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .coarse_start(coarse_done),
+      .fine_start  (fine_done),
+      .angle       (coarse_done ? coarse_angle : fine_angle),
+      .word_now    (word_value),
+      .done        (word_done),
+      .word        (word_value)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      word_tag_reg <= {TAG_W{1'b0}};
+      freq_tag <= {TAG_W{1'b0}};
+      freq_upd <= 1'b0;
+    end else begin
+      freq_upd <= word_done;
+      if (coarse_done) begin
+        word_tag_reg <= coarse_word_tag_reg;
+      end else if (fine_done) begin
+        word_tag_reg <= fine_tag;
+      end
+      if (word_done) begin
+        freq_tag <= word_tag_reg;
+      end
+    end
+  end
+
+  assign freq_word = word_value;
+
+endmodule

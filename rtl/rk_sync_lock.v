@@ -1,0 +1,281 @@
+// Frame lock and detection report
+
+`include "rk_defs.vh"
+
+module rk_sync_lock (
+    input  wire                  clk,
+    input  wire                  rst_n,
+    input  wire                  s_valid,
+    input  wire [`RK_BEAT_W-1:0] s_beat,
+    input  wire [ `RK_TAG_W-1:0] s_tag,
+    input  wire                  s_restart,
+    input  wire                  s_hold,
+    input  wire [           3:0] cfg_miss_limit,
+    input  wire                  result_valid,
+    input  wire                  result_found,
+    input  wire                  result_cross,
+    input  wire [           6:0] result_index,
+    input  wire [ `RK_TAG_W-1:0] result_tag,
+    input  wire                  coarse_start,
+    output reg                   frame_lock,
+    output reg  [           6:0] frame_sym,
+    output reg  [ `RK_TAG_W-1:0] frame_ref_tag,
+    output reg                   frame_event,
+    output reg                   frame_miss_event,
+    output reg                   frame_loss_event,
+    output reg                   det_valid,
+    output reg  [           6:0] det_sym,
+    output reg  [ `RK_TAG_W-1:0] det_tag,
+    output reg                   det_confirm,
+    output reg                   det_drop,
+    output wire                  det_first,
+    output reg                   exchange_valid,
+    output reg  [ `RK_TAG_W-1:0] exchange_tag,
+    output wire                  watch,
+    output wire [ `RK_TAG_W-1:0] watch_tag,
+    output wire [           6:0] watch_index,
+    output wire [ `RK_TAG_W-1:0] first_expect,
+    output wire [ `RK_TAG_W-1:0] first_ref,
+    output wire                  coarse_wait,
+    output wire [ `RK_TAG_W-1:0] coarse_tag
+);
+
+  localparam TAG_W = `RK_TAG_W;
+  localparam INDEX_W = 7;
+  localparam [TAG_W-1:0] LOCK_EFFECT = 24;
+  localparam [TAG_W-1:0] EXCHANGE_EFFECT = `RK_EP_EXCHANGE;
+
+  localparam [1:0] SEARCH = 2'd0;
+  localparam [1:0] CONFIRM = 2'd1;
+  localparam [1:0] LOCKED = 2'd2;
+
+  reg [1:0] state_reg;
+  reg [TAG_W-1:0] expect_tag_reg;
+  reg [INDEX_W-1:0] expect_index_reg;
+  reg [3:0] miss_reg;
+  reg pend_valid_reg;
+  reg [TAG_W-1:0] pend_tag_reg;
+  reg pend_lock_reg;
+  reg [6:0] pend_sym_reg;
+  reg [TAG_W-1:0] pend_ref_reg;
+  reg next_valid_reg;
+  reg [TAG_W-1:0] next_tag_reg;
+  reg next_lock_reg;
+  reg [6:0] next_sym_reg;
+  reg [TAG_W-1:0] next_ref_reg;
+  reg coarse_wait_reg;
+  reg [TAG_W-1:0] coarse_tag_reg;
+  reg [TAG_W-1:0] first_expect_reg;
+  reg [TAG_W-1:0] first_ref_reg;
+  reg exchange_wait_reg;
+
+  wire expected = result_valid & (result_tag == expect_tag_reg);
+  wire match = expected & result_found & (result_index == expect_index_reg);
+  wire [3:0] miss_next = miss_reg + 4'd1;
+  wire lose = miss_next >= cfg_miss_limit;
+  wire last_symbol = result_index == 7'd119;
+  wire [6:0] found_sym = last_symbol ? 7'd0 : result_index + 7'd1;
+  wire [TAG_W-1:0] found_ref = result_tag - (last_symbol ? 8'd1 : 8'd2);
+  wire apply_now = s_valid & (s_beat == 2'd0) & pend_valid_reg & (s_tag == pend_tag_reg);
+  wire first_found = result_valid & result_found & ~match;
+
+  // Keep the restart and hold flags of every block until its result
+  wire [1:0] result_flags;
+
+  rk_tag_flags #(
+      .WIDTH     (2),
+      .DEPTH_LOG2(6),
+      .READS     (1)
+  ) u_flags (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(s_valid & (s_beat == 2'd0)),
+      .wr_tag  (s_tag),
+      .wr_flags({s_restart, s_hold}),
+      .rd_tag  (result_tag),
+      .rd_flags(result_flags)
+  );
+
+  wire held = result_valid & (|result_flags);
+
+  // Take a crossed result as a first detection only once the last exchange has reached its block
+  wire exchange_free = ~exchange_wait_reg | (result_tag == exchange_tag);
+  wire cross_first = result_valid & result_cross & ~held & (state_reg == SEARCH) & exchange_free;
+  assign det_first = (first_found & ~held & (state_reg != LOCKED)) | cross_first;
+
+  // Queue frame outputs for their block, at most two at a time
+  wire lock_push = result_valid & ~held & (state_reg == CONFIRM) & match;
+  wire loss_push = result_valid & ~held & (state_reg == LOCKED) & ~match & expected & lose;
+  wire drop_push = held & (state_reg == LOCKED);
+  wire pend_push = lock_push | loss_push | drop_push;
+  wire pend_to_head = ~pend_valid_reg | (apply_now & ~next_valid_reg);
+  wire [TAG_W-1:0] push_tag = result_tag + LOCK_EFFECT;
+
+  // Step the lock state machine
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= SEARCH;
+      expect_tag_reg <= {TAG_W{1'b0}};
+      expect_index_reg <= {INDEX_W{1'b0}};
+      miss_reg <= 4'd0;
+      pend_valid_reg <= 1'b0;
+      pend_tag_reg <= {TAG_W{1'b0}};
+      pend_lock_reg <= 1'b0;
+      pend_sym_reg <= 7'd0;
+      pend_ref_reg <= {TAG_W{1'b0}};
+      next_valid_reg <= 1'b0;
+      next_tag_reg <= {TAG_W{1'b0}};
+      next_lock_reg <= 1'b0;
+      next_sym_reg <= 7'd0;
+      next_ref_reg <= {TAG_W{1'b0}};
+      frame_lock <= 1'b0;
+      frame_sym <= 7'd0;
+      frame_ref_tag <= {TAG_W{1'b0}};
+      frame_event <= 1'b0;
+      frame_miss_event <= 1'b0;
+      frame_loss_event <= 1'b0;
+      det_valid <= 1'b0;
+      det_sym <= 7'd0;
+      det_tag <= {TAG_W{1'b0}};
+      det_confirm <= 1'b0;
+      det_drop <= 1'b0;
+      coarse_wait_reg <= 1'b0;
+      coarse_tag_reg <= {TAG_W{1'b0}};
+      first_expect_reg <= {TAG_W{1'b0}};
+      first_ref_reg <= {TAG_W{1'b0}};
+      exchange_valid <= 1'b0;
+      exchange_tag <= {TAG_W{1'b0}};
+      exchange_wait_reg <= 1'b0;
+    end else begin
+      frame_event <= 1'b0;
+      exchange_valid <= 1'b0;
+      frame_miss_event <= 1'b0;
+      frame_loss_event <= 1'b0;
+      det_valid <= 1'b0;
+      det_confirm <= 1'b0;
+      det_drop <= 1'b0;
+
+      // Apply a decision at its block, a drop keeping the frame position
+      if (apply_now) begin
+        frame_lock <= pend_lock_reg;
+        if (pend_lock_reg) begin
+          frame_sym <= pend_sym_reg;
+          frame_ref_tag <= pend_ref_reg;
+        end
+        pend_valid_reg <= next_valid_reg;
+        next_valid_reg <= 1'b0;
+        pend_tag_reg   <= next_tag_reg;
+        pend_lock_reg  <= next_lock_reg;
+        pend_sym_reg   <= next_sym_reg;
+        pend_ref_reg   <= next_ref_reg;
+      end
+
+      if (pend_push && pend_to_head) begin
+        pend_valid_reg <= 1'b1;
+        pend_tag_reg   <= push_tag;
+        pend_lock_reg  <= lock_push;
+        pend_sym_reg   <= found_sym;
+        pend_ref_reg   <= found_ref;
+      end else if (pend_push) begin
+        next_valid_reg <= 1'b1;
+        next_tag_reg   <= push_tag;
+        next_lock_reg  <= lock_push;
+        next_sym_reg   <= found_sym;
+        next_ref_reg   <= found_ref;
+      end
+
+      if (coarse_start) begin
+        coarse_wait_reg <= 1'b0;
+      end
+
+      // Request the row exchange, and wait for the result of its block
+      if (cross_first) begin
+        exchange_valid <= 1'b1;
+        exchange_tag <= result_tag + EXCHANGE_EFFECT;
+        exchange_wait_reg <= 1'b1;
+      end else if (result_valid && (result_tag == exchange_tag)) begin
+        exchange_wait_reg <= 1'b0;
+      end
+
+      // End the search on a flagged result, the lock falling through the queue
+      if (held) begin
+        state_reg <= SEARCH;
+        frame_loss_event <= state_reg == LOCKED;
+        det_drop <= state_reg == CONFIRM;
+      end else if (result_valid) begin
+        case (state_reg)
+          SEARCH: begin
+            if (result_found || cross_first) begin
+              state_reg <= CONFIRM;
+              expect_tag_reg <= result_tag + 8'd128;
+              expect_index_reg <= result_index;
+              first_expect_reg <= result_tag + 8'd128;
+              first_ref_reg <= found_ref;
+              det_valid <= 1'b1;
+              det_sym <= found_sym;
+              det_tag <= found_ref;
+            end
+          end
+          CONFIRM: begin
+            if (match) begin
+              state_reg <= LOCKED;
+              expect_tag_reg <= result_tag + 8'd128;
+              miss_reg <= 4'd0;
+              frame_event <= 1'b1;
+              det_valid <= 1'b1;
+              det_confirm <= 1'b1;
+              det_sym <= found_sym;
+              det_tag <= found_ref;
+              coarse_wait_reg <= 1'b1;
+              coarse_tag_reg <= result_tag;
+            end else if (first_found) begin
+              // A newer first detection replaces the pending one
+              expect_tag_reg <= result_tag + 8'd128;
+              expect_index_reg <= result_index;
+              first_expect_reg <= result_tag + 8'd128;
+              first_ref_reg <= found_ref;
+              det_valid <= 1'b1;
+              det_sym <= found_sym;
+              det_tag <= found_ref;
+              det_drop <= 1'b1;
+            end else if (expected) begin
+              state_reg <= SEARCH;
+              det_drop  <= 1'b1;
+            end
+          end
+          LOCKED: begin
+            if (match) begin
+              expect_tag_reg <= result_tag + 8'd128;
+              miss_reg <= 4'd0;
+              frame_event <= 1'b1;
+              det_valid <= 1'b1;
+              det_confirm <= 1'b1;
+              det_sym <= found_sym;
+              det_tag <= found_ref;
+            end else if (expected) begin
+              expect_tag_reg <= result_tag + 8'd128;
+              miss_reg <= miss_next;
+              frame_miss_event <= 1'b1;
+              if (lose) begin
+                state_reg <= SEARCH;
+                frame_loss_event <= 1'b1;
+              end
+            end
+          end
+          default: begin
+            state_reg <= SEARCH;
+          end
+        endcase
+      end
+    end
+  end
+
+  assign watch = state_reg == CONFIRM;
+  assign watch_tag = expect_tag_reg;
+  assign watch_index = expect_index_reg;
+  assign first_expect = first_expect_reg;
+  assign first_ref = first_ref_reg;
+  assign coarse_wait = coarse_wait_reg;
+  assign coarse_tag = coarse_tag_reg;
+
+endmodule
