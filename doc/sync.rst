@@ -145,13 +145,15 @@ A lock decision made on the block with tag ``t`` is applied at the block with ta
 Coarse frequency
 ----------------
 
-While the state machine is in CONFIRM, rk_sync captures the three blocks with tags ``x_tag - 2`` to ``x_tag``, which hold the expected training, with each symbol reduced to ``r = sat(round(s / 2^4), 8)`` per dimension. After the last beat of block ``x_tag`` it computes, sixteen pairs per output per cycle,
+While the state machine is in CONFIRM, rk_sync captures the three blocks with tags ``x_tag - 2`` to ``x_tag``, which hold the expected training, with each symbol reduced to ``r = sat(round(s / 2^4), 8)`` per dimension. After the last beat of block ``x_tag`` it correlates pairs of symbols four positions apart with the training, sixteen pairs per output per cycle:
 
-``P = sum over o = X, Y and n = 1..239 of r_o[m] conj(r_o[m-1]) conj(D_o[n])``, with ``m = 120 (x_tag - 2) + x_idx + 1 + n``
+``P = sum over o = X, Y and n = 4..239 of r_o[m] conj(r_o[m-4]) conj(E_o[n])``, with ``m = 120 (x_tag - 2) + x_idx + 1 + n``
 
-in 26 bits signed per dimension. If the result of block ``x_tag`` matches, the angle of ``P`` gives the phase advance per symbol ``A_c`` in 2^-18 cycles, and the coarse word is
+``E[n] = T[n] conj(T[n-4]) / 2`` is one of 1, j, −1, −j, like ``D[n]``, and its codes are generated into ``rtl/rk_sync_tab.vh`` beside those of ``D``. ``P`` is kept in 26 bits signed per dimension. If the result of block ``x_tag`` matches, the angle of ``P`` gives the phase advance over four symbols ``A_c`` in 2^-18 cycles, and the coarse word is
 
-``W_c = sat(32 A_c, 21)``
+``W_c = 8 A_c``
+
+which always fits 21 bits. The pairs span four symbols rather than one, because the angle of products of neighbouring symbols carries the noise and the residual intersymbol interference of an equalizer that is still converging almost unreduced, and the four-symbol angle divides that error by about four. At ±4 GHz the four-symbol angle is ±1/4 cycle, which leaves a quarter cycle of margin to the wrap.
 
 It is presented with ``freq_tag = t + 64``, where ``t`` is the tag of the confirming block. ``P`` is computed whether or not the match comes, and it is used only with a match in the same block.
 
@@ -177,7 +179,7 @@ For ``j`` = 1 to 127, when the reference symbol of frame block ``j - 1`` was tak
 Frequency range
 ---------------
 
-``freq_word`` is the offset in 2^-23 cycles per symbol, 21 bits signed, so it spans −2^20 to 2^20 − 1 (±1/8 cycle per symbol, ±8 GHz at 64 GBd). The specified range of ±4 GHz is ±2^19 = ±524288, half of the word's span, so neither estimate saturates inside it. The coarse angle is unambiguous to ±1/2 cycle per symbol.
+``freq_word`` is the offset in 2^-23 cycles per symbol, 21 bits signed, so it spans −2^20 to 2^20 − 1 (±1/8 cycle per symbol, ±8 GHz at 64 GBd). The specified range of ±4 GHz is ±2^19 = ±524288, half of the word's span, so neither estimate saturates inside it. The coarse angle is unambiguous to ±1/8 cycle per symbol, the span of the word.
 
 Exactly at ±4 GHz the phase advance over 120 symbols is 7.5 cycles, so the fine angle ``D`` lies at the ±1/2 cycle cut and its sign is decided by noise. Both signs give the same total ``T``, because ``k`` is taken from the word presented last: ``D = +2^17`` gives ``k = 7`` and ``D = −2^17`` gives ``k = 8`` at +4 GHz. The word at the edge is therefore as accurate as inside the range, which the ``freq_edge`` case checks.
 

@@ -170,7 +170,7 @@ The H path searches after a reset. A report is a ``det_valid`` pulse that arrive
 
 With ``r = det_tag`` and ``f = det_sym`` of the report, the training fills symbols ``f`` to ``f + 239`` counted from symbol 0 of block ``r``, so it lies in blocks ``r``, ``r + 1`` and ``r + 2``. These three CD spectra are read back from the H ring.
 
-The frequency word ``w`` of the estimate comes from the detection peak, because rk_sync presents a word only at frame lock. rk_sync measures the peak at the position where the first detection expects its confirmation, one frame later, and presents it with ``det_peak_valid`` and ``det_peak_tag`` (``doc/sync.rst``). After a report the path waits for the first peak with ``det_peak_tag = r`` and ignores every other peak. The angle ``A`` of ``det_peak`` is taken with rk_sync's CORDIC, and ``w = sat_21(32 A)`` as for rk_sync's coarse word. The ring read and the time transforms run while the path waits, and the correlation starts once the angle is in.
+The frequency word ``w`` of the estimate comes from the detection peak, because rk_sync presents a word only at frame lock. rk_sync measures the peak at the position where the first detection expects its confirmation, one frame later, and presents it with ``det_peak_valid`` and ``det_peak_tag`` (``doc/sync.rst``). After a report the path waits for the first peak with ``det_peak_tag = r`` and ignores every other peak. The angle ``A`` of ``det_peak`` is taken with rk_sync's CORDIC, and ``w = 8 A`` as for rk_sync's coarse word, because the peak is measured over pairs four symbols apart. The ring read and the time transforms run while the path waits, and the correlation starts once the angle is in.
 
 Note that rk_sync presents no peak for a confirming report. If the path takes a confirming report (after an earlier estimate was dropped while frame lock is held), no peak comes, and the estimate is dropped when block ``r + P_H - 8`` arrives.
 
@@ -382,7 +382,7 @@ Both builds pass the QPSK run, with the first update within 0.76 LSB of the refe
 H path unit test
 ----------------
 
-The unit test in ``dv/unit/hest`` runs the H path (``rk_upd_hest``) with its own 256-point module and rk_cdiv, as rk_upd does. ``gen.py`` builds the CD spectra of a channel with a polarization rotation of 0.5 rad, a differential group delay of half a symbol, residual dispersion and a raised-cosine pulse with roll-off 0.3, with the training placed at ``frame_sym`` in block 40 and random QPSK payload around it. ``cfg_hest_en`` is tied high in the testbench, the detection report arrives 50 blocks after the training block, and the active bank is the identity. The peak comes 208 blocks after the training block, the latest it can come at full width, one block after a peak with another tag that the path must ignore. It has a magnitude of 3000 at the angle of the channel offset, and the word that rk_sync's coarse rule gives for that peak is the one the reference uses. The independent reference ``hest_ref.py`` follows this page with ``numpy.fft`` in place of the rounded transforms and takes the inversion from ``rk_model.cdiv``.
+The unit test in ``dv/unit/hest`` runs the H path (``rk_upd_hest``) with its own 256-point module and rk_cdiv, as rk_upd does. ``gen.py`` builds the CD spectra of a channel with a polarization rotation of 0.5 rad, a differential group delay of half a symbol, residual dispersion and a raised-cosine pulse with roll-off 0.3, with the training placed at ``frame_sym`` in block 40 and random QPSK payload around it. ``cfg_hest_en`` is tied high in the testbench, the detection report arrives 50 blocks after the training block, and the active bank is the identity. The peak comes 208 blocks after the training block, the latest it can come at full width, one block after a peak with another tag that the path must ignore. It has a magnitude of 3000 at the phase advance of the channel offset over four symbols, and the word that rk_sync's coarse rule gives for that peak is the one the reference uses. The independent reference ``hest_ref.py`` follows this page with ``numpy.fft`` in place of the rounded transforms and takes the inversion from ``rk_model.cdiv``.
 
 .. csv-table::
    :header: Check, Pass condition

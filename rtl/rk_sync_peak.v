@@ -31,20 +31,21 @@ module rk_sync_peak #(
   localparam LENGTH = 3 * `RK_BLOCK_SYMBOLS;
   localparam LANES = 16;
   localparam STEPS = 15;
-  localparam HEAD = 2 * LANES;
+  localparam LAG = 4;
+  localparam HEAD = 2 * LANES + LAG - 1;
   localparam PRODUCT_W = 17;
   localparam TERM_W = 18;
   localparam SUM_W = 26;
   localparam TREE_LEVELS = 5;
   localparam [1:0] LAST_BEAT = (BLOCK_BEATS == 4) ? 2'd3 : 2'd0;
-  localparam [479:0] DIFF_X = `RK_SYNC_DIFF_X;
-  localparam [479:0] DIFF_Y = `RK_SYNC_DIFF_Y;
+  localparam [479:0] DIFF_X = `RK_SYNC_PEAK_X;
+  localparam [479:0] DIFF_Y = `RK_SYNC_PEAK_Y;
 
   localparam [1:0] IDLE = 2'd0;
   localparam [1:0] SKIP = 2'd1;
   localparam [1:0] RUN = 2'd2;
 
-  // Codes of one lane for every step, lane j of step c holding D[16c + j + 1]
+  // Codes of one lane for every step, lane j of step c holding D[16c + j + LAG]
   function [2*STEPS-1:0] lane_codes;
     input [479:0] codes;
     input integer lane;
@@ -53,7 +54,7 @@ module rk_sync_peak #(
     begin
       lane_codes = {(2 * STEPS) {1'b0}};
       for (step = 0; step < STEPS; step = step + 1) begin
-        n = LANES * step + lane + 1;
+        n = LANES * step + lane + LAG;
         if (n < 240) lane_codes[step*2+:2] = codes[n*2+:2];
       end
     end
@@ -183,8 +184,8 @@ module rk_sync_peak #(
       localparam [2*STEPS-1:0] CODES_X = lane_codes(DIFF_X, n);
       localparam [2*STEPS-1:0] CODES_Y = lane_codes(DIFF_Y, n);
       wire [ENTRY_W-1:0] earlier = head[({1'b0, fine_reg}+n)*ENTRY_W+:ENTRY_W];
-      wire [ENTRY_W-1:0] later = head[({1'b0, fine_reg}+n+1)*ENTRY_W+:ENTRY_W];
-      wire used = state_reg == RUN && (step_reg != STEPS - 1 || n != LANES - 1);
+      wire [ENTRY_W-1:0] later = head[({1'b0, fine_reg}+n+LAG)*ENTRY_W+:ENTRY_W];
+      wire used = state_reg == RUN && (step_reg != STEPS - 1 || n < LANES - LAG);
       wire [1:0] code_x = CODES_X[step_reg*2+:2];
       wire [1:0] code_y = CODES_Y[step_reg*2+:2];
       wire signed [R_W:0] bx_re = {earlier[3*R_W+R_W-1], earlier[3*R_W+:R_W]};

@@ -40,7 +40,6 @@ module rk_sync_word (
       (count_reg == 5'd27 ? -RECIP : RECIP);
   wire signed [ACC_W-1:0] acc_sum = acc_reg + addend;
   wire signed [ACC_W-1:0] rounded = acc_reg + {{(ACC_W - 1) {1'b0}}, low_reg[27]};
-  wire signed [ACC_W-1:0] coarse_wide = {{(ACC_W - 23) {angle[17]}}, angle, 5'd0};
 
   function [20:0] saturate;
     input signed [ACC_W-1:0] value;
@@ -68,7 +67,7 @@ module rk_sync_word (
         IDLE: begin
           if (coarse_start) begin
             done <= 1'b1;
-            word <= saturate(coarse_wide);
+            word <= {angle, 3'd0};
           end else if (fine_start) begin
             state_reg <= SCALE;
           end

@@ -252,9 +252,8 @@ module rk_upd_hest #(
       .angle(cordic_angle)
   );
 
-  // Saturate 32 times the angle to the word width
-  assign word_next = ((cordic_angle[17:15] == 3'b000) || (cordic_angle[17:15] == 3'b111)) ?
-      {cordic_angle[15:0], 5'd0} : (cordic_angle[17] ? 21'h100000 : 21'h0FFFFF);
+  // Scale the angle over four symbols to the word
+  assign word_next = {cordic_angle, 3'd0};
 
   always @(posedge clk) begin
     if (cordic_done) begin

@@ -12,6 +12,7 @@ from gen_frame import symbols  # noqa: E402
 
 ANGLE_STEPS = 18
 TRAIN_SYMBOLS = 240
+PEAK_LAG = 4
 
 
 def packed(values, width):
@@ -26,13 +27,13 @@ def level(bit):
     return 1 - 2 * bit
 
 
-def differential_codes(pol):
-    # Code r stands for j^r: D[n] = T[n] conj(T[n-1]) / 2
+def differential_codes(pol, lag=1):
+    # Code r stands for j^r: D[n] = T[n] conj(T[n-lag]) / 2, the first lag codes 0
     pairs = symbols(pol)
-    codes = [0]
-    for n in range(1, TRAIN_SYMBOLS):
+    codes = [0] * lag
+    for n in range(lag, TRAIN_SYMBOLS):
         a = complex(level(pairs[n][0]), level(pairs[n][1]))
-        b = complex(level(pairs[n - 1][0]), level(pairs[n - 1][1]))
+        b = complex(level(pairs[n - lag][0]), level(pairs[n - lag][1]))
         d = a * b.conjugate() / 2
         codes.append({1: 0, 1j: 1, -1: 2, -1j: 3}[complex(round(d.real), round(d.imag))])
     return codes
@@ -51,6 +52,8 @@ def tables():
         ("RK_SYNC_ATAN", packed(atan, 18)),
         ("RK_SYNC_DIFF_X", packed(differential_codes("X"), 2)),
         ("RK_SYNC_DIFF_Y", packed(differential_codes("Y"), 2)),
+        ("RK_SYNC_PEAK_X", packed(differential_codes("X", PEAK_LAG), 2)),
+        ("RK_SYNC_PEAK_Y", packed(differential_codes("Y", PEAK_LAG), 2)),
         ("RK_SYNC_REF_X", packed(reference_codes("X"), 2)),
         ("RK_SYNC_REF_Y", packed(reference_codes("Y"), 2)),
     ]

@@ -438,6 +438,7 @@ class Upd:
 # Frame search and frequency
 
 DIFF = {pol: sync.DIFF[pol][0] + 1j * sync.DIFF[pol][1] for pol in ("x", "y")}
+DIFF_PEAK = {pol: sync.DIFF_PEAK[pol][0] + 1j * sync.DIFF_PEAK[pol][1] for pol in ("x", "y")}
 REFS = {pol: sync.REFS[pol][0] + 1j * sync.REFS[pol][1] for pol in ("x", "y")}
 ANGLE_UNIT = 2.0 ** sync.ANGLE_W / TWO_PI
 
@@ -501,8 +502,8 @@ class Sync:
         total = 0j
         for pol in ("x", "y"):
             r = np.concatenate(self.r_hist[pol])
-            u = r[start + 1:start + sync.TRAIN] * np.conj(r[start:start + sync.TRAIN - 1])
-            total += np.sum(u * np.conj(DIFF[pol][1:]))
+            u = r[start + sync.PEAK_LAG:start + sync.TRAIN] * np.conj(r[start:start + sync.TRAIN - sync.PEAK_LAG])
+            total += np.sum(u * np.conj(DIFF_PEAK[pol][sync.PEAK_LAG:]))
         return total
 
     @staticmethod
@@ -575,8 +576,7 @@ class Sync:
                 self.misses = 0
                 self.x_tag = (self.x_tag + sync.FRAME_BLOCKS) & 0xFF
                 self.pending.append((apply_tag, (True,) + self._position(tag, index)))
-                word = 32 * angle(self._peak(index))
-                self.freq_word = float(np.clip(word, -2.0 ** (sync.FREQ_W - 1), 2.0 ** (sync.FREQ_W - 1) - 1))
+                self.freq_word = 32 * angle(self._peak(index)) / sync.PEAK_LAG
                 freq = (self.freq_word, (tag + sync.FREQ_BLOCKS) & 0xFF)
             elif index is not None:
                 self.x_tag = (tag + sync.FRAME_BLOCKS) & 0xFF

@@ -12,6 +12,7 @@ APPLY_BLOCKS = 24
 EXCHANGE_BLOCKS = 32
 FREQ_BLOCKS = 64
 FREQ_W = 21
+PEAK_LAG = 4
 ANGLE_STEPS = 18
 ANGLE_W = 18
 CORDIC_W = 28
@@ -25,17 +26,18 @@ def _signs(pol):
     return re, im
 
 
-def differential_training(pol):
-    """D[n] = T[n] conj(T[n-1]) / 2 for n = 1..239 as (re, im), index 0 unused (0)."""
+def differential_training(pol, lag=1):
+    """D[n] = T[n] conj(T[n-lag]) / 2 for n = lag..239 as (re, im), the first lag entries 0."""
     t_re, t_im = _signs(pol)
     d_re = np.zeros(TRAIN, dtype=np.int64)
     d_im = np.zeros(TRAIN, dtype=np.int64)
-    d_re[1:] = (t_re[1:] * t_re[:-1] + t_im[1:] * t_im[:-1]) // 2
-    d_im[1:] = (t_im[1:] * t_re[:-1] - t_re[1:] * t_im[:-1]) // 2
+    d_re[lag:] = (t_re[lag:] * t_re[:-lag] + t_im[lag:] * t_im[:-lag]) // 2
+    d_im[lag:] = (t_im[lag:] * t_re[:-lag] - t_re[lag:] * t_im[:-lag]) // 2
     return d_re, d_im
 
 
 DIFF = {pol: differential_training(pol) for pol in ("x", "y")}
+DIFF_PEAK = {pol: differential_training(pol, PEAK_LAG) for pol in ("x", "y")}
 
 
 def reference_symbols(pol):
@@ -95,22 +97,23 @@ def peak_symbols(re, im):
 def peak(window, index):
     """Full-precision correlation P at the end position ``index`` of the last of three blocks.
 
-    ``window`` maps each output to (r_re, r_im) of 360 symbols, three blocks.
+    ``window`` maps each output to (r_re, r_im) of 360 symbols, three blocks. Each pair
+    spans PEAK_LAG symbols of the training.
     """
     start = index + 1
     p_re = 0
     p_im = 0
     for pol in ("x", "y"):
         r_re, r_im = (fixed.as_int(v) for v in window[pol])
-        a_re = r_re[start + 1:start + TRAIN]
-        a_im = r_im[start + 1:start + TRAIN]
-        b_re = r_re[start:start + TRAIN - 1]
-        b_im = r_im[start:start + TRAIN - 1]
-        d_re, d_im = DIFF[pol]
+        a_re = r_re[start + PEAK_LAG:start + TRAIN]
+        a_im = r_im[start + PEAK_LAG:start + TRAIN]
+        b_re = r_re[start:start + TRAIN - PEAK_LAG]
+        b_im = r_im[start:start + TRAIN - PEAK_LAG]
+        d_re, d_im = DIFF_PEAK[pol]
         u_re = a_re * b_re + a_im * b_im
         u_im = a_im * b_re - a_re * b_im
-        p_re += int(np.sum(u_re * d_re[1:] + u_im * d_im[1:]))
-        p_im += int(np.sum(u_im * d_re[1:] - u_re * d_im[1:]))
+        p_re += int(np.sum(u_re * d_re[PEAK_LAG:] + u_im * d_im[PEAK_LAG:]))
+        p_im += int(np.sum(u_im * d_re[PEAK_LAG:] - u_re * d_im[PEAK_LAG:]))
     return p_re, p_im
 
 
@@ -132,8 +135,8 @@ def angle(x, y):
 
 
 def coarse_word(peak_re, peak_im):
-    """W_c = sat(32 angle(P), 21)."""
-    return int(fixed.sat(32 * angle(peak_re, peak_im), FREQ_W))
+    """W_c = 8 angle(P), the angle over PEAK_LAG symbols in 2^-23 cycles per symbol."""
+    return 8 * int(angle(peak_re, peak_im))
 
 
 def fine_word(sum_re, sum_im, last_word):

@@ -27,6 +27,10 @@ def test_tables_match_header():
         mine = [0] + [codes[(int(a), int(b))] for a, b in zip(d_re[1:], d_im[1:])]
         print(f"differential training {pol} compared with rk_sync_tab.vh")
         assert unpack(words[f"RK_SYNC_DIFF_{pol.upper()}"][1], 240, 2) == mine
+        d_re, d_im = sync.DIFF_PEAK[pol]
+        mine = [0] * sync.PEAK_LAG + [codes[(int(a), int(b))] for a, b in zip(d_re[sync.PEAK_LAG:], d_im[sync.PEAK_LAG:])]
+        print(f"training differences over {sync.PEAK_LAG} symbols {pol} compared with rk_sync_tab.vh")
+        assert unpack(words[f"RK_SYNC_PEAK_{pol.upper()}"][1], 240, 2) == mine
         k_re, k_im = sync.REFS[pol]
         refs = [int(r < 0) | (int(i < 0) << 1) for r, i in zip(k_re, k_im)]
         assert unpack(words[f"RK_SYNC_REF_{pol.upper()}"][1], 128, 2) == refs

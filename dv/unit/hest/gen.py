@@ -45,7 +45,7 @@ def main():
         frame_sym, offset, drop_distance = setup
 
         # Report a correlation peak whose angle gives the offset, and use the word it yields
-        step = 2 * np.pi * offset / hest_ref.SYMBOL_RATE
+        step = 2 * np.pi * offset / hest_ref.SYMBOL_RATE * sync.PEAK_LAG
         peak = (int(round(PEAK_MAGNITUDE * np.cos(step))), int(round(PEAK_MAGNITUDE * np.sin(step))))
         word = sync.coarse_word(*peak)
         print(f"gen: frame_sym {frame_sym}, offset {offset / 1e9:.0f} GHz, peak {peak}, word {word}")
