@@ -251,15 +251,17 @@ The coarse word must lie within 2^23/240 (34952) of the true offset and every fi
 .. csv-table::
    :header: Case, Build, Result
 
-   ``lock``, 16/4, pass (coarse word 2912 and fine words at most 98 from the true offset)
-   ``edge0``, 16/4, pass
-   ``edge119``, 16/4, pass
+   ``lock``, 16/4, pass (coarse words 664 and 1000 and fine words at most 98 from the true offset)
+   ``edge0``, 16/4, pass (coarse word 469 from the true offset)
+   ``edge119``, 16/4, pass (coarse word 491 from the true offset)
    ``swap``, 16/4, "pass (two crossed first detections, each with an exchange request for tag 37 and each dropped, and no lock)"
    ``exchange``, 16/4, "pass (exchange requested for tag 38, lock on the second training and every later training reported)"
    ``level``, 16/4, pass (all seven trainings reported from level 0.5)
-   ``freq_edge``, 16/4, pass (fine words 111 below the true offset at +4 GHz and 25 below at −4 GHz)
+   ``freq_edge``, 16/4, pass (coarse words at most 1144 and fine words at most 111 from the true offset)
    ``false_det``, 16/4, pass (the copy dropped 128 blocks after its report and lock on the second real training)
    ``hold``, 16/4, pass (lock dropped at block 454 for the hold from block 430, lock again at block 672 on the trainings after the hold)
-   all, 160/1, not run (the simulator build was stopped after 34 minutes in the Verilator front end at 2.6 GB on the loaded shared machine)
+   every case, 160/1, "pass, with every detection report, exchange request, peak, word, lock change and counter event equal in content and order to the 16/4 run"
+
+You compare the two builds of a case with ``python3 dv/unit/sync/compare_builds.py --reduced OUT16 --full OUT160``, where each argument is the output folder of ``scripts/run_test.sh``. The full-width testbench build took 590 s of wall time and 706 s of CPU on the shared machine.
 
 The rk_sync part of ``make lint`` at full width (``verilator --lint-only -Wall``) is clean, also with the crossed search and the row exchange, for which Verilator reported 3.3 GB and 8.2 minutes (6.8 minutes of CPU) on the shared machine. An earlier run needed 3.3 GB and 24 minutes on a machine with a load near 40 (8.7 minutes of CPU), measured with ``/usr/bin/time -v``. Note that this is more memory than the 4-bit search needed (2.7 GB), because each end position now has 238 adders in its bit-count trees where the shared triples needed 80, and Verilator's memory follows the count of operations rather than their width. The full-width elaboration in ``make elab`` was not repeated.
