@@ -264,4 +264,4 @@ The coarse word must lie within 2^23/240 (34952) of the true offset and every fi
 
 You compare the two builds of a case with ``python3 dv/unit/sync/compare_builds.py --reduced OUT16 --full OUT160``, where each argument is the output folder of ``scripts/run_test.sh``. The full-width testbench build took 590 s of wall time and 706 s of CPU on the shared machine.
 
-The rk_sync part of ``make lint`` at full width (``verilator --lint-only -Wall``) is clean, also with the crossed search and the row exchange, for which Verilator reported 3.3 GB and 8.2 minutes (6.8 minutes of CPU) on the shared machine. An earlier run needed 3.3 GB and 24 minutes on a machine with a load near 40 (8.7 minutes of CPU), measured with ``/usr/bin/time -v``. Note that this is more memory than the 4-bit search needed (2.7 GB), because each end position now has 238 adders in its bit-count trees where the shared triples needed 80, and Verilator's memory follows the count of operations rather than their width. The full-width elaboration in ``make elab`` was not repeated.
+The rk_sync part of ``make lint`` at full width (``verilator --lint-only -Wall``) is clean with the submodules and the four-symbol peak, for which Verilator reported 3.3 GB and 5.7 minutes (5.5 minutes of CPU) on the shared machine, measured with ``/usr/bin/time``. Note that this is more memory than the 4-bit search needed (2.7 GB), because each end position now has 238 adders in its bit-count trees where the shared triples needed 80, and Verilator's memory follows the count of operations rather than their width. The full-width elaboration in ``make elab`` was not repeated.
