@@ -3,6 +3,44 @@ Control unit (rk_ctl)
 
 rk_ctl is the AXI4-Lite slave of ``rk_rx``. It holds the register file of ``doc/registers.inc``, the shadow and active copies of the configuration, the CD coefficient store, the tag allocator for commits and swaps, the single-weight access path to rk_mimo, the sticky status with its interrupt, the event counters, the performance monitor and the tap readout. It drives the datapath reset ``dp_rst_n``. rk_ctl is the only unit on the hardware reset ``rst_n``. This page describes the behaviour that a model of rk_ctl needs. What software sees is summarized in ``doc/interface.rst``.
 
+Structure
+---------
+
+``rtl/rk_ctl.v`` contains only the port list, the instances below and the ``cfg_*`` field outputs. Each submodule is placed once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Instance
+     - Contents
+   * - ``rk_ctl_axil``
+     - ``u_axil``
+     - AXI4-Lite channel registers, write and read scheduling, ``bvalid`` and ``bresp``, and the three-cycle read pipeline with the final data select
+   * - ``rk_ctl_regs``
+     - ``u_regs``
+     - Address decode, write responses, the read value of every register, ``IRQ_EN``, ``CD_ADDR`` and ``W_ADDR``, the single weight write and the address select for the weight port and the CD store
+   * - ``rk_ctl_tags``
+     - ``u_tags``
+     - Next tags, command decode, pending requests, the CD bank select and the mode and step for rk_upd
+   * - ``rk_ctl_cfg``
+     - ``u_cfg``
+     - Shadow and active copies, ``CTRL``, the soft reset count and ``dp_rst_n``
+   * - ``rk_ctl_tap``
+     - ``u_tap``
+     - Tap readout index, swap generation and tracker capture
+   * - ``rk_ctl_mon``
+     - ``u_mon``
+     - Performance monitor
+   * - ``rk_ctl_cd_store``
+     - ``u_cd_store``
+     - CD coefficient banks
+   * - ``rk_ctl_status``
+     - ``u_status``
+     - Sticky status, interrupt, live status outputs and counters
+
+The slave hands a write to the register map in the cycle it is performed (``write_fire``) and holds its address, data and strobes until the next write is taken. The register map returns the write response in the same cycle, combinationally. A read is handed over in the same way (``read_fire``), and the register map answers with the register value, the response and the kind of data (register, CD store, weight port or tracker capture) that the slave selects two cycles later.
+
 Ports
 -----
 

@@ -18,6 +18,8 @@ rtl/rk_cpr_unwrap.v
 rtl/rk_cpr_window.v
 rtl/rk_cpr_window_bank.v
 rtl/rk_ctl.v
+rtl/rk_ctl_axil.v
+rtl/rk_ctl_regs.v
 rtl/rk_ctl_cfg.v
 rtl/rk_ctl_cd_store.v
 rtl/rk_ctl_counter.v

@@ -4,4 +4,6 @@ rtl/rk_ctl_status.v
 rtl/rk_ctl_cfg.v
 rtl/rk_ctl_tags.v
 rtl/rk_ctl.v
+rtl/rk_ctl_axil.v
+rtl/rk_ctl_regs.v
 dv/checkers/rk_ctl_chk.sv
