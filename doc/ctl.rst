@@ -137,6 +137,10 @@ The ports shared with other units are listed in ``doc/units.rst``. Every field o
      - 1
      - rk_upd
      - Marks ``upd_swap_req`` as training-derived
+   * - ``cdc_freeze``
+     - 1
+     - rk_rx
+     - Firmware freeze of the block on ``cdc_*``, for ``LIVE.UPD_FROZEN``
 
 ``cd_swap_done`` and ``mimo_swap_done`` also count in ``CNT_CD_SWAP`` and ``CNT_MIMO_SWAP``. ``CNT_FRAME_LOSS`` counts ``ev_frame_loss`` and ``CNT_EQ_LOSS`` the falling edges of ``ev_eq_lock``. ``CNT_SINGULAR`` counts the flagged bins of every inversion job, which rk_upd passes on from rk_cdiv's ``m_singular``. A weight swap whose request included ``upd_swap_req`` counts in ``CNT_SWAP_TRAIN`` when ``upd_swap_train`` was high with it and in ``CNT_SWAP_BLIND`` otherwise, in the cycle of its ``mimo_swap_done``. A firmware swap alone counts in neither. ``FRAME_POS.BLOCK`` is ``(t - ev_frame_ref_tag) mod 128`` for the tag ``t`` of the last block seen on the ``cdc_*`` stream.
 
@@ -186,19 +190,19 @@ Tag allocation
 
 rk_ctl tracks the next tag of the two streams it watches. The next ``tr`` tag is the tag of the first block whose beat 0 appears on ``tr_*`` after the current cycle. It is the tag of the last beat 0 seen plus 1, or 0 if no beat 0 has been seen since the datapath reset. A beat 0 in the allocating cycle counts as seen. The next ``cdc`` tag is defined in the same way on ``cdc_*``.
 
-All requests accepted in one cycle get one tag. The requests are the ``COMMIT``, ``CD_SWAP`` and ``MIMO_SWAP`` bits of a ``CMD`` write that is performed, and ``upd_swap_req``.
+All requests accepted in one cycle get one tag. The requests are the ``COMMIT``, ``CD_SWAP`` and ``MIMO_SWAP`` bits of a ``CMD`` write that is performed, ``upd_swap_req``, and a freeze request (a ``CTRL`` write with ``wstrb[0]`` that changes ``UPD_FREEZE``).
 
 .. list-table::
    :header-rows: 1
 
    * - Requests in the cycle
      - Tag for all of them
-   * - ``CD_SWAP`` or ``COMMIT``, alone or with others
+   * - ``CD_SWAP``, ``COMMIT`` or a freeze request, alone or with others
      - Next ``tr`` tag
    * - ``MIMO_SWAP`` or ``upd_swap_req``, without ``CD_SWAP`` or ``COMMIT``
      - Next ``cdc`` tag
 
-A commit takes a ``tr`` tag because rk_cdc applies the tagged ``cfg_fft_scale`` at its input, which is the rk_tr output stream. A tag from the ``cdc_*`` stream would already have passed rk_cdc. ``MIMO_SWAP`` and ``upd_swap_req`` in the same cycle make one weight swap. ``CMD_TAG`` holds the tag of the last request of each kind, including swaps requested by rk_upd.
+A commit takes a ``tr`` tag because rk_cdc applies the tagged ``cfg_fft_scale`` at its input, which is the rk_tr output stream. A tag from the ``cdc_*`` stream would already have passed rk_cdc. ``MIMO_SWAP`` and ``upd_swap_req`` in the same cycle make one weight swap. ``CMD_TAG`` holds the tag of the last request of each kind, including swaps requested by rk_upd. A freeze request and ``upd_swap_req`` can meet in one cycle, and the swap then takes the ``tr`` tag.
 
 Pending requests
 ----------------
@@ -222,15 +226,28 @@ Pending requests
      - ``mimo_swap_pend``, ``mimo_swap_tag``
      - ``mimo_swap_done``
      - ``CMD.MIMO_SWAP``, ``W_DATA`` writes, ``upd_swap_req`` (ignored)
+   * - Freeze
+     - Freeze pending, ``CMD_TAG.FREEZE``
+     - Beat 0 of the block with that tag on ``tr_*``
+     - Nothing, a second request before that block gets the same tag
 
 A ``CMD`` write in which any bit is refused returns SLVERR, and none of its bits take effect, ``CNT_CLEAR`` included. A done pulse clears its flag at the end of its cycle, so a request performed in that same cycle is still refused.
 
-When the datapath reset starts, all three pending flags are cleared and ``cd_bank_sel`` does not flip, because the tagged blocks will never arrive. While the datapath is in reset both next tags are 0. A command performed during the datapath reset therefore gets tag 0 and applies to the first block after the reset.
+``CMD.MIMO_SWAP`` is also refused while ``LIVE.UPD_FROZEN`` is 0 (see firmware freeze below).
+
+When the datapath reset starts, all four pending flags are cleared and ``cd_bank_sel`` does not flip, because the tagged blocks will never arrive. While the datapath is in reset both next tags are 0. A command performed during the datapath reset therefore gets tag 0 and applies to the first block after the reset.
 
 CD coefficient store
 --------------------
 
 The store holds two banks of 256 complex coefficients of 14 bits per component in flip-flops, presented on ``cd_coef0_*`` and ``cd_coef1_*`` in natural bin order. ``cd_bank_sel`` names the active bank. A ``CD_DATA`` write stores RE and IM into bin ``CD_ADDR.BIN`` of the inactive bank. A ``CD_DATA`` read returns that entry of the inactive bank as it was in the cycle the read is performed. Every ``CD_DATA`` read and every ``CD_DATA`` write that returns OKAY increments ``CD_ADDR.BIN`` by one, wrapping from 255 to 0. The store, the bank select and ``CD_ADDR`` are reset only by ``rst_n``. Their contents after ``rst_n`` are 0 for the bank select and undefined for the coefficients.
+
+Firmware freeze
+---------------
+
+``upd_freeze`` is the firmware freeze of the block whose beat 0 is on ``tr_*``. It changes to ``CTRL.UPD_FREEZE`` in the cycle that carries beat 0 of the block with the pending freeze tag, and holds until the next such block. While the datapath is in reset it follows ``CTRL.UPD_FREEZE``, one cycle late. rk_rx stores it with the loss-of-signal flag of each block and returns the value of the block on ``cdc_*`` as ``cdc_freeze``.
+
+rk_ctl counts the blocks on ``cdc_*`` (beat 0) whose ``cdc_freeze`` is 1, up to 8, and restarts the count at 0 on a block with ``cdc_freeze`` 0 and during the datapath reset. ``LIVE.UPD_FROZEN`` is 1 while the count is 8 and ``CTRL.UPD_FREEZE`` is 1. It therefore falls in the cycle after an unfreeze write, before the unfreeze reaches any block.
 
 Weight access
 -------------
@@ -271,7 +288,7 @@ A weight read presents the bin and entry on ``tap_rd_*`` in the cycle the read i
 Status, interrupt and counters
 ------------------------------
 
-A ``STATUS`` bit is set by its event and stays set until software clears it. ``freeze`` is ``CTRL.UPD_FREEZE`` or ``ev_los_status``, and ``upd_freeze`` is ``CTRL.UPD_FREEZE`` alone. rk_rx feeds rk_mimo and rk_upd with ``upd_freeze`` or the loss-of-signal flag of their block (see the specification), so ``freeze`` only gates ``W_DATA`` writes. ``irq``, ``st_frame_lock``, ``st_eq_lock``, ``st_clip`` and ``st_los`` are registered, one cycle after the value they follow. ``st_slip`` gives one single-cycle pulse per counted cycle slip, so two slips in one cycle give pulses in two consecutive cycles. Every counter saturates at 0xFFFFFFFF.
+A ``STATUS`` bit is set by its event and stays set until software clears it. ``freeze`` is ``CTRL.UPD_FREEZE`` or ``ev_los_status``. rk_rx feeds rk_mimo and rk_upd with the firmware freeze or the loss-of-signal flag of their block (see the specification), so ``freeze`` only gates ``W_DATA`` writes. ``irq``, ``st_frame_lock``, ``st_eq_lock``, ``st_clip`` and ``st_los`` are registered, one cycle after the value they follow. ``st_slip`` gives one single-cycle pulse per counted cycle slip, so two slips in one cycle give pulses in two consecutive cycles. Every counter saturates at 0xFFFFFFFF.
 
 Collisions
 ----------
@@ -322,14 +339,15 @@ The unit test in ``dv/unit/ctl`` drives the AXI port with random delays and a mo
 * 260 blocks on ``mon_*`` from ``gen.py``, with 16QAM from block 128, unlocked blocks and noisy pilots, against ``rk_model.ctl.Monitor``: every estimate on ``mon_scale_*`` with its tag, every ``MON_*`` register, the pilot error counters and the CPR lock, live and sticky, then a datapath reset that keeps the registers and clears the lock
 * ``TAP_DATA`` reads of both CD banks, of the weights from one bank and across a swap (``GEN`` and ``MET``), of the captured tracker matrix while the next block arrives, and of each space during the datapath reset
 * the swap counters for a firmware swap, a blind swap and a training-derived swap
+* freeze requests: the tag in ``CMD_TAG.FREEZE``, ``upd_freeze`` changing exactly at the block with that tag on ``tr_*`` (with the stream held, so the tag is still ahead when it is read), an unfreeze that shares its tag with ``upd_swap_req``, a freeze written during the datapath reset that applies from block 0, and ``CMD.MIMO_SWAP`` refused until 8 frozen blocks have passed on ``cdc_*``. A monitor in the testbench compares ``LIVE.UPD_FROZEN`` with its own count of frozen blocks in every cycle
 
 The bound checker ``rk_ctl_chk`` also asserts that no weight or tracker tap read is performed during the datapath reset and that an estimate is a single pulse outside it.
 
 .. csv-table::
    :header: Build, Command, Result
 
-   Reduced width, ``scripts/run_test.sh dv/unit/ctl 16 4``, "Pass (5,104 checks)"
-   Full width, ``scripts/run_test.sh dv/unit/ctl 160 1``, "Pass (2,791 checks)"
+   Reduced width, ``scripts/run_test.sh dv/unit/ctl 16 4``, "Pass (6,314 checks)"
+   Full width, ``scripts/run_test.sh dv/unit/ctl 160 1``, "Pass (3,177 checks)"
 
 The monitor alone (``rk_ctl_mon`` in ``syn/units.txt``, reduced build) has a setup slack of +240 ps before layout in ``make synth``, with 97,310 cells. Its worst path is the seed multiply of rk_recip.
 

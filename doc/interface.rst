@@ -186,14 +186,14 @@ Datapath configuration is held in shadow registers (access RWS). You write the s
 
 The CD coefficients are held in two banks. You load the inactive bank through ``CD_ADDR`` and ``CD_DATA`` (``CD_ADDR.BIN`` increments after every ``CD_DATA`` read and every accepted ``CD_DATA`` write), then write ``CMD.CD_SWAP``. The banks swap at a tagged block boundary, and ``LIVE.CD_BANK`` and ``LIVE.CD_SWAP_PEND`` show the progress. The equalizer weights swap in the same way on ``CMD.MIMO_SWAP`` or on a request of the adaptation.
 
-Every command in one ``CMD`` write gets one tag, shown in ``CMD_TAG``. A CD swap or a commit applies to the first block that has not yet reached the CD filter. A weight swap alone applies to the first block that has not yet reached the equalizer. A command that contains a CD swap or a commit applies all its parts to the same block, so a CD swap and a weight swap written together change the same block. Tags count LLR blocks as described under LLR output.
+Every command in one ``CMD`` write gets one tag, shown in ``CMD_TAG``. A ``CTRL`` write that changes ``CTRL.UPD_FREEZE`` also gets a tag (``CMD_TAG.FREEZE``), and adaptation stops or resumes from that block, like a commit. A CD swap or a commit applies to the first block that has not yet reached the CD filter. A weight swap alone applies to the first block that has not yet reached the equalizer. A command that contains a CD swap or a commit applies all its parts to the same block, so a CD swap and a weight swap written together change the same block. Tags count LLR blocks as described under LLR output.
 
 You can load the CD bank and write ``CMD.CD_SWAP`` while the datapath is in reset. The swap then applies to block 0.
 
 Weights
 -------
 
-``W_DATA`` reads return the active equalizer weight at ``W_ADDR`` (bin and entry 0 xx, 1 xy, 2 yx, 3 yy). ``W_DATA`` writes go to the shadow weight bank, which becomes active on the next weight swap. A write is only performed while adaptation is frozen (``CTRL.UPD_FREEZE`` or loss of signal) and no weight update or weight swap is in progress. ``W_ADDR.BIN`` increments after every ``W_DATA`` read and every accepted ``W_DATA`` write. After either reset the equalizer uses the identity until the first weight swap.
+``W_DATA`` reads return the active equalizer weight at ``W_ADDR`` (bin and entry 0 xx, 1 xy, 2 yx, 3 yy). ``W_DATA`` writes go to the shadow weight bank, which becomes active on the next weight swap. A write is only performed while adaptation is frozen (``CTRL.UPD_FREEZE`` or loss of signal) and no weight update or weight swap is in progress. To replace the weights, set ``CTRL.UPD_FREEZE``, wait for ``LIVE.UPD_FROZEN``, write the weights and then write ``CMD.MIMO_SWAP``. A ``CMD.MIMO_SWAP`` is refused with SLVERR while ``LIVE.UPD_FROZEN`` is 0, because a swap from firmware must not meet an update of the adaptation. ``W_ADDR.BIN`` increments after every ``W_DATA`` read and every accepted ``W_DATA`` write. After either reset the equalizer uses the identity until the first weight swap.
 
 Performance monitor
 -------------------

@@ -150,7 +150,7 @@ rk_upd
    ``cfg_qam16``, in, 1, "Modulation of the block on ``cd_*`` (``upd_qam16`` of rk_ctl)"
    ``cfg_mu_shift``, in, 4, "Step size of the block on ``cd_*`` (``upd_mu_shift`` of rk_ctl)"
    ``freeze``, in, 1, Freeze adaptation
-   ``report_freeze``, in, 1, ``CTRL.UPD_FREEZE`` alone, which gates a detection report of the H path
+   ``report_freeze``, in, 1, "Firmware freeze of the block on ``tr_*`` (``upd_freeze`` of rk_ctl), which gates a detection report of the H path"
    ``w_wr_*``, out, , Wide shadow write to rk_mimo
    ``w_rd_entry`` ``w_rd_beat``, out, 2/2, Wide read request to rk_mimo
    ``w_rd_re`` ``w_rd_im``, in, BF*COEF, Active weights
@@ -259,12 +259,13 @@ rk_ctl takes ``clk``, the hardware ``rst_n`` and the AXI4-Lite slave of the top.
 
    ``dp_rst_n``, out, 1, Datapath reset
    ``freeze``, out, 1, ``CTRL.UPD_FREEZE`` or loss of signal (``LIVE.FREEZE``)
-   ``upd_freeze``, out, 1, ``CTRL.UPD_FREEZE`` alone
+   ``upd_freeze``, out, 1, "Firmware freeze of the block on ``tr_*``, applied from the tag of each freeze request"
    ``commit_pend`` ``commit_tag``, out, 1/TAG, Pending commit
    ``commit_done``, in, 1, From rk_demap
    ``upd_qam16`` ``upd_mu_shift``, out, 1/4, "``MODE.QAM16`` and ``UPD_CFG.MU_SHIFT`` applied at the commit tag on ``cdc_*``, to rk_upd"
    ``tr_valid`` ``tr_beat`` ``tr_tag``, in, 1/2/TAG, rk_tr output stream, for tag allocation
    ``cdc_valid`` ``cdc_beat`` ``cdc_tag``, in, 1/2/TAG, rk_cdc output stream, for tag allocation
+   ``cdc_freeze``, in, 1, "Firmware freeze of the block on ``cdc_*``, read back from the flag ring of rk_rx"
    ``cd_coef0_re`` ``cd_coef0_im`` ``cd_coef1_re`` ``cd_coef1_im``, out, 256*COEF, Coefficient banks
    ``cd_bank_sel``, out, 1, Active bank
    ``cd_swap_pend`` ``cd_swap_tag``, out, 1/TAG, Pending CD swap

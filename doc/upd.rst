@@ -111,7 +111,7 @@ The update of snapshot ``s`` is written into the shadow bank while blocks ``s + 
 #. ``swap_req`` is high for the one cycle that carries beat 0 of block ``s + 119`` on ``cd_*``, when all ``4*B`` writes are done (the last one may be in that cycle) and ``freeze`` is low. rk_ctl gives the swap the tag of the next block, ``s + 120``. The output is combinational from ``cd_valid``, ``cd_beat``, ``cd_tag`` and ``freeze``.
 #. ``update_event`` pulses in the cycle after the last write, and ``busy`` is high from the window opening to the last write.
 
-With rk_mimo's swap in the cycle of beat 0 and rk_ctl clearing ``swap_pend`` two cycles later, the full-width window leaves five cycles for the four writes. An update whose writes are not all done when block ``s + 119`` arrives is dropped without a swap request, which only happens when a swap from firmware is pending during the window. The gradient must be in the store when block ``s + 112`` arrives, and the checker flags a gradient that arrives later.
+With rk_mimo's swap in the cycle of beat 0 and rk_ctl clearing ``swap_pend`` two cycles later, the full-width window leaves five cycles for the four writes. An update whose writes are not all done when block ``s + 119`` arrives is dropped without a swap request, which only happens when a swap from firmware is pending during the window. In rk_rx this does not arise, because rk_ctl takes a swap from firmware only after the firmware freeze has covered 8 blocks on ``cdc_*`` (``doc/specification.rst``). The gradient must be in the store when block ``s + 112`` arrives, and the checker flags a gradient that arrives later.
 
 Freeze
 ^^^^^^
@@ -166,7 +166,7 @@ The H path adds these ports to the list in ``doc/units.rst``. The ``det_*`` port
 Report and blocks read back
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The H path searches after a reset. A report is a ``det_valid`` pulse that arrives while the path is searching and idle, with ``cfg_hest_en`` = 1 and ``report_freeze`` low in that cycle. That input carries ``CTRL.UPD_FREEZE`` alone. The loss-of-signal flag is left out, because in the cycle of a report ``freeze`` carries the flag of a later block on ``cd_*`` (a different block in each build), while the detected block itself is never flagged. A report ends the search. The search starts again when rk_sync pulses ``det_drop``, when ``frame_lock`` falls on the ``p_*`` stream (sampled with beat 0 of every block), or when an estimate ends without a swap. A successful swap therefore holds the training weights until frame lock is lost.
+The H path searches after a reset. A report is a ``det_valid`` pulse that arrives while the path is searching and idle, with ``cfg_hest_en`` = 1 and ``report_freeze`` low in that cycle. That input carries the firmware freeze of the block on ``tr_*`` alone (``upd_freeze`` of rk_ctl). The loss-of-signal flag is left out, because in the cycle of a report ``freeze`` carries the flag of a later block on ``cd_*`` (a different block in each build), while the detected block itself is never flagged. A report ends the search. The search starts again when rk_sync pulses ``det_drop``, when ``frame_lock`` falls on the ``p_*`` stream (sampled with beat 0 of every block), or when an estimate ends without a swap. A successful swap therefore holds the training weights until frame lock is lost.
 
 With ``r = det_tag`` and ``f = det_sym`` of the report, the training fills symbols ``f`` to ``f + 239`` counted from symbol 0 of block ``r``, so it lies in blocks ``r``, ``r + 1`` and ``r + 2``. These three CD spectra are read back from the H ring.
 

@@ -91,6 +91,7 @@ module rk_ctl #(
     input wire                  cdc_valid,
     input wire [`RK_BEAT_W-1:0] cdc_beat,
     input wire [ `RK_TAG_W-1:0] cdc_tag,
+    input wire                  cdc_freeze,
 
     // CD coefficient store
     output wire [256*`RK_COEF_W-1:0] cd_coef0_re,
@@ -224,6 +225,8 @@ module rk_ctl #(
   wire cmd_refused;
   wire commit_request;
   wire count_clear;
+  wire upd_frozen;
+  wire [TAG_W-1:0] freeze_tag;
   wire [FRAME_W-1:0] cdc_last;
   wire [FRAME_W-1:0] frame_block;
 
@@ -379,6 +382,8 @@ module rk_ctl #(
       .mimo_swap_tag    (mimo_swap_tag),
       .commit_pend      (commit_pend),
       .commit_tag       (commit_tag),
+      .freeze_tag       (freeze_tag),
+      .upd_frozen       (upd_frozen),
       .shadow_words     (shadow_words),
       .status_value     (status_value),
       .counts           (counts),
@@ -423,6 +428,7 @@ module rk_ctl #(
       .cmd_data            (write_data),
       .full_strobe         (full_strobe),
       .cmd_refused         (cmd_refused),
+      .upd_frozen          (upd_frozen),
       .commit_request      (commit_request),
       .count_clear         (count_clear),
       .upd_swap_req        (upd_swap_req),
@@ -440,6 +446,12 @@ module rk_ctl #(
       .cdc_last            (cdc_last),
       .swap_blind_done     (swap_blind_done),
       .swap_train_done     (swap_train_done),
+      .ctrl_write          (ctrl_write),
+      .ctrl_freeze_data    (write_data[`RK_CTRL_UPD_FREEZE_LSB]),
+      .ctrl_upd_freeze     (ctrl_upd_freeze),
+      .cdc_freeze          (cdc_freeze),
+      .freeze_tag          (freeze_tag),
+      .upd_freeze          (upd_freeze),
       .cfg_mode_qam16      (cfg_mode_qam16),
       .cfg_upd_cfg_mu_shift(cfg_upd_cfg_mu_shift),
       .upd_qam16           (upd_qam16),
@@ -605,7 +617,6 @@ module rk_ctl #(
   // Drive outputs
   // Hold the datapath in reset from the first cycle of rst_n, before the register is reset
   assign dp_rst_n = dp_enabled & rst_n;
-  assign upd_freeze = ctrl_upd_freeze;
   assign noise_scale = active_word[1][`RK_NOISE_SCALE_VALUE_MSB:`RK_NOISE_SCALE_VALUE_LSB];
 
   assign cfg_mode_qam16 = active_word[0][`RK_MODE_QAM16_LSB];

@@ -71,6 +71,8 @@ module rk_ctl_regs #(
     input wire [ `RK_TAG_W-1:0] mimo_swap_tag,
     input wire                  commit_pend,
     input wire [ `RK_TAG_W-1:0] commit_tag,
+    input wire [ `RK_TAG_W-1:0] freeze_tag,
+    input wire                  upd_frozen,
     input wire [SHADOWS*32-1:0] shadow_words,
 
     // Status, counters and unit readings
@@ -267,11 +269,13 @@ module rk_ctl_regs #(
         read_value[`RK_LIVE_CD_BANK_LSB] = cd_bank_sel;
         read_value[`RK_LIVE_FREEZE_LSB] = freeze;
         read_value[`RK_LIVE_CPR_LOCK_LSB] = mon_cpr_lock;
+        read_value[`RK_LIVE_UPD_FROZEN_LSB] = upd_frozen;
       end
       `RK_REG_CMD_TAG: begin
         read_value[`RK_CMD_TAG_CD_SWAP_MSB:`RK_CMD_TAG_CD_SWAP_LSB] = cd_swap_tag;
         read_value[`RK_CMD_TAG_MIMO_SWAP_MSB:`RK_CMD_TAG_MIMO_SWAP_LSB] = mimo_swap_tag;
         read_value[`RK_CMD_TAG_COMMIT_MSB:`RK_CMD_TAG_COMMIT_LSB] = commit_tag;
+        read_value[`RK_CMD_TAG_FREEZE_MSB:`RK_CMD_TAG_FREEZE_LSB] = freeze_tag;
       end
       `RK_REG_MODE: read_value = shadow_word[0];
       `RK_REG_NOISE_SCALE: read_value = shadow_word[1];

@@ -25,6 +25,7 @@ module rk_ctl_tags (
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire        full_strobe,
     output wire        cmd_refused,
+    output wire        upd_frozen,
     output wire        commit_request,
     output wire        count_clear,
 
@@ -45,6 +46,14 @@ module rk_ctl_tags (
     output wire                 swap_blind_done,
     output wire                 swap_train_done,
 
+    // Firmware freeze by tag
+    input  wire                 ctrl_write,
+    input  wire                 ctrl_freeze_data,
+    input  wire                 ctrl_upd_freeze,
+    input  wire                 cdc_freeze,
+    output wire [`RK_TAG_W-1:0] freeze_tag,
+    output wire                 upd_freeze,
+
     // Mode and step applied to the block on cdc_*
     input  wire       cfg_mode_qam16,
     input  wire [3:0] cfg_upd_cfg_mu_shift,
@@ -54,6 +63,7 @@ module rk_ctl_tags (
 
   localparam TAG_W = `RK_TAG_W;
   localparam FRAME_W = 7;
+  localparam [3:0] FROZEN_BLOCKS = 4'd8;
 
   reg commit_pend_reg;
   reg cd_swap_pend_reg;
@@ -69,6 +79,10 @@ module rk_ctl_tags (
   reg swap_train_reg;
   reg upd_qam16_reg;
   reg [3:0] upd_mu_shift_reg;
+  reg freeze_pend_reg;
+  reg [TAG_W-1:0] freeze_tag_reg;
+  reg upd_freeze_reg;
+  reg [3:0] frozen_count_reg;
 
   wire [TAG_W-1:0] tr_next;
   wire [TAG_W-1:0] cdc_next;
@@ -78,6 +92,8 @@ module rk_ctl_tags (
   wire mimo_swap_request;
   wire upd_request;
   wire cdc_commit;
+  wire freeze_request;
+  wire tr_freeze;
 
   // Track the next tags
   assign tr_next  = (tr_valid && tr_beat == {`RK_BEAT_W{1'b0}}) ? tr_tag + 1'b1 : tr_next_reg;
@@ -101,16 +117,17 @@ module rk_ctl_tags (
   assign cmd_refused = ~full_strobe |
       (cmd_data[`RK_CMD_COMMIT_LSB] & commit_pend_reg) |
       (cmd_data[`RK_CMD_CD_SWAP_LSB] & cd_swap_pend_reg) |
-      (cmd_data[`RK_CMD_MIMO_SWAP_LSB] & mimo_swap_pend_reg);
+      (cmd_data[`RK_CMD_MIMO_SWAP_LSB] & (mimo_swap_pend_reg | ~upd_frozen));
   assign cmd_ok = cmd_write & ~cmd_refused;
   assign commit_request = cmd_ok & cmd_data[`RK_CMD_COMMIT_LSB];
   assign cd_swap_request = cmd_ok & cmd_data[`RK_CMD_CD_SWAP_LSB];
   assign upd_request = upd_swap_req & ~mimo_swap_pend_reg;
   assign mimo_swap_request = (cmd_ok & cmd_data[`RK_CMD_MIMO_SWAP_LSB]) | upd_request;
   assign count_clear = cmd_ok & cmd_data[`RK_CMD_CNT_CLEAR_LSB];
+  assign freeze_request = ctrl_write & (ctrl_freeze_data != ctrl_upd_freeze);
 
   // Allocate one tag per cycle, rk_cdc input first
-  assign request_tag = (cd_swap_request | commit_request) ? tr_next : cdc_next;
+  assign request_tag = (cd_swap_request | commit_request | freeze_request) ? tr_next : cdc_next;
 
   // Hold pending requests, cancelled when the datapath reset starts
   always @(posedge clk) begin
@@ -119,6 +136,8 @@ module rk_ctl_tags (
       cd_swap_pend_reg   <= 1'b0;
       mimo_swap_pend_reg <= 1'b0;
       commit_tag_reg     <= {TAG_W{1'b0}};
+      freeze_tag_reg     <= {TAG_W{1'b0}};
+      freeze_pend_reg    <= 1'b0;
       cd_swap_tag_reg    <= {TAG_W{1'b0}};
       mimo_swap_tag_reg  <= {TAG_W{1'b0}};
       cd_bank_reg        <= 1'b0;
@@ -130,6 +149,9 @@ module rk_ctl_tags (
       end
       if (cd_swap_request) begin
         cd_swap_tag_reg <= request_tag;
+      end
+      if (freeze_request) begin
+        freeze_tag_reg <= request_tag;
       end
       if (mimo_swap_request) begin
         mimo_swap_tag_reg <= request_tag;
@@ -143,6 +165,14 @@ module rk_ctl_tags (
         commit_pend_reg <= 1'b1;
       end else if (commit_done) begin
         commit_pend_reg <= 1'b0;
+      end
+
+      if (dp_reset_start) begin
+        freeze_pend_reg <= 1'b0;
+      end else if (freeze_request) begin
+        freeze_pend_reg <= 1'b1;
+      end else if (tr_freeze) begin
+        freeze_pend_reg <= 1'b0;
       end
 
       if (dp_reset_start) begin
@@ -188,6 +218,37 @@ module rk_ctl_tags (
   assign upd_qam16 = cdc_commit ? cfg_mode_qam16 : upd_qam16_reg;
   assign upd_mu_shift = cdc_commit ? cfg_upd_cfg_mu_shift : upd_mu_shift_reg;
 
+  // Apply the firmware freeze at its tag on tr_*. The register already holds the value of the
+  // request, because a later request before that block gets the same tag.
+  assign tr_freeze = tr_valid & (tr_beat == {`RK_BEAT_W{1'b0}}) & freeze_pend_reg &
+      (tr_tag == freeze_tag_reg);
+
+  always @(posedge clk) begin
+    if (!dp_rst_n) begin
+      upd_freeze_reg <= ctrl_upd_freeze;
+    end else if (tr_freeze) begin
+      upd_freeze_reg <= ctrl_upd_freeze;
+    end
+  end
+
+  assign upd_freeze = tr_freeze ? ctrl_upd_freeze : upd_freeze_reg;
+
+  // Count the frozen blocks on cdc_* for firmware swaps
+  always @(posedge clk) begin
+    if (!dp_rst_n) begin
+      frozen_count_reg <= 4'd0;
+    end else if (cdc_valid && cdc_beat == {`RK_BEAT_W{1'b0}}) begin
+      if (!cdc_freeze) begin
+        frozen_count_reg <= 4'd0;
+      end else if (frozen_count_reg != FROZEN_BLOCKS) begin
+        frozen_count_reg <= frozen_count_reg + 1'b1;
+      end
+    end
+  end
+
+  assign upd_frozen = ctrl_upd_freeze & (frozen_count_reg == FROZEN_BLOCKS);
+
+  assign freeze_tag = freeze_tag_reg;
   assign commit_pend = commit_pend_reg;
   assign commit_tag = commit_tag_reg;
   assign cd_swap_pend = cd_swap_pend_reg;

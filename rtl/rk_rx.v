@@ -168,12 +168,12 @@ module rk_rx #(
   wire                              tr_los;
   wire [                      31:0] tr_nco_step;
 
-  // Block flags by tag, the restart flag read by rk_sync only
+  // Block flags by tag: loss of signal, restart (read by rk_sync only) and firmware freeze
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [                       1:0] cd_flags;
-  wire [                       1:0] trk_flags;
+  wire [                       2:0] cd_flags;
+  wire [                       2:0] trk_flags;
+  wire [                       2:0] eq_flags;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [                       1:0] eq_flags;
   wire                              cd_freeze;
   wire                              trk_freeze;
 
@@ -348,6 +348,7 @@ module rk_rx #(
       .cdc_valid                   (cdc_valid),
       .cdc_beat                    (cdc_beat),
       .cdc_tag                     (cdc_tag),
+      .cdc_freeze                  (cd_flags[2]),
       .cd_coef0_re                 (cd_coef0_re),
       .cd_coef0_im                 (cd_coef0_im),
       .cd_coef1_re                 (cd_coef1_re),
@@ -509,9 +510,9 @@ module rk_rx #(
       .nco_step       (tr_nco_step)
   );
 
-  // Loss-of-signal and restart flags of each block, looked up by tag
+  // Loss-of-signal, restart and firmware freeze flags of each block, looked up by tag
   rk_tag_flags #(
-      .WIDTH     (2),
+      .WIDTH     (3),
       .DEPTH_LOG2(6),
       .READS     (3)
   ) u_flags (
@@ -519,14 +520,14 @@ module rk_rx #(
       .rst_n   (dp_rst_n),
       .wr_valid(tr_valid && tr_beat == {BEAT_W{1'b0}}),
       .wr_tag  (tr_tag),
-      .wr_flags({tr_restart, tr_los}),
+      .wr_flags({upd_freeze, tr_restart, tr_los}),
       .rd_tag  ({eq_tag, trk_in_tag, cdc_tag}),
       .rd_flags({eq_flags, trk_flags, cd_flags})
   );
 
-  // Freeze adaptation on the blocks of a loss of signal
-  assign cd_freeze  = upd_freeze | cd_flags[0];
-  assign trk_freeze = upd_freeze | trk_flags[0];
+  // Freeze adaptation on the blocks of a firmware freeze or a loss of signal
+  assign cd_freeze  = cd_flags[2] | cd_flags[0];
+  assign trk_freeze = trk_flags[2] | trk_flags[0];
 
   // Chromatic dispersion compensation
   rk_cdc #(

@@ -20,7 +20,7 @@ REGISTERS = [
     ("CTRL", 0x008, "RW", "Datapath control", [
         ("DP_EN", 0, 0, 0, "Datapath enable; while 0 the datapath is held in reset"),
         ("SOFT_RST", 1, 1, 0, "Write 1 to start a datapath reset of SOFT_RST_CYCLES cycles; reads 1 while it runs; clears itself"),
-        ("UPD_FREEZE", 2, 2, 0, "Freeze adaptation (frequency-domain update and tracker)"),
+        ("UPD_FREEZE", 2, 2, 0, "Freeze adaptation (frequency-domain update and tracker) from a tagged block"),
     ]),
     ("CMD", 0x00C, "WO", "Commands, all bits of one write share one tag", [
         ("COMMIT", 0, 0, 0, "Apply the shadow configuration at a tagged block"),
@@ -54,11 +54,13 @@ REGISTERS = [
         ("CD_BANK", 8, 8, 0, "Active CD coefficient bank"),
         ("FREEZE", 9, 9, 0, "Adaptation is frozen (register or loss of signal)"),
         ("CPR_LOCK", 10, 10, 0, "Carrier recovery lock from the last monitor window"),
+        ("UPD_FROZEN", 11, 11, 0, "UPD_FREEZE has frozen the last 8 blocks into the equalizer, so CMD.MIMO_SWAP is taken"),
     ]),
     ("CMD_TAG", 0x01C, "RO", "Tags given to the last commands", [
         ("CD_SWAP", 7, 0, 0, "Tag of the last CD swap"),
         ("MIMO_SWAP", 15, 8, 0, "Tag of the last weight swap"),
         ("COMMIT", 23, 16, 0, "Tag of the last commit"),
+        ("FREEZE", 31, 24, 0, "Tag of the last change of CTRL.UPD_FREEZE"),
     ]),
     ("MODE", 0x020, "RWS", "Modulation and demapper scale", [
         ("QAM16", 0, 0, 0, "1 selects DP-16QAM, 0 selects DP-QPSK"),

@@ -21,7 +21,7 @@ import rk_float  # noqa: E402
 import rk_ideal  # noqa: E402
 
 MAX_REPORTS = 10
-COMMAND = re.compile(r"command (\w+) segment (\d+) tags ([0-9a-f]{6}) block (\d+) seen (\d+) at (\d+)")
+COMMAND = re.compile(r"command (\w+) segment (\d+) tags ([0-9a-f]{6,8}) block (\d+) seen (\d+) at (\d+)")
 LIMIT = re.compile(r"compare limit segment (\d+) block (\d+)")
 ACQUISITION = re.compile(r"acquisition segment (\d+) lanes (\d+) frame_lock (cycle \d+|never) eq_lock (cycle \d+|never)")
 LOS = re.compile(r"los segment (\d+) start (cycle \d+|never) end (cycle \d+|never) "
@@ -199,6 +199,8 @@ def command_events(match, plan, cd_re, cd_im):
     if name == "joint_swap":
         return weights + [cd_load, dict(at=at, kind="cd_swap", tag=tags & 0xFF),
                           dict(at=at, kind="mimo_swap", tag=tags & 0xFF)]
+    if name in ("freeze", "unfreeze"):
+        return [dict(at=at, kind="freeze", tag=(tags >> 24) & 0xFF, value=int(name == "freeze"))]
     if name == "commit":
         values = {"fft_scale_cd_fwd": plan["fft_scale_new"] & 0xFF, "fft_scale_mimo_inv": plan["fft_scale_new"] >> 8}
         if config_switches(plan):

@@ -51,6 +51,8 @@ CASES = {
                      qam16=0, tap_read=1),
     "stuff_train": dict(channel=dict(modulation="qpsk", esn0_db=9.0, frame_offset=FRAME_OFFSET_STUFF),
                         blocks=6 * FRAME, qam16=0, stuff_on_training=1),
+    "freeze_mid": dict(channel=dict(modulation="qpsk", esn0_db=9.0), blocks=6 * FRAME, event_block=3 * FRAME,
+                       qam16=0, freeze_blocks=100),
     "hest_acq": dict(channel=dict(modulation="qpsk", esn0_db=12.0, freq_offset=2e9), blocks=8 * FRAME,
                      qam16=0, hest=1),
 }
@@ -171,7 +173,7 @@ CASES.update(IMPAIRED)
 # Plan entries that the testbench reads
 PLAN_KEYS = ("blocks", "qam16", "noise_scale", "lock", "freeze", "event_block", "fft_scale", "fft_scale_new",
              "reset_cycles", "max_cycles", "progress", "hest", "flow", "weights", "gear_blocks", "noise_ovr",
-             "tap_read", "acq_log2", "trk_shift", "eq_lock_thresh")
+             "tap_read", "acq_log2", "trk_shift", "eq_lock_thresh", "freeze_blocks")
 
 # Blocks that the weight read runs past the compared stream
 WEIGHT_READ_BLOCKS = 1024
@@ -198,7 +200,8 @@ def case_plan(name):
                 flow=entry.get("flow", 0), weights=entry.get("weights", 0), gear_blocks=entry.get("gear_blocks", 0),
                 noise_ovr=entry.get("noise_ovr", 1), tap_read=entry.get("tap_read", 0),
                 acq_log2=entry.get("acq_log2", 0), trk_shift=entry.get("trk_shift", 0),
-                eq_lock_thresh=entry.get("eq_lock_thresh", 0), cd_matched=entry.get("cd_matched", 1))
+                eq_lock_thresh=entry.get("eq_lock_thresh", 0), cd_matched=entry.get("cd_matched", 1),
+                freeze_blocks=entry.get("freeze_blocks", 0))
     return plan
 
 

@@ -172,6 +172,7 @@ module tb_rk_rx #(
   int plan_eq_lock_thresh = 0;
   int plan_noise_ovr = 1;
   int plan_tap_read = 0;
+  longint unsigned plan_freeze_blocks = 0;
   int slips = 0;
   bit clip_seen = 1'b0;
   bit irq_seen = 1'b0;
@@ -446,6 +447,7 @@ module tb_rk_rx #(
         "eq_lock_thresh": plan_eq_lock_thresh = int'(value);
         "noise_ovr": plan_noise_ovr = int'(value);
         "tap_read": plan_tap_read = int'(value);
+        "freeze_blocks": plan_freeze_blocks = value;
         default: $fatal(1, "plan.txt: unknown key %s", key);
       endcase
     end
@@ -637,27 +639,45 @@ module tb_rk_rx #(
   task automatic tagged_command(string name, logic [31:0] bits, logic [4:0] field_lsb);
     logic [31:0] tags;
     longint unsigned seen;
-    longint unsigned block;
-    logic [7:0] tag;
 
     seen = sink.blocks;
     command(bits, tags);
-    tag = tags[field_lsb+:8];
     if (bits[`RK_CMD_CD_SWAP_LSB] && bits[`RK_CMD_MIMO_SWAP_LSB] && tags[7:0] != tags[15:8])
       $fatal(1, "%s: CD swap tag %0d and weight swap tag %0d differ", name, tags[7:0], tags[15:8]);
+    log_command(name, tags, tags[field_lsb+:8], seen);
+  endtask
+
+  // Freeze or resume adaptation in mid-traffic, from the tag in CMD_TAG.FREEZE
+  task automatic tagged_freeze(string name, bit value);
+    logic [31:0] tags;
+    longint unsigned seen;
+
+    seen = sink.blocks;
+    axi.write(`RK_REG_CTRL, (ctrl_word(1, 0) & ~(32'h1 << `RK_CTRL_UPD_FREEZE_LSB)) |
+              (32'(value) << `RK_CTRL_UPD_FREEZE_LSB));
+    axi.read(`RK_REG_CMD_TAG, tags);
+    log_command(name, tags, tags[`RK_CMD_TAG_FREEZE_LSB+:8], seen);
+  endtask
+
+  // Log a tagged request for check.py, and stop the comparison in simulation ahead of its block
+  task automatic log_command(string name, logic [31:0] tags, logic [7:0] tag,
+                             longint unsigned seen);
+    longint unsigned block;
+
     block = seen;
     while (block[7:0] != tag) block++;
     if (block - seen > COMMAND_LATENCY_BLOCKS)
       $fatal(1, "%s tag %0d lies too far ahead", name, tag);
     // Stop 15 blocks ahead of the tag, because rk_cpr can place the start of a slip that the
     // command causes up to 15 blocks before the block that decides it (doc/cpr.rst)
-    sink.limit(block - SLIP_START_REACH_BLOCKS);
+    if (block - SLIP_START_REACH_BLOCKS < sink.compare_limit)
+      sink.limit(block - SLIP_START_REACH_BLOCKS);
     blocks_after_command = block + 2 * 128;
     note($sformatf(
-         "command %s segment %0d tags %06h block %0d seen %0d at %0d",
+         "command %s segment %0d tags %08h block %0d seen %0d at %0d",
          name,
          segment,
-         tags & 32'hFFFFFF,
+         tags,
          block,
          seen,
          (first_bvalid_cycle - segment_start_cycle) * LANE_SAMPLES
@@ -975,6 +995,14 @@ module tb_rk_rx #(
         run_segment(plan_event_block);
         axi.write(`RK_REG_FFT_SCALE, 32'(plan_fft_scale_new));
         tagged_command("commit", 32'h1 << `RK_CMD_COMMIT_LSB, 16);
+        run_segment(plan_blocks);
+      end
+
+      "freeze_mid": begin
+        run_segment(plan_event_block);
+        tagged_freeze("freeze", 1'b1);
+        wait_blocks(plan_event_block + plan_freeze_blocks);
+        tagged_freeze("unfreeze", 1'b0);
         run_segment(plan_blocks);
       end
 

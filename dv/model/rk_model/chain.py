@@ -8,7 +8,7 @@ GROUP = ingest.GROUP
 ELASTIC_SAMPLES = 640
 ELASTIC_START = tr.BLOCK + 2 * tr.REACH
 EARLY_SAMPLES = 64 * GROUP
-EXACT_EVENTS = ("dp_reset", "freeze")
+EXACT_EVENTS = ("dp_reset",)
 
 # Active register values after rst_n, as cfg_<register>_<field>
 DEFAULT_CFG = {
@@ -73,7 +73,8 @@ class Chain:
     * ``cd_load``: ``re`` and ``im`` (256 each), and ``bank`` (default the
       bank that is inactive when the event is taken)
     * ``w_write``: ``entry``, ``bins``, ``re``, ``im`` into the shadow weights
-    * ``freeze``: ``value`` of ``CTRL.UPD_FREEZE``
+    * ``freeze``: ``tag`` and ``value`` of ``CTRL.UPD_FREEZE``, which holds
+      from the block with that tag on
     * ``dp_reset``: ``restart``, the ADC sample index of the first sample
       after the datapath reset. Samples from ``at`` to ``restart`` are
       dropped and every datapath unit restarts.
@@ -81,7 +82,7 @@ class Chain:
     The model makes a block as soon as its samples are in, some blocks
     ahead of rk_tr. Commits, swaps and bank writes are therefore taken 64
     groups before their ``at``, so they wait in the units for their tag.
-    ``freeze`` and the rk_ingest part of a commit act from ``at``.
+    The rk_ingest part of a commit acts from ``at``.
 
     The records are lists, one entry per block in order: ``tr``
     (interpolants and NCO events), ``cdc`` (CD spectrum), ``mimo`` (tracker
@@ -116,6 +117,11 @@ class Chain:
 
     def _reset_units(self):
         cfg = self.cfg
+
+        # A freeze request still waiting for its block holds from the reset on
+        waiting = getattr(self, "block_freezes", None)
+        if waiting is not None and waiting.entries:
+            self.freeze_reg = waiting.entries[-1][1]
         self.ingest = ingest.Ingest(ingest_cfg(cfg))
         self.tr = tr.Tr(tr_cfg(cfg))
         self.cdc.reset(cfg["fft_scale_cd_fwd"])
@@ -130,6 +136,7 @@ class Chain:
         self.block_cfg = dict(cfg)
         self.early_cfg = dict(cfg)
         self.block_commits = fixed.TagQueue()
+        self.block_freezes = fixed.TagQueue()
 
     # Control events
 
@@ -154,6 +161,8 @@ class Chain:
             self.cdc.load_bank(bank, event["re"], event["im"])
         elif kind == "w_write":
             self.mimo.write_shadow(event["entry"], event["bins"], event["re"], event["im"])
+        elif kind == "freeze":
+            self.block_freezes.add(tag, bool(event["value"]))
         elif kind not in EXACT_EVENTS:
             raise ValueError(f"unknown event kind {kind}")
 
@@ -162,8 +171,6 @@ class Chain:
         kind = event["kind"]
         if kind == "commit":
             self.cfg.update(event["values"])
-        elif kind == "freeze":
-            self.freeze_reg = bool(event["value"])
 
     # Block path
 
@@ -174,6 +181,9 @@ class Chain:
             self.block_cfg = committed
             self.tr.cfg.update(tr_cfg(committed))
         cfg = self.block_cfg
+        frozen = self.block_freezes.take(tag)
+        if frozen is not None:
+            self.freeze_reg = frozen
         los = block["los"]
         freeze = self.freeze_reg or los
         status = {"tag": tag, "block_event": True, "stuff_event": block["stuff"],

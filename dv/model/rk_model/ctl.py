@@ -11,6 +11,7 @@ OKAY = 0
 SLVERR = 2
 COUNT_MAX = 0xFFFFFFFF
 SOFT_RST_CYCLES = 64
+FROZEN_BLOCKS = 8
 STATUS_BITS = {"FRAME_LOCK": 0, "EQ_LOCK": 1, "CYCLE_SLIP": 2, "CLIP": 3, "LOS": 4,
                "ELASTIC_OVF": 5, "SINGULAR": 6, "FRAME_LOSS": 7}
 SPECIAL = ("CMD", "STATUS", "LIVE", "CMD_TAG", "CD_DATA", "W_DATA", "BUILD", "ID")
@@ -64,7 +65,8 @@ class Ctl:
     :meth:`set_next_tags`, :meth:`done` (``commit``, ``cd_swap`` or
     ``mimo_swap``), :meth:`event` (counter and status inputs), ``los``,
     ``upd_busy`` and ``read_weight`` (a callable that returns the active
-    weight (re, im) of a bin and entry). :meth:`cfg` returns the active
+    weight (re, im) of a bin and entry), and :meth:`cdc_block` (the firmware
+    freeze of each block on cdc_*). :meth:`cfg` returns the active
     configuration as ``<register>_<field>`` in lower case.
     Commands performed in one call get one tag, and ``commands`` keeps
     them as (kind, tag) pairs for the datapath model.
@@ -82,7 +84,8 @@ class Ctl:
         self.banks = [[(0, 0)] * 256, [(0, 0)] * 256]
         self.bank_sel = 0
         self.pending = {"commit": False, "cd_swap": False, "mimo_swap": False}
-        self.tags = {"commit": 0, "cd_swap": 0, "mimo_swap": 0}
+        self.tags = {"commit": 0, "cd_swap": 0, "mimo_swap": 0, "freeze": 0}
+        self.frozen_blocks = 0
         self.next_tags = {"tr": 0, "cdc": 0}
         self.soft_rst_left = 0
         self.los = False
@@ -109,6 +112,15 @@ class Ctl:
         for kind in self.pending:
             self.pending[kind] = False
         self.next_tags = {"tr": 0, "cdc": 0}
+        self.frozen_blocks = 0
+
+    def cdc_block(self, frozen):
+        """Beat 0 of a block on cdc_*, with the firmware freeze that applies to it."""
+        self.frozen_blocks = min(FROZEN_BLOCKS, self.frozen_blocks + 1) if frozen else 0
+
+    def upd_frozen(self):
+        """The firmware freeze holds and covers the last FROZEN_BLOCKS blocks on cdc_*."""
+        return bool(field(self.value["CTRL"], "UPD_FREEZE", "CTRL")) and self.frozen_blocks == FROZEN_BLOCKS
 
     def done(self, kind):
         """A done pulse: ``commit`` (commit_done), ``cd_swap`` or ``mimo_swap``."""
@@ -178,7 +190,7 @@ class Ctl:
     def live(self):
         bits = [self.lock["frame"], self.lock["eq"], self.lock["clip"], self.los,
                 self.pending["cd_swap"], self.pending["mimo_swap"], self.pending["commit"],
-                self.soft_rst_left > 0, self.bank_sel, self.freeze()]
+                self.soft_rst_left > 0, self.bank_sel, self.freeze(), False, self.upd_frozen()]
         return sum(int(bool(bit)) << index for index, bit in enumerate(bits))
 
     def irq(self):
@@ -272,8 +284,11 @@ class Ctl:
 
     def _ctrl(self, data, mask):
         was_reset = self.dp_reset_active()
+        was_frozen = field(self.value["CTRL"], "UPD_FREEZE", "CTRL")
         keep = self.value["CTRL"] & ~(mask & 0x5)
         self.value["CTRL"] = keep | (data & mask & 0x5)
+        if field(self.value["CTRL"], "UPD_FREEZE", "CTRL") != was_frozen:
+            self._allocate({"commit": False, "cd_swap": False, "mimo_swap": False}, False, freeze=True)
         if mask & 2 and data & 2:
             self.soft_rst_left = SOFT_RST_CYCLES
         if self.dp_reset_active() and not was_reset:
@@ -296,6 +311,8 @@ class Ctl:
         wants = {"commit": bool(data & 1), "cd_swap": bool(data & 2), "mimo_swap": bool(data & 4)}
         if any(wants[kind] and self.pending[kind] for kind in wants):
             return SLVERR
+        if wants["mimo_swap"] and not self.upd_frozen():
+            return SLVERR
         if data & 8:
             for name in REGISTERS:
                 if name.startswith("CNT_"):
@@ -308,13 +325,13 @@ class Ctl:
         if not self.pending["mimo_swap"]:
             self._allocate({"commit": False, "cd_swap": False, "mimo_swap": False}, True)
 
-    def _allocate(self, wants, upd_swap_req):
+    def _allocate(self, wants, upd_swap_req, freeze=False):
         mimo = wants["mimo_swap"] or (upd_swap_req and not self.pending["mimo_swap"])
-        if not (wants["commit"] or wants["cd_swap"] or mimo):
+        if not (wants["commit"] or wants["cd_swap"] or mimo or freeze):
             return
 
-        # A commit or CD swap starts at rk_cdc's input, a weight swap alone at rk_mimo's
-        stream = "tr" if wants["commit"] or wants["cd_swap"] else "cdc"
+        # A commit, CD swap or freeze starts at rk_cdc's input, a weight swap alone at rk_mimo's
+        stream = "tr" if wants["commit"] or wants["cd_swap"] or freeze else "cdc"
         tag = self.next_tags[stream]
         if wants["commit"]:
             for name in self.shadow:
@@ -324,7 +341,11 @@ class Ctl:
                 self.pending[kind] = True
                 self.tags[kind] = tag
                 self.commands.append((kind, tag))
-        self.value["CMD_TAG"] = self.tags["cd_swap"] | (self.tags["mimo_swap"] << 8) | (self.tags["commit"] << 16)
+        if freeze:
+            self.tags["freeze"] = tag
+            self.commands.append(("freeze", tag))
+        self.value["CMD_TAG"] = (self.tags["cd_swap"] | (self.tags["mimo_swap"] << 8) | (self.tags["commit"] << 16)
+                                 | (self.tags["freeze"] << 24))
 
 
 # Performance monitor

@@ -31,6 +31,18 @@ def test_shadow_commit_and_tags():
     assert unit.write(CMD, 0x1) == ctl.SLVERR
     unit.done("commit")
 
+    # A firmware weight swap waits until the freeze covers eight blocks on cdc_*
+    assert unit.write(CMD, 0x4) == ctl.SLVERR
+    unit.write(CTRL, 0x5)
+    assert unit.commands[-1] == ("freeze", 40)
+    assert unit.read(CMD_TAG)[0] >> 24 == 40
+    for _ in range(7):
+        unit.cdc_block(True)
+    assert unit.write(CMD, 0x4) == ctl.SLVERR
+    assert not unit.read(LIVE)[0] & 0x800
+    unit.cdc_block(True)
+    assert unit.read(LIVE)[0] & 0x800
+
     # A weight swap alone takes the cdc tag, a CD swap takes the tr tag for every part
     unit.write(CMD, 0x4)
     assert unit.commands[-1] == ("mimo_swap", 37)
@@ -80,7 +92,9 @@ def test_weight_port_and_resets():
     unit.write(CTRL, 0x5)
     assert unit.write(W_DATA, 5) == ctl.OKAY
     assert unit.weight_writes == [(0, 0, 5, 0)]
-    unit.write(CMD, 0x4)
+    for _ in range(8):
+        unit.cdc_block(True)
+    assert unit.write(CMD, 0x4) == ctl.OKAY
     assert unit.write(W_DATA, 5) == ctl.SLVERR
 
     # The soft reset cancels pending commands and keeps the bank select

@@ -48,6 +48,8 @@ module tb_ctl #(
   // Datapath side
   wire                   dp_rst_n;
   wire                   freeze;
+  wire                   upd_freeze;
+  logic                  cdc_freeze = 1'b0;
   wire                   commit_pend;
   wire  [     TAG_W-1:0] commit_tag;
   logic                  commit_done = 1'b0;
@@ -203,6 +205,7 @@ module tb_ctl #(
       .s_axil_rresp(rresp),
       .dp_rst_n(dp_rst_n),
       .freeze(freeze),
+      .upd_freeze(upd_freeze),
       .cfg_mode_qam16(cfg_mode_qam16),
       .cfg_mode_noise_ovr(cfg_mode_noise_ovr),
       .cfg_noise_scale_value(cfg_noise_scale_value),
@@ -249,6 +252,7 @@ module tb_ctl #(
       .cdc_valid(cdc_valid),
       .cdc_beat(cdc_beat),
       .cdc_tag(cdc_tag),
+      .cdc_freeze(cdc_freeze),
       .cd_coef0_re(cd_coef0_re),
       .cd_coef0_im(cd_coef0_im),
       .cd_coef1_re(cd_coef1_re),
@@ -445,6 +449,10 @@ module tb_ctl #(
   int unsigned slip_pulses = 0;
   bit dp_prev = 1'b0;
   int unsigned upd_request_cycle = 0;
+  bit tr_freeze_last = 1'b0;
+  bit tr_freeze_prev = 1'b0;
+  logic [TAG_W-1:0] tr_freeze_tag = '0;
+  int unsigned frozen_blocks = 0;
   int unsigned dp_rise = 0;
 
   task automatic check(input bit condition, input string message);
@@ -454,6 +462,9 @@ module tb_ctl #(
 
   // Monitor: expected next tags, response timing, weight pulses
   always @(posedge clk) begin
+    if (dp_rst_n && dut.upd_frozen != (dut.ctrl_upd_freeze && frozen_blocks >= 8))
+      $fatal(1, "cycle %0d: UPD_FROZEN %0d after %0d frozen blocks", cycle, dut.upd_frozen,
+             frozen_blocks);
     if (!dp_rst_n) begin
       tr_seen  = 1'b0;
       cdc_seen = 1'b0;
@@ -461,11 +472,16 @@ module tb_ctl #(
     if (tr_valid && tr_beat == 0) begin
       tr_last = tr_tag;
       tr_seen = 1'b1;
+      tr_freeze_prev = tr_freeze_last;
+      tr_freeze_last = upd_freeze;
+      tr_freeze_tag = tr_tag;
     end
     if (cdc_valid && cdc_beat == 0) begin
       cdc_last = cdc_tag;
       cdc_seen = 1'b1;
+      frozen_blocks = cdc_freeze ? frozen_blocks + 1 : 0;
     end
+    if (!dp_rst_n) frozen_blocks = 0;
     exp_tr_next[cycle%HISTORY]  = tr_seen ? tr_last + 1'b1 : '0;
     exp_cdc_next[cycle%HISTORY] = cdc_seen ? cdc_last + 1'b1 : '0;
     if (bvalid && !bvalid_prev) bvalid_rise = cycle;
@@ -500,7 +516,7 @@ module tb_ctl #(
   // Block streams: cdc follows tr by a fixed delay
   logic [TAG_W-1:0] stream_tag = '0;
   logic [1:0] stream_beat = '0;
-  logic [TAG_W+2:0] cdc_pipe[STREAM_DELAY];
+  logic [TAG_W+3:0] cdc_pipe[STREAM_DELAY];
 
   always @(negedge clk) begin
     if (!dp_rst_n) begin
@@ -523,12 +539,12 @@ module tb_ctl #(
   end
 
   always @(posedge clk) begin
-    cdc_pipe[0] <= dp_rst_n ? {tr_valid, tr_beat, tr_tag} : '0;
+    cdc_pipe[0] <= dp_rst_n ? {upd_freeze, tr_valid, tr_beat, tr_tag} : '0;
     for (int stage = 1; stage < STREAM_DELAY; stage++) cdc_pipe[stage] <= cdc_pipe[stage-1];
   end
 
   always @(negedge clk) begin
-    {cdc_valid, cdc_beat, cdc_tag} <= dp_rst_n ? cdc_pipe[STREAM_DELAY-1] : '0;
+    {cdc_freeze, cdc_valid, cdc_beat, cdc_tag} <= dp_rst_n ? cdc_pipe[STREAM_DELAY-1] : '0;
   end
 
   // Unit models: each pending request completes when its tag arrives
@@ -846,6 +862,96 @@ module tb_ctl #(
     end
   endtask
 
+  // Wait for the block of a tag on tr_*, then let the monitor take it
+  task automatic wait_tr_block(input logic [TAG_W-1:0] tag);
+    int count = 0;
+    do begin
+      @(posedge clk);
+      count++;
+      check(count < SWAP_TIMEOUT, $sformatf("block %0d never came on tr_*", tag));
+    end while (!(tr_valid && tr_beat == 0 && tr_tag == tag));
+    @(negedge clk);
+  endtask
+
+  // Wait until a firmware weight swap is taken
+  task automatic wait_frozen();
+    logic [31:0] live;
+    logic [ 1:0] resp;
+    int count = 0;
+    do begin
+      axi_read(`RK_REG_LIVE, live, resp);
+      count++;
+      check(count < SWAP_TIMEOUT, "LIVE.UPD_FROZEN never set");
+    end while (!live[`RK_LIVE_UPD_FROZEN_LSB]);
+    check(frozen_blocks >= 8, $sformatf("UPD_FROZEN after %0d frozen blocks", frozen_blocks));
+  endtask
+
+  // Test: freeze requests on tr tags, and firmware swaps only on frozen blocks
+  task automatic test_freeze();
+    logic [TAG_W-1:0] expected;
+    $display("tb_ctl: firmware freeze by tag");
+
+    // Refuse a firmware swap while adaptation runs
+    write_err(`RK_REG_CMD, 32'h4, 4'hF);
+    check(!mimo_swap_pend, "refused swap left nothing pending");
+
+    // Freeze from the next tr tag, with the stream held so that no block is frozen yet
+    stream_enable = 1'b0;
+    wait_cycles(20);
+    write_ok(`RK_REG_CTRL, 32'h5);
+    expected = exp_tr_next[(bvalid_rise-1)%HISTORY];
+    read_expect(`RK_REG_CMD_TAG, {expected, 24'd0}, 32'hFF00_0000);
+    check(!upd_freeze, "freeze waits for its block");
+    write_err(`RK_REG_CMD, 32'h4, 4'hF);
+    read_expect(`RK_REG_LIVE, 32'h1 << `RK_LIVE_FREEZE_LSB,
+                (32'h1 << `RK_LIVE_FREEZE_LSB) | (32'h1 << `RK_LIVE_UPD_FROZEN_LSB));
+    stream_enable = 1'b1;
+    wait_tr_block(expected);
+    check(tr_freeze_last && !tr_freeze_prev, $sformatf(
+          "freeze from tag %0d: blocks %0d and before read %0d and %0d",
+          expected,
+          tr_freeze_tag,
+          tr_freeze_last,
+          tr_freeze_prev
+          ));
+    wait_frozen();
+    write_ok(`RK_REG_CMD, 32'h4);
+    check(mimo_swap_pend && mimo_swap_tag == exp_cdc_next[(bvalid_rise-1)%HISTORY],
+          "firmware swap on frozen blocks");
+    wait_clear("mimo");
+
+    // Unfreeze with a swap request of the adaptation in the same cycle, which shares the tr tag
+    stream_enable = 1'b0;
+    wait_cycles(20);
+    fork
+      write_ok(`RK_REG_CTRL, 32'h1);
+      begin
+        @(negedge clk iff dut.write_fire);
+        upd_swap_req <= 1'b1;
+        @(negedge clk);
+        upd_swap_req <= 1'b0;
+      end
+    join
+    expected = exp_tr_next[(bvalid_rise-1)%HISTORY];
+    read_expect(`RK_REG_CMD_TAG, {expected, 8'd0, expected, 8'd0}, 32'hFF00_FF00);
+    read_expect(`RK_REG_LIVE, 32'h0,
+                (32'h1 << `RK_LIVE_FREEZE_LSB) | (32'h1 << `RK_LIVE_UPD_FROZEN_LSB));
+    stream_enable = 1'b1;
+    wait_tr_block(expected);
+    check(!tr_freeze_last && tr_freeze_prev, $sformatf("unfreeze from tag %0d", expected));
+    wait_clear("mimo");
+    write_err(`RK_REG_CMD, 32'h4, 4'hF);
+
+    // A freeze written during the datapath reset takes tag 0
+    write_ok(`RK_REG_CTRL, 32'h0);
+    write_ok(`RK_REG_CTRL, 32'h4);
+    read_expect(`RK_REG_CMD_TAG, 32'h0, 32'hFF00_0000);
+    write_ok(`RK_REG_CTRL, 32'h5);
+    wait_tr_block(8'd0);
+    check(tr_freeze_last, "freeze from block 0 after the datapath reset");
+    wait_frozen();
+  endtask
+
   // Test: commit copies shadows, tags of commands
   task automatic test_commit_and_tags();
     logic [1:0] resp;
@@ -922,6 +1028,7 @@ module tb_ctl #(
       wait_clear("mimo");
     end
     read_expect(`RK_REG_CMD_TAG, {8'd0, commit_tag, mimo_swap_tag, cd_swap_tag});
+    write_ok(`RK_REG_CTRL, 32'h1);
   endtask
 
   // Test: CD store, bank swap, collisions with a pending swap
@@ -998,6 +1105,7 @@ module tb_ctl #(
     upd_busy <= 1'b1;
     write_err(`RK_REG_W_DATA, 32'h0, 4'hF);
     upd_busy <= 1'b0;
+    wait_frozen();
     units_enable = 1'b0;
     write_ok(`RK_REG_CMD, 32'h4);
     write_err(`RK_REG_W_DATA, 32'h0, 4'hF);
@@ -1356,6 +1464,8 @@ module tb_ctl #(
     end
     read_expect(`RK_REG_TAP_ADDR, 32'h1);
     read_expect(`RK_REG_TAP_STAT, 32'(swaps_since_dp % 256), 32'h1_00FF);
+    write_ok(`RK_REG_CTRL, 32'h5);
+    wait_frozen();
     write_ok(`RK_REG_CMD, 32'h4);
     wait_clear("mimo");
     begin
@@ -1580,6 +1690,7 @@ module tb_ctl #(
     test_reset_values();
     test_access();
     test_dp_enable();
+    test_freeze();
     test_commit_and_tags();
     test_cd_store();
     test_weights();
