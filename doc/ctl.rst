@@ -22,7 +22,7 @@ Structure
      - Address decode, write responses, the read value of every register, ``IRQ_EN``, ``CD_ADDR`` and ``W_ADDR``, the single weight write and the address select for the weight port and the CD store
    * - ``rk_ctl_tags``
      - ``u_tags``
-     - Next tags, command decode, pending requests, the CD bank select and the mode and step for rk_upd
+     - Next tags, command decode, pending requests, the CD bank select, the mode and step for rk_upd, and the firmware freeze with its count of frozen blocks
    * - ``rk_ctl_cfg``
      - ``u_cfg``
      - Shadow and active copies, ``CTRL``, the soft reset count and ``dp_rst_n``
