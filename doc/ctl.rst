@@ -362,6 +362,6 @@ Both SNR cases pass in the reduced build (``scripts/run_test.sh dv/top 16 4 mon_
    ``mon_snr9``, 9 dB, "9.38 and 9.39 dB", "5 and 1 of 504 bits"
    ``mon_snr12``, 12 dB, "12.11 and 12.11 dB", "1 and 0 of 504 bits"
 
-The case ``freeze_mid`` (DP-QPSK at Es/N0 9 dB) sets ``CTRL.UPD_FREEZE`` at LLR block 384 and clears it 100 blocks later, in mid-traffic. ``check.py`` reruns the model with both tags read from ``CMD_TAG.FREEZE`` and compares every LLR of the run. In the model alone, a freeze from tag 420 to tag 520 on the same channel changes 831 of the 1,250 LLR blocks from block 419 on, so the case is sensitive to the block on which the freeze takes effect. The case has not yet been run on the RTL.
+The case ``freeze_mid`` (DP-QPSK at Es/N0 9 dB) sets ``CTRL.UPD_FREEZE`` at LLR block 384 and clears it 100 blocks later, in mid-traffic. ``check.py`` reruns the model with both tags read from ``CMD_TAG.FREEZE`` and compares every LLR of the run. In the model alone, a freeze from tag 420 to tag 520 on the same channel changes 831 of the 1,250 LLR blocks from block 419 on. The case has not yet been run on the RTL.
 
 In ``tap_read`` every CD coefficient, the tracker matrix and all 1,024 weights equal the model, and ``TAP_STAT.MET`` is set. The case still fails, because LLRs of polarization Y differ from the model from block 1146 (also when the same vectors run without the readout) and the estimate, equal to the model's, is 3.4 dB below the channel. The README lists it as a known issue.
