@@ -73,16 +73,17 @@ ber:
 	@python3 dv/top/ber.py --build $(BUILD)
 
 # Floating-point study of the 16QAM blind error and tracker on the top-level channels, outside CI
-STUDY_CASES := ber_16qam_static_b ber_16qam_b acq_16qam_2 awgn_16qam ber_qpsk_b acq_qpsk_1
+STUDY_QAM_CASES := ber_16qam_static_b ber_16qam_b acq_16qam_2 awgn_16qam
+STUDY_CASES := $(STUDY_QAM_CASES) ber_qpsk_b acq_qpsk_1
 STUDY := python3 dv/model/rk_tracker_study.py
 
 tracker-study:
 	$(STUDY) --gradient
-	$(STUDY) --cases $(STUDY_CASES) --variants design cma
+	$(STUDY) --cases $(STUDY_CASES) --variants design
+	$(STUDY) --cases $(STUDY_QAM_CASES) --variants cma ring --trk-shift 6
 	$(STUDY) --cases ber_16qam_b --variants cma --trk-shift 5
 	$(STUDY) --cases ber_16qam_b --variants cma --trk-shift 4
-	$(STUDY) --cases $(STUDY_CASES) --variants cma_rotation --trk-shift 3
-	$(STUDY) --cases ber_16qam_b --variants cma_rotation --trk-shift 2
+	$(STUDY) --cases ber_16qam_b --variants design --trk-shift 2
 
 # One unit or top-level test in both builds, for example make unit-fft
 unit-%:

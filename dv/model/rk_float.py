@@ -293,14 +293,17 @@ def equalize(x, y, weights, scale):
 
 
 def blind_error(z, qam16):
-    power = np.abs(z) ** 2
-    if qam16:
-        ring = np.where(power < mimo.RING_EDGES[0], mimo.RING_16QAM[0],
-                        np.where(power < mimo.RING_EDGES[1], mimo.RING_16QAM[1], mimo.RING_16QAM[2]))
-    else:
-        ring = mimo.RING_QPSK
-    d = (power - ring) / 256.0
+    radius = mimo.RADIUS_16QAM if qam16 else mimo.RADIUS_QPSK
+    d = (np.abs(z) ** 2 - radius) / 256.0
     return d, z * d / 1024.0
+
+
+def rotation_gradient(ex, ey, zx, zy, r):
+    """16QAM tracker gradient (C - C^H) R / 2 with C the sum of e z^H, entries xx xy yx yy."""
+    correlation = np.array([[np.sum(ex * np.conj(zx)), np.sum(ex * np.conj(zy))],
+                            [np.sum(ey * np.conj(zx)), np.sum(ey * np.conj(zy))]])
+    skew = (correlation - correlation.conj().T) / 2
+    return (skew @ (r.reshape(2, 2) / 4096.0)).ravel()
 
 
 class Mimo:
@@ -366,14 +369,18 @@ class Mimo:
         # Store the update for the block 16 later
         dx, ex = blind_error(zx, self.qam16)
         dy, ey = blind_error(zy, self.qam16)
-        gradient = np.array([np.sum(ex * np.conj(tx)), np.sum(ex * np.conj(ty)),
-                             np.sum(ey * np.conj(tx)), np.sum(ey * np.conj(ty))])
+        if self.qam16:
+            gradient = rotation_gradient(ex, ey, zx, zy, r)
+        else:
+            gradient = np.array([np.sum(ex * np.conj(tx)), np.sum(ex * np.conj(ty)),
+                                 np.sum(ey * np.conj(tx)), np.sum(ey * np.conj(ty))])
         identity = np.array([TRK_ONE, 0, 0, TRK_ONE])
         self.slots[slot] = -(gradient / 2.0 ** (int(trk_shift) + 10) + (self.acc - identity) / 4096.0)
 
         # Judge the lock window
         d = np.concatenate([dx, dy])
-        self.powers = (self.powers + [np.sum((d / 16.0) ** 2) / 256.0])[-mimo.LOCK_BLOCKS:]
+        scale = 512.0 if self.qam16 else 256.0
+        self.powers = (self.powers + [np.sum((d / 16.0) ** 2) / scale])[-mimo.LOCK_BLOCKS:]
         self.blocks += 1
         total = sum(self.powers)
         if self.blocks < mimo.LOCK_BLOCKS:

@@ -14,11 +14,14 @@ import rk_channel as channel  # noqa: E402
 import rk_float  # noqa: E402
 from rk_model import mimo  # noqa: E402
 
-# Constant modulus radius of 16QAM at the nominal level, E|s|^4 / E|s|^2 in squared LSBs
-CMA_RADIUS_16QAM = 865075
+# Radius-directed error of the earlier design: ring radii 2, 10 and 18 A^2 with A = 256, and the edges between
+RING_16QAM = (131072, 655360, 1179648)
+RING_EDGES = (393216, 917504)
+CMA_RADIUS_16QAM = mimo.RADIUS_16QAM
 
-# The variants differ from the float model in the blind error of 16QAM and in the tracker update
-VARIANTS = ("design", "cma", "cma_rotation")
+# The design runs the constant-modulus error and the rotation tracker. The other variants run the tracker on the
+# correlation with its input for both modes, with the constant-modulus or the radius-directed error of 16QAM.
+VARIANTS = ("design", "cma", "ring")
 LEVELS = np.array([-768, -256, 256, 768])
 SYMBOL_ENERGY = 655360
 
@@ -29,19 +32,16 @@ SPREAD_STEP = 16
 DESIGN_ERROR = rk_float.blind_error
 
 
-def cma_error(z, qam16):
+def ring_error(z, qam16):
     if not qam16:
         return DESIGN_ERROR(z, qam16)
-    d = (np.abs(z) ** 2 - CMA_RADIUS_16QAM) / 256.0
+    power = np.abs(z) ** 2
+    d = (power - ring_target(power)) / 256.0
     return d, z * d / 1024.0
 
 
-class RotationMimo(rk_float.Mimo):
-    """Tracker whose update keeps only the rotation part of the error correlation.
-
-    The gain part is left to the frequency-domain update, so the tracker step is limited by the
-    polarization direction alone instead of the steeper gain direction.
-    """
+class InputMimo(rk_float.Mimo):
+    """Tracker of the earlier design, whose gradient correlates the error with the tracker input in both modes."""
 
     def process(self, tag, x, y, freeze, trk_shift, eq_lock_thresh):
         swap_value = self.swaps.take(tag)
@@ -62,19 +62,18 @@ class RotationMimo(rk_float.Mimo):
         zx = (r[mimo.XX] * tx + r[mimo.XY] * ty) / 4096.0
         zy = (r[mimo.YX] * tx + r[mimo.YY] * ty) / 4096.0
 
-        # Correlate the error with the output and keep the skew-Hermitian part
+        # Correlate the error with the tracker input
         dx, ex = rk_float.blind_error(zx, self.qam16)
         dy, ey = rk_float.blind_error(zy, self.qam16)
-        correlation = np.array([[np.sum(ex * np.conj(zx)), np.sum(ex * np.conj(zy))],
-                                [np.sum(ey * np.conj(zx)), np.sum(ey * np.conj(zy))]])
-        skew = (correlation - correlation.conj().T) / 2
-        gradient = (skew @ (r.reshape(2, 2) / 4096.0)).ravel()
+        gradient = np.array([np.sum(ex * np.conj(tx)), np.sum(ex * np.conj(ty)),
+                             np.sum(ey * np.conj(tx)), np.sum(ey * np.conj(ty))])
         identity = np.array([rk_float.TRK_ONE, 0, 0, rk_float.TRK_ONE])
         self.slots[slot] = -(gradient / 2.0 ** (int(trk_shift) + 10) + (self.acc - identity) / 4096.0)
 
         # Judge the lock window as the design does
         d = np.concatenate([dx, dy])
-        self.powers = (self.powers + [np.sum((d / 16.0) ** 2) / 256.0])[-mimo.LOCK_BLOCKS:]
+        scale = 512.0 if self.qam16 else 256.0
+        self.powers = (self.powers + [np.sum((d / 16.0) ** 2) / scale])[-mimo.LOCK_BLOCKS:]
         self.blocks += 1
         total = sum(self.powers)
         if self.blocks < mimo.LOCK_BLOCKS:
@@ -100,11 +99,11 @@ def run_case(case, variant, trk_shift):
         cfg["upd_cfg_trk_shift"] = trk_shift
 
     # Swap in the variant for this run only
-    rk_float.blind_error = cma_error if variant != "design" else DESIGN_ERROR
+    rk_float.blind_error = ring_error if variant == "ring" else DESIGN_ERROR
     try:
         chain = rk_float.Chain(table, cfg)
-        if variant == "cma_rotation":
-            chain.mimo = RotationMimo(cfg["mode_qam16"], chain.cfg["fft_scale_mimo_inv"])
+        if variant != "design":
+            chain.mimo = InputMimo(cfg["mode_qam16"], chain.cfg["fft_scale_mimo_inv"])
         records = chain.run(*tx.adc, record=("llr", "status", "mimo"))
     finally:
         rk_float.blind_error = DESIGN_ERROR
@@ -148,8 +147,7 @@ def output_mixing(outputs, tx, config):
 
 
 def ring_target(power):
-    return np.where(power < mimo.RING_EDGES[0], mimo.RING_16QAM[0],
-                    np.where(power < mimo.RING_EDGES[1], mimo.RING_16QAM[1], mimo.RING_16QAM[2]))
+    return np.where(power < RING_EDGES[0], RING_16QAM[0], np.where(power < RING_EDGES[1], RING_16QAM[1], RING_16QAM[2]))
 
 
 def gradient_table(esn0_db, count, seed):

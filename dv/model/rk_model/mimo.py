@@ -17,9 +17,8 @@ EP_TRK = 16
 LOCK_BLOCKS = 16
 LATENCY = {"fft_in": {1: 6, 4: 6}, "t": {1: 26, 4: 32}, "m": {1: 31, 4: 37}}
 
-RING_QPSK = 654368
-RING_16QAM = (131072, 655360, 1179648)
-RING_EDGES = (393216, 917504)
+RADIUS_QPSK = 654368
+RADIUS_16QAM = 865075
 
 
 def identity_weights():
@@ -117,20 +116,11 @@ def trk_apply(r_re, r_im, tx_re, tx_im, ty_re, ty_im):
 
 
 def blind_error(z_re, z_im, qam16):
-    """Blind error of tracker outputs: returns (d, e_re, e_im), 14-bit each.
-
-    CMA for QPSK and radius-directed for 16QAM with the ring constants of the
-    equalizer page.
-    """
+    """Constant-modulus error of tracker outputs: returns (d, e_re, e_im), 14-bit each."""
     z_re = fixed.as_int(z_re)
     z_im = fixed.as_int(z_im)
-    power = z_re * z_re + z_im * z_im
-    if qam16:
-        ring = np.where(power < RING_EDGES[0], RING_16QAM[0],
-                        np.where(power < RING_EDGES[1], RING_16QAM[1], RING_16QAM[2]))
-    else:
-        ring = RING_QPSK
-    d = fixed.rsat(power - ring, 8, 14)
+    radius = RADIUS_16QAM if qam16 else RADIUS_QPSK
+    d = fixed.rsat(z_re * z_re + z_im * z_im - radius, 8, 14)
     return d, fixed.rsat(z_re * d, 10, 14), fixed.rsat(z_im * d, 10, 14)
 
 
@@ -148,20 +138,59 @@ def trk_gradient(ex_re, ex_im, ey_re, ey_im, tx_re, tx_im, ty_re, ty_im):
     return g_re, g_im
 
 
-def trk_update(g_re, g_im, a_re, a_im, trk_shift):
-    """Update U = sat_20(-(rnd_s(G) + rnd_12(A - I))) with s = trk_shift + 10."""
+def skew_sums(ex_re, ex_im, ey_re, ey_im, zx_re, zx_im, zy_re, zy_im):
+    """Exact sums (p, q, a, b) of the skew-Hermitian part of C = sum(e z^H) over a block.
+
+    C - C^H = [[2jp, a + jb], [-a + jb, 2jq]].
+    """
+    ex_re, ex_im, ey_re, ey_im, zx_re, zx_im, zy_re, zy_im = (
+        fixed.as_int(v) for v in (ex_re, ex_im, ey_re, ey_im, zx_re, zx_im, zy_re, zy_im))
+    p = int(np.sum(ex_im * zx_re - ex_re * zx_im))
+    q = int(np.sum(ey_im * zy_re - ey_re * zy_im))
+    a = int(np.sum(ex_re * zy_re + ex_im * zy_im - ey_re * zx_re - ey_im * zx_im))
+    b = int(np.sum(ex_im * zy_re - ex_re * zy_im + ey_im * zx_re - ey_re * zx_im))
+    return p, q, a, b
+
+
+def rotation_step(p, q, a, b, r_re, r_im, trk_shift):
+    """16QAM step rnd_12(S R) (re, im) of shape (4,), S from the sums rounded by s and s + 1."""
     shift = int(trk_shift) + 10
+    sp, sq = int(fixed.rnd(p, shift)), int(fixed.rnd(q, shift))
+    sa, sb = int(fixed.rnd(a, shift + 1)), int(fixed.rnd(b, shift + 1))
+    r_re = [int(v) for v in fixed.as_int(r_re)]
+    r_im = [int(v) for v in fixed.as_int(r_im)]
+    full_re = np.zeros(ENTRIES, dtype=np.int64)
+    full_im = np.zeros(ENTRIES, dtype=np.int64)
+    for column in range(2):
+        top, bottom = column, 2 + column
+        # Row x: j*sp*R[x][c] + (sa + j*sb)*R[y][c]
+        full_re[column] = -sp * r_im[top] + sa * r_re[bottom] - sb * r_im[bottom]
+        full_im[column] = sp * r_re[top] + sa * r_im[bottom] + sb * r_re[bottom]
+        # Row y: (-sa + j*sb)*R[x][c] + j*sq*R[y][c]
+        full_re[2 + column] = -sa * r_re[top] - sb * r_im[top] - sq * r_im[bottom]
+        full_im[2 + column] = -sa * r_im[top] + sb * r_re[top] + sq * r_re[bottom]
+    return fixed.rnd(full_re, 12), fixed.rnd(full_im, 12)
+
+
+def trk_update(g_re, g_im, a_re, a_im, trk_shift):
+    """QPSK update U = sat_20(-(rnd_s(G) + rnd_12(A - I))) with s = trk_shift + 10."""
+    shift = int(trk_shift) + 10
+    return trk_leak_update(fixed.rnd(g_re, shift), fixed.rnd(g_im, shift), a_re, a_im)
+
+
+def trk_leak_update(step_re, step_im, a_re, a_im):
+    """U = sat_20(-(step + rnd_12(A - I)))."""
     id_re, _ = trk_identity()
-    u_re = fixed.sat(-(fixed.rnd(g_re, shift) + fixed.rnd(fixed.as_int(a_re) - id_re, 12)), TRK_W)
-    u_im = fixed.sat(-(fixed.rnd(g_im, shift) + fixed.rnd(a_im, 12)), TRK_W)
+    u_re = fixed.sat(-(fixed.as_int(step_re) + fixed.rnd(fixed.as_int(a_re) - id_re, 12)), TRK_W)
+    u_im = fixed.sat(-(fixed.as_int(step_im) + fixed.rnd(a_im, 12)), TRK_W)
     return u_re, u_im
 
 
-def block_power(d_x, d_y):
-    """Lock window block power P = floor(sum((d >> 4)^2) / 256) over both polarizations."""
+def block_power(d_x, d_y, qam16=False):
+    """Lock window block power P = floor(sum((d >> 4)^2) / 256) over both polarizations, / 512 in 16QAM."""
     d = np.concatenate([fixed.as_int(d_x).ravel(), fixed.as_int(d_y).ravel()])
     w = (d >> 4) ** 2
-    return int(np.sum(w) >> 8)
+    return int(np.sum(w) >> (9 if qam16 else 8))
 
 
 class Mimo:
@@ -289,13 +318,18 @@ class Mimo:
         # Store the update for block + 16
         dx, ex_re, ex_im = blind_error(zx_re, zx_im, self.qam16)
         dy, ey_re, ey_im = blind_error(zy_re, zy_im, self.qam16)
-        g_re, g_im = trk_gradient(ex_re, ex_im, ey_re, ey_im, tx_re, tx_im, ty_re, ty_im)
-        u_re, u_im = trk_update(g_re, g_im, self.acc_re, self.acc_im, self.trk_shift)
+        if self.qam16:
+            sums = skew_sums(ex_re, ex_im, ey_re, ey_im, zx_re, zx_im, zy_re, zy_im)
+            step_re, step_im = rotation_step(*sums, r_re, r_im, self.trk_shift)
+            u_re, u_im = trk_leak_update(step_re, step_im, self.acc_re, self.acc_im)
+        else:
+            g_re, g_im = trk_gradient(ex_re, ex_im, ey_re, ey_im, tx_re, tx_im, ty_re, ty_im)
+            u_re, u_im = trk_update(g_re, g_im, self.acc_re, self.acc_im, self.trk_shift)
         self.slots_re[slot] = u_re
         self.slots_im[slot] = u_im
 
         # Evaluate the lock window
-        self.powers = (self.powers + [block_power(dx, dy)])[-LOCK_BLOCKS:]
+        self.powers = (self.powers + [block_power(dx, dy, self.qam16)])[-LOCK_BLOCKS:]
         self.blocks += 1
         total = sum(self.powers)
         if self.blocks < LOCK_BLOCKS:

@@ -170,3 +170,72 @@ def test_exchange_under_freeze_and_training_swap():
     trained = run_exchange(None, train_at=30)
     assert np.array_equal(restarted[30]["trk_re"], [4096, 0, 0, 4096])
     assert all(np.array_equal(a["x_re"], b["x_re"]) for a, b in zip(restarted, trained))
+
+
+def rotated_16qam_blocks(rng, count, angle):
+    levels = np.array([-768, -256, 256, 768])
+    symbols = rng.choice(levels, (count, 2, 192)) + 1j * rng.choice(levels, (count, 2, 192))
+    rotation = np.array([[np.cos(angle), -np.sin(angle)], [np.sin(angle), np.cos(angle)]])
+    return np.einsum("rc,bct->brt", rotation, symbols)
+
+
+def test_constant_modulus_error_of_16qam():
+    rng = np.random.default_rng(31)
+    z_re = rng.integers(-2048, 2048, 1000)
+    z_im = rng.integers(-2048, 2048, 1000)
+    d, e_re, e_im = mimo.blind_error(z_re, z_im, True)
+    ref_d = np.clip(np.floor((z_re ** 2 + z_im ** 2 - mimo.RADIUS_16QAM) / 256 + 0.5), -8192, 8191)
+    assert np.array_equal(d, ref_d)
+    assert np.array_equal(e_re, np.clip(np.floor(z_re * ref_d / 1024 + 0.5), -8192, 8191))
+    assert np.array_equal(e_im, np.clip(np.floor(z_im * ref_d / 1024 + 0.5), -8192, 8191))
+
+
+def test_rotation_step_against_float():
+    rng = np.random.default_rng(32)
+    for trial in range(20):
+        e = rng.integers(-3000, 3001, (4, 120))
+        z = rng.integers(-2000, 2001, (4, 120))
+        r_re = rng.integers(-4096, 4097, 4)
+        r_im = rng.integers(-4096, 4097, 4)
+        shift = int(rng.integers(0, 7))
+        sums = mimo.skew_sums(e[0], e[1], e[2], e[3], z[0], z[1], z[2], z[3])
+        step_re, step_im = mimo.rotation_step(*sums, r_re, r_im, shift)
+
+        # Skew-Hermitian part of sum(e z^H), times R, in float
+        ex, ey = e[0] + 1j * e[1], e[2] + 1j * e[3]
+        zx, zy = z[0] + 1j * z[1], z[2] + 1j * z[3]
+        c = np.array([[np.sum(ex * np.conj(zx)), np.sum(ex * np.conj(zy))],
+                      [np.sum(ey * np.conj(zx)), np.sum(ey * np.conj(zy))]])
+        r = (r_re + 1j * r_im).reshape(2, 2)
+        ref = ((c - c.conj().T) / 2 @ r / 4096 / 2.0 ** (shift + 10)).ravel()
+
+        # The product rounds once, and each rounded sum carries its half LSB through two entries of R
+        bound = 0.5 + 2 * 0.5 * np.max(np.abs(r)) / 4096 * 2
+        assert np.max(np.abs(step_re - ref.real)) <= bound
+        assert np.max(np.abs(step_im - ref.imag)) <= bound
+
+
+def test_16qam_tracker_separates_rotation():
+    rng = np.random.default_rng(33)
+    blocks = rotated_16qam_blocks(rng, 300, 0.35)
+    x_re, x_im = spectrum_of(blocks[:, 0])
+    y_re, y_im = spectrum_of(blocks[:, 1])
+    unit = mimo.Mimo(qam16=True, trk_shift=5, eq_lock_thresh=0x1800)
+    locks = []
+    for block in range(len(blocks)):
+        out = unit.process(block, x_re[block], x_im[block], y_re[block], y_im[block])
+        locks.append(out["eq_lock"])
+    r = (out["trk_re"] + 1j * out["trk_im"]).reshape(2, 2) / 4096
+    mixing = np.arctan2(abs(r[0, 1]) + abs(r[1, 0]), abs(r[0, 0]) + abs(r[1, 1]))
+    gain = np.sqrt(np.sum(np.abs(r) ** 2) / 2)
+    print(f"16QAM tracker: matrix mixing {mixing:.3f} rad, gain {gain:.3f}, "
+          f"lock after {locks.index(True) if True in locks else None} blocks")
+    assert abs(mixing - 0.35) < 0.05
+    assert abs(gain - 1) < 0.05
+    assert locks[-1]
+
+
+def test_16qam_block_power_halved():
+    d = np.full(120, 1000, dtype=np.int64)
+    assert mimo.block_power(d, d, True) == 240 * (1000 >> 4) ** 2 // 512
+    assert mimo.block_power(d, d, False) == 240 * (1000 >> 4) ** 2 // 256
