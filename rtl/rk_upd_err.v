@@ -27,13 +27,9 @@ module rk_upd_err #(
   localparam PAIR_W = RP_W + 2;
   localparam SUM_W = PAIR_W + 1;
 
-  // Ring constants, each with the rounding half of the shift by 8 folded in
-  localparam signed [V_W-1:0] K_CMA = 654368 - 128;
-  localparam signed [V_W-1:0] K_INNER = 131072 - 128;
-  localparam signed [V_W-1:0] K_MIDDLE = 655360 - 128;
-  localparam signed [V_W-1:0] K_OUTER = 1179648 - 128;
-  localparam signed [V_W-1:0] EDGE_LOW = 393216;
-  localparam signed [V_W-1:0] EDGE_HIGH = 917504;
+  // Radii, each with the rounding half of the shift by 8 folded in
+  localparam signed [V_W-1:0] K_QPSK = 654368 - 128;
+  localparam signed [V_W-1:0] K_16QAM = 865075 - 128;
   localparam signed [PAIR_W-1:0] HALF_12 = 2048;
 
   genvar sym;
@@ -42,9 +38,9 @@ module rk_upd_err #(
 
   // Tracker matrix and mode of the block
   reg                     qam16_reg;
-  reg signed [WORD_W-1:0] trk_re_reg    [0:3];
-  reg signed [WORD_W-1:0] trk_im_reg    [0:3];
-  reg                     qam16_pipe_reg[0:1];
+  reg signed [WORD_W-1:0] trk_re_reg     [0:3];
+  reg signed [WORD_W-1:0] trk_im_reg     [0:3];
+  reg                     qam16_pipe_reg;
 
   // Hold them for the later stages, which lag the input by up to seven cycles
   always @(posedge clk) begin
@@ -62,38 +58,32 @@ module rk_upd_err #(
   end
 
   always @(posedge clk) begin
-    qam16_pipe_reg[0] <= qam16_reg;
-    qam16_pipe_reg[1] <= qam16_pipe_reg[0];
+    qam16_pipe_reg <= qam16_reg;
   end
 
 
   generate
     for (sym = 0; sym < SYMBOLS; sym = sym + 1) begin : g_sym
-      reg signed [ SYM_W-1:0] z_re_reg      [0:1];
-      reg signed [ SYM_W-1:0] z_im_reg      [0:1];
-      reg signed [ SYM_W-1:0] z_re_pipe     [0:1] [0:2];
-      reg signed [ SYM_W-1:0] z_im_pipe     [0:1] [0:2];
-      reg signed [  SQ_W-1:0] sq_re_reg     [0:1];
-      reg signed [  SQ_W-1:0] sq_im_reg     [0:1];
-      reg signed [   V_W-1:0] v_cma_reg     [0:1];
-      reg signed [   V_W-1:0] v_inner_reg   [0:1];
-      reg signed [   V_W-1:0] v_middle_reg  [0:1];
-      reg signed [   V_W-1:0] v_outer_reg   [0:1];
-      reg                     above_low_reg [0:1];
-      reg                     above_high_reg[0:1];
-      reg signed [WORD_W-1:0] d_reg         [0:1];
-      reg signed [  ZD_W-1:0] zd_re_reg     [0:1];
-      reg signed [  ZD_W-1:0] zd_im_reg     [0:1];
-      reg signed [WORD_W-1:0] e_re_reg      [0:1];
-      reg signed [WORD_W-1:0] e_im_reg      [0:1];
+      reg signed [ SYM_W-1:0] z_re_reg  [0:1];
+      reg signed [ SYM_W-1:0] z_im_reg  [0:1];
+      reg signed [ SYM_W-1:0] z_re_pipe [0:1] [0:2];
+      reg signed [ SYM_W-1:0] z_im_pipe [0:1] [0:2];
+      reg signed [  SQ_W-1:0] sq_re_reg [0:1];
+      reg signed [  SQ_W-1:0] sq_im_reg [0:1];
+      reg signed [   V_W-1:0] v_reg     [0:1];
+      reg signed [WORD_W-1:0] d_reg     [0:1];
+      reg signed [  ZD_W-1:0] zd_re_reg [0:1];
+      reg signed [  ZD_W-1:0] zd_im_reg [0:1];
+      reg signed [WORD_W-1:0] e_re_reg  [0:1];
+      reg signed [WORD_W-1:0] e_im_reg  [0:1];
       // Products of the error with the tracker matrix, index [pol][term]
-      reg signed [  RP_W-1:0] rp_reg        [0:1] [0:7];
-      reg signed [PAIR_W-1:0] a_low_reg     [0:1];
-      reg signed [PAIR_W-1:0] a_high_reg    [0:1];
-      reg signed [PAIR_W-1:0] b_low_reg     [0:1];
-      reg signed [PAIR_W-1:0] b_high_reg    [0:1];
-      reg        [WORD_W-1:0] c_re_reg      [0:1];
-      reg        [WORD_W-1:0] c_im_reg      [0:1];
+      reg signed [  RP_W-1:0] rp_reg    [0:1] [0:7];
+      reg signed [PAIR_W-1:0] a_low_reg [0:1];
+      reg signed [PAIR_W-1:0] a_high_reg[0:1];
+      reg signed [PAIR_W-1:0] b_low_reg [0:1];
+      reg signed [PAIR_W-1:0] b_high_reg[0:1];
+      reg        [WORD_W-1:0] c_re_reg  [0:1];
+      reg        [WORD_W-1:0] c_im_reg  [0:1];
 
       for (pol = 0; pol < 2; pol = pol + 1) begin : g_pol
         wire [SYM_W-1:0] z_re_in;
@@ -101,7 +91,7 @@ module rk_upd_err #(
         wire signed [V_W-1:0] power;
         // The low bits go in the shift
         /* verilator lint_off UNUSEDSIGNAL */
-        wire signed [V_W-1:0] v_select;
+        wire signed [V_W-1:0] v_value = v_reg[pol];
         wire [WORD_W-1:0] d_sat;
         wire [WORD_W-1:0] e_re_round;
         wire [WORD_W-1:0] e_im_round;
@@ -133,32 +123,23 @@ module rk_upd_err #(
           z_im_pipe[pol][0] <= z_im_reg[pol];
         end
 
-        // Subtract every ring and compare with the edges
+        // Subtract the radius of the mode
         assign power = {{(V_W - SQ_W) {1'b0}}, sq_re_reg[pol]} +
             {{(V_W - SQ_W) {1'b0}}, sq_im_reg[pol]};
 
         always @(posedge clk) begin
-          v_cma_reg[pol]      <= power - K_CMA;
-          v_inner_reg[pol]    <= power - K_INNER;
-          v_middle_reg[pol]   <= power - K_MIDDLE;
-          v_outer_reg[pol]    <= power - K_OUTER;
-          above_low_reg[pol]  <= power >= EDGE_LOW;
-          above_high_reg[pol] <= power >= EDGE_HIGH;
-          z_re_pipe[pol][1]   <= z_re_pipe[pol][0];
-          z_im_pipe[pol][1]   <= z_im_pipe[pol][0];
+          v_reg[pol]        <= power - (qam16_pipe_reg ? K_16QAM : K_QPSK);
+          z_re_pipe[pol][1] <= z_re_pipe[pol][0];
+          z_im_pipe[pol][1] <= z_im_pipe[pol][0];
         end
 
-        // Pick the ring, shift by 8 and saturate
-        assign v_select = !qam16_pipe_reg[1] ? v_cma_reg[pol] :
-            above_high_reg[pol] ? v_outer_reg[pol] :
-            above_low_reg[pol] ? v_middle_reg[pol] : v_inner_reg[pol];
-
+        // Shift by 8 and saturate
         rk_rsat #(
             .IN_W (V_W - 8),
             .OUT_W(WORD_W),
             .SHIFT(0)
         ) u_d_sat (
-            .in_value (v_select[V_W-1:8]),
+            .in_value (v_value[V_W-1:8]),
             .out_value(d_sat),
             .overflow ()
         );
@@ -169,7 +150,7 @@ module rk_upd_err #(
           z_im_pipe[pol][2] <= z_im_pipe[pol][1];
         end
 
-        // Scale the symbol by the ring distance
+        // Scale the symbol by the radius error
         always @(posedge clk) begin
           zd_re_reg[pol] <= z_re_pipe[pol][2] * d_reg[pol];
           zd_im_reg[pol] <= z_im_pipe[pol][2] * d_reg[pol];

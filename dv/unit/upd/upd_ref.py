@@ -9,8 +9,7 @@ FWD_POINTS = 256
 INV_POINTS = 192
 NEW_SAMPLES = 160
 CMA_RADIUS = 654368
-QAM_RADII = (131072, 655360, 1179648)
-QAM_EDGES = (393216, 917504)
+QAM_RADIUS = 865075
 KEPT_LAGS = list(range(0, 7)) + list(range(250, 256))
 
 
@@ -83,10 +82,7 @@ def equalize(weights, spec_x, spec_y):
 
 
 def ring_constant(power, qam16):
-    if not qam16:
-        return np.full_like(power, CMA_RADIUS)
-    return np.where(power < QAM_EDGES[0], QAM_RADII[0],
-                    np.where(power < QAM_EDGES[1], QAM_RADII[1], QAM_RADII[2]))
+    return np.full_like(power, QAM_RADIUS if qam16 else CMA_RADIUS)
 
 
 def clip14(value):
