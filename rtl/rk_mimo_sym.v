@@ -5,6 +5,7 @@
 module rk_mimo_sym (
     input  wire                    clk,
     input  wire                    qam16,
+    input  wire                    qam16_product,
     input  wire [   `RK_SYM_W-1:0] t_x_re,
     input  wire [   `RK_SYM_W-1:0] t_x_im,
     input  wire [   `RK_SYM_W-1:0] t_y_re,
@@ -29,16 +30,12 @@ module rk_mimo_sym (
   localparam GRAD_W = 34;
   localparam GP_W = ERR_W + SYM_W + 1;
 
-  // Ring constants less the rounding half of the error shift
-  localparam [CAND_W-1:0] QPSK_RING = 26'd654368 - 26'd128;
-  localparam [CAND_W-1:0] INNER_RING = 26'd131072 - 26'd128;
-  localparam [CAND_W-1:0] MIDDLE_RING = 26'd655360 - 26'd128;
-  localparam [CAND_W-1:0] OUTER_RING = 26'd1179648 - 26'd128;
-  localparam [CAND_W-1:0] INNER_EDGE = 26'd393216;
-  localparam [CAND_W-1:0] OUTER_EDGE = 26'd917504;
+  // Radii less the rounding half of the error shift
+  localparam [CAND_W-1:0] QPSK_RADIUS = 26'd654368 - 26'd128;
+  localparam [CAND_W-1:0] QAM16_RADIUS = 26'd865075 - 26'd128;
 
   // Input operands in pipeline order
-  reg signed  [SYM_W-1:0] t_reg[0:7] [0:3];
+  reg signed  [SYM_W-1:0] t_reg[0:6] [0:3];
   wire signed [SYM_W-1:0] t_in [0:3];
 
   assign t_in[0] = t_x_re;
@@ -56,7 +53,7 @@ module rk_mimo_sym (
       always @(posedge clk) begin
         t_reg[0][part] <= t_in[part];
       end
-      for (stage = 1; stage < 8; stage = stage + 1) begin : g_stage
+      for (stage = 1; stage < 7; stage = stage + 1) begin : g_stage
         always @(posedge clk) begin
           t_reg[stage][part] <= t_reg[stage-1][part];
         end
@@ -94,7 +91,8 @@ module rk_mimo_sym (
   assign z_y_im = z_out[1][1];
 
   // Blind error per output row
-  wire signed [ERR_W-1:0] error[0:1][0:1];
+  wire signed [ERR_W-1:0] error [0:1][0:1];
+  wire signed [SYM_W-1:0] z_late[0:1][0:1];
 
   generate
     for (row = 0; row < 2; row = row + 1) begin : g_err
@@ -103,25 +101,25 @@ module rk_mimo_sym (
 
       reg signed [SQ_W-1:0] square_re_reg;
       reg signed [SQ_W-1:0] square_im_reg;
-      reg signed [CAND_W-1:0] candidate_reg[0:2];
-      reg below_inner_reg;
-      reg below_outer_reg;
+      // The bits below the error shift are not needed
+      /* verilator lint_off UNUSEDSIGNAL */
+      reg signed [CAND_W-1:0] distance_reg;
+      /* verilator lint_on UNUSEDSIGNAL */
       reg signed [ERR_W-1:0] d_reg;
-      reg signed [SYM_W-1:0] z_re_delay_reg[0:2];
-      reg signed [SYM_W-1:0] z_im_delay_reg[0:2];
+      reg signed [SYM_W-1:0] z_re_delay_reg[0:3];
+      reg signed [SYM_W-1:0] z_im_delay_reg[0:3];
       reg signed [ED_W-1:0] ed_re_reg;
       reg signed [ED_W-1:0] ed_im_reg;
       reg signed [ERR_W-1:0] e_re_reg;
       reg signed [ERR_W-1:0] e_im_reg;
       reg [POWER_W-1:0] power_reg;
 
-      wire [CAND_W-1:0] square_sum[0:4];
-      wire [CAND_W-1:0] square_carry[0:4];
-      wire [CAND_W-1:0] ring[0:4];
+      wire [CAND_W-1:0] square_sum;
+      wire [CAND_W-1:0] square_carry;
+      wire [CAND_W-1:0] radius = qam16 ? QAM16_RADIUS : QPSK_RADIUS;
       // Shifted-out bits and the sign of the square are not needed
       /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [CAND_W-1:0] chosen;
-      wire signed [CAND_W-9:0] chosen_shifted;
+      wire signed [CAND_W-9:0] distance_shifted = distance_reg[CAND_W-1:8];
       wire [ERR_W-1:0] d_sat;
       wire signed [ED_W-1:0] ed_re_round = ed_re_reg + 512;
       wire signed [ED_W-1:0] ed_im_round = ed_im_reg + 512;
@@ -137,53 +135,33 @@ module rk_mimo_sym (
         square_im_reg <= z_im * z_im;
       end
 
-      // Power less each ring, and the ring edges
-      assign ring[0] = qam16 ? INNER_RING : QPSK_RING;
-      assign ring[1] = MIDDLE_RING;
-      assign ring[2] = OUTER_RING;
-      assign ring[3] = INNER_EDGE;
-      assign ring[4] = OUTER_EDGE;
-
-      genvar candidate;
-      for (candidate = 0; candidate < 5; candidate = candidate + 1) begin : g_candidate
-        rk_mimo_csa #(
-            .COUNT      (3),
-            .WIDTH      (CAND_W),
-            .SPLIT_LEVEL(0)
-        ) u_csa (
-            .clk(clk),
-            .in_terms({
-              ~ring[candidate] + 1'b1,
-              {{(CAND_W - SQ_W) {1'b0}}, square_im_reg},
-              {{(CAND_W - SQ_W) {1'b0}}, square_re_reg}
-            }),
-            .out_sum(square_sum[candidate]),
-            .out_carry(square_carry[candidate])
-        );
-      end
-
-      wire [CAND_W-1:0] inner_difference = square_sum[3] + square_carry[3];
-      wire [CAND_W-1:0] outer_difference = square_sum[4] + square_carry[4];
+      // Power less the radius of the mode
+      rk_mimo_csa #(
+          .COUNT      (3),
+          .WIDTH      (CAND_W),
+          .SPLIT_LEVEL(0)
+      ) u_csa (
+          .clk(clk),
+          .in_terms({
+            ~radius + 1'b1,
+            {{(CAND_W - SQ_W) {1'b0}}, square_im_reg},
+            {{(CAND_W - SQ_W) {1'b0}}, square_re_reg}
+          }),
+          .out_sum(square_sum),
+          .out_carry(square_carry)
+      );
 
       always @(posedge clk) begin
-        candidate_reg[0] <= square_sum[0] + square_carry[0];
-        candidate_reg[1] <= square_sum[1] + square_carry[1];
-        candidate_reg[2] <= square_sum[2] + square_carry[2];
-        below_inner_reg  <= !qam16 || inner_difference[CAND_W-1];
-        below_outer_reg  <= outer_difference[CAND_W-1];
+        distance_reg <= square_sum + square_carry;
       end
 
       // Radius error
-      assign chosen = below_inner_reg ? candidate_reg[0] :
-          (below_outer_reg ? candidate_reg[1] : candidate_reg[2]);
-      assign chosen_shifted = chosen[CAND_W-1:8];
-
       rk_rsat #(
           .IN_W (CAND_W - 8),
           .OUT_W(ERR_W),
           .SHIFT(0)
       ) u_d_sat (
-          .in_value (chosen_shifted),
+          .in_value (distance_shifted),
           .out_value(d_sat),
           .overflow ()
       );
@@ -196,6 +174,8 @@ module rk_mimo_sym (
         z_im_delay_reg[1] <= z_im_delay_reg[0];
         z_re_delay_reg[2] <= z_re_delay_reg[1];
         z_im_delay_reg[2] <= z_im_delay_reg[1];
+        z_re_delay_reg[3] <= z_re_delay_reg[2];
+        z_im_delay_reg[3] <= z_im_delay_reg[2];
       end
 
       // Error vector and power
@@ -232,7 +212,28 @@ module rk_mimo_sym (
 
       assign error[row][0] = e_re_reg;
       assign error[row][1] = e_im_reg;
+      assign z_late[row][0] = z_re_delay_reg[3];
+      assign z_late[row][1] = z_im_delay_reg[3];
       assign power[row*POWER_W+:POWER_W] = power_reg;
+    end
+  endgenerate
+
+  // Gradient operand of each column, the tracker input for QPSK and the output for 16QAM
+  reg signed [SYM_W-1:0] operand_re_reg[0:1];
+  reg signed [SYM_W-1:0] operand_im_reg[0:1];
+  reg signed [SYM_W:0] operand_im_negated_reg[0:1];
+
+  generate
+    for (row = 0; row < 2; row = row + 1) begin : g_operand
+      wire signed [SYM_W-1:0] operand_re = qam16_product ? z_late[row][0] : t_reg[6][2*row];
+      wire signed [SYM_W-1:0] operand_im = qam16_product ? z_late[row][1] : t_reg[6][2*row+1];
+
+      // Negate here so the multiplier stage holds only the product
+      always @(posedge clk) begin
+        operand_re_reg[row] <= operand_re;
+        operand_im_reg[row] <= operand_im;
+        operand_im_negated_reg[row] <= -{operand_im[SYM_W-1], operand_im};
+      end
     end
   endgenerate
 
@@ -243,22 +244,17 @@ module rk_mimo_sym (
       for (column = 0; column < 2; column = column + 1) begin : g_grad_column
         localparam ENTRY = 2 * row + column;
 
-        wire signed [SYM_W-1:0] t_re = t_reg[7][2*column];
-        wire signed [SYM_W-1:0] t_im = t_reg[7][2*column+1];
+        wire signed [SYM_W-1:0] t_re = operand_re_reg[column];
+        wire signed [SYM_W-1:0] t_im = operand_im_reg[column];
+        wire signed [SYM_W:0] t_im_negated = operand_im_negated_reg[column];
 
-        reg signed [SYM_W:0] t_im_negated_reg;
         reg signed [GP_W-1:0] product_reg[0:3];
-
-        // Negate one stage early so the multiplier stage holds only the product
-        always @(posedge clk) begin
-          t_im_negated_reg <= -{t_reg[6][2*column+1][SYM_W-1], t_reg[6][2*column+1]};
-        end
 
         always @(posedge clk) begin
           product_reg[0] <= error[row][0] * t_re;
           product_reg[1] <= error[row][1] * t_im;
           product_reg[2] <= error[row][1] * t_re;
-          product_reg[3] <= error[row][0] * t_im_negated_reg;
+          product_reg[3] <= error[row][0] * t_im_negated;
         end
 
         genvar index;

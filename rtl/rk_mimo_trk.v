@@ -51,7 +51,11 @@ module rk_mimo_trk #(
   localparam GRAD_W = 34;
   localparam STEP_BASE = 10;
   localparam STEP_W = GRAD_W - STEP_BASE;
-  localparam UPD_W = STEP_W + 2;
+  localparam PRODUCT_W = STEP_W + COEF_W;
+  localparam TURN_W = PRODUCT_W + 2;
+  localparam TURN_FRACTION = 12;
+  localparam UPD_W = TURN_W - TURN_FRACTION + 2;
+  localparam R_LATE = 9;
   localparam POWER_W = 19;
   localparam POWER_SUM_W = 27;
   localparam BLOCK_POWER_W = POWER_SUM_W - 8;
@@ -291,20 +295,21 @@ module rk_mimo_trk #(
   generate
     for (symbol = 0; symbol < SY; symbol = symbol + 1) begin : g_symbol
       rk_mimo_sym u_sym (
-          .clk     (clk),
-          .qam16   (`RK_TRK_QAM16(4)),
-          .t_x_re  (data_d2_reg[(0*SY+symbol)*SYM_W+:SYM_W]),
-          .t_x_im  (data_d2_reg[(1*SY+symbol)*SYM_W+:SYM_W]),
-          .t_y_re  (data_d2_reg[(2*SY+symbol)*SYM_W+:SYM_W]),
-          .t_y_im  (data_d2_reg[(3*SY+symbol)*SYM_W+:SYM_W]),
-          .r_re    (r_re_reg),
-          .r_im    (r_im_reg),
-          .z_x_re  (z_out[(0*SY+symbol)*SYM_W+:SYM_W]),
-          .z_x_im  (z_out[(1*SY+symbol)*SYM_W+:SYM_W]),
-          .z_y_re  (z_out[(2*SY+symbol)*SYM_W+:SYM_W]),
-          .z_y_im  (z_out[(3*SY+symbol)*SYM_W+:SYM_W]),
-          .power   (power[symbol*2*POWER_W+:2*POWER_W]),
-          .gradient(gradient[symbol*16*GRAD_W+:16*GRAD_W])
+          .clk          (clk),
+          .qam16        (`RK_TRK_QAM16(4)),
+          .qam16_product(`RK_TRK_QAM16(7)),
+          .t_x_re       (data_d2_reg[(0*SY+symbol)*SYM_W+:SYM_W]),
+          .t_x_im       (data_d2_reg[(1*SY+symbol)*SYM_W+:SYM_W]),
+          .t_y_re       (data_d2_reg[(2*SY+symbol)*SYM_W+:SYM_W]),
+          .t_y_im       (data_d2_reg[(3*SY+symbol)*SYM_W+:SYM_W]),
+          .r_re         (r_re_reg),
+          .r_im         (r_im_reg),
+          .z_x_re       (z_out[(0*SY+symbol)*SYM_W+:SYM_W]),
+          .z_x_im       (z_out[(1*SY+symbol)*SYM_W+:SYM_W]),
+          .z_y_re       (z_out[(2*SY+symbol)*SYM_W+:SYM_W]),
+          .z_y_im       (z_out[(3*SY+symbol)*SYM_W+:SYM_W]),
+          .power        (power[symbol*2*POWER_W+:2*POWER_W]),
+          .gradient     (gradient[symbol*16*GRAD_W+:16*GRAD_W])
       );
     end
   endgenerate
@@ -327,6 +332,21 @@ module rk_mimo_trk #(
   assign {m_y_im, m_y_re, m_x_im, m_x_re} = z_out;
   assign {m_trk_im, m_trk_re} = r_out;
 
+  // Matrix of the block at the step product
+  wire [4*COEF_W*2-1:0] r_late;
+
+  rk_delay #(
+      .WIDTH(8 * COEF_W),
+      .DEPTH(R_LATE)
+  ) u_r_late (
+      .clk     (clk),
+      .in_data (r_out),
+      .out_data(r_late)
+  );
+
+  wire [         4*COEF_W-1:0] r_late_re = r_late[4*COEF_W-1:0];
+  wire [         4*COEF_W-1:0] r_late_im = r_late[8*COEF_W-1:4*COEF_W];
+
   // Gradient sums over the block
   wire [COMPONENTS*GRAD_W-1:0] grad_sum;
   wire [COMPONENTS*GRAD_W-1:0] grad_carry;
@@ -334,32 +354,38 @@ module rk_mimo_trk #(
   reg  [COMPONENTS*GRAD_W-1:0] grad_carry_reg;
   reg  [COMPONENTS*GRAD_W-1:0] grad_acc_reg;
   reg  [COMPONENTS*STEP_W-1:0] step_reg;
+  reg  [COMPONENTS*STEP_W-1:0] step_late_reg;
   wire [ COMPONENTS*ACC_W-1:0] update_next;
 
   wire                         grad_first = (`RK_TRK_BEAT(11) == {BEAT_W{1'b0}});
+  wire                         grad_qam16 = `RK_TRK_QAM16(11);
   wire [                  4:0] step_shift = {1'b0, `RK_TRK_SHIFT(11)} + STEP_BASE[4:0];
   wire [           GRAD_W-1:0] grad_half = {{(GRAD_W - 1) {1'b0}}, 1'b1} << (step_shift - 5'd1);
-  wire [                  4:0] shift_late = {1'b0, `RK_TRK_SHIFT(12)};
+  wire [           GRAD_W-1:0] grad_pair_half = {{(GRAD_W - 1) {1'b0}}, 1'b1} << step_shift;
+  wire                         turn_qam16 = `RK_TRK_QAM16(13);
 
   generate
     for (component = 0; component < COMPONENTS; component = component + 1) begin : g_grad
       localparam ENTRY = component / 2;
       localparam IMAG = component % 2;
 
+      // In 16QAM xy re and xy im gather the skew pair a and b, which also take the yx sums
+      localparam PAIR = (component == 2) || (component == 3);
+      localparam PARTNER = component + 2;
+      localparam NEGATE_PARTNER = (component == 2);
+
       wire [GRAD_TERMS*GRAD_W-1:0] terms;
       wire [GRAD_W-1:0] acc_sum;
       wire [GRAD_W-1:0] acc_carry;
-      wire [GRAD_W-1:0] acc_start = grad_first ? grad_half : grad_acc_reg[component*GRAD_W+:GRAD_W];
-      wire signed [GRAD_W-1:0] grad_total = grad_acc_reg[component*GRAD_W+:GRAD_W];
+      wire pair_mode = PAIR && grad_qam16;
+      wire [GRAD_W-1:0] acc_start = !grad_first ? grad_acc_reg[component*GRAD_W+:GRAD_W] :
+          (pair_mode ? grad_pair_half : grad_half);
+      wire signed [GRAD_W-1:0] acc_total = acc_sum + acc_carry;
+      wire [4:0] total_shift = step_shift + {4'd0, pair_mode};
       // The step fits its word after the smallest shift
       /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [GRAD_W-1:0] grad_shifted = grad_total >>> (shift_late + STEP_BASE);
+      wire signed [GRAD_W-1:0] grad_shifted = acc_total >>> total_shift;
       /* verilator lint_on UNUSEDSIGNAL */
-      wire signed [STEP_W-1:0] step = step_reg[component*STEP_W+:STEP_W];
-      wire signed [LEAK_W-1:0] leak = ctl_pipe[13][component*LEAK_W+:LEAK_W];
-      wire [UPD_W-1:0] negate_sum;
-      wire [UPD_W-1:0] negate_carry;
-      wire [UPD_W-1:0] negated = negate_sum + negate_carry;
 
       genvar term;
       for (term = 0; term < SY; term = term + 1) begin : g_term
@@ -386,29 +412,136 @@ module rk_mimo_trk #(
       end
 
       // Accumulate the beats, starting from the rounding half
+      if (PAIR) begin : g_pair
+        wire [GRAD_W-1:0] partner_sum = grad_sum_reg[PARTNER*GRAD_W+:GRAD_W];
+        wire [GRAD_W-1:0] partner_carry = grad_carry_reg[PARTNER*GRAD_W+:GRAD_W];
+        wire [GRAD_W-1:0] extra_sum = !grad_qam16 ? {GRAD_W{1'b0}} :
+            (NEGATE_PARTNER ? ~partner_sum : partner_sum);
+        wire [GRAD_W-1:0] extra_carry = !grad_qam16 ? {GRAD_W{1'b0}} :
+            (NEGATE_PARTNER ? ~partner_carry : partner_carry);
+        wire [GRAD_W-1:0] extra_one = {{(GRAD_W - 2) {1'b0}}, grad_qam16 && NEGATE_PARTNER, 1'b0};
+
+        // Subtract the partner as ~sum + ~carry + 2
+        rk_mimo_csa #(
+            .COUNT      (6),
+            .WIDTH      (GRAD_W),
+            .SPLIT_LEVEL(0)
+        ) u_acc_csa (
+            .clk(clk),
+            .in_terms({
+              extra_one,
+              extra_carry,
+              extra_sum,
+              acc_start,
+              grad_carry_reg[component*GRAD_W+:GRAD_W],
+              grad_sum_reg[component*GRAD_W+:GRAD_W]
+            }),
+            .out_sum(acc_sum),
+            .out_carry(acc_carry)
+        );
+      end else begin : g_single
+        rk_mimo_csa #(
+            .COUNT      (3),
+            .WIDTH      (GRAD_W),
+            .SPLIT_LEVEL(0)
+        ) u_acc_csa (
+            .clk(clk),
+            .in_terms({
+              acc_start,
+              grad_carry_reg[component*GRAD_W+:GRAD_W],
+              grad_sum_reg[component*GRAD_W+:GRAD_W]
+            }),
+            .out_sum(acc_sum),
+            .out_carry(acc_carry)
+        );
+      end
+
+      // Scale by the step in the same cycle
+      always @(posedge clk) begin
+        grad_acc_reg[component*GRAD_W+:GRAD_W] <= acc_total;
+        step_reg[component*STEP_W+:STEP_W] <= grad_shifted[STEP_W-1:0];
+        step_late_reg[component*STEP_W+:STEP_W] <= step_reg[component*STEP_W+:STEP_W];
+      end
+    end
+  endgenerate
+
+  // Turn the 16QAM step by the matrix of its block, S R with S = [jp, a + jb; -a + jb, jq]
+  localparam STEP_P = 1;
+  localparam STEP_A = 2;
+  localparam STEP_B = 3;
+  localparam STEP_Q = 7;
+
+  generate
+    for (component = 0; component < COMPONENTS; component = component + 1) begin : g_turn
+      localparam ENTRY = component / 2;
+      localparam IMAG = component % 2;
+      localparam ROW = ENTRY / 2;
+      localparam COLUMN = ENTRY % 2;
+      localparam DIAGONAL_ENTRY = 2 * ROW + COLUMN;
+      localparam OTHER_ENTRY = 2 * (1 - ROW) + COLUMN;
+      localparam DIAGONAL_STEP = (ROW == 0) ? STEP_P : STEP_Q;
+      localparam NEGATIVES = ((IMAG == 1) ? 0 : 2) + ((ROW == 0) ? 0 : 1);
+      localparam [TURN_W-1:0] TURN_BIAS = (1 << (TURN_FRACTION - 1)) + NEGATIVES;
+
+      wire signed [STEP_W-1:0] step_diagonal = step_reg[DIAGONAL_STEP*STEP_W+:STEP_W];
+      wire signed [STEP_W-1:0] step_a = step_reg[STEP_A*STEP_W+:STEP_W];
+      wire signed [STEP_W-1:0] step_b = step_reg[STEP_B*STEP_W+:STEP_W];
+      wire signed [COEF_W-1:0] diagonal_re = r_late_re[DIAGONAL_ENTRY*COEF_W+:COEF_W];
+      wire signed [COEF_W-1:0] diagonal_im = r_late_im[DIAGONAL_ENTRY*COEF_W+:COEF_W];
+      wire signed [COEF_W-1:0] other_re = r_late_re[OTHER_ENTRY*COEF_W+:COEF_W];
+      wire signed [COEF_W-1:0] other_im = r_late_im[OTHER_ENTRY*COEF_W+:COEF_W];
+
+      // Products of the real part take R im for jp and b, and R re for a
+      wire signed [COEF_W-1:0] diagonal_coef = (IMAG == 1) ? diagonal_re : diagonal_im;
+      wire signed [COEF_W-1:0] a_coef = (IMAG == 1) ? other_im : other_re;
+      wire signed [COEF_W-1:0] b_coef = (IMAG == 1) ? other_re : other_im;
+
+      reg signed [PRODUCT_W-1:0] diagonal_product_reg;
+      reg signed [PRODUCT_W-1:0] a_product_reg;
+      reg signed [PRODUCT_W-1:0] b_product_reg;
+
+      always @(posedge clk) begin
+        diagonal_product_reg <= step_diagonal * diagonal_coef;
+        a_product_reg <= step_a * a_coef;
+        b_product_reg <= step_b * b_coef;
+      end
+
+      // Signs: jp R and b R lose their sign in the real part, a R in row y
+      wire [TURN_W-1:0] diagonal_term = (IMAG == 1) ?
+          {{2{diagonal_product_reg[PRODUCT_W-1]}}, diagonal_product_reg} :
+          ~{{2{diagonal_product_reg[PRODUCT_W-1]}}, diagonal_product_reg};
+      wire [TURN_W-1:0] a_term = (ROW == 0) ?
+          {{2{a_product_reg[PRODUCT_W-1]}}, a_product_reg} :
+          ~{{2{a_product_reg[PRODUCT_W-1]}}, a_product_reg};
+      wire [TURN_W-1:0] b_term = (IMAG == 1) ?
+          {{2{b_product_reg[PRODUCT_W-1]}}, b_product_reg} :
+          ~{{2{b_product_reg[PRODUCT_W-1]}}, b_product_reg};
+      wire [TURN_W-1:0] turn_sum;
+      wire [TURN_W-1:0] turn_carry;
+      // The fraction below the rounding point is dropped
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [TURN_W-1:0] turned = turn_sum + turn_carry;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      // Round S R by 12, with the half and the negation ones as one constant
       rk_mimo_csa #(
-          .COUNT      (3),
-          .WIDTH      (GRAD_W),
+          .COUNT      (4),
+          .WIDTH      (TURN_W),
           .SPLIT_LEVEL(0)
-      ) u_acc_csa (
-          .clk(clk),
-          .in_terms({
-            acc_start,
-            grad_carry_reg[component*GRAD_W+:GRAD_W],
-            grad_sum_reg[component*GRAD_W+:GRAD_W]
-          }),
-          .out_sum(acc_sum),
-          .out_carry(acc_carry)
+      ) u_turn_csa (
+          .clk      (clk),
+          .in_terms ({TURN_BIAS, b_term, a_term, diagonal_term}),
+          .out_sum  (turn_sum),
+          .out_carry(turn_carry)
       );
 
-      always @(posedge clk) begin
-        grad_acc_reg[component*GRAD_W+:GRAD_W] <= acc_sum + acc_carry;
-      end
-
-      // Scale by the step
-      always @(posedge clk) begin
-        step_reg[component*STEP_W+:STEP_W] <= grad_shifted[STEP_W-1:0];
-      end
+      wire signed [STEP_W-1:0] step_qpsk = step_late_reg[component*STEP_W+:STEP_W];
+      wire signed [UPD_W-3:0] step = turn_qam16 ? turned[TURN_W-1:TURN_FRACTION] :
+          {{(UPD_W - 2 - STEP_W) {step_qpsk[STEP_W-1]}}, step_qpsk};
+      wire signed [LEAK_W-1:0] leak = ctl_pipe[13][component*LEAK_W+:LEAK_W];
+      wire [UPD_W-1:0] negate_sum;
+      wire [UPD_W-1:0] negate_carry;
+      wire [UPD_W-1:0] negated = negate_sum + negate_carry;
 
       // Negate the step plus the leak as ~step + ~leak + 2
       rk_mimo_csa #(
@@ -420,7 +553,7 @@ module rk_mimo_trk #(
           .in_terms({
             {{(UPD_W - 2) {1'b0}}, 2'd2},
             ~{{(UPD_W - LEAK_W) {leak[LEAK_W-1]}}, leak},
-            ~{{(UPD_W - STEP_W) {step[STEP_W-1]}}, step}
+            ~{{2{step[UPD_W-3]}}, step}
           }),
           .out_sum(negate_sum),
           .out_carry(negate_carry)
@@ -542,7 +675,9 @@ module rk_mimo_trk #(
   reg window_update_reg;
 
   wire block_done = `RK_TRK_VALID(10) && (`RK_TRK_BEAT(10) == LAST_BEAT);
-  wire [BLOCK_POWER_W-1:0] block_power = power_acc_reg[POWER_SUM_W-1:8];
+  wire [BLOCK_POWER_W-1:0] block_power =
+  `RK_TRK_QAM16(10)
+  ? {1'b0, power_acc_reg[POWER_SUM_W-1:9]} : power_acc_reg[POWER_SUM_W-1:8];
   wire [BLOCK_POWER_W-1:0] oldest_power = window_reg[(WINDOW-1)*BLOCK_POWER_W+:BLOCK_POWER_W];
   wire [WINDOW_SUM_W-1:0] lock_limit = {{(WINDOW_SUM_W - 20) {1'b0}}, cfg_eq_lock_thresh, 4'd0};
   wire [WINDOW_SUM_W-1:0] release_limit = {{(WINDOW_SUM_W - 21) {1'b0}}, cfg_eq_lock_thresh, 5'd0};

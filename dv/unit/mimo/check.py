@@ -12,6 +12,7 @@ BUTTERFLY_BOUND = 0.5
 TONE_BOUND = 4.0
 CONVERGED_DISPERSION = 0.15
 QPSK_RADIUS2 = 2 * 572 ** 2
+QAM16_RINGS = np.array([2, 10, 18]) * 256 ** 2
 
 
 class Failures:
@@ -95,11 +96,17 @@ def main():
 
     # Tracker convergence seen at the RTL output
     track = int(exp["track_blocks"])
+    qam16 = bool(exp["qam16"])
     dispersion = []
     for index in range(min(track, len(m_blocks))):
         z = m_blocks[index][2]
         power = np.concatenate([z[0] ** 2 + z[1] ** 2, z[2] ** 2 + z[3] ** 2])
-        dispersion.append(np.mean(np.abs(power - QPSK_RADIUS2)) / QPSK_RADIUS2)
+        if qam16:
+            # Distance to the nearest ring of a separated 16QAM output, against the middle ring
+            distance = np.min(np.abs(power[:, None] - QAM16_RINGS[None, :]), axis=1)
+            dispersion.append(np.mean(distance) / QAM16_RINGS[1])
+        else:
+            dispersion.append(np.mean(np.abs(power - QPSK_RADIUS2)) / QPSK_RADIUS2)
     first, last = np.mean(dispersion[:10]), np.mean(dispersion[-20:])
     print(f"check: tracker dispersion {first:.3f} in the first 10 blocks, {last:.3f} in the "
           f"last 20")
@@ -107,7 +114,7 @@ def main():
         bad.fail(f"tracker did not converge (dispersion {first:.3f} to {last:.3f})")
     locks = [eq_lock_at.get(m_blocks[i][4] + LATENCY_EQ_LOCK, 0) for i in range(track)]
     if not any(locks):
-        bad.fail("eq_lock never rose on the rotated QPSK stream")
+        bad.fail(f"eq_lock never rose on the rotated {'16QAM' if qam16 else 'QPSK'} stream")
 
     # Swap pulses
     swaps = [row[0] for row in rec["S"]]

@@ -23,6 +23,11 @@ HEAD = ["valid", "beat", "tag", "swap_pend", "swap_tag", "commit_pend", "commit_
 COL = {name: i for i, name in enumerate(HEAD)}
 
 TRACK_BLOCKS = 200
+
+# The 16QAM case tracks a rotated DP-16QAM stream in 16QAM mode from reset. Its step is 5, because
+# at 3 the tracker alone grows its gain without bound from a static mixing of 0.6 rad.
+QAM16_TRK_SHIFT = 5
+QAM16_THRESH = 0x1800
 TONE_BINS = (20, 100, 140, 230)
 TONE_AMPLITUDE = 8000
 RESET_CYCLES = 8
@@ -60,6 +65,11 @@ def main():
 
     beats = args.block_beats
     bf = 256 // beats
+    qam16 = args.case == "qam16"
+    if args.case not in ("", "qam16"):
+        raise SystemExit(f"gen: unknown case {args.case}")
+    trk_shift = QAM16_TRK_SHIFT if qam16 else 4
+    thresh = QAM16_THRESH if qam16 else 0x800
     # Separate generators keep the blocks and weights the same in both builds
     rng = np.random.default_rng(7)
     gap_rng = np.random.default_rng(8)
@@ -71,7 +81,10 @@ def main():
     # Block plan: (tag, spectra, gap after, kind)
     plan = []
     for block in range(TRACK_BLOCKS):
-        tx, ty = stream.rotated_qpsk(rng, jones, noise=20.0)
+        if qam16:
+            tx, ty = stream.rotated_16qam(rng, jones, noise=20.0)
+        else:
+            tx, ty = stream.rotated_qpsk(rng, jones, noise=20.0)
         plan.append(("track", stream.spectrum_for(tx, ty)))
     for k in TONE_BINS:
         spec = [np.zeros(256, dtype=np.int64) for _ in range(4)]
@@ -110,8 +123,9 @@ def main():
     stim[:RESET_CYCLES, COL["rst_n"]] = 0
     stim[reset_at:reset_at + RESET_CYCLES, COL["rst_n"]] = 0
     stim[:, COL["cfg_scale"]] = 0x55
-    stim[:, COL["trk_shift"]] = 4
-    stim[:, COL["thresh"]] = 0x800
+    stim[:, COL["trk_shift"]] = trk_shift
+    stim[:, COL["thresh"]] = thresh
+    stim[:, COL["cfg_qam16"]] = int(qam16)
 
     tags = []
     for index, (kind, spec) in enumerate(plan):
@@ -251,7 +265,7 @@ def main():
             shadow[1][entry, bin_index] = row[COL["one_im"]]
 
     # Expected blocks from the model
-    model = mimo.Mimo(qam16=False, scale=0x55, trk_shift=4, eq_lock_thresh=0x800)
+    model = mimo.Mimo(qam16=qam16, scale=0x55, trk_shift=trk_shift, eq_lock_thresh=thresh)
     write_index = 0
     expect = {key: [] for key in ("tag", "tx", "m", "trk", "eq_lock", "weights_re",
                                   "weights_im", "scale")}
@@ -308,6 +322,7 @@ def main():
         tone_bins=np.array(TONE_BINS),
         tone_amplitude=TONE_AMPLITUDE,
         track_blocks=TRACK_BLOCKS,
+        qam16=int(qam16),
         **{key: np.array(value) for key, value in expect.items()})
     print(f"gen: stimulus and expected values written to {args.out}")
 

@@ -3,6 +3,7 @@
 import numpy as np
 
 QPSK = 572
+QAM16_LEVELS = (-768, -256, 256, 768)
 
 
 def place(f192):
@@ -31,6 +32,18 @@ def rotated_qpsk(rng, matrix, noise=0.0):
     """192-point time blocks of a rotated DP-QPSK stream."""
     sx = QPSK * (rng.choice([-1, 1], 192) + 1j * rng.choice([-1, 1], 192))
     sy = QPSK * (rng.choice([-1, 1], 192) + 1j * rng.choice([-1, 1], 192))
+    tx = matrix[0, 0] * sx + matrix[0, 1] * sy
+    ty = matrix[1, 0] * sx + matrix[1, 1] * sy
+    if noise:
+        tx = tx + noise * (rng.normal(size=192) + 1j * rng.normal(size=192))
+        ty = ty + noise * (rng.normal(size=192) + 1j * rng.normal(size=192))
+    return tx, ty
+
+
+def rotated_16qam(rng, matrix, noise=0.0):
+    """192-point time blocks of a rotated DP-16QAM stream at the same power as DP-QPSK."""
+    sx = rng.choice(QAM16_LEVELS, 192) + 1j * rng.choice(QAM16_LEVELS, 192)
+    sy = rng.choice(QAM16_LEVELS, 192) + 1j * rng.choice(QAM16_LEVELS, 192)
     tx = matrix[0, 0] * sx + matrix[0, 1] * sy
     ty = matrix[1, 0] * sx + matrix[1, 1] * sy
     if noise:
