@@ -34,6 +34,13 @@ module rk_mimo_sym (
   localparam [CAND_W-1:0] QPSK_RADIUS = 26'd654368 - 26'd128;
   localparam [CAND_W-1:0] QAM16_RADIUS = 26'd865075 - 26'd128;
 
+  // Rings of the 16QAM lock error, the same way, and the edges between them
+  localparam [CAND_W-1:0] INNER_RING = 26'd131072 - 26'd128;
+  localparam [CAND_W-1:0] MIDDLE_RING = 26'd655360 - 26'd128;
+  localparam [CAND_W-1:0] OUTER_RING = 26'd1179648 - 26'd128;
+  localparam [CAND_W-1:0] INNER_EDGE = 26'd393216;
+  localparam [CAND_W-1:0] OUTER_EDGE = 26'd917504;
+
   // Input operands in pipeline order
   reg signed  [SYM_W-1:0] t_reg[0:6] [0:3];
   wire signed [SYM_W-1:0] t_in [0:3];
@@ -101,10 +108,15 @@ module rk_mimo_sym (
 
       reg signed [SQ_W-1:0] square_re_reg;
       reg signed [SQ_W-1:0] square_im_reg;
-      // The bits below the error shift are not needed
+      // The bits below the error shift, and below the lock power, are not needed
       /* verilator lint_off UNUSEDSIGNAL */
       reg signed [CAND_W-1:0] distance_reg;
+      reg signed [ERR_W-1:0] lock_d_reg;
       /* verilator lint_on UNUSEDSIGNAL */
+      reg signed [CAND_W-1:0] ring_distance_reg[0:2];
+      reg use_ring_reg;
+      reg below_inner_reg;
+      reg below_outer_reg;
       reg signed [ERR_W-1:0] d_reg;
       reg signed [SYM_W-1:0] z_re_delay_reg[0:3];
       reg signed [SYM_W-1:0] z_im_delay_reg[0:3];
@@ -114,18 +126,21 @@ module rk_mimo_sym (
       reg signed [ERR_W-1:0] e_im_reg;
       reg [POWER_W-1:0] power_reg;
 
-      wire [CAND_W-1:0] square_sum;
-      wire [CAND_W-1:0] square_carry;
-      wire [CAND_W-1:0] radius = qam16 ? QAM16_RADIUS : QPSK_RADIUS;
+      wire [CAND_W-1:0] square_sum[0:5];
+      wire [CAND_W-1:0] square_carry[0:5];
+      wire [CAND_W-1:0] reference[0:5];
       // Shifted-out bits and the sign of the square are not needed
       /* verilator lint_off UNUSEDSIGNAL */
       wire signed [CAND_W-9:0] distance_shifted = distance_reg[CAND_W-1:8];
+      wire signed [CAND_W-1:0] lock_distance;
+      wire signed [CAND_W-9:0] lock_shifted = lock_distance[CAND_W-1:8];
       wire [ERR_W-1:0] d_sat;
+      wire [ERR_W-1:0] lock_d_sat;
       wire signed [ED_W-1:0] ed_re_round = ed_re_reg + 512;
       wire signed [ED_W-1:0] ed_im_round = ed_im_reg + 512;
       wire [ERR_W-1:0] e_re_sat;
       wire [ERR_W-1:0] e_im_sat;
-      wire signed [9:0] d_coarse = d_reg[ERR_W-1:4];
+      wire signed [9:0] d_coarse = lock_d_reg[ERR_W-1:4];
       wire signed [2*10-1:0] d_coarse_square = d_coarse * d_coarse;
       /* verilator lint_on UNUSEDSIGNAL */
 
@@ -135,25 +150,59 @@ module rk_mimo_sym (
         square_im_reg <= z_im * z_im;
       end
 
-      // Power less the radius of the mode
-      rk_mimo_csa #(
-          .COUNT      (3),
-          .WIDTH      (CAND_W),
-          .SPLIT_LEVEL(0)
-      ) u_csa (
-          .clk(clk),
-          .in_terms({
-            ~radius + 1'b1,
-            {{(CAND_W - SQ_W) {1'b0}}, square_im_reg},
-            {{(CAND_W - SQ_W) {1'b0}}, square_re_reg}
-          }),
-          .out_sum(square_sum),
-          .out_carry(square_carry)
-      );
+      // Power less the radius of the mode, less each ring, and the ring edges
+      assign reference[0] = qam16 ? QAM16_RADIUS : QPSK_RADIUS;
+      assign reference[1] = INNER_RING;
+      assign reference[2] = MIDDLE_RING;
+      assign reference[3] = OUTER_RING;
+      assign reference[4] = INNER_EDGE;
+      assign reference[5] = OUTER_EDGE;
+
+      genvar candidate;
+      for (candidate = 0; candidate < 6; candidate = candidate + 1) begin : g_candidate
+        rk_mimo_csa #(
+            .COUNT      (3),
+            .WIDTH      (CAND_W),
+            .SPLIT_LEVEL(0)
+        ) u_csa (
+            .clk(clk),
+            .in_terms({
+              ~reference[candidate] + 1'b1,
+              {{(CAND_W - SQ_W) {1'b0}}, square_im_reg},
+              {{(CAND_W - SQ_W) {1'b0}}, square_re_reg}
+            }),
+            .out_sum(square_sum[candidate]),
+            .out_carry(square_carry[candidate])
+        );
+      end
+
+      wire [CAND_W-1:0] inner_difference = square_sum[4] + square_carry[4];
+      wire [CAND_W-1:0] outer_difference = square_sum[5] + square_carry[5];
 
       always @(posedge clk) begin
-        distance_reg <= square_sum + square_carry;
+        distance_reg <= square_sum[0] + square_carry[0];
+        ring_distance_reg[0] <= square_sum[1] + square_carry[1];
+        ring_distance_reg[1] <= square_sum[2] + square_carry[2];
+        ring_distance_reg[2] <= square_sum[3] + square_carry[3];
+        use_ring_reg <= qam16;
+        below_inner_reg <= inner_difference[CAND_W-1];
+        below_outer_reg <= outer_difference[CAND_W-1];
       end
+
+      // Lock error, the distance to the nearest ring in 16QAM
+      assign lock_distance = !use_ring_reg ? distance_reg :
+          below_inner_reg ? ring_distance_reg[0] :
+          below_outer_reg ? ring_distance_reg[1] : ring_distance_reg[2];
+
+      rk_rsat #(
+          .IN_W (CAND_W - 8),
+          .OUT_W(ERR_W),
+          .SHIFT(0)
+      ) u_lock_sat (
+          .in_value (lock_shifted),
+          .out_value(lock_d_sat),
+          .overflow ()
+      );
 
       // Radius error
       rk_rsat #(
@@ -168,6 +217,7 @@ module rk_mimo_sym (
 
       always @(posedge clk) begin
         d_reg <= d_sat;
+        lock_d_reg <= lock_d_sat;
         z_re_delay_reg[0] <= z_re;
         z_im_delay_reg[0] <= z_im;
         z_re_delay_reg[1] <= z_re_delay_reg[0];

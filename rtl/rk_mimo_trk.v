@@ -675,9 +675,7 @@ module rk_mimo_trk #(
   reg window_update_reg;
 
   wire block_done = `RK_TRK_VALID(10) && (`RK_TRK_BEAT(10) == LAST_BEAT);
-  wire [BLOCK_POWER_W-1:0] block_power =
-  `RK_TRK_QAM16(10)
-  ? {1'b0, power_acc_reg[POWER_SUM_W-1:9]} : power_acc_reg[POWER_SUM_W-1:8];
+  wire [BLOCK_POWER_W-1:0] block_power = power_acc_reg[POWER_SUM_W-1:8];
   wire [BLOCK_POWER_W-1:0] oldest_power = window_reg[(WINDOW-1)*BLOCK_POWER_W+:BLOCK_POWER_W];
   wire [WINDOW_SUM_W-1:0] lock_limit = {{(WINDOW_SUM_W - 20) {1'b0}}, cfg_eq_lock_thresh, 4'd0};
   wire [WINDOW_SUM_W-1:0] release_limit = {{(WINDOW_SUM_W - 21) {1'b0}}, cfg_eq_lock_thresh, 5'd0};

@@ -298,6 +298,15 @@ def blind_error(z, qam16):
     return d, z * d / 1024.0
 
 
+def lock_error(z, qam16):
+    if not qam16:
+        return blind_error(z, qam16)[0]
+    power = np.abs(z) ** 2
+    ring = np.where(power < mimo.RING_EDGES[0], mimo.RING_16QAM[0],
+                    np.where(power < mimo.RING_EDGES[1], mimo.RING_16QAM[1], mimo.RING_16QAM[2]))
+    return (power - ring) / 256.0
+
+
 def rotation_gradient(ex, ey, zx, zy, r):
     """16QAM tracker gradient (C - C^H) R / 2 with C the sum of e z^H, entries xx xy yx yy."""
     correlation = np.array([[np.sum(ex * np.conj(zx)), np.sum(ex * np.conj(zy))],
@@ -378,9 +387,8 @@ class Mimo:
         self.slots[slot] = -(gradient / 2.0 ** (int(trk_shift) + 10) + (self.acc - identity) / 4096.0)
 
         # Judge the lock window
-        d = np.concatenate([dx, dy])
-        scale = 512.0 if self.qam16 else 256.0
-        self.powers = (self.powers + [np.sum((d / 16.0) ** 2) / scale])[-mimo.LOCK_BLOCKS:]
+        d = np.concatenate([lock_error(zx, self.qam16), lock_error(zy, self.qam16)])
+        self.powers = (self.powers + [np.sum((d / 16.0) ** 2) / 256.0])[-mimo.LOCK_BLOCKS:]
         self.blocks += 1
         total = sum(self.powers)
         if self.blocks < mimo.LOCK_BLOCKS:

@@ -14,9 +14,9 @@ import rk_channel as channel  # noqa: E402
 import rk_float  # noqa: E402
 from rk_model import mimo  # noqa: E402
 
-# Radius-directed error of the earlier design: ring radii 2, 10 and 18 A^2 with A = 256, and the edges between
-RING_16QAM = (131072, 655360, 1179648)
-RING_EDGES = (393216, 917504)
+# Radius-directed error of the earlier design, on the rings of the lock rule
+RING_16QAM = mimo.RING_16QAM
+RING_EDGES = mimo.RING_EDGES
 CMA_RADIUS_16QAM = mimo.RADIUS_16QAM
 
 # The design runs the constant-modulus error and the rotation tracker. The other variants run the tracker on the
@@ -71,9 +71,8 @@ class InputMimo(rk_float.Mimo):
         self.slots[slot] = -(gradient / 2.0 ** (int(trk_shift) + 10) + (self.acc - identity) / 4096.0)
 
         # Judge the lock window as the design does
-        d = np.concatenate([dx, dy])
-        scale = 512.0 if self.qam16 else 256.0
-        self.powers = (self.powers + [np.sum((d / 16.0) ** 2) / scale])[-mimo.LOCK_BLOCKS:]
+        d = np.concatenate([rk_float.lock_error(zx, self.qam16), rk_float.lock_error(zy, self.qam16)])
+        self.powers = (self.powers + [np.sum((d / 16.0) ** 2) / 256.0])[-mimo.LOCK_BLOCKS:]
         self.blocks += 1
         total = sum(self.powers)
         if self.blocks < mimo.LOCK_BLOCKS:

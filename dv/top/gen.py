@@ -75,11 +75,11 @@ REFERENCE_ESN0 = {name: round(rk_ber.required_esn0(name, REFERENCE_BER), 2) for 
 TARGET = dict(cd_memory=80.0, linewidth=200e3, freq_offset=2e9, rotation_rate=1e6)
 
 # Registers set under the target conditions (doc/specification.rst): the timing preset averages
-# 2^7 blocks, the tracker runs at shift 5 for DP-QPSK and 3 for DP-16QAM, and both modes take a lock
-# threshold above their noise floor. Zero in a plan leaves the reset value.
+# 2^7 blocks, the tracker runs at shift 5 for DP-QPSK and 3 for DP-16QAM, and DP-QPSK takes a lock
+# threshold above its noise floor. Zero in a plan leaves the reset value.
 TARGET_ACQ_LOG2 = 7
 TARGET_TRK_SHIFT = {"qpsk": 5, "16qam": 3}
-TARGET_EQ_LOCK_THRESH = {"qpsk": 0x2000, "16qam": 0x2000}
+TARGET_EQ_LOCK_THRESH = {"qpsk": 0x2000, "16qam": 0}
 
 # The CD table under the target conditions holds the dispersion and the excess-band taper only. A matched
 # filter at the receiver bins removes one band edge of a spectrum moved by up to 4 GHz, and the Godard sum of

@@ -20,6 +20,10 @@ LATENCY = {"fft_in": {1: 6, 4: 6}, "t": {1: 26, 4: 32}, "m": {1: 31, 4: 37}}
 RADIUS_QPSK = 654368
 RADIUS_16QAM = 865075
 
+# The lock rule of 16QAM measures the distance to the nearest ring, 2, 10 and 18 A^2 with A = 256
+RING_16QAM = (131072, 655360, 1179648)
+RING_EDGES = (393216, 917504)
+
 
 def identity_weights():
     """Weights (re, im) of shape (4, 256) with xx = yy = 1.0."""
@@ -138,6 +142,18 @@ def trk_gradient(ex_re, ex_im, ey_re, ey_im, tx_re, tx_im, ty_re, ty_im):
     return g_re, g_im
 
 
+def lock_error(z_re, z_im, qam16):
+    """Error d of the lock window, 14-bit: the blind error in QPSK, the distance to the nearest ring in 16QAM."""
+    z_re = fixed.as_int(z_re)
+    z_im = fixed.as_int(z_im)
+    power = z_re * z_re + z_im * z_im
+    if not qam16:
+        return fixed.rsat(power - RADIUS_QPSK, 8, 14)
+    ring = np.where(power < RING_EDGES[0], RING_16QAM[0],
+                    np.where(power < RING_EDGES[1], RING_16QAM[1], RING_16QAM[2]))
+    return fixed.rsat(power - ring, 8, 14)
+
+
 def skew_sums(ex_re, ex_im, ey_re, ey_im, zx_re, zx_im, zy_re, zy_im):
     """Exact sums (p, q, a, b) of the skew-Hermitian part of C = sum(e z^H) over a block.
 
@@ -186,11 +202,11 @@ def trk_leak_update(step_re, step_im, a_re, a_im):
     return u_re, u_im
 
 
-def block_power(d_x, d_y, qam16=False):
-    """Lock window block power P = floor(sum((d >> 4)^2) / 256) over both polarizations, / 512 in 16QAM."""
+def block_power(d_x, d_y):
+    """Lock window block power P = floor(sum((d >> 4)^2) / 256) over both polarizations."""
     d = np.concatenate([fixed.as_int(d_x).ravel(), fixed.as_int(d_y).ravel()])
     w = (d >> 4) ** 2
-    return int(np.sum(w) >> (9 if qam16 else 8))
+    return int(np.sum(w) >> 8)
 
 
 class Mimo:
@@ -329,7 +345,9 @@ class Mimo:
         self.slots_im[slot] = u_im
 
         # Evaluate the lock window
-        self.powers = (self.powers + [block_power(dx, dy, self.qam16)])[-LOCK_BLOCKS:]
+        lock_x = lock_error(zx_re, zx_im, self.qam16)
+        lock_y = lock_error(zy_re, zy_im, self.qam16)
+        self.powers = (self.powers + [block_power(lock_x, lock_y)])[-LOCK_BLOCKS:]
         self.blocks += 1
         total = sum(self.powers)
         if self.blocks < LOCK_BLOCKS:

@@ -235,7 +235,11 @@ def test_16qam_tracker_separates_rotation():
     assert locks[-1]
 
 
-def test_16qam_block_power_halved():
-    d = np.full(120, 1000, dtype=np.int64)
-    assert mimo.block_power(d, d, True) == 240 * (1000 >> 4) ** 2 // 512
-    assert mimo.block_power(d, d, False) == 240 * (1000 >> 4) ** 2 // 256
+def test_16qam_lock_error_takes_nearest_ring():
+    power = np.array([0, 393215, 393216, 917503, 917504, 2000000])
+    z_re = np.round(np.sqrt(power)).astype(np.int64)
+    z_im = np.zeros_like(z_re)
+    p = z_re ** 2
+    ring = np.where(p < 393216, 131072, np.where(p < 917504, 655360, 1179648))
+    assert np.array_equal(mimo.lock_error(z_re, z_im, True), np.clip(np.floor((p - ring) / 256 + 0.5), -8192, 8191))
+    assert np.array_equal(mimo.lock_error(z_re, z_im, False), mimo.blind_error(z_re, z_im, False)[0])
