@@ -92,32 +92,41 @@ and ``zy`` likewise with ``Ryx`` and ``Ryy``. The symbols ``zx`` and ``zy`` leav
 Error
 ^^^^^
 
-The error of every output symbol ``z`` (120 per polarization per block) is blind, so it needs no carrier phase. With ``p = z_re^2 + z_im^2`` and the ring constant ``K`` from the table below:
+The error of every output symbol ``z`` (120 per polarization per block) is a constant-modulus error, so it needs no carrier phase. With ``p = z_re^2 + z_im^2`` and the radius ``K`` of the mode:
 
 * ``d = sat_14(rnd_8(p - K))``
 * ``e_re = sat_14(rnd_10(z_re*d))`` and ``e_im = sat_14(rnd_10(z_im*d))``
 
 .. csv-table::
-   :header: Mode, Condition, K, Meaning
+   :header: Mode, K, Meaning
 
-   QPSK (CMA), always, 654368, "2*572^2"
-   16QAM (radius-directed), ``p < 393216``, 131072, "Inner ring, 2*A^2 with A = 256"
-   16QAM (radius-directed), ``393216 <= p < 917504``, 655360, "Middle ring, 10*A^2"
-   16QAM (radius-directed), ``p >= 917504``, 1179648, "Outer ring, 18*A^2"
+   QPSK, 654368, "2*572^2"
+   16QAM, 865075, "``E|s|^4 / E|s|^2`` of 16QAM with the levels ±A and ±3A, A = 256, rounded"
 
-The thresholds 6*A^2 and 14*A^2 pick the nearest ring in power, and a tie goes to the outer ring. The mode is the applied ``cfg_qam16`` of the block.
+The mode is the applied ``cfg_qam16`` of the block.
 
 Gradient and update
 ^^^^^^^^^^^^^^^^^^^
 
-The gradient of each entry is summed exactly over the 120 symbols ``i`` of the block, where ``t`` is the tracker input of the same symbol and ``e`` the error of the output row that the entry feeds:
+In QPSK the gradient of each entry is summed exactly over the 120 symbols ``i`` of the block, where ``t`` is the tracker input of the same symbol and ``e`` the error of the output row that the entry feeds:
 
 * ``G_rc_re = sum(e_r_re*t_c_re + e_r_im*t_c_im)``
 * ``G_rc_im = sum(e_r_im*t_c_re - e_r_re*t_c_im)``
 
-for the row ``r`` and column ``c`` in ``xx`` (``e_x``, ``t_x``), ``xy`` (``e_x``, ``t_y``), ``yx`` (``e_y``, ``t_x``) and ``yy`` (``e_y``, ``t_y``). Each sum fits in 34 bits. With ``s = cfg_trk_shift + 10`` and the leak applied to the accumulator ``A(b)`` of the same block, the update of block ``b`` is, per real component,
+for the row ``r`` and column ``c`` in ``xx`` (``e_x``, ``t_x``), ``xy`` (``e_x``, ``t_y``), ``yx`` (``e_y``, ``t_x``) and ``yy`` (``e_y``, ``t_y``). Each sum fits in 34 bits. With ``s = cfg_trk_shift + 10``, the step of each real component is ``g = rnd_s(G)``.
 
-* ``g = rnd_s(G)``
+In 16QAM the tracker keeps only the rotation part of the correlation ``C = sum(e z^H)`` of the error with the tracker output, and leaves the gain to the frequency-domain update. The skew-Hermitian part ``(C - C^H) / 2`` has four real values, summed exactly over the block with ``z`` the output symbol:
+
+* ``p = sum(ex_im*zx_re - ex_re*zx_im)`` and ``q = sum(ey_im*zy_re - ey_re*zy_im)``
+* ``a = sum(ex_re*zy_re + ex_im*zy_im - ey_re*zx_re - ey_im*zx_im)``
+* ``b = sum(ex_im*zy_re - ex_re*zy_im + ey_im*zx_re - ey_re*zx_im)``
+
+Each sum fits in 34 bits. They are rounded to ``P = rnd_s(p)``, ``Q = rnd_s(q)``, ``Ar = rnd_(s+1)(a)`` and ``Br = rnd_(s+1)(b)``, which form ``S = [[jP, Ar + jBr], [-Ar + jBr, jQ]]``, and the step is the product with the matrix ``R(b)`` of the same block:
+
+* ``g = rnd_12(S R)`` per real component, with every product of the 2x2 complex matrix product summed exactly before the rounding
+
+With the leak applied to the accumulator ``A(b)`` of the same block, the update of block ``b`` in either mode is, per real component,
+
 * ``L = rnd_12(A(b) - I)``, where ``I`` is 262144 (1.0) in the real part of ``xx`` and ``yy`` and 0 elsewhere
 * ``U(b) = sat_20(-(g + L))``
 
@@ -126,7 +135,9 @@ The leak pulls the matrix toward identity by 2^-12 of its distance per block. It
 Choosing the step
 ^^^^^^^^^^^^^^^^^
 
-The loop delay of 16 blocks limits the step. A loop that applies its correction 16 blocks late is stable only for a loop gain below 2 sin(pi/66), about 0.095, and at ``cfg_trk_shift`` = 4 a DP-QPSK stream at the nominal level has a gain of 0.091. The radius-directed error of 16QAM is steeper around its working point, so at 4 the 16QAM loop rings and can settle with every point taken for the inner ring (a gain of 0.39). The register default is therefore 6. On a DP-QPSK stream mixed by a fixed rotation of 0.6 rad, the transaction-level model of this page locks after about 100 blocks at 4, and a value of 3 oscillates. You should set 5 or 6 for tracking, and 5 for DP-QPSK under the 1 Mrad/s rotation of the targets.
+The loop delay of 16 blocks limits the step. A loop that applies its correction 16 blocks late is stable only for a loop gain below 2 sin(pi/66), about 0.095, and at ``cfg_trk_shift`` = 4 a DP-QPSK stream at the nominal level has a gain of 0.091. On a DP-QPSK stream mixed by a fixed rotation of 0.6 rad, the transaction-level model of this page locks after about 100 blocks at 4, and a value of 3 oscillates. The register default is 6.
+
+The 16QAM update has no gain direction, so it takes a larger step. Under the 1 Mrad/s rotation of the targets you should set 3 for DP-16QAM and 5 for DP-QPSK. At 2 the 16QAM loop diverges. Note that the rotation step is exact only to first order, so every step raises the gain of ``R`` slightly and the leak must take it back. With identity weights and a fixed mixing of 0.6 rad, the tracker alone at 3 grows its gain without bound, while at 4 to 6 it separates the outputs. Shift 3 therefore relies on the frequency-domain weights to hold the static mixing, as they do under the targets.
 
 Effect point
 ^^^^^^^^^^^^
@@ -150,7 +161,16 @@ An update of a block before the exchange block that is still in the pipeline whe
 Equalizer lock
 ^^^^^^^^^^^^^^
 
-``eq_lock`` comes from the mean error power over the last 16 blocks. For each symbol error ``d`` of both polarizations, ``w = (d >> 4)^2``. The block power is ``P(b) = floor(sum(w) / 256)`` over the 240 errors of the block, and ``S(b)`` is the sum of ``P`` over block ``b`` and the 15 blocks before it. After each block:
+``eq_lock`` comes from the mean error power over the last 16 blocks. In QPSK the lock error ``d`` of a symbol is its blind error. In 16QAM it is the distance to the nearest ring, ``d = sat_14(rnd_8(p - K))`` with ``K`` from the table below, and it is used for the lock rule only.
+
+.. csv-table::
+   :header: Condition, K, Meaning
+
+   ``p < 393216``, 131072, "Inner ring, 2*A^2"
+   ``393216 <= p < 917504``, 655360, "Middle ring, 10*A^2"
+   ``p >= 917504``, 1179648, "Outer ring, 18*A^2"
+
+The thresholds 6*A^2 and 14*A^2 pick the nearest ring in power, and a tie goes to the outer ring. For each lock error ``d`` of both polarizations, ``w = (d >> 4)^2``. The block power is ``P(b) = floor(sum(w) / 256)`` over the 240 errors of the block, and ``S(b)`` is the sum of ``P`` over block ``b`` and the 15 blocks before it. After each block:
 
 .. csv-table::
    :header: Condition, eq_lock
@@ -163,26 +183,28 @@ Equalizer lock
 
 The equalizer locks when the mean block power falls below the threshold and releases when it reaches twice the threshold. A block power of about 2048 (the register default) corresponds to an RMS of ``p - K`` near 0.29 of ``K`` in QPSK. ``eq_lock`` takes its new value 9 cycles after the last beat of the block leaves on ``m_*``, in both builds. At the Es/N0 where DP-QPSK reaches a BER of 1e-2, the error power of a converged equalizer lies above the reset threshold, so you must raise the threshold there (``doc/specification.rst``).
 
-16QAM under noise and rotation
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+The 16QAM lock rule does not use the constant-modulus error, because its power cannot tell a separated output from an unequalized one. The three rings of 16QAM lie at 2, 10 and 18 A^2 around the radius of 13.2 A^2, so a clean separated output at unity gain has a block power of about 10,100, while a Gaussian output of the same power has about 10,700. The ring distance is small on a separated output and large on a mixed one. It is bounded, so an output that settles at a wrong gain can still pass the threshold, but the constant-modulus error has no stable point at a low gain (see below).
 
-The radius-directed error pulls the two outputs apart only while the output gain is close to 1. Noise spreads the middle ring across both ring thresholds, so at the 16QAM reference Es/N0 of 13.9 dB the error stops pulling on the gain near a gain of 0.9. At that gain its pull toward separated outputs is about a quarter of the pull at unity gain, and at 0.85 and below the pull vanishes or reverses, so a mixed output is stable. The blind adaptation of the target channel reaches a gain of about 0.8. A 16QAM stream therefore keeps the polarization mixing of its first blocks, and under the 1 Mrad/s rotation of the targets the outputs turn with the channel (a mixing of 0.48 rad at block 256 and 1.52 rad at block 896) and exchange. Without rotation the gain climbs slowly from 0.81 to 0.92 over the run, and the blocks at low gain give most of the static penalty.
+Choice of the 16QAM error and tracker
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A constant-modulus error against the 16QAM radius 865075 (``E|s|^4 / E|s|^2`` at the nominal level) settles near a gain of 0.97 and pulls the outputs apart two to three times as hard. On its own it does not follow the rotation, because the gain direction of the tracker is three to five times steeper than the polarization direction. At ``cfg_trk_shift`` = 5 the outputs lag the rotation by 0.14 to 0.20 rad, and at 4 the gain swings between 0.72 and 1.10.
+An earlier design used a radius-directed error for 16QAM (the nearest of the rings 2, 10 and 18 A^2) and the QPSK gradient in both modes. That error pulls the two outputs apart only while the output gain is close to 1. Noise spreads the middle ring across both ring thresholds, so at the 16QAM reference Es/N0 of 13.9 dB it stops pulling on the gain near a gain of 0.9, and at 0.85 and below its pull toward separated outputs vanishes or reverses. The blind adaptation of the target channel reaches a gain of about 0.8, so the outputs kept their mixing and turned with the 1 Mrad/s rotation.
 
-A tracker that keeps only the rotation part of the error correlation leaves the gain to the frequency-domain update, so it can take a larger step. Its gradient is ``(A - A^H) R / 2``, where ``A`` is the sum of ``e z^H`` over the block and ``R`` the tracker matrix. With the constant-modulus error it holds the 16QAM mixing at or below 0.08 rad at shift 3, and shift 2 diverges. Note that the gain then drifts down under rotation (16QAM from 0.98 to 0.87 and QPSK from 0.86 to 0.64 over the run), so a longer run must show where it settles. The constant-modulus error of 16QAM never reaches zero, so its block power (10,000 to 15,000 here) needs its own lock threshold.
+The constant-modulus error settles near a gain of 0.97 and pulls the outputs apart two to three times as hard. With the QPSK gradient it still does not follow the rotation, because the gain direction of the tracker is three to five times steeper than the polarization direction and limits the step. At ``cfg_trk_shift`` = 5 the outputs lag the rotation by 0.14 to 0.20 rad, and at 4 the gain swings between 0.72 and 1.10. The rotation update removes the gain direction from the tracker. Note that the output gain then drifts down under rotation (from 0.98 to 0.87 over the run of ``ber_16qam_b``), and the runs are too short to show where it settles.
 
-Neither change is built. The floating-point model with each variant on the channels of the top-level cases gives the BER below (``make tracker-study``). The rotation tracker runs at shift 3 and the other columns at the registers of the case.
+``make tracker-study`` runs the floating-point model with each variant on the channels of the top-level cases. The table gives the BER. The built design runs at the registers of each case (shift 3 under the targets and 6 in ``awgn_16qam``), and the variants with the QPSK gradient run at shift 6 and do not exchange rows.
 
 .. csv-table::
-   :header: Case, Design, Constant-modulus error, Constant-modulus error and rotation tracker
+   :header: Case, Built design, Constant-modulus error with the QPSK gradient, Radius-directed error with the QPSK gradient
 
-   ``ber_16qam_static_b``, 7.95e-2, 1.64e-2, 1.66e-2
-   ``ber_16qam_b``, 0.495, 0.444 (0.226 at shift 5), 2.07e-2
-   ``acq_16qam_2``, 0.490, 0.413, 1.87e-2
-   ``awgn_16qam``, 6.76e-3, 5.27e-3, 5.72e-3
-   ``ber_qpsk_b``, 2.76e-2, equal to the design, 1.47e-2
-   ``acq_qpsk_1``, 2.38e-2, equal to the design, 1.34e-2
+   ``ber_16qam_static_b``, 1.66e-2, 1.64e-2, 7.95e-2
+   ``ber_16qam_b``, 2.07e-2, 0.444, 0.495
+   ``acq_16qam_2``, 1.87e-2, 0.413, 0.490
+   ``awgn_16qam``, 5.58e-3, 5.27e-3, 6.76e-3
+
+At shift 2 the built design diverges in ``ber_16qam_b`` (BER 0.500).
+
+DP-QPSK keeps its gradient. With the rotation update at shift 5 the floating-point model of ``ber_qpsk_b`` reaches a BER of 0.212 against 2.76e-2, as its mixing grows to 0.76 rad. At shift 3 the rotation update gives 1.47e-2 in ``ber_qpsk_b`` and 1.34e-2 in ``acq_qpsk_1``, against 2.76e-2 and 2.38e-2, with a mixing of at most 0.14 rad, but the gain drifts from 0.86 to 0.64 over the run of ``ber_qpsk_b``.
 
 Pipeline and latency
 --------------------
@@ -216,6 +238,8 @@ The unit test in ``dv/unit/mimo`` drives one stimulus stream through the unit an
 
 Shadow writes (wide and single, one pair on the same word, one write during the reset and one in the first cycle after it) and reads of both ports run throughout.
 
+The ``qam16`` case runs the same stream in 16QAM mode from reset. Its first 200 blocks carry DP-16QAM (levels ±256 and ±768) under the same rotation, with ``cfg_trk_shift`` at 5 and ``cfg_eq_lock_thresh`` at 0x1800, so they exercise the constant-modulus error of 16QAM, the rotation update and the 16QAM block power.
+
 .. csv-table::
    :header: Check, Reference, Bound
    :widths: 40, 40, 20
@@ -224,7 +248,7 @@ Shadow writes (wide and single, one pair on the same word, one write during the 
    Butterfly output (probed), float product of the weights in use, 0.5 LSB per component
    Fold output (probed), exact sum of the probed butterfly output, exact
    Tone blocks at ``t_*``, "float tone scaled by the transform gain", 4 LSB in magnitude
-   Tracker convergence, "mean of ``|p - K| / K`` at ``m_*``", below 0.15 in the last 20 rotated blocks
+   Tracker convergence, "mean of ``|p - K| / K`` at ``m_*``, or in the ``qam16`` case the mean distance of ``p`` to the nearest 16QAM ring over the middle ring", below 0.15 in the last 20 rotated blocks
    ``swap_done``, cycle after each swap block, exact
    ``w_rd_*`` and ``tap_rd_*``, bank state per cycle in the generator, exact
    ``t_*`` and ``m_*`` of the two builds, output of the other build for the same blocks, exact
@@ -239,3 +263,5 @@ Results
 
    Reduced width, ``scripts/run_test.sh dv/unit/mimo 16 4``, "Pass (284 blocks exact with three row exchanges, butterfly within 0.5 LSB, tones within 1.42 LSB, dispersion from 0.604 to 0.058)"
    Full width, ``scripts/run_test.sh dv/unit/mimo 160 1``, "Pass (same figures, ``t_*`` and ``m_*`` identical to the reduced build)"
+   "Reduced width, ``qam16``", ``scripts/run_test.sh dv/unit/mimo 16 4 qam16``, "Pass (284 blocks exact, dispersion from 0.253 to 0.084)"
+   "Full width, ``qam16``", ``scripts/run_test.sh dv/unit/mimo 160 1 qam16``, "Pass (same figures, ``t_*`` and ``m_*`` identical to the reduced build)"

@@ -27,18 +27,10 @@ The tracker input ``t_*`` is not needed by the blind error, and the ports are ke
 Error at the tracker output
 ---------------------------
 
-The error of every symbol ``z`` is the one that rk_mimo's tracker uses. With ``p = z_re^2 + z_im^2`` and the ring constant ``K``:
+The error of every symbol ``z`` is the constant-modulus error that rk_mimo's tracker uses. With ``p = z_re^2 + z_im^2`` and the radius ``K`` of the mode (654368 for QPSK and 865075 for 16QAM):
 
 * ``d = sat_14(rnd_8(p - K))``
 * ``e_re = sat_14(rnd_10(z_re*d))`` and ``e_im = sat_14(rnd_10(z_im*d))``
-
-.. csv-table::
-   :header: Mode, Condition, K
-
-   QPSK (CMA), always, 654368
-   16QAM (radius-directed), ``p < 393216``, 131072
-   16QAM (radius-directed), ``393216 <= p < 917504``, 655360
-   16QAM (radius-directed), ``p >= 917504``, 1179648
 
 Back through the tracker
 ------------------------
@@ -375,9 +367,9 @@ The unit test in ``dv/unit/upd`` drives ``cd_*`` with the spectra of a static ch
    Freeze, "No swap request while frozen, and an update caught by the freeze while writing completes"
    Pending swap, "No shadow write while ``swap_pend`` is high (testbench and checker)"
 
-Run it with ``scripts/run_test.sh dv/unit/upd 16 4`` or ``160 1``, and add ``qam16`` for the radius-directed error. In 16QAM only the first update and the control checks are judged.
+Run it with ``scripts/run_test.sh dv/unit/upd 16 4`` or ``160 1``, and add ``qam16`` for the 16QAM error. In 16QAM only the first update and the control checks are judged.
 
-Both builds pass the QPSK run, with the first update within 0.76 LSB of the reference and equal to the model. The 16QAM case has been run at reduced width only, where the first update is within 0.55 LSB and equal to the model. At full width the update that the firmware swap interrupts is dropped, while at reduced width it completes, so the two builds follow different weights after that point. The swap from firmware is timed in cycles here, not in blocks.
+Both builds pass the QPSK run, with the first update within 0.76 LSB of the reference and equal to the model. The 16QAM case fails in both builds. Its first update is equal to the model, but it lies 2.47 LSB from the float reference against the bound of 1.0, because the constant-modulus error of the unequalized test channel saturates the error frame of X in the inverse 192-point transform at ``ERROR_SCALE`` 0x44. The float reference does not saturate. At full width the update that the firmware swap interrupts is dropped, while at reduced width it completes, so the two builds follow different weights after that point. The swap from firmware is timed in cycles here, not in blocks.
 
 H path unit test
 ----------------
