@@ -27,10 +27,12 @@ The tracker input ``t_*`` is not needed by the blind error, and the ports are ke
 Error at the tracker output
 ---------------------------
 
-The error of every symbol ``z`` is the constant-modulus error that rk_mimo's tracker uses. With ``p = z_re^2 + z_im^2`` and the radius ``K`` of the mode (654368 for QPSK and 865075 for 16QAM):
+The error of every symbol ``z`` is the constant-modulus error that rk_mimo's tracker uses, rounded one bit further in 16QAM. With ``p = z_re^2 + z_im^2``, the radius ``K`` of the mode (654368 for QPSK and 865075 for 16QAM) and ``n`` = 10 for QPSK and 11 for 16QAM:
 
 * ``d = sat_14(rnd_8(p - K))``
-* ``e_re = sat_14(rnd_10(z_re*d))`` and ``e_im = sat_14(rnd_10(z_im*d))``
+* ``e_re = sat_14(rnd_n(z_re*d))`` and ``e_im = sat_14(rnd_n(z_im*d))``
+
+The constant-modulus error of 16QAM stays large on a separated output, because the rings of 16QAM lie well inside and outside its radius. At the scale of QPSK the error frames of a separated 16QAM output at the reference Es/N0 often saturate the inverse 192-point transform, which the extra bit avoids. The step shift of 16QAM is one less to make up for it (below).
 
 Back through the tracker
 ------------------------
@@ -87,7 +89,7 @@ The gradient is constrained to the 13 taps of the equalizer span by an inverse t
 Weight update
 -------------
 
-With ``mu = cfg_mu_shift`` of the snapshot and ``W`` the active weight read back from rk_mimo (identity while its override is set), every weight of every entry and bin is written as
+With ``mu = cfg_mu_shift`` of the snapshot in QPSK, ``mu = cfg_mu_shift - 1`` in 16QAM (0 when ``cfg_mu_shift`` is 0), and ``W`` the active weight read back from rk_mimo (identity while its override is set), every weight of every entry and bin is written as
 
 * ``W_new = sat_14(W - rnd_mu(P))``
 

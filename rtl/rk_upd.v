@@ -271,9 +271,12 @@ module rk_upd #(
     end
   end
 
+  // The 16QAM error is halved, so its step takes one shift less
+  wire [3:0] snap_mu = (cfg_qam16 && (cfg_mu_shift != 4'd0)) ? cfg_mu_shift - 4'd1 : cfg_mu_shift;
+
   always @(posedge clk) begin
     if (snap_start) begin
-      job_mu[cd_tag[TAG_W-1:3]]    <= cfg_mu_shift;
+      job_mu[cd_tag[TAG_W-1:3]]    <= snap_mu;
       job_qam16[cd_tag[TAG_W-1:3]] <= cfg_qam16;
     end
   end

@@ -156,12 +156,17 @@ module rk_upd_err #(
           zd_im_reg[pol] <= z_im_pipe[pol][2] * d_reg[pol];
         end
 
+        // Round one bit further in 16QAM, so the error frames keep their headroom in the transform.
+        // Dropping the low bit first gives the same result as rounding by 11, because the half is even.
+        wire signed [ZD_W-1:0] zd_re = qam16_pipe_reg ? (zd_re_reg[pol] >>> 1) : zd_re_reg[pol];
+        wire signed [ZD_W-1:0] zd_im = qam16_pipe_reg ? (zd_im_reg[pol] >>> 1) : zd_im_reg[pol];
+
         rk_rsat #(
             .IN_W (ZD_W),
             .OUT_W(WORD_W),
             .SHIFT(10)
         ) u_e_re (
-            .in_value (zd_re_reg[pol]),
+            .in_value (zd_re),
             .out_value(e_re_round),
             .overflow ()
         );
@@ -171,7 +176,7 @@ module rk_upd_err #(
             .OUT_W(WORD_W),
             .SHIFT(10)
         ) u_e_im (
-            .in_value (zd_im_reg[pol]),
+            .in_value (zd_im),
             .out_value(e_im_round),
             .overflow ()
         );

@@ -405,8 +405,10 @@ class Mimo:
 
 def snapshot_gradient(x, y, zx, zy, r, qam16):
     """Projected gradient (4, 256) of one snapshot, as upd.snapshot_gradient in float."""
-    _, ex = blind_error(zx, qam16)
-    _, ey = blind_error(zy, qam16)
+    # Halve the 16QAM error as rk_upd does, with the step shift one less to match
+    halve = 2.0 if qam16 else 1.0
+    ex = blind_error(zx, qam16)[1] / halve
+    ey = blind_error(zy, qam16)[1] / halve
     xx, xy, yx, yy = mimo.XX, mimo.XY, mimo.YX, mimo.YY
     back_x = np.conj(r[xx]) * ex + np.conj(r[yx]) * ey
     back_y = np.conj(r[xy]) * ex + np.conj(r[yy]) * ey
@@ -446,7 +448,8 @@ class Upd:
                 if update.get("written") and not freeze:
                     out["swap_req"] = True
         if tag % upd.SNAPSHOT_EVERY == 0 and not freeze:
-            self.pending.append({"tag": tag, "p": snapshot_gradient(x, y, zx, zy, r, qam16), "mu": int(mu_shift)})
+            self.pending.append({"tag": tag, "p": snapshot_gradient(x, y, zx, zy, r, qam16),
+                                 "mu": upd.step_shift(mu_shift, qam16)})
         return out
 
 

@@ -39,10 +39,23 @@ def back_error(ex_re, ex_im, ey_re, ey_im, r_re, r_im):
     return a_x, b_x, a_y, b_y
 
 
+def blind_error(z_re, z_im, qam16):
+    """Blind error (e_re, e_im) of rk_upd: the tracker's in QPSK, rounded one bit further in 16QAM."""
+    d, _, _ = mimo.blind_error(z_re, z_im, qam16)
+    shift = 11 if qam16 else 10
+    return (fixed.rsat(fixed.as_int(z_re) * d, shift, 14), fixed.rsat(fixed.as_int(z_im) * d, shift, 14))
+
+
+def step_shift(mu_shift, qam16):
+    """Shift of the weight step: one less in 16QAM, whose error is halved, down to 0."""
+    mu_shift = int(mu_shift)
+    return mu_shift - 1 if qam16 and mu_shift > 0 else mu_shift
+
+
 def error_frames(zx_re, zx_im, zy_re, zy_im, r_re, r_im, qam16):
     """192-point error frames c_x and c_y, each (re, im), from the tracker outputs of a block."""
-    _, ex_re, ex_im = mimo.blind_error(zx_re, zx_im, qam16)
-    _, ey_re, ey_im = mimo.blind_error(zy_re, zy_im, qam16)
+    ex_re, ex_im = blind_error(zx_re, zx_im, qam16)
+    ey_re, ey_im = blind_error(zy_re, zy_im, qam16)
     a_x, b_x, a_y, b_y = back_error(ex_re, ex_im, ey_re, ey_im, r_re, r_im)
     frames = []
     for a, b in ((a_x, b_x), (a_y, b_y)):
@@ -244,6 +257,6 @@ class Upd:
         if tag % SNAPSHOT_EVERY == 0 and not freeze and not hold:
             p_re, p_im = snapshot_gradient(x_re, x_im, y_re, y_im, zx_re, zx_im, zy_re, zy_im,
                                            r_re, r_im, qam16)
-            self.pending.append({"tag": tag, "p_re": p_re, "p_im": p_im, "mu": int(mu_shift)})
+            self.pending.append({"tag": tag, "p_re": p_re, "p_im": p_im, "mu": step_shift(mu_shift, qam16)})
             out["snapshot"] = True
         return out

@@ -7,8 +7,8 @@ from rk_model import mimo, upd
 
 def float_projection(x, y, zx, zy, r, qam16):
     """Float reference of P for one snapshot: E conj(S) projected onto lags -6..6, over 512."""
-    _, ex_re, ex_im = mimo.blind_error(zx.real.astype(np.int64), zx.imag.astype(np.int64), qam16)
-    _, ey_re, ey_im = mimo.blind_error(zy.real.astype(np.int64), zy.imag.astype(np.int64), qam16)
+    ex_re, ex_im = upd.blind_error(zx.real.astype(np.int64), zx.imag.astype(np.int64), qam16)
+    ey_re, ey_im = upd.blind_error(zy.real.astype(np.int64), zy.imag.astype(np.int64), qam16)
     e = np.stack([ex_re + 1j * ex_im, ey_re + 1j * ey_im])
     rm = r.reshape(2, 2) / 4096
     e_in = rm.conj().T @ e

@@ -41,7 +41,7 @@ def main():
 
     # Float reference
     projected = upd_ref.gradient(spec_x, spec_y, z, trk, qam16)
-    expected = upd_ref.update(identity, projected, mu)
+    expected = upd_ref.update(identity, projected, mu - 1 if qam16 and mu > 0 else mu)
     got = written[..., 0] + 1j * written[..., 1]
     error = np.maximum(np.abs(got.real - expected.real), np.abs(got.imag - expected.imag))
     worst = float(error.max())
@@ -56,7 +56,7 @@ def main():
     p_re, p_im = upd.snapshot_gradient(spec_x.real, spec_x.imag, spec_y.real, spec_y.imag,
                                        z[0].real, z[0].imag, z[1].real, z[1].imag,
                                        trk.real, trk.imag, qam16)
-    w_re, w_im = upd.new_weights(identity, np.zeros((4, 256)), p_re, p_im, mu)
+    w_re, w_im = upd.new_weights(identity, np.zeros((4, 256)), p_re, p_im, upd.step_shift(mu, qam16))
     mismatch = int(np.sum((w_re != written[..., 0]) | (w_im != written[..., 1])))
     print(f"check: rk_model.upd, {mismatch} of 1024 weights differ")
     if mismatch:

@@ -98,7 +98,8 @@ def gradient(spec_x, spec_y, z, trk, qam16):
     """
     power = z.real ** 2 + z.imag ** 2
     d = np.clip((power - ring_constant(power, qam16)) / 256, -8192, 8191)
-    e = z * d / 1024
+    # The 16QAM error is halved against the tracker's, and the step shift is one less
+    e = z * d / (2048 if qam16 else 1024)
     e = clip14(e)
     r = np.asarray(trk) / 4096
     e_in_x = np.conj(r[0]) * e[0] + np.conj(r[2]) * e[1]
