@@ -371,7 +371,7 @@ The unit test in ``dv/unit/upd`` drives ``cd_*`` with the spectra of a static ch
 
 Run it with ``scripts/run_test.sh dv/unit/upd 16 4`` or ``160 1``, and add ``qam16`` for the 16QAM error. In 16QAM only the first update and the control checks are judged.
 
-Both builds pass the QPSK run, with the first update within 0.76 LSB of the reference and equal to the model. The 16QAM case fails in both builds. Its first update is equal to the model, but it lies 2.47 LSB from the float reference against the bound of 1.0, because the constant-modulus error of the unequalized test channel saturates the error frame of X in the inverse 192-point transform at ``ERROR_SCALE`` 0x44. The float reference does not saturate. At full width the update that the firmware swap interrupts is dropped, while at reduced width it completes, so the two builds follow different weights after that point. The swap from firmware is timed in cycles here, not in blocks.
+Both builds pass the QPSK run, with the first update within 0.76 LSB of the reference and equal to the model. Both builds pass the 16QAM case, with the first update within 0.66 LSB and equal to the model. At full width the update that the firmware swap interrupts is dropped, while at reduced width it completes, so the two builds follow different weights after that point. The swap from firmware is timed in cycles here, not in blocks.
 
 H path unit test
 ----------------
