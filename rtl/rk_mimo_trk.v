@@ -456,7 +456,7 @@ module rk_mimo_trk #(
         );
       end
 
-      // Scale by the step in the same cycle
+      // Shift in the accumulate cycle, which frees the next stage for the 16QAM product
       always @(posedge clk) begin
         grad_acc_reg[component*GRAD_W+:GRAD_W] <= acc_total;
         step_reg[component*STEP_W+:STEP_W] <= grad_shifted[STEP_W-1:0];
@@ -506,7 +506,7 @@ module rk_mimo_trk #(
         b_product_reg <= step_b * b_coef;
       end
 
-      // Signs: jp R and b R lose their sign in the real part, a R in row y
+      // Negate jp R and b R in the real part, and a R in row y
       wire [TURN_W-1:0] diagonal_term = (IMAG == 1) ?
           {{2{diagonal_product_reg[PRODUCT_W-1]}}, diagonal_product_reg} :
           ~{{2{diagonal_product_reg[PRODUCT_W-1]}}, diagonal_product_reg};
