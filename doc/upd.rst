@@ -27,18 +27,12 @@ The tracker input ``t_*`` is not needed by the blind error, and the ports are ke
 Error at the tracker output
 ---------------------------
 
-The error of every symbol ``z`` is the one that rk_mimo's tracker uses. With ``p = z_re^2 + z_im^2`` and the ring constant ``K``:
+The error of every symbol ``z`` is the constant-modulus error that rk_mimo's tracker uses, rounded one bit further in 16QAM. With ``p = z_re^2 + z_im^2``, the radius ``K`` of the mode (654368 for QPSK and 865075 for 16QAM) and ``n`` = 10 for QPSK and 11 for 16QAM:
 
 * ``d = sat_14(rnd_8(p - K))``
-* ``e_re = sat_14(rnd_10(z_re*d))`` and ``e_im = sat_14(rnd_10(z_im*d))``
+* ``e_re = sat_14(rnd_n(z_re*d))`` and ``e_im = sat_14(rnd_n(z_im*d))``
 
-.. csv-table::
-   :header: Mode, Condition, K
-
-   QPSK (CMA), always, 654368
-   16QAM (radius-directed), ``p < 393216``, 131072
-   16QAM (radius-directed), ``393216 <= p < 917504``, 655360
-   16QAM (radius-directed), ``p >= 917504``, 1179648
+The constant-modulus error of 16QAM stays large on a separated output, because the rings of 16QAM lie well inside and outside its radius. At the scale of QPSK the error frames of a separated 16QAM output at the reference Es/N0 often saturate the inverse 192-point transform, which the extra bit avoids. The step shift of 16QAM is one less to make up for it (below).
 
 Back through the tracker
 ------------------------
@@ -95,7 +89,7 @@ The gradient is constrained to the 13 taps of the equalizer span by an inverse t
 Weight update
 -------------
 
-With ``mu = cfg_mu_shift`` of the snapshot and ``W`` the active weight read back from rk_mimo (identity while its override is set), every weight of every entry and bin is written as
+With ``mu = cfg_mu_shift`` of the snapshot in QPSK, ``mu = cfg_mu_shift - 1`` in 16QAM (0 when ``cfg_mu_shift`` is 0), and ``W`` the active weight read back from rk_mimo (identity while its override is set), every weight of every entry and bin is written as
 
 * ``W_new = sat_14(W - rnd_mu(P))``
 
@@ -375,9 +369,9 @@ The unit test in ``dv/unit/upd`` drives ``cd_*`` with the spectra of a static ch
    Freeze, "No swap request while frozen, and an update caught by the freeze while writing completes"
    Pending swap, "No shadow write while ``swap_pend`` is high (testbench and checker)"
 
-Run it with ``scripts/run_test.sh dv/unit/upd 16 4`` or ``160 1``, and add ``qam16`` for the radius-directed error. In 16QAM only the first update and the control checks are judged.
+Run it with ``scripts/run_test.sh dv/unit/upd 16 4`` or ``160 1``, and add ``qam16`` for the 16QAM error. In 16QAM only the first update and the control checks are judged.
 
-Both builds pass the QPSK run, with the first update within 0.76 LSB of the reference and equal to the model. The 16QAM case has been run at reduced width only, where the first update is within 0.55 LSB and equal to the model. At full width the update that the firmware swap interrupts is dropped, while at reduced width it completes, so the two builds follow different weights after that point. The swap from firmware is timed in cycles here, not in blocks.
+Both builds pass the QPSK run, with the first update within 0.76 LSB of the reference and equal to the model. Both builds pass the 16QAM case, with the first update within 0.66 LSB and equal to the model. At full width the update that the firmware swap interrupts is dropped, while at reduced width it completes, so the two builds follow different weights after that point. The swap from firmware is timed in cycles here, not in blocks.
 
 H path unit test
 ----------------

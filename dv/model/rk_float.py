@@ -293,14 +293,26 @@ def equalize(x, y, weights, scale):
 
 
 def blind_error(z, qam16):
-    power = np.abs(z) ** 2
-    if qam16:
-        ring = np.where(power < mimo.RING_EDGES[0], mimo.RING_16QAM[0],
-                        np.where(power < mimo.RING_EDGES[1], mimo.RING_16QAM[1], mimo.RING_16QAM[2]))
-    else:
-        ring = mimo.RING_QPSK
-    d = (power - ring) / 256.0
+    radius = mimo.RADIUS_16QAM if qam16 else mimo.RADIUS_QPSK
+    d = (np.abs(z) ** 2 - radius) / 256.0
     return d, z * d / 1024.0
+
+
+def lock_error(z, qam16):
+    if not qam16:
+        return blind_error(z, qam16)[0]
+    power = np.abs(z) ** 2
+    ring = np.where(power < mimo.RING_EDGES[0], mimo.RING_16QAM[0],
+                    np.where(power < mimo.RING_EDGES[1], mimo.RING_16QAM[1], mimo.RING_16QAM[2]))
+    return (power - ring) / 256.0
+
+
+def rotation_gradient(ex, ey, zx, zy, r):
+    """16QAM tracker gradient (C - C^H) R / 2 with C the sum of e z^H, entries xx xy yx yy."""
+    correlation = np.array([[np.sum(ex * np.conj(zx)), np.sum(ex * np.conj(zy))],
+                            [np.sum(ey * np.conj(zx)), np.sum(ey * np.conj(zy))]])
+    skew = (correlation - correlation.conj().T) / 2
+    return (skew @ (r.reshape(2, 2) / 4096.0)).ravel()
 
 
 class Mimo:
@@ -366,13 +378,16 @@ class Mimo:
         # Store the update for the block 16 later
         dx, ex = blind_error(zx, self.qam16)
         dy, ey = blind_error(zy, self.qam16)
-        gradient = np.array([np.sum(ex * np.conj(tx)), np.sum(ex * np.conj(ty)),
-                             np.sum(ey * np.conj(tx)), np.sum(ey * np.conj(ty))])
+        if self.qam16:
+            gradient = rotation_gradient(ex, ey, zx, zy, r)
+        else:
+            gradient = np.array([np.sum(ex * np.conj(tx)), np.sum(ex * np.conj(ty)),
+                                 np.sum(ey * np.conj(tx)), np.sum(ey * np.conj(ty))])
         identity = np.array([TRK_ONE, 0, 0, TRK_ONE])
         self.slots[slot] = -(gradient / 2.0 ** (int(trk_shift) + 10) + (self.acc - identity) / 4096.0)
 
         # Judge the lock window
-        d = np.concatenate([dx, dy])
+        d = np.concatenate([lock_error(zx, self.qam16), lock_error(zy, self.qam16)])
         self.powers = (self.powers + [np.sum((d / 16.0) ** 2) / 256.0])[-mimo.LOCK_BLOCKS:]
         self.blocks += 1
         total = sum(self.powers)
@@ -390,8 +405,10 @@ class Mimo:
 
 def snapshot_gradient(x, y, zx, zy, r, qam16):
     """Projected gradient (4, 256) of one snapshot, as upd.snapshot_gradient in float."""
-    _, ex = blind_error(zx, qam16)
-    _, ey = blind_error(zy, qam16)
+    # Halve the 16QAM error as rk_upd does, with the step shift one less to match
+    halve = 2.0 if qam16 else 1.0
+    ex = blind_error(zx, qam16)[1] / halve
+    ey = blind_error(zy, qam16)[1] / halve
     xx, xy, yx, yy = mimo.XX, mimo.XY, mimo.YX, mimo.YY
     back_x = np.conj(r[xx]) * ex + np.conj(r[yx]) * ey
     back_y = np.conj(r[xy]) * ex + np.conj(r[yy]) * ey
@@ -431,7 +448,8 @@ class Upd:
                 if update.get("written") and not freeze:
                     out["swap_req"] = True
         if tag % upd.SNAPSHOT_EVERY == 0 and not freeze:
-            self.pending.append({"tag": tag, "p": snapshot_gradient(x, y, zx, zy, r, qam16), "mu": int(mu_shift)})
+            self.pending.append({"tag": tag, "p": snapshot_gradient(x, y, zx, zy, r, qam16),
+                                 "mu": upd.step_shift(mu_shift, qam16)})
         return out
 
 
