@@ -27,27 +27,42 @@ module rk_tr_sum8 #(
     end
   endfunction
 
-  // Sum bits of a 3:2 compressor row
-  function automatic [OUT_W-1:0] csa_sum;
+  // Sum row of a 4:2 compressor. The carries out of the top bit are dropped,
+  // because the rows wrap modulo 2^OUT_W.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [OUT_W-1:0] compress_sum;
     input [OUT_W-1:0] a;
     input [OUT_W-1:0] b;
     input [OUT_W-1:0] c;
+    input [OUT_W-1:0] d;
+    input spare;
+    reg [OUT_W-1:0] majority;
+    reg [OUT_W-1:0] carry_in;
     begin
-      csa_sum = a ^ b ^ c;
+      majority = (a & b) | (a & c) | (b & c);
+      carry_in = {majority[OUT_W-2:0], spare};
+      compress_sum = a ^ b ^ c ^ d ^ carry_in;
     end
   endfunction
 
-  // Carry bits of a 3:2 compressor row, moved up one place. The carry out of
-  // the top bit is dropped, because the rows wrap modulo 2^OUT_W.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic [OUT_W-1:0] csa_carry;
+  // Carry row of a 4:2 compressor, moved up one place
+  function automatic [OUT_W-1:0] compress_carry;
     input [OUT_W-1:0] a;
     input [OUT_W-1:0] b;
     input [OUT_W-1:0] c;
+    input [OUT_W-1:0] d;
+    input spare_in;
+    input spare_out;
     reg [OUT_W-1:0] majority;
+    reg [OUT_W-1:0] carry_in;
+    reg [OUT_W-1:0] odd;
+    reg [OUT_W-1:0] carry;
     begin
-      majority  = (a & b) | (a & c) | (b & c);
-      csa_carry = {majority[OUT_W-2:0], 1'b0};
+      majority = (a & b) | (a & c) | (b & c);
+      carry_in = {majority[OUT_W-2:0], spare_in};
+      odd = a ^ b ^ c ^ d;
+      carry = (odd & carry_in) | (~odd & d);
+      compress_carry = {carry[OUT_W-2:0], spare_out};
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -57,18 +72,22 @@ module rk_tr_sum8 #(
   generate
     for (group = 0; group < N_OUT; group = group + 1) begin : g_group
       localparam [OUT_W-1:0] BIAS = negated_count(group);
+      localparam [OUT_W-1:0] BIAS_LEFT = (BIAS > 6) ? BIAS - 6 : {OUT_W{1'b0}};
 
       integer term;
-      reg [OUT_W-1:0] terms   [0:7];
-      reg [OUT_W-1:0] level1  [0:5];
-      reg [OUT_W-1:0] level2  [0:3];
-      reg [OUT_W-1:0] level3  [0:2];
-      reg [OUT_W-1:0] level4  [0:1];
+      reg [OUT_W-1:0] terms     [0:7];
+      reg [OUT_W-1:0] low_sum;
+      reg [OUT_W-1:0] low_carry;
+      reg [OUT_W-1:0] high_sum;
+      reg [OUT_W-1:0] high_carry;
+      reg [OUT_W-1:0] final_sum;
+      reg [OUT_W-1:0] final_carry;
       reg [OUT_W-1:0] sum_next;
       reg [OUT_W-1:0] sum_reg;
 
       // Sign-extend up to eight terms. A negated term enters inverted and its
-      // one is added in the bias row, to keep a carry chain out of the stage.
+      // one is added in a spare place of the compressors, to keep a carry
+      // chain out of the stage.
       always @* begin
         for (term = 0; term < 8; term = term + 1) begin
           terms[term] = {OUT_W{1'b0}};
@@ -84,30 +103,21 @@ module rk_tr_sum8 #(
         end
       end
 
-      // Reduce the terms and the bias to two rows ahead of one carry chain,
-      // because seven chained adds miss 1.870 ns. The result equals the
-      // plain sum bit for bit.
+      // Reduce the terms to two rows in two levels of 4:2 compressors ahead
+      // of one carry chain, because 3:2 rows left the second stage of the
+      // Godard sum short of 1.870 ns. The bias enters as single ones in the
+      // six free low places of the compressors and any more in the carry
+      // chain. The result equals the plain sum bit for bit.
       always @* begin
-        level1[0] = csa_sum(terms[0], terms[1], terms[2]);
-        level1[1] = csa_carry(terms[0], terms[1], terms[2]);
-        level1[2] = csa_sum(terms[3], terms[4], terms[5]);
-        level1[3] = csa_carry(terms[3], terms[4], terms[5]);
-        level1[4] = csa_sum(terms[6], terms[7], BIAS);
-        level1[5] = csa_carry(terms[6], terms[7], BIAS);
+        low_sum     = compress_sum(terms[0], terms[1], terms[2], terms[3], BIAS > 0);
+        low_carry   = compress_carry(terms[0], terms[1], terms[2], terms[3], BIAS > 0, BIAS > 1);
+        high_sum    = compress_sum(terms[4], terms[5], terms[6], terms[7], BIAS > 2);
+        high_carry  = compress_carry(terms[4], terms[5], terms[6], terms[7], BIAS > 2, BIAS > 3);
 
-        level2[0] = csa_sum(level1[0], level1[1], level1[2]);
-        level2[1] = csa_carry(level1[0], level1[1], level1[2]);
-        level2[2] = csa_sum(level1[3], level1[4], level1[5]);
-        level2[3] = csa_carry(level1[3], level1[4], level1[5]);
+        final_sum   = compress_sum(low_sum, low_carry, high_sum, high_carry, BIAS > 4);
+        final_carry = compress_carry(low_sum, low_carry, high_sum, high_carry, BIAS > 4, BIAS > 5);
 
-        level3[0] = csa_sum(level2[0], level2[1], level2[2]);
-        level3[1] = csa_carry(level2[0], level2[1], level2[2]);
-        level3[2] = level2[3];
-
-        level4[0] = csa_sum(level3[0], level3[1], level3[2]);
-        level4[1] = csa_carry(level3[0], level3[1], level3[2]);
-
-        sum_next  = level4[0] + level4[1];
+        sum_next    = final_sum + final_carry + BIAS_LEFT;
       end
 
       always @(posedge clk) begin
