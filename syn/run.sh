@@ -42,10 +42,17 @@ fi
 
 export SYN_ROOT=$root SYN_LIB_DIR=$lib_dir SYN_PERIOD=1870
 
-# Name the folder of a unit after its parameters
+# Name the folder of a unit after its parameters. A value longer than 80
+# characters is named by the start of its MD5 sum, to keep the name short.
 unit_dir() {
-    local name
-    name=$(IFS=_; echo "$*")
+    local words=() word name
+    for word in "$@"; do
+        if [ ${#word} -gt 80 ]; then
+            word=${word%%=*}=$(printf %s "${word#*=}" | md5sum | cut -c1-8)
+        fi
+        words+=("$word")
+    done
+    name=$(IFS=_; echo "${words[*]}")
     echo "$work/${name//=/}"
 }
 
@@ -53,22 +60,51 @@ unit_dir() {
 run_unit() {
     local top=$1
     shift
-    local params=() share=() registered=()
+    local params=() share=() registered=() blackbox=() endpoint=() model=0 instance=
     local word
     for word in "$@"; do
         case $word in
             share=*) IFS=, read -r -a share <<< "${word#share=}" ;;
             registered=*) IFS=, read -r -a registered <<< "${word#registered=}" ;;
+            blackbox=*) IFS=, read -r -a blackbox <<< "${word#blackbox=}" ;;
+            instance=*) instance=${word#instance=} ;;
+            endpoint=*) IFS=, read -r -a endpoint <<< "${word#endpoint=}" ;;
+            model) model=1 ;;
             *) params+=("$word") ;;
         esac
     done
     local out
-    out=$(unit_dir "$top" "${params[@]}")
+    out=$(unit_dir "$top" "${params[@]}" ${instance:+"${instance//./_}"})
     rm -rf "$out"
     mkdir -p "$out"
+
+    # An instance line maps one copy of a submodule as its parent elaborates
+    # it, under the name of its folder
+    local cell=$top
+    if [ -n "$instance" ]; then
+        cell=$(basename "$out")
+    fi
+    echo "$top" > "$out/module.txt"
+    echo "$cell" > "$out/top.txt"
+
+    # Find the timing model of every black box
+    local boxes=() models=() entry folder pattern
+    for entry in "${blackbox[@]}"; do
+        folder=${entry%%:*}
+        if [ ! -f "$work/$folder/model.lib" ] || [ ! -f "$work/$folder/module.txt" ]; then
+            echo "FAIL synth $top${params[*]:+ ${params[*]}}: no timing model in $work/$folder, run its line first"
+            return
+        fi
+        pattern=$(cat "$work/$folder/module.txt")
+        [ "$entry" != "$folder" ] && pattern=${entry#*:}
+        boxes+=("$pattern=$folder")
+        models+=("$work/$folder/model.lib")
+    done
+
     local start=$SECONDS
     echo "   $top${params[*]:+ ${params[*]}}: synthesis started"
     SYN_TOP=$top SYN_OUT=$out SYN_PARAMS="${params[*]}" SYN_SHARE="${share[*]}" \
+        SYN_BLACKBOX="${boxes[*]}" SYN_INSTANCE=$instance SYN_CELL=$cell \
         /usr/bin/time -v -o "$out/yosys.time" timeout "${SYN_TIMEOUT:-3600}" \
         yosys -c "$root/syn/synth.tcl" -l "$out/yosys.log" > /dev/null 2>&1
     local status=$?
@@ -82,15 +118,28 @@ run_unit() {
         return
     fi
     local synth_time=$((SECONDS - start))
+
+    # Check that every black box has the ports of its model
+    for entry in "${boxes[@]}"; do
+        folder=${entry#*=}
+        if ! python3 "$root/syn/ports.py" "$out/blackboxes.v" "$folder" \
+            "$work/$folder/netlist.v" "$(cat "$work/$folder/top.txt")"; then
+            echo "FAIL synth $top${params[*]:+ ${params[*]}}: black box $folder differs from its model"
+            return
+        fi
+    done
+
     echo "   $top${params[*]:+ ${params[*]}}: synthesis done in $synth_time s, timing"
-    if ! SYN_TOP=$top SYN_OUT=$out SYN_REGISTERED="${registered[*]}" /usr/bin/time -v -o "$out/sta.time" \
+    if ! SYN_TOP=$cell SYN_OUT=$out SYN_REGISTERED="${registered[*]}" SYN_MODELS="${models[*]}" \
+        SYN_MODEL=$model SYN_CELL=$(basename "$out") SYN_ENDPOINTS="${endpoint[*]}" \
+        /usr/bin/time -v -o "$out/sta.time" \
         timeout "${SYN_TIMEOUT:-3600}" sta -no_splash -exit "$root/syn/sta.tcl" \
         > "$out/sta.log" 2>&1 || grep -q '^Error' "$out/sta.log"; then
         echo "FAIL synth $top${params[*]:+ ${params[*]}}: sta failed or timed out (log $out/sta.log)"
         return
     fi
-    python3 "$root/syn/summary.py" "$top" "$out" "$synth_time" "${params[*]}" "${share[*]}" \
-        "${registered[*]}"
+    python3 "$root/syn/summary.py" "$top${instance:+.$instance}" "$out" "$synth_time" "${params[*]}" "${share[*]}" \
+        "${registered[*]}" "$model" "${blackbox[*]}" "${endpoint[*]}"
 }
 export -f run_unit unit_dir
 export work root
@@ -112,12 +161,18 @@ if [ "$count" -eq 0 ]; then
 fi
 
 echo "== synth: units to run $count, slow corner, 1.870 ns, $jobs at a time"
-xargs -P "$jobs" -L 1 bash -c 'run_unit "$@"' _ < "$work/selected.txt" | tee "$work/summary.txt"
+# Lines with black boxes wait for the models of the other lines. Each line is
+# split into words by the shell, because a parameter value can hold a quote.
+{
+    grep -v ' blackbox=' "$work/selected.txt" | xargs -r -d '\n' -n 1 -P "$jobs" bash -c 'set -f; run_unit $1' _
+    grep ' blackbox=' "$work/selected.txt" | xargs -r -d '\n' -n 1 -P 1 bash -c 'set -f; run_unit $1' _
+} | tee "$work/summary.txt"
 
 # Collect the latest result of every listed unit
-sed -e 's/#.*//' -e 's/ share=[^ ]*//' -e 's/ registered=[^ ]*//' "$root/syn/units.txt" | awk 'NF' |
+sed -e 's/#.*//' -e 's/ share=[^ ]*//' -e 's/ registered=[^ ]*//' -e 's/ blackbox=[^ ]*//' -e 's/ endpoint=[^ ]*//' \
+    -e 's/ model\( \|$\)/\1/' -e 's/ instance=\([^ ]*\)/ \1/' "$root/syn/units.txt" | awk 'NF' |
     while read -r top params; do
-        dir=$(unit_dir $top $params)
+        dir=$(unit_dir $top ${params//./_})
         if [ -f "$dir/result.txt" ]; then
             cat "$dir/result.txt"
         else

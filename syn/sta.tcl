@@ -7,6 +7,13 @@ set lib_dir $::env(SYN_LIB_DIR)
 foreach lib [glob $lib_dir/ss/*.lib] {
   read_liberty $lib
 }
+
+# Read the timing models of the black boxes
+if {[info exists ::env(SYN_MODELS)]} {
+  foreach model $::env(SYN_MODELS) {
+    read_liberty $model
+  }
+}
 read_verilog $out/netlist.v
 link_design $top
 read_sdc $::env(SYN_ROOT)/syn/constraints.sdc
@@ -31,3 +38,30 @@ check_setup -verbose > $out/check_setup.txt
 report_worst_slack -max -digits 1 > $out/slack.txt
 report_worst_slack -min -digits 1 >> $out/slack.txt
 report_tns -digits 1 >> $out/slack.txt
+
+# Time the named registers alone
+if {[info exists ::env(SYN_ENDPOINTS)]} {
+  set index 0
+  foreach pattern $::env(SYN_ENDPOINTS) {
+    set cells [get_cells $pattern]
+    if {[llength $cells] == 0} {
+      error "no register $pattern in $top"
+    }
+    report_checks -path_delay max -to $cells -format full_clock_expanded \
+      -fields {fanout cap slew} -digits 1 > $out/endpoint$index.txt
+    incr index
+  }
+}
+
+# Write the timing model for the parent
+if {[info exists ::env(SYN_MODEL)] && $::env(SYN_MODEL)} {
+  write_timing_model -library_name $::env(SYN_CELL) -cell_name $::env(SYN_CELL) $out/model.lib
+}
+
+# Time the paths between registers and black boxes alone, for a unit whose
+# ports are timed through its model in the parent. The ports are cut only
+# after the model is written.
+set_false_path -from [delete_from_list [all_inputs] [get_ports clk]]
+set_false_path -to [all_outputs]
+report_checks -path_delay max -format full_clock_expanded -fields {fanout cap slew} -digits 1 \
+  > $out/internal.txt

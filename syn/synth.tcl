@@ -25,6 +25,21 @@ foreach line [split [exec sed -e {s/#.*//} $root/rtl/rk_rx.f] "\n"] {
   }
 }
 
+# List the modules that match a pattern, leaving out the warning that select
+# writes when none does
+proc list_modules {out pattern} {
+  tee -q -o $out/modules.txt select -list-mod $pattern
+  set handle [open $out/modules.txt]
+  set names {}
+  foreach line [split [string trim [read $handle]] "\n"] {
+    if {$line ne "" && ![string match "Warning:*" $line]} {
+      lappend names $line
+    }
+  }
+  close $handle
+  return [lsort $names]
+}
+
 # Map one copy of each shared submodule for all its instances. Slang makes a
 # copy per instance (rk_mimo_sym$rk_mimo_trk.g_symbol[3].u_sym), so the
 # instances are pointed at the first copy and it is kept whole. A name with a
@@ -34,22 +49,66 @@ set share {}
 if {[info exists ::env(SYN_SHARE)]} {
   set share $::env(SYN_SHARE)
 }
-if {[llength $share] == 0} {
+set blackbox {}
+if {[info exists ::env(SYN_BLACKBOX)]} {
+  set blackbox $::env(SYN_BLACKBOX)
+}
+set instance {}
+if {[info exists ::env(SYN_INSTANCE)]} {
+  set instance $::env(SYN_INSTANCE)
+}
+if {[llength $share] == 0 && [llength $blackbox] == 0 && $instance eq ""} {
   read_slang -I $root/rtl {*}$params --top $top {*}$files
   hierarchy -check -top $top
 } else {
   read_slang --keep-hierarchy -I $root/rtl {*}$params --top $top {*}$files
   hierarchy -check -top $top
+
+  # Keep only the one copy of an instance line, renamed after its folder
+  if {$instance ne ""} {
+    set copies [list_modules $out "*\$$top.$instance"]
+    if {[llength $copies] != 1} {
+      error "no single copy of $instance below $top"
+    }
+    set handle [open $out/module.txt w]
+    puts $handle [lindex $copies 0]
+    close $handle
+    set top $::env(SYN_CELL)
+    yosys rename [lindex $copies 0] $top
+    hierarchy -check -top $top
+  }
+
+  # Replace every copy of a black-boxed submodule by one empty cell named
+  # after the line of its timing model
+  foreach entry $blackbox {
+    lassign [split $entry =] pattern cell
+    if {[string first "\$" $pattern] < 0} {
+      set pattern "$pattern\$"
+    }
+    set copies [list_modules $out "$pattern*"]
+    if {[llength $copies] == 0} {
+      error "no copy of $pattern below $top"
+    }
+    # A model named twice serves the copies of both patterns
+    if {[llength [list_modules $out "=$cell"]] == 0} {
+      yosys rename [lindex $copies 0] $cell
+      blackbox $cell
+    }
+    chtype -set $cell t:$pattern*
+    log "black box $cell for [llength $copies] instances of $pattern"
+    hierarchy -check -top $top
+  }
+  if {[llength $blackbox] > 0} {
+    write_verilog -blackboxes $out/blackboxes.v
+  }
+
   set group 0
   foreach pattern $share {
     if {[string first "\$" $pattern] < 0} {
       set pattern "$pattern\$"
     }
-    tee -q -o $out/copies.txt select -list-mod "$pattern*"
-    set handle [open $out/copies.txt]
-    set copies [lsort [split [string trim [read $handle]] "\n"]]
-    close $handle
-    if {[lindex $copies 0] eq ""} {
+    set copies [list_modules $out "$pattern*"]
+    if {[llength $copies] == 0} {
       error "no copy of $pattern below $top"
     }
     set name [lindex [split $pattern "\$"] 0]_shared$group
