@@ -73,6 +73,7 @@ run_unit() {
             *) params+=("$word") ;;
         esac
     done
+    local label="$top${instance:+.$instance}${params[*]:+ ${params[*]}}"
     local out
     out=$(unit_dir "$top" "${params[@]}" ${instance:+"${instance//./_}"})
     rm -rf "$out"
@@ -92,7 +93,7 @@ run_unit() {
     for entry in "${blackbox[@]}"; do
         folder=${entry%%:*}
         if [ ! -f "$work/$folder/model.lib" ] || [ ! -f "$work/$folder/module.txt" ]; then
-            echo "FAIL synth $top${params[*]:+ ${params[*]}}: no timing model in $work/$folder, run its line first"
+            echo "FAIL synth $label: no timing model in $work/$folder, run its line first"
             return
         fi
         pattern=$(cat "$work/$folder/module.txt")
@@ -102,7 +103,7 @@ run_unit() {
     done
 
     local start=$SECONDS
-    echo "   $top${params[*]:+ ${params[*]}}: synthesis started"
+    echo "   $label: synthesis started"
     SYN_TOP=$top SYN_OUT=$out SYN_PARAMS="${params[*]}" SYN_SHARE="${share[*]}" \
         SYN_BLACKBOX="${boxes[*]}" SYN_INSTANCE=$instance SYN_CELL=$cell \
         /usr/bin/time -v -o "$out/yosys.time" timeout "${SYN_TIMEOUT:-3600}" \
@@ -114,7 +115,7 @@ run_unit() {
             124) reason="yosys timed out" ;;
             137) reason="yosys was killed (signal 9, out of memory on the machine)" ;;
         esac
-        echo "FAIL synth $top${params[*]:+ ${params[*]}}: $reason after $((SECONDS - start)) s (log $out/yosys.log)"
+        echo "FAIL synth $label: $reason after $((SECONDS - start)) s (log $out/yosys.log)"
         return
     fi
     local synth_time=$((SECONDS - start))
@@ -124,18 +125,18 @@ run_unit() {
         folder=${entry#*=}
         if ! python3 "$root/syn/ports.py" "$out/blackboxes.v" "$folder" \
             "$work/$folder/netlist.v" "$(cat "$work/$folder/top.txt")"; then
-            echo "FAIL synth $top${params[*]:+ ${params[*]}}: black box $folder differs from its model"
+            echo "FAIL synth $label: black box $folder differs from its model"
             return
         fi
     done
 
-    echo "   $top${params[*]:+ ${params[*]}}: synthesis done in $synth_time s, timing"
+    echo "   $label: synthesis done in $synth_time s, timing"
     if ! SYN_TOP=$cell SYN_OUT=$out SYN_REGISTERED="${registered[*]}" SYN_MODELS="${models[*]}" \
         SYN_MODEL=$model SYN_CELL=$(basename "$out") SYN_ENDPOINTS="${endpoint[*]}" \
         /usr/bin/time -v -o "$out/sta.time" \
         timeout "${SYN_TIMEOUT:-3600}" sta -no_splash -exit "$root/syn/sta.tcl" \
         > "$out/sta.log" 2>&1 || grep -q '^Error' "$out/sta.log"; then
-        echo "FAIL synth $top${params[*]:+ ${params[*]}}: sta failed or timed out (log $out/sta.log)"
+        echo "FAIL synth $label: sta failed or timed out (log $out/sta.log)"
         return
     fi
     python3 "$root/syn/summary.py" "$top${instance:+.$instance}" "$out" "$synth_time" "${params[*]}" "${share[*]}" \
