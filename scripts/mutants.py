@@ -137,12 +137,15 @@ def draw(count, units):
     write_table(rows)
 
 
-def build_seconds(log):
-    """Verilator's own wall time for the build, or None when it reused a build."""
-    if not log.exists():
+def build_seconds(times, label):
+    """Wall seconds of the build step that run_test.sh wrote, or None without one."""
+    if not times.exists():
         return None
-    match = re.search(r"Walltime ([0-9.]+) s", log.read_text(errors="replace"))
-    return float(match.group(1)) if match else None
+    for line in times.read_text().splitlines():
+        fields = line.split()
+        if len(fields) == 7 and fields[0] == label:
+            return float(fields[2])
+    return None
 
 
 def locate(lines, row):
@@ -326,16 +329,19 @@ def run_one(row):
     # Reuse the vectors of the unit's own run of the case, which do not depend on the RTL
     env["VECTORS_FROM"] = str(BUILD / (f"{test}.{case}" if case else test) / "16")
 
-    # Wait for a running build of the unit, so ccache holds its compiles
+    # Wait for a running build of the unit, so ccache holds its compiles, and
+    # take its precompiled headers while the mutant leaves the headers unchanged
     lock = BUILD / test / "obj_16.lock"
     if lock.exists():
         with open(lock) as handle:
             fcntl.flock(handle, fcntl.LOCK_EX)
+    env["PCH_FROM"] = str(BUILD / test / "obj_16")
     subprocess.run(["bash", str(ROOT / "scripts" / "run_test.sh"), f"dv/unit/{test}", "16", "4"]
                    + ([case] if case else []), env=env, cwd=ROOT, capture_output=True)
+    label = f"{test}.{case}@16" if case else f"{test}@16"
     out = copy.parent / "build" / (f"{test}.{case}" if case else test) / "16"
     result["verdict"] = (out / "failure").read_text().strip() if (out / "failure").exists() else "missing"
-    result["build"] = build_seconds(out / "build.log")
+    result["build"] = build_seconds(copy.parent / "build" / "times.txt", label)
     result["seconds"] = time.monotonic() - start
     return result
 

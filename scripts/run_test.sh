@@ -111,6 +111,17 @@ list_files() {
     done
 }
 rtl_name=$(basename "$rtl")
+
+# True when the obj folder $1 holds the same headers as this build and its .gch files
+same_headers() {
+    local own header
+    own=$(cd "$obj" && ls -- *.h) || return 1
+    [ "$own" = "$(cd "$1" 2> /dev/null && ls -- *.h)" ] || return 1
+    ls "$1"/*.gch > /dev/null 2>&1 || return 1
+    for header in $own; do
+        cmp -s "$obj/$header" "$1/$header" || return 1
+    done
+}
 srcs=$(list_files "$root/$dir/files.f")
 
 # Build the testbench once per build, shared by the cases
@@ -134,13 +145,18 @@ if [ ! -x "$obj/V$top" ] || [ -n "$newer" ]; then
         jobs=${VL_TOP_JOBS:-6}
         groups=12
     fi
+    make_flags="OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1"
+    mode=--binary
+    if [ -n "${PCH_FROM:-}" ]; then
+        mode="--main --exe --cc"
+    fi
     # Name the RTL by a relative path, so a mutant copy of rtl/ writes the same
     # C++ as the original apart from its own change and ccache can reuse the rest
-    if ! (cd "$(dirname "$rtl")" && verilator --binary --timing --assert -j "$jobs" \
+    if ! (cd "$(dirname "$rtl")" && verilator $mode --timing --assert -j "$jobs" \
         -Wno-fatal -Wno-lint -Wno-style \
         --x-assign unique --x-initial unique \
         -O2 --output-groups "$groups" --output-split-cfuncs 2000 \
-        -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" ${VL_CFLAGS:+-CFLAGS "$VL_CFLAGS"} \
+        -MAKEFLAGS "$make_flags" ${VL_CFLAGS:+-CFLAGS "$VL_CFLAGS"} \
         -I"$rtl_name" -I"$root/dv/common" \
         -GLANE_SAMPLES="$lanes" -GBLOCK_BEATS="$beats" \
         --top-module "$top" --Mdir "$obj" \
@@ -149,6 +165,26 @@ if [ ! -x "$obj/V$top" ] || [ -n "$newer" ]; then
         rm -f "$obj/V$top"
         flock -u 9
         finish FAIL build
+    fi
+
+    # A mutant build (PCH_FROM names the obj folder of its unit's own build)
+    # takes the precompiled headers of that build when every header is the
+    # same. gcc writes a different .gch on every run, and ccache hashes the
+    # .gch into every compile that uses it, so a fresh one misses on every file.
+    if [ -n "${PCH_FROM:-}" ]; then
+        if same_headers "$PCH_FROM"; then
+            cp "$PCH_FROM"/*.gch "$obj/"
+            echo "precompiled headers copied from $PCH_FROM" | tee -a "$out/build.log"
+        else
+            echo "headers differ from $PCH_FROM, so the precompiled headers are rebuilt" |
+                tee -a "$out/build.log"
+        fi
+        if ! make -C "$obj" -f "V$top.mk" -j "$jobs" $make_flags >> "$out/build.log" 2>&1; then
+            grep -m 20 -E 'error' "$out/build.log"
+            rm -f "$obj/V$top"
+            flock -u 9
+            finish FAIL build
+        fi
     fi
 fi
 flock -u 9
