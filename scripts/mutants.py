@@ -4,7 +4,7 @@
   mutants.py draw N UNIT...   add N rows drawn with shuf from the units' RTL
   mutants.py run [ID...|all]  apply rows (default: those marked ci) to copies of rtl/ and run their tests
   mutants.py prove ID...      show with Yosys that surviving rows leave their module's outputs unchanged
-                              (rows that change a reset value from reset, with ABC)
+                              (rows that change a reset value, by an invariant over both sides)
   mutants.py list             print the rows that make test runs, one a line
   mutants.py one ID           run or prove one row and keep its verdict in the build folder
   mutants.py report           sum up the verdicts kept by one, for the rows marked ci
@@ -47,9 +47,26 @@ TEST_OF_UNIT = {
 }
 
 
-# Rows that change a reset value, with the instances that the changed register reaches
-# through signals not qualified by a valid bit. Their proof flattens these instances.
-FROM_RESET = {"16": ("u_feed_ctl", "u_fft", "u_outer")}
+# Rows that change a reset value. Their proof flattens the listed instances and shows
+# that the two sides keep every register equal, except the fields listed under
+# "differ", which may differ while a valid bit is low. A field is (register, element
+# width, mask of the bits that may differ in each element, guard register, guard
+# element width, bit of the guard element). Element i of an unpacked array sits at
+# the i-th element from the top of the register, and a field's element i is guarded
+# by element i of its guard. The names are those of rk_upd at LANE_SAMPLES=16.
+RELATED = {
+    "16": {
+        "flatten": ("u_feed_ctl", "u_fft", "u_outer"),
+        "differ": (
+            ("cmd_forward_reg", 1, 0x1, "cmd_valid_reg", 1, 0),
+            ("u_feed_ctl.g_regs.pipe_reg", 11, 0x200, "u_feed_ctl.g_regs.pipe_reg", 11, 10),
+            ("u_feed_ctl.out_data", 11, 0x200, "u_feed_ctl.out_data", 11, 10),
+            ("u_fft.tag_pipe", 8, 0x80, "u_fft.valid_pipe", 1, 0),
+            ("u_fft.in_re_reg", 896, (1 << 896) - 1, "u_fft.valid_pipe", 22, 21),
+            ("u_fft.in_im_reg", 896, (1 << 896) - 1, "u_fft.valid_pipe", 22, 21),
+        ),
+    },
+}
 
 
 def read_table():
@@ -191,7 +208,8 @@ def prove_one(row, lanes, beats):
     # changes a parameter or port of an instance. eqy on the flattened rk_tr and on rk_cdc
     # had not finished partitioning after 20 minutes.
     flatten = row["old"].startswith(".")
-    inside = FROM_RESET.get(row["id"])
+    related = RELATED.get(row["id"])
+    inside = related["flatten"] if related else None
     script = ""
     for side, rtl in (("gold", ROOT / "rtl"), ("gate", copy)):
         files = " ".join(str(path) for path in sorted(rtl.glob("rk_*.v")))
@@ -207,8 +225,8 @@ def prove_one(row, lanes, beats):
         script += f"proc\nopt_clean\nrename {module} {side}\n"
         script += "design -stash gold\n" if side == "gold" else "design -copy-from gold -as gold gold\n"
 
-    if inside:
-        return prove_from_reset(row, module, work, script, lanes)
+    if related:
+        return prove_related(row, module, work, script, lanes, related["differ"])
 
     # Turn registers and submodule ports into ports shared by both sides, merge the identical
     # logic and prove the remaining outputs equal in one SAT problem. Equal next states and
@@ -247,58 +265,305 @@ def prove_one(row, lanes, beats):
     return False
 
 
-def prove_from_reset(row, module, work, script, lanes):
-    """Prove a changed reset value with ABC on the sequential miter of both sides."""
-    aiger = work / "miter.aig"
+def run_yosys(row, log, config, limit):
+    """Run one Yosys script; returns the exit status, or None after a time-out."""
+    try:
+        status = subprocess.run(["yosys", "-ql", str(log), str(config)], capture_output=True,
+                                text=True, timeout=limit, env=dict(os.environ, TMPDIR="/tmp"))
+    except subprocess.TimeoutExpired:
+        print(f"mutant {row['id']}: not proved, yosys stopped after {limit} s (log {log})", flush=True)
+        return None
+    return status.returncode
 
-    # Share the black boxes and keep every register. Both sides start at zero and the reset
-    # input is free, so the proof covers every reset the two sides see together. Run wreduce
-    # and peepopt before techmap, because without them the variable part-selects of
-    # rk_fft_outer passed 13 GB in techmap. Unmap the enables after opt, which infers them again.
-    script += ("expose -evert gold/c:* gate/c:*\n"
-               "miter -equiv -flatten gold gate miter\nhierarchy -top miter\n"
-               "delete t:$scopeinfo\nsetundef -undriven -zero\nsetundef -zero -init\n"
-               "opt_merge -share_all\nopt -fast\nwreduce\npeepopt\nopt -fast\nwreduce\npeepopt\n"
-               "opt_merge -share_all\nopt_clean\nstat -width\ntechmap\nopt -fast\ndffunmap\n"
-               f"setundef -zero\naigmap\nopt_clean\nwrite_aiger -zinit {aiger}\n")
-    config = work / f"{module}.ys"
-    config.write_text(script)
-    print(f"mutant {row['id']}: equivalence of {module} from reset at LANE_SAMPLES={lanes}",
-          flush=True)
-    for tool in ("yosys", "yosys-abc"):
-        if shutil.which(tool) is None:
-            print(f"mutant {row['id']}: {tool} is not installed, so the proof cannot run", flush=True)
-            return False
 
-    # Build the miter, merge the registers that stay equal by induction over eight cycles,
-    # and prove the rest with pdr. dprove had not finished after 20 minutes.
+def read_ports(path):
+    """Ports of a portlist dump as {name: (direction, width)}."""
+    ports = {}
+    for line in path.read_text().splitlines():
+        match = re.match(r"(input|output|inout) \[(\d+):0\] (\S+)$", line.strip())
+        if match:
+            ports[match.group(3)] = (match.group(1), int(match.group(2)) + 1)
+    return ports
+
+
+SIGNAL = re.compile(r"\{|\}|\d+'[01xzm-]*|[\\$]\S+(?: \[\d+(?::\d+)?\])?")
+
+
+def signal_bits(text, widths):
+    """The bits of an RTLIL signal, LSB first, as (wire, bit) or None for a constant."""
+    stack = [[]]
+    for token in SIGNAL.findall(text):
+        if token == "{":
+            stack.append([])
+        elif token == "}":
+            parts = stack.pop()
+            stack[-1].append([bit for part in reversed(parts) for bit in part])
+        elif token[0].isdigit():
+            stack[-1].append([None] * int(token.split("'")[0]))
+        else:
+            name, _, select = token.partition(" [")
+            if select:
+                high, _, low = select.rstrip("]").partition(":")
+                low = low or high
+                stack[-1].append([(name, bit) for bit in range(int(low), int(high) + 1)])
+            else:
+                stack[-1].append([(name, bit) for bit in range(widths.get(name, 1))])
+    return [bit for part in reversed(stack[0]) for bit in part]
+
+
+def alias_classes(netlist, module):
+    """Union of the wire bits that a module connects together, as a find function."""
+    parent = {}
+
+    def find(bit):
+        while parent.get(bit, bit) != bit:
+            parent[bit] = parent.get(parent[bit], parent[bit])
+            bit = parent[bit]
+        return bit
+
+    widths = {}
+    inside = False
+    for line in netlist.splitlines():
+        if line.startswith("module "):
+            inside = line.split()[1] == f"\\{module}"
+        elif inside and line.startswith("  wire "):
+            fields = line.split()
+            widths[fields[-1]] = int(fields[fields.index("width") + 1]) if "width" in fields else 1
+        elif inside and line.startswith("  connect "):
+            body = line[len("  connect "):]
+            split = next(index for index in range(1, len(body))
+                         if body[index] == " " and body[index + 1] != "[" and balanced(body[:index]))
+            left = signal_bits(body[:split], widths)
+            right = signal_bits(body[split + 1:], widths)
+            for one, two in zip(left, right):
+                if one is not None and two is not None:
+                    parent[find(one)] = find(two)
+    return find
+
+
+def balanced(text):
+    """True when text is one whole RTLIL signal."""
+    tokens = SIGNAL.findall(text)
+    depth = 0
+    for token in tokens:
+        depth += (token == "{") - (token == "}")
+    return depth == 0 and bool(tokens) and not text.endswith((" ", "["))
+
+
+def compress(bits):
+    """A Verilog concatenation of single bits, MSB first, with runs merged."""
+    runs = []
+    for name, index in reversed(bits):
+        if runs and runs[-1][0] == name and runs[-1][2] == index + 1:
+            runs[-1][2] = index
+        else:
+            runs.append([name, index, index])
+    parts = [f"{name}[{high}]" if high == low else f"{name}[{high}:{low}]" for name, high, low in runs]
+    return parts[0] if len(parts) == 1 else "{" + ", ".join(parts) + "}"
+
+
+def write_relation(ports, differ, netlist, path):
+    """A wrapper that joins both sides, with the relation built into its inputs.
+
+    Every exposed register is an input, and ports that name the same register
+    (found through the D side, which they share) get the same bits. Registers of
+    the listed fields and their aliases have a copy on each side, the rest are
+    shared. The relation is asserted on the next values, beside equal outputs.
+    """
+    find = alias_classes(netlist, "gold")
+    fields = {register for register, *_ in differ}
+    registers = sorted((name[:-2] for name in ports if name.endswith(".q")),
+                       key=lambda name: (name not in fields, name))
+    owner = {}
+    differing = set()
+    for register in registers:
+        for bit in range(ports[f"{register}.q"][1]):
+            key = find((f"\\{register}.d", bit))
+            owner.setdefault(key, (register, bit))
+            if register in fields:
+                differing.add(owner[key])
+
+    # Give every register bit a bit of one input vector, per side where it may differ
+    index = {"shared": {}, "gold": {}, "gate": {}}
+    bits = {}
+    for register in registers:
+        for side in ("gold", "gate"):
+            bits[(register, side)] = []
+        for bit in range(ports[f"{register}.q"][1]):
+            home = owner[find((f"\\{register}.d", bit))]
+            for side in ("gold", "gate"):
+                vector = side if home in differing else "shared"
+                slot = index[vector].setdefault(home, len(index[vector]))
+                bits[(register, side)].append((vector, slot))
+
+    declarations = [f"  input wire [{max(len(index[vector]), 1) - 1}:0] {vector};"
+                    for vector in ("shared", "gold", "gate")]
+
+    # Build the relation into the gate side: a bit that may differ follows the gold
+    # side while its guard is high and is free otherwise, and every other bit of a
+    # field register follows the gold side
+    spec = {register: (width, mask, guard, guard_width, guard_bit)
+            for register, width, mask, guard, guard_width, guard_bit in differ}
+    declarations.append(f"  wire [{max(len(index['gold']), 1) - 1}:0] gate_use;")
+    follow = []
+    for (register, bit), slot in sorted(index["gold"].items(), key=lambda item: item[1]):
+        width, mask, guard, guard_width, guard_bit = spec[register]
+        count = ports[f"{register}.q"][1] // width
+        element = count - 1 - bit // width
+        if (mask >> (bit % width)) & 1:
+            guard_count = ports[f"{guard}.q"][1] // guard_width
+            at = (guard_count - 1 - element) * guard_width + guard_bit
+            guard_now = compress(bits[(guard, "gold")][at:at + 1])
+            follow.append(f"  assign gate_use[{slot}] = {guard_now} ? gold[{slot}] : gate[{slot}];")
+        else:
+            follow.append(f"  assign gate_use[{slot}] = gold[{slot}];")
+    for key, value in bits.items():
+        if key[1] == "gate":
+            bits[key] = [("gate_use", slot) if vector == "gate" else (vector, slot)
+                         for vector, slot in value]
+    outputs = {}
+    connections = {"gold": [], "gate": []}
+    for number, (port, (direction, width)) in enumerate(sorted(ports.items())):
+        for side in ("gold", "gate"):
+            if port.endswith(".q") and direction == "input":
+                wire = compress(bits[(port[:-2], side)])
+            elif direction == "input":
+                wire = f"other_{number}"
+            else:
+                wire = f"{side}_{number}"
+                outputs[(port, side)] = wire
+            connections[side].append(f"      .\\{port} ({wire})")
+        if direction == "input" and not port.endswith(".q"):
+            declarations.append(f"  input wire [{width - 1}:0] other_{number};")
+        elif direction != "input":
+            declarations += [f"  wire [{width - 1}:0] gold_{number};",
+                             f"  wire [{width - 1}:0] gate_{number};"]
+
+    # Assert the relation on the next values
+    checks = []
+    for register, width, mask, guard, guard_width, guard_bit in differ:
+        count = ports[f"{register}.q"][1] // width
+        guard_count = ports[f"{guard}.q"][1] // guard_width
+        keep = ((1 << width) - 1) & ~mask
+        gold, gate, valid = (outputs[(f"{name}.d", side)] for name, side
+                             in ((register, "gold"), (register, "gate"), (guard, "gold")))
+        for element in range(count):
+            low = (count - 1 - element) * width
+            at = (guard_count - 1 - element) * guard_width + guard_bit
+            diff = f"({gold}[{low + width - 1}:{low}] ^ {gate}[{low + width - 1}:{low}])"
+            if keep:
+                checks.append(f"    assert (({diff} & {width}'h{keep:x}) == {width}'h0);")
+            checks.append(f"    assert (!{valid}[{at}] || {diff} == {width}'h0);")
+
+    # Assert equal outputs, apart from the bits of the fields
+    for port, (direction, width) in sorted(ports.items()):
+        if direction == "input":
+            continue
+        same = sum(1 << bit for bit in range(width)
+                   if owner.get(find((f"\\{port}", bit))) not in differing)
+        if same:
+            gold, gate = outputs[(port, "gold")], outputs[(port, "gate")]
+            checks.append(f"    assert ((({gold} ^ {gate}) & {width}'h{same:x}) == {width}'h0);")
+
+    inputs = ["shared", "gold", "gate"] + [line.split()[-1].rstrip(";") for line in declarations
+                                           if line.startswith("  input wire") and "other_" in line]
+    text = [f"module relation ({', '.join(inputs)});"] + declarations + follow
+    for which in ("gold", "gate"):
+        text += [f"  {which} u_{which} ("] + [",\n".join(connections[which])] + ["  );"]
+    text += ["  always @* begin"] + checks + ["  end", "endmodule", ""]
+    path.write_text("\n".join(text))
+
+
+def prove_related(row, module, work, script, lanes, differ):
+    """Prove a changed reset value by an invariant that relates the two sides.
+
+    The invariant holds when both sides start from the same state, holds again one
+    cycle later for any inputs shared by both sides, and gives equal outputs, so
+    the two sides are equal from any common start, reset included.
+    """
+    if shutil.which("yosys") is None:
+        print(f"mutant {row['id']}: yosys is not installed, so the proof cannot run", flush=True)
+        return False
+    print(f"mutant {row['id']}: equivalence of {module} by an inductive relation "
+          f"at LANE_SAMPLES={lanes}", flush=True)
     start = time.monotonic()
     limit = int(os.environ.get("EQY_TIMEOUT", "1200"))
+
+    # Turn registers and black-box ports into ports, and list them. A register that
+    # no whole wire names (rk_fft's scale_pipe) stays behind after the first pass,
+    # so its nets are split by driver and a second pass takes it.
+    exposed = work / "exposed.il"
+    script += ("expose -evert -evert-dff gold/c:* gate/c:*\nopt_clean\nsplitnets -driver\n"
+               "expose -evert-dff gold/t:$dff gate/t:$dff\nopt_clean\n"
+               "setundef -undriven -zero\nsetundef -zero\n"
+               f"tee -q -o {work / 'gold.ports'} portlist gold\n"
+               f"tee -q -o {work / 'gate.ports'} portlist gate\n"
+               f"write_rtlil {exposed}\n")
+    config = work / f"{module}.ys"
+    config.write_text(script)
     log = work / "equiv.log"
-    steps = (["yosys", "-ql", str(log), str(config)],
-             ["yosys-abc", "-c", f"read_aiger {aiger}; &get -n; &scorr -F 8; &put; pdr -T {limit}"])
-    for command in steps:
-        remaining = limit - (time.monotonic() - start)
-        try:
-            status = subprocess.run(command, capture_output=True, text=True, timeout=max(remaining, 1),
-                                    env=dict(os.environ, TMPDIR="/tmp"))
-        except subprocess.TimeoutExpired:
-            print(f"mutant {row['id']}: not proved, {command[0]} stopped after {limit} s", flush=True)
-            return False
-        if status.returncode != 0:
-            break
+    status = run_yosys(row, log, config, limit)
+    if status != 0:
+        if status is not None:
+            print(f"mutant {row['id']}: not proved (yosys exit {status}, log {log})", flush=True)
+        return False
+    ports = read_ports(work / "gold.ports")
+    missing = [register for register, *_ in differ
+               if f"{register}.q" not in ports or f"{register}.d" not in ports]
+    if ports != read_ports(work / "gate.ports") or missing:
+        print(f"mutant {row['id']}: not proved, the sides' ports differ or lack {missing}", flush=True)
+        return False
+
+    return solve_relation(row, work, ports, differ, lanes, start + limit)
+
+
+def solve_relation(row, work, ports, differ, lanes, deadline):
+    """Prove the relation on the exposed sides in work/exposed.il.
+
+    The relation is built into the inputs and asserted on the next values and the
+    outputs, and ABC proves the miter, because its fraiging merges the two sides'
+    copies of the logic behind the valid bits. Yosys sat had not finished after 20
+    minutes on the same problem.
+    """
+    start = time.monotonic()
+    limit = max(deadline - start, 1)
+    exposed = work / "exposed.il"
+    wrapper = work / "relation.sv"
+    write_relation(ports, differ, exposed.read_text(), wrapper)
+    aiger = work / "relation.aig"
+    check = work / "relation.ys"
+    check.write_text(f"read_rtlil {exposed}\nread_verilog -sv -formal {wrapper}\n"
+                     "hierarchy -top relation\nproc\nchformal -lower\nflatten\n"
+                     "opt_merge -share_all\nopt -fast -full\nopt_merge -share_all\nopt -fast -full\n"
+                     "miter -assert relation\nopt -fast -full\ntechmap\nopt -fast\naigmap\n"
+                     f"opt_clean\nwrite_aiger -zinit {aiger}\n")
+    status = run_yosys(row, work / "relation.log", check, max(limit - (time.monotonic() - start), 1))
+    if status != 0:
+        if status is not None:
+            print(f"mutant {row['id']}: not proved (yosys exit {status}, log {work / 'relation.log'})",
+                  flush=True)
+        return False
+    if shutil.which("yosys-abc") is None:
+        print(f"mutant {row['id']}: yosys-abc is not installed, so the proof cannot run", flush=True)
+        return False
+    remaining = max(limit - (time.monotonic() - start), 1)
+    try:
+        status = subprocess.run(["yosys-abc", "-c", f"read_aiger {aiger}; &get -n; &cec -m"],
+                                capture_output=True, text=True, timeout=remaining,
+                                env=dict(os.environ, TMPDIR="/tmp"))
+    except subprocess.TimeoutExpired:
+        print(f"mutant {row['id']}: not proved, abc stopped after {limit:.0f} s", flush=True)
+        return False
     took = time.monotonic() - start
-    with open(log, "a") as handle:
-        handle.write(status.stdout)
-    text = log.read_text(errors="replace")
-    for line in re.findall(r"Property .*|Output .* asserted .*|ERROR:.*", text)[-2:]:
+    (work / "abc.log").write_text(status.stdout + status.stderr)
+    verdicts = re.findall(r"Networks are [A-Za-z ]+\.", status.stdout)
+    for line in verdicts:
         print(f"  {line}")
-    if status.returncode == 0 and re.search(r"^Property proved", text, re.M):
-        print(f"mutant {row['id']}: equivalent from reset at LANE_SAMPLES={lanes} ({took:.0f} s)",
-              flush=True)
+    if status.returncode == 0 and verdicts and verdicts[-1] == "Networks are equivalent.":
+        print(f"mutant {row['id']}: equivalent at LANE_SAMPLES={lanes} ({took:.0f} s)", flush=True)
         return True
-    print(f"mutant {row['id']}: not proved ({command[0]} exit {status.returncode}, {took:.0f} s, "
-          f"log {log})", flush=True)
+    print(f"mutant {row['id']}: not proved (abc exit {status.returncode}, {took:.0f} s, "
+          f"log {work / 'abc.log'})", flush=True)
     return False
 
 
