@@ -60,6 +60,7 @@ module rk_rx #(
   localparam BEAT_W = `RK_BEAT_W;
   localparam COEF_W = `RK_COEF_W;
   localparam H_W = 4 * COEF_W;
+  localparam FLAG_RING_LOG2 = 6;
 
   // Reject any build but the two shipped ones
   generate
@@ -512,7 +513,7 @@ module rk_rx #(
   // Loss-of-signal and restart flags of each block, looked up by tag
   rk_tag_flags #(
       .WIDTH     (2),
-      .DEPTH_LOG2(6),
+      .DEPTH_LOG2(FLAG_RING_LOG2),
       .READS     (3)
   ) u_flags (
       .clk     (clk),

@@ -586,13 +586,18 @@ def run_one(row):
     result["line"] = index + 1
     print(f"mutant {row['id']}: {row['file']}:{index + 1} applied, running {row['test']}", flush=True)
 
-    # Run the unit's own test on the copy, reduced build only
+    # Run the unit's own test, or a top-level case, on the copy, reduced build only
     env = dict(os.environ, RTL_DIR=str(copy), BUILD=str(copy.parent / "build"),
                VL_JOBS=os.environ.get("VL_JOBS", "2"))
     test, _, case = row["test"].partition(":")
 
-    # Reuse the vectors of the unit's own run of the case, which do not depend on the RTL
-    env["VECTORS_FROM"] = str(BUILD / (f"{test}.{case}" if case else test) / "16")
+    # Reuse the vectors of the unit's own run of the case, which do not depend on the RTL.
+    # A top-level case takes them from the model cache of the build folder instead,
+    # because a case that copied its vectors from that cache lists none of them.
+    if test == "top":
+        env["VECTOR_CACHE"] = str(BUILD / "model_runs")
+    else:
+        env["VECTORS_FROM"] = str(BUILD / (f"{test}.{case}" if case else test) / "16")
 
     # Wait for a running build of the unit, so ccache holds its compiles, and
     # take its precompiled headers while the mutant leaves the headers unchanged
@@ -601,7 +606,8 @@ def run_one(row):
         with open(lock) as handle:
             fcntl.flock(handle, fcntl.LOCK_EX)
     env["PCH_FROM"] = str(BUILD / test / "obj_16")
-    subprocess.run(["bash", str(ROOT / "scripts" / "run_test.sh"), f"dv/unit/{test}", "16", "4"]
+    directory = "dv/top" if test == "top" else f"dv/unit/{test}"
+    subprocess.run(["bash", str(ROOT / "scripts" / "run_test.sh"), directory, "16", "4"]
                    + ([case] if case else []), env=env, cwd=ROOT, capture_output=True)
     label = f"{test}.{case}@16" if case else f"{test}@16"
     out = copy.parent / "build" / (f"{test}.{case}" if case else test) / "16"

@@ -5,7 +5,8 @@ module rk_rx_chk #(
     // Kept so that the bind passes both parameters of the top
     parameter int LANE_SAMPLES = 16,
     // verilator lint_on UNUSEDPARAM
-    parameter int BLOCK_BEATS  = 4
+    parameter int BLOCK_BEATS    = 4,
+    parameter int FLAG_RING_LOG2 = 6
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -30,7 +31,17 @@ module rk_rx_chk #(
     input logic [ 1:0] s_axil_rresp,
     input logic        m_llr_valid,
     input logic        m_llr_sof,
-    input logic [ 6:0] m_llr_sof_pos
+    input logic [ 6:0] m_llr_sof_pos,
+    input logic        dp_rst_n,
+    input logic        tr_valid,
+    input logic [ 1:0] tr_beat,
+    input logic [ 7:0] tr_tag,
+    input logic        cdc_valid,
+    input logic [ 7:0] cdc_tag,
+    input logic        trk_in_valid,
+    input logic [ 7:0] trk_in_tag,
+    input logic        eq_valid,
+    input logic [ 7:0] eq_tag
 );
 
   localparam logic [11:0] CTRL_ADDR = 12'h008;
@@ -190,9 +201,75 @@ module rk_rx_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !armed) m_llr_valid && m_llr_sof |-> int'(m_llr_sof_pos) < SY)
   else $error("m_llr_sof_pos %0d outside the beat", m_llr_sof_pos);
 
+  // Flag ring shadow
+  localparam int RING_DEPTH = 1 << FLAG_RING_LOG2;
+
+  logic        [           7:0] ring_tag         [0:RING_DEPTH-1];
+  logic        [RING_DEPTH-1:0] ring_written;
+  logic        [           7:0] newest_tag;
+  // verilator lint_off PROCASSINIT
+  int unsigned                  read_lag_max = 0;
+  // verilator lint_on PROCASSINIT
+
+  function automatic logic ring_current(logic [7:0] tag);
+    return ring_written[tag[FLAG_RING_LOG2-1:0]] && ring_tag[tag[FLAG_RING_LOG2-1:0]] == tag;
+  endfunction
+
+  function automatic int unsigned read_lag(logic [7:0] tag);
+    return int'(8'(newest_tag - tag));
+  endfunction
+
+  // Record the tag that each entry holds, as rk_tag_flags writes it
+  always @(posedge clk) begin
+    if (!dp_rst_n) begin
+      ring_written <= '0;
+    end else if (tr_valid && tr_beat == 2'd0) begin
+      ring_tag[tr_tag[FLAG_RING_LOG2-1:0]] <= tr_tag;
+      ring_written[tr_tag[FLAG_RING_LOG2-1:0]] <= 1'b1;
+      newest_tag <= tr_tag;
+    end
+  end
+
+  // Track the largest distance between the newest write and a read
+  always @(posedge clk) begin
+    if (dp_rst_n && armed) begin
+      int unsigned lag;
+
+      lag = read_lag_max;
+      if (cdc_valid && read_lag(cdc_tag) > lag) lag = read_lag(cdc_tag);
+      if (trk_in_valid && read_lag(trk_in_tag) > lag) lag = read_lag(trk_in_tag);
+      if (eq_valid && read_lag(eq_tag) > lag) lag = read_lag(eq_tag);
+      read_lag_max <= lag;
+    end
+  end
+
+  final
+    $display("rk_rx_chk: flag ring of %0d blocks, largest read lag %0d", RING_DEPTH, read_lag_max);
+
+  // Every flag read sees the entry of its own block
+  property flags_current(valid, tag);
+    @(posedge clk) disable iff (!dp_rst_n || !armed) valid |-> ring_current(
+        tag
+    );
+  endproperty
+
+  cdc_flags_current :
+  assert property (flags_current(cdc_valid, cdc_tag))
+  else $error("flag ring entry of block %0d stale at the rk_cdc read", cdc_tag);
+
+  trk_flags_current :
+  assert property (flags_current(trk_in_valid, trk_in_tag))
+  else $error("flag ring entry of block %0d stale at the tracker read", trk_in_tag);
+
+  eq_flags_current :
+  assert property (flags_current(eq_valid, eq_tag))
+  else $error("flag ring entry of block %0d stale at the rk_sync read", eq_tag);
+
 endmodule
 
+// The internal streams of rk_rx reach the checker by name through the wildcard
 bind rk_rx rk_rx_chk #(
-    .LANE_SAMPLES(LANE_SAMPLES),
-    .BLOCK_BEATS (BLOCK_BEATS)
+    .LANE_SAMPLES  (LANE_SAMPLES),
+    .BLOCK_BEATS   (BLOCK_BEATS),
+    .FLAG_RING_LOG2(FLAG_RING_LOG2)
 ) rk_rx_chk_inst (.*);
