@@ -25,7 +25,7 @@ REGISTERS = [
     ("CMD", 0x00C, "WO", "Commands, all bits of one write share one tag", [
         ("COMMIT", 0, 0, 0, "Apply the shadow configuration at a tagged block"),
         ("CD_SWAP", 1, 1, 0, "Swap the CD coefficient banks at a tagged block"),
-        ("MIMO_SWAP", 2, 2, 0, "Swap the equalizer weight banks at a tagged block"),
+        ("MIMO_SWAP", 2, 2, 0, "Swap the equalizer weight banks at a tagged block, refused while LIVE.UPD_FROZEN is 0"),
         ("CNT_CLEAR", 3, 3, 0, "Clear every event counter"),
     ]),
     ("STATUS", 0x010, "W1C", "Sticky status", [
@@ -135,10 +135,10 @@ REGISTERS = [
         ("PHASE", 15, 0, 0, "Signed, 2^-16 cycles"),
     ]),
     ("UPD_CFG", 0x080, "RWS", "Adaptation", [
-        ("MU_SHIFT", 3, 0, 10, "Frequency-domain step, 2^-n"),
+        ("MU_SHIFT", 3, 0, 10, "Frequency-domain step, 2^-n in DP-QPSK and 2^-(n-1) in DP-16QAM"),
         ("TRK_SHIFT", 7, 4, 6, "Tracker step, 2^-n"),
         ("EQ_LOCK_THRESH", 23, 8, 0x1800, "Mean error power below which the equalizer is locked"),
-        ("HEST_EN", 24, 24, 0, "Estimate H from the training at frame lock and swap in its inverse"),
+        ("HEST_EN", 24, 24, 0, "Estimate H from the first detected training and swap in its inverse"),
     ]),
     ("CD_ADDR", 0x090, "RW", "CD coefficient index", [
         ("BIN", 7, 0, 0, "Bin of the next CD_DATA access; increments after each"),
