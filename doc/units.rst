@@ -122,6 +122,7 @@ rk_mimo
    ``tap_rd_bin`` ``tap_rd_entry``, in, 8/2, Single read of the active bank for rk_ctl
    ``tap_rd_re`` ``tap_rd_im``, out, COEF, Active weight two cycles later
    ``swap_pend`` ``swap_tag``, in, 1/TAG, Pending weight swap from rk_ctl
+   ``swap_train``, in, 1, "The pending swap carries training-derived weights, so the tracker is set to identity at the swap tag (``swap_train`` of rk_upd, held in rk_rx until ``swap_done``)"
    ``swap_done``, out, 1, Pulse when the block with the swap tag enters the butterfly
    ``t_valid`` ``t_beat`` ``t_tag``, out, 1/2/TAG, Tracker input stream
    ``t_x_re`` ``t_x_im`` ``t_y_re`` ``t_y_im``, out, SY*SYM, Tracker input symbols
@@ -163,6 +164,8 @@ rk_upd
    ``h_re`` ``h_im``, out, 2*4*COEF, H entries a b c d per engine
    ``hi_valid`` ``hi_id`` ``hi_singular``, in, 2/16/2, Inverses from rk_cdiv
    ``hi_re`` ``hi_im``, in, 2*4*COEF, Inverse entries per engine
+
+The H path adds the detection report and peak of rk_sync (``det_*``), ``cfg_hest_en``, ``swap_train`` and ``hest_drop``, which ``doc/upd.rst`` lists.
 
 rk_cdiv
 -------
@@ -249,6 +252,8 @@ rk_demap
    ``m_llr_sof_pos``, out, 7, Symbol of the frame start within the beat
    ``m_llr_qam16``, out, 1, Modulation of this beat
 
+The noise-scale select, the monitor estimates (``cfg_noise_ovr``, ``mon_scale_*``), ``beat_qam16`` and ``m_llr_block`` are listed in ``doc/demap.rst``.
+
 rk_ctl
 ------
 
@@ -272,10 +277,11 @@ rk_ctl takes ``clk``, the hardware ``rst_n`` and the AXI4-Lite slave of the top.
    ``cd_swap_done``, in, 1, From rk_cdc
    ``mimo_swap_pend`` ``mimo_swap_tag``, out, 1/TAG, Pending weight swap
    ``mimo_swap_done``, in, 1, From rk_mimo
-   ``upd_swap_req`` ``upd_busy``, in, 1, From rk_upd
+   ``upd_swap_req`` ``upd_swap_train`` ``upd_busy``, in, 1, From rk_upd
    ``w_one_valid`` ``w_one_bin`` ``w_one_entry`` ``w_one_re`` ``w_one_im``, out, , Single shadow write to rk_mimo
    ``tap_rd_bin`` ``tap_rd_entry``, out, 8/2, Tap read request to rk_mimo
    ``tap_rd_re`` ``tap_rd_im``, in, COEF, Tap read data
    ``noise_scale``, out, 16, To rk_demap
-   ``ev_*``, in, , Event and status inputs from the units for the counters and ``STATUS``
+   ``mon_scale_valid`` ``mon_scale_tag`` ``mon_scale_x`` ``mon_scale_y``, out, 1/TAG/16/16, Noise estimates of the monitor to rk_demap
+   ``ev_*`` ``mon_*`` ``llr_block`` ``eq_*``, in, , "Event, status, monitor and tracker inputs from the units, listed in ``doc/ctl.rst``"
    ``st_frame_lock`` ``st_eq_lock`` ``st_slip`` ``st_clip`` ``st_los`` ``irq``, out, 1, Status port of the top
