@@ -273,6 +273,8 @@ Errors
      - SLVERR
    * - ``CMD`` with a ``COMMIT``, ``CD_SWAP`` or ``MIMO_SWAP`` of the same kind still pending
      - SLVERR, no bit of the write takes effect
+   * - ``CMD`` with ``MIMO_SWAP`` while ``LIVE.UPD_FROZEN`` is 0
+     - SLVERR, no bit of the write takes effect
    * - ``CD_DATA`` write while a CD swap is pending
      - SLVERR
    * - ``W_DATA`` write while adaptation is not frozen, an update is running or a weight swap is pending
