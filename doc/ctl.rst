@@ -6,7 +6,7 @@ rk_ctl is the AXI4-Lite slave of ``rk_rx``. It holds the register file of ``doc/
 Structure
 ---------
 
-``rtl/rk_ctl.v`` contains only the port list, the instances below and the ``cfg_*`` field outputs. Each submodule is placed once.
+``rtl/rk_ctl.v`` contains the port list, the instances below, the ``cfg_*`` field outputs, ``dp_rst_n``, ``noise_scale`` and the frame block of ``FRAME_POS``. Each submodule is placed once.
 
 .. list-table::
    :header-rows: 1
@@ -31,13 +31,13 @@ Structure
      - Tap readout index, swap generation and tracker capture
    * - ``rk_ctl_mon``
      - ``u_mon``
-     - Performance monitor
+     - Performance monitor, with the error power of each beat (``rk_ctl_mon_err``), the normalization of each window sum (``rk_ctl_mon_norm``), two ``rk_recip`` and the noise scale and SNR (``rk_ctl_mon_scale``), one of each per polarization
    * - ``rk_ctl_cd_store``
      - ``u_cd_store``
      - CD coefficient banks
    * - ``rk_ctl_status``
      - ``u_status``
-     - Sticky status, interrupt, live status outputs and counters
+     - Sticky status, interrupt, live status outputs and the 23 counters (``rk_ctl_counter``)
 
 The slave hands a write to the register map in the cycle it is performed (``write_fire``) and holds its address, data and strobes until the next write is taken. The register map returns the write response in the same cycle, combinationally. A read is handed over in the same way (``read_fire``), and the register map answers with the register value, the response and the kind of data (register, CD store, weight port or tracker capture) that the slave selects two cycles later.
 
@@ -364,4 +364,4 @@ Both SNR cases pass in the reduced build (``scripts/run_test.sh dv/top 16 4 mon_
 
 The case ``freeze_mid`` (DP-QPSK at Es/N0 9 dB) sets ``CTRL.UPD_FREEZE`` at LLR block 384 and clears it 100 blocks later, in mid-traffic. ``check.py`` reruns the model with both tags read from ``CMD_TAG.FREEZE`` and compares every LLR of the run. In the model alone, a freeze from tag 420 to tag 520 on the same channel changes 831 of the 1,250 LLR blocks from block 419 on. The case has not yet been run on the RTL.
 
-In ``tap_read`` every CD coefficient, the tracker matrix and all 1,024 weights equal the model, and ``TAP_STAT.MET`` is set. The case still fails, because LLRs of polarization Y differ from the model from block 1146 (also when the same vectors run without the readout) and the estimate, equal to the model's, is 3.4 dB below the channel. The README lists it as a known issue.
+In ``tap_read`` every LLR, every monitor register, every CD coefficient, the tracker matrix and all 1,024 weights equal the model, and ``TAP_STAT.MET`` is set. The case still fails on the SNR bound alone, because ``MON_SNR`` reads 5.6 dB on the 9 dB channel, as the model's own estimate does. The README lists it as a known issue.
