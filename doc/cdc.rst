@@ -63,4 +63,4 @@ The unit test in ``dv/unit/cdc`` sends 32 blocks of Gaussian interpolants at the
    16 4, 30 (2 dropped by the reset), Bit exact, Held, Identical
    160 1, 30 (2 dropped by the reset), Bit exact, Held, Identical
 
-Timing was not measured, and no synthesis of rk_cdc was run.
+rk_cdc is a line of ``make synth``, but its run has not finished on the shared machine, so its timing is not known (README, unit timing).

@@ -61,7 +61,7 @@ When the det is above the threshold but a post-scaled word saturates, the engine
 Reciprocal (rk_recip)
 ---------------------
 
-rk_recip returns ``y`` close to ``2^27 / x`` for a normalized operand ``x`` of 14 bits with bit 13 set, that is ``1/X`` for ``X = x / 2^13`` in the range 1 to 2, with 14 fraction bits. The operand must be normalized by the caller. rk_recip is a data pipeline of 7 cycles without valid or reset, and it is shared with the fold-pair weight in rk_upd and the noise scale in rk_demap.
+rk_recip returns ``y`` close to ``2^27 / x`` for a normalized operand ``x`` of 14 bits with bit 13 set, that is ``1/X`` for ``X = x / 2^13`` in the range 1 to 2, with 14 fraction bits. The operand must be normalized by the caller. rk_recip is a data pipeline of 7 cycles without valid or reset. The same module forms the fold-pair weight in rk_upd (``rk_upd_hest_comb``) and the noise estimate of the monitor in rk_ctl (``rk_ctl_mon``).
 
 .. list-table::
    :header-rows: 1

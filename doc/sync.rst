@@ -202,9 +202,9 @@ rk_sync registers its inputs once and passes them to three submodules. The searc
    :header: Module, Contents
 
    ``rk_sync``, Input registers and the connections between the submodules
-   ``rk_sync_search``, "Reduction to five bits, differential signs, the matched and crossed correlations (two ``rk_sync_corr``), the detection rule, the first detection of each beat and the merge into one result per block"
+   ``rk_sync_search``, "Reduction to five bits, differential signs, the matched and crossed correlations (two ``rk_sync_corr``, each counting with two ``rk_sync_count``), the detection rule, the first detection of each beat and the merge into one result per block"
    ``rk_sync_lock``, "Restart and hold flags by tag (``rk_tag_flags``), the lock state machine, the queue of frame decisions, the detection report and the row exchange request"
-   ``rk_sync_freq``, "Detection peak (``rk_sync_peak``) and its normalization, the pilot sum (``rk_sync_fine``), both CORDIC angles and the frequency word (``rk_sync_word``)"
+   ``rk_sync_freq``, "Detection peak (``rk_sync_peak``) and its normalization, the pilot sum (``rk_sync_fine``), both CORDIC angles (two ``rk_sync_cordic``) and the frequency word (``rk_sync_word``)"
 
 The coarse estimate starts when the peak and the confirming result of the same tag have both arrived, in either order. rk_sync_freq raises ``coarse_start`` for this, and rk_sync_lock ends its wait on the same edge. The assertions on the ports are bound to rk_sync (``dv/checkers/rk_sync_chk.sv``), and the assertion on the depth of the decision queue is bound to rk_sync_lock (``dv/checkers/rk_sync_lock_chk.sv``).
 
@@ -264,4 +264,4 @@ The coarse word must lie within 2^23/240 (34952) of the true offset and every fi
 
 You compare the two builds of a case with ``python3 dv/unit/sync/compare_builds.py --reduced OUT16 --full OUT160``, where each argument is the output folder of ``scripts/run_test.sh``. The full-width testbench build took 590 s of wall time and 706 s of CPU on the shared machine.
 
-The rk_sync part of ``make lint`` at full width (``verilator --lint-only -Wall``) is clean with the submodules and the four-symbol peak, for which Verilator reported 3.3 GB and 5.7 minutes (5.5 minutes of CPU) on the shared machine, measured with ``/usr/bin/time``. Note that this is more memory than the 4-bit search needed (2.7 GB), because each end position now has 238 adders in its bit-count trees where the shared triples needed 80, and Verilator's memory follows the count of operations rather than their width. The full-width elaboration in ``make elab`` was not repeated.
+The rk_sync part of ``make lint`` at full width (``verilator --lint-only -Wall``) is clean with the submodules and the four-symbol peak, for which Verilator reported 3.3 GB and 5.7 minutes (5.5 minutes of CPU) on the shared machine, measured with ``/usr/bin/time``. Note that this is more memory than the 4-bit search needed (2.7 GB), because each end position now has 238 adders in its bit-count trees where the shared triples needed 80, and Verilator's memory follows the count of operations rather than their width. The full-width elaboration in ``make elab-full`` was not repeated.
