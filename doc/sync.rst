@@ -202,7 +202,7 @@ rk_sync registers its inputs once and passes them to three submodules. The searc
    :header: Module, Contents
 
    ``rk_sync``, Input registers and the connections between the submodules
-   ``rk_sync_search``, "Reduction to five bits, differential signs, the matched and crossed correlations (two ``rk_sync_corr``, each counting with two ``rk_sync_count``), the detection rule, the first detection of each beat and the merge into one result per block"
+   ``rk_sync_search``, "Reduction to five bits, differential signs, the matched and crossed correlations (one ``rk_sync_corr`` per output against both sequences, with an ``rk_sync_count`` tree per part, sequence and end position), the detection rule, the first detection of each beat and the merge into one result per block"
    ``rk_sync_lock``, "Restart and hold flags by tag (``rk_tag_flags``), the lock state machine, the queue of frame decisions, the detection report and the row exchange request"
    ``rk_sync_freq``, "Detection peak (``rk_sync_peak``) and its normalization, the pilot sum (``rk_sync_fine``), both CORDIC angles (two ``rk_sync_cordic``) and the frequency word (``rk_sync_word``)"
 
