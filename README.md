@@ -11,20 +11,21 @@ Rockford-DSP is the receive DSP of a pluggable coherent transceiver. The block `
         |      blocks of 160 interpolants with a tag                        |
    rk_cdc      overlap-save window, rk_fft forward 256, x Hcd(k)            |
         +-------------------------------------------------------------------+ Godard TED, PI loop
-        +------> rk_upd    blind error, constrained gradient (own rk_fft), shadow weights,
+        +------> rk_upd    constant-modulus error, constrained gradient (own rk_fft), shadow weights,
         |                  H from the training on the detection report (UPD_CFG.HEST_EN)
    rk_mimo     2x2 butterfly per bin, fold 256 -> 192, rk_fft inverse 192,
         |      discard 36 + 36, 2x2 polarization tracker
-        +------> rk_sync   frame search on signs, detection report, frequency word
+        +------> rk_sync   frame search on signs, detection report,
+        |                  coarse frequency over lag 4, fine frequency from the pilots
    rk_cpr      derotation, BPS 16 + 8 phases, unwrap, pilot slip correction
-        |      from the slip block through a 28-block delay line
+        |      from the slip block through a 28-block delay line (RAM behind rk_ram)
         |
    rk_demap    noise-scaled max-log LLRs
         |
  LLR stream (120/BLOCK_BEATS symbols x 4 x 5 bit per polarization, frame sideband)
 
  rk_ctl        AXI4-Lite registers, shadow configuration, CD coefficient store,
-               tags for swaps and commits, status, interrupt and counters,
+               tags for swaps, commits and the firmware freeze, status, interrupt and counters,
                performance monitor and tap readout
  rk_cdiv       two 2x2 inversion engines with the Newton-Raphson reciprocal rk_recip
 ```
@@ -33,17 +34,18 @@ Rockford-DSP is the receive DSP of a pluggable coherent transceiver. The block `
 
 - One RTL, two builds: full width (`LANE_SAMPLES` = 160, `BLOCK_BEATS` = 1, the product) and reduced width (16 and 4), with the same arithmetic in the same order. Any other parameter pair fails elaboration.
 - Every feedback loop takes effect a fixed number of blocks after the block it measured (doc/specification.rst), the same in both builds.
-- Swaps of the CD coefficient bank and of the equalizer weights, register commits and mode changes are bound to block tags. Requests made in one cycle share one tag.
+- Swaps of the CD coefficient bank and of the equalizer weights, register commits, mode changes and the firmware freeze (`CTRL.UPD_FREEZE`, tag in `CMD_TAG.FREEZE`) are bound to block tags. Requests made in one cycle share one tag. A firmware weight swap is taken only after the freeze has covered the last 8 blocks into the equalizer (`LIVE.UPD_FROZEN`), so it never meets an update in flight.
 - Identity override of the equalizer after either reset, a self-clearing datapath reset, and a CD store that only the hardware reset clears.
 - Performance monitor in rk_ctl: Es/N0 and decision error power per polarization over 64-block windows, pilot BER per polarization over 256-block windows, frame, equalizer and CPR lock live and sticky, and saturating counters of frame and equalizer lock losses, pilot bit errors, blind and training-derived weight swaps and LLR blocks. The window's noise estimate drives the demapper scale of each polarization through rk_recip, 48 blocks after the window, unless `MODE.NOISE_OVR` selects `NOISE_SCALE` (its reset value).
 - Tap readout through `TAP_ADDR` and `TAP_DATA` of every active equalizer weight, both CD coefficient banks and the tracker matrix, with the swap generation of each weight read and a flag when a readout meets a weight swap.
 - Timing recovery with a six-tap cubic Farrow interpolator whose coefficients are fitted over the occupied band (`scripts/gen_tr_farrow.py`), feed-forward acquisition and a PI loop that acts 50 blocks after the block it measured.
-- Frame search on the signs of the differential products, so detection does not depend on the signal level, with a detection report on every training found and a drop when the confirming detection does not come.
-- Carrier slips corrected from the block where they started: the corrected symbols pass a 28-block delay line, and a step is counted once with at most one damaged block in the unit tests.
+- Frame search on the signs of the differential products, so detection does not depend on the signal level, with a detection report on every training found and a drop when the confirming detection does not come. The coarse frequency comes from products of symbols four apart over the confirming training, the fine frequency from the pilots.
+- Blind adaptation of the equalizer weights and the polarization tracker on a constant-modulus error in both modes. In DP-16QAM the tracker keeps only the rotation part of its update and leaves the gain to the weights, and equalizer lock is judged on the distance to the nearest 16QAM ring.
+- Carrier slips corrected from the block where they started. The corrected symbols pass a 28-block delay line, and a step is counted once with at most one damaged block in the unit tests.
 - H estimation from the first detected training inside rk_upd (`UPD_CFG.HEST_EN`, off after reset), with the polarization tracker set to identity on the swap of its weights.
 - A training found on the crossed outputs counts as the first detection and exchanges the rows of the polarization tracker 32 blocks later (`RK_EP_EXCHANGE`), so a blind equalizer that settled with the polarizations exchanged still reaches frame lock.
 - A timing loop that was tracking when a loss of signal began resumes on its held state when the signal returns.
-- Hand-written Verilog-2005, about 20,500 lines in `rtl/`, every multiplier registered on both sides, all storage in flip-flops.
+- Hand-written Verilog-2005, about 21,300 lines in `rtl/`, every multiplier registered on both sides, all storage in flip-flops. The slip delay line of rk_cpr and the H ring of rk_upd sit behind the RAM wrapper `rk_ram`, whose flip-flop array a read-first memory macro can replace.
 
 ## Layout
 
@@ -57,6 +59,25 @@ Rockford-DSP is the receive DSP of a pluggable coherent transceiver. The block `
 | `dv/model/` | Bit-exact model (`rk_model`), channel generator, floating-point model and BER references |
 | `syn/` | Yosys and OpenSTA scripts for unit timing, the OpenROAD flow configuration and the timing constraints for ASAP7 |
 | `sw/` | C register header `rk_regs.h`, generated by `scripts/gen_regs.py` |
+
+The units of `rk_rx` and the modules inside them are listed below in datapath order. A module named in parentheses is placed inside the module before it.
+
+| Unit | Modules |
+| --- | --- |
+| rk_rx | the units below, and rk_tag_flags for the flag ring of the blocks |
+| rk_ingest | rk_ingest_deskew, rk_ingest_pol (two), rk_ingest_loop, rk_tr_sum8 |
+| rk_tr | rk_tr_farrow (four per interpolant), rk_tr_ted (rk_tr_sum8, rk_tr_norm) |
+| rk_cdc | rk_fft (two), rk_cmul |
+| rk_fft | rk_fft_outer (rk_fft_bfly4), rk_fft_core (rk_fft_bfly3, rk_fft_bfly4, rk_fft_twiddle), rk_fft_twiddle (rk_fft_cmul), with rk_fft_sat in the butterflies |
+| rk_mimo | rk_mimo_bank, rk_mimo_bfly (rk_mimo_dot, rk_mimo_csa), rk_fft (two), rk_mimo_rebeat, rk_mimo_trk (rk_mimo_sym, rk_mimo_csa) |
+| rk_upd | rk_upd_queue, rk_upd_err, rk_upd_espec (rk_fft), rk_upd_grad, rk_upd_taps, rk_upd_gstore, rk_fft (two), rk_upd_hest (rk_upd_ring with rk_upd_turn and rk_ram, rk_upd_hest_corr, rk_upd_hest_fwd, rk_upd_hest_comb, rk_sync_cordic) |
+| rk_cdiv | rk_cdiv_engine (two, each with rk_recip) |
+| rk_sync | rk_sync_search (two rk_sync_corr with rk_sync_count), rk_sync_lock (rk_tag_flags), rk_sync_freq (rk_sync_peak, rk_sync_fine, rk_sync_cordic, rk_sync_word) |
+| rk_cpr | rk_cpr_derotate, rk_cpr_history, rk_cpr_bps (two, with rk_cpr_rotate, rk_cpr_metric, rk_cpr_window_bank, rk_cpr_window and rk_cpr_argmin), rk_cpr_unwrap (two), rk_cpr_slip (two, with rk_cpr_slip_start), rk_cpr_line (rk_ram, two rk_cpr_line_fix), rk_rebeat |
+| rk_demap | none |
+| rk_ctl | rk_ctl_axil, rk_ctl_regs, rk_ctl_tags, rk_ctl_cfg, rk_ctl_tap, rk_ctl_mon (rk_ctl_mon_err, rk_ctl_mon_norm, rk_ctl_mon_scale and rk_recip, two of each), rk_ctl_cd_store, rk_ctl_status (rk_ctl_counter) |
+
+The shared modules rk_mul, rk_cmul, rk_recip, rk_rsat, rk_delay and rk_delay_ctl are used throughout. `rk_defs.vh` holds the block sizes, word widths and loop effect points, and `rk_regs.vh` and the `*_tab.vh` tables are generated. `rtl/rk_rx.f` lists every file.
 
 ## Build and test
 
