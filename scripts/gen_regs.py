@@ -18,8 +18,8 @@ REGISTERS = [
         ("BLOCK_BEATS", 11, 8, None, "Beats per block (1 or 4)"),
     ]),
     ("CTRL", 0x008, "RW", "Datapath control", [
-        ("DP_EN", 0, 0, 0, "Datapath enable; while 0 the datapath is held in reset"),
-        ("SOFT_RST", 1, 1, 0, "Write 1 to start a datapath reset of SOFT_RST_CYCLES cycles; reads 1 while it runs; clears itself"),
+        ("DP_EN", 0, 0, 0, "Datapath enable, the datapath is held in reset while it is 0"),
+        ("SOFT_RST", 1, 1, 0, "Write 1 to start a datapath reset of SOFT_RST_CYCLES cycles. Reads 1 while it runs and clears itself"),
         ("UPD_FREEZE", 2, 2, 0, "Freeze adaptation (frequency-domain update and tracker) from a tagged block"),
     ]),
     ("CMD", 0x00C, "WO", "Commands, all bits of one write share one tag", [
@@ -141,14 +141,14 @@ REGISTERS = [
         ("HEST_EN", 24, 24, 0, "Estimate H from the first detected training and swap in its inverse"),
     ]),
     ("CD_ADDR", 0x090, "RW", "CD coefficient index", [
-        ("BIN", 7, 0, 0, "Bin of the next CD_DATA access; increments after each"),
+        ("BIN", 7, 0, 0, "Bin of the next CD_DATA access, incremented after each"),
     ]),
     ("CD_DATA", 0x094, "RW", "CD coefficient of the inactive bank", [
         ("RE", 13, 0, 0, "Real part, signed, 12 fraction bits"),
         ("IM", 29, 16, 0, "Imaginary part, signed, 12 fraction bits"),
     ]),
     ("W_ADDR", 0x0A0, "RW", "Equalizer weight index", [
-        ("BIN", 7, 0, 0, "Bin of the next W_DATA access; increments after each"),
+        ("BIN", 7, 0, 0, "Bin of the next W_DATA access, incremented after each"),
         ("ENTRY", 9, 8, 0, "Matrix entry: 0 xx, 1 xy, 2 yx, 3 yy"),
     ]),
     ("W_DATA", 0x0A4, "RW", "Equalizer weight: write to shadow, read from active", [
@@ -156,7 +156,7 @@ REGISTERS = [
         ("IM", 29, 16, 0, "Imaginary part, signed, 12 fraction bits"),
     ]),
     ("TAP_ADDR", 0x0B0, "RW", "Tap readout index", [
-        ("INDEX", 9, 0, 0, "Entry of the next TAP_DATA read; increments after each, wrapping within the space"),
+        ("INDEX", 9, 0, 0, "Entry of the next TAP_DATA read, incremented after each and wrapping within the space"),
         ("SPACE", 13, 12, 0, "0 active weights (bin in 7:0, entry in 9:8), 1 CD bank 0, 2 CD bank 1, 3 tracker matrix"),
     ]),
     ("TAP_DATA", 0x0B4, "RO", "Tap readout entry at TAP_ADDR", [
