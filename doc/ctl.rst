@@ -1,7 +1,7 @@
 Control unit (rk_ctl)
 =====================
 
-rk_ctl is the AXI4-Lite slave of ``rk_rx``. It holds the register file of ``doc/registers.inc``, the shadow and active copies of the configuration, the CD coefficient store, the tag allocator for commits and swaps, the single-weight access path to rk_mimo, the sticky status with its interrupt, the event counters, the performance monitor and the tap readout. It drives the datapath reset ``dp_rst_n``. rk_ctl is the only unit on the hardware reset ``rst_n``. This page describes the behaviour that a model of rk_ctl needs. What software sees is summarized in ``doc/interface.rst``.
+rk_ctl is the AXI4-Lite slave of ``rk_rx``. It holds the register file of ``doc/registers.inc``, the shadow and active copies of the configuration, the CD coefficient store, the tag allocator for commits and swaps, the single-weight access path to rk_mimo, the sticky status with its interrupt, the event counters, the performance monitor and the tap readout. It drives the datapath reset ``dp_rst_n``. rk_ctl is the only unit on the hardware reset ``rst_n``. The software view of the registers is given in ``doc/interface.rst``.
 
 Structure
 ---------

@@ -1,7 +1,7 @@
 Interface of rk_rx
 ==================
 
-``rk_rx`` takes four ADC lanes on every cycle of one clock and delivers max-log LLRs for DP-16QAM or DP-QPSK. You control it through a 32-bit AXI4-Lite slave and watch it through a few status outputs and an interrupt. This page describes what you see at those ports and in the registers. Everything is synchronous to ``clk`` and sampled on its rising edge.
+``rk_rx`` takes four ADC lanes on every cycle of one clock and delivers max-log LLRs for DP-16QAM or DP-QPSK. You control it through a 32-bit AXI4-Lite slave and watch it through a few status outputs and an interrupt. Everything is synchronous to ``clk`` and sampled on its rising edge.
 
 Parameters
 ----------

@@ -1,7 +1,7 @@
 Equalizer (rk_mimo)
 ===================
 
-``rk_mimo`` equalizes both polarizations in the frequency domain. Every block of 256 CD-compensated bins per polarization passes a 2x2 complex butterfly per bin, is folded onto 192 bins, goes through two inverse 192-point ``rk_fft`` instances (X and Y), and loses 36 symbols at each end of the window. The 120 kept symbols per polarization then pass the polarization tracker, a single 2x2 complex matrix per block that is adapted every block from the blind error at its own output. The ports are listed in the unit interfaces page. This page gives the arithmetic that a bit-exact model needs.
+``rk_mimo`` equalizes both polarizations in the frequency domain. Every block of 256 CD-compensated bins per polarization passes a 2x2 complex butterfly per bin, is folded onto 192 bins, goes through two inverse 192-point ``rk_fft`` instances (X and Y), and loses 36 symbols at each end of the window. The 120 kept symbols per polarization then pass the polarization tracker, a single 2x2 complex matrix per block that is adapted every block from the blind error at its own output. The ports are listed in the unit interfaces page.
 
 Notation
 --------

@@ -1,7 +1,7 @@
 Unit interfaces
 ===============
 
-Every unit of ``rk_rx`` is a Verilog-2005 module with the parameters ``LANE_SAMPLES`` and ``BLOCK_BEATS``. The tables below fix the port list of each unit and the signals that pass between units. The numeric formats and the internal pipeline of each unit are described in its own page.
+Every unit of ``rk_rx`` is a Verilog-2005 module with the parameters ``LANE_SAMPLES`` and ``BLOCK_BEATS``, and its ports are the ones given here. The numeric formats and the pipeline of each unit are given on its own page.
 
 Conventions
 -----------
