@@ -32,9 +32,9 @@ For one polarization let ``sI`` and ``sQ`` be the deskewed samples of its I and 
 .. csv-table::
    :header: Step, Formula, Word
 
-   DC removal, ``dI = R(sI - dcI, 0, 13)`` and ``dQ = R(sQ - dcQ, 0, 13)``, 13 bits signed
-   Orthogonalization, ``qQ = R(dQ*4096 - dI*rho, 12, 13)``, 13 bits signed
-   Gain, ``yI = R(dI*gI, 12, 10)`` and ``yQ = R(qQ*gQ, 12, 10)``, 10 bits signed
+   DC removal, "``dI = R(sI - dcI, 0, 13)`` and ``dQ = R(sQ - dcQ, 0, 13)``", 13 bits signed
+   Orthogonalization, "``qQ = R(dQ*4096 - dI*rho, 12, 13)``", 13 bits signed
+   Gain, "``yI = R(dI*gI, 12, 10)`` and ``yQ = R(qQ*gQ, 12, 10)``", 10 bits signed
 
 ``yI`` leaves on ``m_x_re`` (or ``m_y_re``) and ``yQ`` on ``m_x_im`` (or ``m_y_im``). The I lane passes the orthogonalization unchanged.
 
@@ -52,9 +52,9 @@ In the table the sums run over the 160 samples of group ``h - 32``, and ``n`` is
 .. csv-table::
    :header: Loop, State, Reset value, Increment of a group, Applied value
 
-   DC per lane, "21 bits signed, 2^-8 of the ``s`` LSB", 0, ``Rs(sum(d), n)``, ``dc = R(state, 8, 13)``
-   Orthogonalization per polarization, "22 bits signed, 20 fraction bits", 0, ``Rs(sum(yI*yQ), n)``, "``rho = R(state, 8, 14)``, 12 fraction bits"
-   Gain per lane, "25 bits unsigned, 23 fraction bits", 2^21 (0.25), ``Rs(3271840 - sum(y*y), n)``, "``g = R(state, 11, 15)``, 12 fraction bits, 0 to 16383"
+   DC per lane, "21 bits signed, 2^-8 of the ``s`` LSB", 0, "``Rs(sum(d), n)``", "``dc = R(state, 8, 13)``"
+   Orthogonalization per polarization, "22 bits signed, 20 fraction bits", 0, "``Rs(sum(yI*yQ), n)``", "``rho = R(state, 8, 14)``, 12 fraction bits"
+   Gain per lane, "25 bits unsigned, 23 fraction bits", 2^21 (0.25), "``Rs(3271840 - sum(y*y), n)``", "``g = R(state, 11, 15)``, 12 fraction bits, 0 to 16383"
 
 The DC sum is taken over the samples after the DC subtraction (``dI`` or ``dQ``). The orthogonalization and gain sums are taken over the output samples. The constant 3271840 is 160 times 143 squared. The gain state saturates to 0 and 2^25 - 1, and the applied gain is at most 16383 (just under 4). A bypassed gain is 1024, which maps one ADC code to four output LSBs.
 

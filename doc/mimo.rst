@@ -244,7 +244,7 @@ The ``qam16`` case runs the same stream in 16QAM mode from reset. Its first 200 
    :header: Check, Reference, Bound
    :widths: 40, 40, 20
 
-   ``t_*``, ``m_*``, ``m_trk_*`` and ``eq_lock`` of every block, transaction-level model, exact
+   "``t_*``, ``m_*``, ``m_trk_*`` and ``eq_lock`` of every block", transaction-level model, exact
    Butterfly output (probed), float product of the weights in use, 0.5 LSB per component
    Fold output (probed), exact sum of the probed butterfly output, exact
    Tone blocks at ``t_*``, "float tone scaled by the transform gain", 4 LSB in magnitude

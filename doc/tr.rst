@@ -39,13 +39,13 @@ The interpolant is evaluated exactly as follows, with every word at most 14 bits
 .. csv-table::
    :header: Word, Formula, Width
 
-   ``b0``, ``R(C[0][1]*s_1 + C[0][2]*s_2 + C[0][3]*s_3, 10, 14)``, 14
-   ``b1``, ``R(C[1][1]*d_1 + C[1][2]*d_2 + C[1][3]*d_3, 10, 14)``, 14
-   ``b2``, ``R(C[2][1]*s_1 + C[2][2]*s_2 + C[2][3]*s_3, 10, 14)``, 14
-   ``b3``, ``R(C[3][1]*d_1 + C[3][2]*d_2 + C[3][3]*d_3, 10, 14)``, 14
-   ``h2``, ``R(b2*1024 + w*b3, 10, 14)``, 14
-   ``h1``, ``R(b1*1024 + w*h2, 10, 14)``, 14
-   Interpolant, ``R(b0*1024 + w*h1, 10, 12)``, 12
+   ``b0``, "``R(C[0][1]*s_1 + C[0][2]*s_2 + C[0][3]*s_3, 10, 14)``", 14
+   ``b1``, "``R(C[1][1]*d_1 + C[1][2]*d_2 + C[1][3]*d_3, 10, 14)``", 14
+   ``b2``, "``R(C[2][1]*s_1 + C[2][2]*s_2 + C[2][3]*s_3, 10, 14)``", 14
+   ``b3``, "``R(C[3][1]*d_1 + C[3][2]*d_2 + C[3][3]*d_3, 10, 14)``", 14
+   ``h2``, "``R(b2*1024 + w*b3, 10, 14)``", 14
+   ``h1``, "``R(b1*1024 + w*h2, 10, 14)``", 14
+   Interpolant, "``R(b0*1024 + w*h1, 10, 12)``", 12
 
 ``R(v, s, W)`` rounds half up after a right shift by ``s`` and saturates to ``W`` bits, as in the transforms page. The branches carry four times the sample level and cannot saturate for any 10-bit input. The interpolant is four times the interpolated sample, which takes the nominal RMS from 143 to 572.
 
