@@ -1,7 +1,7 @@
 Unit interfaces
 ===============
 
-Every unit of ``rk_rx`` is a Verilog-2005 module with the parameters ``LANE_SAMPLES`` and ``BLOCK_BEATS``, and its ports are the ones given here. The numeric formats and the pipeline of each unit are given on its own page.
+Every unit of ``rk_rx`` is a Verilog-2005 module with the parameters ``LANE_SAMPLES`` and ``BLOCK_BEATS``. Its ports are given here, together with the signals that pass between units, and the page of rk_upd, rk_demap or rk_ctl adds the ports that only that unit uses. Each unit's page gives its numeric formats and pipeline.
 
 Conventions
 -----------
