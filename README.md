@@ -16,7 +16,7 @@ Rockford-DSP is the receive DSP of a pluggable coherent transceiver. The block `
    rk_mimo     2x2 butterfly per bin, fold 256 -> 192, rk_fft inverse 192,
         |      discard 36 + 36, 2x2 polarization tracker
         +------> rk_sync   frame search on signs, detection report,
-        |                  coarse frequency over lag 4, fine frequency from the pilots
+        |                  coarse frequency over lag 4, fine frequency from training and pilots
    rk_cpr      derotation, BPS 16 + 8 phases, unwrap, pilot slip correction
         |      from the slip block through a 28-block delay line (RAM behind rk_ram)
         |
@@ -39,7 +39,7 @@ Rockford-DSP is the receive DSP of a pluggable coherent transceiver. The block `
 - Performance monitor in rk_ctl: Es/N0 and decision error power per polarization over 64-block windows, pilot BER per polarization over 256-block windows, frame, equalizer and CPR lock live and sticky, and saturating counters of frame and equalizer lock losses, pilot bit errors, blind and training-derived weight swaps and LLR blocks. The window's noise estimate drives the demapper scale of each polarization through rk_recip, 48 blocks after the window, unless `MODE.NOISE_OVR` selects `NOISE_SCALE` (its reset value).
 - Tap readout through `TAP_ADDR` and `TAP_DATA` of every active equalizer weight, both CD coefficient banks and the tracker matrix, with the swap generation of each weight read and a flag when a readout meets a weight swap.
 - Timing recovery with a six-tap cubic Farrow interpolator whose coefficients are fitted over the occupied band (`scripts/gen_tr_farrow.py`), feed-forward acquisition and a PI loop that acts 50 blocks after the block it measured.
-- Frame search on the signs of the differential products, so detection does not depend on the signal level, with a detection report on every training found and a drop when the confirming detection does not come. The coarse frequency comes from products of symbols four apart over the confirming training, the fine frequency from the pilots.
+- Frame search on the signs of the differential products, so detection does not depend on the signal level, with a detection report on every training found and a drop when the confirming detection does not come. The coarse frequency comes from products of symbols four apart over the confirming training, and the fine frequency from the reference symbol of every block (training and pilots).
 - Blind adaptation of the equalizer weights and the polarization tracker on a constant-modulus error in both modes. In DP-16QAM the tracker keeps only the rotation part of its update and leaves the gain to the weights, and equalizer lock is judged on the distance to the nearest 16QAM ring.
 - Carrier slips corrected from the block where they started. The corrected symbols pass a 28-block delay line, and a step is counted once with at most one damaged block in the unit tests.
 - H estimation from the first detected training inside rk_upd (`UPD_CFG.HEST_EN`, off after reset), with the polarization tracker set to identity on the swap of its weights.
