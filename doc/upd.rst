@@ -129,7 +129,7 @@ The latencies below are counted from the cycle that carries beat 0 of a snapshot
    256-point input of the forward set, 54, after block ``s + 96``
    Projected gradient of all entries complete, 76, 42 after the forward set starts
 
-At full width rk_mimo presents block ``s`` on ``y_*`` 29 cycles after its beat 0 on ``cd_*``, so the gradient is in the store 106 cycles after the snapshot, six cycles ahead of the earliest possible window. At reduced width the gradient waits in the store for its window.
+At full width rk_mimo presents block ``s`` on ``y_*`` 31 cycles after its beat 0 on ``cd_*``, so the gradient is in the store 108 cycles after the snapshot, four cycles ahead of the earliest possible window. At reduced width the gradient waits in the store for its window.
 
 H estimation from the training
 ------------------------------
@@ -177,10 +177,10 @@ The H ring holds the CD spectra of consecutive blocks as they leave ``cd_*``, ad
    :header: Part, Full width, Reduced width
 
    ``r`` to the detection block (``r + 2`` for ``f`` from 0 to 118), 2 blocks, 2 blocks
-   Detection block on ``cd_*`` to the same block on ``y_*`` (rk_mimo), 29 cycles, 35 cycles
+   Detection block on ``cd_*`` to the same block on ``y_*`` (rk_mimo), 31 cycles, 37 cycles
    Last beat on ``y_*`` to ``det_valid`` (search result and two registers), 17 cycles, 17 cycles
    Reading both polarizations of the three blocks, 10 cycles, 28 cycles
-   Total, 58 blocks, at most 22 blocks
+   Total, 60 blocks, at most 23 blocks
 
 The ring has 128 slots at full width (tag bits 6 to 0) and 64 slots at reduced width (tag bits 5 to 0). A slot holds both spectra of one block, 256 bins of 28 bits each, so the ring is 1,835,008 bits at full width and 917,504 bits at reduced width. Because only three blocks are read per estimate, the ring sits behind the RAM wrapper ``rk_ram``, which is built of flip-flops in the RTL and can be replaced by a memory macro. A slot whose stored tag is not the wanted one (a block that never arrived, or one already overwritten) abandons the estimate, and ``hest_drop`` pulses. Note that 64 slots would cover the full-width latency as well.
 
@@ -309,9 +309,9 @@ The budget of ``P_H`` at full width, worst training position first, is given in 
 .. csv-table::
    :header: Step, Blocks, Ends by block
 
-   "Peak (block ``r + 130`` on ``cd_*``, 29 cycles to ``y_*``, 2 registers and 47 cycles in rk_sync)", 208, r + 208
-   "Set-up, correlation, forward transforms, inversion and combination", 335, r + 543
-   Margin for timing stuffs and arbitration, 25, r + 568
+   "Peak (block ``r + 130`` on ``cd_*``, 31 cycles to ``y_*``, 2 registers and 47 cycles in rk_sync)", 210, r + 210
+   "Set-up, correlation, forward transforms, inversion and combination", 335, r + 545
+   Margin for timing stuffs and arbitration, 23, r + 568
    Shadow writes and swap request, 7, r + 575
    Swap, 1, r + 576
 
@@ -357,7 +357,7 @@ The CPR phase and decisions (``p_phase_*``, ``p_dec_*``, ``p_tag``), the tracker
 Unit test
 ---------
 
-The unit test in ``dv/unit/upd`` drives ``cd_*`` with the spectra of a static channel (a polarization rotation of 0.3 rad with a differential group delay of half a sample), written by ``gen.py``. The testbench holds rk_mimo's banks, identity override and swap, and rk_ctl's swap tag, as behavioural models. It equalizes every snapshot block with the active bank in floating point, applies a fixed tracker matrix, and drives ``y_*`` 29 (full width) or 35 (reduced width) cycles after beat 0. Blocks arrive every cycle at full width, with a missing cycle every 37 blocks, and every 10 cycles at reduced width. The step is ``mu`` = 8, ``freeze`` is high for blocks 953 to 1039, and a swap from firmware is requested once while an update is writing.
+The unit test in ``dv/unit/upd`` drives ``cd_*`` with the spectra of a static channel (a polarization rotation of 0.3 rad with a differential group delay of half a sample), written by ``gen.py``. The testbench holds rk_mimo's banks, identity override and swap, and rk_ctl's swap tag, as behavioural models. It equalizes every snapshot block with the active bank in floating point, applies a fixed tracker matrix, and drives ``y_*`` 31 (full width) or 37 (reduced width) cycles after beat 0. Blocks arrive every cycle at full width, with a missing cycle every 37 blocks, and every 10 cycles at reduced width. The step is ``mu`` = 8, ``freeze`` is high for blocks 953 to 1039, and a swap from firmware is requested once while an update is writing.
 
 .. csv-table::
    :header: Check, Pass condition

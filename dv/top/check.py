@@ -31,7 +31,7 @@ LOS = re.compile(r"los segment (\d+) start (cycle \d+|never) end (cycle \d+|neve
 # (doc/specification.rst). The reduced build compresses it to about 10 blocks, which stay in a
 # reduced-build count as margin when the full figure is added.
 ACQUISITION_BLOCKS = 4 * channel.FRAME_BLOCKS
-FULL_WIDTH_LATENCY_BLOCKS = 70
+FULL_WIDTH_LATENCY_BLOCKS = 74
 FULL_WIDTH_LANES = 160
 
 # Bound on the equalizer response error against the channel, dB under the response power. At 2 GHz the

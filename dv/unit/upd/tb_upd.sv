@@ -11,7 +11,7 @@ module tb_upd #(
   localparam BF = 256 / B;
   localparam SY = 120 / B;
   localparam W = 14;
-  localparam MIMO_LATENCY = (B == 1) ? 29 : 35;
+  localparam MIMO_LATENCY = (B == 1) ? 31 : 37;
   localparam BLOCK_CYCLES = (B == 1) ? 1 : 10;
   localparam STUFF_EVERY = 37;
   localparam MAX_BLOCKS = 1200;
