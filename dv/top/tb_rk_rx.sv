@@ -174,6 +174,7 @@ module tb_rk_rx #(
   int plan_tap_read = 0;
   longint unsigned plan_freeze_blocks = 0;
   int slips = 0;
+  int slip_segment = -1;
   bit clip_seen = 1'b0;
   bit irq_seen = 1'b0;
   bit los_seen = 1'b0;
@@ -267,7 +268,13 @@ module tb_rk_rx #(
       if (st_frame_lock === 1'b1) frame_lock_seen <= 1'b1;
       if (st_frame_lock === 1'b1) last_lock_cycle <= cycle;
       if (st_eq_lock === 1'b1) eq_lock_seen <= 1'b1;
-      if (st_slip === 1'b1) slips <= slips + 1;
+      // Count the slips of the present segment only, as CNT_CYCLE_SLIP
+      if (segment != slip_segment) begin
+        slip_segment <= segment;
+        slips <= (st_slip === 1'b1) ? 1 : 0;
+      end else if (st_slip === 1'b1) begin
+        slips <= slips + 1;
+      end
       if (st_clip === 1'b1) clip_seen <= 1'b1;
       if (irq === 1'b1) irq_seen <= 1'b1;
       if (st_los === 1'b1) los_seen <= 1'b1;

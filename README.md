@@ -133,13 +133,15 @@ All figures were measured on this RTL with the fixed seeds in the tests, in the 
 | Measurement | Result | Target | Make target |
 | --- | --- | --- | --- |
 | Top level, DP-QPSK at Es/N0 9 dB with 80 samples of dispersion | 768 LLR blocks equal to the model bit for bit, frame and equalizer lock reached, 22 timing stuffs and no slip, equal to the model | every LLR equal to the model, exact accounting | `make test` (`top.awgn_qpsk`) |
-| Same run, pre-FEC BER (one point, about 800 bit errors) | 3.96e-3 against 2.41e-3 from theory and 3.52e-3 from the floating-point model of the same algorithms: 0.52 dB from theory and 0.13 dB from the floating-point model at this point, with about 800 bit errors. Not yet read at BER 1e-2 | 1.0 dB from theory, 0.3 dB from the floating-point model, read at BER 1e-2 | `make test` (`top.awgn_qpsk`) |
-| Top level, DP-16QAM at Es/N0 16 dB | 768 blocks bit-exact, frame and equalizer lock reached, BER 7.2e-3 against 1.8e-3 from theory: 1.62 dB from theory and 0.41 dB from the floating-point model at this point, with about 2,900 bit errors | as above | `make test` (`top.awgn_16qam`) |
+| Same run, pre-FEC BER (one point, about 800 bit errors) | 4.01e-3 against 2.41e-3 from theory and 3.52e-3 from the floating-point model of the same algorithms: 0.53 dB from theory and 0.14 dB from the floating-point model at this point. The targets are read at BER 1e-2 by `make ber` (below) | 1.0 dB from theory, 0.3 dB from the floating-point model, read at BER 1e-2 | `make test` (`top.awgn_qpsk`) |
+| Top level, DP-16QAM at Es/N0 16 dB | 768 blocks bit-exact, frame and equalizer lock reached, BER 5.84e-3 against 1.79e-3 from theory: 1.34 dB from theory and 0.40 dB from the floating-point model at this point, with about 2,300 bit errors | as above | `make test` (`top.awgn_16qam`) |
 | Hardware reset and datapath reset in mid-traffic (also with the wide timing gear), CD swap, weight swap, both in one block, commit, QPSK to 16QAM change, a timing stuff on a training sequence | every LLR equal to the model, frame lock regained after each reset, stuff and slip counters equal to the model, including the QPSK to 16QAM change now that rk_upd takes its mode and step at the commit tag | every LLR equal to the model | `make test` (`top.rst_mid`, `dprst_mid`, `dprst_wide`, `cd_swap`, `mimo_swap`, `joint_swap`, `commit`, `mode_change`, `stuff_train`) |
 | Performance monitor and tap readout | In the SNR cases every LLR, every `MON_*` register and both pilot error counters equal the model, and `MON_SNR` reads 9.38 and 9.39 dB on a 9 dB channel and 12.11 dB on a 12 dB channel. In the tap readout case every LLR, every CD coefficient, the tracker matrix and all 1,024 weights equal the model with `TAP_STAT.MET` set, but the SNR estimate reads 5.6 dB on the 9 dB channel, as the model's own estimate does (known issue) | SNR within 1.5 dB (doc/ctl.rst), pilot BER and taps equal to the model | `make test` (`top.mon_snr9`, `mon_snr12`, `tap_read`) |
-| H path from the training, QPSK at Es/N0 12 dB, 2 GHz | 1024 LLR blocks equal to the model, frame lock after 241 blocks (311 with 70 blocks of full-width latency), equalizer lock after 17, both held at the end | every LLR equal to the model | `make test` (`top.hest_acq`) |
-| Acquisition and impairment cases under the target conditions (80 samples of dispersion, 200 kHz, 2 GHz, 1 Mrad/s, Es/N0 at BER 1e-2) | All 25 cases match the model in every LLR, and every counter but the stuff count of `freq_in_m` (18 against 19). With the settings of the impaired channel in doc/specification.rst (including the CD table without the matched filter), `acq_qpsk_1` to `acq_qpsk_6`, `acq_qpsk_missed` (the training one block too early for the first detection), `false_det`, `rot40`, `pdl_reset`, `pdl_dprst`, `freq_in_p` (+3.88 GHz) and `joint_swap_rot` pass: frame lock after 367.7 blocks (437.7 with the full-width latency of 70 blocks), equalizer lock after 57.8 blocks (127.8) in `acq_qpsk_1`, each output on its own polarization. `clip_los` relocks 167.1 blocks after the signal returns (237.1 with the latency), equalizer lock after 32.2 (102.2). `freq_edge_p`, `freq_edge_m`, `freq_in_m`, `resp_2g`, `resp_4g`, `clip_los`, and the six 16QAM cases fail their checks (known issues) | frame and equalizer lock within 512 blocks, every LLR equal to the model | `make test` (`top.acq_qpsk_1`, `acq_16qam_1`, `freq_edge_p`, `pdl_reset`, `false_det`, `clip_los`, `rot40`, `resp_2g`), `make full` (the other 17) |
-| Implementation loss and tracking penalty at BER 1e-2, three points per curve with 5,000 errors each | DP-QPSK at 7.33 dB: BER 2.73e-2 with the 1 Mrad/s rotation and 1.57e-2 without it, so 0.08 dB from the floating-point model, 1.66 dB from theory and a tracking penalty of 0.98 dB. DP-16QAM cannot be read: BER 0.46 with the rotation, and 0.119 (6.9 dB from theory) without it, in the hardware and the floating-point model alike (known issues) | 0.3 dB from the floating-point model, 1.0 dB from theory, 0.5 dB tracking | `make ber` |
+| H path from the training, QPSK at Es/N0 12 dB, 2 GHz | 1024 LLR blocks equal to the model, frame lock after 241 blocks (315 with 74 blocks of full-width latency), equalizer lock after 17, both held at the end | every LLR equal to the model | `make test` (`top.hest_acq`) |
+| Acquisition and impairment cases under the target conditions (80 samples of dispersion, 200 kHz, 2 GHz, 1 Mrad/s, Es/N0 at BER 1e-2) | All 25 cases match the model in every LLR, and every counter but the stuff count of `freq_in_m` (18 against 19). With the settings of the impaired channel in doc/specification.rst (including the CD table without the matched filter), `acq_qpsk_1` to `acq_qpsk_6`, `acq_16qam_1` to `acq_16qam_6`, `acq_qpsk_missed`, `false_det`, `rot40`, `pdl_reset`, `pdl_dprst`, `clip_los`, `freq_in_p` (+3.88 GHz), `freq_edge_p` (+4 GHz) and `joint_swap_rot` pass: frame lock after 367.7 blocks (441.7 with the full-width latency of 74 blocks), equalizer lock after 57.8 blocks (131.8) in `acq_qpsk_1` and 25.8 blocks (99.8) in `acq_16qam_1`, each output on its own polarization. `clip_los` relocks 167.1 blocks after the signal returns (241.1 with the latency), equalizer lock after 32.2 (106.2). `freq_edge_m`, `freq_in_m`, `resp_2g` and `resp_4g` fail their checks (known issues) | frame and equalizer lock within 512 blocks, every LLR equal to the model | `make test` (`top.acq_qpsk_1`, `acq_16qam_1`, `freq_edge_p`, `pdl_reset`, `false_det`, `clip_los`, `rot40`, `resp_2g`), `make full` (the other 17) |
+| Implementation loss and tracking penalty at BER 1e-2, three points per curve with more than 5,000 errors each, every LLR equal to the model | DP-QPSK at 7.33 dB: BER 2.72e-2 with the 1 Mrad/s rotation and 1.57e-2 without it, so -0.03 dB from the floating-point model, 1.65 dB from theory and a tracking penalty of 0.98 dB. DP-16QAM at 13.90 dB: BER 2.70e-2 with the rotation and 2.06e-2 without it, so 0.03 dB from the floating-point model, 1.81 dB from theory and a tracking penalty of 0.56 dB. Each figure rests on one seed per point, and the reference Es/N0 falls on the middle point of each curve | 0.3 dB from the floating-point model, 1.0 dB from theory, 0.5 dB tracking | `make ber` |
+| Throughput at the top level, 10^6 symbols per polarization with the line at +200 and -200 ppm under the clock contract | no dropped sample (`CNT_OVF` and `STATUS.ELASTIC_OVF` 0), 17 stuffs and 18 timing slips at +200 ppm and 530 and 0 at -200 ppm, equal to the model, every LLR equal to the model, and the line symbols carried against those made +0.8 (bound 2.0) and +4.6 (bound 5.9) | zero dropped samples, exact output symbol count | `make full` (`top.thru_p200`, `thru_m200`) |
+| Carrier slip rate at the reference Es/N0 with the 1 Mrad/s rotation, four times the length of a BER point | DP-QPSK: 11.5 slips per 10^6 symbols of both polarizations after the first CPR lock (17 over 737,400 symbols per polarization), each counted once, `st_slip` equal to the model. DP-16QAM: 2,585 per 10^6 against the sent symbols, because its outputs mix after block 1,100 (known issue) | reported | `make full` (`top.slip_qpsk`, `slip_16qam`) |
 | rk_tr at full width, 10^6 symbols at 0 and 400 ppm slow (line at +200 and -200 ppm under the clock contract) | no lost interpolant, exact accounting | zero dropped samples, exact count over 10^6 symbols at ±200 ppm (target set for the reduced top level) | `make test` (`tr.long0`, `tr.long400` at 160) |
 | rk_tr pull-in from ±400 ppm | mean step error -157 and 14 in the first frame, 11 and -1 in the last | 450 and 150 (doc/tr.rst) | `make test` (`tr.pull400`, `tr.pullm400`) |
 | rk_tr interpolator in-band error, six-tap Farrow kernel | -31.9 dB for the quantized table, -32.0 dB bit-true on a root-raised-cosine line | 10 dB below the noise at Es/N0 16 dB (-26 dB) | `make lint` (`gen_tr_farrow.py --check`), `make test` (model test `test_farrow_inband_error`) |
@@ -198,25 +200,25 @@ Checks that were not run, and why:
 
 | Issue | Reason or best figure |
 | --- | --- |
-| Acquisition target missed | Frame lock comes at block 536 and equalizer lock at 552 at the full-width status port by the budget in doc/specification.rst, against 512, and the longer timing preset of the impaired channel adds 96 blocks to that budget. The measured cases of the impaired channel lock at 437.7 blocks with the full-width latency, and `freq_edge_m` and `freq_in_m` at 565.7. With `UPD_CFG.HEST_EN` the training-derived swap lands 576 blocks after the training block (`RK_EP_HEST`), against 150, because the H path waits for the peak that rk_sync measures one frame after the first detection and then runs its steps one after another. |
+| Acquisition target missed | Frame lock comes at block 540 and equalizer lock at 556 at the full-width status port by the budget in doc/specification.rst, against 512, and the longer timing preset of the impaired channel adds 96 blocks to that budget. The measured cases of the impaired channel lock at 441.7 blocks with the full-width latency of 74 blocks, and `freq_edge_m` and `freq_in_m` at 569.7. With `UPD_CFG.HEST_EN` the training-derived swap lands 576 blocks after the training block (`RK_EP_HEST`), against 150, because the H path waits for the peak that rk_sync measures one frame after the first detection and then runs its steps one after another. |
 | Exchanged polarizations after blind convergence | A blind equalizer that settles with the polarizations exchanged is now caught by the crossed training search and the tracker row exchange, and `top.rot40`, `top.pdl_reset` and `top.pdl_dprst` pass. A first detection made on the matched outputs is dropped when the outputs exchange before its confirmation, and the crossed training is then taken one frame later. Crossed results count only while the search has no detection pending. |
-| 16QAM under noise and rotation | Every 16QAM case of the impaired channel matches the model in every LLR and fails its polarization check (BER 0.46 to 0.49, also in the floating-point model). At the 16QAM reference Es/N0 of 13.9 dB the radius-directed error stops pulling on the gain near a gain of 0.9, and at 0.85 and below its pull toward separated outputs vanishes. Blind adaptation of the target channel reaches about 0.8, so the outputs keep their mixing and turn with the 1 Mrad/s rotation. Without rotation the same low gain leaves BER 0.119 at 13.9 dB. No register setting helps. In the floating-point model a constant-modulus error (radius 865075) with a tracker that keeps only the rotation part of its error correlation, at `TRK_SHIFT` 3, gives 2.07e-2 in `ber_16qam_b` and 1.87e-2 in `acq_16qam_2` (`make tracker-study`). It is not built, and its gain drift under rotation and its lock threshold are open. |
-| Carrier offset near 4 GHz | The impaired channel now loads a CD table without the matched filter, so the Godard sum keeps both band edges, and timing and frame lock are reached at ±4 GHz (`freq_in_p` passes). `freq_in_m` gets a coarse word 44.6k units off, beyond the bound of doc/sync.rst, so the fine word resolves the wrong cycle and the carrier recovery runs 534 MHz off. Its stuff counter reads 18 against 19 in the model at the end of the run, which was not traced. `freq_edge_m` locks one frame late (565.7 blocks) and ends before its fine word takes effect, with the coarse word 106 MHz off. `freq_edge_p` stays near BER 0.5 for about 250 blocks after frame lock (also in the floating-point model at 2 GHz on that channel). `resp_2g` and `resp_4g` miss the -25 dB response bound, because the blind equalizer does not fully form the matched filter. Coarse frequency errors of 7k to 45k units were seen in floating-point runs at ±1 to ±3 GHz at the QPSK reference Es/N0, near or beyond the 34,952 bound. |
-| DP-QPSK below its reference Es/N0 | `top.ber_qpsk_a` (0.5 dB below the reference) reaches frame lock, but its BER is 0.35 (0.43 in the floating-point model), because without the matched filter in the CD table the timing preset carries more noise. Without rotation the same point reaches 0.136. The penalty is read at the reference Es/N0, so it does not enter the figures. |
+| 16QAM over long runs | With the constant-modulus error and the rotation-only tracker update, every 16QAM case of the impaired channel passes (`acq_16qam_1` to `acq_16qam_6`, the `ber_16qam` points). In the four times longer `slip_16qam` run (4,608 blocks, locks and polarizations printed only) the BER is about 0.025 until block 1,100, then 0.35 to 0.48 until about block 3,900, and it degrades again from block 4,300, 0.29 over the run. No rotation per block removes the error, so the outputs are mixed rather than turned, and equalizer lock stays asserted throughout, so the lock rule on the ring distance does not see it. The bit-exact model does the same. It was not traced further. |
+| Carrier offset near -4 GHz | With the coarse estimate from lag-4 products, `freq_in_p` (+3.88 GHz) and `freq_edge_p` (+4 GHz) pass. At -3.88 GHz (`freq_in_m`) and -4 GHz (`freq_edge_m`) the first training is missed, so frame lock comes one frame late (569.7 blocks with the full-width latency), and the fine word takes effect only after the 768 blocks of the run. The coarse words are 8,857 and 17,848 units off, inside the bound of doc/sync.rst, but after lock the decisions hold no steady quarter turn and the BER is about 0.4 on each output, also in the floating-point model. `freq_in_p` holds its quarter turn with almost the same coarse error, so the coarse word alone does not explain it. `freq_in_m` counts 18 stuffs against 19 in the model, whose 19th stuff falls in the last block that `CNT_BLOCK` counts at the stop. Neither was traced further. `resp_2g` and `resp_4g` miss the -25 dB response bound (-10.8 dB in `resp_4g`), because the blind equalizer does not fully form the matched filter. |
+| `acq_qpsk_missed` no longer misses | The case places the training one block too early for the first detection, but with the level-free detection the model and the hardware now detect it at block 155 and confirm it at block 285. It locks at 392.7 blocks with the full-width latency and no longer exercises a missed first detection, which needs another training position. |
+| `joint_swap_rot` inverts Y | With adaptation frozen from the start, the BER is about 0.5 until the joint swap at block 876. After it X carries X at a BER of 0.025 to 0.043, but Y carries Y inverted (BER 0.96 to 0.98), in the model as well. The case prints its locks and polarizations only. It was not traced. |
+| DP-QPSK below its reference Es/N0 | `top.ber_qpsk_a` (0.5 dB below the reference) reaches frame and equalizer lock, but its BER is 0.32 (0.44 in the floating-point model), because without the matched filter in the CD table the timing preset carries more noise. Without rotation the same point reaches 0.065. The penalty is read at the reference Es/N0, so it hardly enters the figures. |
 | Training-derived weights raise the error at Es/N0 12 dB | In the model of `top.hest_acq` the error power rises from about 750 to 1250 after the training-derived swap and equalizer lock is lost from block 507 to 1400, because the per-bin inverse amplifies noise in the weak roll-off bins. |
 | `top.tap_read` fails | Every LLR beat, monitor register and tap read equals the model. The case fails on the SNR bound alone: `MON_SNR` reads 5.6 dB on the 9 dB channel, as the model's own estimate does, because in this realization the chain degrades from block 256 on with dense slips. The model presents fine frequency words of 2152 and 4173 there on a channel without offset, beyond the bound of doc/sync.rst, which was not traced. |
-| `top.clip_los` fails | Every LLR equals the model, and frame and equalizer lock return 237.1 and 102.2 blocks after the signal, with the full-width latency. The BER stays near 0.5 for about 400 blocks after the second clipping burst, so the polarization check over the run misses its limit (0.139 and 0.251 against 0.25). |
 | Timing after a loss of signal | The timing loop resumes on its held state after a loss of signal, so a line clock that moved by more than the pull-in of the loop (about K/32 units, doc/tr.rst) during the loss needs a datapath reset. |
-| Firmware freeze and swap by cycle | `CTRL.UPD_FREEZE` reaches rk_mimo and rk_upd in the cycle after the write, and rk_upd holds its shadow writes cycle by cycle while a firmware weight swap is pending, so the two builds can freeze from different blocks or end an update in flight differently. The H path of rk_upd takes a detection report only while the firmware freeze is low in the report's cycle. |
+| Detection reports during a freeze | `CTRL.UPD_FREEZE` and a firmware weight swap now act on block tags (`CMD_TAG.FREEZE`, `LIVE.UPD_FROZEN`). The H path of rk_upd still takes a detection report only while the freeze of the block on `tr_*` is low in the cycle of the report, which is not bound to the reported block, and the permission of a `W_DATA` write is still decided by cycle. |
 | Fine frequency through flagged blocks | Frame lock now falls 24 blocks after a flagged block, so up to 24 blocks of loss of signal or of samples after an overflow restart can enter the fine frequency sum of rk_sync_fine, and a corrupted fine word can reach rk_cpr. The model does the same, so both builds match it, but the specification does not say which behaviour is wanted. |
-| Flag ring depth | The loss-of-signal and restart flags are kept in a ring of 64 blocks in rk_rx, read 51 blocks after they are written at full width. Nothing checks that margin, so a pipeline stage added to rk_cdc or rk_mimo could alias the flags. |
+| Flag ring depth | The loss-of-signal and restart flags are kept in a ring of 64 blocks in rk_rx. `rk_rx_chk` asserts that every read finds the entry of its own block and prints the largest distance between a write and a read, but it runs only in the reduced-build top-level cases, and the full-width top level, where the reads come about 51 blocks after the writes, has not been simulated. |
 | `cpr.step`, `cpr.noslip` fail | With the 33-symbol window of the requirements, the phase search slips a quadrant about once every five frames per polarization at the QPSK threshold SNR, also in floating point. Every slip is counted once and corrected from its own block with at most one damaged block (`cpr.step_train`, `cpr.step_mode`, `cpr.nofalse` pass), but the count is not zero. |
 | Timing misses before layout | rk_tr_ted misses by 0.9 ps in the second eight-to-one stage of the Godard sum, where abc maps the carry chain behind the compressors as a ripple because its delay target is the whole 1.870 ns period. The flag lookup in front of `read_los_reg` in rk_tr (three serial levels of compares and adds) has not been timed. Many whole units are not timed (see unit timing). |
-| Slip delay line area and latency | The 28-block delay line of rk_cpr holds about 270,000 flip-flops in either build, and every rk_cpr output to rk_upd now comes 28 blocks later. The margin of the update effect point (`RK_EP_UPD` = 120) at full width has not been rechecked. The line is written stage by stage, so Yosys infers one memory with 112 write and read ports. Addressed by a pointer (one write and one read port behind a RAM wrapper) the same line took 145 CPU-seconds of elaboration of rk_cpr against 281, measured on a copy and not taken. |
-| rk_sync area | rk_sync_peak has about 119,000 cells in either build. The restart and hold of rk_sync act on the result of the flagged block, so the full-width build should follow the reduced one through them, but rk_sync has not been simulated at full width. The term selection of rk_sync_corr is one generate block per term. Written as four constant masks per sequence on a 239-bit window, Verilator lint of rk_sync took 20 CPU-seconds against 96 in the reduced build, with a SAT proof of equality at 12 and 120 symbols, measured on a copy and not taken. |
-| Long modules | rk_sync.v (about 990 lines) and rk_ctl.v (869 lines) are past the 600 lines of logic at which a module should be split. |
+| Slip delay line area and latency | The 28-block delay line of rk_cpr is a RAM of about 330,000 bits behind the wrapper `rk_ram`, built of flip-flops in the RTL, and every rk_cpr output to rk_upd comes 28 blocks later. The margin of the update effect point (`RK_EP_UPD` = 120) at full width has not been rechecked. |
+| rk_sync area | rk_sync_peak has about 119,000 cells in either build. The correlation terms are selected by constant masks. |
 | Frequency-domain update step | The update acts on weights 15 updates old, so it is stable only for `UPD_CFG.MU_SHIFT` of 8 or more (reset value 10). |
 | Mutant rows without a verdict | Row 16 (rk_upd) survives its unit test. It is expected to be equivalent, because `cmd_forward_reg` only matters while `cmd_valid_reg` is set, and rows 6 and 11 hold both waivers. Its proof from reset (`FROM_RESET` in `scripts/mutants.py`) builds the miter in 531 s and `&scorr` merges 19,517 of its 40,390 registers in 384 s, but `pdr` on the rest had not finished after 15 minutes, so the row stays out of CI. Row 30 is killed by the upd test. Row 11 is waived: its reset value only lets `done_count_reg` count once while the writer is idle, and opening a write clears it. Row 6 is waived: its reset value is overwritten in the same cycle as every read is enabled, so no stimulus reaches it. |
 | CI time | `.ci/run` took 30 minutes on 8 cores and 193 CPU-minutes, so a 2-core run needs at least 97 minutes against the aim of 100 and the limit of 120, with little margin. No 2-core run has finished. The longest serial steps are the top-level Verilator run (about 8 minutes before its C++ compile starts), the Verilator lint of the whole reduced build (540 s) and of rk_sync at full width (607 s), and the Yosys elaboration (823 s, about 9 GB). ccache reused 27% of the compiles. Sharing the model run between top-level cases and the vectors of mutant rows saved about 5 CPU-minutes. The rk_sync_corr and rk_cpr line rewrites under rk_sync area and slip delay line would cut lint and elab further. |
-| Not built yet | Decision-directed and pilot error, and an equalizer lock rule for 16QAM that rejects an output at the wrong gain (the radius-directed error is bounded, so a 16QAM output settled at the wrong gain can pass the lock rule). |
-| Implementation loss and tracking penalty | At the reference Es/N0 (`make ber`), DP-QPSK is 0.08 dB from the floating-point model (met), 1.66 dB from theory against 1.0, and its tracking penalty at 1 Mrad/s is 0.98 dB against 0.5. The floating-point model shows the same losses, so they come from the algorithms. DP-QPSK lags the rotation by 0.16 to 0.27 rad at `TRK_SHIFT` 5. The DP-16QAM figures cannot be read (see 16QAM under noise and rotation). |
+| Not built yet | Decision-directed and pilot error. The 16QAM lock rule uses the ring distance, which is bounded, so a 16QAM output settled at a wrong gain, or mixed as in `slip_16qam`, can still pass it. |
+| Implementation loss and tracking penalty | At the reference Es/N0 (`make ber`) both modulations are within 0.03 dB of the floating-point model (met), but DP-QPSK is 1.65 dB and DP-16QAM 1.81 dB from theory against 1.0, and the tracking penalty at 1 Mrad/s is 0.98 dB and 0.56 dB against 0.5. The floating-point model shows the same losses against theory (1.68 and 1.78 dB), so they come from the algorithms: without rotation DP-QPSK is 0.68 dB from theory, and DP-QPSK lags the rotation by 0.16 to 0.27 rad at `TRK_SHIFT` 5. The 16QAM curves are not monotonic in Es/N0 with the rotation (2.70e-2 at 13.9 dB, 3.19e-2 at 14.4 dB, also in the floating-point model), which points to a floor from tracking or slips in these realizations. The floating-point model departs from the bit-exact one on two realizations without rotation (2.92e-2 against 2.06e-2 at 16QAM 13.9 dB, 0.141 against 0.065 at QPSK 6.83 dB), which was not traced. |
