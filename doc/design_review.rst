@@ -21,12 +21,12 @@ The architecture was reviewed before design work by working concrete cases throu
      - At a 2 GHz offset the training is shifted six bins, a block window holds the whole training only for some frame offsets and then gives rank 1 per bin, and the first 96 samples of a window are circular wrap.
      - Serious
      - H is estimated in the time domain from a ring of CD snapshots, after an inverse transform to the valid samples, derotation and correlation with both training sequences over the equalizer span.
-     - ``dv/unit/hest`` checks H against the true channel at frame offsets 0, 48 and 119 and at 0, 2 and 4 GHz (two of the nine cases in ``make test``). Of the top-level cases ``acq_qpsk_1`` to ``acq_qpsk_6`` and ``acq_16qam_1`` to ``acq_16qam_6`` (training near frame symbol 3 and 116 of a block, three seeds each), ``freq_edge_p``, ``freq_edge_m``, ``freq_in_p`` and ``freq_in_m``, the cases ``acq_qpsk_1``, ``acq_16qam_1`` and ``freq_edge_p`` run in ``make test`` with the H path on and the others in ``make full``, all on this RTL. Every LLR equals the model in each. The DP-QPSK cases and ``freq_in_p`` pass, and the 16QAM cases, ``freq_edge_p``, ``freq_edge_m`` and ``freq_in_m`` fail on the README's known issues (16QAM gain of the blind error, carrier offset near 4 GHz).
+     - ``dv/unit/hest`` checks H against the true channel at frame offsets 0, 48 and 119 and at 0, 2 and 4 GHz (two of the nine cases in ``make test``). The top-level cases ``acq_qpsk_1`` to ``acq_qpsk_6`` and ``acq_16qam_1`` to ``acq_16qam_6`` (training near frame symbol 3 and 116 of a block, three seeds each), ``freq_edge_p``, ``freq_edge_m``, ``freq_in_p`` and ``freq_in_m`` run with the H path on, ``acq_qpsk_1``, ``acq_16qam_1`` and ``freq_edge_p`` in ``make test`` and the others in ``make full``, all on this RTL. Every LLR equals the model in each. All pass except ``freq_edge_m`` and ``freq_in_m``, which fail on the README's known issue (carrier offset near -4 GHz).
    * - DR-3
      - A serial acquisition (detect, confirm, estimate from the next training, invert 128 bins, lock over a frame) takes at least 572 blocks at full width, and a PI timing loop with a 35-block delay pulls in only about 16 ppm.
      - Serious
      - Feed-forward timing acquisition, H from the first detected training, inversion during the confirming frame with bins streamed into rk_cdiv, equalizer lock over at most 16 blocks, and the four frames counted from the datapath enable with the table loaded.
-     - Feed-forward pull-in in ``make unit-tr``. The top-level ``acq_*`` cases (from reset) and ``clip_los`` (after loss of signal) print the blocks to frame and equalizer lock with 70 blocks of full-width latency added and judge them against 512. With the settings of the impaired channel in the specification, ``acq_qpsk_1`` to ``acq_qpsk_6``, ``acq_qpsk_missed`` and ``pdl_dprst`` lock within the target (frame lock 437.7 blocks, equalizer lock 127.8 in ``acq_qpsk_1``), and ``clip_los`` relocks 237.1 blocks after the signal returns. ``freq_edge_m`` and ``freq_in_m`` lock at 565.7 blocks (known issue). The runs at ±200 ppm at the top level are planned.
+     - Feed-forward pull-in in ``make unit-tr``. The top-level ``acq_*`` cases (from reset) and ``clip_los`` (after loss of signal) print the blocks to frame and equalizer lock with 74 blocks of full-width latency added and judge them against 512. With the settings of the impaired channel in the specification, ``acq_qpsk_1`` to ``acq_qpsk_6``, ``acq_16qam_1`` to ``acq_16qam_6``, ``acq_qpsk_missed`` and ``pdl_dprst`` lock within the target (frame lock 441.7 blocks, equalizer lock 131.8 in ``acq_qpsk_1``), and ``clip_los`` relocks 241.1 blocks after the signal returns. ``freq_edge_m`` and ``freq_in_m`` lock at 569.7 blocks (known issue). ``thru_p200`` and ``thru_m200`` in ``make full`` run 10^6 symbols at ±200 ppm at the top level without a dropped sample.
    * - DR-4
      - A CD swap and a weight swap requested in one cycle were given tags t and t - L, so L blocks ran new weights with old CD coefficients.
      - Serious
@@ -46,12 +46,12 @@ The architecture was reviewed before design work by working concrete cases throu
      - With all 72 discards at the front, the last kept symbol draws sinc weights from wrapped samples, an error of -8 dB on that symbol and about 1.2 dB at a 1e-3 reference, which the floating-point model shares.
      - Serious
      - A smooth roll-off to zero at bins ±128, the discard split 36 and 36, and the overlap budget 80 + 12 + 2 + 2 ≤ 96.
-     - ``test_float.py`` in ``make test`` runs the CD filter and equalizer of the floating-point model (the same algorithms as the RTL) against a direct linear-convolution-and-resample reference: the worst kept symbol position is at -28.1 dB and the mean at -48.1 dB of the signal RMS (bounds -24 and -42 dB). ``test_ideal.py`` does the same for the idealized receiver. The loss against theory is measured by ``make ber``: 1.66 dB for DP-QPSK at its reference Es/N0, 0.08 dB from the floating-point model, so the fixed-point loss meets 0.3 dB and the algorithm misses 1.0 dB (README known issues).
+     - ``test_float.py`` in ``make test`` runs the CD filter and equalizer of the floating-point model (the same algorithms as the RTL) against a direct linear-convolution-and-resample reference: the worst kept symbol position is at -28.1 dB and the mean at -48.1 dB of the signal RMS (bounds -24 and -42 dB). ``test_ideal.py`` does the same for the idealized receiver. ``make ber`` measures the loss against theory at the reference Es/N0: 1.65 dB for DP-QPSK and 1.81 dB for DP-16QAM, within 0.03 dB of the floating-point model, so the fixed-point loss meets 0.3 dB and the algorithms miss 1.0 dB (README known issues).
    * - DR-8
      - The decision-directed update loop is about 90 blocks at full width, so a gradient loop lags a 1 Mrad/s rotation by 0.11 to 0.22 rad, a penalty of 1.1 to 3.3 dB against 0.5 dB.
      - Serious
      - A per-block 2x2 polarization tracker after the discard, adapted from the blind error with a loop of at most 16 blocks.
-     - Tracker convergence in ``make unit-mimo``. ``make ber`` measures the tracking penalty at 1 Mrad/s: 0.98 dB for DP-QPSK against 0.5, also in the floating-point model, and DP-16QAM cannot be read (README known issues).
+     - Tracker convergence in ``make unit-mimo``. ``make ber`` measures the tracking penalty at 1 Mrad/s: 0.98 dB for DP-QPSK and 0.56 dB for DP-16QAM against 0.5, with the same losses in the floating-point model (README known issues).
    * - DR-9
      - QPSK at its FEC-threshold BER puts about 4% of pilots in the wrong quadrant, and single-pilot decisions double the BER and count about 8.5e7 false slips per second.
      - Serious
@@ -81,7 +81,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - H estimated from derotated training is centred on bin 0, but rk_mimo applies its weights before rk_cpr derotates, so at 2 GHz six folded bins lose their signal and intersymbol interference near -15 dB remains.
      - Serious
      - Before the estimated taps are transformed to H(k), each is multiplied by exp(+jωt) with ω the refined offset and t the tap's lag.
-     - The derotation is built in rk_upd_hest, and ``dv/unit/hest`` checks H against the channel's true response at 0, 2 and 4 GHz. The top-level ``resp_2g`` and ``resp_4g`` read the active weights through ``W_ADDR`` and ``W_DATA`` and check the folded equalizer response against the channel generator's true response within -25 dB. ``resp_2g`` runs in ``make test`` and ``resp_4g`` in ``make full``: every LLR equals the model, but both miss the -25 dB bound, because the blind equalizer does not fully form the matched filter that the CD table of the impaired channel leaves to it, so they stand as a known issue.
+     - The derotation is built in rk_upd_hest, and ``dv/unit/hest`` checks H against the channel's true response at 0, 2 and 4 GHz. The top-level ``resp_2g`` and ``resp_4g`` read the active weights through ``W_ADDR`` and ``W_DATA`` and check the folded equalizer response against the channel generator's true response within -25 dB. ``resp_2g`` runs in ``make test`` and ``resp_4g`` in ``make full``. Every LLR equals the model, but both miss the bound (-18.7 dB and -10.8 dB), because the blind equalizer does not fully form the matched filter that the CD table of the impaired channel leaves to it, so they stand as a known issue.
    * - DR-15
      - At full width rk_sync reports the training tens of blocks after it left rk_cdc, so a ring of the last three snapshots (or of three one-in-eight snapshots) holds payload when H is estimated.
      - Serious
@@ -96,7 +96,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - The acquisition budget left out about 65 blocks of full-width pipeline from the ADC to the lock outputs, which the reduced build compresses to a few blocks, so a reduced-build test passed a design that misses four frames.
      - Serious
      - The budget is counted at the full-width status port, the training-derived swap must land within 150 blocks of the training block, and reduced-build tests add the full-width latency back.
-     - The budget in doc/specification.rst is counted at the status port and shows the present design missing four frames, with the H path swapping 576 blocks after the training block. The top-level ``hest_acq`` case prints blocks to frame lock and to equalizer lock with the full-width latency of 70 blocks added and passes in ``make test``, and every acquisition case of the impaired channel does the same.
+     - The budget in doc/specification.rst is counted at the status port with 74 blocks of full-width pipeline and shows the present design missing four frames, with the H path swapping 576 blocks after the training block. The top-level ``hest_acq`` case prints blocks to frame lock and to equalizer lock with the full-width latency added and passes in ``make test``, and every acquisition case of the impaired channel does the same.
    * - DR-18
      - A noise peak passes the threshold, the H path correlates payload against the training, and near-random weights swap in with the tracker at identity. No confirming detection can pass that equalizer, and only loss of signal restarts acquisition.
      - Serious
@@ -106,9 +106,9 @@ The architecture was reviewed before design work by working concrete cases throu
      - A request, loss of signal or freeze raised in one cycle reaches rk_cdc about 15 blocks later at full width and 2 blocks later at reduced width, so 13 blocks get different coefficients in the two builds.
      - Serious
      - Internal events take effect at the triggering block's tag plus a fixed constant. Firmware commands take a tag from rk_ctl, and the model runs on that tag.
-     - Loss of signal and the overflow restart reach rk_tr, rk_mimo, rk_upd and rk_sync as flags of the block they were raised on (the specification, events on block tags). ``dv/unit/tr`` checks the block flag of every block and the ``hold`` case (run at reduced width), ``dv/unit/sync`` the ``hold`` and ``freq_edge`` cases at reduced width, and ``dv/unit/ingest`` the group flag in both builds. ``tr.hold`` also runs at full width in ``make test``. The top-level ``clip_los`` case matches the model in every LLR through the loss of signal and the relock, and fails only its polarization check (a known issue). ``CTRL.UPD_FREEZE`` takes effect at its tag (``CMD_TAG.FREEZE``) through the same flag ring, and a firmware weight swap is taken only after 8 frozen blocks (``LIVE.UPD_FROZEN``), both checked in ``make unit-ctl``. The top-level ``freeze_mid`` case (a freeze of 100 blocks in mid-traffic) and the ``mimo_swap`` and ``joint_swap`` cases (a firmware swap under the freeze) match the model in every LLR and pass in ``make test``. The H path still takes a detection report by the firmware freeze of its cycle, and no full-width run against the reduced-build vectors covers the events.
+     - Loss of signal and the overflow restart reach rk_tr, rk_mimo, rk_upd and rk_sync as flags of the block they were raised on (the specification, events on block tags). ``dv/unit/tr`` checks the block flag of every block and the ``hold`` case (run at reduced width), ``dv/unit/sync`` the ``hold`` and ``freq_edge`` cases at reduced width, and ``dv/unit/ingest`` the group flag in both builds. ``tr.hold`` also runs at full width in ``make test``. The top-level ``clip_los`` case matches the model in every LLR through the loss of signal and the relock, and passes in ``make test``. ``CTRL.UPD_FREEZE`` takes effect at its tag (``CMD_TAG.FREEZE``) through the same flag ring, and a firmware weight swap is taken only after 8 frozen blocks (``LIVE.UPD_FROZEN``), both checked in ``make unit-ctl``. The top-level ``freeze_mid`` case (a freeze of 100 blocks in mid-traffic) and the ``mimo_swap`` and ``joint_swap`` cases (a firmware swap under the freeze) match the model in every LLR and pass in ``make test``. The H path still takes a detection report by the firmware freeze of its cycle, and no full-width run against the reduced-build vectors covers the events.
    * - DR-20
      - At a BER of 1e-2, 200 bit errors resolve a point to ±0.11 dB and a penalty to ±0.15 dB, so a true loss of 0.15 dB fails the 0.3 dB target one time in six, and a single slip leaves more errors than the whole count.
      - Serious
      - Each curve is measured at three Es/N0 points around the one where the closed form gives 1e-2, with at least 5,000 bit errors per point, slips included, and the penalty is interpolated between the points.
-     - ``make ber`` runs ``ber_qpsk_a`` to ``ber_qpsk_c``, ``ber_16qam_a`` to ``ber_16qam_c`` (-0.5, 0 and +0.5 dB around the point, at 1 Mrad/s) and the same without rotation, then ``dv/top/ber.py`` reads each curve at the Es/N0 where the closed form gives 1e-2 and prints the loss against the floating-point model and theory and the tracking penalty. It ran on this RTL (README results).
+     - ``make ber`` runs ``ber_qpsk_a`` to ``ber_qpsk_c``, ``ber_16qam_a`` to ``ber_16qam_c`` (-0.5, 0 and +0.5 dB around the point, at 1 Mrad/s) and the same without rotation, each with more than 5,000 bit errors, then ``dv/top/ber.py`` reads each curve at the Es/N0 where the closed form gives 1e-2 and prints the loss against the floating-point model and theory and the tracking penalty. It ran on this RTL (README results). The slip rate comes from the longer ``slip_qpsk`` and ``slip_16qam`` runs in ``make full``.
