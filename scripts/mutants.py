@@ -5,15 +5,18 @@
   mutants.py run [ID...|all]  apply rows (default: those marked ci) to copies of rtl/ and run their tests
   mutants.py prove ID...      show with Yosys that surviving rows leave their module's outputs unchanged
                               (rows that change a reset value, by an invariant over both sides)
+  mutants.py check            fail when a row's old text is not on its line
   mutants.py list             print the rows that make test runs, one a line
   mutants.py one ID           run or prove one row and keep its verdict in the build folder
-  mutants.py report           sum up the verdicts kept by one, for the rows marked ci
+  mutants.py report           check the rows and sum up the verdicts kept by one, for the rows marked ci
 
 The table dv/mutants.tsv holds deliberate test bugs. It only grows: a row
 leaves it only when its line is gone or the mutant does not build. Its ci
 column says what make mutants does with a row: yes runs the test, which must
 kill the mutant, eqy repeats the equivalence proof, waived only prints the
-reason kept in the note column, and no leaves the row out.
+reason kept in the note column, and no leaves the row out. A row applies only
+on its own line, so an edit that moves the line leaves the row without a
+verdict until the table is corrected by hand.
 """
 import fcntl
 import json
@@ -53,8 +56,15 @@ TEST_OF_UNIT = {
 # width, mask of the bits that may differ in each element, guard register, guard
 # element width, bit of the guard element). Element i of an unpacked array sits at
 # the i-th element from the top of the register, and a field's element i is guarded
-# by element i of its guard. The names are those of rk_upd at LANE_SAMPLES=16.
+# by element i of its guard. The names are those of rk_upd and rk_sync_lock at
+# LANE_SAMPLES=16.
 RELATED = {
+    "6": {
+        "flatten": (),
+        "differ": (
+            ("pend_ref_reg", 8, 0xff, "pend_valid_reg", 1, 0),
+        ),
+    },
     "16": {
         "flatten": ("u_feed_ctl", "u_fft", "u_outer"),
         "differ": (
@@ -166,12 +176,31 @@ def build_seconds(times, label):
 
 
 def locate(lines, row):
-    """Index of the row's line; a line that moved is found by its text, nearest first."""
+    """Index of the row's line, or None when its old text is not on that line."""
     index = int(row["line"]) - 1
-    if index < len(lines) and row["old"] in lines[index]:
+    if 0 <= index < len(lines) and row["old"] in lines[index]:
         return index
-    matches = [number for number, text in enumerate(lines) if text.split("//")[0].strip() == row["old"]]
-    return min(matches, key=lambda number: abs(number - index)) if matches else None
+    return None
+
+
+def check():
+    """Fail for every row whose old text is not on its line, and name where it is now."""
+    stale = 0
+    rows = read_table()
+    for row in rows:
+        path = ROOT / row["file"]
+        lines = path.read_text().splitlines() if path.exists() else []
+        if locate(lines, row) is not None:
+            continue
+        stale += 1
+        found = [str(number) for number, text in enumerate(lines, 1) if row["old"] in text]
+        where = f"now on line {', '.join(found)}" if found else "found nowhere in the file"
+        if not path.exists():
+            where = "file missing"
+        print(f"mutant {row['id']}: {row['file']}:{row['line']} does not hold {row['old']!r} ({where})",
+              flush=True)
+    print(f"mutants: {len(rows) - stale} of {len(rows)} rows on their lines", flush=True)
+    return 0 if stale == 0 else 1
 
 
 def apply(row, copy):
@@ -227,6 +256,12 @@ def prove_one(row, lanes, beats):
 
     if related:
         return prove_related(row, module, work, script, lanes, related["differ"])
+
+    # Keep one name for each register of a flattened module, because a register bit that
+    # reaches the changed port also takes the port's name, with a width that differs
+    # between the sides
+    if flatten:
+        script += "opt_clean -purge\n"
 
     # Turn registers and submodule ports into ports shared by both sides, merge the identical
     # logic and prove the remaining outputs equal in one SAT problem. Equal next states and
@@ -625,8 +660,6 @@ def describe(row, result):
     """The verdict of one row as a category and a line to print."""
     verdict = result["verdict"]
     where = f"mutant {row['id']} ({row['unit']}, {row['file']}:{row['line']}) against {row['test']}"
-    if result["line"] not in (None, int(row["line"])):
-        where += f", line now {result['line']}"
     took = f"{result['seconds']:.0f} s"
     if result["build"] is not None:
         took += f", build {result['build']:.0f} s"
@@ -637,10 +670,12 @@ def describe(row, result):
     if verdict == "equivalent":
         return "proved", f"mutant {row['id']} ({row['unit']}): proved equivalent ({took})"
     if verdict == "build":
-        return "unbuilt", f"{where}: does not build; the row leaves the table ({took})"
+        return "unbuilt", f"{where}: does not build, no verdict ({took})"
     if verdict == "none":
         return "survived", f"{where}: survived ({took})"
-    # A stale line, a failed vector generator, a time-out or an open proof decides nothing
+    if verdict == "stale":
+        return "undecided", f"{where}: no verdict, the old text is not on its line"
+    # A failed vector generator, a time-out or an open proof decides nothing
     return "undecided", f"{where}: no verdict ({verdict}, {took})"
 
 
@@ -654,8 +689,9 @@ def run_single(row_id):
     if row["ci"] == "eqy":
         start = time.monotonic()
         index = locate((ROOT / row["file"]).read_text().splitlines(), row)
-        proved = prove_one(row, 16, 4)
-        result = {"verdict": "equivalent" if proved else "open", "build": None,
+        proved = index is not None and prove_one(row, 16, 4)
+        verdict = "equivalent" if proved else "open" if index is not None else "stale"
+        result = {"verdict": verdict, "build": None,
                   "line": None if index is None else index + 1,
                   "seconds": time.monotonic() - start}
     else:
@@ -675,6 +711,7 @@ def ci_rows():
 
 
 def run(ids):
+    placed = check()
     rows = read_table()
     proofs = []
     if ids == ["all"]:
@@ -695,7 +732,7 @@ def run(ids):
             results.append(result)
             print(describe(row, result)[1], flush=True)
     proved = sum(prove_one(row, 16, 4) for row in proofs)
-    return summarize(rows, results, len(proofs) - proved, proved)
+    return summarize(rows, results, len(proofs) - proved, proved) or placed
 
 
 def summarize(rows, results, open_proofs, proved):
@@ -709,23 +746,14 @@ def summarize(rows, results, open_proofs, proved):
         else:
             counts["undecided"] += 1
 
-    # Keep the table's line numbers in step with edits to the RTL
-    moved = {row["id"]: str(result["line"]) for row, result in zip(rows, results)
-             if result["line"] not in (None, int(row["line"]))}
-    if moved:
-        table = read_table()
-        for row in table:
-            row["line"] = moved.get(row["id"], row["line"])
-        write_table(table)
-        print(f"mutants: line numbers updated in {TABLE.name} for rows {', '.join(moved)}")
-
     print(f"mutants: {counts['killed']} killed, {proved} proved equivalent, {counts['survived']} survived, "
           f"{counts['undecided']} without a verdict")
     return 0 if counts["survived"] == 0 and counts["undecided"] == 0 else 1
 
 
 def report():
-    """Sum up the verdicts that one kept for the rows marked ci."""
+    """Check the rows, and sum up the verdicts that one kept for the rows marked ci."""
+    placed = check()
     for row in read_table():
         if row["ci"] == "waived":
             print(f"mutant {row['id']} ({row['unit']}) waived: {row.get('note', '')}", flush=True)
@@ -739,7 +767,7 @@ def report():
             results.append({"verdict": "missing", "build": None, "line": None, "seconds": 0})
         print(describe(row, results[-1])[1], flush=True)
     print(f"mutants: CPU {sum(result.get('cpu') or 0 for result in results):.0f} s in all", flush=True)
-    return summarize(rows, results, 0, 0)
+    return summarize(rows, results, 0, 0) or placed
 
 
 def main():
@@ -748,6 +776,8 @@ def main():
         return 0
     if len(sys.argv) >= 2 and sys.argv[1] == "run":
         return run(sys.argv[2:])
+    if len(sys.argv) == 2 and sys.argv[1] == "check":
+        return check()
     if len(sys.argv) == 2 and sys.argv[1] == "list":
         for row in ci_rows():
             print(row["id"])

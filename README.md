@@ -77,7 +77,7 @@ make lint test elab
 | `make full` | The `full` group of `dv/tests.txt` (full-width builds of the large units, the second build of rk_cdiv and the full-width top-level run), then `make elab-full`. Outside CI |
 | `make ber` | The BER points of the `full` group, then `dv/top/ber.py`, which prints the implementation loss against the floating-point model and theory and the tracking penalty. Outside CI |
 | `make unit-NAME`, `make top-CASE` | One unit test in both builds, or one top-level case |
-| `make mutants` | The deliberate test bugs of `dv/mutants.tsv` whose `ci` column is yes (run on a copy of `rtl/`), eqy (equivalence proof repeated with Yosys) or waived (reason printed) |
+| `make mutants` | The deliberate test bugs of `dv/mutants.tsv` whose `ci` column is yes (run on a copy of `rtl/`), eqy (equivalence proof repeated with Yosys) or waived (reason printed), after the line check of every row |
 | `make synth` | Each line of `syn/units.txt` alone (every unit of the reduced build, and the full-width units listed there), Yosys to ASAP7 RVT cells at the slow corner, then OpenSTA against `syn/constraints.sdc` (1.870 ns, 50 ps uncertainty, 400 ps input and output delay). `SYN_UNITS` or `SYN_PICK` selects lines. Outside CI |
 | `make pnr` | The OpenROAD flow on one unit from `syn/config.mk`, slow and fast corners. Outside CI |
 
@@ -86,6 +86,8 @@ make lint test elab
 `make test` runs one job per core (`JOBS`, from `nproc`, so `taskset` lowers it) and at most one per 2.5 GB of memory. The queue starts every Verilator build with its first case, in the order of `dv/tests.txt` with the longest builds first, then runs the other cases and last the mutant rows, which wait for their unit's build. The top-level build compiles with all but two of the cores. `.ci/run` runs `make lint` and then `make elab` beside `make test`, because they are a few long single-threaded processes. Lint runs two Verilator processes at a time on more than four cores and one on four cores or fewer, so that on a small machine the test queue keeps its cores. Each lint run prints its seconds.
 
 ccache holds the C++ compiles, and the RTL is named by relative paths in the Verilator builds, so a mutant copy of `rtl/` recompiles only the files that its change touches. An rk_demap mutant (`python3 scripts/mutants.py one 2` after `scripts/run_test.sh dv/unit/demap 16 4`) rebuilt in 29 s instead of the 114 s of the cold build on the same loaded machine, with 12 of its 14 compiles from the cache.
+
+A row of `dv/mutants.tsv` is applied only on its own line. `python3 scripts/mutants.py check` fails for every row whose old text is not on that line and prints the lines that hold the text now, and `make mutants` and the mutants step of `make test` (`mutants.py report`) run it first. After an RTL edit that moves a line, you correct the row's line number in the table, or write a new row where the old text is gone.
 
 Two parts of the old CI moved to `make full`. The full-width Yosys elaboration of every unit took 20 minutes of CI (11 minutes together with the reduced build, and 9 more for rk_sync alone at 10 GB), so `make elab` reads only the whole reduced build and `make elab-full` reads every unit at full width. Verilator `-Wall` of every unit at full width stays in `make lint`. The second build of rk_cdiv runs in `make full`, because rk_cdiv does not use `LANE_SAMPLES` or `BLOCK_BEATS` and its vectors do not depend on them. rk_ctl (build register and beat spacing), rk_demap (start-of-frame position in the beat), rk_ingest (deskew and power over the lane samples) and rk_tr (full-width accounting runs) are still tested in both builds in CI.
 
@@ -170,7 +172,6 @@ Checks that were not run, and why:
 - `make synth` has not finished every line of `syn/units.txt` (see unit timing), and its timing is before layout with an ideal clock. `make pnr` was not run with this RTL, so no routed figure exists.
 - Coverage and formal proofs are not set up yet.
 - `make ber` ran once on this RTL. The DP-16QAM penalties cannot be read from it (known issues).
-- Mutant row 16 has no proof (known issues).
 - `.ci/run` has not been measured on 2 cores, because the machine was shared with other work for most of the time and a 2-core run takes over 97 minutes. The 8-core run used 193 CPU-minutes, so a 2-core run needs at least 97 minutes.
 
 ## Known issues
@@ -195,7 +196,6 @@ Checks that were not run, and why:
 | rk_sync area | rk_sync_peak has about 119,000 cells in either build. The restart and hold of rk_sync act on the result of the flagged block, so the full-width build should follow the reduced one through them, but rk_sync has not been simulated at full width. The term selection of rk_sync_corr is one generate block per term. Written as four constant masks per sequence on a 239-bit window, Verilator lint of rk_sync took 20 CPU-seconds against 96 in the reduced build, with a SAT proof of equality at 12 and 120 symbols, measured on a copy and not taken. |
 | Long modules | rk_sync.v (about 990 lines) and rk_ctl.v (869 lines) are past the 600 lines of logic at which a module should be split. |
 | Frequency-domain update step | The update acts on weights 15 updates old, so it is stable only for `UPD_CFG.MU_SHIFT` of 8 or more (reset value 10). |
-| Mutant rows without a verdict | Row 16 (rk_upd) survives its unit test. It is expected to be equivalent, because `cmd_forward_reg` only matters while `cmd_valid_reg` is set, and rows 6 and 11 hold both waivers. Its proof from reset (`FROM_RESET` in `scripts/mutants.py`) builds the miter in 531 s and `&scorr` merges 19,517 of its 40,390 registers in 384 s, but `pdr` on the rest had not finished after 15 minutes, so the row stays out of CI. Row 30 is killed by the upd test. Row 11 is waived: its reset value only lets `done_count_reg` count once while the writer is idle, and opening a write clears it. Row 6 is waived: its reset value is overwritten in the same cycle as every read is enabled, so no stimulus reaches it. |
 | CI time | `.ci/run` took 30 minutes on 8 cores and 193 CPU-minutes, so a 2-core run needs at least 97 minutes against the aim of 100 and the limit of 120, with little margin. No 2-core run has finished. The longest serial steps are the top-level Verilator run (about 8 minutes before its C++ compile starts), the Verilator lint of the whole reduced build (540 s) and of rk_sync at full width (607 s), and the Yosys elaboration (823 s, about 9 GB). ccache reused 27% of the compiles. Sharing the model run between top-level cases and the vectors of mutant rows saved about 5 CPU-minutes. The rk_sync_corr and rk_cpr line rewrites under rk_sync area and slip delay line would cut lint and elab further. |
 | Not built yet | Decision-directed and pilot error, and an equalizer lock rule for 16QAM that rejects an output at the wrong gain (the radius-directed error is bounded, so a 16QAM output settled at the wrong gain can pass the lock rule). |
 | Implementation loss and tracking penalty | At the reference Es/N0 (`make ber`), DP-QPSK is 0.08 dB from the floating-point model (met), 1.66 dB from theory against 1.0, and its tracking penalty at 1 Mrad/s is 0.98 dB against 0.5. The floating-point model shows the same losses, so they come from the algorithms. DP-QPSK lags the rotation by 0.16 to 0.27 rad at `TRK_SHIFT` 5. The DP-16QAM figures cannot be read (see 16QAM under noise and rotation). |
