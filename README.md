@@ -136,7 +136,7 @@ All figures were measured on this RTL with the fixed seeds in the tests, in the 
 | rk_cpr fine search on noiseless QPSK | mean phase error 0.073 degrees (X) and 0.099 degrees (Y) | 0 within 0.25 degrees | `make test` (`cpr.clean`) |
 | rk_sync and rk_cpr at full width, every case of each unit on the vectors of the reduced build | equal to the reduced build in every symbol, phase, decision and counted slip of rk_cpr (nine cases), and, before the crossed search was added to rk_sync, in every detection report, peak, frequency word, lock change and counter event of rk_sync. The full-width build sees rk_sync's reports 4 to 7 input blocks and its peaks 14 to 17 input blocks later than the reduced build, with the same tags. `cpr.step` and `cpr.noslip` fail at full width as in the reduced build (known issue) | both builds bit-identical | `make full` (`sync` and `cpr` lines at 160), compared with `dv/unit/sync/compare_builds.py` and `dv/unit/cpr/compare_builds.py` |
 | rk_ctl and rk_demap, both builds | every register, counter, monitor field and tap readout equal to the unit model, including a clear against an increment and a readout against a swap | equal to the model | `make test` (`ctl`, `demap`) |
-| Deliberate test bugs, 30 rows | 22 killed in CI (rows 2 to 5, 7 to 10, 12 to 15, 17 to 19, 23 to 25, 27 and 29 to 31), 5 proved equivalent in CI (20 to 22, 26 and 28), 2 waived (6 and 11), 1 without a verdict, row 16 (see known issues) | every one killed or proved equivalent, at most two waived | `make test` (mutants step) |
+| Deliberate test bugs, 31 rows | 23 killed (rows 2 to 5, 7 to 10, 12 to 15, 17 to 19, 23, 27 and 29 to 34), 7 proved equivalent (6, 16, 20 to 22, 26 and 28) and 1 waived (11), with every row on its line. The 30 rows of CI took 3,095 CPU-seconds after the unit builds, two rows at a time on the shared machine, of which 1,255 for the top-level build of row 32 without a cached top-level build and 493 for the proof of row 16 | every one killed or proved equivalent, at most two waived | `make test` (mutants step, sum printed by `python3 scripts/mutants.py report`) |
 | CI time | 30 minutes (1,790 s) on the 8 cores of this machine for a clean clone with an empty HOME, 193 CPU-minutes in all (182 user, 11 system), with `make test` at 67 passed and 0 failed and 7 listed known issues failing. The test queue ended after 1,594 s (9,436 CPU-seconds, of which 2,935 for the mutant rows), and lint (967 s) and elab (823 s) ran one after the other beside it. The top-level build took 786 s. Not measured on 2 cores: by its CPU time a 2-core run needs at least 97 minutes | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
 
 <!-- unit timing table: begin -->
