@@ -136,7 +136,7 @@ All figures were measured on this RTL with the fixed seeds in the tests, in the 
 | rk_cpr fine search on noiseless QPSK | mean phase error 0.073 degrees (X) and 0.099 degrees (Y) | 0 within 0.25 degrees | `make test` (`cpr.clean`) |
 | rk_sync and rk_cpr at full width, every case of each unit on the vectors of the reduced build | equal to the reduced build in every symbol, phase, decision and counted slip of rk_cpr (nine cases), and, before the crossed search was added to rk_sync, in every detection report, peak, frequency word, lock change and counter event of rk_sync. The full-width build sees rk_sync's reports 4 to 7 input blocks and its peaks 14 to 17 input blocks later than the reduced build, with the same tags. `cpr.step` and `cpr.noslip` fail at full width as in the reduced build (known issue) | both builds bit-identical | `make full` (`sync` and `cpr` lines at 160), compared with `dv/unit/sync/compare_builds.py` and `dv/unit/cpr/compare_builds.py` |
 | rk_ctl and rk_demap, both builds | every register, counter, monitor field and tap readout equal to the unit model, including a clear against an increment and a readout against a swap | equal to the model | `make test` (`ctl`, `demap`) |
-| Deliberate test bugs, 31 rows | 23 killed (rows 2 to 5, 7 to 10, 12 to 15, 17 to 19, 23, 27 and 29 to 34), 7 proved equivalent (6, 16, 20 to 22, 26 and 28) and 1 waived (11), with every row on its line. The 30 rows of CI took 3,095 CPU-seconds after the unit builds, two rows at a time on the shared machine, of which 1,255 for the top-level build of row 32 without a cached top-level build and 493 for the proof of row 16 | every one killed or proved equivalent, at most two waived | `make test` (mutants step, sum printed by `python3 scripts/mutants.py report`) |
+| Deliberate test bugs, 31 rows | 23 killed (rows 2 to 5, 7 to 10, 12 to 15, 17 to 19, 23, 27 and 29 to 34), 7 proved equivalent (6, 16, 20 to 22, 26 and 28) and 1 waived (11), with every row on its line. The 30 rows of CI took 2,164 CPU-seconds after the unit and top-level builds of their tests, two rows at a time on the shared machine, of which 324 for the top-level build of row 32 and 493 for the proof of row 16 | every one killed or proved equivalent, at most two waived | `make test` (mutants step, sum printed by `python3 scripts/mutants.py report`) |
 | CI time | 30 minutes (1,790 s) on the 8 cores of this machine for a clean clone with an empty HOME, 193 CPU-minutes in all (182 user, 11 system), with `make test` at 67 passed and 0 failed and 7 listed known issues failing. The test queue ended after 1,594 s (9,436 CPU-seconds, of which 2,935 for the mutant rows), and lint (967 s) and elab (823 s) ran one after the other beside it. The top-level build took 786 s. Not measured on 2 cores: by its CPU time a 2-core run needs at least 97 minutes | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
 
 <!-- unit timing table: begin -->
@@ -196,6 +196,6 @@ Checks that were not run, and why:
 | rk_sync area | rk_sync_peak has about 119,000 cells in either build. The restart and hold of rk_sync act on the result of the flagged block, so the full-width build should follow the reduced one through them, but rk_sync has not been simulated at full width. The term selection of rk_sync_corr is one generate block per term. Written as four constant masks per sequence on a 239-bit window, Verilator lint of rk_sync took 20 CPU-seconds against 96 in the reduced build, with a SAT proof of equality at 12 and 120 symbols, measured on a copy and not taken. |
 | Long modules | rk_sync.v (about 990 lines) and rk_ctl.v (869 lines) are past the 600 lines of logic at which a module should be split. |
 | Frequency-domain update step | The update acts on weights 15 updates old, so it is stable only for `UPD_CFG.MU_SHIFT` of 8 or more (reset value 10). |
-| CI time | `.ci/run` took 30 minutes on 8 cores and 193 CPU-minutes, so a 2-core run needs at least 97 minutes against the aim of 100 and the limit of 120, with little margin. No 2-core run has finished. The longest serial steps are the top-level Verilator run (about 8 minutes before its C++ compile starts), the Verilator lint of the whole reduced build (540 s) and of rk_sync at full width (607 s), and the Yosys elaboration (823 s, about 9 GB). ccache reused 27% of the compiles. Sharing the model run between top-level cases and the vectors of mutant rows saved about 5 CPU-minutes. The rk_sync_corr and rk_cpr line rewrites under rk_sync area and slip delay line would cut lint and elab further. |
+| CI time | `.ci/run` took 30 minutes on 8 cores and 193 CPU-minutes, so a 2-core run needs at least 97 minutes against the aim of 100 and the limit of 120, with little margin. No 2-core run has finished. The longest serial steps are the top-level Verilator run (about 8 minutes before its C++ compile starts), the Verilator lint of the whole reduced build (540 s) and of rk_sync at full width (607 s), and the Yosys elaboration (823 s, about 9 GB). ccache reused 27% of the compiles. Mutant row 32 has since joined the mutants step with its own top-level build (324 CPU-seconds with its compiles cached), which that run did not include. Sharing the model run between top-level cases and the vectors of mutant rows saved about 5 CPU-minutes. The rk_sync_corr and rk_cpr line rewrites under rk_sync area and slip delay line would cut lint and elab further. |
 | Not built yet | Decision-directed and pilot error, and an equalizer lock rule for 16QAM that rejects an output at the wrong gain (the radius-directed error is bounded, so a 16QAM output settled at the wrong gain can pass the lock rule). |
 | Implementation loss and tracking penalty | At the reference Es/N0 (`make ber`), DP-QPSK is 0.08 dB from the floating-point model (met), 1.66 dB from theory against 1.0, and its tracking penalty at 1 Mrad/s is 0.98 dB against 0.5. The floating-point model shows the same losses, so they come from the algorithms. DP-QPSK lags the rotation by 0.16 to 0.27 rad at `TRK_SHIFT` 5. The DP-16QAM figures cannot be read (see 16QAM under noise and rotation). |
