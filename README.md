@@ -159,8 +159,8 @@ All figures were measured on this RTL with the fixed seeds in the tests, in the 
 | rk_cpr fine search on noiseless QPSK | mean phase error 0.073 degrees (X) and 0.099 degrees (Y) | 0 within 0.25 degrees | `make test` (`cpr.clean`) |
 | rk_sync and rk_cpr at full width, every case of each unit on the vectors of the reduced build | equal to the reduced build in every symbol, phase, decision and counted slip of rk_cpr (nine cases), and, before the crossed search was added to rk_sync, in every detection report, peak, frequency word, lock change and counter event of rk_sync. The full-width build sees rk_sync's reports 4 to 7 input blocks and its peaks 14 to 17 input blocks later than the reduced build, with the same tags. `cpr.step` and `cpr.noslip` fail at full width as in the reduced build (known issue) | both builds bit-identical | `make full` (`sync` and `cpr` lines at 160), compared with `dv/unit/sync/compare_builds.py` and `dv/unit/cpr/compare_builds.py` |
 | rk_ctl and rk_demap, both builds | every register, counter, monitor field and tap readout equal to the unit model, including a clear against an increment and a readout against a swap | equal to the model | `make test` (`ctl`, `demap`) |
-| Deliberate test bugs, 31 rows | 23 killed (rows 2 to 5, 7 to 10, 12 to 15, 17 to 19, 23, 27 and 29 to 34), 7 proved equivalent (6, 16, 20 to 22, 26 and 28) and 1 waived (11), with every row on its line. The 30 rows of CI took 3,095 CPU-seconds after the unit builds, two rows at a time on the shared machine, of which 1,255 for the top-level build of row 32 without a cached top-level build and 493 for the proof of row 16 | every one killed or proved equivalent, at most two waived | `make test` (mutants step, sum printed by `python3 scripts/mutants.py report`) |
-| CI time | 30 minutes (1,790 s) on the 8 cores of this machine for a clean clone with an empty HOME, 193 CPU-minutes in all (182 user, 11 system), with `make test` at 67 passed and 0 failed and 7 listed known issues failing. The test queue ended after 1,594 s (9,436 CPU-seconds, of which 2,935 for the mutant rows), and lint (967 s) and elab (823 s) ran one after the other beside it. The top-level build took 786 s. Not measured on 2 cores: by its CPU time a 2-core run needs at least 97 minutes | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
+| Deliberate test bugs, 31 rows | 23 killed (rows 2 to 5, 7 to 10, 12 to 15, 17 to 19, 23, 27 and 29 to 34), 7 proved equivalent (6, 16, 20 to 22, 26 and 28) and 1 waived (11), with every row on its line. The 30 rows of CI took 2,164 CPU-seconds after the unit and top-level builds of their tests, two rows at a time on the shared machine, of which 324 for the top-level build of row 32 and 493 for the proof of row 16 | every one killed or proved equivalent, at most two waived | `make test` (mutants step, sum printed by `python3 scripts/mutants.py report`) |
+| CI time | 8 cores: 30 minutes (1,790 s) and 193 CPU-minutes for a clean clone with an empty HOME, measured on an earlier tree. 2 cores (`taskset -c 0,1`): 89 minutes (5,361 s) and 165 CPU-minutes (155 user, 10 system), with the test queue 5,358 s long and lint (2,195 s) and elab (998 s) beside it, the top-level build 1,788 s, `make test` at 74 passed and the mutants step failed on two stale rows, which have since been replaced | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
 
 <!-- unit timing table: begin -->
 ### Unit timing
@@ -219,6 +219,6 @@ Checks that were not run, and why:
 | Slip delay line area and latency | The 28-block delay line of rk_cpr is a RAM of about 330,000 bits behind the wrapper `rk_ram`, built of flip-flops in the RTL, and every rk_cpr output to rk_upd comes 28 blocks later. The margin of the update effect point (`RK_EP_UPD` = 120) at full width has not been rechecked. |
 | rk_sync area | rk_sync_peak has about 119,000 cells in either build. The correlation terms are selected by constant masks. |
 | Frequency-domain update step | The update acts on weights 15 updates old, so it is stable only for `UPD_CFG.MU_SHIFT` of 8 or more (reset value 10). |
-| CI time | `.ci/run` took 30 minutes on 8 cores and 193 CPU-minutes, so a 2-core run needs at least 97 minutes against the aim of 100 and the limit of 120, with little margin. No 2-core run has finished. The longest serial steps are the top-level Verilator run (about 8 minutes before its C++ compile starts), the Verilator lint of the whole reduced build (540 s) and of rk_sync at full width (607 s), and the Yosys elaboration (823 s, about 9 GB). ccache reused 27% of the compiles. Sharing the model run between top-level cases and the vectors of mutant rows saved about 5 CPU-minutes. The rk_sync_corr and rk_cpr line rewrites under rk_sync area and slip delay line would cut lint and elab further. |
+| CI time | The 2-core run (89 minutes) is under the aim of 100 minutes with little margin, and it was measured before mutant row 32 joined the mutants step with its own top-level build (324 CPU-seconds with its compiles cached) and while rows 24 and 25 were stale and did not run. The longest serial step is the top-level build (1,788 s on 2 cores, most of it the C++ compile). ccache reused 27% of the compiles. The other six cores of the machine were loaded during the 2-core run. |
 | Not built yet | Decision-directed and pilot error. The 16QAM lock rule uses the ring distance, which is bounded, so a 16QAM output settled at a wrong gain, or mixed as in `slip_16qam`, can still pass it. |
 | Implementation loss and tracking penalty | At the reference Es/N0 (`make ber`) both modulations are within 0.03 dB of the floating-point model (met), but DP-QPSK is 1.65 dB and DP-16QAM 1.81 dB from theory against 1.0, and the tracking penalty at 1 Mrad/s is 0.98 dB and 0.56 dB against 0.5. The floating-point model shows the same losses against theory (1.68 and 1.78 dB), so they come from the algorithms: without rotation DP-QPSK is 0.68 dB from theory, and DP-QPSK lags the rotation by 0.16 to 0.27 rad at `TRK_SHIFT` 5. The 16QAM curves are not monotonic in Es/N0 with the rotation (2.70e-2 at 13.9 dB, 3.19e-2 at 14.4 dB, also in the floating-point model), which points to a floor from tracking or slips in these realizations. The floating-point model departs from the bit-exact one on two realizations without rotation (2.92e-2 against 2.06e-2 at 16QAM 13.9 dB, 0.141 against 0.065 at QPSK 6.83 dB), which was not traced. |
