@@ -54,7 +54,7 @@ module rk_mimo_trk #(
   localparam PRODUCT_W = STEP_W + COEF_W;
   localparam TURN_W = PRODUCT_W + 2;
   localparam TURN_FRACTION = 12;
-  localparam UPD_W = TURN_W - TURN_FRACTION + 2;
+  localparam UPD_W = STEP_W + 2;
   localparam R_LATE = 9;
   localparam POWER_W = 19;
   localparam POWER_SUM_W = 27;
@@ -480,8 +480,9 @@ module rk_mimo_trk #(
       localparam DIAGONAL_ENTRY = 2 * ROW + COLUMN;
       localparam OTHER_ENTRY = 2 * (1 - ROW) + COLUMN;
       localparam DIAGONAL_STEP = (ROW == 0) ? STEP_P : STEP_Q;
-      localparam NEGATIVES = ((IMAG == 1) ? 0 : 2) + ((ROW == 0) ? 0 : 1);
-      localparam [TURN_W-1:0] TURN_BIAS = (1 << (TURN_FRACTION - 1)) + NEGATIVES;
+      localparam INVERTED = ((IMAG == 1) ? 2 : 0) + ((ROW == 0) ? 1 : 0);
+      localparam [TURN_W-1:0] TURN_BIAS = (1 << TURN_FRACTION) + (1 << (TURN_FRACTION - 1)) - 1 +
+          INVERTED;
 
       wire signed [STEP_W-1:0] step_diagonal = step_reg[DIAGONAL_STEP*STEP_W+:STEP_W];
       wire signed [STEP_W-1:0] step_a = step_reg[STEP_A*STEP_W+:STEP_W];
@@ -506,44 +507,61 @@ module rk_mimo_trk #(
         b_product_reg <= step_b * b_coef;
       end
 
-      // Negate jp R and b R in the real part, and a R in row y
+      // Sum -(S R) - 4096 L, so that one carry chain follows the products.
+      // Rounding the negated sum down by 12 with a half less one gives -(rnd_12(S R) + L). The bias
+      // also holds the ones of the inverted products and of the leak above the fraction.
+      // Invert jp R and b R in the imaginary part, and a R in row x
       wire [TURN_W-1:0] diagonal_term = (IMAG == 1) ?
-          {{2{diagonal_product_reg[PRODUCT_W-1]}}, diagonal_product_reg} :
-          ~{{2{diagonal_product_reg[PRODUCT_W-1]}}, diagonal_product_reg};
+          ~{{2{diagonal_product_reg[PRODUCT_W-1]}}, diagonal_product_reg} :
+          {{2{diagonal_product_reg[PRODUCT_W-1]}}, diagonal_product_reg};
       wire [TURN_W-1:0] a_term = (ROW == 0) ?
-          {{2{a_product_reg[PRODUCT_W-1]}}, a_product_reg} :
-          ~{{2{a_product_reg[PRODUCT_W-1]}}, a_product_reg};
+          ~{{2{a_product_reg[PRODUCT_W-1]}}, a_product_reg} :
+          {{2{a_product_reg[PRODUCT_W-1]}}, a_product_reg};
       wire [TURN_W-1:0] b_term = (IMAG == 1) ?
-          {{2{b_product_reg[PRODUCT_W-1]}}, b_product_reg} :
-          ~{{2{b_product_reg[PRODUCT_W-1]}}, b_product_reg};
+          ~{{2{b_product_reg[PRODUCT_W-1]}}, b_product_reg} :
+          {{2{b_product_reg[PRODUCT_W-1]}}, b_product_reg};
+      wire signed [LEAK_W-1:0] leak = ctl_pipe[13][component*LEAK_W+:LEAK_W];
+      wire [TURN_W-1:0] leak_term = {
+        ~{{(TURN_W - TURN_FRACTION - LEAK_W) {leak[LEAK_W-1]}}, leak}, {TURN_FRACTION{1'b0}}
+      };
       wire [TURN_W-1:0] turn_sum;
       wire [TURN_W-1:0] turn_carry;
       // The fraction below the rounding point is dropped
       /* verilator lint_off UNUSEDSIGNAL */
       wire [TURN_W-1:0] turned = turn_sum + turn_carry;
       /* verilator lint_on UNUSEDSIGNAL */
+      wire [ACC_W-1:0] turn_update;
 
-      // Round S R by 12, with the half and the negation ones as one constant
+      // Add the products, the leak and the bias
       rk_mimo_csa #(
-          .COUNT      (4),
+          .COUNT      (5),
           .WIDTH      (TURN_W),
           .SPLIT_LEVEL(0)
       ) u_turn_csa (
           .clk      (clk),
-          .in_terms ({TURN_BIAS, b_term, a_term, diagonal_term}),
+          .in_terms ({TURN_BIAS, leak_term, b_term, a_term, diagonal_term}),
           .out_sum  (turn_sum),
           .out_carry(turn_carry)
       );
 
-      wire signed [STEP_W-1:0] step_qpsk = step_late_reg[component*STEP_W+:STEP_W];
-      wire signed [UPD_W-3:0] step = turn_qam16 ? turned[TURN_W-1:TURN_FRACTION] :
-          {{(UPD_W - 2 - STEP_W) {step_qpsk[STEP_W-1]}}, step_qpsk};
-      wire signed [LEAK_W-1:0] leak = ctl_pipe[13][component*LEAK_W+:LEAK_W];
+      // Saturate the 16QAM update
+      rk_rsat #(
+          .IN_W (TURN_W - TURN_FRACTION),
+          .OUT_W(ACC_W),
+          .SHIFT(0)
+      ) u_turn_sat (
+          .in_value (turned[TURN_W-1:TURN_FRACTION]),
+          .out_value(turn_update),
+          .overflow ()
+      );
+
+      // Negate the QPSK step plus the leak as ~step + ~leak + 2
+      wire signed [STEP_W-1:0] step = step_late_reg[component*STEP_W+:STEP_W];
       wire [UPD_W-1:0] negate_sum;
       wire [UPD_W-1:0] negate_carry;
       wire [UPD_W-1:0] negated = negate_sum + negate_carry;
+      wire [ACC_W-1:0] step_update;
 
-      // Negate the step plus the leak as ~step + ~leak + 2
       rk_mimo_csa #(
           .COUNT      (3),
           .WIDTH      (UPD_W),
@@ -553,7 +571,7 @@ module rk_mimo_trk #(
           .in_terms({
             {{(UPD_W - 2) {1'b0}}, 2'd2},
             ~{{(UPD_W - LEAK_W) {leak[LEAK_W-1]}}, leak},
-            ~{{2{step[UPD_W-3]}}, step}
+            ~{{(UPD_W - STEP_W) {step[STEP_W-1]}}, step}
           }),
           .out_sum(negate_sum),
           .out_carry(negate_carry)
@@ -565,9 +583,12 @@ module rk_mimo_trk #(
           .SHIFT(0)
       ) u_update_sat (
           .in_value (negated),
-          .out_value(update_next[component*ACC_W+:ACC_W]),
+          .out_value(step_update),
           .overflow ()
       );
+
+      // Pick the update of the block format
+      assign update_next[component*ACC_W+:ACC_W] = turn_qam16 ? turn_update : step_update;
     end
   endgenerate
 
