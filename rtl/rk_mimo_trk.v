@@ -480,9 +480,7 @@ module rk_mimo_trk #(
       localparam DIAGONAL_ENTRY = 2 * ROW + COLUMN;
       localparam OTHER_ENTRY = 2 * (1 - ROW) + COLUMN;
       localparam DIAGONAL_STEP = (ROW == 0) ? STEP_P : STEP_Q;
-      localparam INVERTED = ((IMAG == 1) ? 2 : 0) + ((ROW == 0) ? 1 : 0);
-      localparam [TURN_W-1:0] TURN_BIAS = (1 << TURN_FRACTION) + (1 << (TURN_FRACTION - 1)) - 1 +
-          INVERTED;
+      localparam [TURN_W-1:0] TURN_BIAS = (1 << TURN_FRACTION) + (1 << (TURN_FRACTION - 1)) - 1;
 
       wire signed [STEP_W-1:0] step_diagonal = step_reg[DIAGONAL_STEP*STEP_W+:STEP_W];
       wire signed [STEP_W-1:0] step_a = step_reg[STEP_A*STEP_W+:STEP_W];
@@ -497,29 +495,67 @@ module rk_mimo_trk #(
       wire signed [COEF_W-1:0] a_coef = (IMAG == 1) ? other_im : other_re;
       wire signed [COEF_W-1:0] b_coef = (IMAG == 1) ? other_re : other_im;
 
-      reg signed [PRODUCT_W-1:0] diagonal_product_reg;
-      reg signed [PRODUCT_W-1:0] a_product_reg;
-      reg signed [PRODUCT_W-1:0] b_product_reg;
+      wire [3*COEF_W*TURN_W-1:0] partial_terms;
+      wire [TURN_W-1:0] product_sum;
+      wire [TURN_W-1:0] product_carry;
+      reg [TURN_W-1:0] product_sum_reg;
+      reg [TURN_W-1:0] product_carry_reg;
 
-      always @(posedge clk) begin
-        diagonal_product_reg <= step_diagonal * diagonal_coef;
-        a_product_reg <= step_a * a_coef;
-        b_product_reg <= step_b * b_coef;
+      // Form -(S R) as rows of the three products, with jp R and b R inverted in the imaginary
+      // part and a R in row x. Each inverted row takes the ones that complete it in free low bits,
+      // so the rows add up to -(S R) exactly and the products leave this cycle in carry-save form.
+      genvar product;
+      genvar row_bit;
+
+      for (product = 0; product < 3; product = product + 1) begin : g_product
+        localparam INVERT = (product == 1) ? (ROW == 0) : (IMAG == 1);
+        localparam SIGN_BIT = COEF_W - 1;
+
+        wire signed [STEP_W-1:0] multiplicand = (product == 0) ? step_diagonal :
+            ((product == 1) ? step_a : step_b);
+        wire [COEF_W-1:0] multiplier = (product == 0) ? diagonal_coef :
+            ((product == 1) ? a_coef : b_coef);
+        wire [TURN_W-1:0] extended = {{(TURN_W - STEP_W) {multiplicand[STEP_W-1]}}, multiplicand};
+
+        for (row_bit = 0; row_bit < COEF_W; row_bit = row_bit + 1) begin : g_row
+          localparam SUBTRACT = (INVERT == 1) != (row_bit == SIGN_BIT);
+          localparam [TURN_W-1:0] ROW_MASK = (row_bit == SIGN_BIT && INVERT == 0) ?
+              {TURN_W{1'b1}} : ({TURN_W{1'b1}} << row_bit);
+
+          wire [TURN_W-1:0] shifted = extended << row_bit;
+          wire [TURN_W-1:0] row_value = SUBTRACT ? (~shifted & ROW_MASK) : shifted;
+          wire [TURN_W-1:0] completion;
+
+          // Place the ones of the sign row in row 1, and those of the other rows in row 13
+          if (row_bit == 1 && INVERT == 0) begin : g_sign_one
+            assign completion = {{(TURN_W - 1) {1'b0}}, multiplier[SIGN_BIT]};
+          end else if (row_bit == SIGN_BIT && INVERT == 1) begin : g_row_ones
+            assign completion = {{(TURN_W - SIGN_BIT) {1'b0}}, multiplier[SIGN_BIT-1:0]};
+          end else begin : g_none
+            assign completion = {TURN_W{1'b0}};
+          end
+
+          assign partial_terms[(product*COEF_W+row_bit)*TURN_W+:TURN_W] =
+              (multiplier[row_bit] ? row_value : {TURN_W{1'b0}}) | completion;
+        end
       end
 
-      // Sum -(S R) - 4096 L, so that one carry chain follows the products.
-      // Rounding the negated sum down by 12 with a half less one gives -(rnd_12(S R) + L). The bias
-      // also holds the ones of the inverted products and of the leak above the fraction.
-      // Invert jp R and b R in the imaginary part, and a R in row x
-      wire [TURN_W-1:0] diagonal_term = (IMAG == 1) ?
-          ~{{2{diagonal_product_reg[PRODUCT_W-1]}}, diagonal_product_reg} :
-          {{2{diagonal_product_reg[PRODUCT_W-1]}}, diagonal_product_reg};
-      wire [TURN_W-1:0] a_term = (ROW == 0) ?
-          ~{{2{a_product_reg[PRODUCT_W-1]}}, a_product_reg} :
-          {{2{a_product_reg[PRODUCT_W-1]}}, a_product_reg};
-      wire [TURN_W-1:0] b_term = (IMAG == 1) ?
-          ~{{2{b_product_reg[PRODUCT_W-1]}}, b_product_reg} :
-          {{2{b_product_reg[PRODUCT_W-1]}}, b_product_reg};
+      // Reduce the rows of the three products
+      rk_mimo_csa #(
+          .COUNT      (3 * COEF_W),
+          .WIDTH      (TURN_W),
+          .SPLIT_LEVEL(0)
+      ) u_product_csa (
+          .clk      (clk),
+          .in_terms (partial_terms),
+          .out_sum  (product_sum),
+          .out_carry(product_carry)
+      );
+
+      always @(posedge clk) begin
+        product_sum_reg   <= product_sum;
+        product_carry_reg <= product_carry;
+      end
       wire signed [LEAK_W-1:0] leak = ctl_pipe[13][component*LEAK_W+:LEAK_W];
       wire [TURN_W-1:0] leak_term = {
         ~{{(TURN_W - TURN_FRACTION - LEAK_W) {leak[LEAK_W-1]}}, leak}, {TURN_FRACTION{1'b0}}
@@ -532,14 +568,16 @@ module rk_mimo_trk #(
       /* verilator lint_on UNUSEDSIGNAL */
       wire [ACC_W-1:0] turn_update;
 
-      // Add the products, the leak and the bias
+      // Add -4096 L and the bias to -(S R)
+      // Rounding the negated sum down by 12 with a half less one gives -(rnd_12(S R) + L). The bias
+      // also holds the one that completes the inverted leak above the fraction.
       rk_mimo_csa #(
-          .COUNT      (5),
+          .COUNT      (4),
           .WIDTH      (TURN_W),
           .SPLIT_LEVEL(0)
       ) u_turn_csa (
           .clk      (clk),
-          .in_terms ({TURN_BIAS, leak_term, b_term, a_term, diagonal_term}),
+          .in_terms ({TURN_BIAS, leak_term, product_carry_reg, product_sum_reg}),
           .out_sum  (turn_sum),
           .out_carry(turn_carry)
       );
