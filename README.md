@@ -194,8 +194,7 @@ Checks that were not run, and why:
 - The full-width top-level run (`full_width` in `make full`) has not been run. Of `make full`, the top-level cases of the reduced build and the rk_cpr lines at full width were run with this RTL, the rk_sync lines at full width only before the crossed search was added, and `make elab-full` was not run.
 - `make synth` has not finished every line of `syn/units.txt` (see unit timing), and its timing is before layout with an ideal clock. `make pnr` was not run with this RTL, so no routed figure exists.
 - Coverage and formal proofs are not set up yet.
-- `make ber` ran once on this RTL. The DP-16QAM penalties cannot be read from it (known issues).
-- `.ci/run` has not been measured on 2 cores, because the machine was shared with other work for most of the time and a 2-core run takes over 97 minutes. The 8-core run used 193 CPU-minutes, so a 2-core run needs at least 97 minutes.
+- `make ber` ran on this RTL with one seed per point (results).
 
 ## Known issues
 
