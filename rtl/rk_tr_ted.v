@@ -552,14 +552,42 @@ module rk_tr_ted #(
   wire signed [A_W-1:0] d_ir_ext = {{(A_W - D_W) {d_ir_reg[D_W-1]}}, d_ir_reg};
   wire signed [A_W-1:0] d_ri_ext = {{(A_W - D_W) {d_ri_reg[D_W-1]}}, d_ri_reg};
 
+  // Add three rows with one 3:2 step and two half-width carry chains, the
+  // upper half computed for both carries and picked by the lower. abc mapped
+  // the plain 44-bit sum as one ripple chain, which missed 1.870 ns by 158 ps
+  // in the full-width build.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [A_W-1:0] add_split;
+    input [A_W-1:0] a;
+    input [A_W-1:0] b;
+    input [A_W-1:0] c;
+    input one;
+    reg [A_W-1:0] majority;
+    reg [A_W-1:0] sum_row;
+    reg [A_W-1:0] carry_row;
+    reg [A_W/2:0] low;
+    reg [A_W-A_W/2-1:0] high;
+    reg [A_W-A_W/2-1:0] high_carried;
+    begin
+      majority = (a & b) | (a & c) | (b & c);
+      sum_row = a ^ b ^ c;
+      carry_row = {majority[A_W-2:0], one};
+      low = {1'b0, sum_row[A_W/2-1:0]} + {1'b0, carry_row[A_W/2-1:0]};
+      high = sum_row[A_W-1:A_W/2] + carry_row[A_W-1:A_W/2];
+      high_carried = sum_row[A_W-1:A_W/2] + carry_row[A_W-1:A_W/2] + 1'b1;
+      add_split = {low[A_W/2] ? high_carried : high, low[A_W/2-1:0]};
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Accumulate the products of an acquisition window
   always @(posedge clk) begin
     if (action_reg[2] == ACT_ACQ_FIRST) begin
       acc_re_reg <= {A_W{1'b0}};
       acc_im_reg <= {A_W{1'b0}};
     end else begin
-      acc_re_reg <= acc_re_reg + d_rr_ext + d_ii_ext;
-      acc_im_reg <= acc_im_reg + d_ir_ext - d_ri_ext;
+      acc_re_reg <= add_split(acc_re_reg, d_rr_ext, d_ii_ext, 1'b0);
+      acc_im_reg <= add_split(acc_im_reg, d_ir_ext, ~d_ri_ext, 1'b1);
     end
   end
 
