@@ -164,9 +164,12 @@ fi
 echo "== synth: units to run $count, slow corner, 1.870 ns, $jobs at a time"
 # Lines with black boxes wait for the models of the other lines. Each line is
 # split into words by the shell, because a parameter value can hold a quote.
+# They run one at a time unless SYN_BOX_JOBS says otherwise, because each
+# elaborates a whole unit. No model may come from a line with black boxes.
+box_jobs=${SYN_BOX_JOBS:-1}
 {
     grep -v ' blackbox=' "$work/selected.txt" | xargs -r -d '\n' -n 1 -P "$jobs" bash -c 'set -f; run_unit $1' _
-    grep ' blackbox=' "$work/selected.txt" | xargs -r -d '\n' -n 1 -P 1 bash -c 'set -f; run_unit $1' _
+    grep ' blackbox=' "$work/selected.txt" | xargs -r -d '\n' -n 1 -P "$box_jobs" bash -c 'set -f; run_unit $1' _
 } | tee "$work/summary.txt"
 
 # Collect the latest result of every listed unit
