@@ -157,7 +157,7 @@ All figures were measured on this RTL with the fixed seeds in the tests, in the 
 | rk_cpr, QPSK at the FEC-threshold SNR, 16 frames without an injected step | 4 search slips on X and 2 on Y, each counted once and corrected from its own block with at most 1 damaged block, and no correction without a search slip | zero slips | `make test` (`cpr.noslip`, `cpr.nofalse`) |
 | rk_cpr, injected 90 and 180 degree steps at several symbol positions, inside training blocks, on the block of a QPSK to 16QAM change, around a loss of frame lock and against a commit of the pilot sum length | each counted once with at most 1 damaged block, and every slip decided on the same block as the model | at most 2 damaged blocks, counted once | `make test` (`cpr.step`, `cpr.qam16`, `cpr.step_train`, `cpr.step_mode`, `cpr.step_unlock`, `cpr.step_size`) |
 | rk_cpr fine search on noiseless QPSK | mean phase error 0.073 degrees (X) and 0.099 degrees (Y) | 0 within 0.25 degrees | `make test` (`cpr.clean`) |
-| rk_sync and rk_cpr at full width, every case of each unit on the vectors of the reduced build | equal to the reduced build in every symbol, phase, decision and counted slip of rk_cpr (nine cases), and, before the crossed search was added to rk_sync, in every detection report, peak, frequency word, lock change and counter event of rk_sync. The full-width build sees rk_sync's reports 4 to 7 input blocks and its peaks 14 to 17 input blocks later than the reduced build, with the same tags. `cpr.step` and `cpr.noslip` fail at full width as in the reduced build (known issue) | both builds bit-identical | `make full` (`sync` and `cpr` lines at 160), compared with `dv/unit/sync/compare_builds.py` and `dv/unit/cpr/compare_builds.py` |
+| rk_sync and rk_cpr at full width, every case of each unit on the vectors of the reduced build | equal to the reduced build in every symbol, phase, decision and counted slip of rk_cpr (nine cases) and in every detection report, peak, frequency word, exchange request, lock change and counter event of rk_sync (nine cases), each kind in the same order. The full-width build sees rk_sync's events up to 24 input blocks later than the reduced build, with the same tags. `cpr.step` and `cpr.noslip` fail at full width as in the reduced build (known issue) | both builds bit-identical | `make full` (`sync` and `cpr` lines at 160), compared with `dv/unit/sync/compare_builds.py` and `dv/unit/cpr/compare_builds.py` |
 | rk_ctl and rk_demap, both builds | every register, counter, monitor field and tap readout equal to the unit model, including a clear against an increment and a readout against a swap | equal to the model | `make test` (`ctl`, `demap`) |
 | Deliberate test bugs, 31 rows | 23 killed (rows 2 to 5, 7 to 10, 12 to 15, 17 to 19, 23, 27 and 29 to 34), 7 proved equivalent (6, 16, 20 to 22, 26 and 28) and 1 waived (11), with every row on its line. The 30 rows of CI took 2,164 CPU-seconds after the unit and top-level builds of their tests, two rows at a time on the shared machine, of which 324 for the top-level build of row 32 and 493 for the proof of row 16 | every one killed or proved equivalent, at most two waived | `make test` (mutants step, sum printed by `python3 scripts/mutants.py report`) |
 | CI time | 8 cores: 30 minutes (1,790 s) and 193 CPU-minutes for a clean clone with an empty HOME, measured on an earlier tree. 2 cores (`taskset -c 0,1`): 89 minutes (5,361 s) and 165 CPU-minutes (155 user, 10 system), with the test queue 5,358 s long and lint (2,195 s) and elab (998 s) beside it, the top-level build 1,788 s, `make test` at 74 passed and the mutants step failed on two stale rows, which have since been replaced | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
@@ -200,7 +200,7 @@ Every figure below was measured on the current RTL by one `make synth` run over 
 Checks that were not run, and why:
 
 - Verilator lint and Yosys elaboration of the whole full-width design do not fit the machine (Verilator needed more than 10 GB). `make lint` reads the full-width build unit by unit, `make elab-full` does the same in Yosys outside CI, and slang reads both builds whole.
-- The full-width top-level run (`full_width` in `make full`) has not been run. Of `make full`, the top-level cases of the reduced build and the rk_cpr lines at full width were run with this RTL, the rk_sync lines at full width only before the crossed search was added, and `make elab-full` was not run.
+- The full-width top-level run (`full_width` in `make full`) has not been run, because Verilator needed more than 10 GB for the lint of the whole full-width design alone. Of `make full`, the top-level cases of the reduced build and the rk_sync and rk_cpr lines at full width were run with this RTL, the other full-width unit lines and `make elab-full` were not.
 - `make synth` has not finished every line of `syn/units.txt` (see unit timing), and its timing is before layout with an ideal clock. `make pnr` was not run with this RTL, so no routed figure exists.
 - Coverage and formal proofs are not set up yet.
 - `make ber` ran on this RTL with one seed per point (results).
