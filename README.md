@@ -200,7 +200,7 @@ Every figure below was measured on the current RTL by one `make synth` run over 
 Checks that were not run, and why:
 
 - Verilator lint and Yosys elaboration of the whole full-width design do not fit the machine (Verilator needed more than 10 GB). `make lint` reads the full-width build unit by unit, `make elab-full` does the same in Yosys outside CI, and slang reads both builds whole.
-- The full-width top-level run (`full_width` in `make full`) has not been run, because Verilator needed more than 10 GB for the lint of the whole full-width design alone. Of `make full`, the top-level cases of the reduced build and the rk_sync and rk_cpr lines at full width were run with this RTL, the other full-width unit lines and `make elab-full` were not.
+- The full-width top-level run (`full_width` in `make full`) has not been run, because Verilator needed more than 10 GB for the lint of the whole full-width design alone. Of `make full`, the top-level cases of the reduced build, the rk_sync, rk_cpr and rk_mimo lines at full width and the first rk_upd line at full width were run with this RTL. The other full-width unit lines and `make elab-full` were not.
 - `make synth` has not finished every line of `syn/units.txt` (see unit timing), and its timing is before layout with an ideal clock. `make pnr` was not run with this RTL, so no routed figure exists.
 - Coverage and formal proofs are not set up yet.
 - `make ber` ran on this RTL with one seed per point (results).
