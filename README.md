@@ -160,7 +160,7 @@ All figures were measured on this RTL with the fixed seeds in the tests, in the 
 | rk_sync and rk_cpr at full width, every case of each unit on the vectors of the reduced build | equal to the reduced build in every symbol, phase, decision and counted slip of rk_cpr (nine cases) and in every detection report, peak, frequency word, exchange request, lock change and counter event of rk_sync (nine cases), each kind in the same order. The full-width build sees rk_sync's events up to 24 input blocks later than the reduced build, with the same tags. `cpr.step` and `cpr.noslip` fail at full width as in the reduced build (known issue) | both builds bit-identical | `make full` (`sync` and `cpr` lines at 160), compared with `dv/unit/sync/compare_builds.py` and `dv/unit/cpr/compare_builds.py` |
 | rk_ctl and rk_demap, both builds | every register, counter, monitor field and tap readout equal to the unit model, including a clear against an increment and a readout against a swap | equal to the model | `make test` (`ctl`, `demap`) |
 | Deliberate test bugs, 31 rows | 23 killed (rows 2 to 5, 7 to 10, 12 to 15, 17 to 19, 23, 27 and 29 to 34), 7 proved equivalent (6, 16, 20 to 22, 26 and 28) and 1 waived (11), with every row on its line. The 30 rows of CI took 2,164 CPU-seconds after the unit and top-level builds of their tests, two rows at a time on the shared machine, of which 324 for the top-level build of row 32 and 493 for the proof of row 16 | every one killed or proved equivalent, at most two waived | `make test` (mutants step, sum printed by `python3 scripts/mutants.py report`) |
-| CI time | 8 cores: 30 minutes (1,790 s) and 193 CPU-minutes for a clean clone with an empty HOME, measured on an earlier tree. 2 cores (`taskset -c 0,1`): 89 minutes (5,361 s) and 165 CPU-minutes (155 user, 10 system), with the test queue 5,358 s long and lint (2,195 s) and elab (998 s) beside it, the top-level build 1,788 s, `make test` at 74 passed and the mutants step failed on two stale rows, which have since been replaced | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
+| CI time | 8 cores: 36 minutes (2,134 s) and 188 CPU-minutes (177 user, 11 system) for a clean clone with an empty HOME, `make test` at 75 passed, 0 failed and 4 listed known issues failing. The test queue took the whole run, with lint (773 s) and elab (651 s) beside it, and the top-level build took 746 s. 2 cores (`taskset -c 0,1`, the other six cores loaded): 89 minutes (5,361 s) and 165 CPU-minutes, measured on the tree before mutant row 32 joined the mutants step and while rows 24 and 25 were stale and did not run | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
 
 <!-- unit timing table: begin -->
 ### Unit timing
@@ -228,6 +228,6 @@ Checks that were not run, and why:
 | Slip delay line area and latency | The 28-block delay line of rk_cpr is a RAM of about 330,000 bits behind the wrapper `rk_ram`, built of flip-flops in the RTL, and every rk_cpr output to rk_upd comes 28 blocks later. The margin of the update effect point (`RK_EP_UPD` = 120) at full width has not been rechecked. |
 | rk_sync area | rk_sync_peak has about 119,000 cells in either build. The correlation terms are selected by constant masks. |
 | Frequency-domain update step | The update acts on weights 15 updates old, so it is stable only for `UPD_CFG.MU_SHIFT` of 8 or more (reset value 10). |
-| CI time | The 2-core run (89 minutes) is under the aim of 100 minutes with little margin, and it was measured before mutant row 32 joined the mutants step with its own top-level build (324 CPU-seconds with its compiles cached) and while rows 24 and 25 were stale and did not run. The longest serial step is the top-level build (1,788 s on 2 cores, most of it the C++ compile). ccache reused 27% of the compiles. The other six cores of the machine were loaded during the 2-core run. |
+| CI time | `.ci/run` takes 36 minutes on 8 cores against 30. The 2-core run took 89 minutes, but the present tree uses 23 CPU-minutes more (mostly the top-level build of mutant row 32 and the replaced rows 33 and 34), so a 2-core run of it would take about 100 minutes, at the aim and within the limit of 120, with no margin. The longest serial step is the top-level build (746 s on 8 cores, 1,788 s on 2), and ccache reused 29% of the compiles. |
 | Not built yet | Decision-directed and pilot error. The 16QAM lock rule uses the ring distance, which is bounded, so a 16QAM output settled at a wrong gain, or mixed as in `slip_16qam`, can still pass it. |
 | Implementation loss and tracking penalty | At the reference Es/N0 (`make ber`) both modulations are within 0.03 dB of the floating-point model (met), but DP-QPSK is 1.65 dB and DP-16QAM 1.81 dB from theory against 1.0, and the tracking penalty at 1 Mrad/s is 0.98 dB and 0.56 dB against 0.5. The floating-point model shows the same losses against theory (1.68 and 1.78 dB), so they come from the algorithms: without rotation DP-QPSK is 0.68 dB from theory, and DP-QPSK lags the rotation by 0.16 to 0.27 rad at `TRK_SHIFT` 5. The 16QAM curves are not monotonic in Es/N0 with the rotation (2.70e-2 at 13.9 dB, 3.19e-2 at 14.4 dB, also in the floating-point model), which points to a floor from tracking or slips in these realizations. The floating-point model departs from the bit-exact one on two realizations without rotation (2.92e-2 against 2.06e-2 at 16QAM 13.9 dB, 0.141 against 0.065 at QPSK 6.83 dB), which was not traced. |
