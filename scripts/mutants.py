@@ -2,20 +2,21 @@
 """Deliberate test bugs: draw one-line RTL faults and run them on copies.
 
   mutants.py draw N UNIT...   add N rows drawn with shuf from the units' RTL
-  mutants.py run [ID...|all]  apply rows (default: those marked ci) to copies of rtl/ and run their tests
+  mutants.py run [ID...|all]  decide the rows (default: every row) by their ci column
   mutants.py prove ID...      show with Yosys that surviving rows leave their module's outputs unchanged
                               (rows that change a reset value, by an invariant over both sides)
   mutants.py check            fail when a row's old text is not on its line
-  mutants.py list             print the rows that make test runs, one a line
+  mutants.py list             print the rows that make test runs or proves, one a line
   mutants.py one ID           run or prove one row and keep its verdict in the build folder
-  mutants.py report           check the rows and sum up the verdicts kept by one, for the rows marked ci
+  mutants.py report           check the rows and count the verdicts of every row
 
 The table dv/mutants.tsv holds deliberate test bugs. It only grows: a row
 leaves it only when its line is gone or the mutant does not build. Its ci
-column says what make mutants does with a row: yes runs the test, which must
-kill the mutant, eqy repeats the equivalence proof, waived only prints the
-reason kept in the note column, and no leaves the row out. A row applies only
-on its own line, so an edit that moves the line leaves the row without a
+column says how a row is decided: yes runs the test on a copy of rtl/, which
+must kill the mutant, eqy repeats the equivalence proof, and waived prints the
+reason kept in the note column. Any other value, a survivor, an open proof, a
+missing verdict or more than two waivers fails run and report. A row applies
+only on its own line, so an edit that moves the line leaves the row without a
 verdict until the table is corrected by hand.
 """
 import fcntl
@@ -283,7 +284,8 @@ def prove_one(row, lanes, beats):
     log = work / "equiv.log"
     try:
         status = subprocess.run(["yosys", "-ql", str(log), str(config)], capture_output=True,
-                                text=True, timeout=limit, env=dict(os.environ, TMPDIR="/tmp"))
+                                text=True, timeout=limit, env=dict(os.environ, TMPDIR="/tmp"),
+                                preexec_fn=cap_memory)
     except subprocess.TimeoutExpired:
         print(f"mutant {row['id']}: not proved, yosys stopped after {limit} s (log {log})", flush=True)
         return False
@@ -300,11 +302,18 @@ def prove_one(row, lanes, beats):
     return False
 
 
+def cap_memory():
+    """Limit the address space of a proof job (MUTANT_MEMORY bytes, 10 GB unless set)."""
+    limit = int(os.environ.get("MUTANT_MEMORY", "10000000000"))
+    resource.setrlimit(resource.RLIMIT_AS, (limit, limit))
+
+
 def run_yosys(row, log, config, limit):
     """Run one Yosys script; returns the exit status, or None after a time-out."""
     try:
         status = subprocess.run(["yosys", "-ql", str(log), str(config)], capture_output=True,
-                                text=True, timeout=limit, env=dict(os.environ, TMPDIR="/tmp"))
+                                text=True, timeout=limit, env=dict(os.environ, TMPDIR="/tmp"),
+                                preexec_fn=cap_memory)
     except subprocess.TimeoutExpired:
         print(f"mutant {row['id']}: not proved, yosys stopped after {limit} s (log {log})", flush=True)
         return None
@@ -585,7 +594,7 @@ def solve_relation(row, work, ports, differ, lanes, deadline):
     try:
         status = subprocess.run(["yosys-abc", "-c", f"read_aiger {aiger}; &get -n; &cec -m"],
                                 capture_output=True, text=True, timeout=remaining,
-                                env=dict(os.environ, TMPDIR="/tmp"))
+                                env=dict(os.environ, TMPDIR="/tmp"), preexec_fn=cap_memory)
     except subprocess.TimeoutExpired:
         print(f"mutant {row['id']}: not proved, abc stopped after {limit:.0f} s", flush=True)
         return False
@@ -669,14 +678,51 @@ def describe(row, result):
         return "killed", f"{where}: killed ({verdict}, {took})"
     if verdict == "equivalent":
         return "proved", f"mutant {row['id']} ({row['unit']}): proved equivalent ({took})"
+    if verdict == "waived":
+        return "waived", f"mutant {row['id']} ({row['unit']}) waived: {row.get('note', '')}"
+    if verdict in ("build-oom", "sim-oom"):
+        step = verdict.split("-")[0]
+        return "undecided", (f"{where}: no verdict, the {'build' if step == 'build' else 'simulation'} "
+                             f"was stopped by the out-of-memory killer or a failed allocation ({took})")
     if verdict == "build":
-        return "unbuilt", f"{where}: does not build, no verdict ({took})"
+        return "undecided", f"{where}: does not build, no verdict until the row leaves the table ({took})"
     if verdict == "none":
         return "survived", f"{where}: survived ({took})"
     if verdict == "stale":
         return "undecided", f"{where}: no verdict, the old text is not on its line"
+    if verdict == "no reason":
+        return "undecided", f"mutant {row['id']} ({row['unit']}): waived without a reason, no verdict"
+    if verdict == "unmarked":
+        return "undecided", f"{where}: no verdict, its ci column is {row['ci']!r}"
+    if verdict == "open":
+        return "undecided", f"mutant {row['id']} ({row['unit']}): no verdict, the proof did not close " \
+            f"({took})"
+    if verdict == "missing":
+        return "undecided", f"{where}: no verdict was kept for it"
     # A failed vector generator, a time-out or an open proof decides nothing
     return "undecided", f"{where}: no verdict ({verdict}, {took})"
+
+
+def decide(row):
+    """Run, prove or waive one row by its ci column; returns the result."""
+    start = time.monotonic()
+    if row["ci"] == "yes":
+        return run_one(row)
+    result = {"verdict": "unmarked", "build": None, "line": None}
+    if row["ci"] == "eqy":
+        index = locate((ROOT / row["file"]).read_text().splitlines(), row)
+        proved = index is not None and prove_one(row, 16, 4)
+        result["verdict"] = "equivalent" if proved else "open" if index is not None else "stale"
+        result["line"] = None if index is None else index + 1
+    elif row["ci"] == "waived":
+        result["verdict"] = waiver(row)
+    result["seconds"] = time.monotonic() - start
+    return result
+
+
+def waiver(row):
+    """A waived row stands only with its reason written in the note column."""
+    return "waived" if row.get("note", "").strip() else "no reason"
 
 
 def run_single(row_id):
@@ -686,16 +732,7 @@ def run_single(row_id):
         print(f"mutant {row_id}: no such row", flush=True)
         return 1
     row = rows[0]
-    if row["ci"] == "eqy":
-        start = time.monotonic()
-        index = locate((ROOT / row["file"]).read_text().splitlines(), row)
-        proved = index is not None and prove_one(row, 16, 4)
-        verdict = "equivalent" if proved else "open" if index is not None else "stale"
-        result = {"verdict": verdict, "build": None,
-                  "line": None if index is None else index + 1,
-                  "seconds": time.monotonic() - start}
-    else:
-        result = run_one(row)
+    result = decide(row)
 
     # This process runs one row, so its children's CPU time is the row's own
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
@@ -707,67 +744,68 @@ def run_single(row_id):
 
 
 def ci_rows():
+    """The rows that make test runs or proves, one job each."""
     return [row for row in read_table() if row["ci"] in ("yes", "eqy")]
 
 
 def run(ids):
+    """Run the test of every row marked yes, prove every row marked eqy and print the waivers."""
     placed = check()
     rows = read_table()
-    proofs = []
-    if ids == ["all"]:
-        pass
-    elif ids:
+    if ids and ids != ["all"]:
         rows = [row for row in rows if row["id"] in ids]
-    else:
-        for row in rows:
-            if row["ci"] == "waived":
-                print(f"mutant {row['id']} ({row['unit']}) waived: {row.get('note', '')}", flush=True)
-        proofs = [row for row in rows if row["ci"] == "eqy"]
-        rows = [row for row in rows if row["ci"] == "yes"]
+        missing = sorted(set(ids) - {row["id"] for row in rows})
+        if missing:
+            print(f"mutants: no rows {', '.join(missing)}", flush=True)
+            placed = 1
     jobs = int(os.environ.get("JOBS", len(os.sched_getaffinity(0))))
-    print(f"mutants: {len(rows)} deliberate test bugs, {jobs} at a time", flush=True)
-    results = []
+    tests = [row for row in rows if row["ci"] == "yes"]
+    print(f"mutants: {len(rows)} deliberate test bugs, {len(tests)} tests {jobs} at a time, "
+          f"then the proofs one at a time", flush=True)
+    results = {}
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, result in zip(rows, pool.map(run_one, rows)):
-            results.append(result)
+        for row, result in zip(tests, pool.map(run_one, tests)):
+            results[row["id"]] = result
             print(describe(row, result)[1], flush=True)
-    proved = sum(prove_one(row, 16, 4) for row in proofs)
-    return summarize(rows, results, len(proofs) - proved, proved) or placed
+    for row in rows:
+        if row["id"] not in results:
+            results[row["id"]] = decide(row)
+            print(describe(row, results[row["id"]])[1], flush=True)
+    return summarize(rows, [results[row["id"]] for row in rows]) or placed
 
 
-def summarize(rows, results, open_proofs, proved):
-    counts = {"killed": 0, "survived": 0, "undecided": open_proofs}
+def summarize(rows, results):
+    """Print the counts of the verdicts; fails unless every row is killed, proved or waived."""
+    counts = {"killed": 0, "proved": 0, "waived": 0, "survived": 0, "undecided": 0}
     for row, result in zip(rows, results):
-        category = describe(row, result)[0]
-        if category == "proved":
-            proved += 1
-        elif category in counts:
-            counts[category] += 1
-        else:
-            counts["undecided"] += 1
-
-    print(f"mutants: {counts['killed']} killed, {proved} proved equivalent, {counts['survived']} survived, "
-          f"{counts['undecided']} without a verdict")
+        counts[describe(row, result)[0]] += 1
+    limit = int(os.environ.get("MUTANT_WAIVERS", "2"))
+    print(f"== mutants: {len(rows)} rows, {counts['killed']} killed, {counts['proved']} proved equivalent, "
+          f"{counts['waived']} waived, {counts['survived']} surviving, "
+          f"{counts['undecided']} without a verdict", flush=True)
+    if counts["waived"] > limit:
+        print(f"mutants: {counts['waived']} rows waived, more than the {limit} allowed", flush=True)
+        return 1
     return 0 if counts["survived"] == 0 and counts["undecided"] == 0 else 1
 
 
 def report():
-    """Check the rows, and sum up the verdicts that one kept for the rows marked ci."""
+    """Check the rows, and sum up the verdicts that one kept for every row of the table."""
     placed = check()
-    for row in read_table():
-        if row["ci"] == "waived":
-            print(f"mutant {row['id']} ({row['unit']}) waived: {row.get('note', '')}", flush=True)
-    rows = ci_rows()
+    rows = read_table()
     results = []
     for row in rows:
         path = verdict_file(row)
-        if path.exists():
+        if row["ci"] in ("yes", "eqy") and path.exists():
             results.append(json.loads(path.read_text()))
-        else:
+        elif row["ci"] in ("yes", "eqy"):
             results.append({"verdict": "missing", "build": None, "line": None, "seconds": 0})
+        else:
+            results.append({"verdict": waiver(row) if row["ci"] == "waived" else "unmarked",
+                            "build": None, "line": None, "seconds": 0})
         print(describe(row, results[-1])[1], flush=True)
     print(f"mutants: CPU {sum(result.get('cpu') or 0 for result in results):.0f} s in all", flush=True)
-    return summarize(rows, results, 0, 0) or placed
+    return summarize(rows, results) or placed
 
 
 def main():

@@ -54,6 +54,14 @@ end_step() {
     printf -v "${step}_cpu" %d $((cpu_now - cpu_start))
 }
 
+# Name a failed step that the out-of-memory killer or a failed allocation ended,
+# because such a failure says nothing about the design (a mutant run must not
+# count it as a kill or as a build error)
+memory_failure() {
+    [ "$1" -eq 137 ] || grep -qE "$memory_pattern" "$2" 2> /dev/null
+}
+memory_pattern='Killed signal terminated|internal compiler error: Killed|[Oo]ut of memory|bad_alloc|virtual memory exhausted|Cannot allocate memory'
+
 finish() {
     end_step
     echo "${2:-none}" > "$out/failure"
@@ -161,7 +169,7 @@ if [ ! -x "$obj/V$top" ] || [ -n "$newer" ]; then
     fi
     # Name the RTL by a relative path, so a mutant copy of rtl/ writes the same
     # C++ as the original apart from its own change and ccache can reuse the rest
-    if ! (cd "$(dirname "$rtl")" && verilator $mode --timing --assert -j "$jobs" \
+    (cd "$(dirname "$rtl")" && verilator $mode --timing --assert -j "$jobs" \
         -Wno-fatal -Wno-lint -Wno-style \
         --x-assign unique --x-initial unique \
         -O2 --output-groups "$groups" --output-split-cfuncs 2000 \
@@ -169,10 +177,13 @@ if [ ! -x "$obj/V$top" ] || [ -n "$newer" ]; then
         -I"$rtl_name" -I"$root/dv/common" \
         -GLANE_SAMPLES="$lanes" -GBLOCK_BEATS="$beats" \
         --top-module "$top" --Mdir "$obj" \
-        $config $srcs "$root/$dir/$tb") > "$out/build.log" 2>&1; then
+        $config $srcs "$root/$dir/$tb") > "$out/build.log" 2>&1
+    build_status=$?
+    if [ "$build_status" -ne 0 ]; then
         grep -m 20 -E '%Error' "$out/build.log"
         rm -f "$obj/V$top"
         flock -u 9
+        memory_failure "$build_status" "$out/build.log" && finish FAIL build-oom
         finish FAIL build
     fi
 
@@ -188,10 +199,13 @@ if [ ! -x "$obj/V$top" ] || [ -n "$newer" ]; then
             echo "headers differ from $PCH_FROM, so the precompiled headers are rebuilt" |
                 tee -a "$out/build.log"
         fi
-        if ! make -C "$obj" -f "V$top.mk" -j "$jobs" $make_flags >> "$out/build.log" 2>&1; then
+        make -C "$obj" -f "V$top.mk" -j "$jobs" $make_flags >> "$out/build.log" 2>&1
+        build_status=$?
+        if [ "$build_status" -ne 0 ]; then
             grep -m 20 -E 'error' "$out/build.log"
             rm -f "$obj/V$top"
             flock -u 9
+            memory_failure "$build_status" "$out/build.log" && finish FAIL build-oom
             finish FAIL build
         fi
     fi
@@ -209,6 +223,10 @@ if [ "$sim_status" -eq 124 ]; then
     tail -5 "$log"
     echo "wall-clock time-out after ${SIM_TIMEOUT:-1200} s"
     finish FAIL timeout
+elif [ "$sim_status" -ne 0 ] && memory_failure "$sim_status" "$log"; then
+    tail -5 "$log"
+    echo "simulation stopped by the out-of-memory killer or a failed allocation (exit $sim_status)"
+    finish FAIL sim-oom
 elif [ "$sim_status" -ne 0 ]; then
     tail -20 "$log"
     finish FAIL sim
