@@ -57,8 +57,14 @@ TEST_OF_UNIT = {
 # width, mask of the bits that may differ in each element, guard register, guard
 # element width, bit of the guard element). Element i of an unpacked array sits at
 # the i-th element from the top of the register, and a field's element i is guarded
-# by element i of its guard. The names are those of rk_upd and rk_sync_lock at
-# LANE_SAMPLES=16.
+# by element i of its guard. A field can also be (register, condition): the whole
+# register may differ while the Verilog condition holds, where {name} reads a
+# register of the gold side, {gate.name} one of the gate side and {in.name} an
+# input port. A row whose fault shows only on an input sequence that the design
+# never sends names a stream rule: "earlier" is a condition on the inputs that
+# the relation keeps for one cycle as {earlier}, and the proof takes only the
+# inputs for which "allowed" holds. The names are those of rk_upd and
+# rk_sync_lock at LANE_SAMPLES=16.
 RELATED = {
     "6": {
         "flatten": (),
@@ -75,6 +81,29 @@ RELATED = {
             ("u_fft.tag_pipe", 8, 0x80, "u_fft.valid_pipe", 1, 0),
             ("u_fft.in_re_reg", 896, (1 << 896) - 1, "u_fft.valid_pipe", 22, 21),
             ("u_fft.in_im_reg", 896, (1 << 896) - 1, "u_fft.valid_pipe", 22, 21),
+        ),
+    },
+    "37": {
+        "flatten": (),
+        "stream": {
+            "rule": "beat 0 of the cd stream never comes on two cycles in a row",
+            "earlier": "{in.cd_valid} && {in.cd_beat} == 2'd0",
+            "allowed": "!({earlier} && {in.cd_valid} && {in.cd_beat} == 2'd0)",
+        },
+        "differ": (
+            ("issue_count_reg", "{write_state_reg} == 2'd0"),
+            ("wr_valid_reg", "{write_state_reg} == 2'd0 && !{rd_valid_reg} && {earlier}"),
+            ("done_count_reg", "{write_state_reg} == 2'd0 && !{rd_valid_reg} && !{wr_valid_reg}"
+                               " && !{gate.wr_valid_reg}"),
+        ),
+    },
+    "11": {
+        "flatten": (),
+        "differ": (
+            ("issue_count_reg", "{write_state_reg} == 2'd0"),
+            ("wr_valid_reg", "{write_state_reg} == 2'd0 && !{rd_valid_reg} && {done_count_reg} == 5'd0"),
+            ("done_count_reg", "{write_state_reg} == 2'd0 && !{rd_valid_reg} && !{wr_valid_reg}"
+                               " && !{gate.wr_valid_reg}"),
         ),
     },
 }
@@ -256,7 +285,8 @@ def prove_one(row, lanes, beats):
         script += "design -stash gold\n" if side == "gold" else "design -copy-from gold -as gold gold\n"
 
     if related:
-        return prove_related(row, module, work, script, lanes, related["differ"])
+        return prove_related(row, module, work, script, lanes, related["differ"],
+                             related.get("stream"))
 
     # Keep one name for each register of a flattened module, because a register bit that
     # reaches the changed port also takes the port's name, with a width that differs
@@ -406,7 +436,13 @@ def compress(bits):
     return parts[0] if len(parts) == 1 else "{" + ", ".join(parts) + "}"
 
 
-def write_relation(ports, differ, netlist, path):
+def fill(condition, value):
+    """A condition with its names replaced by the wires of one state."""
+    return re.sub(r"\{(gate\.)?([\w.]+)\}",
+                  lambda match: value(match.group(2), "gate" if match.group(1) else "gold"), condition)
+
+
+def write_relation(ports, differ, netlist, path, stream=None):
     """A wrapper that joins both sides, with the relation built into its inputs.
 
     Every exposed register is an input, and ports that name the same register
@@ -416,6 +452,8 @@ def write_relation(ports, differ, netlist, path):
     """
     find = alias_classes(netlist, "gold")
     fields = {register for register, *_ in differ}
+    conditions = {field[0]: field[1] for field in differ if len(field) == 2}
+    differ = [field for field in differ if len(field) != 2]
     registers = sorted((name[:-2] for name in ports if name.endswith(".q")),
                        key=lambda name: (name not in fields, name))
     owner = {}
@@ -451,6 +489,8 @@ def write_relation(ports, differ, netlist, path):
     declarations.append(f"  wire [{max(len(index['gold']), 1) - 1}:0] gate_use;")
     follow = []
     for (register, bit), slot in sorted(index["gold"].items(), key=lambda item: item[1]):
+        if register in conditions:
+            continue
         width, mask, guard, guard_width, guard_bit = spec[register]
         count = ports[f"{register}.q"][1] // width
         element = count - 1 - bit // width
@@ -465,6 +505,24 @@ def write_relation(ports, differ, netlist, path):
         if key[1] == "gate":
             bits[key] = [("gate_use", slot) if vector == "gate" else (vector, slot)
                          for vector, slot in value]
+
+    # Name the input ports, and the bit that holds the stream condition of the cycle before
+    inputs = {port: f"other_{number}"
+              for number, (port, (direction, _)) in enumerate(sorted(ports.items()))
+              if direction == "input" and not port.endswith(".q")}
+
+    def now(name, side):
+        if name == "earlier":
+            return "earlier"
+        if name.startswith("in."):
+            return inputs[name[3:]]
+        return compress(bits[(name, side)])
+
+    # Let a bit of a conditional field differ while its condition holds
+    for (register, bit), slot in sorted(index["gold"].items(), key=lambda item: item[1]):
+        if register in conditions:
+            follow.append(f"  assign gate_use[{slot}] = ({fill(conditions[register], now)}) ? "
+                          f"gate[{slot}] : gold[{slot}];")
     outputs = {}
     connections = {"gold": [], "gate": []}
     for number, (port, (direction, width)) in enumerate(sorted(ports.items())):
@@ -483,6 +541,13 @@ def write_relation(ports, differ, netlist, path):
             declarations += [f"  wire [{width - 1}:0] gold_{number};",
                              f"  wire [{width - 1}:0] gate_{number};"]
 
+    # Keep the stream condition for the next cycle, and take only the inputs that the
+    # stream allows after it
+    if stream:
+        declarations += ["  input wire earlier;",
+                         f"  wire earlier_next = {fill(stream['earlier'], now)};",
+                         f"  wire allowed = {fill(stream['allowed'], now)};"]
+
     # Assert the relation on the next values
     checks = []
     for register, width, mask, guard, guard_width, guard_bit in differ:
@@ -499,6 +564,14 @@ def write_relation(ports, differ, netlist, path):
                 checks.append(f"    assert (({diff} & {width}'h{keep:x}) == {width}'h0);")
             checks.append(f"    assert (!{valid}[{at}] || {diff} == {width}'h0);")
 
+    # Assert that a conditional field differs only while its condition holds
+    def next_value(name, side):
+        return "earlier_next" if name == "earlier" else outputs[(f"{name}.d", side)]
+
+    for register, condition in conditions.items():
+        gold, gate = next_value(register, "gold"), next_value(register, "gate")
+        checks.append(f"    assert ({gold} == {gate} || ({fill(condition, next_value)}));")
+
     # Assert equal outputs, apart from the bits of the fields
     for port, (direction, width) in sorted(ports.items()):
         if direction == "input":
@@ -509,27 +582,33 @@ def write_relation(ports, differ, netlist, path):
             gold, gate = outputs[(port, "gold")], outputs[(port, "gate")]
             checks.append(f"    assert ((({gold} ^ {gate}) & {width}'h{same:x}) == {width}'h0);")
 
-    inputs = ["shared", "gold", "gate"] + [line.split()[-1].rstrip(";") for line in declarations
-                                           if line.startswith("  input wire") and "other_" in line]
-    text = [f"module relation ({', '.join(inputs)});"] + declarations + follow
+    if stream:
+        checks = [check.replace("assert (", "assert (!allowed || ", 1) for check in checks]
+    names = ["shared", "gold", "gate"] + [line.split()[-1].rstrip(";") for line in declarations
+                                          if line.startswith("  input wire") and
+                                          ("other_" in line or "earlier" in line)]
+    text = [f"module relation ({', '.join(names)});"] + declarations + follow
     for which in ("gold", "gate"):
         text += [f"  {which} u_{which} ("] + [",\n".join(connections[which])] + ["  );"]
     text += ["  always @* begin"] + checks + ["  end", "endmodule", ""]
     path.write_text("\n".join(text))
 
 
-def prove_related(row, module, work, script, lanes, differ):
-    """Prove a changed reset value by an invariant that relates the two sides.
+def prove_related(row, module, work, script, lanes, differ, stream=None):
+    """Prove a row by an invariant that relates the two sides.
 
     The invariant holds when both sides start from the same state, holds again one
     cycle later for any inputs shared by both sides, and gives equal outputs, so
-    the two sides are equal from any common start, reset included.
+    the two sides are equal from any common start, reset included. With a stream
+    rule, this holds for the input sequences that keep the rule.
     """
     if shutil.which("yosys") is None:
         print(f"mutant {row['id']}: yosys is not installed, so the proof cannot run", flush=True)
         return False
     print(f"mutant {row['id']}: equivalence of {module} by an inductive relation "
           f"at LANE_SAMPLES={lanes}", flush=True)
+    if stream:
+        print(f"mutant {row['id']}: only for inputs where {stream['rule']}", flush=True)
     start = time.monotonic()
     limit = int(os.environ.get("EQY_TIMEOUT", "1200"))
 
@@ -552,16 +631,21 @@ def prove_related(row, module, work, script, lanes, differ):
             print(f"mutant {row['id']}: not proved (yosys exit {status}, log {log})", flush=True)
         return False
     ports = read_ports(work / "gold.ports")
-    missing = [register for register, *_ in differ
-               if f"{register}.q" not in ports or f"{register}.d" not in ports]
+    named = {register for register, *_ in differ}
+    texts = [field[1] for field in differ if len(field) == 2]
+    texts += [stream["earlier"], stream["allowed"]] if stream else []
+    named |= {name for text in texts for name in re.findall(r"\{(?:gate\.)?([\w.]+)\}", text)}
+    missing = [name for name in sorted(named) if name != "earlier" and (
+        ports.get(name[3:], ("",))[0] != "input" if name.startswith("in.")
+        else f"{name}.q" not in ports or f"{name}.d" not in ports)]
     if ports != read_ports(work / "gate.ports") or missing:
         print(f"mutant {row['id']}: not proved, the sides' ports differ or lack {missing}", flush=True)
         return False
 
-    return solve_relation(row, work, ports, differ, lanes, start + limit)
+    return solve_relation(row, work, ports, differ, lanes, start + limit, stream)
 
 
-def solve_relation(row, work, ports, differ, lanes, deadline):
+def solve_relation(row, work, ports, differ, lanes, deadline, stream=None):
     """Prove the relation on the exposed sides in work/exposed.il.
 
     The relation is built into the inputs and asserted on the next values and the
@@ -573,7 +657,7 @@ def solve_relation(row, work, ports, differ, lanes, deadline):
     limit = max(deadline - start, 1)
     exposed = work / "exposed.il"
     wrapper = work / "relation.sv"
-    write_relation(ports, differ, exposed.read_text(), wrapper)
+    write_relation(ports, differ, exposed.read_text(), wrapper, stream)
     aiger = work / "relation.aig"
     check = work / "relation.ys"
     check.write_text(f"read_rtlil {exposed}\nread_verilog -sv -formal {wrapper}\n"
