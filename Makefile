@@ -40,7 +40,7 @@ elab-full:
 	@bash scripts/elab.sh $(BUILD)/elab_full full
 
 # Self-checking tests: the model beside one queue of the unit and top-level
-# tests of CI and the mutant rows marked for CI
+# tests of CI and the mutant rows, then the count of every mutant row
 test:
 	@mkdir -p $(BUILD)
 	@rm -f $(BUILD)/results.txt $(BUILD)/mutants/v*.json
@@ -101,7 +101,7 @@ synth:
 pnr:
 	@bash syn/run.sh pnr $(BUILD)/synth/pnr
 
-# Deliberate test bugs on copies of the RTL, the rows marked for CI
+# Deliberate test bugs on copies of the RTL, every row of the table
 mutants:
 	@if python3 scripts/mutants.py run; then echo "PASS mutants" >> $(BUILD)/results.txt; \
 	else echo "FAIL mutants" >> $(BUILD)/results.txt; fi

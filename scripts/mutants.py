@@ -844,7 +844,7 @@ def run(ids):
             placed = 1
     jobs = int(os.environ.get("JOBS", len(os.sched_getaffinity(0))))
     tests = [row for row in rows if row["ci"] == "yes"]
-    print(f"mutants: {len(rows)} deliberate test bugs, {len(tests)} tests {jobs} at a time, "
+    print(f"mutants: {len(rows)} deliberate test bugs, the tests of {len(tests)} rows {jobs} at a time, "
           f"then the proofs one at a time", flush=True)
     results = {}
     with ThreadPoolExecutor(max_workers=jobs) as pool:
