@@ -402,13 +402,71 @@ class Mimo:
 
 # Frequency-domain update
 
+# Gain of the decision error against the carrier-corrected error, close to the gain of the
+# constant-modulus error on a common gain error (about 5 for QPSK)
+DECISION_GAIN = 4.0
 
-def snapshot_gradient(x, y, zx, zy, r, qam16):
-    """Projected gradient (4, 256) of one snapshot, as upd.snapshot_gradient in float."""
+# Update lock windows: tags per window, pilot bit errors per polarization, and the ratio of
+# symbol energy to decision error power that a window must exceed
+UPDATE_LOCK_BLOCKS = 64
+UPDATE_LOCK_ERRORS = 8
+UPDATE_LOCK_RATIO = {False: 2, True: 8}
+UPDATE_LOCK_ENERGY = {False: 2 * frame.LEVEL ** 2, True: 655360}
+ERRORS = ("blind", "decision", "locked", "normalized")
+
+# Step normalization of the study: the bin power is averaged over 16 snapshots, and the
+# scale of a bin is limited to 8 times that of the mean power
+POWER_AVERAGE = 1.0 / 16
+SCALE_LIMIT = 8.0
+
+
+def known_frame(pol):
+    re, im, _ = frame.frame_symbols(pol)
+    return re + 1j * im
+
+
+KNOWN = {pol: known_frame(pol) for pol in ("x", "y")}
+
+
+def decide(c, qam16):
+    """Nearest symbol of the mode, per dimension: +-572 for QPSK, +-256 and +-768 for 16QAM."""
+    def one(part):
+        if not qam16:
+            return np.where(part < 0, -frame.LEVEL, frame.LEVEL)
+        return np.where(part < -512, -768, np.where(part < 0, -256, np.where(part < 512, 256, 768)))
+
+    return one(c.real) + 1j * one(c.imag)
+
+
+def reference_symbols(c, pol, tag, frame_info, qam16):
+    """Known symbol under frame lock, the decision elsewhere, and the mask of known symbols."""
+    known = cpr.known_symbols(tag, *frame_info)
+    reference = np.where(known, decide(c, False), decide(c, qam16))
+    if frame_info[0]:
+        _, index = frame.frame_position(tag, frame_info[2], frame_info[1])
+        reference = np.where(known, KNOWN[pol][index], reference)
+    return reference, known
+
+
+def decision_error(z, c, reference):
+    """Error of the carrier-corrected symbol c against its reference, turned back to the tracker output z."""
+    safe = np.where(c == 0, 1.0, c)
+    turn = np.where(c == 0, 1.0, z / safe)
+    return DECISION_GAIN * (c - reference) * turn
+
+
+def snapshot_gradient(x, y, zx, zy, r, qam16, errors=None, bin_scale=None):
+    """Projected gradient (4, 256) of one snapshot, as upd.snapshot_gradient in float.
+
+    ``errors`` replaces the blind error at the tracker output when given, as (ex, ey), and
+    ``bin_scale`` (256) weights the gradient of every bin ahead of the constraint.
+    """
     # Halve the 16QAM error as rk_upd does, with the step shift one less to match
     halve = 2.0 if qam16 else 1.0
-    ex = blind_error(zx, qam16)[1] / halve
-    ey = blind_error(zy, qam16)[1] / halve
+    if errors is None:
+        errors = (blind_error(zx, qam16)[1], blind_error(zy, qam16)[1])
+    ex = errors[0] / halve
+    ey = errors[1] / halve
     xx, xy, yx, yy = mimo.XX, mimo.XY, mimo.YX, mimo.YY
     back_x = np.conj(r[xx]) * ex + np.conj(r[yx]) * ey
     back_y = np.conj(r[xy]) * ex + np.conj(r[yy]) * ey
@@ -422,23 +480,120 @@ def snapshot_gradient(x, y, zx, zy, r, qam16):
     h = np.empty((4, mimo.BINS), dtype=complex)
     for entry, (row, col) in enumerate(upd.ENTRY_ROWS):
         h[entry] = spectra[row][m] * inputs[col] / 512.0
+    if bin_scale is not None:
+        h = h * bin_scale
     taps = fwd256(h, upd.TAP_SCALE)
     kept = np.zeros_like(taps)
     kept[:, upd.SPAN_LAGS] = np.conj(taps[:, upd.SPAN_LAGS])
     return fwd256(kept, upd.SPAN_SCALE)
 
 
-class Upd:
-    """rk_upd in float, blind path: one snapshot in eight, shadow write and swap request."""
+class UpdateLock:
+    """Lock of the update, judged on rk_cpr's stream ahead of its delay line over windows of 64 tags.
+
+    A window locks when every block holds frame lock, each polarization has at most 8 pilot bit errors
+    and the decision error power of both polarizations lies below the symbol energy by the ratio of the
+    mode (2 for QPSK, 8 for 16QAM).
+    """
 
     def __init__(self):
+        self.lock = False
+        self.held = False
+        self.errors = [0, 0]
+        self.power = 0.0
+        self.count = 0
+        self.ratios = []
+
+    def block(self, core, qam16):
+        tag = core["tag"]
+        frame_info = (core["frame_lock"], core["frame_sym"], core["frame_ref_tag"])
+        if tag % UPDATE_LOCK_BLOCKS == 0:
+            self.held = bool(frame_info[0])
+            self.errors = [0, 0]
+            self.power = 0.0
+            self.count = 0
+        else:
+            self.held = self.held and bool(frame_info[0])
+
+        # Count pilot bit errors and the decision error power
+        block, _ = frame.frame_position(tag, frame_info[2], frame_info[1])
+        for number, pol in enumerate(("x", "y")):
+            reference, _ = reference_symbols(core[pol], pol, tag, frame_info, qam16)
+            self.power += np.sum(np.abs(core[pol] - reference) ** 2)
+            self.count += reference.size
+            if frame_info[0] and block >= frame.FIRST_PILOT_BLOCK and frame_info[1] < cpr.SYMBOLS:
+                pilot = KNOWN[pol][block * cpr.SYMBOLS]
+                seen = core[pol][frame_info[1]]
+                wrong = ((seen.real < 0) != (pilot.real < 0), (seen.imag < 0) != (pilot.imag < 0))
+                self.errors[number] += sum(int(value) for value in wrong)
+
+        # Decide at the end of the window
+        if tag % UPDATE_LOCK_BLOCKS == UPDATE_LOCK_BLOCKS - 1:
+            energy = UPDATE_LOCK_ENERGY[bool(qam16)] * self.count
+            self.ratios.append((10 * np.log10(energy / max(self.power, 1e-9)), self.held, max(self.errors)))
+            quiet = self.power * UPDATE_LOCK_RATIO[bool(qam16)] < energy
+            self.lock = self.held and max(self.errors) <= UPDATE_LOCK_ERRORS and quiet
+        return self.lock
+
+
+
+class Upd:
+    """rk_upd in float: one snapshot in eight, shadow write and swap request.
+
+    With ``error`` = "blind" every symbol takes the blind error. With "decision" a snapshot waits for
+    rk_cpr's block of the same tag: known symbols take the error against the training or pilot while
+    frame lock is held, and the other symbols take the decision error while the last complete window
+    of ``UpdateLock`` before the snapshot was locked, the blind error otherwise. "locked" takes the known
+    symbols only under that lock as well, and "normalized" adds to "decision" a step that every bin divides
+    by its own input power.
+    """
+
+    def __init__(self, error="blind"):
+        if error not in ERRORS:
+            raise ValueError(f"unknown update error {error}")
+        self.error = error
         self.pending = []
+        self.waiting = {}
+        self.update_lock = UpdateLock()
+        self.counts = {"blind": 0, "decision": 0, "known": 0}
+        self.power = None
+        self.qam16 = False
+
+    def carrier(self, core):
+        """Take rk_cpr's block ahead of its delay line and finish the snapshot of the same tag."""
+        if core is None or self.error == "blind":
+            return
+        snapshot = self.waiting.pop(core["tag"], None)
+        decided = self.update_lock.lock
+        self.update_lock.block(core, self.qam16)
+        if snapshot is None:
+            return
+        frame_info = (core["frame_lock"], core["frame_sym"], core["frame_ref_tag"])
+        errors = []
+        for pol, z in (("x", snapshot["zx"]), ("y", snapshot["zy"])):
+            reference, known = reference_symbols(core[pol], pol, core["tag"], frame_info, snapshot["qam16"])
+            error = decision_error(z, core[pol], reference)
+            use = (known & (decided or self.error != "locked")) | decided
+            errors.append(np.where(use, error, blind_error(z, snapshot["qam16"])[1]))
+        self.counts["decision" if decided else "blind"] += 1
+        self.counts["known"] += int(bool(frame_info[0]))
+        snapshot["update"]["p"] = snapshot_gradient(snapshot["x"], snapshot["y"], snapshot["zx"], snapshot["zy"],
+                                                    snapshot["r"], snapshot["qam16"], errors, snapshot["scale"])
+
+    def _scale(self, x, y):
+        if self.error != "normalized":
+            return None
+        power = (np.abs(x) ** 2 + np.abs(y) ** 2) / 2
+        self.power = power if self.power is None else self.power + POWER_AVERAGE * (power - self.power)
+        mean = np.mean(self.power)
+        return np.minimum(mean / np.maximum(self.power, 1e-9), SCALE_LIMIT)
 
     def process(self, tag, x, y, zx, zy, r, freeze, qam16, mu_shift, active):
         out = {"write": None, "swap_req": False}
+        self.qam16 = bool(qam16)
         for update in list(self.pending):
             if tag == (update["tag"] + upd.WRITE_AFTER) & 0xFF:
-                if freeze:
+                if freeze or update["p"] is None:
                     self.pending.remove(update)
                     continue
                 out["write"] = active() - update["p"] / 2.0 ** update["mu"]
@@ -448,8 +603,13 @@ class Upd:
                 if update.get("written") and not freeze:
                     out["swap_req"] = True
         if tag % upd.SNAPSHOT_EVERY == 0 and not freeze:
-            self.pending.append({"tag": tag, "p": snapshot_gradient(x, y, zx, zy, r, qam16),
-                                 "mu": upd.step_shift(mu_shift, qam16)})
+            update = {"tag": tag, "p": None, "mu": upd.step_shift(mu_shift, qam16)}
+            if self.error == "blind":
+                update["p"] = snapshot_gradient(x, y, zx, zy, r, qam16)
+            else:
+                self.waiting[tag] = {"x": x, "y": y, "zx": zx, "zy": zy, "r": r, "qam16": qam16,
+                                     "update": update, "scale": self._scale(x, y)}
+            self.pending.append(update)
         return out
 
 
@@ -800,7 +960,8 @@ class Chain:
     returns per-block records: ``llr`` (dicts with ``llr_x``, ``llr_y``, ``sof``, ``sof_pos``),
     ``status`` (frame and equalizer lock, slips) and, when ``record`` names it, ``mimo`` (tracker
     outputs). Tagged commands and the H path are not
-    modelled: the table is in use from block 0 and adaptation is blind.
+    modelled: the table is in use from block 0 and adaptation is blind, unless ``cfg`` names another
+    error of ``Upd`` in ``upd_error``.
     """
 
     def __init__(self, cd_table, cfg=None):
@@ -812,7 +973,7 @@ class Chain:
         self.ingest = Ingest(chain.ingest_cfg(cfg))
         self.tr = Tr(chain.tr_cfg(cfg))
         self.mimo = Mimo(cfg["mode_qam16"], cfg["fft_scale_mimo_inv"])
-        self.upd = Upd()
+        self.upd = Upd(self.cfg.get("upd_error", "blind"))
         self.sync = Sync(cfg["sync_cfg_thresh"], cfg["sync_cfg_miss_limit"])
         self.cpr = Cpr(cfg["mode_qam16"], cfg["cpr_cfg_slip_blocks_log2"])
         self.previous = None
@@ -858,6 +1019,7 @@ class Chain:
         corrected = self.cpr.process(tag, zx, zy, found["frame_lock"], found["frame_sym"], found["frame_ref_tag"])
         records["status"].append(status)
         core = self.cpr.core
+        self.upd.carrier(core)
         if core is not None:
             records["status"][-2]["cycle_slip"] = int(core["slip_x"] != 0) + int(core["slip_y"] != 0)
         if corrected is None:
