@@ -131,6 +131,101 @@ The latencies below are counted from the cycle that carries beat 0 of a snapshot
 
 At full width rk_mimo presents block ``s`` on ``y_*`` 31 cycles after its beat 0 on ``cd_*``, so the gradient is in the store 108 cycles after the snapshot, four cycles ahead of the earliest possible window. At reduced width the gradient waits in the store for its window.
 
+Decision-directed and pilot error
+---------------------------------
+
+The blind error forms the matched filter only in part, because it constrains the modulus of each symbol and not its position. Under the target conditions the CD table carries no matched filter (``doc/specification.rst``), so the equalizer must form it, shifted with the carrier offset. The decision-directed and pilot errors compare each symbol with the symbol that was sent, or with rk_cpr's decision, so the weights converge to the minimum mean-square response, which contains that filter. The error is formed on the carrier-corrected symbol and turned back by the carrier phase of the same symbol before it enters the tracker step above. Every later step of the update is unchanged.
+
+The RTL and ``rk_model.upd`` still form the blind error of every symbol, with the timing of the sections above. The floating-point model runs the error of this section when its configuration sets ``upd_error`` to ``"decision"`` (``rk_float.Upd``), and its default stays the blind error. The results are given at the end of this section.
+
+Inputs from rk_cpr
+^^^^^^^^^^^^^^^^^^
+
+The error of snapshot ``s`` is formed from rk_cpr's block with tag ``s`` as it enters the slip delay line, 28 blocks ahead of rk_cpr's output, so that the loop does not carry the line. For every symbol ``i`` and polarization ``p`` the stream gives:
+
+.. csv-table::
+   :header: Value, Width, Meaning
+
+   ``c``, 2 x 12, "Symbol corrected with the unwrap offset of the block, as written into the line"
+   ``phi``, 16, "Phase removed from the input symbol (``m_phase`` ahead of the line), 2^-16 cycles"
+   ``k``, 4, "Decision codes of the two dimensions, taken on ``c``"
+   "``frame_lock``, ``frame_sym``, ``frame_ref_tag``", 1/7/TAG, "Frame values that rk_cpr took with beat 0 of the block"
+
+The tracker matrix ``R`` of the snapshot is held in a store of 8 slots, addressed by tag bits 5 to 3, until the block arrives from rk_cpr. The tracker output ``y_*`` is then no longer needed for the error, and the CD spectrum is read from the snapshot ring as before.
+
+Reference and error
+^^^^^^^^^^^^^^^^^^^
+
+A symbol is known when its block holds frame lock and the symbol is a training or pilot symbol, by the rule of ``doc/cpr.rst``. Its reference ``r`` is the known symbol, ±572 per dimension (``rtl/rk_frame_tab.vh``). Every other symbol takes the level of its decision code as ``r``:
+
+.. csv-table::
+   :header: Mode, Code 0, Code 1, Code 2, Code 3
+
+   QPSK, -572, , , 572
+   16QAM, -768, -256, 256, 768
+
+The error ``u`` in the corrected frame depends on the update lock ``U(s)`` of the snapshot (``doc/specification.rst``, adaptation error), with ``g`` = 4 for QPSK and 2 for 16QAM:
+
+.. csv-table::
+   :header: Symbol, Error ``u`` per real component
+
+   "Known, or not known with ``U(s)`` = 1", ``sat_14(g*(c - r))``
+   "Not known, with ``U(s)`` = 0", "Blind error of ``c``, the formula of the error at the tracker output with ``z`` replaced by ``c``"
+
+The gain ``g`` makes the loop gain on a common gain error 4/5 of that of the blind error in QPSK, and in 16QAM it keeps the extra bit of the blind error, so the step shift of each mode is the same for both errors.
+
+The error is turned back by ``phi`` with the rotation table of rk_cpr (``C(j) = round(4096 cos(2 pi j / 1024))`` and ``S(j) = round(4096 sin(2 pi j / 1024))``, ``j`` from 0 to 255):
+
+* ``a = rnd_6(phi) mod 1024``, ``q = a >> 8`` and ``j = a mod 256``
+* ``v = u`` turned forward by ``q`` quarter turns, where one turn maps ``(re, im)`` to ``(neg_14(im), re)``
+* ``e_re = sat_14(rnd_12(v_re*C(j) - v_im*S(j)))`` and ``e_im = sat_14(rnd_12(v_re*S(j) + v_im*C(j)))``
+
+``e`` replaces the blind error in the step back through the tracker. Because the blind error commutes with a rotation, the blind error of ``c`` turned back equals the blind error at the tracker output up to the rounding.
+
+Note that a known symbol seen in a quadrant other than the true one gives an error as large as the symbol. Ahead of the delay line the blocks between a slip and its correction at block ``t + 32`` are in such a quadrant, and so is the stream from frame lock to the first slip decision. The floating-point model measures no loss from it at the step of the register default (variant ``"locked"``, which takes the known symbols only under the update lock).
+
+Effect point
+^^^^^^^^^^^^
+
+With the error formed on rk_cpr's stream the update takes effect at block ``s + 168`` (``RK_EP_UPD``). The write window opens with block ``s + 160``, and ``swap_req`` is raised with block ``s + 167``. The rules of the update timing above apply with 112, 119 and 120 replaced by 160, 167 and 168. The full-width budget, counted in cycles from beat 0 of block ``s`` on ``cd_*``, is:
+
+.. csv-table::
+   :header: Step, Cycles, Ends by cycle
+
+   "rk_mimo, block ``s`` on ``y_*``", 31, 31
+   "rk_cpr, block ``s + 1`` accepted and block ``s`` finished ahead of the line", 1 + 37, 69
+   "Error and back through the tracker, as in the blind path", 10, 79
+   "Turn by the carrier phase", 4, 83
+   "Error transform, gradient and constraint, gradient in the store", 67, 150
+   "Margin for a timing stuff and for the new stages", 10, 160
+
+The four cycles of the turn are a budget, and the margin also covers a later change to them. The loop is then a gradient step delayed by 20 updates instead of 15. A step delayed by ``D`` updates is stable for a gain below about ``pi / (2 D + 1)``, 0.077 at ``D`` = 20. The decision error has a loop gain of about ``9.4 * 2^-mu`` on a common gain error in QPSK, so you should use ``mu`` = 9 or more. The register default of 10 is unchanged.
+
+The later arrival changes the queues. A forward set waits until block ``s + 112`` has been seen in both builds, the gradient store has 8 slots in both builds (tag bits 5 to 3), and the tap ring keeps its 16 slots because the forward set of snapshot ``s`` reads its taps before snapshot ``s + 128`` writes them. The rk_cpr ports toward rk_upd carry the corrected symbols as well as the phase and the decisions, and they are taken where the blocks enter the line. rk_cpr's output toward rk_demap keeps the line.
+
+Floating-point results
+^^^^^^^^^^^^^^^^^^^^^^
+
+``python3 dv/model/rk_upd_study.py`` runs the floating-point model on channels of ``dv/top/gen.py`` with the blind error and with the error of this section. It prints the payload BER, the equalizer response of the active weights at the end of the run (the measure of ``dv/top/check.py``), the output gain and the windows of the update lock. The model has no H path, so adaptation starts from the identity. It keeps ``RK_EP_UPD`` = 120 and the register default ``mu`` = 10, so the figures show the effect of the error alone. The penalty is taken against theory at the Es/N0 of the case.
+
+.. csv-table::
+   :header: Case, Blind penalty (dB), Decision penalty (dB), Blind response (dB), Decision response (dB), Decision snapshots
+
+   ``ber_qpsk_static_b``, 0.63, 0.59, -19.0, -19.2, 192 of 272
+   ``ber_qpsk_b``, 1.68, 1.54, -19.3, -19.8, 152 of 272
+   ``ber_16qam_static_b``, 1.98, 1.98, -19.3, -19.5, 96 of 208
+   ``ber_16qam_b``, 1.77, 2.21, -19.5, -19.5, 32 of 208
+   ``resp_2g``, 0.72, 0.71, -19.4, -20.1, 224 of 288
+   ``resp_4g``, 0.71, 0.70, -10.6, -10.4, 224 of 288
+
+The decision-directed error runs from the first locked window after frame lock (last column). It gains up to 0.14 dB in DP-QPSK and up to 0.7 dB of response. Neither error meets the response bound of -25 dB, and neither moves far from the identity start (-18.3 dB at 2 GHz and -10.8 dB at 4 GHz). Within the 13-tap span the minimum mean-square response reaches -36 dB at both offsets (``--span``), so the span is not the limit.
+
+The residual is mostly a fractional delay across the fold. The identity weights hold a delay of -1.90 symbols at 2 GHz and -3.85 symbols at 4 GHz, while the best response within the span lies at -1.00 and -3.00. Their response error rises from -29.5 dB (2 GHz) and -19.9 dB (4 GHz) at the band centre to -5.0 dB at output bin -96 and +1.1 dB at output bin -94, where the two folded bins no longer add in phase. A fractional delay, like the matched filter of the roll-off, acts on the roll-off band only. It costs little mean-square error, so the gradient that removes it is small for either error. A step that divides the gradient of every bin by its input power (variant ``normalized``) gives -19.9 dB at 2 GHz and -10.3 dB at 4 GHz, and ``mu`` = 8 gives -19.8 dB (blind) and -19.7 dB (decision) at 2 GHz. A run of ``resp_2g`` four times as long (``--length 4``) ends at -19.1 dB with the blind error and -19.3 dB with the decision-directed error, with penalties of 0.61 and 0.54 dB.
+
+In ``ber_16qam_b`` the output gain drifts from 1.00 to about 0.89 with both errors, because the decision-directed error only runs in the last 32 snapshots. Its last frame then has a BER of 1.0e-1 against 3.6e-2 with the blind error, and cycle slips at blocks 987, 1107 and 1147 where the blind run has one at block 1131. A switch into the decision-directed error after the gain has drifted is therefore a hazard, which this one seed shows and which is not yet explained. Taking the known symbols only under the update lock (variant ``locked``) changes the penalty of each of the four BER cases by 0.03 dB or less.
+
+The bit-exact model and the RTL keep the blind error, because these runs show no gain that pays for 48 more blocks of loop delay and the symbol bus from rk_cpr. The response bound needs a way to the fractional delay and to the matched filter at the band edge that is faster than either error gives at this step.
+
 H estimation from the training
 ------------------------------
 
@@ -352,7 +447,7 @@ Storage
 Ports not yet in use
 --------------------
 
-The CPR phase and decisions (``p_phase_*``, ``p_dec_*``, ``p_tag``), the tracker input (``t_*``), ``freq_word``, ``frame_sym``, ``frame_ref_tag`` and ``det_confirm`` are not read. The lint waivers in the RTL say so. The decision-directed and pilot errors will use them.
+The CPR phase and decisions (``p_phase_*``, ``p_dec_*``, ``p_tag``), the tracker input (``t_*``), ``freq_word``, ``frame_sym``, ``frame_ref_tag`` and ``det_confirm`` are not read. The lint waivers in the RTL say so. The decision-directed and pilot errors above will use the CPR stream, taken ahead of the delay line, and the frame values.
 
 Unit test
 ---------
