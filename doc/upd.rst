@@ -182,7 +182,7 @@ The error is turned back by ``phi`` with the rotation table of rk_cpr (``C(j) = 
 
 ``e`` replaces the blind error in the step back through the tracker. Because the blind error commutes with a rotation, the blind error of ``c`` turned back equals the blind error at the tracker output up to the rounding.
 
-Note that a known symbol seen in a quadrant other than the true one gives an error as large as the symbol. Ahead of the delay line the blocks between a slip and its correction at block ``t + 32`` are in such a quadrant, and so is the stream from frame lock to the first slip decision. The floating-point model measures no loss from it at the step of the register default (variant ``"locked"``, which takes the known symbols only under the update lock).
+Note that a known symbol seen in a quadrant other than the true one gives an error as large as the symbol. Ahead of the delay line the blocks between a slip and its correction at block ``t + 32`` are in such a quadrant, and so is the stream from frame lock to the first slip decision. The floating-point model measures at most 0.03 dB from it at the step of the register default (variant ``locked`` below, which takes the known symbols only under the update lock).
 
 Effect point
 ^^^^^^^^^^^^
@@ -222,9 +222,21 @@ The decision-directed error runs from the first locked window after frame lock (
 
 The residual is mostly a fractional delay across the fold. The identity weights hold a delay of -1.90 symbols at 2 GHz and -3.85 symbols at 4 GHz, while the best response within the span lies at -1.00 and -3.00. Their response error rises from -29.5 dB (2 GHz) and -19.9 dB (4 GHz) at the band centre to -5.0 dB at output bin -96 and +1.1 dB at output bin -94, where the two folded bins no longer add in phase. A fractional delay, like the matched filter of the roll-off, acts on the roll-off band only. It costs little mean-square error, so the gradient that removes it is small for either error. A step that divides the gradient of every bin by its input power (variant ``normalized``) gives -19.9 dB at 2 GHz and -10.3 dB at 4 GHz, and ``mu`` = 8 gives -19.8 dB (blind) and -19.7 dB (decision) at 2 GHz. A run of ``resp_2g`` four times as long (``--length 4``) ends at -19.1 dB with the blind error and -19.3 dB with the decision-directed error, with penalties of 0.61 and 0.54 dB.
 
-In ``ber_16qam_b`` the output gain drifts from 1.00 to about 0.89 with both errors, because the decision-directed error only runs in the last 32 snapshots. Its last frame then has a BER of 1.0e-1 against 3.6e-2 with the blind error, and cycle slips at blocks 987, 1107 and 1147 where the blind run has one at block 1131. A switch into the decision-directed error after the gain has drifted is therefore a hazard, which this one seed shows and which is not yet explained. Taking the known symbols only under the update lock (variant ``locked``) changes the penalty of each of the four BER cases by 0.03 dB or less.
+In ``ber_16qam_b`` the output gain drifts from 1.00 to about 0.89 with both errors. The update lock holds for only four windows, because ahead of the delay line every slip of the rotating channel leaves its pilots in a wrong quadrant until its correction, and the other windows after frame lock count 11 to 93 pilot bit errors. The decision-directed error therefore runs in only 32 snapshots (blocks 640 to 703, 832 to 959 and 1088 to 1151). The last frame, where the updates of blocks 832 to 959 take effect, then has a BER of 1.0e-1 against 3.6e-2 with the blind error, and cycle slips at blocks 987, 1107 and 1147 where the blind run has one at block 1131. Taking the known symbols only under the update lock (variant ``locked``) changes the penalty of each of the four BER cases by 0.03 dB or less.
 
-The bit-exact model and the RTL keep the blind error, because these runs show no gain that pays for 48 more blocks of loop delay and the symbol bus from rk_cpr. The response bound needs a way to the fractional delay and to the matched filter at the band edge that is faster than either error gives at this step.
+Two other lock rules were run on the rotating cases. The penalties below are for the whole run, and the last column gives the BER of the last frame of ``ber_16qam_b``.
+
+.. csv-table::
+   :header: Lock rule, ``ber_qpsk_b`` (dB), ``ber_16qam_b`` (dB), ``slip_16qam`` BER, Last frame of ``ber_16qam_b``
+
+   "Blind error throughout", 1.68, 1.77, 0.295, 3.6e-2
+   "Pilots counted ahead of the line (``decision``)", 1.54, 2.21, 0.300, 1.0e-1
+   "No pilot count (``power``)", 1.35, 1.99, 0.381, 4.2e-2
+   "Pilots counted on the blocks that leave the line (``corrected``)", 1.53, 3.22, 0.322, 4.1e-2
+
+The floating-point model shows the collapse of ``slip_16qam`` with the blind error, with the output gain down to 0.59 and the BER of each frame above 0.3 from block 1,280 to block 3,711. Without the pilot count the decision error ratio of every window stays between 8.5 and 13.2 dB during the collapse, so the power condition does not release mixed DP-16QAM outputs, and the decision-directed error then deepens the collapse (output gain down to 0.33, mixing up to 1.38 rad). In DP-16QAM under rotation the decision-directed error is worse than the blind error with every lock rule that was run. In DP-QPSK it gains up to 0.33 dB under rotation and 0.04 dB without.
+
+The bit-exact model and the RTL therefore keep the blind error. The decision-directed error costs 48 more blocks of loop delay and the symbol bus from rk_cpr, and these runs show no gain in the equalizer response and a loss in DP-16QAM. The response bound needs a faster way to the fractional delay and to the matched filter at the band edge than either error gives at this step, and the DP-16QAM drift is not removed by the error of the frequency-domain update.
 
 H estimation from the training
 ------------------------------

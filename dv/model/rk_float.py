@@ -412,7 +412,7 @@ UPDATE_LOCK_BLOCKS = 64
 UPDATE_LOCK_ERRORS = 8
 UPDATE_LOCK_RATIO = {False: 2, True: 8}
 UPDATE_LOCK_ENERGY = {False: 2 * frame.LEVEL ** 2, True: 655360}
-ERRORS = ("blind", "decision", "locked", "normalized")
+ERRORS = ("blind", "decision", "locked", "power", "corrected", "normalized")
 
 # Step normalization of the study: the bin power is averaged over 16 snapshots, and the
 # scale of a bin is limited to 8 times that of the mean power
@@ -496,7 +496,8 @@ class UpdateLock:
     mode (2 for QPSK, 8 for 16QAM).
     """
 
-    def __init__(self):
+    def __init__(self, pilots=True):
+        self.pilots = pilots
         self.lock = False
         self.held = False
         self.errors = [0, 0]
@@ -532,7 +533,8 @@ class UpdateLock:
             energy = UPDATE_LOCK_ENERGY[bool(qam16)] * self.count
             self.ratios.append((10 * np.log10(energy / max(self.power, 1e-9)), self.held, max(self.errors)))
             quiet = self.power * UPDATE_LOCK_RATIO[bool(qam16)] < energy
-            self.lock = self.held and max(self.errors) <= UPDATE_LOCK_ERRORS and quiet
+            clean = max(self.errors) <= UPDATE_LOCK_ERRORS or not self.pilots
+            self.lock = self.held and clean and quiet
         return self.lock
 
 
@@ -544,8 +546,9 @@ class Upd:
     rk_cpr's block of the same tag: known symbols take the error against the training or pilot while
     frame lock is held, and the other symbols take the decision error while the last complete window
     of ``UpdateLock`` before the snapshot was locked, the blind error otherwise. "locked" takes the known
-    symbols only under that lock as well, and "normalized" adds to "decision" a step that every bin divides
-    by its own input power.
+    symbols only under that lock as well, "power" judges the lock without the pilot bit errors,
+    "corrected" judges it on the blocks that leave the delay line, and "normalized" adds to "decision" a
+    step that every bin divides by its own input power.
     """
 
     def __init__(self, error="blind"):
@@ -554,18 +557,25 @@ class Upd:
         self.error = error
         self.pending = []
         self.waiting = {}
-        self.update_lock = UpdateLock()
+        self.update_lock = UpdateLock(pilots=error != "power")
         self.counts = {"blind": 0, "decision": 0, "known": 0}
         self.power = None
         self.qam16 = False
 
-    def carrier(self, core):
-        """Take rk_cpr's block ahead of its delay line and finish the snapshot of the same tag."""
+    def carrier(self, core, corrected=None):
+        """Take rk_cpr's block ahead of its delay line and finish the snapshot of the same tag.
+
+        ``corrected`` is the block that leaves the delay line in the same call, on which the variant
+        "corrected" judges the update lock.
+        """
+        if self.error == "corrected" and corrected is not None:
+            self.update_lock.block(corrected, self.qam16)
         if core is None or self.error == "blind":
             return
         snapshot = self.waiting.pop(core["tag"], None)
         decided = self.update_lock.lock
-        self.update_lock.block(core, self.qam16)
+        if self.error != "corrected":
+            self.update_lock.block(core, self.qam16)
         if snapshot is None:
             return
         frame_info = (core["frame_lock"], core["frame_sym"], core["frame_ref_tag"])
@@ -1019,7 +1029,7 @@ class Chain:
         corrected = self.cpr.process(tag, zx, zy, found["frame_lock"], found["frame_sym"], found["frame_ref_tag"])
         records["status"].append(status)
         core = self.cpr.core
-        self.upd.carrier(core)
+        self.upd.carrier(core, corrected)
         if core is not None:
             records["status"][-2]["cycle_slip"] = int(core["slip_x"] != 0) + int(core["slip_y"] != 0)
         if corrected is None:
