@@ -206,21 +206,32 @@ The later arrival changes the queues. A forward set waits until block ``s + 112`
 Floating-point results
 ^^^^^^^^^^^^^^^^^^^^^^
 
-``python3 dv/model/rk_upd_study.py`` runs the floating-point model on channels of ``dv/top/gen.py`` with the blind error and with the error of this section. It prints the payload BER, the equalizer response of the active weights at the end of the run (the measure of ``dv/top/check.py``), the output gain and the windows of the update lock. The model has no H path, so adaptation starts from the identity. It keeps ``RK_EP_UPD`` = 120 and the register default ``mu`` = 10, so the figures show the effect of the error alone. The penalty is taken against theory at the Es/N0 of the case.
+``python3 dv/model/rk_upd_study.py`` runs the floating-point model on channels of ``dv/top/gen.py`` with the blind error and with the error of this section. The model has no H path, so adaptation starts from the identity. It keeps ``RK_EP_UPD`` = 120 and the register default ``mu`` = 10, so the figures show the effect of the error alone. The script prints the payload BER with its penalty against theory at the Es/N0 of the case, the output gain, the windows of the update lock and two measures of the equalizer response:
+
+* the response of the active weights at the end of the run, ``W Hcd H`` folded, with ``H`` the channel generator's response (the measure of ``dv/top/check.py``)
+* the response at rk_cpr's output, from a symbol-spaced 2 x 2 fit of 13 taps from the sent symbols to the last 512 blocks but 64 that leave rk_cpr, as the power of every tap but the main one against the main tap
 
 .. csv-table::
-   :header: Case, Blind penalty (dB), Decision penalty (dB), Blind response (dB), Decision response (dB), Decision snapshots
+   :header: Case, Blind penalty (dB), Decision penalty (dB), Decision snapshots
 
-   ``ber_qpsk_static_b``, 0.63, 0.59, -19.0, -19.2, 192 of 272
-   ``ber_qpsk_b``, 1.68, 1.54, -19.3, -19.8, 152 of 272
-   ``ber_16qam_static_b``, 1.98, 1.98, -19.3, -19.5, 96 of 208
-   ``ber_16qam_b``, 1.77, 2.21, -19.5, -19.5, 32 of 208
-   ``resp_2g``, 0.72, 0.71, -19.4, -20.1, 224 of 288
-   ``resp_4g``, 0.71, 0.70, -10.6, -10.4, 224 of 288
+   ``ber_qpsk_static_b``, 0.63, 0.59, 192 of 272
+   ``ber_qpsk_b``, 1.68, 1.54, 152 of 272
+   ``ber_16qam_static_b``, 1.98, 1.98, 96 of 208
+   ``ber_16qam_b``, 1.77, 2.21, 32 of 208
+   ``resp_2g``, 0.72, 0.71, 224 of 288
+   ``resp_4g``, 0.71, 0.70, 224 of 288
 
-The decision-directed error runs from the first locked window after frame lock (last column). It gains up to 0.14 dB in DP-QPSK and up to 0.7 dB of response. Neither error meets the response bound of -25 dB, and neither moves far from the identity start (-18.3 dB at 2 GHz and -10.8 dB at 4 GHz). Within the 13-tap span the minimum mean-square response reaches -36 dB at both offsets (``--span``), so the span is not the limit.
+.. csv-table::
+   :header: Case, Weights blind (dB), Weights decision (dB), Output blind (dB), Output decision (dB)
 
-The residual is mostly a fractional delay across the fold. The identity weights hold a delay of -1.90 symbols at 2 GHz and -3.85 symbols at 4 GHz, while the best response within the span lies at -1.00 and -3.00. Their response error rises from -29.5 dB (2 GHz) and -19.9 dB (4 GHz) at the band centre to -5.0 dB at output bin -96 and +1.1 dB at output bin -94, where the two folded bins no longer add in phase. A fractional delay, like the matched filter of the roll-off, acts on the roll-off band only. It costs little mean-square error, so the gradient that removes it is small for either error. A step that divides the gradient of every bin by its input power (variant ``normalized``) gives -19.9 dB at 2 GHz and -10.3 dB at 4 GHz, and ``mu`` = 8 gives -19.8 dB (blind) and -19.7 dB (decision) at 2 GHz. A run of ``resp_2g`` four times as long (``--length 4``) ends at -19.1 dB with the blind error and -19.3 dB with the decision-directed error, with penalties of 0.61 and 0.54 dB.
+   ``ber_qpsk_static_b``, -19.0, -19.2, -28.0, -31.4
+   ``ber_16qam_static_b``, -19.3, -19.5, -26.4, -27.0
+   ``resp_2g``, -19.4, -20.1, -27.5, -31.6
+   ``resp_4g``, -10.6, -10.4, -29.4, -33.0
+
+The decision-directed error runs from the first locked window after frame lock (the last column of the first table).
+
+The two measures of the response disagree because rk_tr samples the stream at a timing phase of its own, which the response of the weights leaves out. A fractional timing phase turns the two bins of a fold pair against each other, so the measure of the weights counts it as an error that the receiver does not see. In that measure the identity weights hold a delay of -1.90 symbols at 2 GHz and -3.85 symbols at 4 GHz, while the best response within the 13-tap span lies at -1.00 and -3.00 (``--span``), and their error rises from -29.5 dB (2 GHz) and -19.9 dB (4 GHz) at the band centre to -5.0 dB at output bin -96 and +1.1 dB at output bin -94. The adapted weights keep about the same delay (-1.90 and -3.80 symbols). At rk_cpr's output both errors meet the bound of -25 dB in every case, and in DP-QPSK the decision-directed error gains 3.4 to 4.1 dB, which is the matched filter of the roll-off band. In ``ber_16qam_static_b`` it runs in fewer snapshots and gains 0.6 dB. In the floating-point model the misses of ``resp_2g`` and ``resp_4g`` therefore come from the measure of the weights, and not from the equalizer. The RTL has not been measured at its output.
 
 In ``ber_16qam_b`` the output gain drifts from 1.00 to about 0.89 with both errors. The update lock holds for only four windows, because ahead of the delay line every slip of the rotating channel leaves its pilots in a wrong quadrant until its correction, and the other windows after frame lock count 11 to 93 pilot bit errors. The decision-directed error therefore runs in only 32 snapshots (blocks 640 to 703, 832 to 959 and 1088 to 1151). The last frame, where the updates of blocks 832 to 959 take effect, then has a BER of 1.0e-1 against 3.6e-2 with the blind error, and cycle slips at blocks 987, 1107 and 1147 where the blind run has one at block 1131. Taking the known symbols only under the update lock (variant ``locked``) changes the penalty of each of the four BER cases by 0.03 dB or less.
 
@@ -236,7 +247,7 @@ Two other lock rules were run on the rotating cases. The penalties below are for
 
 The floating-point model shows the collapse of ``slip_16qam`` with the blind error, with the output gain down to 0.59 and the BER of each frame above 0.3 from block 1,280 to block 3,711. Without the pilot count the decision error ratio of every window stays between 8.5 and 13.2 dB during the collapse, so the power condition does not release mixed DP-16QAM outputs, and the decision-directed error then deepens the collapse (output gain down to 0.33, mixing up to 1.38 rad). In DP-16QAM under rotation the decision-directed error is worse than the blind error with every lock rule that was run. In DP-QPSK it gains up to 0.33 dB under rotation and 0.04 dB without.
 
-The bit-exact model and the RTL therefore keep the blind error. The decision-directed error costs 48 more blocks of loop delay and the symbol bus from rk_cpr, and these runs show no gain in the equalizer response and a loss in DP-16QAM. The response bound needs a faster way to the fractional delay and to the matched filter at the band edge than either error gives at this step, and the DP-16QAM drift is not removed by the error of the frequency-domain update.
+The bit-exact model and the RTL therefore keep the blind error. The decision-directed error forms the matched filter, but its gain in BER is small at the Es/N0 of the tests, the response bound is met at rk_cpr's output without it, and under rotation it costs DP-16QAM more than it gains. It would also add 48 blocks of loop delay and the symbol bus from rk_cpr. The DP-16QAM drift is not removed by the error of the frequency-domain update.
 
 H estimation from the training
 ------------------------------

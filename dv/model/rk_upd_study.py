@@ -18,19 +18,62 @@ import rk_tracker_study  # noqa: E402
 CASES = ("ber_qpsk_static_b", "ber_qpsk_b", "ber_16qam_static_b", "ber_16qam_b", "resp_2g", "resp_4g")
 
 
+# Symbol taps on each side of the main tap in the fit of the output response, and the blocks it takes
+ISI_TAPS = 6
+ISI_BLOCKS = 512
+
+
 class TracedChain(rk_float.Chain):
-    """Chain that keeps the active weights of every frame."""
+    """Chain that keeps the active weights of every frame and the blocks that leave rk_cpr."""
 
     def __init__(self, *args, **kwargs):
         super().__init__(*args, **kwargs)
         self.count = 0
         self.weights = []
+        self.corrected = []
+        process = self.cpr.process
+
+        def keep(*args, **kwargs):
+            block = process(*args, **kwargs)
+            if block is not None:
+                self.corrected.append(np.stack([block["x"], block["y"]]))
+            return block
+
+        self.cpr.process = keep
 
     def _block(self, block, records):
         super()._block(block, records)
         self.count += 1
         if self.count % channel.FRAME_BLOCKS == 0:
             self.weights.append((self.count, self.mimo.read_active() / 4096.0))
+
+
+def output_isi(corrected, tx):
+    """Response error seen at rk_cpr's output: a 2 x 2 symbol-spaced response is fitted from the sent
+    symbols to the last ISI_BLOCKS blocks but 64, and the power of every tap but the main one is taken
+    against the main tap. Unlike the response of the weights, this includes the timing phase that rk_tr
+    holds."""
+    stop = len(corrected) - 64
+    start = stop - ISI_BLOCKS
+    outputs = np.concatenate(corrected[start:stop], axis=1)
+    count = outputs.shape[1]
+    sent = tx.symbols
+    symbol = start * channel.BLOCK_SYMBOLS + np.arange(count)
+
+    # Align on the sent stream by correlation over the first 20 blocks
+    probe = slice(0, 20 * channel.BLOCK_SYMBOLS)
+    offsets = [value for value in range(-400, 400)
+               if symbol[0] - value - ISI_TAPS >= 0 and symbol[-1] - value + ISI_TAPS < sent.shape[1]]
+    offset = max(offsets, key=lambda value: abs(np.vdot(sent[0, symbol[probe] - value], outputs[0, probe]))
+                 + abs(np.vdot(sent[1, symbol[probe] - value], outputs[0, probe])))
+
+    # Fit the taps and compare them with the main tap
+    lags = np.arange(-ISI_TAPS, ISI_TAPS + 1)
+    system = np.concatenate([sent[:, symbol - offset - lag].T for lag in lags], axis=1)
+    taps = np.linalg.lstsq(system, outputs.T, rcond=None)[0].reshape(lags.size, 2, 2)
+    power = np.sum(np.abs(taps) ** 2, axis=(1, 2))
+    main = int(np.argmax(power))
+    return 10 * np.log10((power.sum() - power[main]) / power[main])
 
 
 def run_case(case, error, mu_shift):
@@ -63,6 +106,7 @@ def run_case(case, error, mu_shift):
                        for count, weights in chain.weights]
     weights = chain.mimo.read_active() / 4096.0
     result["response"] = check.response_error(weights.T.reshape(-1, 2, 2), config, plan)
+    result["isi"] = output_isi(chain.corrected, tx)
     return config, result
 
 
@@ -158,7 +202,8 @@ def main():
                 penalty = rk_ber.penalty_db(config.modulation, rate, config.esn0_db)
                 line += f" BER {rate:.3e} ({errors:g} of {total}), penalty {penalty:.2f} dB,"
             error_db, delay, _, count = result["response"]
-            line += (f" response {error_db:.1f} dB over {count} bins at a delay of {delay:.2f} symbols, "
+            line += (f" response {error_db:.1f} dB over {count} bins at a delay of {delay:.2f} symbols "
+                     f"({result['isi']:.1f} dB at rk_cpr's output), "
                      f"equalizer lock in {result['eq_lock']} of "
                      f"{result['blocks']} blocks, snapshots {result['counts']}")
             print(line, flush=True)
