@@ -231,7 +231,7 @@ Floating-point results
 
 The decision-directed error runs from the first locked window after frame lock (the last column of the first table).
 
-The two measures of the response disagree because rk_tr samples the stream at a timing phase of its own, which the response of the weights leaves out. A fractional timing phase turns the two bins of a fold pair against each other, so the measure of the weights counts it as an error that the receiver does not see. In that measure the identity weights hold a delay of -1.90 symbols at 2 GHz and -3.85 symbols at 4 GHz, while the best response within the 13-tap span lies at -1.00 and -3.00 (``--span``), and their error rises from -29.5 dB (2 GHz) and -19.9 dB (4 GHz) at the band centre to -5.0 dB at output bin -96 and +1.1 dB at output bin -94. The adapted weights keep about the same delay (-1.90 and -3.80 symbols). At rk_cpr's output both errors meet the bound of -25 dB in every case, and in DP-QPSK the decision-directed error gains 3.4 to 4.1 dB, which is the matched filter of the roll-off band. In ``ber_16qam_static_b`` it runs in fewer snapshots and gains 0.6 dB. In the floating-point model the misses of ``resp_2g`` and ``resp_4g`` therefore come from the measure of the weights, and not from the equalizer. The RTL has not been measured at its output.
+The two measures of the response disagree because rk_tr samples the stream at a timing phase of its own, which the response of the weights leaves out. A fractional timing phase turns the two bins of a fold pair against each other, so the measure of the weights counts it as an error that the receiver does not see. In that measure the identity weights hold a delay of -1.90 symbols at 2 GHz and -3.85 symbols at 4 GHz, while the best response within the 13-tap span lies at -1.00 and -3.00 (``--span``), and their error rises from -29.5 dB (2 GHz) and -19.9 dB (4 GHz) at the band centre to -5.0 dB at output bin -96 and +1.1 dB at output bin -94. The adapted weights keep about the same delay (-1.90 and -3.80 symbols). At rk_cpr's output both errors meet the bound of -25 dB in every case, and in DP-QPSK the decision-directed error gains 3.4 to 4.1 dB, which is the matched filter of the roll-off band. In ``ber_16qam_static_b`` it runs in fewer snapshots and gains 0.6 dB. With the identity weights and tracker held (``--frozen``) the response at the output is -24.0 dB at 2 GHz and -26.1 dB at 4 GHz, so the blind error improves it by 3.5 and 3.3 dB and the decision-directed error by 7.6 and 6.9 dB. In the floating-point model the misses of ``resp_2g`` and ``resp_4g`` therefore come from the measure of the weights, and not from the equalizer. The RTL has not been measured at its output.
 
 In ``ber_16qam_b`` the output gain drifts from 1.00 to about 0.89 with both errors. The update lock holds for only four windows, because ahead of the delay line every slip of the rotating channel leaves its pilots in a wrong quadrant until its correction, and the other windows after frame lock count 11 to 93 pilot bit errors. The decision-directed error therefore runs in only 32 snapshots (blocks 640 to 703, 832 to 959 and 1088 to 1151). The last frame, where the updates of blocks 832 to 959 take effect, then has a BER of 1.0e-1 against 3.6e-2 with the blind error, and cycle slips at blocks 987, 1107 and 1147 where the blind run has one at block 1131. Taking the known symbols only under the update lock (variant ``locked``) changes the penalty of each of the four BER cases by 0.03 dB or less.
 

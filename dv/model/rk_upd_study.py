@@ -76,7 +76,7 @@ def output_isi(corrected, tx):
     return 10 * np.log10((power.sum() - power[main]) / power[main])
 
 
-def run_case(case, error, mu_shift):
+def run_case(case, error, mu_shift, frozen=False):
     import check
     import gen
 
@@ -88,6 +88,8 @@ def run_case(case, error, mu_shift):
     cfg.update(gen.target_registers(plan))
     if mu_shift is not None:
         cfg["upd_cfg_mu_shift"] = mu_shift
+    if frozen:
+        cfg["ctrl_upd_freeze"] = 1
     chain = TracedChain(table, cfg)
     records = chain.run(*tx.adc, record=("llr", "status", "mimo"))
 
@@ -171,6 +173,7 @@ def main():
     parser.add_argument("--mu-shift", type=int, default=None)
     parser.add_argument("--length", type=int, default=1, help="run length as a multiple of the case's own")
     parser.add_argument("--span", action="store_true", help="print the best response within the span only")
+    parser.add_argument("--frozen", action="store_true", help="hold the identity weights and tracker")
     args = parser.parse_args()
 
     # Print the best response that the span allows
@@ -192,7 +195,7 @@ def main():
     for case in args.cases:
         for error in args.errors:
             print(f"{case} {error}: running", flush=True)
-            config, result = run_case(case, error, args.mu_shift)
+            config, result = run_case(case, error, args.mu_shift, args.frozen)
             line = f"{case} {error}:"
             if result["ber"] is None:
                 line += " no frame start in the LLR stream,"
