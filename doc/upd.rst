@@ -131,6 +131,124 @@ The latencies below are counted from the cycle that carries beat 0 of a snapshot
 
 At full width rk_mimo presents block ``s`` on ``y_*`` 31 cycles after its beat 0 on ``cd_*``, so the gradient is in the store 108 cycles after the snapshot, four cycles ahead of the earliest possible window. At reduced width the gradient waits in the store for its window.
 
+Decision-directed and pilot error
+---------------------------------
+
+The blind error forms the matched filter only in part, because it constrains the modulus of each symbol and not its position. Under the target conditions the CD table carries no matched filter (``doc/specification.rst``), so the equalizer must form it, shifted with the carrier offset. The decision-directed and pilot errors compare each symbol with the symbol that was sent, or with rk_cpr's decision, so the weights converge to the minimum mean-square response, which contains that filter. The error is formed on the carrier-corrected symbol and turned back by the carrier phase of the same symbol before it enters the tracker step above. Every later step of the update is unchanged.
+
+The RTL and ``rk_model.upd`` still form the blind error of every symbol, with the timing of the sections above. The floating-point model runs the error of this section when its configuration sets ``upd_error`` to ``"decision"`` (``rk_float.Upd``), and its default stays the blind error. The results are given at the end of this section.
+
+Inputs from rk_cpr
+^^^^^^^^^^^^^^^^^^
+
+The error of snapshot ``s`` is formed from rk_cpr's block with tag ``s`` as it enters the slip delay line, 28 blocks ahead of rk_cpr's output, so that the loop does not carry the line. For every symbol ``i`` and polarization ``p`` the stream gives:
+
+.. csv-table::
+   :header: Value, Width, Meaning
+
+   ``c``, 2 x 12, "Symbol corrected with the unwrap offset of the block, as written into the line"
+   ``phi``, 16, "Phase removed from the input symbol (``m_phase`` ahead of the line), 2^-16 cycles"
+   ``k``, 4, "Decision codes of the two dimensions, taken on ``c``"
+   "``frame_lock``, ``frame_sym``, ``frame_ref_tag``", 1/7/TAG, "Frame values that rk_cpr took with beat 0 of the block"
+
+The tracker matrix ``R`` of the snapshot is held in a store of 8 slots, addressed by tag bits 5 to 3, until the block arrives from rk_cpr. The tracker output ``y_*`` is then no longer needed for the error, and the CD spectrum is read from the snapshot ring as before.
+
+Reference and error
+^^^^^^^^^^^^^^^^^^^
+
+A symbol is known when its block holds frame lock and the symbol is a training or pilot symbol, by the rule of ``doc/cpr.rst``. Its reference ``r`` is the known symbol, ±572 per dimension (``rtl/rk_frame_tab.vh``). Every other symbol takes the level of its decision code as ``r``:
+
+.. csv-table::
+   :header: Mode, Code 0, Code 1, Code 2, Code 3
+
+   QPSK, -572, , , 572
+   16QAM, -768, -256, 256, 768
+
+The error ``u`` in the corrected frame depends on the update lock ``U(s)`` of the snapshot (``doc/specification.rst``, adaptation error), with ``g`` = 4 for QPSK and 2 for 16QAM:
+
+.. csv-table::
+   :header: Symbol, Error ``u`` per real component
+
+   "Known, or not known with ``U(s)`` = 1", ``sat_14(g*(c - r))``
+   "Not known, with ``U(s)`` = 0", "Blind error of ``c``, the formula of the error at the tracker output with ``z`` replaced by ``c``"
+
+The gain ``g`` makes the loop gain on a common gain error 4/5 of that of the blind error in QPSK, and in 16QAM it keeps the extra bit of the blind error, so the step shift of each mode is the same for both errors.
+
+The error is turned back by ``phi`` with the rotation table of rk_cpr (``C(j) = round(4096 cos(2 pi j / 1024))`` and ``S(j) = round(4096 sin(2 pi j / 1024))``, ``j`` from 0 to 255):
+
+* ``a = rnd_6(phi) mod 1024``, ``q = a >> 8`` and ``j = a mod 256``
+* ``v = u`` turned forward by ``q`` quarter turns, where one turn maps ``(re, im)`` to ``(neg_14(im), re)``
+* ``e_re = sat_14(rnd_12(v_re*C(j) - v_im*S(j)))`` and ``e_im = sat_14(rnd_12(v_re*S(j) + v_im*C(j)))``
+
+``e`` replaces the blind error in the step back through the tracker. Because the blind error commutes with a rotation, the blind error of ``c`` turned back equals the blind error at the tracker output up to the rounding.
+
+Note that a known symbol seen in a quadrant other than the true one gives an error as large as the symbol. Ahead of the delay line the blocks between a slip and its correction at block ``t + 32`` are in such a quadrant, and so is the stream from frame lock to the first slip decision. The floating-point model measures at most 0.03 dB from it at the step of the register default (variant ``locked`` below, which takes the known symbols only under the update lock).
+
+Effect point
+^^^^^^^^^^^^
+
+With the error formed on rk_cpr's stream the update takes effect at block ``s + 168`` (``RK_EP_UPD``). The write window opens with block ``s + 160``, and ``swap_req`` is raised with block ``s + 167``. The rules of the update timing above apply with 112, 119 and 120 replaced by 160, 167 and 168. The full-width budget, counted in cycles from beat 0 of block ``s`` on ``cd_*``, is:
+
+.. csv-table::
+   :header: Step, Cycles, Ends by cycle
+
+   "rk_mimo, block ``s`` on ``y_*``", 31, 31
+   "rk_cpr, block ``s + 1`` accepted and block ``s`` finished ahead of the line", 1 + 37, 69
+   "Error and back through the tracker, as in the blind path", 10, 79
+   "Turn by the carrier phase", 4, 83
+   "Error transform, gradient and constraint, gradient in the store", 67, 150
+   "Margin for a timing stuff and for the new stages", 10, 160
+
+The four cycles of the turn are a budget, and the margin also covers a later change to them. The loop is then a gradient step delayed by 20 updates instead of 15. A step delayed by ``D`` updates is stable for a gain below about ``pi / (2 D + 1)``, 0.077 at ``D`` = 20. The decision error has a loop gain of about ``9.4 * 2^-mu`` on a common gain error in QPSK, so you should use ``mu`` = 9 or more. The register default of 10 is unchanged.
+
+The later arrival changes the queues. A forward set waits until block ``s + 112`` has been seen in both builds, the gradient store has 8 slots in both builds (tag bits 5 to 3), and the tap ring keeps its 16 slots because the forward set of snapshot ``s`` reads its taps before snapshot ``s + 128`` writes them. The rk_cpr ports toward rk_upd carry the corrected symbols as well as the phase and the decisions, and they are taken where the blocks enter the line. rk_cpr's output toward rk_demap keeps the line.
+
+Floating-point results
+^^^^^^^^^^^^^^^^^^^^^^
+
+``python3 dv/model/rk_upd_study.py`` runs the floating-point model on channels of ``dv/top/gen.py`` with the blind error and with the error of this section. The model has no H path, so adaptation starts from the identity. It keeps ``RK_EP_UPD`` = 120 and the register default ``mu`` = 10, so the figures show the effect of the error alone. The script prints the payload BER with its penalty against theory at the Es/N0 of the case, the output gain, the windows of the update lock and two measures of the equalizer response:
+
+* the response of the active weights at the end of the run, ``W Hcd H`` folded, with ``H`` the channel generator's response (the measure of ``dv/top/check.py``)
+* the response at rk_cpr's output, from a symbol-spaced 2 x 2 fit of 13 taps from the sent symbols to the last 512 blocks but 64 that leave rk_cpr, as the power of every tap but the main one against the main tap
+
+.. csv-table::
+   :header: Case, Blind penalty (dB), Decision penalty (dB), Decision snapshots
+
+   ``ber_qpsk_static_b``, 0.63, 0.59, 192 of 272
+   ``ber_qpsk_b``, 1.68, 1.54, 152 of 272
+   ``ber_16qam_static_b``, 1.98, 1.98, 96 of 208
+   ``ber_16qam_b``, 1.77, 2.21, 32 of 208
+   ``resp_2g``, 0.72, 0.71, 224 of 288
+   ``resp_4g``, 0.71, 0.70, 224 of 288
+
+.. csv-table::
+   :header: Case, Weights blind (dB), Weights decision (dB), Output blind (dB), Output decision (dB)
+
+   ``ber_qpsk_static_b``, -19.0, -19.2, -28.0, -31.4
+   ``ber_16qam_static_b``, -19.3, -19.5, -26.4, -27.0
+   ``resp_2g``, -19.4, -20.1, -27.5, -31.6
+   ``resp_4g``, -10.6, -10.4, -29.4, -33.0
+
+The decision-directed error runs from the first locked window after frame lock (the last column of the first table).
+
+The two measures of the response disagree because rk_tr samples the stream at a timing phase of its own, which the response of the weights leaves out. A fractional timing phase turns the two bins of a fold pair against each other, so the measure of the weights counts it as an error that the receiver does not see. In that measure the identity weights hold a delay of -1.90 symbols at 2 GHz and -3.85 symbols at 4 GHz, while the best response within the 13-tap span lies at -1.00 and -3.00 (``--span``), and their error rises from -29.5 dB (2 GHz) and -19.9 dB (4 GHz) at the band centre to -5.0 dB at output bin -96 and +1.1 dB at output bin -94. The adapted weights keep about the same delay (-1.90 and -3.80 symbols). At rk_cpr's output both errors meet the bound of -25 dB in every case, and in DP-QPSK the decision-directed error gains 3.4 to 4.1 dB, which is the matched filter of the roll-off band. In ``ber_16qam_static_b`` it runs in fewer snapshots and gains 0.6 dB. With the identity weights and tracker held (``--frozen``) the response at the output is -24.0 dB at 2 GHz and -26.1 dB at 4 GHz, so the blind error improves it by 3.5 and 3.3 dB and the decision-directed error by 7.6 and 6.9 dB. In the floating-point model the misses of ``resp_2g`` and ``resp_4g`` therefore come from the measure of the weights, and not from the equalizer. The RTL has not been measured at its output.
+
+In ``ber_16qam_b`` the output gain drifts from 1.00 to about 0.89 with both errors. The update lock holds for only four windows, because ahead of the delay line every slip of the rotating channel leaves its pilots in a wrong quadrant until its correction, and the other windows after frame lock count 11 to 93 pilot bit errors. The decision-directed error therefore runs in only 32 snapshots (blocks 640 to 703, 832 to 959 and 1088 to 1151). The last frame, where the updates of blocks 832 to 959 take effect, then has a BER of 1.0e-1 against 3.6e-2 with the blind error, and cycle slips at blocks 987, 1107 and 1147 where the blind run has one at block 1131. Taking the known symbols only under the update lock (variant ``locked``) changes the penalty of each of the four BER cases by 0.03 dB or less.
+
+Two other lock rules were run on the rotating cases. The penalties below are for the whole run, and the last column gives the BER of the last frame of ``ber_16qam_b``.
+
+.. csv-table::
+   :header: Lock rule, ``ber_qpsk_b`` (dB), ``ber_16qam_b`` (dB), ``slip_16qam`` BER, Last frame of ``ber_16qam_b``
+
+   "Blind error throughout", 1.68, 1.77, 0.295, 3.6e-2
+   "Pilots counted ahead of the line (``decision``)", 1.54, 2.21, 0.300, 1.0e-1
+   "No pilot count (``power``)", 1.35, 1.99, 0.381, 4.2e-2
+   "Pilots counted on the blocks that leave the line (``corrected``)", 1.53, 3.22, 0.322, 4.1e-2
+
+The floating-point model shows the collapse of ``slip_16qam`` with the blind error, with the output gain down to 0.59 and the BER of each frame above 0.3 from block 1,280 to block 3,711. Without the pilot count the decision error ratio of every window stays between 8.5 and 13.2 dB during the collapse, so the power condition does not release mixed DP-16QAM outputs, and the decision-directed error then deepens the collapse (output gain down to 0.33, mixing up to 1.38 rad). In DP-16QAM under rotation the decision-directed error is worse than the blind error with every lock rule that was run. In DP-QPSK it gains up to 0.33 dB under rotation and 0.04 dB without.
+
+The bit-exact model and the RTL therefore keep the blind error. The decision-directed error forms the matched filter, but its gain in BER is small at the Es/N0 of the tests, the response bound is met at rk_cpr's output without it, and under rotation it costs DP-16QAM more than it gains. It would also add 48 blocks of loop delay and the symbol bus from rk_cpr. The DP-16QAM drift is not removed by the error of the frequency-domain update.
+
 H estimation from the training
 ------------------------------
 
@@ -352,7 +470,7 @@ Storage
 Ports not yet in use
 --------------------
 
-The CPR phase and decisions (``p_phase_*``, ``p_dec_*``, ``p_tag``), the tracker input (``t_*``), ``freq_word``, ``frame_sym``, ``frame_ref_tag`` and ``det_confirm`` are not read. The lint waivers in the RTL say so. The decision-directed and pilot errors will use them.
+The CPR phase and decisions (``p_phase_*``, ``p_dec_*``, ``p_tag``), the tracker input (``t_*``), ``freq_word``, ``frame_sym``, ``frame_ref_tag`` and ``det_confirm`` are not read. The lint waivers in the RTL say so. The decision-directed and pilot errors above will use the CPR stream, taken ahead of the delay line, and the frame values.
 
 Unit test
 ---------
