@@ -185,8 +185,8 @@ def command_events(match, plan, cd_re, cd_im):
     at = int(match.group(6))
     alt_re, alt_im = gen.rotate_j(cd_re, cd_im)
     bins = np.arange(256)
-    weight_re = np.full(256, gen.SWAP_WEIGHT[0])
-    weight_im = np.full(256, gen.SWAP_WEIGHT[1])
+    weight_re = np.full(256, plan.get("swap_weight_re", gen.SWAP_WEIGHT[0]))
+    weight_im = np.full(256, plan.get("swap_weight_im", gen.SWAP_WEIGHT[1]))
     zeros = np.zeros(256, dtype=np.int64)
     weights = [dict(at=at, kind="w_write", entry=entry, bins=bins,
                     re=weight_re if entry in (0, 3) else zeros, im=weight_im if entry in (0, 3) else zeros)
@@ -941,6 +941,240 @@ def compare_taps(out, cd_re, cd_im, lines):
     return ok
 
 
+def first_block(flags, start=0):
+    hits = np.flatnonzero(np.asarray(flags[start:]) != 0)
+    return None if hits.size == 0 else int(hits[0]) + start
+
+
+def noise_windows(out):
+    """(last block, MON_NOISE_X + MON_NOISE_Y) of every noise window that the model closed."""
+    windows = []
+    count = 0
+    for index, row in enumerate(model_monitor(out / "model_mon.txt")):
+        done = row["registers"]["MON_WIN"] & 0xFFFF
+        if done != count:
+            count = done
+            windows.append((index, row["registers"]["MON_NOISE_X"] + row["registers"]["MON_NOISE_Y"]))
+    return windows
+
+
+def check_hest_swap(out, events):
+    """Equalizer lock held through the training-derived swap, and no more error power after it than before.
+
+    Lock and error power are those of the model, which the hardware follows in every LLR and counter.
+    """
+    path = out / "model_hest.npz"
+    if not path.exists() or not (out / "model_mon.txt").exists():
+        print("training swap: model_hest.npz or model_mon.txt is missing")
+        return False
+    swap = int(np.load(path)["swap_block"])
+    if swap < 0:
+        print("training swap: the model made no training-derived swap in the run")
+        return False
+    eq_lock = events["block"]["eq_lock"]
+    held = bool(eq_lock[swap - 1]) and bool(np.all(eq_lock[swap:] == 1))
+    fall = first_block(eq_lock[swap:] == 0)
+    print(f"training swap at block {swap}: equalizer lock " + ("held from the block before it to the end of the run"
+          if held else ("not held before it" if not eq_lock[swap - 1] else f"lost {fall} blocks after it")),
+          flush=True)
+    windows = noise_windows(out)
+    before = [power for end, power in windows if end < swap]
+    after = [power for end, power in windows if end - 63 >= swap]
+    if not before or not after:
+        print(f"training swap: no whole noise window on {'both sides' if not before and not after else 'one side'}")
+        return False
+    lower = after[0] <= before[-1]
+    print(f"training swap: decision error power {before[-1]} in the last window before it and {after[0]} in the "
+          f"first window after it (MON_NOISE_X + MON_NOISE_Y of the model), " + ("no higher" if lower else "HIGHER"),
+          flush=True)
+    return held and lower
+
+
+def check_missed(events, training_block):
+    """First detection one frame after the training at training_block, so frame lock comes one frame later."""
+    found = first_block(events["block"]["frame_event"])
+    if found is None:
+        print("missed detection: the model never confirms a detection")
+        return False
+    # The confirming detection is made in the block of the last training symbol, two blocks after its first
+    frames = (found - 2 - training_block) / channel.FRAME_BLOCKS
+    missed = round(frames) == 2 and abs(frames - 2) < 0.05
+    print(f"missed detection: training from block {training_block}, first confirmation at block {found} "
+          f"({frames:.2f} frames later), so the first " + ("training was missed once" if missed else
+                                                          "detection did NOT miss exactly one training"),
+          flush=True)
+    return missed
+
+
+def check_fold(out, lines):
+    """Active weights after the training-derived swap against the model, and the folded sums with its H."""
+    path = out / "model_hest.npz"
+    if not path.exists() or not (out / "weights.txt").exists():
+        print("fold pairs: model_hest.npz or weights.txt is missing")
+        return False
+    model = np.load(path)
+    if int(model["swap_block"]) < 0:
+        print("fold pairs: the model made no training-derived swap in the run")
+        return False
+    flags = model["flags"].astype(bool)
+    low = np.arange(64, 128)
+    single = low[flags[low] != flags[low + 64]]
+    print(f"fold pairs: {int(flags.sum())} bins flagged, {single.size} pairs with exactly one flagged bin "
+          f"{single[:8].tolist()}{' ...' if single.size > 8 else ''}", flush=True)
+    ok = single.size > 0
+
+    # Weights read through W_DATA, bit for bit
+    words = {}
+    for line in (out / "weights.txt").read_text().split("\n"):
+        if line.strip():
+            entry, index, word = line.split()
+            words[(int(entry), int(index))] = int(word, 16)
+    seen = np.array([[words.get((entry, index), -1) for index in range(256)] for entry in range(4)])
+    want = (model["w_re"].astype(np.int64) & 0x3FFF) | ((model["w_im"].astype(np.int64) & 0x3FFF) << 16)
+    differ = int(np.count_nonzero(seen != want))
+    print(f"fold pairs: {differ} of 1024 active weights differ from the model's training-derived bank", flush=True)
+    ok &= differ == 0
+
+    # Folded sum of the weights read with the model's H, 2^-9 of identity
+    weights = read_weights(out / "weights.txt")
+    h = (model["h_re"] + 1j * model["h_im"]).reshape(256, 2, 2) / 4096.0
+    products = weights @ h
+    eye = np.eye(2)
+    folded = np.max(np.abs(products[single] + products[single + 64] - eye), axis=(1, 2)) * 4096
+    unfolded = np.r_[0:64, 192:256]
+    unfolded = unfolded[~flags[unfolded]]
+    alone = np.max(np.abs(products[unfolded] - eye), axis=(1, 2)) * 4096 if unfolded.size else np.zeros(1)
+    bound = 2 ** 3
+    ok &= bool(folded.size) and bool(np.all(folded <= bound)) and bool(np.all(alone <= bound))
+    print(f"fold pairs: W H off identity by at most {folded.max() if folded.size else float('nan'):.2f} in the "
+          f"folded sums of those pairs and {alone.max():.2f} in the unflagged unfolded bins, units of 2^-12, "
+          f"bound {bound}", flush=True)
+
+    # Flag and swap counters
+    seen_counts = {name: int(value) for name, value in re.findall(r"monitor (CNT_\w+) (\d+)", "\n".join(lines))}
+    for name, expected in (("CNT_SINGULAR", int(flags.sum())), ("CNT_SWAP_TRAIN", 1)):
+        same = seen_counts.get(name) == expected
+        ok &= same
+        print(f"fold pairs: {name} {seen_counts.get(name)} (model {expected})" + ("" if same else " DIFFER"))
+    return ok
+
+
+def block_runs(indices, most=6):
+    """Runs of consecutive block numbers as text, the first few and the last."""
+    runs = np.split(indices, np.flatnonzero(np.diff(indices) != 1) + 1)
+    names = [f"{run[0]}" if run.size == 1 else f"{run[0]}-{run[-1]}" for run in runs]
+    if len(names) > most + 1:
+        names = names[:most] + [f"... ({len(names) - most - 1} more)", names[-1]]
+    return ", ".join(names)
+
+
+def check_quadrants(blocks, out, config, events, after=None):
+    """Quarter turn of every frame-locked output block against the symbols sent, from the LLR signs.
+
+    With after set, the blocks from that block on (the last tagged command) are also counted apart.
+    """
+    starts = frame_starts(blocks)
+    if not starts:
+        print("quadrants: no frame start in the LLR stream")
+        return False
+    tx = load_channel(out, config)
+    llrs = hardware_llrs(blocks, config.modulation == "16qam")
+    first = frame_alignment(llrs, starts[0], tx)
+    count = len(blocks)
+    stream = np.arange(count * channel.BLOCK_SYMBOLS).reshape(count, channel.BLOCK_SYMBOLS)
+    index = stream - starts[0] + first
+    valid = (stream >= starts[0]) & (index >= 0) & (index < tx.bits.shape[1])
+    index = np.clip(index, 0, tx.bits.shape[1] - 1)
+    valid &= tx.payload[index]
+    locked = np.zeros(count, dtype=bool)
+    lock = np.asarray(events["block"]["frame_lock"][:count], dtype=bool)
+    locked[:lock.size] = lock
+    ok = True
+    for pol in range(2):
+        sent = channel.map_symbols(tx.bits[pol][index, :2], "qpsk")
+        decided = channel.map_symbols((llrs[pol, :, :2] < 0).astype(np.int64).reshape(count, -1, 2), "qpsk")
+        turns = quadrants(decided, sent, valid)
+        wrong = np.flatnonzero(locked & (turns > 0))
+        ok &= wrong.size == 0
+        print(f"quadrants: polarization {'XY'[pol]}, {int(np.count_nonzero(locked & (turns >= 0)))} frame-locked "
+              f"blocks judged, {wrong.size} with a wrong quarter turn" +
+              (f", in blocks {block_runs(wrong)}" if wrong.size else ""), flush=True)
+        if after is not None:
+            later = locked & (turns >= 0) & (np.arange(count) >= after)
+            print(f"quadrants: polarization {'XY'[pol]} from block {after} on, {int(np.count_nonzero(later))} "
+                  f"frame-locked blocks judged, {int(np.count_nonzero(later & (turns > 0)))} with a wrong quarter "
+                  f"turn", flush=True)
+    return ok
+
+
+def span_ber(blocks, tx, config, begin, end):
+    """Payload BER of output blocks begin to end - 1 per polarization, on the alignment of the first frame start."""
+    starts = frame_starts(blocks)
+    if not starts:
+        return None
+    llrs = hardware_llrs(blocks, config.modulation == "16qam")
+    first = frame_alignment(llrs, starts[0], tx)
+    width = llrs.shape[2]
+    stream = np.arange(max(begin * channel.BLOCK_SYMBOLS, starts[0]), min(end, len(blocks)) * channel.BLOCK_SYMBOLS)
+    index = stream - starts[0] + first
+    valid = (index >= 0) & (index < tx.bits.shape[1])
+    valid &= tx.payload[np.clip(index, 0, tx.payload.size - 1)]
+    if not valid.any():
+        return None
+    sent = tx.bits[:, index[valid], :width].astype(bool)
+    return (sent != (llrs[:, stream[valid]] < 0)).reshape(2, -1).mean(axis=1)
+
+
+def check_relock(commands, events, lines, blocks, out, config):
+    """Equalizer lock lost after the firmware swap and regained before the end of the run (model lock)."""
+    swaps = [int(match.group(4)) for match in commands if match.group(1) in ("mimo_swap", "joint_swap")]
+    if not swaps:
+        print("relock: events.txt holds no weight swap")
+        return False
+    swap = swaps[-1]
+    eq_lock = events["block"]["eq_lock"]
+    before = bool(eq_lock[swap - 1])
+    fall = first_block(eq_lock == 0, swap)
+    rise = None if fall is None else first_block(eq_lock, fall)
+    held = rise is not None and bool(np.all(eq_lock[rise:] == 1))
+    counted = re.search(r"counter eq_loss (\d+)", "\n".join(lines))
+    print(f"relock: weight swap at block {swap}, equalizer lock " + ("held" if before else "NOT held") +
+          " before it, " + ("never lost after it" if fall is None else f"lost at block {fall}, " +
+                            ("never regained" if rise is None else f"regained at block {rise} ({rise - swap} blocks "
+                             f"after the swap)" + ("" if held else " but lost again"))) +
+          f", CNT_EQ_LOSS {counted.group(1) if counted else 'not read'}", flush=True)
+    tx = load_channel(out, config)
+    for name, begin, end in (("before the swap", swap - 64, swap), ("at the end of the run", len(blocks) - 64,
+                                                                      len(blocks))):
+        rates = span_ber(blocks, tx, config, begin, end)
+        print(f"relock: BER of X and Y in the 64 blocks {name}: " +
+              ("no payload" if rates is None else f"{rates[0]:.3e} and {rates[1]:.3e}"), flush=True)
+    return before and fall is not None and held
+
+
+def report_point_ber(out, blocks, plan, config):
+    """BER of the payload from the first frame start against theory and the floating-point model."""
+    tx = load_channel(out, config)
+    measured = hardware_ber(blocks, tx, config)
+    if measured is None:
+        print("BER: no frame start in the LLR stream")
+        return False
+    errors, total = measured
+    rate = errors / total
+    theory = float(rk_ber.theory(config.modulation, config.esn0_db))
+    reference = float_ber(tx, plan, config, blocks=len(blocks))
+    float_rate = reference[0] / reference[1] if reference else float("nan")
+    penalty = rk_ber.penalty_db(config.modulation, rate, config.esn0_db)
+    float_penalty = rk_ber.penalty_db(config.modulation, float_rate, config.esn0_db)
+    penalties = (f"penalty {penalty:.2f} dB against theory and {penalty - float_penalty:.2f} dB against the "
+                 f"floating-point model" if np.isfinite(penalty - float_penalty) else
+                 "no penalty, because a BER lies beyond the closed form")
+    print(f"BER at {config.freq_offset / 1e9:+g} GHz, Es/N0 {config.esn0_db} dB: {rate:.3e} ({errors:g}/{total}), "
+          f"theory {theory:.3e}, floating-point model {float_rate:.3e} on the same blocks, {penalties}. Printed "
+          f"only, because the specification gives no BER bound at this offset", flush=True)
+    return True
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -1038,11 +1272,27 @@ def main():
         ok &= check_slips(lines, segments[last], out, config, model_tr)
     if entry.get("acquire"):
         locked = report_acquisition(lines, plan, out)
-        separate = check_polarizations(segments[last], out, config)
+        # Blocks after a compare limit run under the freeze of the weight read, which a rotating channel mixes
+        separate = check_polarizations(segments[last][:limits.get(last)], out, config)
         if entry["acquire"] == 1:
             ok &= locked and separate
-    if entry.get("weights"):
+    if entry.get("weights") and not entry.get("fold_check"):
         ok &= check_response(out, config, plan)
+
+    # Training-derived swap, missed detection, fold pairs, quadrants and relock
+    if entry.get("hest_swap"):
+        ok &= check_hest_swap(out, model_events)
+    if entry.get("missed_block"):
+        ok &= check_missed(model_events, entry["missed_block"])
+    if entry.get("fold_check"):
+        ok &= check_fold(out, lines)
+    if entry.get("quadrant"):
+        after = max((int(match.group(4)) for match in commands), default=None)
+        right = check_quadrants(segments[last], out, config, model_events, after)
+        if entry["quadrant"] == 1:
+            ok &= right
+    if entry.get("relock"):
+        ok &= check_relock(commands, model_events, lines, segments[last], out, config)
     if entry.get("ber"):
         # Count the BER point on the hardware alone; ber.py adds the floating-point model
         measured = hardware_ber(segments[last], load_channel(out, config), config)
@@ -1059,6 +1309,8 @@ def main():
             ok &= enough
     elif args.case.startswith("awgn_"):
         report_ber(out, segments[last], plan, config)
+    elif entry.get("ber_print"):
+        ok &= report_point_ber(out, segments[last], plan, config)
     elif config.switch_symbol is None:
         # Leave the BER to the AWGN and BER cases, because the two reference receivers take minutes
         print("BER not measured: reported by the AWGN and BER cases only")

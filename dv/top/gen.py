@@ -190,10 +190,65 @@ THROUGHPUT_BLOCKS = -(-THROUGHPUT_SYMBOLS // channel.BLOCK_SYMBOLS)
 for name, ppm in (("thru_p200", 200.0), ("thru_m200", -200.0)):
     CASES[name] = dict(channel=dict(ppm=ppm, adc_rate=CONTRACT_ADC_RATE), blocks=THROUGHPUT_BLOCKS, accounting=1)
 
+# Acquisition with the H path and the training at either end of a block, on three seeds of their own.
+# The quarter turns of the locked outputs are printed.
+EDGE_SEEDS = (11, 12, 13)
+ADAPTATION = {}
+for modulation in ("qpsk", "16qam"):
+    for position in (0, 119):
+        for seed in EDGE_SEEDS:
+            entry = acquisition(modulation, seed, position)
+            entry["quadrant"] = 2
+            ADAPTATION[f"acq_{modulation}_p{position}_{seed}"] = entry
+
+# Training-derived swap at the reference Es/N0. The run covers the swap at r + 576 and a noise window after it.
+for modulation in ("qpsk", "16qam"):
+    entry = acquisition(modulation, 14, 60, blocks=8 * FRAME)
+    entry["hest_swap"] = 1
+    ADAPTATION[f"hest_ref_{modulation}"] = entry
+
+# The same checks on the channel of hest_acq, whose first detection is not dropped
+ADAPTATION["hest_acq_swap"] = dict(CASES["hest_acq"], hest_swap=1)
+
+# Training at a block that the first detection misses on the channel of seed 2, found with the model
+MISSED_SEED = 2
+MISSED_BLOCK = 155
+entry = acquisition("qpsk", MISSED_SEED, 3, frame_offset=frame_offset_at(MISSED_BLOCK, 3))
+entry["missed_block"] = MISSED_BLOCK
+ADAPTATION["acq_qpsk_miss"] = entry
+
+# Strong polarization-dependent loss, run until just after the training-derived swap. The weights are read
+# before the first blind update measured after the swap can take effect.
+entry = acquisition("qpsk", 15, 60, pdl_db=10.0, rotation=0.5, retardance=0.3, esn0_db=12.0,
+                    blocks=ACQ_BLOCK + 576 + 40, weights=1)
+entry["fold_check"] = 1
+ADAPTATION["pdl_fold"] = entry
+
+# Firmware weight swaps with adaptation running before and after: freeze, W_DATA writes, swap, resume.
+# The first joins a CD swap on the rotating channel, the second leaves both 16QAM outputs at half gain.
+# At reduced width the 1024 W_DATA writes keep adaptation frozen for about 550 blocks, so the run goes on
+# long enough for a relock after the swap.
+entry = acquisition("qpsk", 10, 60, blocks=14 * FRAME, event_block=4 * FRAME, flow=3)
+entry.update(swap_cd=1, quadrant=1)
+ADAPTATION["joint_swap_live"] = entry
+ADAPTATION["eq_relock_16qam"] = dict(channel={}, blocks=16 * FRAME, event_block=4 * FRAME, flow=3,
+                                     swap_weight=(2048, 0), relock=1)
+CASES.update(ADAPTATION)
+
+# Print the BER of the range-edge cases, for which the specification gives no bound
+for name in ("freq_edge_p", "freq_edge_m", "freq_in_p", "freq_in_m"):
+    CASES[name]["ber_print"] = 1
+
+# Print the quarter turns of the locked outputs after the joint swap with adaptation frozen throughout
+CASES["joint_swap_rot"]["quadrant"] = 2
+
 # Plan entries that the testbench reads
 PLAN_KEYS = ("blocks", "qam16", "noise_scale", "lock", "freeze", "event_block", "fft_scale", "fft_scale_new",
              "reset_cycles", "max_cycles", "progress", "hest", "flow", "weights", "gear_blocks", "noise_ovr",
              "tap_read", "acq_log2", "trk_shift", "eq_lock_thresh", "freeze_blocks")
+
+# Plan entries of the firmware swap flow
+PLAN_KEYS += ("swap_cd", "swap_weight_re", "swap_weight_im")
 
 # Blocks that the weight read runs past the compared stream
 WEIGHT_READ_BLOCKS = 1024
@@ -222,6 +277,9 @@ def case_plan(name):
                 acq_log2=entry.get("acq_log2", 0), trk_shift=entry.get("trk_shift", 0),
                 eq_lock_thresh=entry.get("eq_lock_thresh", 0), cd_matched=entry.get("cd_matched", 1),
                 freeze_blocks=entry.get("freeze_blocks", 0))
+    if entry.get("flow") == 3:
+        weight = entry.get("swap_weight", SWAP_WEIGHT)
+        plan.update(swap_cd=entry.get("swap_cd", 0), swap_weight_re=weight[0], swap_weight_im=weight[1])
     return plan
 
 
@@ -415,6 +473,37 @@ def save_corrected(path, blocks):
     np.savez_compressed(path, symbols=symbols, offsets=offsets, turns=turns)
 
 
+def capture_estimates():
+    """Keep the H words, weights and flags of every training-derived estimate that the model writes."""
+    from rk_model import hest
+
+    kept = []
+    original = hest.new_weights
+
+    def new_weights(h_re, h_im, previous_re, previous_im):
+        result = original(h_re, h_im, previous_re, previous_im)
+        kept.append((np.array(h_re), np.array(h_im), result))
+        return result
+
+    hest.new_weights = new_weights
+    return kept
+
+
+def save_estimate(path, records, kept):
+    """The last estimate with the block of the swap that carried its weights (-1 if none did)."""
+    if not kept:
+        np.savez_compressed(path, swap_block=-1)
+        return -1
+    h_re, h_im, (w_re, w_im, flags) = kept[-1]
+    swaps = [index for index, entry in enumerate(records["status"]) if entry["mimo_swap_done"]]
+    block = -1
+    for index, (bank_re, bank_im) in zip(swaps, records["weights"][1:]):
+        if np.array_equal(np.asarray(bank_re), w_re) and np.array_equal(np.asarray(bank_im), w_im):
+            block = index
+    np.savez_compressed(path, swap_block=block, h_re=h_re, h_im=h_im, w_re=w_re, w_im=w_im, flags=flags)
+    return block
+
+
 def write_lines(path, lines):
     path.write_text("\n".join(lines) + "\n")
 
@@ -497,6 +586,7 @@ def main():
             print(f"gen done in {time.time() - started:.0f} s", flush=True)
             return 0
 
+    estimates = CASES[args.case].get("hest_swap") or CASES[args.case].get("fold_check")
     if plan["stuff_on_training"]:
         config, tx, blocks, status = steer_stuff(config, plan, controls)
     else:
@@ -504,7 +594,13 @@ def main():
         record = ("llr", "groups", "weights", "trk") if plan["tap_read"] else ("llr", "groups")
         if CASES[args.case].get("slips"):
             record += ("cpr",)
+        if estimates:
+            kept = capture_estimates()
+            record += ("weights",)
         blocks = model_blocks(tx.adc, controls, [], record=record)
+        if estimates:
+            swap = save_estimate(out / "model_hest.npz", model_blocks.records, kept)
+            print(f"model: {len(kept)} training-derived estimates, the last swapped in at block {swap}", flush=True)
         status = model_blocks.status
     print(f"channel: {tx.adc.shape[1]} samples per lane, {tx.clipped} clipped, frame offset "
           f"{config.frame_offset}", flush=True)
@@ -552,6 +648,7 @@ def main():
                  "model_tr.txt", "model_events.txt", "model_lock.txt", "model_mon.txt"]
         names += ["model_taps.npz"] if plan["tap_read"] else []
         names += ["model_cpr.npz"] if CASES[args.case].get("slips") else []
+        names += ["model_hest.npz"] if estimates else []
         keep_vectors(out, cache, args.case, names)
     print(f"gen done in {time.time() - started:.0f} s", flush=True)
     return 0

@@ -173,6 +173,9 @@ module tb_rk_rx #(
   int plan_noise_ovr = 1;
   int plan_tap_read = 0;
   longint unsigned plan_freeze_blocks = 0;
+  int plan_swap_cd = 0;
+  int plan_swap_weight_re = 0;
+  int plan_swap_weight_im = 4096;
   int slips = 0;
   int slip_segment = -1;
   bit clip_seen = 1'b0;
@@ -230,6 +233,7 @@ module tb_rk_rx #(
   localparam int FLOW_RUN = 0;
   localparam int FLOW_SOFT_RESET = 1;
   localparam int FLOW_JOINT_SWAP = 2;
+  localparam int FLOW_LIVE_SWAP = 3;
   longint unsigned watch_from = 1;
   longint unsigned frame_lock_at = 0;
   longint unsigned eq_lock_at = 0;
@@ -455,6 +459,9 @@ module tb_rk_rx #(
         "noise_ovr": plan_noise_ovr = int'(value);
         "tap_read": plan_tap_read = int'(value);
         "freeze_blocks": plan_freeze_blocks = value;
+        "swap_cd": plan_swap_cd = int'(value);
+        "swap_weight_re": plan_swap_weight_re = int'(value);
+        "swap_weight_im": plan_swap_weight_im = int'(value);
         default: $fatal(1, "plan.txt: unknown key %s", key);
       endcase
     end
@@ -638,6 +645,16 @@ module tb_rk_rx #(
     note($sformatf("%s cleared cycle %0d", what, cycle));
   endtask
 
+  // Poll LIVE until the masked bits are set
+  task automatic wait_live_set(logic [31:0] mask, string what);
+    logic [31:0] value;
+    do begin
+      axi.read(`RK_REG_LIVE, value);
+      if ((value & mask) != mask) axi.idle(50);
+    end while ((value & mask) != mask);
+    note($sformatf("%s set cycle %0d", what, cycle));
+  endtask
+
   task automatic wait_blocks(longint unsigned count);
     while (sink.blocks < count) @(posedge clk);
   endtask
@@ -785,6 +802,8 @@ module tb_rk_rx #(
         "CNT_LLR_BLOCK",
         "CNT_SWAP_BLIND",
         "CNT_MIMO_SWAP",
+        "CNT_SWAP_TRAIN",
+        "CNT_SINGULAR",
         "LIVE"
     };
     logic [11:0] addrs[$] = '{
@@ -801,6 +820,8 @@ module tb_rk_rx #(
         `RK_REG_CNT_LLR_BLOCK,
         `RK_REG_CNT_SWAP_BLIND,
         `RK_REG_CNT_MIMO_SWAP,
+        `RK_REG_CNT_SWAP_TRAIN,
+        `RK_REG_CNT_SINGULAR,
         `RK_REG_LIVE
     };
     for (int index = 0; index < names.size(); index++) begin
@@ -1076,6 +1097,24 @@ module tb_rk_rx #(
             run_segment(plan_event_block);
             tagged_command("joint_swap",
                            32'h1 << `RK_CMD_CD_SWAP_LSB | 32'h1 << `RK_CMD_MIMO_SWAP_LSB, 0);
+            run_segment(plan_blocks);
+          end
+          FLOW_LIVE_SWAP: begin
+            if (plan_swap_cd != 0) begin
+              wait_live_clear(32'h1 << `RK_LIVE_CD_SWAP_PEND_LSB, "bring-up cd swap");
+              load_cd_bank("cd_table_alt.hex");
+            end
+            run_segment(plan_event_block);
+
+            // Replace the weights under the firmware freeze, then let adaptation resume
+            tagged_freeze("freeze", 1'b1);
+            wait_live_set(32'h1 << `RK_LIVE_UPD_FROZEN_LSB, "upd frozen");
+            load_weights(14'(plan_swap_weight_re), 14'(plan_swap_weight_im));
+            if (plan_swap_cd != 0)
+              tagged_command("joint_swap",
+                             32'h1 << `RK_CMD_CD_SWAP_LSB | 32'h1 << `RK_CMD_MIMO_SWAP_LSB, 0);
+            else tagged_command("mimo_swap", 32'h1 << `RK_CMD_MIMO_SWAP_LSB, 8);
+            tagged_freeze("unfreeze", 1'b0);
             run_segment(plan_blocks);
           end
           default:  $fatal(1, "case %s: unknown flow %0d", case_name, plan_flow);
