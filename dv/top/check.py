@@ -990,6 +990,19 @@ def check_hest_swap(out, events):
     return held and lower
 
 
+def check_training_position(blocks, planned):
+    """Symbol of the first frame start within its block against the position that the case plans."""
+    starts = frame_starts(blocks)
+    if not starts:
+        print("training position: no frame start in the LLR stream")
+        return False
+    block, position = divmod(starts[0], channel.BLOCK_SYMBOLS)
+    same = position == planned
+    print(f"training position: first frame start at symbol {position} of block {block}, planned {planned}"
+          + ("" if same else " DIFFER"), flush=True)
+    return same
+
+
 def check_missed(events, training_block):
     """First detection one frame after the training at training_block, so frame lock comes one frame later."""
     found = first_block(events["block"]["frame_event"])
@@ -1170,8 +1183,8 @@ def report_point_ber(out, blocks, plan, config):
                  f"floating-point model" if np.isfinite(penalty - float_penalty) else
                  "no penalty, because a BER lies beyond the closed form")
     print(f"BER at {config.freq_offset / 1e9:+g} GHz, Es/N0 {config.esn0_db} dB: {rate:.3e} ({errors:g}/{total}), "
-          f"theory {theory:.3e}, floating-point model {float_rate:.3e} on the same blocks, {penalties}. Printed "
-          f"only, because the specification gives no BER bound at this offset", flush=True)
+          f"theory {theory:.3e}, floating-point model {float_rate:.3e} over as many output blocks, {penalties}. "
+          f"Printed only, because the specification gives no BER bound at this offset", flush=True)
     return True
 
 
@@ -1282,6 +1295,8 @@ def main():
     # Training-derived swap, missed detection, fold pairs, quadrants and relock
     if entry.get("hest_swap"):
         ok &= check_hest_swap(out, model_events)
+    if "training_position" in entry:
+        ok &= check_training_position(segments[last], entry["training_position"])
     if entry.get("missed_block"):
         ok &= check_missed(model_events, entry["missed_block"])
     if entry.get("fold_check"):

@@ -191,15 +191,23 @@ for name, ppm in (("thru_p200", 200.0), ("thru_m200", -200.0)):
     CASES[name] = dict(channel=dict(ppm=ppm, adc_rate=CONTRACT_ADC_RATE), blocks=THROUGHPUT_BLOCKS, accounting=1)
 
 # Acquisition with the H path and the training at either end of a block, on three seeds of their own.
-# The quarter turns of the locked outputs are printed.
+# The quarter turns of the locked outputs are printed. Under the target conditions the timing loop moves
+# the training four symbols later before frame lock (model), so the plan places it four symbols early.
 EDGE_SEEDS = (11, 12, 13)
+TRAINING_SHIFT = 4
 ADAPTATION = {}
 for modulation in ("qpsk", "16qam"):
     for position in (0, 119):
         for seed in EDGE_SEEDS:
-            entry = acquisition(modulation, seed, position)
-            entry["quadrant"] = 2
+            entry = acquisition(modulation, seed, position - TRAINING_SHIFT)
+            entry.update(quadrant=2, training_position=position)
             ADAPTATION[f"acq_{modulation}_p{position}_{seed}"] = entry
+
+# Training at symbol 3, where the locked outputs of seeds 11 and 13 take wrong quarter turns
+for seed in (11, 13):
+    entry = acquisition("qpsk", seed, 119)
+    entry.update(quadrant=2, training_position=3)
+    ADAPTATION[f"acq_qpsk_p3_{seed}"] = entry
 
 # Training-derived swap at the reference Es/N0. The run covers the swap at r + 576 and a noise window after it.
 for modulation in ("qpsk", "16qam"):
