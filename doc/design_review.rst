@@ -16,22 +16,22 @@ The architecture was reviewed before design work by working concrete cases throu
      - With an identity channel and a roll-off of 0.1, inverting every bin alone doubles the signal after the 4/3 fold in about 19 of 192 bins (a signal-to-error ratio near 10 dB), and noise-only bins get huge weights.
      - Serious
      - Unfolded bins take H^-1. A fold pair takes c H^-1 and (1 - c) H^-1 with c = P/(P + P'), so the folded sum is exactly I. A flagged bin with an unflagged partner gets zero weight.
-     - The combination is built in rk_upd_hest_comb, and ``dv/unit/hest`` checks W·H within 2^-9 of identity on unfolded bins and folded sums (cases ``f119_o0`` and ``f48_o2`` in ``make test``). rk_upd runs the H path when ``UPD_CFG.HEST_EN`` is set. The per-bin bound of rk_cdiv is covered by ``make unit-cdiv``.
+     - The combination is built in rk_upd_hest_comb, and ``dv/unit/hest`` checks W·H within 2^-9 of identity on unfolded bins and folded sums (cases ``f119_o0`` and ``f48_o2`` in ``make test``). rk_upd runs the H path when ``UPD_CFG.HEST_EN`` is set. The per-bin bound of rk_cdiv is covered by ``make unit-cdiv``. The top-level ``pdl_fold`` (10 dB of polarization-dependent loss, ``make test``) reads the weights after the training-derived swap. All 1,024 equal the model, 56 fold pairs have exactly one flagged bin, their folded sums with the model's H lie within 1.4 x 2^-12 of the identity, and ``CNT_SINGULAR`` and ``CNT_SWAP_TRAIN`` equal the model.
    * - DR-2
      - At a 2 GHz offset the training is shifted six bins, a block window holds the whole training only for some frame offsets and then gives rank 1 per bin, and the first 96 samples of a window are circular wrap.
      - Serious
      - H is estimated in the time domain from a ring of CD snapshots, after an inverse transform to the valid samples, derotation and correlation with both training sequences over the equalizer span.
-     - ``dv/unit/hest`` checks H against the true channel at frame offsets 0, 48 and 119 and at 0, 2 and 4 GHz (two of the nine cases in ``make test``). The top-level cases ``acq_qpsk_1`` to ``acq_qpsk_6`` and ``acq_16qam_1`` to ``acq_16qam_6`` (training near frame symbol 3 and 116 of a block, three seeds each), ``freq_edge_p``, ``freq_edge_m``, ``freq_in_p`` and ``freq_in_m`` run with the H path on, ``acq_qpsk_1``, ``acq_16qam_1`` and ``freq_edge_p`` in ``make test`` and the others in ``make full``, all on this RTL. Every LLR equals the model in each. All pass except ``freq_edge_m`` and ``freq_in_m``, which fail on the README's known issue (carrier offset near -4 GHz).
+     - ``dv/unit/hest`` checks H against the true channel at frame offsets 0, 48 and 119 and at 0, 2 and 4 GHz (two of the nine cases in ``make test``). The top-level cases ``acq_qpsk_1`` to ``acq_qpsk_6`` and ``acq_16qam_1`` to ``acq_16qam_6`` (training near frame symbol 3 and 116 of a block, three seeds each), ``freq_edge_p``, ``freq_edge_m``, ``freq_in_p`` and ``freq_in_m`` run with the H path on, ``acq_qpsk_1``, ``acq_16qam_1`` and ``freq_edge_p`` in ``make test`` and the others in ``make full``, all on this RTL. Every LLR equals the model in each. All pass except ``freq_edge_m`` and ``freq_in_m``, which fail on the README's known issue (carrier offset near -4 GHz). The cases ``acq_qpsk_p0_11`` to ``acq_16qam_p119_13`` in ``make full`` place the first training at frame symbol 0 or 119 of its block (checked on the LLR stream) on three more seeds per modulation. Every LLR equals the model and both locks are within the target in all twelve, but ``acq_qpsk_p0_11`` and ``acq_qpsk_p119_11`` fail the polarization check, because their outputs take wrong quarter turns after frame lock (known issue).
    * - DR-3
      - A serial acquisition (detect, confirm, estimate from the next training, invert 128 bins, lock over a frame) takes at least 572 blocks at full width, and a PI timing loop with a 35-block delay pulls in only about 16 ppm.
      - Serious
      - Feed-forward timing acquisition, H from the first detected training, inversion during the confirming frame with bins streamed into rk_cdiv, equalizer lock over at most 16 blocks, and the four frames counted from the datapath enable with the table loaded.
-     - Feed-forward pull-in in ``make unit-tr``. The top-level ``acq_*`` cases (from reset) and ``clip_los`` (after loss of signal) print the blocks to frame and equalizer lock with 74 blocks of full-width latency added and judge them against 512. With the settings of the impaired channel in the specification, ``acq_qpsk_1`` to ``acq_qpsk_6``, ``acq_16qam_1`` to ``acq_16qam_6``, ``acq_qpsk_missed`` and ``pdl_dprst`` lock within the target (frame lock 441.7 blocks, equalizer lock 131.8 in ``acq_qpsk_1``), and ``clip_los`` relocks 241.1 blocks after the signal returns. ``freq_edge_m`` and ``freq_in_m`` lock at 569.7 blocks (known issue). ``thru_p200`` and ``thru_m200`` in ``make full`` run 10^6 symbols at ±200 ppm at the top level without a dropped sample.
+     - Feed-forward pull-in in ``make unit-tr``. The top-level ``acq_*`` cases (from reset) and ``clip_los`` (after loss of signal) print the blocks to frame and equalizer lock with 74 blocks of full-width latency added and judge them against 512. With the settings of the impaired channel in the specification, ``acq_qpsk_1`` to ``acq_qpsk_6``, ``acq_16qam_1`` to ``acq_16qam_6``, ``acq_qpsk_missed`` and ``pdl_dprst`` lock within the target (frame lock 441.7 blocks, equalizer lock 131.8 in ``acq_qpsk_1``), and ``clip_los`` relocks 241.1 blocks after the signal returns. ``freq_edge_m`` and ``freq_in_m`` lock at 569.7 blocks (known issue). ``thru_p200`` and ``thru_m200`` in ``make full`` run 10^6 symbols at ±200 ppm at the top level without a dropped sample. ``acq_qpsk_miss`` places the training where the model misses the first detection (seed 2, block 155), and frame lock follows one frame later at 520.7 blocks, over the target (known issue). Under the target conditions ``hest_ref_qpsk`` and ``hest_ref_16qam`` make no training-derived swap, and on the channel of ``hest_acq`` equalizer lock falls 8 blocks after the swap (``hest_acq_swap``). Both stand as known issues.
    * - DR-4
      - A CD swap and a weight swap requested in one cycle were given tags t and t - L, so L blocks ran new weights with old CD coefficients.
      - Serious
      - All requests of one cycle get one tag at the earliest stage that any of them affects, one command can request both, and rk_upd never writes the shadow bank while a swap is pending.
-     - Tag allocation in ``make unit-ctl``, the bank switch in ``make unit-cdc`` and ``make unit-mimo``, and the top-level ``cd_swap``, ``mimo_swap`` and ``joint_swap`` cases, checked block by block against the model.
+     - Tag allocation in ``make unit-ctl``, the bank switch in ``make unit-cdc`` and ``make unit-mimo``, and the top-level ``cd_swap``, ``mimo_swap`` and ``joint_swap`` cases, checked block by block against the model. ``joint_swap_live`` in ``make full`` makes the joint swap with adaptation running before and after on the rotating channel. Every LLR equals the model, but frame-locked outputs take wrong quarter turns (known issue).
    * - DR-5
      - With per-build loop effect points the NCO paths of the two builds diverge from the first correction, one model cannot match both, and the reduced build measures loops ten times faster than the product's.
      - Serious
