@@ -73,9 +73,10 @@ ber:
 	  xargs -P $(JOBS) -L 1 bash scripts/run_test.sh
 	@python3 dv/top/ber.py --build $(BUILD)
 
-# Floating-point study of the 16QAM blind error and tracker on the top-level channels, outside CI
+# Floating-point study of the blind error and the tracker loops on the top-level channels, outside CI
 STUDY_QAM_CASES := ber_16qam_static_b ber_16qam_b acq_16qam_2 awgn_16qam
-STUDY_CASES := $(STUDY_QAM_CASES) ber_qpsk_b acq_qpsk_1
+STUDY_CASES := $(STUDY_QAM_CASES) ber_qpsk_b ber_qpsk_static_b acq_qpsk_1 slip_16qam
+SECOND_CASES := ber_qpsk_b ber_qpsk_static_b ber_16qam_b ber_16qam_static_b slip_16qam
 STUDY := python3 dv/model/rk_tracker_study.py
 
 tracker-study:
@@ -85,6 +86,10 @@ tracker-study:
 	$(STUDY) --cases ber_16qam_b --variants cma --trk-shift 5
 	$(STUDY) --cases ber_16qam_b --variants cma --trk-shift 4
 	$(STUDY) --cases ber_16qam_b --variants design --trk-shift 2
+	$(STUDY) --cases $(SECOND_CASES) --variants design --loop second
+	$(STUDY) --cases ber_qpsk_b ber_16qam_b slip_16qam --variants design --loop rate_shift=8
+	$(STUDY) --cases ber_qpsk_b ber_16qam_b --variants design --loop rate_shift=7
+	$(STUDY) --cases slip_16qam --variants design --loop rate_shift=8 handover=1
 
 # One unit or top-level test in both builds, for example make unit-fft
 unit-%:

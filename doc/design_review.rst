@@ -51,7 +51,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - The decision-directed update loop is about 90 blocks at full width, so a gradient loop lags a 1 Mrad/s rotation by 0.11 to 0.22 rad, a penalty of 1.1 to 3.3 dB against 0.5 dB.
      - Serious
      - A per-block 2x2 polarization tracker after the discard, adapted from the blind error with a loop of at most 16 blocks.
-     - Tracker convergence in ``make unit-mimo``. ``make ber`` measures the tracking penalty at 1 Mrad/s: 0.98 dB for DP-QPSK and 0.56 dB for DP-16QAM against 0.5, with the same losses in the floating-point model (README known issues).
+     - Tracker convergence in ``make unit-mimo``. ``make ber`` measures the tracking penalty at 1 Mrad/s: 0.98 dB for DP-QPSK and 0.56 dB for DP-16QAM against 0.5, with the same losses in the floating-point model (README known issues). The specification therefore makes the tracker a second-order loop with a leak toward the nearest unitary matrix (``doc/mimo.rst``). In the floating-point model of ``make tracker-study`` it takes the tracking penalty from 1.71 to 0.03 dB in DP-QPSK and from 0.41 to -0.09 dB in DP-16QAM, one seed per point. The RTL and the transaction-level model do not run it yet.
    * - DR-9
      - QPSK at its FEC-threshold BER puts about 4% of pilots in the wrong quadrant, and single-pilot decisions double the BER and count about 8.5e7 false slips per second.
      - Serious

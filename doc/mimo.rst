@@ -206,6 +206,76 @@ At shift 2 the built design diverges in ``ber_16qam_b`` (BER 0.500).
 
 DP-QPSK keeps its gradient. With the rotation update at shift 5 the floating-point model of ``ber_qpsk_b`` reaches a BER of 0.212 against 2.76e-2, as its mixing grows to 0.76 rad. At shift 3 the rotation update gives 1.47e-2 in ``ber_qpsk_b`` and 1.34e-2 in ``acq_qpsk_1``, against 2.76e-2 and 2.38e-2, with a mixing of at most 0.14 rad, but the gain drifts from 0.86 to 0.64 over the run of ``ber_qpsk_b``.
 
+Second-order loop
+^^^^^^^^^^^^^^^^^
+
+The first-order loop above lags a rotation at constant speed by that speed over its loop gain, and the 16-block delay keeps the gain low. Under the 1 Mrad/s rotation of the targets (1.9 mrad per block) the DP-QPSK outputs lag by 0.16 to 0.27 rad, which is most of the tracking penalty of ``make ber``. The tracker is therefore specified as a second-order loop with a different leak, described in this section in real values. Note that the RTL and the transaction-level model of this page still run the first-order loop, so the rounding of the new terms is not yet specified. The floating-point model runs the second-order loop as a study option (``make tracker-study``), and the figures below come from it.
+
+A rate term ``W`` is formed with every update and added to it, so the matrix keeps turning at the speed that the updates have measured. ``W`` takes the part of each update that comes from the block, scaled by 2^-8, on every block without ``freeze``. With ``g`` the QPSK step and ``S`` the 16QAM skew matrix of the first-order loop, and ``L`` the leak below:
+
+* QPSK: ``D(b) = g(b) + L(b)``, ``W(b) = W(b') + 2^-8 D(b)`` and ``U(b) = -(D(b) + W(b))``
+* 16QAM: ``W(b) = W(b') + 2^-8 S(b)`` and ``U(b) = -((S(b) + W(b)) R + L(b))``
+
+In QPSK ``W`` is a matrix step like ``U``. In 16QAM it is a skew-Hermitian matrix like ``S``, so it can only turn the matrix.
+
+The leak no longer pulls toward identity. Such a leak also pulls the gain of a matrix that holds a turn ``θ`` toward ``cos θ``, and under rotation the tracker holds the turn of the channel (see below). The leak then drives the tracker gain down faster than the frequency-domain weights can follow. Over the long run of ``slip_16qam`` the output gain falls to 0.58 and the BER reaches 0.30, with the first-order loop as built and with the second-order loop alike. The leak of the second-order loop pulls ``A`` toward the nearest unitary matrix instead, with ``M`` the value of ``A`` (1.0 at 2^18):
+
+* ``L = 2^-8 (M M^H - I) M / 2``, in the units of ``A``
+
+It corrects the gain and the unequal singular values of the matrix and leaves its turn alone. It is 16 times as strong as the leak of the first-order loop, because nothing else holds the gain of the 16QAM tracker. Every noisy turn step raises that gain slightly, and at 2^-12 the float tracker alone, fed clean DP-16QAM under the rotation of the targets, grows its gain without bound after about 1400 blocks.
+
+.. csv-table::
+   :header: Mode, ``cfg_trk_shift`` under the targets, Proportional step, Rate step, Loop gain per block, Phase margin at 16 blocks
+
+   DP-QPSK, 5, 2^-15, 2^-23, 0.011 to 0.023, 61 to 60 degrees
+   DP-16QAM, 3, 2^-13, 2^-21, 0.049 to 0.066, 42 to 27 degrees
+
+The loop gain is the fraction of an angle error that one update takes back. The floating-point study measures it by turning the applied matrix of a settled block by ±0.02 rad. The lower figure is the median over the blocks of ``ber_qpsk_b`` and ``ber_16qam_static_b`` with the second-order loop, and the upper one is taken on clean symbols at the nominal level. The phase margin is that of the loop ``K z^-16 (1 + 2^-8 / (1 - z^-1)) / (1 - z^-1)`` at its crossover. The first-order loop at the same gains has 80 to 70 degrees in QPSK and 46 to 31 degrees in 16QAM. ``make tracker-study`` prints both figures.
+
+A rotation at constant speed leaves no steady error in the linear loop, and the leak does not act on the turn. The mean output mixing under the rotation of the targets is 0.05 rad in DP-QPSK, against 0.04 rad without rotation, and 0.02 rad in DP-16QAM, the same as without rotation (table below).
+
+Handover to the frequency-domain weights
+""""""""""""""""""""""""""""""""""""""""
+
+The tracker and the frequency-domain weights share the matrix. If the rate could cancel the leak, every split of a static matrix between the two stages would be at rest, and gradient noise would walk the split until a matrix saturates. No explicit handover is needed, because of three rules:
+
+* In QPSK the rate takes the leak together with the gradient. The loop is then at rest only where the gradient balances the leak, as in the first-order loop, so the frequency-domain update sees the residual error and takes back the gain and the unequal singular values.
+* In 16QAM the rate is skew-Hermitian, and the leak is a Hermitian matrix times ``M``, so the rate cannot cancel it.
+* The turn is left to the tracker. A unitary tracker matrix has every entry within ±1 and cannot saturate ``A``, and the frequency-domain update, with a loop of about 120 blocks, cannot follow 1 Mrad/s anyway.
+
+The tracker matrix therefore stays near a unitary matrix, not near identity. A fold of the tracker into the weights at every swap also holds it near identity, but it needs a 2x2 product for every bin in the weight path of rk_upd. The floating-point model shows these rules to hold over the long run of ``slip_16qam`` (table below).
+
+Events
+""""""
+
+.. csv-table::
+   :header: Event, Matrix ``A`` and stored updates, Rate ``W``
+
+   ``freeze`` (from the register or a loss of signal), As in the first-order loop, "Held. Updates formed while frozen still add ``W`` but do not change it"
+   Row exchange (``RK_EP_EXCHANGE``), As in the first-order loop, "QPSK trades rows like ``A``. 16QAM trades ``p`` with ``q`` and negates ``a``, which is the same exchange of the output rows"
+   Training-derived swap, Identity and discarded, Kept
+   ``rst_n`` or the datapath reset, Identity and cleared, Zero
+
+The rate is kept at a training-derived swap because the channel goes on turning at the same speed, and the new weights are close to the product of the old weights and the tracker.
+
+Study results
+"""""""""""""
+
+``make tracker-study`` runs the floating-point model of both loops on the channels of the BER points at the reference Es/N0 and of the long runs. The output mixing is the angle of the least-squares matrix from the sent symbols to the outputs, every 16 blocks from block 256. The penalty is read against theory at the BER of each run, and the tracking penalty is the difference between the rotating and the static channel of the same loop. Each figure rests on one seed.
+
+.. csv-table::
+   :header: Case, Blocks, First-order BER, First-order output, Second-order BER, Second-order output
+
+   ``ber_qpsk_b``, 1664, 3.44e-2, "gain 0.74 to 0.81, mixing 0.16 to 0.27 rad", 1.37e-2, "gain 0.77 to 0.85, mixing 0.01 to 0.16 rad"
+   ``ber_qpsk_static_b``, 1664, 1.33e-2, "gain 0.77 to 0.84, mixing 0.01 to 0.07 rad", 1.34e-2, "gain 0.78 to 0.85, mixing 0.01 to 0.07 rad"
+   ``ber_16qam_b``, 1152, 2.06e-2, "gain 0.87 to 0.98, mixing 0.02 to 0.08 rad", 1.60e-2, "gain 0.93 to 0.99, mixing 0.01 to 0.04 rad"
+   ``ber_16qam_static_b``, 1152, 1.66e-2, "gain 0.93 to 0.97, mixing 0.01 to 0.06 rad", 1.68e-2, "gain 0.93 to 0.97, mixing 0.01 to 0.06 rad"
+   ``slip_16qam``, 4608, 0.300, "gain 0.58 to 0.97, mixing 0.01 to 0.19 rad", 1.53e-2, "gain 0.92 to 0.98, mixing 0.00 to 0.05 rad"
+
+The tracking penalty of the floating-point model falls from 1.71 dB to 0.03 dB in DP-QPSK and from 0.41 dB to -0.09 dB in DP-16QAM, where the rotating run happens to have fewer errors than the static one. The penalty against theory under rotation falls from 2.13 dB to 0.46 dB in DP-QPSK and from 1.25 dB to 0.77 dB in DP-16QAM. Over ``slip_16qam`` the tracker gain stays between 1.011 and 1.019 and the ratio of its singular values below 1.001, while its turn follows the channel through more than a full cycle. With the leak toward identity the second-order loop reaches 1.41e-2 in ``ber_qpsk_b`` and 1.82e-2 in ``ber_16qam_b``, but 0.272 in ``slip_16qam``, and with the fold at every swap instead of the new leak it reaches 1.42e-2 in ``slip_16qam`` with the tracker within 0.01 rad and 0.001 of identity. With the leak toward identity, a rate shift of 7 gave 1.38e-2 and 1.84e-2 in these two cases, with less phase margin.
+
+``test_second_order_tracker_removes_the_lag`` in ``dv/model/tests/test_float.py`` drives the float tracker alone with clean symbols turning at the rate of the targets. The mixing left over the last 200 of 1200 blocks falls from 0.098 to 0.014 rad in DP-QPSK and from 0.048 to 0.019 rad in DP-16QAM.
+
 Pipeline and latency
 --------------------
 

@@ -307,20 +307,38 @@ def lock_error(z, qam16):
     return (power - ring) / 256.0
 
 
-def rotation_gradient(ex, ey, zx, zy, r):
-    """16QAM tracker gradient (C - C^H) R / 2 with C the sum of e z^H, entries xx xy yx yy."""
+def rotation_skew(ex, ey, zx, zy):
+    """Skew-Hermitian part (C - C^H) / 2 of the correlation C = sum e z^H, as a 2 x 2 matrix."""
     correlation = np.array([[np.sum(ex * np.conj(zx)), np.sum(ex * np.conj(zy))],
                             [np.sum(ey * np.conj(zx)), np.sum(ey * np.conj(zy))]])
-    skew = (correlation - correlation.conj().T) / 2
-    return (skew @ (r.reshape(2, 2) / 4096.0)).ravel()
+    return (correlation - correlation.conj().T) / 2
+
+
+def rotation_gradient(ex, ey, zx, zy, r):
+    """16QAM tracker gradient (C - C^H) R / 2 with C the sum of e z^H, entries xx xy yx yy."""
+    return (rotation_skew(ex, ey, zx, zy) @ (r.reshape(2, 2) / 4096.0)).ravel()
+
+
+# Second-order tracker loop of the specification, which the RTL does not run yet
+SECOND_ORDER_LOOP = {"rate_shift": 8, "leak_to": "polar", "leak": 8}
 
 
 class Mimo:
-    """rk_mimo in float: butterfly, fold, inverse, discard and the per-block tracker."""
+    """rk_mimo in float: butterfly, fold, inverse, discard and the per-block tracker.
 
-    def __init__(self, qam16, scale):
+    ``loop`` selects the tracker loop for studies, and None is the first-order loop as built. With
+    ``rate_shift`` the loop is second order. A rate term takes every unfrozen update scaled by 2^-rate_shift
+    and is added to each later update. In QPSK the rate is a matrix step that takes the leak as well, unless
+    ``rate_input`` is "gradient". In 16QAM it is a skew matrix that is added to the skew part of the block
+    before the product with R. ``leak`` replaces the leak shift of 12, ``leak_to`` "polar" pulls the matrix
+    toward the nearest unitary matrix, by (A A^H - I) A / 2, instead of identity, and ``handover`` folds the
+    tracker matrix into the weights at every swap.
+    """
+
+    def __init__(self, qam16, scale, loop=None):
         self.shadow = np.zeros((4, mimo.BINS), dtype=complex)
         self.active = np.zeros((4, mimo.BINS), dtype=complex)
+        self.loop = dict(loop or {})
         self.reset(qam16, scale)
 
     def reset(self, qam16, scale):
@@ -331,6 +349,7 @@ class Mimo:
         self.exchanges = fixed.TagQueue()
         self.acc = np.array([TRK_ONE, 0, 0, TRK_ONE], dtype=complex)
         self.slots = np.zeros((mimo.EP_TRK, 4), dtype=complex)
+        self.rate = np.zeros(4, dtype=complex)
         self.powers = []
         self.blocks = 0
         self.eq_lock = False
@@ -346,6 +365,16 @@ class Mimo:
     def swap(self, tag, train=False):
         self.swaps.add(tag, "train" if train else True)
 
+    def fold(self):
+        """Move the tracker matrix into the active weights and divide it out of the tracker."""
+        matrix = (self.acc / TRK_ONE).reshape(2, 2)
+        weights = self.active.reshape(2, 2, mimo.BINS)
+        self.active[...] = np.einsum("rk,kcb->rcb", matrix, weights).reshape(4, mimo.BINS)
+        self.acc = np.array([TRK_ONE, 0, 0, TRK_ONE], dtype=complex)
+        self.slots = (self.slots.reshape(-1, 2, 2) @ np.linalg.inv(matrix)).reshape(-1, 4)
+        if not self.qam16:
+            self.rate = (self.rate.reshape(2, 2) @ np.linalg.inv(matrix)).ravel()
+
     def exchange(self, tag):
         self.exchanges.add(tag, True)
 
@@ -354,6 +383,8 @@ class Mimo:
         if swap_value is not None:
             self.active[...] = self.shadow
             self.override = False
+            if swap_value is True and self.loop.get("handover"):
+                self.fold()
         exchange = self.exchanges.take(tag) is not None
         if swap_value == "train":
             self.acc = np.array([TRK_ONE, 0, 0, TRK_ONE], dtype=complex)
@@ -364,6 +395,7 @@ class Mimo:
             rows = [mimo.YX, mimo.YY, mimo.XX, mimo.XY]
             self.acc = self.acc[rows]
             self.slots = self.slots[:, rows]
+            self.rate = self.rate[rows] if not self.qam16 else self.rate[[mimo.YY, mimo.YX, mimo.XY, mimo.XX]]
 
         tx, ty = equalize(x, y, self.read_active(), self.scale)
 
@@ -378,13 +410,27 @@ class Mimo:
         # Store the update for the block 16 later
         dx, ex = blind_error(zx, self.qam16)
         dy, ey = blind_error(zy, self.qam16)
+        identity = np.array([TRK_ONE, 0, 0, TRK_ONE])
+        scale = 2.0 ** (int(trk_shift) + 10)
+        if self.loop.get("leak_to") == "polar":
+            matrix = self.acc.reshape(2, 2) / TRK_ONE
+            hermitian = (matrix @ matrix.conj().T - np.eye(2)) / 2
+            leak = -(hermitian @ matrix).ravel() * TRK_ONE / 2.0 ** self.loop.get("leak", 12)
+        else:
+            leak = -(self.acc - identity) / 2.0 ** self.loop.get("leak", 12)
+        rate_step = 2.0 ** -self.loop["rate_shift"] if "rate_shift" in self.loop and not freeze else 0.0
         if self.qam16:
-            gradient = rotation_gradient(ex, ey, zx, zy, r)
+            skew = -rotation_skew(ex, ey, zx, zy).ravel() / scale
+            self.rate = self.rate + rate_step * skew
+            step = (skew + self.rate).reshape(2, 2) @ (r.reshape(2, 2) / 4096.0)
+            self.slots[slot] = step.ravel() + leak
         else:
             gradient = np.array([np.sum(ex * np.conj(tx)), np.sum(ex * np.conj(ty)),
                                  np.sum(ey * np.conj(tx)), np.sum(ey * np.conj(ty))])
-        identity = np.array([TRK_ONE, 0, 0, TRK_ONE])
-        self.slots[slot] = -(gradient / 2.0 ** (int(trk_shift) + 10) + (self.acc - identity) / 4096.0)
+            step = -gradient / scale
+            taken = step if self.loop.get("rate_input") == "gradient" else step + leak
+            self.rate = self.rate + rate_step * taken
+            self.slots[slot] = step + leak + self.rate
 
         # Judge the lock window
         d = np.concatenate([lock_error(zx, self.qam16), lock_error(zy, self.qam16)])
@@ -803,7 +849,7 @@ class Chain:
     modelled: the table is in use from block 0 and adaptation is blind.
     """
 
-    def __init__(self, cd_table, cfg=None):
+    def __init__(self, cd_table, cfg=None, loop=None):
         self.cfg = dict(chain.DEFAULT_CFG)
         if cfg:
             self.cfg.update(cfg)
@@ -811,7 +857,7 @@ class Chain:
         self.table = (np.asarray(cd_table[0]) + 1j * np.asarray(cd_table[1])) / 4096.0
         self.ingest = Ingest(chain.ingest_cfg(cfg))
         self.tr = Tr(chain.tr_cfg(cfg))
-        self.mimo = Mimo(cfg["mode_qam16"], cfg["fft_scale_mimo_inv"])
+        self.mimo = Mimo(cfg["mode_qam16"], cfg["fft_scale_mimo_inv"], loop)
         self.upd = Upd()
         self.sync = Sync(cfg["sync_cfg_thresh"], cfg["sync_cfg_miss_limit"])
         self.cpr = Cpr(cfg["mode_qam16"], cfg["cpr_cfg_slip_blocks_log2"])
@@ -839,7 +885,7 @@ class Chain:
         status["eq_lock"] = eq["eq_lock"]
         zx, zy = eq["z"]
         if "mimo" in records:
-            records["mimo"].append({"x": zx, "y": zy})
+            records["mimo"].append({"x": zx, "y": zy, "r": eq["r"], "t": eq["t"]})
         adapt = self.upd.process(tag, x, y, zx, zy, eq["r"], freeze, qam16, cfg["upd_cfg_mu_shift"],
                                  self.mimo.read_active)
         if adapt["write"] is not None:

@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""Blind error and tracker study for DP-16QAM"""
+"""Blind error and tracker loop study"""
 import argparse
 import sys
+from dataclasses import replace
 from pathlib import Path
 
 import numpy as np
@@ -84,12 +85,14 @@ class InputMimo(rk_float.Mimo):
         return {"t": (tx, ty), "z": (zx, zy), "r": r, "eq_lock": self.eq_lock}
 
 
-def run_case(case, variant, trk_shift):
+def run_case(case, variant, trk_shift, loop=None, static=False):
     import check
     import gen
 
     plan = gen.case_plan(case)
     config = gen.case_channel(case)
+    if static:
+        config = replace(config, rotation_rate=0.0)
     tx = channel.generate(config)
     table = channel.cd_table(config.cd_memory, rolloff=config.rolloff, pulse=config.pulse)
     cfg = {"mode_qam16": plan["qam16"], "noise_scale_value": plan["noise_scale"]}
@@ -100,7 +103,7 @@ def run_case(case, variant, trk_shift):
     # Swap in the variant for this run only
     rk_float.blind_error = ring_error if variant == "ring" else DESIGN_ERROR
     try:
-        chain = rk_float.Chain(table, cfg)
+        chain = rk_float.Chain(table, cfg, loop)
         if variant != "design":
             chain.mimo = InputMimo(cfg["mode_qam16"], chain.cfg["fft_scale_mimo_inv"])
         records = chain.run(*tx.adc, record=("llr", "status", "mimo"))
@@ -112,7 +115,10 @@ def run_case(case, variant, trk_shift):
     own = check.polarization_ber(blocks, tx, config)
     locked = sum(bool(entry["eq_lock"]) for entry in records["status"][:plan["blocks"]])
     outputs = np.array([[entry["x"], entry["y"]] for entry in records["mimo"][:plan["blocks"]]])
-    return result, own, locked, plan["blocks"], chain.mimo.powers, output_mixing(outputs, tx, config)
+    matrices = np.array([entry["r"] for entry in records["mimo"][:plan["blocks"]]]) / 4096.0
+    gain = loop_gain(records["mimo"][:plan["blocks"]], bool(cfg["mode_qam16"]), cfg["upd_cfg_trk_shift"])
+    return (result, own, locked, plan["blocks"], chain.mimo.powers, output_mixing(outputs, tx, config),
+            tracker_shape(matrices), gain)
 
 
 def block_fit(outputs, sent, block, delay):
@@ -143,6 +149,92 @@ def output_mixing(outputs, tx, config):
         angle = np.arctan2(magnitude[0, 1] + magnitude[1, 0], magnitude[0, 0] + magnitude[1, 1])
         rows.append((block, gain, angle))
     return rows
+
+
+def tracker_shape(matrices):
+    """Gain and angle away from identity of the tracker matrix at the sampled blocks."""
+    rows = []
+    for block in range(SETTLED_BLOCK, matrices.shape[0], SPREAD_STEP):
+        matrix = matrices[block].reshape(2, 2)
+        if not np.all(np.isfinite(matrix)):
+            rows.append((block, np.inf, np.inf, np.inf, np.inf))
+            continue
+        gain = np.sqrt(np.sum(np.abs(matrix) ** 2) / 2)
+        singular = np.linalg.svd(matrix, compute_uv=False)
+        angle = np.arctan2(np.abs(matrix[0, 1]) + np.abs(matrix[1, 0]), np.abs(matrix[0, 0]) + np.abs(matrix[1, 1]))
+        phase = np.angle(matrix[0, 0] * np.conj(matrix[1, 1])) / 2
+        rows.append((block, gain, singular[0] / singular[1], angle, phase))
+    return rows
+
+
+def tracker_step(acc, tx, ty, qam16, trk_shift):
+    """Gradient step of the float tracker for one block, without the leak."""
+    r = acc / 64.0
+    zx = (r[mimo.XX] * tx + r[mimo.XY] * ty) / 4096.0
+    zy = (r[mimo.YX] * tx + r[mimo.YY] * ty) / 4096.0
+    ex = rk_float.blind_error(zx, qam16)[1]
+    ey = rk_float.blind_error(zy, qam16)[1]
+    if qam16:
+        gradient = rk_float.rotation_gradient(ex, ey, zx, zy, r)
+    else:
+        gradient = np.array([np.sum(ex * np.conj(tx)), np.sum(ex * np.conj(ty)),
+                             np.sum(ey * np.conj(tx)), np.sum(ey * np.conj(ty))])
+    return -gradient / 2.0 ** (int(trk_shift) + 10)
+
+
+def loop_gain(entries, qam16, trk_shift, offset=0.02):
+    """Median loop gain per block of the tracker on the rotation of the channel.
+
+    The applied matrix of a settled block is turned by +-offset rad, and the step of each is projected onto the
+    turn, so the gain is the fraction of an angle error that one update takes back.
+    """
+    turn = np.array([[0.0, -1.0], [1.0, 0.0]])
+    gains = []
+    for entry in entries[SETTLED_BLOCK::SPREAD_STEP]:
+        acc = entry["r"] * 64.0
+        direction = (turn @ acc.reshape(2, 2)).ravel()
+        steps = []
+        for sign in (1, -1):
+            rotated = np.array([[np.cos(sign * offset), -np.sin(sign * offset)],
+                                [np.sin(sign * offset), np.cos(sign * offset)]]) @ acc.reshape(2, 2)
+            step = tracker_step(rotated.ravel(), *entry["t"], qam16, trk_shift)
+            steps.append(np.real(np.vdot(direction, step)) / np.real(np.vdot(direction, direction)))
+        gains.append(-(steps[0] - steps[1]) / (2 * offset))
+    return float(np.median(gains))
+
+
+def clean_gain(qam16, trk_shift, blocks=50, seed=1):
+    """Loop gain on clean symbols at the nominal level, with the tracker at identity."""
+    rng = np.random.default_rng(seed)
+    levels = LEVELS if qam16 else np.array([-572, 572])
+    entries = []
+    for _ in range(blocks):
+        tx, ty = (rng.choice(levels, mimo.SYMBOLS) + 1j * rng.choice(levels, mimo.SYMBOLS) for _ in range(2))
+        entries.append({"r": np.array([4096, 0, 0, 4096], dtype=complex), "t": (tx, ty)})
+    return loop_gain(entries * (SETTLED_BLOCK // blocks + 2), qam16, trk_shift)
+
+
+def loop_margin(gain, rate_shift, delay=mimo.EP_TRK):
+    """Crossover and phase margin of the tracker loop with the given gain, delay and rate shift."""
+    omega = np.linspace(1e-5, np.pi, 400000)
+    z = np.exp(1j * omega)
+    integrator = 1.0 / (1.0 - 1.0 / z)
+    rate = 0.0 if rate_shift is None else 2.0 ** -rate_shift
+    open_loop = gain * z ** -delay * (1.0 + rate * integrator) * integrator
+    index = int(np.argmax(np.abs(open_loop) < 1.0))
+    margin = 180.0 + np.degrees(np.angle(open_loop[index]))
+    return omega[index], (margin + 180.0) % 360.0 - 180.0
+
+
+def parse_loop(items):
+    loop = {}
+    for item in items or []:
+        if item == "second":
+            loop.update(rk_float.SECOND_ORDER_LOOP)
+            continue
+        key, value = item.split("=")
+        loop[key] = value if key in ("rate_input", "leak_to") else int(value)
+    return loop
 
 
 def ring_target(power):
@@ -179,6 +271,9 @@ def main():
     parser.add_argument("--trk-shift", type=int, default=None)
     parser.add_argument("--gradient", action="store_true")
     parser.add_argument("--esn0", type=float, default=13.9)
+    parser.add_argument("--static", action="store_true", help="run the channels of the cases without rotation")
+    parser.add_argument("--loop", nargs="*", default=None,
+                        help="tracker loop options of rk_float.Mimo as key=value, or second for the specified loop")
     args = parser.parse_args()
 
     # Print the restoring force of each error on a mixed output
@@ -188,13 +283,23 @@ def main():
         for gain, angle, name, cross, direct in gradient_table(args.esn0, 400000, 1):
             print(f"gain {gain:.2f} angle {angle:.2f} rad {name:6s} cross {cross:+.3f} direct {direct:+.3f}",
                   flush=True)
+
+        # Print the loop gain on clean symbols and its margins at the shifts under the targets
+        for qam16, trk_shift in ((False, 5), (True, 3)):
+            gain = clean_gain(qam16, trk_shift)
+            margins = ", ".join(f"{loop_margin(gain, shift)[1]:.1f}" for shift in (None, 8))
+            print(f"{'16QAM' if qam16 else 'QPSK'} shift {trk_shift}: loop gain {gain:.4f} per block on clean "
+                  f"symbols, phase margin {margins} degrees first and second order", flush=True)
         return
 
     # Run every case under every variant
     for case in args.cases:
         for variant in args.variants:
-            print(f"{case} {variant}: running", flush=True)
-            result, own, locked, blocks, powers, mixing = run_case(case, variant, args.trk_shift)
+            loop = parse_loop(args.loop)
+            print(f"{case} {variant}: running, tracker loop {loop or 'as built'}"
+                  + (", without rotation" if args.static else ""), flush=True)
+            result, own, locked, blocks, powers, mixing, shape, step_gain = run_case(
+                case, variant, args.trk_shift, loop, args.static)
             if result is None:
                 print(f"{case} {variant}: no frame start in the LLR stream", flush=True)
                 continue
@@ -208,7 +313,22 @@ def main():
             gains = [gain for _, gain, _ in mixing]
             angles = [angle for _, _, angle in mixing]
             print(f"  every {SPREAD_STEP} blocks from block {SETTLED_BLOCK}: output gain {min(gains):.2f} to "
-                  f"{max(gains):.2f}, mixing {min(angles):.2f} to {max(angles):.2f} rad", flush=True)
+                  f"{max(gains):.2f}, mixing {min(angles):.2f} to {max(angles):.2f} rad, "
+                  f"mean mixing {np.mean(angles):.3f} rad", flush=True)
+
+            # Print the loop gain and its margin at the loop delay
+            crossover, margin = loop_margin(step_gain, loop.get("rate_shift"))
+            print(f"  loop gain {step_gain:.4f} per block, crossover {crossover:.4f} rad per block, "
+                  f"phase margin {margin:.1f} degrees at the {mimo.EP_TRK}-block delay", flush=True)
+
+            # Print how far the tracker matrix sits from identity
+            for block, gain, ratio, angle, phase in shape:
+                if block % (2 * channel.FRAME_BLOCKS) == 0:
+                    print(f"  block {block}: tracker gain {gain:.3f}, singular ratio {ratio:.3f}, "
+                          f"angle {angle:.3f} rad, phase {phase:+.3f} rad", flush=True)
+            print(f"  tracker from block {SETTLED_BLOCK}: gain {min(r[1] for r in shape):.3f} to "
+                  f"{max(r[1] for r in shape):.3f}, singular ratio at most {max(r[2] for r in shape):.3f}, "
+                  f"angle at most {max(r[3] for r in shape):.3f} rad", flush=True)
 
 
 if __name__ == "__main__":

@@ -108,3 +108,46 @@ def test_float_chain_follows_the_bit_exact_chain(modulation, esn0_db):
         error_db = 10 * np.log10(np.mean(np.abs(bits - values) ** 2) / np.mean(np.abs(values) ** 2))
         print(f"{modulation}: tracker output {pol} differs by {error_db:.1f} dB")
         assert error_db < TRACKER_BOUND_DB
+
+
+def tracker_spectrum(symbols, scale):
+    """CD-domain bins whose identity equalizer output carries the given 120 symbols."""
+    frame = np.zeros(192, dtype=complex)
+    frame[36:156] = symbols
+    folded = np.fft.fft(frame) / 192 * 2.0 ** rk_float.shift_sum(scale)
+    return np.concatenate([folded[:128], np.zeros(64), folded[128:]])
+
+
+# Turn per block of the 1 Mrad/s rotation of the targets
+TARGET_TURN = 1e6 * 120 / 64e9
+
+
+def tracker_lag(loop, qam16, trk_shift, rate=TARGET_TURN, blocks=1200, seed=7):
+    """Mean mixing left by the float tracker behind a rotation of rate rad per block, over the last 200 blocks."""
+    rng = np.random.default_rng(seed)
+    levels = np.array([-768, -256, 256, 768]) if qam16 else np.array([-572, 572])
+    scale = fft.DEFAULT_SCALE
+    unit = rk_float.Mimo(qam16, scale, loop)
+    lags = []
+    for block in range(blocks):
+        sent = rng.choice(levels, (2, 2, 120))
+        sx, sy = sent[:, 0] + 1j * sent[:, 1]
+        angle = rate * block
+        tx = np.cos(angle) * sx - np.sin(angle) * sy
+        ty = np.sin(angle) * sx + np.cos(angle) * sy
+        out = unit.process(block & 0xFF, tracker_spectrum(tx, scale), tracker_spectrum(ty, scale), False, trk_shift, 0)
+        if block >= blocks - 200:
+            r = out["r"].reshape(2, 2) / 4096.0
+            total = r @ np.array([[np.cos(angle), -np.sin(angle)], [np.sin(angle), np.cos(angle)]])
+            magnitude = np.abs(total)
+            lags.append(np.arctan2(magnitude[0, 1] + magnitude[1, 0], magnitude[0, 0] + magnitude[1, 1]))
+    return float(np.mean(lags))
+
+
+@pytest.mark.parametrize("qam16,trk_shift", [(False, 5), (True, 3)])
+def test_second_order_tracker_removes_the_lag(qam16, trk_shift):
+    first = tracker_lag(None, qam16, trk_shift)
+    second = tracker_lag(rk_float.SECOND_ORDER_LOOP, qam16, trk_shift)
+    print(f"qam16 {qam16} shift {trk_shift}: lag {first:+.4f} rad first order, {second:+.4f} rad second order")
+    assert first > 0.03
+    assert second < first / 2
