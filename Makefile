@@ -75,8 +75,8 @@ ber:
 
 # Floating-point study of the blind error and the tracker loops on the top-level channels, outside CI
 STUDY_QAM_CASES := ber_16qam_static_b ber_16qam_b acq_16qam_2 awgn_16qam
-STUDY_CASES := $(STUDY_QAM_CASES) ber_qpsk_b ber_qpsk_static_b acq_qpsk_1 slip_16qam
-SECOND_CASES := ber_qpsk_b ber_qpsk_static_b ber_16qam_b ber_16qam_static_b slip_16qam
+STUDY_CASES := $(STUDY_QAM_CASES) ber_qpsk_b ber_qpsk_static_b acq_qpsk_1 slip_16qam slip_qpsk
+SECOND_CASES := ber_qpsk_b ber_qpsk_static_b ber_16qam_b ber_16qam_static_b slip_16qam slip_qpsk
 STUDY := python3 dv/model/rk_tracker_study.py
 
 tracker-study:
@@ -90,6 +90,8 @@ tracker-study:
 	$(STUDY) --cases ber_qpsk_b ber_16qam_b slip_16qam --variants design --loop rate_shift=8
 	$(STUDY) --cases ber_qpsk_b ber_16qam_b --variants design --loop rate_shift=7
 	$(STUDY) --cases slip_16qam --variants design --loop rate_shift=8 handover=1
+	$(STUDY) --cases slip_16qam slip_qpsk --variants design --static --loop second
+	$(STUDY) --cases slip_qpsk --variants design --static --loop second rate_input=gradient
 
 # One unit or top-level test in both builds, for example make unit-fft
 unit-%:

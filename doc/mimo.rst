@@ -271,8 +271,11 @@ Study results
    ``ber_16qam_b``, 1152, 2.06e-2, "gain 0.87 to 0.98, mixing 0.02 to 0.08 rad", 1.60e-2, "gain 0.93 to 0.99, mixing 0.01 to 0.04 rad"
    ``ber_16qam_static_b``, 1152, 1.66e-2, "gain 0.93 to 0.97, mixing 0.01 to 0.06 rad", 1.68e-2, "gain 0.93 to 0.97, mixing 0.01 to 0.06 rad"
    ``slip_16qam``, 4608, 0.300, "gain 0.58 to 0.97, mixing 0.01 to 0.19 rad", 1.53e-2, "gain 0.92 to 0.98, mixing 0.00 to 0.05 rad"
+   ``slip_qpsk``, 6656, 2.11e-2, "gain 0.73 to 0.83, mixing 0.09 to 0.26 rad", 1.29e-2, "gain 0.76 to 0.87, mixing 0.01 to 0.16 rad"
 
 The tracking penalty of the floating-point model falls from 1.71 dB to 0.03 dB in DP-QPSK and from 0.41 dB to -0.09 dB in DP-16QAM, where the rotating run happens to have fewer errors than the static one. The penalty against theory under rotation falls from 2.13 dB to 0.46 dB in DP-QPSK and from 1.25 dB to 0.77 dB in DP-16QAM. Over ``slip_16qam`` the tracker gain stays between 1.011 and 1.019 and the ratio of its singular values below 1.001, while its turn follows the channel through more than a full cycle. With the leak toward identity the second-order loop reaches 1.41e-2 in ``ber_qpsk_b`` and 1.82e-2 in ``ber_16qam_b``, but 0.272 in ``slip_16qam``, and with the fold at every swap instead of the new leak it reaches 1.42e-2 in ``slip_16qam`` with the tracker within 0.01 rad and 0.001 of identity. With the leak toward identity, a rate shift of 7 gave 1.38e-2 and 1.84e-2 in these two cases, with less phase margin.
+
+Without rotation (``--static``) the long runs give 1.26e-2 in ``slip_qpsk`` and 1.56e-2 in ``slip_16qam`` with the second-order loop, so its tracking penalty over the long runs is 0.04 dB and -0.03 dB. The tracker then stays within 0.02 rad of identity in DP-QPSK (gain 0.91 to 0.97) and within 0.04 rad in DP-16QAM (gain 1.002 to 1.005). With the rate fed the gradient only, the static DP-QPSK run shows no walk of the split over its 6656 blocks either (tracker gain 0.90 to 0.93), so these runs do not show that the QPSK rate must take the leak, and that rule rests on the argument above.
 
 ``test_second_order_tracker_removes_the_lag`` in ``dv/model/tests/test_float.py`` drives the float tracker alone with clean symbols turning at the rate of the targets. The mixing left over the last 200 of 1200 blocks falls from 0.098 to 0.014 rad in DP-QPSK and from 0.048 to 0.019 rad in DP-16QAM.
 
