@@ -16,7 +16,7 @@ VL_JOBS ?= 2
 VL_TOP_JOBS ?= $(shell echo $$(( $(CORES) > 4 ? $(CORES) - 2 : $(CORES) )))
 export JOBS VL_JOBS VL_TOP_JOBS
 
-.PHONY: all lint test elab elab-full model-test full ber tracker-study synth pnr mutants regs clean
+.PHONY: all lint test elab elab-full model-test full ber budget tracker-study synth pnr mutants regs clean
 
 all: lint test elab
 
@@ -72,6 +72,16 @@ ber:
 	@awk '$$1 == "full" && $$5 ~ /^ber_/ {print $$2, $$3, $$4, $$5}' dv/tests.txt | \
 	  xargs -P $(JOBS) -L 1 bash scripts/run_test.sh
 	@python3 dv/top/ber.py --build $(BUILD)
+
+# Loss budget of the floating-point model at BER 1e-2, and its departures from the bit-exact model on the
+# BER cases that show them, outside CI
+BUDGET_JOBS ?= 3
+BUDGET_CASES := ber_16qam_static_b ber_qpsk_static_a ber_qpsk_a
+
+budget:
+	@mkdir -p $(BUILD)
+	set -o pipefail; python3 dv/model/rk_budget.py --jobs $(BUDGET_JOBS) | tee $(BUILD)/budget.txt
+	set -o pipefail; python3 dv/model/rk_budget.py --departures $(BUDGET_CASES) | tee $(BUILD)/budget_departures.txt
 
 # Floating-point study of the 16QAM blind error and tracker on the top-level channels, outside CI
 STUDY_QAM_CASES := ber_16qam_static_b ber_16qam_b acq_16qam_2 awgn_16qam

@@ -1,6 +1,7 @@
 """Rockford-DSP floating-point model"""
 import numpy as np
 
+import rk_ideal
 from rk_model import cdc, chain, cpr, demap, fixed, frame, ingest, mimo, sync, tr, upd
 
 # Values are kept in the LSB units of the bit-exact datapath, so that every threshold,
@@ -148,14 +149,16 @@ def normalize(value):
 
 
 CORDIC_GAIN = tr.CORDIC_T[0] / np.arctan(1.0)
+IDEAL_REACH = 32
 
 
 class Tr:
     """rk_tr in float: Farrow interpolator, NCO, feed-forward preset and PI loop."""
 
-    def __init__(self, cfg):
+    def __init__(self, cfg, ideal=None):
         self.cfg = dict(tr.DEFAULT_CFG)
         self.cfg.update(cfg)
+        self.ideal = ideal
         self.samples = [np.zeros(0, dtype=complex), np.zeros(0, dtype=complex)]
         self.offset = 0
         self.block = 0
@@ -181,6 +184,8 @@ class Tr:
         self.group_los.append(bool(los))
 
     def next_block(self):
+        if self.ideal is not None:
+            return self._ideal_block()
         tag = self.block & 0xFF
         if tag in self.queue:
             self.delta = self.queue.pop(tag)
@@ -215,8 +220,28 @@ class Tr:
             self.offset += drop
         return out
 
+    def _ideal_block(self):
+        # Place the interpolants at the known symbol times with a long windowed sinc
+        start, ratio = self.ideal
+        first = start + tr.BLOCK * self.block * ratio - self.offset
+        if first + tr.BLOCK * ratio + IDEAL_REACH >= self.samples[0].size:
+            return None
+        out = {"tag": self.block & 0xFF, "delta": 0.0, "los": False, "stuff": False, "slip": False,
+               "x": rk_ideal.resample(self.samples[0], first, ratio, tr.BLOCK, taps=IDEAL_REACH),
+               "y": rk_ideal.resample(self.samples[1], first, ratio, tr.BLOCK, taps=IDEAL_REACH)}
+        self.block += 1
+
+        # Keep the samples that the next block reaches
+        drop = int(np.floor(first + tr.BLOCK * ratio)) - IDEAL_REACH - 1
+        if drop > 0:
+            self.samples = [s[drop:] for s in self.samples]
+            self.offset += drop
+        return out
+
     def feedback(self, tag, x, y, hold=False):
         cfg = self.cfg
+        if self.ideal is not None:
+            return
         if hold:
             self.held = True
             return
@@ -631,18 +656,35 @@ def bps_distance(v, qam16):
     return (one(v.real) ** 2 + one(v.imag) ** 2) / 8.0
 
 
-def bps_estimate(r, qam16, pad):
-    """Phase estimates in 2^-9 cycles on the 16 + 8 test phases, as cpr.estimate in float."""
+def bps_estimate(r, qam16, pad, centre_fine=False):
+    """Phase estimates in 2^-9 cycles on the 16 + 8 test phases, as cpr.estimate in float.
+
+    With centre_fine set, every symbol of a fine window is turned by the coarse winner of the
+    window's centre instead of its own.
+    """
     u = r / 4.0
     mode = np.broadcast_to(np.asarray(qam16, dtype=bool), u.shape)
     v = u[None, :] * COARSE_PHASES[:, None]
     coarse_metric = np.where(pad[None, :], 0.0, bps_distance(v, mode[None, :]))
     best_c = np.argmin(cpr.window_sum(coarse_metric), axis=0)
     centre = np.arange(best_c.size) + cpr.HALF
+    if centre_fine:
+        return 8 * best_c[cpr.HALF:-cpr.HALF] + centre_fine_search(v, mode, best_c) - 68
     uc = v[best_c, centre]
     g = uc[None, :] * FINE_PHASES[:, None]
     best_f = np.argmin(cpr.window_sum(bps_distance(g, mode[None, cpr.HALF:-cpr.HALF])), axis=0)
     return 8 * best_c[cpr.HALF:-cpr.HALF] + best_f - 68
+
+
+def centre_fine_search(v, mode, best_c):
+    """Fine winners with the whole window turned by the coarse winner of its centre symbol."""
+    span = 2 * cpr.HALF + 1
+    windows = np.lib.stride_tricks.sliding_window_view(v, span, axis=1)[:, cpr.HALF:]
+    count = best_c.size - 2 * cpr.HALF
+    turned = windows[best_c[cpr.HALF:-cpr.HALF], np.arange(count)]
+    modes = np.lib.stride_tricks.sliding_window_view(mode, span)[cpr.HALF:cpr.HALF + count]
+    g = turned[None, :, :] * FINE_PHASES[:, None, None]
+    return np.argmin(bps_distance(g, modes[None, :, :]).sum(axis=-1), axis=0)
 
 
 class CprPolarization:
@@ -670,9 +712,11 @@ class Cpr:
     left the unwrap in the same call, as in cpr.Cpr.
     """
 
-    def __init__(self, qam16, slip_blocks_log2):
+    def __init__(self, qam16, slip_blocks_log2, centre_fine=False):
         self.qam16 = bool(qam16)
         self.slip_blocks_log2 = slip_blocks_log2
+        self.centre_fine = centre_fine
+        self.derotated = None
         self.word = 0.0
         self.base = 0.0
         self.freq_pending = None
@@ -694,6 +738,7 @@ class Cpr:
         block = {"tag": tag, "frame": (bool(frame_lock), int(frame_sym), int(frame_ref_tag) & 0xFF),
                  "x": x * turn, "y": y * turn}
         block["mode"] = self.qam16 & ~cpr.known_symbols(tag, *block["frame"])
+        self.derotated = block
         self.core = None
         if self.held is not None:
             self.core = self._finish(self.held, block)
@@ -723,7 +768,7 @@ class Cpr:
             stretch = np.concatenate([state.tail, r, following[name][:cpr.REACH]])
             modes = np.concatenate([state.tail_mode, block["mode"], following["mode"][:cpr.REACH]])
             pad = np.concatenate([state.tail_pad, np.zeros(cpr.SYMBOLS + cpr.REACH, dtype=bool)])
-            p = bps_estimate(stretch, modes, pad)
+            p = bps_estimate(stretch, modes, pad, self.centre_fine)
             state.tail = r[-cpr.REACH:]
             state.tail_mode = block["mode"][-cpr.REACH:]
             state.tail_pad = np.zeros(cpr.REACH, dtype=bool)
@@ -801,21 +846,36 @@ class Chain:
     ``status`` (frame and equalizer lock, slips) and, when ``record`` names it, ``mimo`` (tracker
     outputs). Tagged commands and the H path are not
     modelled: the table is in use from block 0 and adaptation is blind.
+
+    The keyword options replace a stage by a genie or a variant for loss studies, and their
+    defaults are the design. ``ideal_timing`` (start, ratio) places interpolant n at input sample
+    start + n * ratio. ``spectrum_genie(tag, x, y)`` returns the equalizer input in place of the CD
+    spectra. ``hold_tracker`` and ``hold_update`` keep the tracker matrix and the weights at
+    identity. ``carrier_word`` fixes the frequency word from block 0. ``centre_fine`` selects the
+    fine phase search around the coarse winner of the centre symbol. The records ``carrier``
+    (derotated input of the carrier recovery) and ``cpr`` (corrected symbols) are kept on request.
     """
 
-    def __init__(self, cd_table, cfg=None):
+    def __init__(self, cd_table, cfg=None, ideal_timing=None, spectrum_genie=None, hold_tracker=False,
+                 hold_update=False, carrier_word=None, centre_fine=False):
         self.cfg = dict(chain.DEFAULT_CFG)
         if cfg:
             self.cfg.update(cfg)
         cfg = self.cfg
         self.table = (np.asarray(cd_table[0]) + 1j * np.asarray(cd_table[1])) / 4096.0
         self.ingest = Ingest(chain.ingest_cfg(cfg))
-        self.tr = Tr(chain.tr_cfg(cfg))
+        self.tr = Tr(chain.tr_cfg(cfg), ideal=ideal_timing)
         self.mimo = Mimo(cfg["mode_qam16"], cfg["fft_scale_mimo_inv"])
         self.upd = Upd()
         self.sync = Sync(cfg["sync_cfg_thresh"], cfg["sync_cfg_miss_limit"])
-        self.cpr = Cpr(cfg["mode_qam16"], cfg["cpr_cfg_slip_blocks_log2"])
+        self.cpr = Cpr(cfg["mode_qam16"], cfg["cpr_cfg_slip_blocks_log2"], centre_fine)
         self.previous = None
+        self.spectrum_genie = spectrum_genie
+        self.hold_tracker = hold_tracker
+        self.hold_update = hold_update
+        self.carrier_word = carrier_word
+        if carrier_word is not None:
+            self.cpr.word = float(carrier_word)
 
     def _block(self, block, records):
         cfg = self.cfg
@@ -834,14 +894,17 @@ class Chain:
         self.tr.feedback(tag, x, y, hold=los)
 
         # Equalize, track and adapt
+        if self.spectrum_genie is not None:
+            x, y = self.spectrum_genie(tag, x, y)
         freeze = bool(cfg["ctrl_upd_freeze"]) or los
-        eq = self.mimo.process(tag, x, y, freeze, cfg["upd_cfg_trk_shift"], cfg["upd_cfg_eq_lock_thresh"])
+        eq = self.mimo.process(tag, x, y, freeze or self.hold_tracker, cfg["upd_cfg_trk_shift"],
+                               cfg["upd_cfg_eq_lock_thresh"])
         status["eq_lock"] = eq["eq_lock"]
         zx, zy = eq["z"]
         if "mimo" in records:
             records["mimo"].append({"x": zx, "y": zy})
-        adapt = self.upd.process(tag, x, y, zx, zy, eq["r"], freeze, qam16, cfg["upd_cfg_mu_shift"],
-                                 self.mimo.read_active)
+        adapt = self.upd.process(tag, x, y, zx, zy, eq["r"], freeze or self.hold_update, qam16,
+                                 cfg["upd_cfg_mu_shift"], self.mimo.read_active)
         if adapt["write"] is not None:
             self.mimo.shadow[...] = adapt["write"]
         if adapt["swap_req"] and not self.mimo.swaps.pending():
@@ -851,17 +914,21 @@ class Chain:
         found = self.sync.process(tag, zx, zy, restart=False, hold=los, thresh=cfg["sync_cfg_thresh"],
                                   miss_limit=cfg["sync_cfg_miss_limit"])
         status["frame_lock"] = found["frame_lock"]
-        if found["freq"] is not None:
+        if found["freq"] is not None and self.carrier_word is None:
             self.cpr.set_freq(*found["freq"])
         if found["exchange"] is not None:
             self.mimo.exchange(found["exchange"])
         corrected = self.cpr.process(tag, zx, zy, found["frame_lock"], found["frame_sym"], found["frame_ref_tag"])
+        if "carrier" in records:
+            records["carrier"].append({"x": self.cpr.derotated["x"], "y": self.cpr.derotated["y"]})
         records["status"].append(status)
         core = self.cpr.core
         if core is not None:
             records["status"][-2]["cycle_slip"] = int(core["slip_x"] != 0) + int(core["slip_y"] != 0)
         if corrected is None:
             return
+        if "cpr" in records:
+            records["cpr"].append({"x": corrected["x"], "y": corrected["y"]})
         sof, position = demap.block_sof(corrected["tag"], corrected["frame_lock"], corrected["frame_sym"],
                                         corrected["frame_ref_tag"])
         records["llr"].append({"tag": corrected["tag"], "sof": sof, "sof_pos": position, "qam16": qam16,
