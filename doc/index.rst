@@ -18,4 +18,5 @@ Rockford-DSP
    cpr
    demap
    ctl
+   budget
    design_review

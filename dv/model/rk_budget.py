@@ -450,8 +450,14 @@ def main():
     started = time.time()
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
         collected = list(pool.map(job, jobs))
-    report(collected)
+    table = report(collected)
     print(f"budget done in {time.time() - started:.0f} s", flush=True)
+
+    # Fail when a full run leaves a row without its three points
+    missing = [name for name, _, cells in table if any(cell is None for cell in cells)]
+    if missing and not args.only and len(args.modulations) == len(MODULATIONS):
+        print(f"budget FAILED: no three points for {', '.join(missing)}", flush=True)
+        return 1
     return 0
 
 
