@@ -8,7 +8,7 @@ Method
 
 Every row is read as ``make ber`` reads its curves. Three points are run at the reference Es/N0 (7.33 dB for DP-QPSK and 13.90 dB for DP-16QAM, where the closed form gives 1e-2) and 0.5 dB below and above it. The log of the BER is interpolated linearly in Es/N0 at the reference, and the penalty is the reference minus the Es/N0 at which the closed form gives that BER. Every point uses the channel seed (31), frame offset and registers of the ``ber_*`` cases of ``dv/top/gen.py`` (the settings for the impaired channel in ``doc/specification.rst``) and the CD table without the matched filter. The runs are longer than those cases, so the realizations differ from theirs.
 
-Bit errors are counted on the payload from block 1024 (eight frames) to the end of the run, so the rows give the settled loss. The runs are long enough for 5,000 bit errors at the closed form, and every row has more because it lies above it. The last row counts from the first frame start, as ``make ber`` does.
+Bit errors are counted on the payload from block 1024 (eight frames) to the end of the run, so the rows give the settled loss. The runs are long enough for 5,000 bit errors at the closed form, and every row of the chain has more because it lies above it. The last row counts from the first frame start, as ``make ber`` does.
 
 The stage rows add one stage of the design at a time, and every stage that is not yet added is replaced by a genie.
 
@@ -36,13 +36,13 @@ The table gives the BER and the penalty at the reference Es/N0, as ``make budget
    Closed form, 1.00e-2, 0.00, , 1.00e-2, 0.00,
    "AWGN on the sent symbols, simulated", 1.01e-2, 0.00, 0.00, 9.90e-3, -0.02, -0.02
    Every stage by its genie, 1.06e-2, 0.07, +0.07, 1.05e-2, 0.07, +0.09
-   + timing recovery and interpolator, 1.08e-2, 0.11, +0.04, 1.19e-2, 0.27, +0.20
-   + CD filter, 1.15e-2, 0.20, +0.09, 1.16e-2, 0.23, -0.04
-   + blind equalizer update, 1.48e-2, 0.58, +0.38, 1.73e-2, 0.92, +0.69
-   + polarization tracker, 2.36e-2, 1.38, +0.80, 3.32e-2, 2.28, +1.36
-   + frame search and frequency words, 2.36e-2, 1.38, 0.00, 3.32e-2, 2.28, 0.00
-   "+ phase search, quadrant by genie", 2.58e-2, 1.54, +0.16, 5.29e-2, 3.55, +1.27
-   + slip correction (the design), 2.58e-2, 1.54, 0.00, 2.08e-1, 10.74, +7.19
+   "With timing recovery and interpolator", 1.08e-2, 0.11, +0.04, 1.19e-2, 0.27, +0.20
+   With the CD filter, 1.15e-2, 0.20, +0.09, 1.16e-2, 0.23, -0.04
+   With the blind equalizer update, 1.48e-2, 0.58, +0.38, 1.73e-2, 0.92, +0.69
+   With the polarization tracker, 2.36e-2, 1.38, +0.80, 3.32e-2, 2.28, +1.36
+   With frame search and frequency words, 2.36e-2, 1.38, 0.00, 3.32e-2, 2.28, 0.00
+   "With the phase search, quadrant by genie", 2.58e-2, 1.54, +0.16, 5.29e-2, 3.55, +1.27
+   With slip correction (the design), 2.58e-2, 1.54, 0.00, 2.08e-1, 10.74, +7.19
    "Fine phases around the centre winner, quadrant by genie", 2.46e-2, 1.46, -0.08, 5.16e-2, 3.47, -0.08
    Fine phases around the centre winner, 2.46e-2, 1.46, -0.08, 1.90e-1, 9.98, -0.76
    "Design, AWGN only", 1.50e-2, 0.60, , 1.93e-2, 1.12,
@@ -60,7 +60,7 @@ The budget took 45 minutes on three processes of a machine shared with other job
 Main causes
 -----------
 
-The polarization tracker is the largest item in both modulations. With the rotation taken back by its genie the tracker costs nothing measurable (the design on AWGN alone is within 0.02 dB of the blind equalizer row for DP-QPSK), and at 1 Mrad/s it adds 0.80 dB for DP-QPSK and 1.36 dB for DP-16QAM. Its loss therefore comes from following the rotation, not from the noise of its update at rest. In DP-16QAM the outputs also mix more and more as the run goes on. At 13.9 dB the BER with the phase genie rises from 0.021 in blocks 640 to 703 to 0.045 in blocks 1472 to 1535, and from block 1152 the phase search and the slip correction fail (BER 0.16 to 0.41 per output). The DP-16QAM rows from the tracker on therefore describe this failure rather than a steady loss, and the ``make ber`` point at 13.9 dB (1,152 blocks) ends before it.
+The polarization tracker is the largest item in both modulations. At 1 Mrad/s it adds 0.80 dB for DP-QPSK and 1.36 dB for DP-16QAM. The design on AWGN alone, which holds the tracker at rest and the phase search, lies only 0.02 dB above the blind equalizer row for DP-QPSK (0.60 against 0.58 dB), so the tracker loss comes from following the rotation and not from the noise of its update at rest. In DP-16QAM the outputs also mix more and more as the run goes on. At 13.9 dB the BER with the phase genie rises from 0.021 in blocks 640 to 703 to 0.045 in blocks 1472 to 1535, and from block 1152 the phase search and the slip correction fail (BER 0.16 to 0.41 per output). The DP-16QAM rows from the tracker on therefore describe this failure rather than a steady loss, and the ``make ber`` point at 13.9 dB (1,152 blocks) ends before it.
 
 The blind equalizer update is the second item, 0.38 dB for DP-QPSK and 0.69 dB for DP-16QAM, measured with the rotation taken back. It makes up most of the loss of the design on AWGN alone (0.60 and 1.12 dB).
 
@@ -80,8 +80,8 @@ Departures from the bit-exact model
 
    ``ber_16qam_static_b`` (13.9 dB), 2.92e-2, 2.06e-2, 1.96e-2, 2.02e-2
    ``ber_qpsk_static_a`` (6.83 dB), 0.141, 0.065, 2.26e-2, 2.25e-2
-   ``ber_qpsk_a`` (6.83 dB), 0.437, 0.318, fails, fails
+   ``ber_qpsk_a`` (6.83 dB), 0.437, 0.318, 0.449, 0.183
 
-The two cases without rotation depart only in the first frames after frame lock (block 359, first frame start at block 460). In ``ber_16qam_static_b`` the float model takes a quadrant error on output X from the first frame start until its slip correction at block 515, which the bit-exact model does not take (BER 0.251 against 0.027 in blocks 448 to 511). From block 512 on, every 64-block stretch of the two models agrees within 0.002. In ``ber_qpsk_static_a`` both models take a slip decision about every 40 blocks from block 371 to about block 900 (24 slip blocks in the float model, 14 in the bit-exact one), and which stretches are hit differs. During these blocks the outputs are not mixed (each carries less than 0.1 of the other polarization), but the correlation of each output with its own polarization is still rising from 0.69 to 0.78 of its final level, because the blind update is still forming the matched filter. At this Es/N0 the phase search then slips faster than the slip correction, which decides at most once per 40 blocks (8 blocks of pilots and the 32 blocks until a correction takes effect), can repair. On seeds 41 to 43 of the same points the two models agree within 0.014 from the first frame start (float 2.11e-2, 2.27e-2 and 6.09e-2 against 2.21e-2, 2.36e-2 and 4.76e-2 for DP-QPSK, and 2.06e-2, 2.23e-2 and 2.10e-2 against 2.06e-2, 2.29e-2 and 2.24e-2 for DP-16QAM), and neither model has more slips than the other on average. The departures are therefore not a fault of the floating-point model. They come from the slips after lock, whose timing depends on small differences between the models. From block 1024 the bit-exact BER lies between 0.4 % below and 6 % above the float BER in all eight runs (2.02e-2 against 1.96e-2 in ``ber_16qam_static_b``), which is the fixed-point loss. At the slope of these curves 6 % is about 0.1 dB.
+The two cases without rotation depart only in the first frames after frame lock (block 359, first frame start at block 460). In ``ber_16qam_static_b`` the float model takes a quadrant error on output X from the first frame start until its slip correction at block 515, which the bit-exact model does not take (BER 0.251 against 0.027 in blocks 448 to 511). From block 512 on, every 64-block stretch of the two models agrees within 0.002. In ``ber_qpsk_static_a`` both models take a slip decision about every 40 blocks from block 371 to about block 900 (24 slip blocks in the float model, 14 in the bit-exact one), and which stretches are hit differs. During these blocks the outputs are not mixed (each carries less than 0.1 of the other polarization), but the normalized correlation of each output with its polarization still rises from 0.69 at block 400 to 0.78 at block 1100 in the float model, while the blind update forms the matched filter. At this Es/N0 the phase search then slips faster than the slip correction, which decides at most once per 40 blocks (8 blocks of pilots and the 32 blocks until a correction takes effect), can repair. On seeds 41 to 43 of the same points the two models agree within 0.014 from the first frame start (float 2.11e-2, 2.27e-2 and 6.09e-2 against 2.21e-2, 2.36e-2 and 4.76e-2 for DP-QPSK, and 2.06e-2, 2.23e-2 and 2.10e-2 against 2.06e-2, 2.29e-2 and 2.24e-2 for DP-16QAM), and neither model has more slips than the other on average. The departures are therefore not a fault of the floating-point model. They come from the slips after lock, whose timing depends on small differences between the models. From block 1024 the bit-exact BER lies between 0.4 % below and 6 % above the float BER in all eight runs (2.02e-2 against 1.96e-2 in ``ber_16qam_static_b``), which is the fixed-point loss. At the slope of these curves 6 % is about 0.1 dB.
 
-``ber_qpsk_a`` fails in both models for the same reason, so its figure does not rest on the floating-point model. Its outputs are mixed from frame lock on, and the mixing grows steadily: output X carries 0.63 of X and 0.19 of Y at block 400, and 0.31 of X and 0.62 of Y at block 1264. The channel turns by 1.6 rad over these blocks, so the tracker at ``TRK_SHIFT`` 5 follows only part of the rotation at 6.83 dB. With mixed outputs the pilots never match their reference, and the slip correction fires at every chance (every 40 blocks) to the end of the run. Setting the frequency word to the true offset from block 0 leaves the float BER at 0.43, so the frequency words are not the cause.
+``ber_qpsk_a`` fails in both models, so its figure does not rest on the floating-point model. Its outputs are mixed from frame lock on, and the mixing grows steadily. In the float model output X carries 0.63 of X and 0.19 of Y at block 400, and 0.31 of X and 0.62 of Y at block 1264. The channel turns by 1.6 rad over these blocks, so the tracker at ``TRK_SHIFT`` 5 follows only part of the rotation at 6.83 dB. With mixed outputs the pilots never match their reference, and the slip correction fires at every chance (every 40 blocks) to the end of the run. The bit-exact model brings output X back from block 1088 (BER 0.05 to 0.07 per 64 blocks) and the float model does not, which is the departure of this case. Setting the frequency word to the true offset from block 0 leaves the float BER at 0.43, and limiting the blind error and its product to 14 bits as the RTL does leaves it at 0.43 from block 1024 as well. Neither the frequency words nor the missing limits are the cause, and the late recovery of one loop that has already failed was not traced further.
