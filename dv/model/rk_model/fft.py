@@ -24,6 +24,17 @@ T256_RE, T256_IM = _table(FWD_POINTS, -1)
 T192I_RE, T192I_IM = _table(INV_POINTS, +1)
 
 
+def _stage_twiddles(table_re, table_im, steps):
+    return [(table_re[step * np.arange(rows)[:, None] * np.arange(columns)[None, :]],
+             table_im[step * np.arange(rows)[:, None] * np.arange(columns)[None, :]])
+            for step, rows, columns in steps]
+
+
+# Twiddles of each stage, indexed (output index of the stage, remaining input index)
+TW256 = _stage_twiddles(T256_RE, T256_IM, ((1, 4, 64), (4, 4, 16), (16, 4, 4)))
+TW192I = _stage_twiddles(T192I_RE, T192I_IM, ((4, 3, 16), (12, 4, 4), (1, 4, 48)))
+
+
 def stage_shifts(scale):
     """Four stage shifts from an 8-bit scale word (stage 0 in bits 1:0)."""
     scale = np.asarray(scale, dtype=np.int64)
@@ -45,6 +56,9 @@ def _shift_for(shift, ndim):
     return shift.reshape(shift.shape + (1,) * (ndim - shift.ndim))
 
 
+LIMITS = {width: fixed.limits(width) for width in range(2, 33)}
+
+
 def _round(value, shift, width, flags):
     if np.ndim(shift) == 0:
         shift = int(shift)
@@ -54,7 +68,14 @@ def _round(value, shift, width, flags):
         shift = _shift_for(shift, value.ndim)
         half = np.where(shift > 0, np.left_shift(1, np.maximum(shift - 1, 0)), 0)
         value = (value + half) >> shift
-    low, high = fixed.limits(width)
+    low, high = LIMITS[width]
+
+    # Saturate a single block only when it overflows, which is rare
+    if flags.ovf.ndim == 0:
+        if value.min() >= low and value.max() <= high:
+            return value
+        flags.ovf |= True
+        return np.minimum(np.maximum(value, low), high)
     out = np.minimum(np.maximum(value, low), high)
     flags.mark(out != value)
     return out
@@ -62,25 +83,22 @@ def _round(value, shift, width, flags):
 
 def _radix4(re, im, axis, inverse):
     """Exact radix-4 sums over ``axis`` (size 4); output index replaces the input index."""
-    x_re = [np.take(re, n, axis=axis) for n in range(4)]
-    x_im = [np.take(im, n, axis=axis) for n in range(4)]
+    head = (slice(None),) * axis
+    x_re = [re[head + (n,)] for n in range(4)]
+    x_im = [im[head + (n,)] for n in range(4)]
 
-    # u*x with u = -j forward and +j inverse
+    # Even and odd pairs, then the odd difference times u = -j forward and +j inverse
+    a_re, a_im = x_re[0] + x_re[2], x_im[0] + x_im[2]
+    b_re, b_im = x_re[0] - x_re[2], x_im[0] - x_im[2]
+    c_re, c_im = x_re[1] + x_re[3], x_im[1] + x_im[3]
+    d_re, d_im = x_re[1] - x_re[3], x_im[1] - x_im[3]
     if inverse:
-        u1 = (-x_im[1], x_re[1])
-        u3 = (-x_im[3], x_re[3])
+        u_re, u_im = -d_im, d_re
     else:
-        u1 = (x_im[1], -x_re[1])
-        u3 = (x_im[3], -x_re[3])
+        u_re, u_im = d_im, -d_re
 
-    out_re = [x_re[0] + x_re[1] + x_re[2] + x_re[3],
-              x_re[0] + u1[0] - x_re[2] - u3[0],
-              x_re[0] - x_re[1] + x_re[2] - x_re[3],
-              x_re[0] - u1[0] - x_re[2] + u3[0]]
-    out_im = [x_im[0] + x_im[1] + x_im[2] + x_im[3],
-              x_im[0] + u1[1] - x_im[2] - u3[1],
-              x_im[0] - x_im[1] + x_im[2] - x_im[3],
-              x_im[0] - u1[1] - x_im[2] + u3[1]]
+    out_re = [a_re + c_re, b_re + u_re, a_re - c_re, b_re - u_re]
+    out_im = [a_im + c_im, b_im + u_im, a_im - c_im, b_im - u_im]
     return np.stack(out_re, axis=axis), np.stack(out_im, axis=axis)
 
 
@@ -90,8 +108,9 @@ def _stage4(re, im, axis, inverse, shift, width, flags):
 
 
 def _stage3(re, im, axis, shift, flags):
-    x_re = [np.take(re, n, axis=axis) for n in range(3)]
-    x_im = [np.take(im, n, axis=axis) for n in range(3)]
+    head = (slice(None),) * axis
+    x_re = [re[head + (n,)] for n in range(3)]
+    x_im = [im[head + (n,)] for n in range(3)]
     p_re, p_im = x_re[1] + x_re[2], x_im[1] + x_im[2]
     d_re, d_im = x_re[1] - x_re[2], x_im[1] - x_im[2]
 
@@ -147,22 +166,19 @@ def fwd256(re, im, scale=DEFAULT_SCALE, out_w=WORD):
     re = re.reshape(lead + (4, 64))
     im = im.reshape(lead + (4, 64))
     re, im = _stage4(re, im, nd, False, shifts[0], WORD, flags)
-    index = np.arange(4)[:, None] * np.arange(64)[None, :]
-    re, im = _twiddle(re, im, T256_RE[index], T256_IM[index], flags)
+    re, im = _twiddle(re, im, *TW256[0], flags)
 
     # Run stage 1 over r, n1 = q + 16*r
     re = re.reshape(lead + (4, 4, 16))
     im = im.reshape(lead + (4, 4, 16))
     re, im = _stage4(re, im, nd + 1, False, shifts[1], WORD, flags)
-    index = 4 * np.arange(4)[:, None] * np.arange(16)[None, :]
-    re, im = _twiddle(re, im, T256_RE[index], T256_IM[index], flags)
+    re, im = _twiddle(re, im, *TW256[1], flags)
 
     # Run stage 2 over f, q = e + 4*f
     re = re.reshape(lead + (4, 4, 4, 4))
     im = im.reshape(lead + (4, 4, 4, 4))
     re, im = _stage4(re, im, nd + 2, False, shifts[2], WORD, flags)
-    index = 16 * np.arange(4)[:, None] * np.arange(4)[None, :]
-    re, im = _twiddle(re, im, T256_RE[index], T256_IM[index], flags)
+    re, im = _twiddle(re, im, *TW256[2], flags)
 
     # Run stage 3 over e, axes now (k2, c, g, h)
     re, im = _stage4(re, im, nd + 3, False, shifts[3], out_w, flags)
@@ -195,23 +211,20 @@ def inv192(re, im, scale=DEFAULT_SCALE, out_w=WORD):
 
     # Run stage 0, radix 3 over q
     re, im = _stage3(re, im, nd + 1, shifts[0], flags)
-    index = 4 * np.arange(3)[:, None] * np.arange(16)[None, :]
-    re, im = _twiddle(re, im, T192I_RE[index], T192I_IM[index], flags)
+    re, im = _twiddle(re, im, *TW192I[0], flags)
 
     # Run stage 1 over f, p = e + 4*f
     re = re.reshape(lead + (4, 3, 4, 4))
     im = im.reshape(lead + (4, 3, 4, 4))
     re, im = _stage4(re, im, nd + 2, True, shifts[1], WORD, flags)
-    index = 12 * np.arange(4)[:, None] * np.arange(4)[None, :]
-    re, im = _twiddle(re, im, T192I_RE[index], T192I_IM[index], flags)
+    re, im = _twiddle(re, im, *TW192I[1], flags)
 
     # Run stage 2 over e, axes now (k2, r, g, h)
     re, im = _stage4(re, im, nd + 3, True, shifts[2], WORD, flags)
     order = tuple(range(nd)) + (nd, nd + 3, nd + 2, nd + 1)
     re = re.transpose(order).reshape(lead + (4, 48))
     im = im.transpose(order).reshape(lead + (4, 48))
-    index = np.arange(4)[:, None] * np.arange(48)[None, :]
-    re, im = _twiddle(re, im, T192I_RE[index], T192I_IM[index], flags)
+    re, im = _twiddle(re, im, *TW192I[2], flags)
 
     # Run stage 3 over k2, output y[n1 + 48*n2]
     re, im = _stage4(re, im, nd, True, shifts[3], out_w, flags)

@@ -5,6 +5,8 @@ import numpy as np
 
 def as_int(value):
     """Return ``value`` as an int64 array (scalars become 0-d arrays)."""
+    if type(value) is np.ndarray and value.dtype == np.int64:
+        return value
     return np.asarray(value, dtype=np.int64)
 
 
