@@ -18,7 +18,6 @@ reason kept in the note column, and no leaves the row out. A row applies only
 on its own line, so an edit that moves the line leaves the row without a
 verdict until the table is corrected by hand.
 """
-import fcntl
 import json
 import os
 import re
@@ -634,12 +633,8 @@ def run_one(row):
     else:
         env["VECTORS_FROM"] = str(BUILD / (f"{test}.{case}" if case else test) / "16")
 
-    # Wait for a running build of the unit, so ccache holds its compiles, and
-    # take its precompiled headers while the mutant leaves the headers unchanged
-    lock = BUILD / test / "obj_16.lock"
-    if lock.exists():
-        with open(lock) as handle:
-            fcntl.flock(handle, fcntl.LOCK_EX)
+    # Take the precompiled headers of the unit's own build while the mutant leaves the
+    # headers unchanged. run_test.sh waits for a running build of the unit only then.
     env["PCH_FROM"] = str(BUILD / test / "obj_16")
     directory = "dv/top" if test == "top" else f"dv/unit/{test}"
     subprocess.run(["bash", str(ROOT / "scripts" / "run_test.sh"), directory, "16", "4"]

@@ -8,6 +8,8 @@
 # $BUILD/results.txt and the wall and CPU seconds of each step to
 # $BUILD/times.txt.
 # SIM_ARGS adds plusargs to the simulation, for example +dump_units in dv/top.
+# BUILD_ONLY=1 only builds, and VECTORS_ONLY=1 only writes the vectors, as the
+# jobs of run_list.sh do.
 set -uo pipefail
 
 dir=$1
@@ -18,6 +20,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 rtl=${RTL_DIR:-$root/rtl}
 build=${BUILD:-$root/build}
 test=$(basename "$dir")${name:+.$name}
+[ -n "${BUILD_ONLY:-}" ] && test=$(basename "$dir").build
 out=$build/$test/$lanes
 mkdir -p "$out"
 log=$out/run.log
@@ -54,25 +57,41 @@ end_step() {
     printf -v "${step}_cpu" %d $((cpu_now - cpu_start))
 }
 
+# A vector job leaves the verdict to the test run, which writes the vectors
+# again after a failure. A build job leaves it to the cases.
 finish() {
     end_step
     echo "${2:-none}" > "$out/failure"
-    echo "$1 $label" >> "$build/results.txt"
+    if [ -n "${VECTORS_ONLY:-}" ]; then
+        echo "vectors of $label failed, the test run writes them again"
+        exit 0
+    fi
+    [ -n "${BUILD_ONLY:-}" ] || echo "$1 $label" >> "$build/results.txt"
     echo "$label $gen_seconds $build_seconds $run_seconds $gen_cpu $build_cpu $run_cpu" >> "$build/times.txt"
     echo "time $label: vectors $gen_seconds s, build $build_seconds s, run $run_seconds s" \
         "(CPU $gen_cpu s, $build_cpu s, $run_cpu s)"
-    echo "$1 $label"
+    echo "$1 $label${BUILD_ONLY:+ (build only, the cases give the verdict)}"
     exit 0
 }
 
-echo "== $label: LANE_SAMPLES=$lanes BLOCK_BEATS=$beats"
+echo "== $label: LANE_SAMPLES=$lanes BLOCK_BEATS=$beats${BUILD_ONLY:+, build only}${VECTORS_ONLY:+, vectors only}"
 
 # Vectors from the model. Top-level cases with the same model run share it
-# through a cache in the build folder.
+# through a cache in the build folder. A vector job of the same queue
+# (VECTORS_ONLY, with the same RUN_STAMP) may have written them already.
 start_step gen
 export VECTOR_CACHE=${VECTOR_CACHE:-$build/model_runs}
 gen_args="--lane-samples $lanes --block-beats $beats${name:+ --case $name}"
-if [ -f "$root/$dir/gen.py" ]; then
+done_file=$out/vectors.done
+if [ -n "${BUILD_ONLY:-}" ]; then
+    :
+elif [ -z "${VECTORS_ONLY:-}" ] && [ -n "${RUN_STAMP:-}" ] && [ -s "$done_file" ] &&
+    [ "$(head -1 "$done_file")" = "$RUN_STAMP $gen_args" ]; then
+    read -r gen_seconds gen_cpu < <(tail -1 "$done_file")
+    vectors_ready=1
+    echo "vectors written by the vector job of this run"
+elif [ -f "$root/$dir/gen.py" ]; then
+    rm -f "$done_file"
     # Copy the vectors from VECTORS_FROM, the output folder of an earlier run of
     # the same case, once its generator has finished and listed them
     source_list=${VECTORS_FROM:+$VECTORS_FROM/vectors.txt}
@@ -96,7 +115,13 @@ if [ -f "$root/$dir/gen.py" ]; then
         mv "$out/vectors.tmp" "$out/vectors.txt"
     fi
 fi
-end_step
+if [ -n "${VECTORS_ONLY:-}" ]; then
+    end_step
+    printf '%s\n%s %s\n' "${RUN_STAMP:-} $gen_args" "$gen_seconds" "$gen_cpu" > "$done_file"
+    echo "time $label vectors: $gen_seconds s (CPU $gen_cpu s)"
+    exit 0
+fi
+[ -n "${vectors_ready:-}" ] || end_step
 
 # File list: one path per line, "-f LIST" includes another list
 list_files() {
@@ -112,12 +137,11 @@ list_files() {
 }
 rtl_name=$(basename "$rtl")
 
-# True when the obj folder $1 holds the same headers as this build and its .gch files
+# True when the obj folder $1 holds the same headers as this build
 same_headers() {
     local own header
     own=$(cd "$obj" && ls -- *.h) || return 1
     [ "$own" = "$(cd "$1" 2> /dev/null && ls -- *.h)" ] || return 1
-    ls "$1"/*.gch > /dev/null 2>&1 || return 1
     for header in $own; do
         cmp -s "$obj/$header" "$1/$header" || return 1
     done
@@ -180,13 +204,30 @@ if [ ! -x "$obj/V$top" ] || [ -n "$newer" ]; then
     # takes the precompiled headers of that build when every header is the
     # same. gcc writes a different .gch on every run, and ccache hashes the
     # .gch into every compile that uses it, so a fresh one misses on every file.
+    # While that build runs, wait for its Verilator step to end, and for its
+    # compile only when the headers match, because otherwise nothing is reused.
     if [ -n "${PCH_FROM:-}" ]; then
+        reference=$PCH_FROM/V$top
+        mkdir -p "$(dirname "$PCH_FROM")"
+        exec 8> "$PCH_FROM.lock"
+        until flock -n 8 || { [ -e "${reference}__ver.d" ] &&
+            { [ ! -e "$reference" ] || [ "${reference}__ver.d" -nt "$reference" ]; }; }; do
+            sleep 5
+        done
+        flock -u 8
         if same_headers "$PCH_FROM"; then
+            flock 8
+            flock -u 8
+        fi
+        if same_headers "$PCH_FROM" && ls "$PCH_FROM"/*.gch > /dev/null 2>&1; then
             cp "$PCH_FROM"/*.gch "$obj/"
             echo "precompiled headers copied from $PCH_FROM" | tee -a "$out/build.log"
         else
-            echo "headers differ from $PCH_FROM, so the precompiled headers are rebuilt" |
-                tee -a "$out/build.log"
+            # Nothing of the unit's compile is reused then, and the mutant runs
+            # one case, so the per-cycle code is compiled at -O0
+            make_flags="OPT_SLOW=-O0 OPT_FAST=${VL_OPT_FAST:--O0} OPT_GLOBAL=$opt_fast"
+            echo "the headers differ from $PCH_FROM or it has no precompiled headers, so they are rebuilt" \
+                "and the per-cycle code is compiled at ${VL_OPT_FAST:--O0}" | tee -a "$out/build.log"
         fi
         if ! make -C "$obj" -f "V$top.mk" -j "$jobs" $make_flags >> "$out/build.log" 2>&1; then
             grep -m 20 -E 'error' "$out/build.log"
@@ -198,6 +239,7 @@ if [ ! -x "$obj/V$top" ] || [ -n "$newer" ]; then
 fi
 flock -u 9
 end_step
+[ -n "${BUILD_ONLY:-}" ] && finish PASS
 
 # Simulate
 start_step run
