@@ -19,3 +19,4 @@ Rockford-DSP
    demap
    ctl
    design_review
+   flow

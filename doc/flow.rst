@@ -1,0 +1,82 @@
+Build and test flow
+===================
+
+The test flow builds each testbench once per build with Verilator, writes the vectors of each case from the bit-exact model and runs the cases against them. ``make lint test elab`` is the test command. ``.ci/run`` installs the Python packages and ccache, runs ``make test`` with ``make lint`` and ``make elab`` beside it, and prints where the time went.
+
+Test queue
+----------
+
+``scripts/run_list.sh GROUP`` runs one group of ``dv/tests.txt``, and with a second argument ``mutants`` also the rows of ``dv/mutants.tsv`` whose ``ci`` column is ``yes`` or ``eqy``. It runs ``JOBS`` jobs at a time. A job starts once the jobs that it needs have ended, and among the jobs that can start the queue takes them in this order:
+
+#. One build job for each testbench and build, in the order of ``dv/tests.txt``, so the longest builds start first. The top-level mutant rows start right after the top-level build, because each of them builds the whole design on its own copy of ``rtl/``.
+#. One vector job for each top-level case, which runs the bit-exact model while the top-level build compiles.
+#. The rows proved by equivalence (``eqy``), which need no build.
+#. The cases, each after its build and, at the top level, after its vector job. The top-level cases are listed first.
+#. The other mutant rows, each after the build of its unit, whose C++ compiles it reuses.
+
+No job waits for a lock while it holds a slot, so every slot works as long as a job can start. A build job writes no test result. Every case and mutant row gives its own verdict, and a case whose build failed retries the build and fails on it.
+
+``make test`` runs the model's own tests (``pytest``) beside the queue, and ``scripts/mutants.py report`` sums up the mutant verdicts at the end.
+
+Testbench builds
+----------------
+
+``scripts/run_test.sh DIR LANE_SAMPLES BLOCK_BEATS [CASE]`` builds the testbench of ``DIR`` once per build, in ``build/NAME/obj_LANES``, and every case of that build shares the binary. A lock on the build folder keeps two jobs from building it at once, and a case rebuilds only when a source is newer than the binary.
+
+The Verilator C++ is compiled at two levels. The run-once code (constructors, reset and initial code) is compiled at ``-O0``, and Verilator splits every function longer than 2,000 statements, because gcc slows down much faster than a function grows. The per-cycle code is compiled at ``-O1`` for the top level, rk_cpr and rk_sync, whose cases simulate long enough to repay the compile, and at ``-O0`` for the other units. A unit build compiles each C++ file on its own, so that ccache can reuse every file that a mutant leaves unchanged. The top-level build puts its files into 12 groups, because loading its precompiled header takes about a second of CPU for each compile.
+
+The top-level configuration ``dv/top/sim.vlt`` keeps one copy of each module that both polarizations use (rk_cpr_bps, rk_cpr_unwrap, rk_fft, rk_ingest_pol, rk_sync_corr). Verilator otherwise inlines such a module into every instance.
+
+.. csv-table::
+   :header: Variable, Default, Effect
+
+   ``JOBS``, "one per core, at most one per 2.5 GB", jobs of the test queue
+   ``VL_JOBS``, 2, compile jobs of a unit build
+   ``VL_TOP_JOBS``, cores less two (all cores up to 4), compile jobs of the top-level build
+   ``VL_OPT_FAST``, as above, level of the per-cycle code
+   ``VL_CFLAGS``, none, overrides both levels (``VL_CFLAGS=-O0`` for a debug build)
+   ``OBJCACHE``, none, ``ccache`` to cache the C++ compiles
+   ``SIM_TIMEOUT``, 1200, wall-clock limit of one simulation in seconds
+   ``SEED``, 1, Verilator random seed
+
+Mutant builds and ccache
+------------------------
+
+A mutant row runs on a copy of ``rtl/`` in ``build/mutants/mID``. The Verilator builds name the RTL by relative paths, so the copy writes the same C++ as the original apart from its own change. gcc writes a different precompiled header on every run, and ccache hashes it into every compile that uses it, so a mutant build copies the precompiled headers of its unit's own build when every Verilator header is the same. It then recompiles only the files that its change touches.
+
+While the unit's own build is still running, the mutant build waits for its Verilator step and compares the headers. It waits for the compile as well only when the headers match. When they differ (a changed parameter or array size, as in the top-level row 32), nothing of the unit's compile can be reused, so the mutant compiles everything at once, with the per-cycle code at ``-O0``, because it runs one case.
+
+An rk_demap mutant (``python3 scripts/mutants.py one 2`` after ``scripts/run_test.sh dv/unit/demap 16 4``) rebuilt in 29 s instead of the 114 s of the cold build on the same loaded machine, with 12 of its 14 compiles from the cache.
+
+Vectors and model runs
+----------------------
+
+Each testbench folder holds ``gen.py``, which writes the vectors of a case from the bit-exact model, and usually ``check.py``, which compares the simulation's output files. Top-level cases whose channel and bring-up registers are the same share one run of the model. The first of them stores its vectors in ``build/model_runs``, under a hash of the channel settings, the registers and the model's sources, and the others copy them. In the ``ci`` group ``awgn_16qam``, ``rst_mid``, ``dprst_mid``, ``cd_swap`` and ``commit`` share one run, and ``mimo_swap`` and ``joint_swap`` another. A mutant row copies the vectors of its unit's own run of the same case.
+
+The model run of ``awgn_qpsk`` (1,279 blocks) takes about 27 CPU-seconds, of which 7 in the channel generator and most of the rest in the bit-exact chain.
+
+In the queue a vector job (``VECTORS_ONLY=1``) writes the vectors of a top-level case and a stamp of the queue. The case's own run then takes them without running the model again, and a run outside the queue always writes its own.
+
+Lint and elaboration
+--------------------
+
+``make lint`` checks the generated headers and tables against their generators, runs slang on both builds whole, and runs Verilator ``-Wall`` on the whole reduced build and on every unit at full width. The full-width build whole needs more than the memory of the machine, so each unit is linted on its own. ``make elab`` reads the whole reduced build into Yosys and checks it for latches, combinational loops, undriven and multiply driven nets. ``make elab-full`` does the same for every unit at full width, outside CI.
+
+``.ci/run`` runs lint and then elaboration beside the test queue, because they are a few long single-threaded processes. Lint runs two Verilator processes at a time on more than four cores and one on four cores or fewer, so that on a small machine the test queue keeps its cores. They run one after the other, because Yosys needs more than 4 GB to read the whole reduced build.
+
+Time records
+------------
+
+``scripts/run_test.sh`` appends one line per test to ``build/times.txt``, with the label, the wall seconds of the vectors, the build and the run, and then the CPU seconds of the same three steps. A build job appears as ``NAME.build@LANES``, and its cases show a build of about a second. Each mutant row prints its CPU seconds, and ``python3 scripts/mutants.py report`` prints their sum. ``.ci/run`` prints the CPU seconds of lint, test and elab, the CPU of the vectors, builds and runs of the unit and top-level tests, and the longest steps.
+
+The following table gives the CPU seconds behind the compile settings, each pair measured on the same RTL without ccache on the shared machine.
+
+.. csv-table::
+   :header: Build, Compared, Verilator and C++ compile, Simulation
+
+   rk_mimo unit (``mimo``), "per-cycle code at ``-O1``, ``-O0``", "218, 163", "18, 22"
+   rk_cpr unit (``cpr.nofalse``), "per-cycle code at ``-O1``, ``-O0``", "271, 184", "32, 81"
+   Top level (``awgn_qpsk``), "shared modules inlined, kept out of line", "Verilator 317, 286 (320 MB and 242 MB of C++), then C++ 972, 958", "39, 22"
+   "Top level, two of the 12 groups of per-cycle code", "``-O1``, ``-O0``", "C++ only: 39 and 45, 16 and 20", not run
+
+The slip line of rk_cpr addressed by a pointer and the constant masks of the rk_sync correlation brought the top-level C++ from 454 MB to 320 MB before ``dv/top/sim.vlt``.
