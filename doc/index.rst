@@ -20,3 +20,4 @@ Rockford-DSP
    ctl
    budget
    design_review
+   flow
