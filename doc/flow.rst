@@ -80,3 +80,15 @@ The following table gives the CPU seconds behind the compile settings, each pair
    "Top level, two of the 12 groups of per-cycle code", "``-O1``, ``-O0``", "C++ only: 39 and 45, 16 and 20", not run
 
 The slip line of rk_cpr addressed by a pointer and the constant masks of the rk_sync correlation brought the top-level C++ from 454 MB to 320 MB before ``dv/top/sim.vlt``.
+
+Deliberate test bugs
+--------------------
+
+``dv/mutants.tsv`` holds the deliberate test bugs: one-line faults drawn once across the units, each with its old and new text, its test and its verdict. A row is applied only on its own line of a copy of ``rtl/``. ``python3 scripts/mutants.py check`` fails for every row whose old text is not on that line and prints the lines that hold the text now, and ``make mutants`` and the mutants step of ``make test`` run it first. After an RTL edit that moves a line, you correct the row's line number in the table, or, where the line is gone, add a row that puts the same fault on the line that now does its job. Where the old text stands on more than one line of the file, you pick the line that does the job the row was drawn on.
+
+A row marked ``eqy`` is proved equivalent with Yosys, at ``LANE_SAMPLES`` = 16. Where the fault changes a value that is never read, the proof relates the two sides (``RELATED`` in ``scripts/mutants.py``): every register stays equal except the named ones while their guard condition holds. A build or simulation ended by the out-of-memory killer gives no verdict and fails the step.
+
+Checks outside CI
+-----------------
+
+The full-width Yosys elaboration of every unit takes about 20 minutes and rk_sync alone about 10 GB, so ``make elab`` reads only the whole reduced build and ``make elab-full`` reads every unit at full width. Verilator ``-Wall`` of every unit at full width stays in ``make lint``. The second build of rk_cdiv runs in ``make full``, because rk_cdiv uses neither ``LANE_SAMPLES`` nor ``BLOCK_BEATS`` and its vectors do not depend on them. rk_ctl, rk_demap, rk_ingest and rk_tr are tested in both builds in CI, because their logic or stimulus depends on the build.

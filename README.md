@@ -81,9 +81,7 @@ The shared modules rk_mul, rk_cmul, rk_recip, rk_rsat, rk_delay and rk_delay_ctl
 
 ## Build and test
 
-The flow needs Verilator 5.052, slang, Yosys with `read_slang`, eqy, Python 3.11 with NumPy, SciPy and pytest. `.ci/run` installs the Python packages and ccache.
-
-The test command is:
+The flow needs Verilator 5.052, slang, Yosys with `read_slang`, eqy, Python 3.11 with NumPy, SciPy and pytest. `.ci/run` installs the Python packages and ccache. The test command is:
 
 ```
 make lint test elab
@@ -92,41 +90,18 @@ make lint test elab
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Generated headers and tables against their generators, slang on both builds whole, Verilator `-Wall` on the whole reduced build and on every unit at full width |
-| `make test` | The model's own tests, and beside them one queue of the `ci` group of `dv/tests.txt` (unit tests, both builds for the units whose logic or stimulus depends on the build, and the top-level cases) followed by the mutant rows marked for CI |
+| `make test` | The model's own tests, and beside them one queue of the `ci` group of `dv/tests.txt` (unit tests, both builds for the units whose logic or stimulus depends on the build, and the top-level cases) and every row of the deliberate test bugs in `dv/mutants.tsv` |
 | `make elab` | Yosys (`read_slang`, `proc`, `check -assert`, no latch cells) on the whole reduced build |
-| `make elab-full` | The same Yosys checks on every unit at full width (rk_sync alone, because it needs about 10 GB). Outside CI |
-| `make full` | The `full` group of `dv/tests.txt` (full-width builds of the large units, the second build of rk_cdiv and the full-width top-level run), then `make elab-full`. Outside CI |
+| `make elab-full` | The same Yosys checks on every unit at full width. Outside CI |
+| `make full` | The `full` group of `dv/tests.txt` (full-width builds of the large units, the further acquisition cases, the long runs and the full-width top-level run), then `make elab-full`. Outside CI |
 | `make ber` | The BER points of the `full` group, then `dv/top/ber.py`, which prints the implementation loss against the floating-point model and theory and the tracking penalty. Outside CI |
+| `make budget`, `make tracker-study` | The loss budget of the floating-point model (doc/budget.rst) and the study of the tracker loops (doc/mimo.rst). Outside CI |
 | `make unit-NAME`, `make top-CASE` | One unit test in both builds, or one top-level case |
-| `make mutants` | The deliberate test bugs of `dv/mutants.tsv` whose `ci` column is yes (run on a copy of `rtl/`), eqy (equivalence proof repeated with Yosys) or waived (reason printed), after the line check of every row |
-| `make synth` | Each line of `syn/units.txt` alone (every unit of the reduced build, and the full-width units listed there), Yosys to ASAP7 RVT cells at the slow corner, then OpenSTA against `syn/constraints.sdc` (1.870 ns, 50 ps uncertainty, 400 ps input and output delay). `SYN_UNITS` or `SYN_PICK` selects lines. Outside CI |
+| `make mutants` | Every row of `dv/mutants.tsv` alone, on copies of `rtl/`: a test run for the rows marked `yes`, an equivalence proof for the rows marked `eqy`. It ends with a line that counts the rows killed, proved, waived, surviving and without a verdict, and fails on any row that is not killed or proved |
+| `make synth` | Each line of `syn/units.txt` alone, Yosys to ASAP7 RVT cells at the slow corner, then OpenSTA against `syn/constraints.sdc` (1.870 ns). Outside CI |
 | `make pnr` | The OpenROAD flow on one unit from `syn/config.mk`, slow and fast corners. Outside CI |
 
-`make test` ends with a line `N passed, N failed`. Tests that fail and are listed below as known issues are counted apart and do not fail the run.
-
-`make test` runs one job per core (`JOBS`, from `nproc`, so `taskset` lowers it) and at most one per 2.5 GB of memory. The queue starts every Verilator build with its first case, in the order of `dv/tests.txt` with the longest builds first, then runs the other cases and last the mutant rows, which wait for their unit's build. The top-level build compiles with all but two of the cores. `.ci/run` runs `make lint` and then `make elab` beside `make test`, because they are a few long single-threaded processes. Lint runs two Verilator processes at a time on more than four cores and one on four cores or fewer, so that on a small machine the test queue keeps its cores. Each lint run prints its seconds.
-
-ccache holds the C++ compiles, and the RTL is named by relative paths in the Verilator builds, so a mutant copy of `rtl/` recompiles only the files that its change touches. An rk_demap mutant (`python3 scripts/mutants.py one 2` after `scripts/run_test.sh dv/unit/demap 16 4`) rebuilt in 29 s instead of the 114 s of the cold build on the same loaded machine, with 12 of its 14 compiles from the cache.
-
-A row of `dv/mutants.tsv` is applied only on its own line. `python3 scripts/mutants.py check` fails for every row whose old text is not on that line and prints the lines that hold the text now, and `make mutants` and the mutants step of `make test` (`mutants.py report`) run it first. After an RTL edit that moves a line, you correct the row's line number in the table, or write a new row where the old text is gone.
-
-Two parts of the old CI moved to `make full`. The full-width Yosys elaboration of every unit took 20 minutes of CI (11 minutes together with the reduced build, and 9 more for rk_sync alone at 10 GB), so `make elab` reads only the whole reduced build and `make elab-full` reads every unit at full width. Verilator `-Wall` of every unit at full width stays in `make lint`. The second build of rk_cdiv runs in `make full`, because rk_cdiv does not use `LANE_SAMPLES` or `BLOCK_BEATS` and its vectors do not depend on them. rk_ctl (build register and beat spacing), rk_demap (start-of-frame position in the beat), rk_ingest (deskew and power over the lane samples) and rk_tr (full-width accounting runs) are still tested in both builds in CI.
-
-`scripts/run_test.sh` compiles the run-once C++ (constructors, reset and initial code) at `-O0` and lets Verilator split every function longer than 2,000 statements, because gcc slows down much faster than a function grows (the split halved the C++ compile of the rk_cdc testbench, from 214 to 112 CPU-seconds). The per-cycle code is compiled at `-O1` for the top level, rk_cpr and rk_sync, whose cases simulate long enough to repay it, and at `-O0` for the other units. A unit build compiles each C++ file on its own, so that ccache can reuse every file that a mutant leaves unchanged. The top-level build puts its files into 12 groups, because loading its precompiled header takes about a second of CPU for each compile. Its Verilator configuration `dv/top/sim.vlt` keeps one copy of each module that both polarizations use (rk_cpr_bps, rk_cpr_unwrap, rk_fft, rk_ingest_pol, rk_sync_corr), which Verilator otherwise inlines into every instance of the whole design. `VL_OPT_FAST` sets the per-cycle level, and `VL_CFLAGS` overrides both levels, for example `VL_CFLAGS=-O0` for a debug build.
-
-The table gives the CPU seconds behind these settings, each pair measured on the same RTL without ccache on the shared machine.
-
-| Build | Compared | Verilator and C++ compile | Simulation |
-| --- | --- | --- | --- |
-| rk_mimo unit (`mimo`) | per-cycle code at `-O1`, `-O0` | 218, 163 | 18, 22 |
-| rk_cpr unit (`cpr.nofalse`) | per-cycle code at `-O1`, `-O0` | 271, 184 | 32, 81 |
-| Top level (`awgn_qpsk`) | shared modules inlined, kept out of line | Verilator 317, 286 (320 MB and 242 MB of C++), then C++ 972, 958 | 39, 22 |
-
-The slip line of rk_cpr addressed by a pointer and the constant masks of the rk_sync correlation brought the top-level C++ from 454 MB to 320 MB before `dv/top/sim.vlt`.
-
-`scripts/run_test.sh` writes the wall and CPU seconds of the vectors, the build and the run of every test to `build/times.txt`, and `.ci/run` prints the CPU seconds of lint, test and elab. Each mutant row prints its CPU seconds, and `python3 scripts/mutants.py report` prints their sum.
-
-Top-level cases whose channel and bring-up registers are the same share one run of the bit-exact model. The first of them stores its vectors in `build/model_runs`, under a hash of the channel settings, the registers and the model's sources, and the others copy them (in the `ci` group `awgn_16qam`, `rst_mid`, `dprst_mid`, `cd_swap` and `commit`, and `mimo_swap` with `joint_swap`). A mutant row copies the vectors of its unit's own run of the same case.
+`make test` ends with a line `N passed, N failed`. Tests that fail and are listed in `dv/known_issues.txt` (and below) are counted apart and do not fail the run. doc/flow.rst describes the test queue, the Verilator builds and their cache, the sharing of model runs and the time records.
 
 ## Results
 
