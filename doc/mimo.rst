@@ -209,7 +209,7 @@ DP-QPSK keeps its gradient. With the rotation update at shift 5 the floating-poi
 Second-order loop
 ^^^^^^^^^^^^^^^^^
 
-The first-order loop above lags a rotation at constant speed by that speed over its loop gain, and the 16-block delay keeps the gain low. Under the 1 Mrad/s rotation of the targets (1.9 mrad per block) the DP-QPSK outputs lag by 0.16 to 0.27 rad, which is most of the tracking penalty of ``make ber``. The tracker is therefore specified as a second-order loop with a different leak, described in this section in real values. Note that the RTL and the transaction-level model of this page still run the first-order loop, so the rounding of the new terms is not yet specified. The floating-point model runs the second-order loop as a study option (``make tracker-study``), and the figures below come from it.
+The first-order loop above lags a rotation at constant speed by that speed over its loop gain, and the 16-block delay keeps the gain low. Under the 1 Mrad/s rotation of the targets (1.9 mrad per block) the DP-QPSK outputs lag by 0.16 to 0.27 rad, which is most of the tracking penalty of ``make ber``. The tracker is therefore specified as a second-order loop with a different leak, described here in real values and under "Arithmetic" below in integers. Note that the RTL still runs the first-order loop. Until it follows, the transaction-level model (``loop="second"`` of ``rk_model.mimo.Mimo``) and the floating-point model (``rk_float.SECOND_ORDER_LOOP``) run the second-order loop as an option and keep the first-order loop as their default. The study figures below come from the floating-point model (``make tracker-study``).
 
 A rate term ``W`` is formed with every update and added to it, so the matrix keeps turning at the speed that the updates have measured. ``W`` takes the part of each update that comes from the block, scaled by 2^-8, on every block without ``freeze``. With ``g`` the QPSK step and ``S`` the 16QAM skew matrix of the first-order loop, and ``L`` the leak below:
 
@@ -257,6 +257,50 @@ Events
    ``rst_n`` or the datapath reset, Identity and cleared, Zero
 
 The rate is kept at a training-derived swap because the channel goes on turning at the same speed, and the new weights are close to the product of the old weights and the tracker.
+
+Arithmetic
+""""""""""
+
+The leak is formed from the applied matrix ``R`` of the block (12 fraction bits), not from ``A``. The Gram error ``E = R R^H - I`` is held at 14 fraction bits:
+
+* ``Exx = sat_14(rnd_10(Rxx_re^2 + Rxx_im^2 + Rxy_re^2 + Rxy_im^2 - 2^24))``
+* ``Eyy = sat_14(rnd_10(Ryx_re^2 + Ryx_im^2 + Ryy_re^2 + Ryy_im^2 - 2^24))``
+* ``Exy_re = sat_14(rnd_10(Rxx_re*Ryx_re + Rxx_im*Ryx_im + Rxy_re*Ryy_re + Rxy_im*Ryy_im))``
+* ``Exy_im = sat_14(rnd_10(Rxx_im*Ryx_re - Rxx_re*Ryx_im + Rxy_im*Ryy_re - Rxy_re*Ryy_im))``
+
+``Exx`` and ``Eyy`` are real, and ``Eyx`` is the conjugate of ``Exy``. The leak in the units of ``A`` is
+
+* ``L = rnd_17(E R)`` per real component, with every product of the 2x2 complex matrix product summed exactly before the rounding
+
+``L`` lies within ±1536, so it needs no saturation. ``E`` saturates when the power of a row of ``R`` leaves 0.5 to 1.5 or the correlation of its rows exceeds 0.5 in a real or imaginary part, and the leak then pulls in the same direction with less than its full strength. Note that ``L`` is 0 while every component of ``E R`` lies below 2^-10, which is a gain error of about 2^-11.
+
+The rate ``W`` has eight real components of 24 bits with 26 fraction bits, so that 2^-8 of a step in the units of ``A`` adds without a shift. Reset clears it. The update of block ``b`` adds the rate as it stood before the block, ``W(b')``, so that the rate and the update can be formed in the same pipeline stage. This differs from the real-valued loop above by 2^-8 of the step of the block. In QPSK the update is, per real component:
+
+* ``D = g + L``, exact
+* ``U(b) = sat_20(-(D + rnd_8(W(b'))))``
+* ``W(b) = sat_24(W(b') + D)``, or ``W(b) = W(b')`` while ``freeze`` is high
+
+In 16QAM the rate holds the four skew values ``Wp``, ``Wq``, ``Wa`` and ``Wb`` in the components ``xx`` im, ``yy`` im, ``xy`` re and ``xy`` im of ``W``. The other four components are neither read nor written in 16QAM. With ``P``, ``Q``, ``Ar`` and ``Br`` the rounded sums of the first-order loop:
+
+* ``P' = P + rnd_8(Wp(b'))``, and likewise ``Q'``, ``Ar'`` and ``Br'``, exact
+* ``g = rnd_12(S' R)``, where ``S'`` is formed from ``P'``, ``Q'``, ``Ar'`` and ``Br'`` as ``S`` is formed from the rounded sums
+* ``U(b) = sat_20(-(g + L))``
+* ``Wp(b) = sat_24(Wp(b') + P)``, and likewise ``Wq`` with ``Q``, ``Wa`` with ``Ar`` and ``Wb`` with ``Br``, all held while ``freeze`` is high
+
+.. csv-table::
+   :header: Word, Width, Fraction bits, Range
+
+   ``R``, 14, 12, saturated
+   ``E``, 14, 14, saturated
+   ``L``, 12, 18, exact
+   ``D``, 25, 18, exact
+   ``W``, 24, 26, saturated
+   ``P'`` ``Q'`` ``Ar'`` ``Br'``, 25, 18, exact
+   ``U``, 20, 18, saturated
+
+At a row exchange the rate is traded before the update of the exchange block is formed. The QPSK rate trades rows like ``A``. The 16QAM rate trades ``Wp`` with ``Wq`` and replaces ``Wa`` by ``sat_24(-Wa)``, and its other components hold. A training-derived swap keeps ``W``, and a commit that changes the mode leaves it as it stands.
+
+``test_bit_exact_second_order_tracker_follows_the_float_one`` in ``dv/model/tests/test_float.py`` (``make model-test``) feeds the same clean symbols, turning at the rate of the targets, to the tracker of both models for 1200 blocks, with row exchanges at blocks 100 and 500 and a freeze of blocks 700 to 739. The bit-exact matrix stays within 0.00041 of the float one per component in DP-QPSK at shift 5 and within 0.00062 in DP-16QAM at shift 3. The mixing left over the last 200 blocks is 0.0125 rad in DP-QPSK in both models, and 0.0197 rad (float) and 0.0195 rad (bit-exact) in DP-16QAM, against 0.098 rad and 0.048 rad for the first-order loop.
 
 Study results
 """""""""""""

@@ -14,6 +14,13 @@ ONE = 4096
 TRK_ONE = 1 << 18
 TRK_W = 20
 EP_TRK = 16
+RATE_W = 24
+RATE_SHIFT = 8
+GRAM_ONE = 1 << 24
+GRAM_SHIFT = 10
+GRAM_W = 14
+LEAK_SHIFT = 17
+LOOPS = ("first", "second")
 LOCK_BLOCKS = 16
 LATENCY = {"fft_in": {1: 6, 4: 6}, "t": {1: 26, 4: 32}, "m": {1: 31, 4: 37}}
 
@@ -168,11 +175,15 @@ def skew_sums(ex_re, ex_im, ey_re, ey_im, zx_re, zx_im, zy_re, zy_im):
     return p, q, a, b
 
 
-def rotation_step(p, q, a, b, r_re, r_im, trk_shift):
-    """16QAM step rnd_12(S R) (re, im) of shape (4,), S from the sums rounded by s and s + 1."""
+def skew_step(p, q, a, b, trk_shift):
+    """Rounded skew values (P, Q, Ar, Br) of the 16QAM step, by s and s + 1 with s = trk_shift + 10."""
     shift = int(trk_shift) + 10
-    sp, sq = int(fixed.rnd(p, shift)), int(fixed.rnd(q, shift))
-    sa, sb = int(fixed.rnd(a, shift + 1)), int(fixed.rnd(b, shift + 1))
+    return (int(fixed.rnd(p, shift)), int(fixed.rnd(q, shift)),
+            int(fixed.rnd(a, shift + 1)), int(fixed.rnd(b, shift + 1)))
+
+
+def turn_step(sp, sq, sa, sb, r_re, r_im):
+    """Product rnd_12(S R) (re, im) of shape (4,) with S = [[j sp, sa + j sb], [-sa + j sb, j sq]]."""
     r_re = [int(v) for v in fixed.as_int(r_re)]
     r_im = [int(v) for v in fixed.as_int(r_im)]
     full_re = np.zeros(ENTRIES, dtype=np.int64)
@@ -186,6 +197,88 @@ def rotation_step(p, q, a, b, r_re, r_im, trk_shift):
         full_re[2 + column] = -sa * r_re[top] - sb * r_im[top] - sq * r_im[bottom]
         full_im[2 + column] = -sa * r_im[top] + sb * r_re[top] + sq * r_re[bottom]
     return fixed.rnd(full_re, 12), fixed.rnd(full_im, 12)
+
+
+def rotation_step(p, q, a, b, r_re, r_im, trk_shift):
+    """16QAM step rnd_12(S R) (re, im) of shape (4,), S from the sums rounded by s and s + 1."""
+    return turn_step(*skew_step(p, q, a, b, trk_shift), r_re, r_im)
+
+
+def gram_error(r_re, r_im):
+    """Hermitian error E = sat_14(rnd_10(R R^H - I)) as (exx, eyy, exy_re, exy_im), 14 fraction bits."""
+    xx_re, xy_re, yx_re, yy_re = (int(v) for v in fixed.as_int(r_re))
+    xx_im, xy_im, yx_im, yy_im = (int(v) for v in fixed.as_int(r_im))
+    hxx = xx_re * xx_re + xx_im * xx_im + xy_re * xy_re + xy_im * xy_im
+    hyy = yx_re * yx_re + yx_im * yx_im + yy_re * yy_re + yy_im * yy_im
+    hxy_re = xx_re * yx_re + xx_im * yx_im + xy_re * yy_re + xy_im * yy_im
+    hxy_im = xx_im * yx_re - xx_re * yx_im + xy_im * yy_re - xy_re * yy_im
+    return tuple(int(fixed.rsat(v, GRAM_SHIFT, GRAM_W)) for v in (hxx - GRAM_ONE, hyy - GRAM_ONE, hxy_re, hxy_im))
+
+
+def unitary_leak(r_re, r_im):
+    """Leak toward the nearest unitary matrix, L = rnd_17(E R), (re, im) of shape (4,) in units of A."""
+    exx, eyy, c_re, c_im = gram_error(r_re, r_im)
+    r_re = [int(v) for v in fixed.as_int(r_re)]
+    r_im = [int(v) for v in fixed.as_int(r_im)]
+    full_re = np.zeros(ENTRIES, dtype=np.int64)
+    full_im = np.zeros(ENTRIES, dtype=np.int64)
+    for column in range(2):
+        top, bottom = column, 2 + column
+        # Row x: exx*R[x][c] + (c_re + j*c_im)*R[y][c]
+        full_re[column] = exx * r_re[top] + c_re * r_re[bottom] - c_im * r_im[bottom]
+        full_im[column] = exx * r_im[top] + c_re * r_im[bottom] + c_im * r_re[bottom]
+        # Row y: (c_re - j*c_im)*R[x][c] + eyy*R[y][c]
+        full_re[2 + column] = c_re * r_re[top] + c_im * r_im[top] + eyy * r_re[bottom]
+        full_im[2 + column] = c_re * r_im[top] - c_im * r_re[top] + eyy * r_im[bottom]
+    return fixed.rnd(full_re, LEAK_SHIFT), fixed.rnd(full_im, LEAK_SHIFT)
+
+
+def rate_zero():
+    """Rate W at rest: (re, im) of shape (4,), 26 fraction bits."""
+    return np.zeros(ENTRIES, dtype=np.int64), np.zeros(ENTRIES, dtype=np.int64)
+
+
+def qpsk_second_order(g_re, g_im, r_re, r_im, w_re, w_im, freeze, trk_shift):
+    """QPSK update of the second-order loop from the gradient sums: returns (u_re, u_im, w_re, w_im).
+
+    D = rnd_s(G) + L, U = sat_20(-(D + rnd_8(W'))) with the rate W' of the blocks before, and the
+    new rate sat_24(W' + D), or W' while frozen.
+    """
+    shift = int(trk_shift) + 10
+    w_re = fixed.as_int(w_re)
+    w_im = fixed.as_int(w_im)
+    leak_re, leak_im = unitary_leak(r_re, r_im)
+    step_re = fixed.rnd(g_re, shift) + leak_re
+    step_im = fixed.rnd(g_im, shift) + leak_im
+    u_re = fixed.sat(-(step_re + fixed.rnd(w_re, RATE_SHIFT)), TRK_W)
+    u_im = fixed.sat(-(step_im + fixed.rnd(w_im, RATE_SHIFT)), TRK_W)
+    if not freeze:
+        w_re = fixed.sat(w_re + step_re, RATE_W)
+        w_im = fixed.sat(w_im + step_im, RATE_W)
+    return u_re, u_im, w_re, w_im
+
+
+def qam16_second_order(sums, r_re, r_im, w_re, w_im, freeze, trk_shift):
+    """16QAM update of the second-order loop from the skew sums: returns (u_re, u_im, w_re, w_im).
+
+    The rate of p, a, b and q sits in xx im, xy re, xy im and yy im of W, and the other four
+    components hold. Each rounded skew value v enters S as v + rnd_8(w) with the rate w of the
+    blocks before, U = sat_20(-(rnd_12(S R) + L)), and the new rate is sat_24(w + v), or w while frozen.
+    """
+    w_re = fixed.as_int(w_re).copy()
+    w_im = fixed.as_int(w_im).copy()
+    values = skew_step(*sums, trk_shift)
+    places = ((w_im, XX), (w_im, YY), (w_re, XY), (w_im, XY))
+    turned = []
+    for value, (word, entry) in zip(values, places):
+        turned.append(value + int(fixed.rnd(word[entry], RATE_SHIFT)))
+        if not freeze:
+            word[entry] = fixed.sat(word[entry] + value, RATE_W)
+    step_re, step_im = turn_step(*turned, r_re, r_im)
+    leak_re, leak_im = unitary_leak(r_re, r_im)
+    u_re = fixed.sat(-(step_re + leak_re), TRK_W)
+    u_im = fixed.sat(-(step_im + leak_im), TRK_W)
+    return u_re, u_im, w_re, w_im
 
 
 def trk_update(g_re, g_im, a_re, a_im, trk_shift):
@@ -220,9 +313,14 @@ class Mimo:
     ``tx_re tx_im ty_re ty_im`` and output ``x_re x_im y_re y_im`` (120
     symbols each), ``trk_re``/``trk_im`` (R of the block, xx xy yx yy),
     ``eq_lock``, ``swap_done``, ``qam16`` and ``scale`` (applied values).
+    ``loop`` is "first" for the first-order tracker loop or "second" for the
+    second-order loop with its rate ``rate_re``/``rate_im``.
     """
 
-    def __init__(self, qam16=False, scale=fft.DEFAULT_SCALE, trk_shift=8, eq_lock_thresh=0x800):
+    def __init__(self, qam16=False, scale=fft.DEFAULT_SCALE, trk_shift=8, eq_lock_thresh=0x800, loop="first"):
+        if loop not in LOOPS:
+            raise ValueError(f"tracker loop {loop!r} is not one of {LOOPS}")
+        self.loop = loop
         self.shadow_re = np.zeros((ENTRIES, BINS), dtype=np.int64)
         self.shadow_im = np.zeros((ENTRIES, BINS), dtype=np.int64)
         self.active_re = np.zeros((ENTRIES, BINS), dtype=np.int64)
@@ -242,6 +340,7 @@ class Mimo:
         self.acc_re, self.acc_im = trk_identity()
         self.slots_re = np.zeros((EP_TRK, ENTRIES), dtype=np.int64)
         self.slots_im = np.zeros((EP_TRK, ENTRIES), dtype=np.int64)
+        self.rate_re, self.rate_im = rate_zero()
         self.powers = []
         self.blocks = 0
         self.eq_lock = False
@@ -318,6 +417,12 @@ class Mimo:
             rows = [YX, YY, XX, XY]
             self.acc_re, self.acc_im = self.acc_re[rows], self.acc_im[rows]
             self.slots_re, self.slots_im = self.slots_re[:, rows], self.slots_im[:, rows]
+            if not self.qam16:
+                self.rate_re, self.rate_im = self.rate_re[rows], self.rate_im[rows]
+            else:
+                # Trade p with q and negate a, which exchanges the rows of the skew rate
+                self.rate_im[[XX, YY]] = self.rate_im[[YY, XX]]
+                self.rate_re[XY] = fixed.sat(-self.rate_re[XY], RATE_W)
 
         # Equalize up to the tracker input
         w_re, w_im = self.read_active()
@@ -336,11 +441,19 @@ class Mimo:
         dy, ey_re, ey_im = blind_error(zy_re, zy_im, self.qam16)
         if self.qam16:
             sums = skew_sums(ex_re, ex_im, ey_re, ey_im, zx_re, zx_im, zy_re, zy_im)
-            step_re, step_im = rotation_step(*sums, r_re, r_im, self.trk_shift)
-            u_re, u_im = trk_leak_update(step_re, step_im, self.acc_re, self.acc_im)
+            if self.loop == "second":
+                u_re, u_im, self.rate_re, self.rate_im = qam16_second_order(
+                    sums, r_re, r_im, self.rate_re, self.rate_im, freeze, self.trk_shift)
+            else:
+                step_re, step_im = rotation_step(*sums, r_re, r_im, self.trk_shift)
+                u_re, u_im = trk_leak_update(step_re, step_im, self.acc_re, self.acc_im)
         else:
             g_re, g_im = trk_gradient(ex_re, ex_im, ey_re, ey_im, tx_re, tx_im, ty_re, ty_im)
-            u_re, u_im = trk_update(g_re, g_im, self.acc_re, self.acc_im, self.trk_shift)
+            if self.loop == "second":
+                u_re, u_im, self.rate_re, self.rate_im = qpsk_second_order(
+                    g_re, g_im, r_re, r_im, self.rate_re, self.rate_im, freeze, self.trk_shift)
+            else:
+                u_re, u_im = trk_update(g_re, g_im, self.acc_re, self.acc_im, self.trk_shift)
         self.slots_re[slot] = u_re
         self.slots_im[slot] = u_im
 
@@ -362,5 +475,6 @@ class Mimo:
             "tx_re": tx_re, "tx_im": tx_im, "ty_re": ty_re, "ty_im": ty_im,
             "x_re": zx_re, "x_im": zx_im, "y_re": zy_re, "y_im": zy_im,
             "trk_re": r_re, "trk_im": r_im, "eq_lock": self.eq_lock,
+            "rate_re": self.rate_re.copy(), "rate_im": self.rate_im.copy(),
             "d_x": dx, "d_y": dy,
         }

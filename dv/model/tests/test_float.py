@@ -12,7 +12,7 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 import rk_channel as channel  # noqa: E402
 import rk_float  # noqa: E402
 import rk_ideal  # noqa: E402
-from rk_model import chain, fft, tr  # noqa: E402
+from rk_model import chain, fft, mimo, tr  # noqa: E402
 
 MEMORY = 80.0
 
@@ -25,6 +25,11 @@ KERNEL_TOLERANCE_LSB = 2.0
 
 # Tracker outputs of the float and bit-exact chains, dB under the signal power
 TRACKER_BOUND_DB = -30.0
+
+# Largest difference of the bit-exact second-order tracker matrix from the float one, per component
+# and in units of 1.0, and of their mean mixing behind the rotation in rad
+SECOND_ORDER_MATRIX_BOUND = 2e-3
+SECOND_ORDER_LAG_BOUND = 2e-3
 
 
 def float_equalizer_error(keep_first=36):
@@ -151,3 +156,54 @@ def test_second_order_tracker_removes_the_lag(qam16, trk_shift):
     print(f"qam16 {qam16} shift {trk_shift}: lag {first:+.4f} rad first order, {second:+.4f} rad second order")
     assert first > 0.03
     assert second < first / 2
+
+
+def bit_exact_tracker(qam16, trk_shift, blocks=1200, seed=7):
+    """Bit-exact and float second-order trackers on the same rotating symbols, with events.
+
+    Two row exchanges (blocks 100 and 500) and a freeze of blocks 700 to 739 go to both models.
+    Returns the largest matrix difference per block and the mean mixing of each model over the
+    last 200 blocks.
+    """
+    rng = np.random.default_rng(seed)
+    levels = np.array([-768, -256, 256, 768]) if qam16 else np.array([-572, 572])
+    scale = fft.DEFAULT_SCALE
+    floating = rk_float.Mimo(qam16, scale, rk_float.SECOND_ORDER_LOOP)
+    exact = mimo.Mimo(qam16=qam16, scale=scale, trk_shift=trk_shift, loop="second")
+    for tag in (100, 500):
+        floating.exchange(tag)
+        exact.exchange(tag)
+    differences = []
+    lags = {"float": [], "exact": []}
+    for block in range(blocks):
+        sent = rng.choice(levels, (2, 2, 120))
+        sx, sy = sent[:, 0] + 1j * sent[:, 1]
+        angle = TARGET_TURN * block
+        tx = np.cos(angle) * sx - np.sin(angle) * sy
+        ty = np.sin(angle) * sx + np.cos(angle) * sy
+        x, y = tracker_spectrum(tx, scale), tracker_spectrum(ty, scale)
+        freeze = 700 <= block < 740
+        r_float = floating.process(block & 0xFF, x, y, freeze, trk_shift, 0)["r"] / 4096.0
+
+        # Round the same spectrum to the bit-exact input
+        bins = [np.round(part).astype(np.int64) for part in (x.real, x.imag, y.real, y.imag)]
+        out = exact.process(block & 0xFF, *bins, freeze=freeze)
+        r_exact = (out["trk_re"] + 1j * out["trk_im"]) / 4096.0
+        differences.append(np.max(np.abs(np.concatenate([(r_exact - r_float).real, (r_exact - r_float).imag]))))
+
+        if block >= blocks - 200:
+            turn = np.array([[np.cos(angle), -np.sin(angle)], [np.sin(angle), np.cos(angle)]])
+            for name, r in (("float", r_float), ("exact", r_exact)):
+                magnitude = np.abs(r.reshape(2, 2) @ turn)
+                lags[name].append(np.arctan2(magnitude[0, 1] + magnitude[1, 0], magnitude[0, 0] + magnitude[1, 1]))
+    return np.array(differences), float(np.mean(lags["float"])), float(np.mean(lags["exact"]))
+
+
+@pytest.mark.parametrize("qam16,trk_shift", [(False, 5), (True, 3)])
+def test_bit_exact_second_order_tracker_follows_the_float_one(qam16, trk_shift):
+    differences, lag_float, lag_exact = bit_exact_tracker(qam16, trk_shift)
+    print(f"qam16 {qam16} shift {trk_shift}: matrix difference up to {differences.max():.5f}, "
+          f"lag {lag_float:+.4f} rad float, {lag_exact:+.4f} rad bit-exact")
+    assert differences.max() < SECOND_ORDER_MATRIX_BOUND
+    assert abs(lag_exact - lag_float) < SECOND_ORDER_LAG_BOUND
+    assert lag_exact < tracker_lag(None, qam16, trk_shift) / 2

@@ -243,3 +243,105 @@ def test_16qam_lock_error_takes_nearest_ring():
     ring = np.where(p < 393216, 131072, np.where(p < 917504, 655360, 1179648))
     assert np.array_equal(mimo.lock_error(z_re, z_im, True), np.clip(np.floor((p - ring) / 256 + 0.5), -8192, 8191))
     assert np.array_equal(mimo.lock_error(z_re, z_im, False), mimo.blind_error(z_re, z_im, False)[0])
+
+
+def test_unitary_leak_against_float():
+    rng = np.random.default_rng(41)
+    for trial in range(50):
+        # Scale a random unitary matrix by gains that keep E within its word
+        q, _ = np.linalg.qr(rng.normal(size=(2, 2)) + 1j * rng.normal(size=(2, 2)))
+        shape = np.diag(1 + rng.uniform(-0.15, 0.15, 2))
+        r = np.round(4096 * (q @ shape)).ravel()
+        r_re, r_im = r.real.astype(np.int64), r.imag.astype(np.int64)
+        leak_re, leak_im = mimo.unitary_leak(r_re, r_im)
+        assert max(abs(v) for v in mimo.gram_error(r_re, r_im)) < 1 << (mimo.GRAM_W - 1)
+
+        # 2^-9 (M M^H - I) M in units of 2^-18
+        m = (r_re + 1j * r_im).reshape(2, 2) / 4096
+        ref = ((m @ m.conj().T - np.eye(2)) @ m).ravel() * 2.0 ** 9
+
+        # Each rounded entry of E carries half an LSB of 2^-14 through two entries of R
+        bound = 0.5 + 2 * 2 ** -15 * 2 ** 9 * np.max(np.abs(m)) * 2
+        assert np.max(np.abs(leak_re - ref.real)) <= bound
+        assert np.max(np.abs(leak_im - ref.imag)) <= bound
+    print(f"unitary leak: {trial + 1} matrices within {bound:.2f} LSB of A")
+
+
+def test_unitary_leak_spares_a_turn():
+    angle = 0.6
+    r = np.round(4096 * np.array([np.cos(angle), -np.sin(angle), np.sin(angle), np.cos(angle)]) * np.exp(0.4j))
+    leak_re, leak_im = mimo.unitary_leak(r.real.astype(np.int64), r.imag.astype(np.int64))
+    assert np.max(np.abs(leak_re)) <= 1 and np.max(np.abs(leak_im)) <= 1
+    w_re, w_im = mimo.trk_identity()
+    assert not np.any(mimo.unitary_leak(*mimo.trk_matrix(w_re, w_im))[0])
+
+
+def test_loop_option():
+    assert mimo.Mimo().loop == "first"
+    try:
+        mimo.Mimo(loop="third")
+    except ValueError:
+        pass
+    else:
+        raise AssertionError("an unknown tracker loop was accepted")
+
+
+def run_second_order(qam16, count=80, freeze=(), exchange_at=None, train_at=None):
+    rng = np.random.default_rng(42)
+    blocks = rotated_16qam_blocks(rng, count, 0.35) if qam16 else rotated_blocks(rng, count, 0.35)
+    x_re, x_im = spectrum_of(blocks[:, 0])
+    y_re, y_im = spectrum_of(blocks[:, 1])
+    unit = mimo.Mimo(qam16=qam16, trk_shift=5 if qam16 else 6, loop="second")
+    w_re, w_im = mimo.identity_weights()
+    unit.load_shadow(w_re, w_im)
+    if exchange_at is not None:
+        unit.exchange(exchange_at)
+    if train_at is not None:
+        unit.swap(train_at, train=True)
+    outputs = []
+    for block in range(count):
+        outputs.append(unit.process(block, x_re[block], x_im[block], y_re[block], y_im[block],
+                                    freeze=block in freeze))
+    return outputs
+
+
+def test_second_order_rate_under_freeze_and_swap():
+    for qam16 in (False, True):
+        plain = run_second_order(qam16)
+        frozen = run_second_order(qam16, freeze=range(40, 50))
+        trained = run_second_order(qam16, freeze=(40,), train_at=40)
+        assert np.any(plain[39]["rate_re"]) and np.any(plain[39]["rate_im"])
+
+        # Check that a freeze holds the rate and a training swap keeps it
+        for block in range(40, 50):
+            assert np.array_equal(frozen[block]["rate_re"], plain[39]["rate_re"])
+            assert np.array_equal(frozen[block]["rate_im"], plain[39]["rate_im"])
+        assert np.array_equal(trained[40]["trk_re"], [4096, 0, 0, 4096])
+        assert np.array_equal(trained[40]["rate_re"], plain[39]["rate_re"])
+        assert np.array_equal(trained[40]["rate_im"], plain[39]["rate_im"])
+
+        # 16QAM writes only the four components of its skew rate
+        if qam16:
+            assert not np.any(plain[-1]["rate_re"][[mimo.XX, mimo.YX, mimo.YY]])
+            assert not np.any(plain[-1]["rate_im"][mimo.YX])
+
+
+def test_second_order_exchange_trades_the_rate():
+    for qam16 in (False, True):
+        plain = run_second_order(qam16, count=60)
+        swapped = run_second_order(qam16, count=60, exchange_at=40)
+        rows = [mimo.YX, mimo.YY, mimo.XX, mimo.XY]
+
+        # Check that the outputs trade exactly from the exchange block on
+        for block in range(40, 60):
+            assert np.array_equal(swapped[block]["x_re"], plain[block]["y_re"])
+            assert np.array_equal(swapped[block]["y_im"], plain[block]["x_im"])
+            assert np.array_equal(swapped[block]["trk_re"], plain[block]["trk_re"][rows])
+        if qam16:
+            assert np.array_equal(swapped[59]["rate_im"][[mimo.XX, mimo.YY]], plain[59]["rate_im"][[mimo.YY, mimo.XX]])
+            assert swapped[59]["rate_re"][mimo.XY] == -plain[59]["rate_re"][mimo.XY]
+            assert swapped[59]["rate_im"][mimo.XY] == plain[59]["rate_im"][mimo.XY]
+        else:
+            assert np.array_equal(swapped[59]["rate_re"], plain[59]["rate_re"][rows])
+            assert np.array_equal(swapped[59]["rate_im"], plain[59]["rate_im"][rows])
+    print("second-order exchange: outputs and rates traded exactly over blocks 40 to 59")
