@@ -112,3 +112,8 @@ The architecture was reviewed before design work by working concrete cases throu
      - Serious
      - Each curve is measured at three Es/N0 points around the one where the closed form gives 1e-2, with at least 5,000 bit errors per point, slips included, and the penalty is interpolated between the points.
      - ``make ber`` runs ``ber_qpsk_a`` to ``ber_qpsk_c``, ``ber_16qam_a`` to ``ber_16qam_c`` (-0.5, 0 and +0.5 dB around the point, at 1 Mrad/s) and the same without rotation, each with more than 5,000 bit errors, then ``dv/top/ber.py`` reads each curve at the Es/N0 where the closed form gives 1e-2 and prints the loss against the floating-point model and theory and the tracking penalty. It ran on this RTL (README results). The slip rate comes from the longer ``slip_qpsk`` and ``slip_16qam`` runs in ``make full``.
+   * - DR-25
+     - Under high polarization-dependent loss the weaker bin of a fold pair is flagged first. If its partner keeps its own share P'/(P + P'), the folded sum is about 0.66 I, far outside the 2^-9 bound.
+     - Moderate
+     - A flagged bin takes zero weight and its unflagged partner takes the whole weight (c = 1 on the partner), so the folded sum stays the identity.
+     - rk_upd_hest_comb and ``rk_model.hest`` apply the rule, and ``dv/unit/hest`` checks the folded sum of every pair with one flagged bin within 2^-9 of the identity, and fails when a case has no such pair. In ``f119_o0`` and ``f48_o2`` (reduced build) 54 and 57 pairs have one bin flagged, because the roll-off leaves the outer bin of the pair without signal, and their folded sums lie within 0.21 x 2^-9. No case flags a bin by polarization-dependent loss alone.

@@ -388,6 +388,7 @@ The unit test in ``dv/unit/hest`` runs the H path (``rk_upd_hest``) with its own
    ``H(k)`` against the channel, The bounds of the verification table above
    Weights against the combination, "Every weight equal to the combination of this page applied to the design's ``H(k)``"
    ``W H``, Within 2^-9 of the identity per unfolded bin and folded sum
+   Pairs with one flagged bin, "At least one such pair, and its folded sum within 2^-9 of the identity with the whole weight on the partner"
    Flagged bins and training swaps, "Pulses on ``singular`` equal to the flags of ``rk_model.hest``, and one swap with ``swap_train``"
    Withdrawal (case ``drop``), "``det_drop`` at block ``r + 180`` drops the estimate once, with no shadow write and no swap"
 

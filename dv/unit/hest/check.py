@@ -141,6 +141,17 @@ def main():
     if worst > WH_BOUND:
         failures.append("W H outside 2^-9 of I")
 
+    # Folded sums of the pairs with one flagged bin, where the partner takes the whole weight
+    single = hest_ref.single_flag_pairs(singular)
+    if single.size == 0:
+        failures.append("no fold pair with exactly one flagged bin")
+    else:
+        worst_single = hest_ref.folded_error(w_re, w_im, h_re, h_im, single)
+        print(f"check: {single.size} fold pairs with one flagged bin, folded sum within "
+              f"{worst_single * 512:.3f} x 2^-9 of I")
+        if worst_single > WH_BOUND:
+            failures.append("folded sum of a pair with one flagged bin outside 2^-9 of I")
+
     if failures:
         for item in failures:
             print(f"check: FAIL {item}")

@@ -241,3 +241,18 @@ def identity_error(w_re, w_im, h_re, h_im, singular):
         if not (singular[k] and singular[k + 64]):
             worst = max(worst, np.abs(product[k] + product[k + 64] - np.eye(2)).max())
     return worst
+
+
+def single_flag_pairs(singular):
+    """Low bins k of the fold pairs in which exactly one of k and k + 64 is flagged."""
+    low = np.arange(64, 128)
+    return low[singular[low] != singular[low + 64]]
+
+
+def folded_error(w_re, w_im, h_re, h_im, low):
+    """Largest entry error of W(k) H(k) + W(k + 64) H(k + 64) against I over the pairs ``low``."""
+    w = matrix(w_re, w_im)
+    h = matrix(h_re, h_im)
+    product = np.einsum("kij,kjl->kil", w, h)
+    folded = product[low] + product[low + 64]
+    return float(np.abs(folded - np.eye(2)).max())
