@@ -166,7 +166,7 @@ For both outputs, the reference symbol is stripped of its modulation and reduced
 
 ``z = sat(round(s conj(K) / 2^4), 8)``, with ``K`` as ±1 per dimension
 
-For ``j`` = 1 to 127, when the reference symbol of frame block ``j - 1`` was taken in the previous block, the product ``z[j] conj(z[j-1])`` of X and that of Y are added to the sum ``F`` (26 bits signed per dimension), which is cleared at ``j`` = 0. When frame block 127 ends with all 127 products in ``F``, the fine estimate starts. Its angle ``D`` (2^-18 cycles) is the phase advance over 120 symbols, modulo one cycle. With the word ``W`` presented last (the coarse word in the first frame), the number of whole cycles is taken from ``W``:
+A block whose ``s_restart`` or ``s_hold`` flag is set is treated as a block without lock, so its reference symbol is not taken. For ``j`` = 1 to 127, when the reference symbol of frame block ``j - 1`` was taken in the previous block, the product ``z[j] conj(z[j-1])`` of X and that of Y are added to the sum ``F`` (26 bits signed per dimension). Every other block, frame block 0 included, clears ``F`` and its count of products. When frame block 127 ends with all 127 products in ``F``, the fine estimate starts. A flagged block therefore costs its frame the fine word, even when the lock that it drops is still held at frame block 127. Its angle ``D`` (2^-18 cycles) is the phase advance over 120 symbols, modulo one cycle. With the word ``W`` presented last (the coarse word in the first frame), the number of whole cycles is taken from ``W``:
 
 ``k = floor((120 W - 32 D + 2^22) / 2^23)``
 
@@ -245,6 +245,7 @@ The unit test in ``dv/unit/sync`` drives symbol streams with 16QAM data (QPSK in
    ``freq_edge``, symbol 23, see text, four segments at +4 and −4 GHz exactly and at ±3.99 GHz with a restart flag on block 64 of frames 3, 7 and 11
    ``hold``, symbol 90, 1.0 GHz, lock after two frames, 40 held blocks from block 40 of frame 3 (loss 24 blocks after the first) and relock on the trainings after the hold
    ``false_det``, symbol 50, 0.6 GHz, one training copy 18,360 symbols before the first frame dropped and lock on the real trainings
+   ``hold_fine``, symbol 12, −1.7 GHz, "one held block at block 110 of frame 3, so the lock is still held at frame block 127 but that frame gives no fine word, then relock"
 
 The coarse word must lie within 2^23/240 (34952) of the true offset and every fine word within 1000 (7.6 MHz).
 
@@ -260,6 +261,7 @@ The coarse word must lie within 2^23/240 (34952) of the true offset and every fi
    ``freq_edge``, 16/4, pass (coarse words at most 1144 and fine words at most 111 from the true offset)
    ``false_det``, 16/4, pass (the copy dropped 128 blocks after its report and lock on the second real training)
    ``hold``, 16/4, pass (lock dropped at block 454 for the hold from block 430, lock again at block 672 on the trainings after the hold)
+   ``hold_fine``, 16/4, "pass (lock dropped at block 524 for the held block 500, no fine word for the frame that holds it, lock again at block 672)"
    every case, 160/1, "pass, with every detection report, exchange request, peak, word, lock change and counter event equal in content and order to the 16/4 run"
 
 You compare the two builds of a case with ``python3 dv/unit/sync/compare_builds.py --reduced OUT16 --full OUT160``, where each argument is the output folder of ``scripts/run_test.sh``. The full-width testbench build took 590 s of wall time and 706 s of CPU on the shared machine.

@@ -157,6 +157,8 @@ module rk_sync #(
       .rst_n         (rst_n),
       .s_valid       (s_valid),
       .s_beat        (s_beat),
+      .s_restart     (s_restart),
+      .s_hold        (s_hold),
       .in_valid      (in_valid_reg),
       .in_tag        (in_label_reg[LABEL_W-1:2]),
       .in_beat       (in_label_reg[1:0]),

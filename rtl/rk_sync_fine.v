@@ -11,6 +11,8 @@ module rk_sync_fine #(
     input  wire             rst_n,
     input  wire             s_valid,
     input  wire [      1:0] s_beat,
+    input  wire             s_restart,
+    input  wire             s_hold,
     input  wire             frame_lock,
     input  wire [      6:0] frame_sym,
     input  wire [      7:0] frame_ref_tag,
@@ -36,7 +38,7 @@ module rk_sync_fine #(
 
   genvar n;
 
-  // Take the block context with beat 0
+  // Take the block context with beat 0, a flagged block as if unlocked
   localparam GROUPS = (SY + 15) / 16;
   localparam [255:0] REF_X = `RK_SYNC_REF_X;
   localparam [255:0] REF_Y = `RK_SYNC_REF_Y;
@@ -54,7 +56,7 @@ module rk_sync_fine #(
       ctx_sym_reg  <= 7'd0;
       ctx_ref_reg  <= {TAG_W{1'b0}};
     end else if (s_valid && s_beat == 2'd0) begin
-      ctx_lock_reg <= frame_lock;
+      ctx_lock_reg <= frame_lock & ~s_restart & ~s_hold;
       ctx_sym_reg  <= frame_sym;
       ctx_ref_reg  <= frame_ref_tag;
     end
@@ -217,6 +219,9 @@ module rk_sync_fine #(
   reg [      6:0] product_block_reg;
   reg [TAG_W-1:0] product_tag_reg;
   reg             product_valid_reg;
+  reg             product_clear_reg;
+  reg             advance_clear_reg;
+  reg             sum_clear_reg;
   reg [     67:0] advance_reg;
   reg             advance_valid_reg;
   reg [      6:0] advance_block_reg;
@@ -266,6 +271,9 @@ module rk_sync_fine #(
   wire product_go = ref_done & ref_done_lock & prev_ok_reg & (ref_done_block != 7'd0) &
       (ref_done_block == prev_block_reg + 7'd1);
 
+  // Clear the sum on every block without a product, in step with the products
+  wire clear_go = ref_done & ~product_go;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       prev_ok_reg <= 1'b0;
@@ -273,10 +281,16 @@ module rk_sync_fine #(
       product_valid_reg <= 1'b0;
       advance_valid_reg <= 1'b0;
       sum_valid_reg <= 1'b0;
+      product_clear_reg <= 1'b0;
+      advance_clear_reg <= 1'b0;
+      sum_clear_reg <= 1'b0;
     end else begin
       product_valid_reg <= product_go;
       advance_valid_reg <= product_valid_reg;
       sum_valid_reg <= advance_valid_reg;
+      product_clear_reg <= clear_go;
+      advance_clear_reg <= product_clear_reg;
+      sum_clear_reg <= advance_clear_reg;
       if (ref_done) begin
         prev_ok_reg <= ref_done_lock;
         prev_block_reg <= ref_done_block;
@@ -328,10 +342,9 @@ module rk_sync_fine #(
 
   wire [25:0] sum_re_wide = {{8{advance_sum_re_reg[17]}}, advance_sum_re_reg};
   wire [25:0] sum_im_wide = {{8{advance_sum_im_reg[17]}}, advance_sum_im_reg};
-  wire first_advance = sum_block_reg == 7'd1;
-  wire [6:0] fine_count_next = first_advance ? 7'd1 : fine_count_reg + 7'd1;
-  wire [25:0] fine_re_next = first_advance ? sum_re_wide : fine_re_reg + sum_re_wide;
-  wire [25:0] fine_im_next = first_advance ? sum_im_wide : fine_im_reg + sum_im_wide;
+  wire [6:0] fine_count_next = fine_count_reg + 7'd1;
+  wire [25:0] fine_re_next = fine_re_reg + sum_re_wide;
+  wire [25:0] fine_im_next = fine_im_reg + sum_im_wide;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -340,7 +353,9 @@ module rk_sync_fine #(
       fine_tag <= {TAG_W{1'b0}};
     end else begin
       fine_start <= 1'b0;
-      if (sum_valid_reg) begin
+      if (sum_clear_reg) begin
+        fine_count_reg <= 7'd0;
+      end else if (sum_valid_reg) begin
         fine_count_reg <= fine_count_next;
         if (sum_block_reg == 7'd127 && fine_count_next == 7'd127) begin
           fine_start <= 1'b1;
@@ -351,7 +366,10 @@ module rk_sync_fine #(
   end
 
   always @(posedge clk) begin
-    if (sum_valid_reg) begin
+    if (!rst_n || sum_clear_reg) begin
+      fine_re_reg <= 26'd0;
+      fine_im_reg <= 26'd0;
+    end else if (sum_valid_reg) begin
       fine_re_reg <= fine_re_next;
       fine_im_reg <= fine_im_next;
     end

@@ -237,9 +237,12 @@ class Sync:
             return index + 1, (tag - 2) & 0xFF
         return 0, (tag - 1) & 0xFF
 
-    def _fine(self, tag, data):
-        if not self.frame_lock:
+    def _fine(self, tag, data, flagged=False):
+        # A block without a product clears the sum, so a word needs all 127 products of its frame
+        if not self.frame_lock or flagged:
             self.fine_prev = None
+            self.fine_sum = (0, 0)
+            self.fine_count = 0
             return None
         block = (tag - self.frame_ref_tag) % FRAME_BLOCKS
         zs = {}
@@ -247,10 +250,10 @@ class Sync:
             k_re, k_im = REFS[pol][0][block], REFS[pol][1][block]
             re, im = data[pol]
             zs[pol] = strip(int(re[self.frame_sym]), int(im[self.frame_sym]), int(k_re), int(k_im))
-        if block == 0:
+        if self.fine_prev is None or self.fine_prev[0] != block - 1:
             self.fine_sum = (0, 0)
             self.fine_count = 0
-        elif self.fine_prev is not None and self.fine_prev[0] == block - 1:
+        else:
             sum_re, sum_im = self.fine_sum
             for pol in ("x", "y"):
                 z_re, z_im = zs[pol]
@@ -299,7 +302,7 @@ class Sync:
                "frame_ref_tag": self.frame_ref_tag}
 
         data = {"x": (fixed.as_int(x_re), fixed.as_int(x_im)), "y": (fixed.as_int(y_re), fixed.as_int(y_im))}
-        freq = self._fine(tag, data)
+        freq = self._fine(tag, data, restart or hold)
         index = self._search(data)
 
         # Blocks ahead of a pending exchange still carry the old rows

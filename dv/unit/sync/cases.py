@@ -20,6 +20,7 @@ CASES = {
                       restart=[3, 7, 11]),
     "exchange": dict(frame_sym=70, ref_tag=4, freq=1.2e9, frames=4, training=[True] * 4, exchange=True),
     "hold": dict(frame_sym=90, ref_tag=6, freq=1.0e9, frames=8, training=[True] * 8, hold=(3, 40, 40)),
+    "hold_fine": dict(frame_sym=12, ref_tag=6, freq=-1.7e9, frames=7, training=[True] * 7, hold=(3, 110, 1)),
     "false_det": dict(frame_sym=50, ref_tag=160, freq=0.6e9, frames=3, training=[True] * 3,
                       false_copy=128 * 120 + 3000),
 }

@@ -115,10 +115,11 @@ def expected_events(expect):
                     held_until = block + LOCK_EFFECT
                     state = "search"
 
-        # A fine estimate needs every reference of a frame with lock held
+        # A fine estimate needs every reference of a frame with lock held and no flagged block
         origin = block - 127
         if origin >= first_origin and (origin - first_origin) % 128 == 0 and held_from is not None:
-            if held_from <= origin and (held_until is None or held_until >= block):
+            clean = not any(origin <= item <= block for item in flagged)
+            if held_from <= origin and (held_until is None or held_until >= block) and clean:
                 events["fine"].append(block)
     return events
 
