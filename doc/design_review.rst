@@ -117,3 +117,8 @@ The architecture was reviewed before design work by working concrete cases throu
      - Moderate
      - A flagged bin takes zero weight and its unflagged partner takes the whole weight (c = 1 on the partner), so the folded sum stays the identity.
      - rk_upd_hest_comb and ``rk_model.hest`` apply the rule, and ``dv/unit/hest`` checks the folded sum of every pair with one flagged bin within 2^-9 of the identity, and fails when a case has no such pair. In ``f119_o0`` and ``f48_o2`` (reduced build) 54 and 57 pairs have one bin flagged, because the roll-off leaves the outer bin of the pair without signal, and their folded sums lie within 0.21 x 2^-9. No case flags a bin by polarization-dependent loss alone.
+   * - DR-22
+     - A training that starts at symbol 1 of block n ends in block n + 2, and at full width rk_sync reports it 4 to 7 blocks later, when the last three blocks hold only payload. A coarse frequency measured there is random, the H path derotates by it, and the reduced build, whose latency fits in one block, still works.
+     - Serious
+     - rk_sync keeps both outputs in a delay line addressed by tag (``rk_sync_line`` behind ``rk_ram``, 32 blocks), and on a first detection it replays the three training blocks into a second peak correlator, so the H path gets the coarse frequency of the training it was told about about 50 cycles after the report. The delay line's latency counts in the H path budget of ``doc/upd.rst``.
+     - ``dv/unit/sync`` compares every detection peak, with its tag and both parts, with ``rk_model.sync``, checks its latency after the report, and ``rk_sync_line_chk`` asserts that every replayed beat carries its own tag. The cases ``edge0`` and ``edge119`` put the training at frame offsets 0 and 119.

@@ -3,7 +3,7 @@ Frame search and frequency estimation (rk_sync)
 
 rk_sync watches the tracker output of rk_mimo, finds the training sequence of every frame by differential correlation, keeps frame lock and measures the carrier frequency offset. It drives the frame position used by rk_cpr, rk_upd and rk_demap, the detection report used by rk_upd and the frequency word used by rk_cpr and rk_upd. It never changes the symbol stream.
 
-The search works on the signs of differential products only, so a detection does not depend on the level of the equalizer output. The phase that the signs discard is measured again at full precision, once, at the position where the confirming detection is expected.
+The search works on the signs of differential products only, so a detection does not depend on the level of the equalizer output. The phase that the signs discard is measured again at full precision over the training of a first detection, for the H path, and at the position where the confirming detection is expected, for the coarse frequency word.
 
 Symbols are numbered in stream order. Symbol ``i`` of the block with tag ``t`` sits at position ``120 t + i`` of the stream, and beat ``b`` of the block carries ``i = b*SY`` to ``(b+1)*SY - 1``. Every rule below is stated on this numbering, so the results do not depend on the build. All rounding is round half up (add half an LSB, shift arithmetically), and ``sat(v, W)`` clamps to a signed ``W``-bit word.
 
@@ -122,18 +122,22 @@ rk_mimo holds one request and exchanges its tracker rows when the block with ``e
 Detection peak
 --------------
 
-The H path in rk_upd needs a frequency estimate with the first detection, before frame lock. rk_sync gives it the peak ``P`` of the coarse estimate (see below), which is measured at the position where the first detection expects its confirmation, one frame later. The peak has its own strobe and tag, and rk_upd waits for it.
+The H path in rk_upd needs a frequency estimate with the first detection, before frame lock. rk_sync gives it the peak ``P`` of the coarse estimate (see below), measured over the training that the first detection has just found. Both outputs are kept in a delay line addressed by tag, so the three blocks that hold that training are still in hand when the search result arrives, in both builds. The peak has its own strobe and tag, and rk_upd waits for it.
 
 .. csv-table::
    :header: Port, Width, Meaning
 
    ``det_peak_valid``, 1, One-cycle pulse when the peak of a first detection is presented
-   ``det_peak_tag``, TAG, ``det_tag`` of the first detection whose expected position gave the peak
+   ``det_peak_tag``, TAG, ``det_tag`` of the first detection that the peak belongs to
    ``det_peak``, 26, "Normalized peak, real part in bits 25 to 13 and imaginary part in bits 12 to 0, both signed"
 
-Both parts of ``P`` are shifted right (arithmetic shift) by the same number of bits, the smallest that brings each into the range −4096 to 4095. The angle is kept to within the rounding of the shifted parts, and the shift takes one cycle per bit.
+A first detection in block ``t`` at index ``i`` gives ``P`` by the formula of the coarse estimate with ``x_tag = t`` and ``x_idx = i``, over blocks ``t - 2`` to ``t``. For a crossed first detection each output is correlated with the other polarization's sequence (``E_Y`` on output X and ``E_X`` on output Y), because that is the training it carries. Both parts of ``P`` are then shifted right (arithmetic shift) by the same number of bits, the smallest that brings each into the range −4096 to 4095. The angle is kept to within the rounding of the shifted parts, and the shift takes one cycle per bit.
 
-A peak is presented for every first detection that is still pending when the last beat of block ``x_tag`` enters, whether or not the match comes. It is not presented for a first detection that was replaced before then, nor for a confirming report. When the match does not come, ``det_drop`` follows as described above, so a consumer that has taken the first detection drops it. The peak follows the last beat of block ``x_tag`` by at most 32 + 15 = 47 cycles in both builds (the table below and up to 13 shifts plus two registers). It therefore arrives at most 128 blocks plus 47 cycles after the first detection's block, which at full width is within 175 blocks of that block.
+A first detection is measured when no first detection was measured in the 63 blocks before it. The rule is kept by tag, so both builds measure the same detections, and it keeps the replay and its correlator free for every measurement. A first detection that is not measured (a newer first detection that replaces a pending one within 64 blocks, or one that follows a held block closely) gets no peak, and the H path drops its estimate for want of a word. Confirming reports never get a peak.
+
+The delay line holds the reduced symbols ``r`` of both outputs (32 bits per symbol) of the last 32 blocks, one RAM word per beat, addressed by tag bits 4 to 0 and the beat, with the tag stored beside each word. It sits behind the RAM wrapper ``rk_ram``. When the lock state machine reports a measured first detection, the line reads the ``3 * BLOCK_BEATS`` beats of blocks ``t - 2`` to ``t`` in order, one per cycle, into a second peak correlator. The read of block ``t - 2`` starts 16 clock edges after the last beat of block ``t``, so at full width the line must hold 16 + 2 blocks beyond the newest one and 32 blocks leave 14 blocks of margin. The checker ``rk_sync_line_chk`` asserts that every beat read back carries its own tag and that no request meets a replay in progress.
+
+The peak follows ``det_valid`` by at most 52 cycles at full width and 61 at reduced width (the latency table below). At full width it therefore arrives at most 67 blocks after the block that holds the last training symbol. ``check.py`` checks the bound of the build it runs.
 
 Frame position outputs
 ----------------------
@@ -204,7 +208,7 @@ rk_sync registers its inputs once and passes them to three submodules. The searc
    ``rk_sync``, Input registers and the connections between the submodules
    ``rk_sync_search``, "Reduction to five bits, differential signs, the matched and crossed correlations (one ``rk_sync_corr`` per output against both sequences, with an ``rk_sync_count`` tree per part, sequence and end position), the detection rule, the first detection of each beat and the merge into one result per block"
    ``rk_sync_lock``, "Restart and hold flags by tag (``rk_tag_flags``), the lock state machine, the queue of frame decisions, the detection report and the row exchange request"
-   ``rk_sync_freq``, "Detection peak (``rk_sync_peak``) and its normalization, the pilot sum (``rk_sync_fine``), both CORDIC angles (two ``rk_sync_cordic``) and the frequency word (``rk_sync_word``)"
+   ``rk_sync_freq``, "The delay line (``rk_sync_line`` with ``rk_ram``), the peak at the expected position and the peak of a first detection (two ``rk_sync_peak``), the normalization of the latter, the pilot sum (``rk_sync_fine``), both CORDIC angles (two ``rk_sync_cordic``) and the frequency word (``rk_sync_word``)"
 
 The coarse estimate starts when the peak and the confirming result of the same tag have both arrived, in either order. rk_sync_freq raises ``coarse_start`` for this, and rk_sync_lock ends its wait on the same edge. The assertions on the ports are bound to rk_sync (``dv/checkers/rk_sync_chk.sv``), and the assertion on the depth of the decision queue is bound to rk_sync_lock (``dv/checkers/rk_sync_lock_chk.sv``).
 
@@ -223,7 +227,7 @@ Latency
    "Search result to lock decision, counter events, detection report and exchange request", 1
    Last beat of block ``x_tag`` to ``P``, 25 + ``floor((x_idx + 1) / 16)`` (at most 32)
    ``P`` to coarse ``freq_upd`` (the match comes earlier), 23
-   ``P`` to ``det_peak_valid``, 2 to 15
+   "``det_valid`` of a measured first detection to its ``det_peak_valid``", "at most 52 (full width) or 61 (reduced width)"
    Last beat of frame block 127 to fine ``freq_upd``, 60
 
 The lock decision is applied to the frame outputs at block ``t + 24`` by tag. At full width the coarse word is presented at most 55 blocks after its block and the fine word 60 blocks after frame block 127, both before their effect point of 64 blocks. ``check.py`` checks in both builds that every word is presented before its block.

@@ -164,9 +164,9 @@ The H path searches after a reset. A report is a ``det_valid`` pulse that arrive
 
 With ``r = det_tag`` and ``f = det_sym`` of the report, the training fills symbols ``f`` to ``f + 239`` counted from symbol 0 of block ``r``, so it lies in blocks ``r``, ``r + 1`` and ``r + 2``. These three CD spectra are read back from the H ring.
 
-The frequency word ``w`` of the estimate comes from the detection peak, because rk_sync presents a word only at frame lock. rk_sync measures the peak at the position where the first detection expects its confirmation, one frame later, and presents it with ``det_peak_valid`` and ``det_peak_tag`` (``doc/sync.rst``). After a report the path waits for the first peak with ``det_peak_tag = r`` and ignores every other peak. The angle ``A`` of ``det_peak`` is taken with rk_sync's CORDIC, and ``w = 8 A`` as for rk_sync's coarse word, because the peak is measured over pairs four symbols apart. The ring read and the time transforms run while the path waits, and the correlation starts once the angle is in.
+The frequency word ``w`` of the estimate comes from the detection peak, because rk_sync presents a word only at frame lock. rk_sync measures the peak over the training of the first detection itself, from its delay line, and presents it with ``det_peak_valid`` and ``det_peak_tag`` at most 52 cycles after the report (``doc/sync.rst``). After a report the path waits for the first peak with ``det_peak_tag = r`` and ignores every other peak. The angle ``A`` of ``det_peak`` is taken with rk_sync's CORDIC, and ``w = 8 A`` as for rk_sync's coarse word, because the peak is measured over pairs four symbols apart. The ring read and the time transforms run while the path waits, and the correlation starts once the angle is in.
 
-Note that rk_sync presents no peak for a confirming report. If the path takes a confirming report (after an earlier estimate was dropped while frame lock is held), no peak comes, and the estimate is dropped when block ``r + P_H - 8`` arrives.
+Note that rk_sync presents no peak for a confirming report, nor for a first detection that follows another measured one within 64 blocks. If the path takes such a report (a confirming report after an earlier estimate was dropped while frame lock is held), no peak comes, and the estimate is dropped when block ``r + P_H - 8`` arrives.
 
 H ring
 ^^^^^^
@@ -182,7 +182,7 @@ The H ring holds the CD spectra of consecutive blocks as they leave ``cd_*``, ad
    Reading both polarizations of the three blocks, 10 cycles, 28 cycles
    Total, 60 blocks, at most 23 blocks
 
-The ring has 128 slots at full width (tag bits 6 to 0) and 64 slots at reduced width (tag bits 5 to 0). A slot holds both spectra of one block, 256 bins of 28 bits each, so the ring is 1,835,008 bits at full width and 917,504 bits at reduced width. Because only three blocks are read per estimate, the ring sits behind the RAM wrapper ``rk_ram``, which is built of flip-flops in the RTL and can be replaced by a memory macro. A slot whose stored tag is not the wanted one (a block that never arrived, or one already overwritten) abandons the estimate, and ``hest_drop`` pulses. Note that 64 slots would cover the full-width latency as well.
+The ring has 128 slots at full width (tag bits 6 to 0) and 64 slots at reduced width (tag bits 5 to 0). A slot holds both spectra of one block, 256 bins of 28 bits each, so the ring is 1,835,008 bits at full width and 917,504 bits at reduced width. Because only three blocks are read per estimate, the ring sits behind the RAM wrapper ``rk_ram``, which is built of flip-flops in the RTL and can be replaced by a memory macro. A slot whose stored tag is not the wanted one (a block that never arrived, or one already overwritten) abandons the estimate, and ``hest_drop`` pulses. Note that 64 slots would cover the full-width latency as well. The three blocks are read on the report, so the peak that rk_sync's delay line delivers after it does not add to this distance.
 
 Time-domain samples
 ^^^^^^^^^^^^^^^^^^^
@@ -309,15 +309,14 @@ The budget of ``P_H`` at full width, worst training position first, is given in 
 .. csv-table::
    :header: Step, Blocks, Ends by block
 
-   "Peak (block ``r + 130`` on ``cd_*``, 31 cycles to ``y_*``, 2 registers and 47 cycles in rk_sync)", 210, r + 210
-   "Set-up, correlation, forward transforms, inversion and combination", 335, r + 545
-   Margin for timing stuffs and arbitration, 23, r + 568
+   "Report (block ``r + 2`` on ``cd_*``, 31 cycles to ``y_*``, 15 cycles in rk_sync and 2 registers)", 50, r + 50
+   "Peak from rk_sync's delay line, after the report", 52, r + 102
+   "Set-up, correlation, forward transforms, inversion and combination", 335, r + 437
+   Margin, 131, r + 568
    Shadow writes and swap request, 7, r + 575
    Swap, 1, r + 576
 
-The peak sets the budget because it comes one frame after the report. The ring read and the time transforms end long before it.
-
-The reduced build takes about 370 cycles for the same steps, or 37 blocks at the nominal rate, so its weights wait for their write block. The inversion with two rk_cdiv engines and the serial correlation are the long steps. A swap within 150 blocks of the training block, which the acquisition budget asks for, cannot be reached while the word waits for the peak of the confirming position, and the correlation and the inversion are also serial at full width.
+The ring read and the time transforms end long before the peak. The reduced build takes about 370 cycles for the same steps, or 37 blocks at the nominal rate, so its weights wait for their write block. The inversion with two rk_cdiv engines and the serial correlation are the long steps. A swap within 150 blocks of the training block, which the acquisition budget asks for, leaves 48 blocks after the peak for 335 cycles of serial steps, so it cannot be reached while the correlation and the inversion are serial at full width.
 
 Status of the H path
 ^^^^^^^^^^^^^^^^^^^^
@@ -376,7 +375,7 @@ Both builds pass the QPSK run, with the first update within 0.76 LSB of the refe
 H path unit test
 ----------------
 
-The unit test in ``dv/unit/hest`` runs the H path (``rk_upd_hest``) with its own 256-point module and rk_cdiv, as rk_upd does. ``gen.py`` builds the CD spectra of a channel with a polarization rotation of 0.5 rad, a differential group delay of half a symbol, residual dispersion and a raised-cosine pulse with roll-off 0.3, with the training placed at ``frame_sym`` in block 40 and random QPSK payload around it. ``cfg_hest_en`` is tied high in the testbench, the detection report arrives 50 blocks after the training block, and the active bank is the identity. The peak comes 208 blocks after the training block, the latest it can come at full width, one block after a peak with another tag that the path must ignore. It has a magnitude of 3000 at the phase advance of the channel offset over four symbols, and the word that rk_sync's coarse rule gives for that peak is the one the reference uses. The independent reference ``hest_ref.py`` follows this page with ``numpy.fft`` in place of the rounded transforms and takes the inversion from ``rk_model.cdiv``.
+The unit test in ``dv/unit/hest`` runs the H path (``rk_upd_hest``) with its own 256-point module and rk_cdiv, as rk_upd does. ``gen.py`` builds the CD spectra of a channel with a polarization rotation of 0.5 rad, a differential group delay of half a symbol, residual dispersion and a raised-cosine pulse with roll-off 0.3, with the training placed at ``frame_sym`` in block 40 and random QPSK payload around it. ``cfg_hest_en`` is tied high in the testbench, the detection report arrives 50 blocks after the training block, and the active bank is the identity. The peak comes 102 blocks after the training block, the latest it can come at full width, one block after a peak with another tag that the path must ignore. It has a magnitude of 3000 at the phase advance of the channel offset over four symbols, and the word that rk_sync's coarse rule gives for that peak is the one the reference uses. The independent reference ``hest_ref.py`` follows this page with ``numpy.fft`` in place of the rounded transforms and takes the inversion from ``rk_model.cdiv``.
 
 .. csv-table::
    :header: Check, Pass condition

@@ -64,6 +64,7 @@ rtl/rk_sync_corr.v
 rtl/rk_sync_count.v
 rtl/rk_sync_fine.v
 rtl/rk_sync_freq.v
+rtl/rk_sync_line.v
 rtl/rk_sync_lock.v
 rtl/rk_sync_peak.v
 rtl/rk_sync_search.v

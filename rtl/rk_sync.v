@@ -62,11 +62,14 @@ module rk_sync #(
   wire [         6:0] result_index;
   wire [   TAG_W-1:0] result_tag;
   wire                det_first;
+  wire                measure_valid;
+  wire [   TAG_W-1:0] measure_tag;
+  wire [         6:0] measure_index;
+  wire                measure_cross;
   wire                watch;
   wire [   TAG_W-1:0] watch_tag;
   wire [         6:0] watch_index;
-  wire [   TAG_W-1:0] first_expect;
-  wire [   TAG_W-1:0] first_ref;
+  wire [   TAG_W-1:0] measure_ref;
   wire                coarse_wait;
   wire [   TAG_W-1:0] coarse_tag;
   wire                coarse_start;
@@ -139,11 +142,14 @@ module rk_sync #(
       .det_first       (det_first),
       .exchange_valid  (exchange_valid),
       .exchange_tag    (exchange_tag),
+      .measure_valid   (measure_valid),
+      .measure_tag     (measure_tag),
+      .measure_index   (measure_index),
+      .measure_cross   (measure_cross),
       .watch           (watch),
       .watch_tag       (watch_tag),
       .watch_index     (watch_index),
-      .first_expect    (first_expect),
-      .first_ref       (first_ref),
+      .measure_ref     (measure_ref),
       .coarse_wait     (coarse_wait),
       .coarse_tag      (coarse_tag)
   );
@@ -169,12 +175,15 @@ module rk_sync #(
       .frame_lock    (frame_lock),
       .frame_sym     (frame_sym),
       .frame_ref_tag (frame_ref_tag),
+      .measure_valid (measure_valid),
+      .measure_tag   (measure_tag),
+      .measure_index (measure_index),
+      .measure_cross (measure_cross),
       .watch         (watch),
       .watch_tag     (watch_tag),
       .watch_index   (watch_index),
+      .measure_ref   (measure_ref),
       .det_first     (det_first),
-      .first_expect  (first_expect),
-      .first_ref     (first_ref),
       .coarse_wait   (coarse_wait),
       .coarse_tag    (coarse_tag),
       .coarse_start  (coarse_start),

@@ -342,7 +342,7 @@ module rk_sync_fine #(
 
   wire [25:0] sum_re_wide = {{8{advance_sum_re_reg[17]}}, advance_sum_re_reg};
   wire [25:0] sum_im_wide = {{8{advance_sum_im_reg[17]}}, advance_sum_im_reg};
-  wire [6:0] fine_count_next = fine_count_reg + 7'd1;
+  wire [ 6:0] fine_count_next = fine_count_reg + 7'd1;
   wire [25:0] fine_re_next = fine_re_reg + sum_re_wide;
   wire [25:0] fine_im_next = fine_im_reg + sum_im_wide;
 

@@ -25,9 +25,12 @@ module rk_sync_freq #(
     input  wire                    watch,
     input  wire [   `RK_TAG_W-1:0] watch_tag,
     input  wire [             6:0] watch_index,
+    input  wire                    measure_valid,
+    input  wire [   `RK_TAG_W-1:0] measure_tag,
+    input  wire [             6:0] measure_index,
+    input  wire                    measure_cross,
+    input  wire [   `RK_TAG_W-1:0] measure_ref,
     input  wire                    det_first,
-    input  wire [   `RK_TAG_W-1:0] first_expect,
-    input  wire [   `RK_TAG_W-1:0] first_ref,
     input  wire                    coarse_wait,
     input  wire [   `RK_TAG_W-1:0] coarse_tag,
     output wire                    coarse_start,
@@ -51,6 +54,46 @@ module rk_sync_freq #(
 
   assign coarse_start = coarse_wait & peak_ready_reg & (peak_ready_tag_reg == coarse_tag);
 
+  // Keep both outputs by tag and replay the training just detected
+  wire             replay_valid;
+  wire [TAG_W-1:0] replay_tag;
+  wire [      1:0] replay_beat;
+  wire [SY*32-1:0] replay_entries;
+  wire [SY*32-1:0] live_entries;
+  wire [TAG_W-1:0] first_tag;
+  wire [      6:0] first_index;
+  wire             first_cross;
+  wire [TAG_W-1:0] first_ref;
+
+  rk_sync_line #(
+      .SY         (SY),
+      .BLOCK_BEATS(BLOCK_BEATS)
+  ) u_line (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (in_valid),
+      .in_tag        (in_tag),
+      .in_beat       (in_beat),
+      .in_x_re       (in_x_re),
+      .in_x_im       (in_x_im),
+      .in_y_re       (in_y_re),
+      .in_y_im       (in_y_im),
+      .measure_valid (measure_valid),
+      .measure_tag   (measure_tag),
+      .measure_index (measure_index),
+      .measure_cross (measure_cross),
+      .measure_ref   (measure_ref),
+      .replay_valid  (replay_valid),
+      .replay_tag    (replay_tag),
+      .replay_beat   (replay_beat),
+      .replay_entries(replay_entries),
+      .live_entries  (live_entries),
+      .watch_tag     (first_tag),
+      .watch_index   (first_index),
+      .watch_cross   (first_cross),
+      .watch_ref     (first_ref)
+  );
+
   // Correlate at full precision where the confirming detection is expected
   rk_sync_peak #(
       .SY         (SY),
@@ -61,17 +104,40 @@ module rk_sync_freq #(
       .in_valid   (in_valid),
       .in_tag     (in_tag),
       .in_beat    (in_beat),
-      .in_x_re    (in_x_re),
-      .in_x_im    (in_x_im),
-      .in_y_re    (in_y_re),
-      .in_y_im    (in_y_im),
+      .in_entries (live_entries),
       .watch      (watch),
       .watch_tag  (watch_tag),
       .watch_index(watch_index),
+      .watch_cross(1'b0),
       .done       (peak_done),
       .done_tag   (peak_tag),
       .peak_re    (peak_re),
       .peak_im    (peak_im)
+  );
+
+  // Correlate the replayed training of a first detection
+  wire        first_done;
+  wire [25:0] first_re;
+  wire [25:0] first_im;
+
+  rk_sync_peak #(
+      .SY         (SY),
+      .BLOCK_BEATS(BLOCK_BEATS)
+  ) u_first_peak (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (replay_valid),
+      .in_tag     (replay_tag),
+      .in_beat    (replay_beat),
+      .in_entries (replay_entries),
+      .watch      (1'b1),
+      .watch_tag  (first_tag),
+      .watch_index(first_index),
+      .watch_cross(first_cross),
+      .done       (first_done),
+      .done_tag   (),
+      .peak_re    (first_re),
+      .peak_im    (first_im)
   );
 
   // The peak and the confirming result can come in either order
@@ -109,10 +175,10 @@ module rk_sync_freq #(
       det_peak <= 26'd0;
     end else begin
       det_peak_valid <= 1'b0;
-      if (peak_done && (peak_tag == first_expect)) begin
+      if (first_done) begin
         normalize_busy_reg <= 1'b1;
-        normalize_re_reg   <= peak_re;
-        normalize_im_reg   <= peak_im;
+        normalize_re_reg   <= first_re;
+        normalize_im_reg   <= first_im;
         normalize_tag_reg  <= first_ref;
       end else if (normalize_busy_reg) begin
         if (re_fits && im_fits) begin

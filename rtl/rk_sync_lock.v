@@ -34,8 +34,11 @@ module rk_sync_lock (
     output wire                  watch,
     output wire [ `RK_TAG_W-1:0] watch_tag,
     output wire [           6:0] watch_index,
-    output wire [ `RK_TAG_W-1:0] first_expect,
-    output wire [ `RK_TAG_W-1:0] first_ref,
+    output reg                   measure_valid,
+    output reg  [ `RK_TAG_W-1:0] measure_tag,
+    output reg  [           6:0] measure_index,
+    output reg                   measure_cross,
+    output reg  [ `RK_TAG_W-1:0] measure_ref,
     output wire                  coarse_wait,
     output wire [ `RK_TAG_W-1:0] coarse_tag
 );
@@ -44,6 +47,7 @@ module rk_sync_lock (
   localparam INDEX_W = 7;
   localparam [TAG_W-1:0] LOCK_EFFECT = 24;
   localparam [TAG_W-1:0] EXCHANGE_EFFECT = `RK_EP_EXCHANGE;
+  localparam [TAG_W-1:0] MEASURE_GAP = 64;
 
   localparam [1:0] SEARCH = 2'd0;
   localparam [1:0] CONFIRM = 2'd1;
@@ -65,9 +69,9 @@ module rk_sync_lock (
   reg [TAG_W-1:0] next_ref_reg;
   reg coarse_wait_reg;
   reg [TAG_W-1:0] coarse_tag_reg;
-  reg [TAG_W-1:0] first_expect_reg;
-  reg [TAG_W-1:0] first_ref_reg;
   reg exchange_wait_reg;
+  reg measure_recent_reg;
+  reg [TAG_W-1:0] measure_end_reg;
 
   wire expected = result_valid & (result_tag == expect_tag_reg);
   wire match = expected & result_found & (result_index == expect_index_reg);
@@ -111,6 +115,12 @@ module rk_sync_lock (
   wire pend_to_head = ~pend_valid_reg | (apply_now & ~next_valid_reg);
   wire [TAG_W-1:0] push_tag = result_tag + LOCK_EFFECT;
 
+  // Measure a first detection over its own training, at most one in 64 blocks
+  wire measure_free = ~measure_recent_reg | (result_tag == measure_end_reg);
+  wire search_first = (state_reg == SEARCH) & (result_found | cross_first);
+  wire confirm_first = (state_reg == CONFIRM) & result_found & ~match;
+  wire measure_go = result_valid & ~held & measure_free & (search_first | confirm_first);
+
   // Step the lock state machine
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -141,11 +151,16 @@ module rk_sync_lock (
       det_drop <= 1'b0;
       coarse_wait_reg <= 1'b0;
       coarse_tag_reg <= {TAG_W{1'b0}};
-      first_expect_reg <= {TAG_W{1'b0}};
-      first_ref_reg <= {TAG_W{1'b0}};
       exchange_valid <= 1'b0;
       exchange_tag <= {TAG_W{1'b0}};
       exchange_wait_reg <= 1'b0;
+      measure_valid <= 1'b0;
+      measure_tag <= {TAG_W{1'b0}};
+      measure_index <= 7'd0;
+      measure_cross <= 1'b0;
+      measure_ref <= {TAG_W{1'b0}};
+      measure_recent_reg <= 1'b0;
+      measure_end_reg <= {TAG_W{1'b0}};
     end else begin
       frame_event <= 1'b0;
       exchange_valid <= 1'b0;
@@ -188,6 +203,19 @@ module rk_sync_lock (
         coarse_wait_reg <= 1'b0;
       end
 
+      // Request the peak over the training just detected
+      measure_valid <= measure_go;
+      if (measure_go) begin
+        measure_tag <= result_tag;
+        measure_index <= result_index;
+        measure_cross <= ~result_found;
+        measure_ref <= found_ref;
+        measure_recent_reg <= 1'b1;
+        measure_end_reg <= result_tag + MEASURE_GAP;
+      end else if (result_valid && measure_free) begin
+        measure_recent_reg <= 1'b0;
+      end
+
       // Request the row exchange, and wait for the result of its block
       if (cross_first) begin
         exchange_valid <= 1'b1;
@@ -209,8 +237,6 @@ module rk_sync_lock (
               state_reg <= CONFIRM;
               expect_tag_reg <= result_tag + 8'd128;
               expect_index_reg <= result_index;
-              first_expect_reg <= result_tag + 8'd128;
-              first_ref_reg <= found_ref;
               det_valid <= 1'b1;
               det_sym <= found_sym;
               det_tag <= found_ref;
@@ -232,8 +258,6 @@ module rk_sync_lock (
               // A newer first detection replaces the pending one
               expect_tag_reg <= result_tag + 8'd128;
               expect_index_reg <= result_index;
-              first_expect_reg <= result_tag + 8'd128;
-              first_ref_reg <= found_ref;
               det_valid <= 1'b1;
               det_sym <= found_sym;
               det_tag <= found_ref;
@@ -273,8 +297,6 @@ module rk_sync_lock (
   assign watch = state_reg == CONFIRM;
   assign watch_tag = expect_tag_reg;
   assign watch_index = expect_index_reg;
-  assign first_expect = first_expect_reg;
-  assign first_ref = first_ref_reg;
   assign coarse_wait = coarse_wait_reg;
   assign coarse_tag = coarse_tag_reg;
 

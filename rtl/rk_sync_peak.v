@@ -12,20 +12,17 @@ module rk_sync_peak #(
     input  wire             in_valid,
     input  wire [      7:0] in_tag,
     input  wire [      1:0] in_beat,
-    input  wire [SY*12-1:0] in_x_re,
-    input  wire [SY*12-1:0] in_x_im,
-    input  wire [SY*12-1:0] in_y_re,
-    input  wire [SY*12-1:0] in_y_im,
+    input  wire [SY*32-1:0] in_entries,
     input  wire             watch,
     input  wire [      7:0] watch_tag,
     input  wire [      6:0] watch_index,
+    input  wire             watch_cross,
     output reg              done,
     output reg  [      7:0] done_tag,
     output reg  [     25:0] peak_re,
     output reg  [     25:0] peak_im
 );
 
-  localparam SYM_W = 12;
   localparam R_W = 8;
   localparam ENTRY_W = 4 * R_W;
   localparam LENGTH = 3 * `RK_BLOCK_SYMBOLS;
@@ -67,58 +64,13 @@ module rk_sync_peak #(
   reg  [               3:0] step_reg;
   reg  [               7:0] pass_tag_reg;
 
-  wire [    SY*ENTRY_W-1:0] beat_entries;
+  wire [    SY*ENTRY_W-1:0] beat_entries = in_entries;
   wire [  HEAD*ENTRY_W-1:0] head = buffer_reg[HEAD*ENTRY_W-1:0];
 
   genvar n;
   genvar level;
 
-  // Reduce the symbols to eight bits
-  generate
-    for (n = 0; n < SY; n = n + 1) begin : g_reduce
-      rk_rsat #(
-          .IN_W (SYM_W),
-          .OUT_W(R_W),
-          .SHIFT(4)
-      ) u_x_re (
-          .in_value (in_x_re[n*SYM_W+:SYM_W]),
-          .out_value(beat_entries[n*ENTRY_W+3*R_W+:R_W]),
-          .overflow ()
-      );
-
-      rk_rsat #(
-          .IN_W (SYM_W),
-          .OUT_W(R_W),
-          .SHIFT(4)
-      ) u_x_im (
-          .in_value (in_x_im[n*SYM_W+:SYM_W]),
-          .out_value(beat_entries[n*ENTRY_W+2*R_W+:R_W]),
-          .overflow ()
-      );
-
-      rk_rsat #(
-          .IN_W (SYM_W),
-          .OUT_W(R_W),
-          .SHIFT(4)
-      ) u_y_re (
-          .in_value (in_y_re[n*SYM_W+:SYM_W]),
-          .out_value(beat_entries[n*ENTRY_W+R_W+:R_W]),
-          .overflow ()
-      );
-
-      rk_rsat #(
-          .IN_W (SYM_W),
-          .OUT_W(R_W),
-          .SHIFT(4)
-      ) u_y_im (
-          .in_value (in_y_im[n*SYM_W+:SYM_W]),
-          .out_value(beat_entries[n*ENTRY_W+:R_W]),
-          .overflow ()
-      );
-    end
-  endgenerate
-
-  // Capture the three blocks that end with the expected block
+  // Capture the three blocks that end with the watched block
   wire [7:0] tag_offset = watch_tag - in_tag;
   wire in_window = watch && (tag_offset <= 8'd2);
   wire capture = in_valid && in_window && state_reg == IDLE;
@@ -186,8 +138,8 @@ module rk_sync_peak #(
       wire [ENTRY_W-1:0] earlier = head[({1'b0, fine_reg}+n)*ENTRY_W+:ENTRY_W];
       wire [ENTRY_W-1:0] later = head[({1'b0, fine_reg}+n+LAG)*ENTRY_W+:ENTRY_W];
       wire used = state_reg == RUN && (step_reg != STEPS - 1 || n < LANES - LAG);
-      wire [1:0] code_x = CODES_X[step_reg*2+:2];
-      wire [1:0] code_y = CODES_Y[step_reg*2+:2];
+      wire [1:0] code_x = watch_cross ? CODES_Y[step_reg*2+:2] : CODES_X[step_reg*2+:2];
+      wire [1:0] code_y = watch_cross ? CODES_X[step_reg*2+:2] : CODES_Y[step_reg*2+:2];
       wire signed [R_W:0] bx_re = {earlier[3*R_W+R_W-1], earlier[3*R_W+:R_W]};
       wire signed [R_W:0] bx_im = {earlier[2*R_W+R_W-1], earlier[2*R_W+:R_W]};
       wire signed [R_W:0] by_re = {earlier[R_W+R_W-1], earlier[R_W+:R_W]};

@@ -10,6 +10,7 @@ dv/checkers/rk_cdc_chk.sv
 dv/checkers/rk_mimo_chk.sv
 dv/checkers/rk_sync_chk.sv
 dv/checkers/rk_sync_lock_chk.sv
+dv/checkers/rk_sync_line_chk.sv
 dv/checkers/rk_cpr_chk.sv
 dv/checkers/rk_demap_chk.sv
 dv/checkers/rk_ctl_chk.sv

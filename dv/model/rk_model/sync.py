@@ -10,6 +10,7 @@ SYMBOLS = frame.BLOCK_SYMBOLS
 FRAME_BLOCKS = frame.FRAME_BLOCKS
 APPLY_BLOCKS = 24
 EXCHANGE_BLOCKS = 32
+MEASURE_GAP = 64
 FREQ_BLOCKS = 64
 FREQ_W = 21
 PEAK_LAG = 4
@@ -94,17 +95,18 @@ def peak_symbols(re, im):
     return fixed.rsat(re, 4, 8), fixed.rsat(im, 4, 8)
 
 
-def peak(window, index):
+def peak(window, index, crossed=False):
     """Full-precision correlation P at the end position ``index`` of the last of three blocks.
 
     ``window`` maps each output to (r_re, r_im) of 360 symbols, three blocks. Each pair
-    spans PEAK_LAG symbols of the training.
+    spans PEAK_LAG symbols of the training. A crossed detection takes the training of
+    the other polarization on each output.
     """
     start = index + 1
     p_re = 0
     p_im = 0
-    for pol in ("x", "y"):
-        r_re, r_im = (fixed.as_int(v) for v in window[pol])
+    for out, pol in (("x", "y"), ("y", "x")) if crossed else (("x", "x"), ("y", "y")):
+        r_re, r_im = (fixed.as_int(v) for v in window[out])
         a_re = r_re[start + PEAK_LAG:start + TRAIN]
         a_im = r_im[start + PEAK_LAG:start + TRAIN]
         b_re = r_re[start:start + TRAIN - PEAK_LAG]
@@ -175,8 +177,8 @@ class Sync:
     ``detect`` (winning index or None) and the detection report ``det``
     (None, or a dict with ``sym``, ``tag`` and ``confirm``) with ``det_drop``.
     ``det_peak`` is None, or a dict with the ``tag`` of a first detection and
-    the normalized ``peak`` measured at its confirming position one frame
-    later, present in the block of that position.
+    the normalized ``peak`` measured over its own training, present in the
+    block of the detection.
     """
 
     def __init__(self, thresh=0x400, miss_limit=3):
@@ -192,8 +194,6 @@ class Sync:
         self.state = SEARCH
         self.x_tag = 0
         self.x_idx = 0
-        self.first_tag = 0
-        self.first_ref = 0
         self.misses = 0
         self.pending = []
         self.frame_lock = False
@@ -204,6 +204,7 @@ class Sync:
         self.fine_count = 0
         self.fine_prev = None
         self.exchange_tag = None
+        self.measure_end = None
 
     def _search(self, data):
         corr = {}
@@ -309,13 +310,19 @@ class Sync:
         if self.exchange_tag == tag:
             self.exchange_tag = None
 
-        # Measure the peak where a first detection expects its confirmation
-        det_peak = None
+        # Measure the coarse peak where a first detection expects its confirmation
         window_peak = None
         if self.state == CONFIRM and tag == self.x_tag:
             window_peak = peak(self._window(), self.x_idx)
-            if tag == self.first_tag:
-                det_peak = {"tag": self.first_ref, "peak": normalize_peak(*window_peak)}
+
+        # A first detection is measured over its own training when none was in the last MEASURE_GAP blocks
+        if self.measure_end == tag:
+            self.measure_end = None
+        det_peak = None
+
+        def measure(crossed=False):
+            self.measure_end = (tag + MEASURE_GAP) & 0xFF
+            return peak(self._window(), index, crossed)
 
         def report(confirm):
             sym, ref = self._position(tag, index)
@@ -335,11 +342,11 @@ class Sync:
                 self.exchange_tag = exchange
             if index is not None:
                 det = report(False)
+                if self.measure_end is None:
+                    det_peak = {"tag": det["tag"], "peak": normalize_peak(*measure(exchange is not None))}
                 self.state = CONFIRM
                 self.x_tag = (tag + FRAME_BLOCKS) & 0xFF
                 self.x_idx = index
-                self.first_tag = self.x_tag
-                self.first_ref = det["tag"]
         elif self.state == CONFIRM:
             if match:
                 det = report(True)
@@ -355,10 +362,10 @@ class Sync:
                 # A newer first detection replaces the pending one
                 det = report(False)
                 drop = True
+                if self.measure_end is None:
+                    det_peak = {"tag": det["tag"], "peak": normalize_peak(*measure())}
                 self.x_tag = (tag + FRAME_BLOCKS) & 0xFF
                 self.x_idx = index
-                self.first_tag = self.x_tag
-                self.first_ref = det["tag"]
             elif tag == self.x_tag:
                 drop = True
                 self.state = SEARCH

@@ -36,6 +36,8 @@ COARSE_BOUND = 2 ** 23 // 240
 FINE_BOUND = 1000
 # Clock edges from the last beat of the last training block to det_valid
 REPORT_LATENCY = 15
+# Cycles from det_valid of a first detection to its det_peak_valid, by BLOCK_BEATS
+PEAK_LATENCY = {1: 52, 4: 61}
 
 
 def setting(case, key, default=None):

@@ -185,6 +185,21 @@ def main():
         if max(latencies) > cases.REPORT_LATENCY:
             failures.append(f"report latency {max(latencies)} over {cases.REPORT_LATENCY}")
 
+    # Peaks of first detections after their report
+    peak_latencies = []
+    for tag, _, _, _, cycle in seen["peak"]:
+        reports = [v[4] for v in seen["det"] if v[1] == tag and v[2] == 0 and v[4] < cycle]
+        if not reports:
+            failures.append(f"peak for tag {tag} without a first detection before it")
+            continue
+        peak_latencies.append(cycle - max(reports))
+    if peak_latencies:
+        bound = cases.PEAK_LATENCY[args.block_beats]
+        print(f"check: {len(peak_latencies)} peaks, {min(peak_latencies)} to {max(peak_latencies)} cycles "
+              f"after their report (bound {bound})")
+        if max(peak_latencies) > bound:
+            failures.append(f"peak latency {max(peak_latencies)} over {bound}")
+
     # Row exchanges requested on crossed trainings
     got_exchange = [v[0] for v in seen["exchange"]]
     print(f"check: exchange tags {got_exchange}, expected {want['exchange']}")

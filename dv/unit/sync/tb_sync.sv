@@ -137,8 +137,8 @@ module tb_sync #(
                  det_confirm, block_in);
       end
       if (det_peak_valid) begin
-        $fwrite(event_file, "peak %0d %0d %0d %0d\n", det_peak_tag, peak_part(det_peak, 13),
-                peak_part(det_peak, 0), block_in);
+        $fwrite(event_file, "peak %0d %0d %0d %0d %0d\n", det_peak_tag, peak_part(det_peak, 13),
+                peak_part(det_peak, 0), block_in, cycle);
         $display("tb_sync: detection peak tag %0d (%0d, %0d) at block %0d", det_peak_tag,
                  peak_part(det_peak, 13), peak_part(det_peak, 0), block_in);
       end
