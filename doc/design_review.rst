@@ -96,7 +96,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - The acquisition budget left out about 65 blocks of full-width pipeline from the ADC to the lock outputs, which the reduced build compresses to a few blocks, so a reduced-build test passed a design that misses four frames.
      - Serious
      - The budget is counted at the full-width status port, the training-derived swap must land within 150 blocks of the training block, and reduced-build tests add the full-width latency back.
-     - The budget in doc/specification.rst is counted block by block at the status port, with 74 blocks of full-width pipeline and the 24 blocks in which rk_sync applies a lock, and shows the present design missing four frames: frame lock at block 564 for the worst training position (660 with the settings of the impaired channel), and equalizer lock from the training-derived weights no earlier than block 906, with the H path swapping 464 blocks after the training block (``RK_EP_HEST``). The top-level ``hest_acq`` case prints blocks to frame lock and to equalizer lock with the full-width latency added and passes in ``make test`` (frame lock 311 and equalizer lock 87 blocks at full width for its training position), and every acquisition case of the impaired channel does the same.
+     - The budget in doc/specification.rst is counted block by block at the status port, with 74 blocks of full-width pipeline and the 24 blocks in which rk_sync applies a lock, and shows the present design missing four frames: frame lock at block 564 for the worst training position (660 with the settings of the impaired channel), and equalizer lock from the training-derived weights no earlier than block 1018, with the H path swapping 576 blocks after the training block (``RK_EP_HEST``). With the peak now at ``r + 102`` the serial steps end by ``r + 437``, but with a swap at ``r + 464`` the top-level ``freq_edge_p`` case ended outside its polarization BER limit (RTL and model alike), so ``RK_EP_HEST`` stays at 576. The top-level ``hest_acq`` case prints blocks to frame lock and to equalizer lock with the full-width latency added and passes in ``make test`` (frame lock 311 and equalizer lock 87 blocks at full width for its training position), and every acquisition case of the impaired channel does the same.
    * - DR-18
      - A noise peak passes the threshold, the H path correlates payload against the training, and near-random weights swap in with the tracker at identity. No confirming detection can pass that equalizer, and only loss of signal restarts acquisition.
      - Serious

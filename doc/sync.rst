@@ -135,7 +135,7 @@ A first detection in block ``t`` at index ``i`` gives ``P`` by the formula of th
 
 A first detection is measured when no first detection was measured in the 63 blocks before it. The rule is kept by tag, so both builds measure the same detections, and it keeps the replay and its correlator free for every measurement. A first detection that is not measured (a newer first detection that replaces a pending one within 64 blocks, or one that follows a held block closely) gets no peak, and the H path drops its estimate for want of a word. Confirming reports never get a peak.
 
-The delay line holds the reduced symbols ``r`` of both outputs (32 bits per symbol) of the last 32 blocks, one RAM word per beat, addressed by tag bits 4 to 0 and the beat, with the tag stored beside each word. It sits behind the RAM wrapper ``rk_ram``. When the lock state machine reports a measured first detection, the line reads the ``3 * BLOCK_BEATS`` beats of blocks ``t - 2`` to ``t`` in order, one per cycle, into a second peak correlator. The read of block ``t - 2`` starts 16 clock edges after the last beat of block ``t``, so at full width the line must hold 16 + 2 blocks beyond the newest one and 32 blocks leave 14 blocks of margin. The checker ``rk_sync_line_chk`` asserts that every beat read back carries its own tag and that no request meets a replay in progress.
+The delay line holds the reduced symbols ``r`` of both outputs (32 bits per symbol) of the last 32 blocks, one RAM word per beat, addressed by tag bits 4 to 0 and the beat, with the tag stored beside each word. It sits behind the RAM wrapper ``rk_ram``. When the lock state machine reports a measured first detection, the line reads the ``3 * BLOCK_BEATS`` beats of blocks ``t - 2`` to ``t`` in order, one per cycle, into a second peak correlator. The reads take the clock edges 17 to 19 after the last beat of block ``t`` at full width, when at most 19 newer blocks have been written, so the 32 blocks of the line hold blocks ``t - 2`` to ``t`` with about 10 blocks of margin. The checker ``rk_sync_line_chk`` asserts that every beat read back carries its own tag and that no request meets a replay in progress.
 
 The peak follows ``det_valid`` by at most 52 cycles at full width and 61 at reduced width (the latency table below). At full width it therefore arrives at most 67 blocks after the block that holds the last training symbol. ``check.py`` checks the bound of the build it runs.
 

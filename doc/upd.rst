@@ -279,7 +279,7 @@ Every flagged result of the inversion is passed on through ``singular``, one bit
 Shadow write, swap and tracker reset
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The training-derived update takes effect at block ``r + P_H``, with ``P_H`` = 464 (``RK_EP_HEST``), the same in both builds. rk_upd counts the blocks on ``cd_*`` from the report, starting from ``(cd_tag - r) mod 256``, so the 8-bit tag never has to span the distance. Every step below is bound to a block count, never to the cycle in which a computation ends, so the two builds agree.
+The training-derived update takes effect at block ``r + P_H``, with ``P_H`` = 576 (``RK_EP_HEST``), the same in both builds. rk_upd counts the blocks on ``cd_*`` from the report, starting from ``(cd_tag - r) mod 256``, so the 8-bit tag never has to span the distance. Every step below is bound to a block count, never to the cycle in which a computation ends, so the two builds agree.
 
 #. The weights wait in the combination store until block ``r + P_H - 8`` arrives on ``cd_*``. They are then written with ``w_rd_*`` and ``w_wr_*``, one entry and beat per cycle, ``4*B`` writes in all, while ``swap_pend`` is low.
 #. ``swap_req`` and ``swap_train`` are high for the one cycle that carries beat 0 of block ``r + P_H - 1`` on ``cd_*``, so rk_ctl gives the swap the tag ``r + P_H``.
@@ -312,11 +312,11 @@ The budget of ``P_H`` at full width, worst training position first, is given in 
    "Report (block ``r + 2`` on ``cd_*``, 31 cycles to ``y_*``, 15 cycles in rk_sync and 2 registers)", 50, r + 50
    "Peak from rk_sync's delay line, after the report", 52, r + 102
    "Set-up, correlation, forward transforms, inversion and combination", 335, r + 437
-   Margin for timing stuffs and arbitration, 19, r + 456
-   Shadow writes and swap request, 7, r + 463
-   Swap, 1, r + 464
+   Margin, 131, r + 568
+   Shadow writes and swap request, 7, r + 575
+   Swap, 1, r + 576
 
-The ring read and the time transforms end long before the peak. The reduced build takes about 370 cycles for the same steps, or 37 blocks at the nominal rate, so its weights wait for their write block. The inversion with two rk_cdiv engines and the serial correlation are the long steps. A swap within 150 blocks of the training block, which the acquisition budget asks for, leaves 48 blocks after the peak for 335 cycles of serial steps, so it cannot be reached while the correlation and the inversion are serial at full width.
+The steps end by block ``r + 437``, so ``P_H`` could come down to about 464. With ``P_H`` = 464 the top-level case ``freq_edge_p`` ended with both outputs above its polarization BER limit of 0.25 (RTL equal to the model), while the model with 576 stayed below it, so ``P_H`` stays at 576. The ring read and the time transforms end long before the peak. The reduced build takes about 370 cycles for the same steps, or 37 blocks at the nominal rate, so its weights wait for their write block. The inversion with two rk_cdiv engines and the serial correlation are the long steps. A swap within 150 blocks of the training block, which the acquisition budget asks for, leaves 48 blocks after the peak for 335 cycles of serial steps, so it cannot be reached while the correlation and the inversion are serial at full width.
 
 Status of the H path
 ^^^^^^^^^^^^^^^^^^^^

@@ -38,7 +38,7 @@
 `define RK_EP_SLIP 32
 `define RK_EP_UPD 120
 `define RK_EP_NOISE 48
-`define RK_EP_HEST 464
+`define RK_EP_HEST 576
 `define RK_EP_EXCHANGE 32
 
 // Resets
