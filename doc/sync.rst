@@ -266,7 +266,8 @@ The coarse word must lie within 2^23/240 (34952) of the true offset and every fi
    ``false_det``, 16/4, pass (the copy dropped 128 blocks after its report and lock on the second real training)
    ``hold``, 16/4, pass (lock dropped at block 454 for the hold from block 430, lock again at block 672 on the trainings after the hold)
    ``hold_fine``, 16/4, "pass (lock dropped at block 524 for the held block 500, no fine word for the frame that holds it, lock again at block 672)"
-   every case, 160/1, "pass, with every detection report, exchange request, peak, word, lock change and counter event equal in content and order to the 16/4 run"
+   "``lock``, ``edge0``, ``edge119``, ``swap``, ``false_det`` and ``hold_fine``", 160/1, "pass on the RTL with the delay line, with every detection report, exchange request, peak, word, lock change and counter event equal in content and order to the 16/4 run (``compare_builds.py``), and every peak 40 to 48 cycles after its report"
+   "``exchange``, ``level``, ``freq_edge`` and ``hold``", 160/1, "passed on the RTL before the delay line, not run again"
 
 You compare the two builds of a case with ``python3 dv/unit/sync/compare_builds.py --reduced OUT16 --full OUT160``, where each argument is the output folder of ``scripts/run_test.sh``. The full-width testbench build took 590 s of wall time and 706 s of CPU on the shared machine.
 
