@@ -121,4 +121,4 @@ The architecture was reviewed before design work by working concrete cases throu
      - A training that starts at symbol 1 of block n ends in block n + 2, and at full width rk_sync reports it 4 to 7 blocks later, when the last three blocks hold only payload. A coarse frequency measured there is random, the H path derotates by it, and the reduced build, whose latency fits in one block, still works.
      - Serious
      - rk_sync keeps both outputs in a delay line addressed by tag (``rk_sync_line`` behind ``rk_ram``, 32 blocks), and on a first detection it replays the three training blocks into a second peak correlator, so the H path gets the coarse frequency of the training it was told about about 50 cycles after the report. The delay line's latency counts in the H path budget of ``doc/upd.rst``.
-     - ``dv/unit/sync`` compares every detection peak, with its tag and both parts, with ``rk_model.sync`` and checks its latency after the report, and ``rk_sync_line_chk`` asserts that every replayed beat carries its own tag. All ten cases pass at reduced width. ``edge0`` and ``edge119`` (training at frame offsets 0 and 119), ``lock``, ``swap``, ``false_det`` and ``hold_fine`` pass at full width with every event equal to the reduced build. The top-level cases ``hest_acq``, ``false_det``, ``acq_qpsk_1``, ``acq_16qam_1`` and ``clip_los`` passed with every LLR equal to the model on this delay line, run with ``RK_EP_HEST`` at 464.
+     - ``dv/unit/sync`` compares every detection peak, with its tag and both parts, with ``rk_model.sync`` and checks its latency after the report, and ``rk_sync_line_chk`` asserts that every replayed beat carries its own tag. All ten cases pass at reduced width. ``edge0`` and ``edge119`` (training at frame offsets 0 and 119), ``lock``, ``swap``, ``false_det`` and ``hold_fine`` pass at full width with every event equal to the reduced build. The top-level cases ``hest_acq``, ``false_det``, ``acq_qpsk_1``, ``acq_16qam_1``, ``freq_edge_p`` and ``clip_los`` pass on this RTL with every LLR equal to the model (``acq_qpsk_1`` frame lock 441.7 and equalizer lock 131.8 blocks with the full-width latency added).
