@@ -96,7 +96,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - The acquisition budget left out about 65 blocks of full-width pipeline from the ADC to the lock outputs, which the reduced build compresses to a few blocks, so a reduced-build test passed a design that misses four frames.
      - Serious
      - The budget is counted at the full-width status port, the training-derived swap must land within 150 blocks of the training block, and reduced-build tests add the full-width latency back.
-     - The budget in doc/specification.rst is counted at the status port with 74 blocks of full-width pipeline and shows the present design missing four frames, with the H path swapping 576 blocks after the training block. The top-level ``hest_acq`` case prints blocks to frame lock and to equalizer lock with the full-width latency added and passes in ``make test``, and every acquisition case of the impaired channel does the same.
+     - The budget in doc/specification.rst is counted block by block at the status port, with 74 blocks of full-width pipeline and the 24 blocks in which rk_sync applies a lock, and shows the present design missing four frames: frame lock at block 564 for the worst training position (660 with the settings of the impaired channel), and equalizer lock from the training-derived weights no earlier than block 1018, with the H path swapping 576 blocks after the training block (``RK_EP_HEST``). With the peak now at ``r + 102`` the serial steps end by ``r + 437``, but with a swap at ``r + 464`` the top-level ``freq_edge_p`` case ended outside its polarization BER limit (RTL and model alike), so ``RK_EP_HEST`` stays at 576. The top-level ``hest_acq`` case prints blocks to frame lock and to equalizer lock with the full-width latency added and passes in ``make test`` (frame lock 311 and equalizer lock 87 blocks at full width for its training position), and every acquisition case of the impaired channel does the same.
    * - DR-18
      - A noise peak passes the threshold, the H path correlates payload against the training, and near-random weights swap in with the tracker at identity. No confirming detection can pass that equalizer, and only loss of signal restarts acquisition.
      - Serious
@@ -112,3 +112,13 @@ The architecture was reviewed before design work by working concrete cases throu
      - Serious
      - Each curve is measured at three Es/N0 points around the one where the closed form gives 1e-2, with at least 5,000 bit errors per point, slips included, and the penalty is interpolated between the points.
      - ``make ber`` runs ``ber_qpsk_a`` to ``ber_qpsk_c``, ``ber_16qam_a`` to ``ber_16qam_c`` (-0.5, 0 and +0.5 dB around the point, at 1 Mrad/s) and the same without rotation, each with more than 5,000 bit errors, then ``dv/top/ber.py`` reads each curve at the Es/N0 where the closed form gives 1e-2 and prints the loss against the floating-point model and theory and the tracking penalty. It ran on this RTL (README results). The slip rate comes from the longer ``slip_qpsk`` and ``slip_16qam`` runs in ``make full``.
+   * - DR-25
+     - Under high polarization-dependent loss the weaker bin of a fold pair is flagged first. If its partner keeps its own share P'/(P + P'), the folded sum is about 0.66 I, far outside the 2^-9 bound.
+     - Moderate
+     - A flagged bin takes zero weight and its unflagged partner takes the whole weight (c = 1 on the partner), so the folded sum stays the identity.
+     - rk_upd_hest_comb and ``rk_model.hest`` apply the rule, and ``dv/unit/hest`` checks the folded sum of every pair with one flagged bin within 2^-9 of the identity, and fails when a case has no such pair. In ``f119_o0`` and ``f48_o2`` (reduced build) 54 and 57 pairs have one bin flagged, because the roll-off leaves the outer bin of the pair without signal, and their folded sums lie within 0.21 x 2^-9. No case flags a bin by polarization-dependent loss alone.
+   * - DR-22
+     - A training that starts at symbol 1 of block n ends in block n + 2, and at full width rk_sync reports it 4 to 7 blocks later, when the last three blocks hold only payload. A coarse frequency measured there is random, the H path derotates by it, and the reduced build, whose latency fits in one block, still works.
+     - Serious
+     - rk_sync keeps both outputs in a delay line addressed by tag (``rk_sync_line`` behind ``rk_ram``, 32 blocks), and on a first detection it replays the three training blocks into a second peak correlator, so the H path gets the coarse frequency of the training it was told about about 50 cycles after the report. The delay line's latency counts in the H path budget of ``doc/upd.rst``.
+     - ``dv/unit/sync`` compares every detection peak, with its tag and both parts, with ``rk_model.sync`` and checks its latency after the report, and ``rk_sync_line_chk`` asserts that every replayed beat carries its own tag. All ten cases pass at reduced width. ``edge0`` and ``edge119`` (training at frame offsets 0 and 119), ``lock``, ``swap``, ``false_det`` and ``hold_fine`` pass at full width with every event equal to the reduced build. The top-level cases ``hest_acq``, ``false_det``, ``acq_qpsk_1``, ``acq_16qam_1``, ``freq_edge_p`` and ``clip_los`` pass on this RTL with every LLR equal to the model (``acq_qpsk_1`` frame lock 441.7 and equalizer lock 131.8 blocks with the full-width latency added).
