@@ -6,6 +6,7 @@ step=$1
 work=$2
 root=$(cd "$(dirname "$0")/.." && pwd)
 jobs=${SYN_JOBS:-1}
+memory_cap=${SYN_MEMORY:-10000000000}
 export TMPDIR=/tmp
 mkdir -p "$work"
 
@@ -99,7 +100,9 @@ run_unit() {
         pattern=$(cat "$work/$folder/module.txt")
         [ "$entry" != "$folder" ] && pattern=${entry#*:}
         boxes+=("$pattern=$folder")
-        models+=("$work/$folder/model.lib")
+        if [[ " ${models[*]} " != *" $work/$folder/model.lib "* ]]; then
+            models+=("$work/$folder/model.lib")
+        fi
     done
 
     local start=$SECONDS
@@ -107,7 +110,7 @@ run_unit() {
     SYN_TOP=$top SYN_OUT=$out SYN_PARAMS="${params[*]}" SYN_SHARE="${share[*]}" \
         SYN_BLACKBOX="${boxes[*]}" SYN_INSTANCE=$instance SYN_CELL=$cell \
         /usr/bin/time -v -o "$out/yosys.time" timeout "${SYN_TIMEOUT:-3600}" \
-        yosys -c "$root/syn/synth.tcl" -l "$out/yosys.log" > /dev/null 2>&1
+        prlimit --as="$memory_cap" yosys -c "$root/syn/synth.tcl" -l "$out/yosys.log" > /dev/null 2>&1
     local status=$?
     if [ $status -ne 0 ]; then
         local reason="yosys failed"
@@ -115,6 +118,9 @@ run_unit() {
             124) reason="yosys timed out" ;;
             137) reason="yosys was killed (signal 9, out of memory on the machine)" ;;
         esac
+        if grep -q -i 'bad_alloc\|out of memory' "$out/yosys.log" "$out/yosys.time" 2> /dev/null; then
+            reason="yosys ran out of its memory cap of $memory_cap bytes"
+        fi
         echo "FAIL synth $label: $reason after $((SECONDS - start)) s (log $out/yosys.log)"
         return
     fi
@@ -143,38 +149,100 @@ run_unit() {
         "${registered[*]}" "$model" "${blackbox[*]}" "${endpoint[*]}"
 }
 export -f run_unit unit_dir
-export work root
+export work root memory_cap
 
 # Pick the listed units, all of them unless SYN_UNITS names some or the
 # extended regular expression SYN_PICK matches some lines
 units=${SYN_UNITS:-}
+# A run named by SYN_RUN keeps its own lists, so that runs can share a folder
+tag=${SYN_RUN:+.$SYN_RUN}
 pick=${SYN_PICK:-.}
 sed -e 's/#.*//' "$root/syn/units.txt" | awk 'NF' | grep -E -- "$pick" |
     while read -r top params; do
         if [ -z "$units" ] || [[ " $units " == *" $top "* ]]; then
             echo "$top${params:+ $params}"
         fi
-    done > "$work/selected.txt"
-count=$(wc -l < "$work/selected.txt")
+    done > "$work/selected$tag.txt"
+count=$(wc -l < "$work/selected$tag.txt")
 if [ "$count" -eq 0 ]; then
     echo "FAIL synth: no listed unit matches SYN_UNITS=$units"
     exit 1
 fi
 
+# Strip the options of a line, leaving its unit and parameters
+line_unit() {
+    sed -e 's/ share=[^ ]*//' -e 's/ registered=[^ ]*//' -e 's/ blackbox=[^ ]*//' -e 's/ endpoint=[^ ]*//' \
+        -e 's/ model\( \|$\)/\1/' -e 's/ instance=\([^ ]*\)/ \1/'
+}
+
+# Name the folder of a line, and the folders of the models it uses
+line_folder() {
+    local top params
+    read -r top params <<< "$(line_unit <<< "$1")"
+    basename "$(unit_dir $top ${params//./_})"
+}
+line_models() {
+    local word entry
+    for word in $1; do
+        if [[ $word == blackbox=* ]]; then
+            IFS=, read -r -a entries <<< "${word#blackbox=}"
+            for entry in "${entries[@]}"; do
+                echo "${entry%%:*}"
+            done
+        fi
+    done
+}
+
+# Run the lines with black boxes in waves, each line after every line whose
+# model it uses
+run_box_lines() {
+    set -f
+    local pending=() ready=() rest=() line folders dependency blocked
+    mapfile -t pending < <(grep ' blackbox=' "$work/selected$tag.txt")
+    while [ ${#pending[@]} -gt 0 ]; do
+        folders=" "
+        for line in "${pending[@]}"; do
+            folders+="$(line_folder "$line") "
+        done
+        ready=()
+        rest=()
+        for line in "${pending[@]}"; do
+            blocked=0
+            for dependency in $(line_models "$line"); do
+                if [[ $folders == *" $dependency "* ]]; then
+                    blocked=1
+                fi
+            done
+            if [ $blocked -eq 1 ]; then
+                rest+=("$line")
+            else
+                ready+=("$line")
+            fi
+        done
+        if [ ${#ready[@]} -eq 0 ]; then
+            for line in "${rest[@]}"; do
+                echo "FAIL synth ${line%% *}: its black boxes wait on each other"
+            done
+            return
+        fi
+        printf '%s\n' "${ready[@]}" | xargs -r -d '\n' -n 1 -P "$box_jobs" bash -c 'set -f; run_unit $1' _
+        pending=("${rest[@]}")
+    done
+}
+
 echo "== synth: units to run $count, slow corner, 1.870 ns, $jobs at a time"
 # Lines with black boxes wait for the models of the other lines. Each line is
 # split into words by the shell, because a parameter value can hold a quote.
 # They run one at a time unless SYN_BOX_JOBS says otherwise, because each
-# elaborates a whole unit. No model may come from a line with black boxes.
+# elaborates a whole unit.
 box_jobs=${SYN_BOX_JOBS:-1}
 {
-    grep -v ' blackbox=' "$work/selected.txt" | xargs -r -d '\n' -n 1 -P "$jobs" bash -c 'set -f; run_unit $1' _
-    grep ' blackbox=' "$work/selected.txt" | xargs -r -d '\n' -n 1 -P "$box_jobs" bash -c 'set -f; run_unit $1' _
-} | tee "$work/summary.txt"
+    grep -v ' blackbox=' "$work/selected$tag.txt" | xargs -r -d '\n' -n 1 -P "$jobs" bash -c 'set -f; run_unit $1' _
+    run_box_lines
+} | tee "$work/summary$tag.txt"
 
 # Collect the latest result of every listed unit
-sed -e 's/#.*//' -e 's/ share=[^ ]*//' -e 's/ registered=[^ ]*//' -e 's/ blackbox=[^ ]*//' -e 's/ endpoint=[^ ]*//' \
-    -e 's/ model\( \|$\)/\1/' -e 's/ instance=\([^ ]*\)/ \1/' "$root/syn/units.txt" | awk 'NF' |
+sed -e 's/#.*//' "$root/syn/units.txt" | line_unit | awk 'NF' |
     while read -r top params; do
         dir=$(unit_dir $top ${params//./_})
         if [ -f "$dir/result.txt" ]; then
@@ -186,9 +254,9 @@ sed -e 's/#.*//' -e 's/ share=[^ ]*//' -e 's/ registered=[^ ]*//' -e 's/ blackbo
 echo "== results of every listed unit in $work/results.txt"
 
 # A unit without a verdict counts as failed
-finished=$(grep -c -E '^(PASS|FAIL) synth' "$work/summary.txt")
+finished=$(grep -c -E '^(PASS|FAIL) synth' "$work/summary$tag.txt")
 if [ "$finished" -ne "$count" ]; then
     echo "FAIL synth: $((count - finished)) of $count units gave no verdict"
     exit 1
 fi
-! grep -q '^FAIL' "$work/summary.txt"
+! grep -q '^FAIL' "$work/summary$tag.txt"

@@ -57,11 +57,14 @@ set instance {}
 if {[info exists ::env(SYN_INSTANCE)]} {
   set instance $::env(SYN_INSTANCE)
 }
+# Read arrays as registers. Every array maps to flip-flops anyway, and
+# rk_upd_grad, with 4,096 constant-address write ports on each array, did not
+# finish synthesis in 23 minutes with its arrays read as memories.
 if {[llength $share] == 0 && [llength $blackbox] == 0 && $instance eq ""} {
-  read_slang -I $root/rtl {*}$params --top $top {*}$files
+  read_slang --no-implicit-memories -I $root/rtl {*}$params --top $top {*}$files
   hierarchy -check -top $top
 } else {
-  read_slang --keep-hierarchy -I $root/rtl {*}$params --top $top {*}$files
+  read_slang --keep-hierarchy --no-implicit-memories -I $root/rtl {*}$params --top $top {*}$files
   hierarchy -check -top $top
 
   # Keep only the one copy of an instance line, renamed after its folder
