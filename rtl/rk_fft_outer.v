@@ -241,9 +241,11 @@ module rk_fft_outer #(
         reg [OUT_W-1:0] emit_re_reg;
         reg [OUT_W-1:0] emit_im_reg;
 
+        // Keep the offset a sum of products, which Yosys maps as a four-way
+        // select. As one product it became a barrel shifter over all 3,584 bits.
         always @(posedge clk) begin
-          emit_re_reg <= hold_re_all[(emit_beat*SET_ELEMS+n)*OUT_W+:OUT_W];
-          emit_im_reg <= hold_im_all[(emit_beat*SET_ELEMS+n)*OUT_W+:OUT_W];
+          emit_re_reg <= hold_re_all[emit_beat*(SET_ELEMS*OUT_W)+n*OUT_W+:OUT_W];
+          emit_im_reg <= hold_im_all[emit_beat*(SET_ELEMS*OUT_W)+n*OUT_W+:OUT_W];
         end
 
         assign out_re[n*OUT_W+:OUT_W] = emit_re_reg;
