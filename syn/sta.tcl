@@ -35,6 +35,25 @@ report_checks -path_delay max -format full_clock_expanded -fields {fanout cap sl
 report_checks -path_delay min -digits 1 > $out/hold.txt
 report_check_types -violators > $out/violators.txt
 check_setup -verbose > $out/check_setup.txt
+
+# List the endpoints that only a constant output of a black box drives,
+# which have no path to time
+set idle [open $out/idle_endpoints.txt w]
+if {[info exists ::env(SYN_MODELS)]} {
+  foreach model $::env(SYN_MODELS) {
+    set name [file tail [file dirname $model]]
+    foreach cell [get_cells -quiet -filter "ref_name == $name" *] {
+      foreach pin [get_pins -quiet -of_objects $cell -filter "direction == output"] {
+        if {[llength [get_timing_edges -to $pin]] == 0} {
+          foreach load [get_fanout -from $pin -flat -endpoints_only] {
+            puts $idle [get_full_name $load]
+          }
+        }
+      }
+    }
+  }
+}
+close $idle
 report_worst_slack -max -digits 1 > $out/slack.txt
 report_worst_slack -min -digits 1 >> $out/slack.txt
 report_tns -digits 1 >> $out/slack.txt

@@ -99,8 +99,15 @@ def main():
             fail(top, f"no peak memory in {out}/{name}")
         memory.append(int(peak.group(1)) / 1e6)
 
-    # Every endpoint must be constrained
-    unconstrained = "unconstrained" in (out / "check_setup.txt").read_text().lower()
+    # Every endpoint must be constrained, but for those that only a constant
+    # output of a black box drives
+    check_text = (out / "check_setup.txt").read_text()
+    unused_path = out / "idle_endpoints.txt"
+    unused = set(unused_path.read_text().split()) if unused_path.exists() else set()
+    listed = re.search(r"unconstrained endpoints\.\n((?:\s+\S+\n?)*)", check_text)
+    endpoints_left = set(listed.group(1).split()) - unused if listed else set()
+    unconstrained = bool(endpoints_left) or ("unconstrained" in check_text.lower() and not listed)
+    unused_words = f"{len(unused)} endpoints fed only by constant black-box outputs, " if unused else ""
 
     if internal is not None:
         slack_words = (f"setup slack {internal:.1f} ps register to register "
@@ -118,6 +125,7 @@ def main():
            f"{'registered inputs ' + registered + ', ' if registered else ''}"
            f"{'black boxes ' + blackbox + ', ' if blackbox else ''}"
            f"{'endpoints ' + endpoint_words if endpoint_words else ''}"
+           f"{unused_words}"
            f"worst path {start.group(1)} -> {end.group(1)} ({depth} cells)")
     (out / "result.txt").write_text(row + "\n")
     if unconstrained:
