@@ -14,7 +14,7 @@ def ports(path, module):
         for line in handle:
             words = line.split()
             if not inside:
-                if len(words) > 1 and words[0] == "module" and words[1].split("(")[0] == module:
+                if len(words) > 1 and words[0] == "module" and words[1].split("(")[0].lstrip("\\") == module:
                     inside = True
                 continue
             if words and words[0] == "endmodule":
