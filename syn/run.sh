@@ -118,9 +118,11 @@ run_unit() {
             124) reason="yosys timed out" ;;
             137) reason="yosys was killed (signal 9, out of memory on the machine)" ;;
         esac
-        if grep -q -i 'bad_alloc\|out of memory' "$out/yosys.log" "$out/yosys.time" 2> /dev/null; then
-            reason="yosys ran out of its memory cap of $memory_cap bytes"
+        if grep -q -i 'bad_alloc\|out of memory\|uncaught exception' "$out/yosys.log" 2> /dev/null; then
+            reason="yosys stopped at its memory cap of $memory_cap bytes"
         fi
+        peak=$(sed -n 's/.*Maximum resident set size (kbytes): //p' "$out/yosys.time" 2> /dev/null)
+        reason+="${peak:+ (peak $((peak / 1000000)).$((peak / 100000 % 10)) GB)}"
         echo "FAIL synth $label: $reason after $((SECONDS - start)) s (log $out/yosys.log)"
         return
     fi
