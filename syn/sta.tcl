@@ -39,15 +39,21 @@ check_setup -verbose > $out/check_setup.txt
 # List the endpoints that only a constant output of a black box drives,
 # which have no path to time
 set idle [open $out/idle_endpoints.txt w]
-if {[info exists ::env(SYN_MODELS)]} {
+# Match the model names in Tcl, because a name can hold a quote that the
+# filter of get_cells does not parse
+if {[info exists ::env(SYN_MODELS)] && [llength $::env(SYN_MODELS)] > 0} {
+  set names {}
   foreach model $::env(SYN_MODELS) {
-    set name [file tail [file dirname $model]]
-    foreach cell [get_cells -quiet -filter "ref_name == $name" *] {
-      foreach pin [get_pins -quiet -of_objects $cell -filter "direction == output"] {
-        if {[llength [get_timing_edges -to $pin]] == 0} {
-          foreach load [get_fanout -from $pin -flat -endpoints_only] {
-            puts $idle [get_full_name $load]
-          }
+    dict set names [file tail [file dirname $model]] 1
+  }
+  foreach cell [get_cells *] {
+    if {![dict exists $names [get_property $cell ref_name]]} {
+      continue
+    }
+    foreach pin [get_pins -quiet -of_objects $cell -filter "direction == output"] {
+      if {[llength [get_timing_edges -to $pin]] == 0} {
+        foreach load [get_fanout -from $pin -flat -endpoints_only] {
+          puts $idle [get_full_name $load]
         }
       }
     }
