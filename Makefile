@@ -16,7 +16,7 @@ VL_JOBS ?= 2
 VL_TOP_JOBS ?= $(shell echo $$(( $(CORES) > 4 ? $(CORES) - 2 : $(CORES) )))
 export JOBS VL_JOBS VL_TOP_JOBS
 
-.PHONY: all lint test elab elab-full model-test full ber budget tracker-study synth pnr mutants regs clean
+.PHONY: all lint test elab elab-full model-test full ber budget tracker-study upd-study synth pnr mutants regs clean
 
 all: lint test elab
 
@@ -102,6 +102,13 @@ tracker-study:
 	$(STUDY) --cases slip_16qam --variants design --loop rate_shift=8 handover=1
 	$(STUDY) --cases slip_16qam slip_qpsk --variants design --static --loop second
 	$(STUDY) --cases slip_qpsk --variants design --static --loop second rate_input=gradient
+
+# Floating-point study of the decision-directed and pilot update error (doc/upd.rst), outside CI
+UPD_STUDY_CASES := ber_qpsk_static_b ber_qpsk_b ber_16qam_static_b ber_16qam_b resp_2g resp_4g
+
+upd-study:
+	python3 dv/model/rk_upd_study.py --cases $(UPD_STUDY_CASES) --errors blind decision locked
+	python3 dv/model/rk_upd_study.py --cases ber_qpsk_b ber_16qam_b slip_16qam --errors power corrected
 
 # One unit or top-level test in both builds, for example make unit-fft
 unit-%:

@@ -206,7 +206,7 @@ The later arrival changes the queues. A forward set waits until block ``s + 112`
 Floating-point results
 ^^^^^^^^^^^^^^^^^^^^^^
 
-``python3 dv/model/rk_upd_study.py`` runs the floating-point model on channels of ``dv/top/gen.py`` with the blind error and with the error of this section. The model has no H path, so adaptation starts from the identity. It keeps ``RK_EP_UPD`` = 120 and the register default ``mu`` = 10, so the figures show the effect of the error alone. The script prints the payload BER with its penalty against theory at the Es/N0 of the case, the output gain, the windows of the update lock and two measures of the equalizer response:
+``make upd-study`` (``dv/model/rk_upd_study.py``) runs the floating-point model on channels of ``dv/top/gen.py`` with the blind error and with the error of this section. The model has no H path, so adaptation starts from the identity. It keeps ``RK_EP_UPD`` = 120 and the register default ``mu`` = 10, so the figures show the effect of the error alone. The script prints the payload BER with its penalty against theory at the Es/N0 of the case, the output gain, the windows of the update lock and two measures of the equalizer response:
 
 * the response of the active weights at the end of the run, ``W Hcd H`` folded, with ``H`` the channel generator's response (the measure of ``dv/top/check.py``)
 * the response at rk_cpr's output, from a symbol-spaced 2 x 2 fit of 13 taps from the sent symbols to the last 512 blocks but 64 that leave rk_cpr, as the power of every tap but the main one against the main tap

@@ -39,13 +39,13 @@ Rockford-DSP is the receive DSP of a pluggable coherent transceiver. The block `
 - Performance monitor in rk_ctl: Es/N0 and decision error power per polarization over 64-block windows, pilot BER per polarization over 256-block windows, frame, equalizer and CPR lock live and sticky, and saturating counters of frame and equalizer lock losses, pilot bit errors, blind and training-derived weight swaps and LLR blocks. The window's noise estimate drives the demapper scale of each polarization through rk_recip, 48 blocks after the window, unless `MODE.NOISE_OVR` selects `NOISE_SCALE` (its reset value).
 - Tap readout through `TAP_ADDR` and `TAP_DATA` of every active equalizer weight, both CD coefficient banks and the tracker matrix, with the swap generation of each weight read and a flag when a readout meets a weight swap.
 - Timing recovery with a six-tap cubic Farrow interpolator whose coefficients are fitted over the occupied band (`scripts/gen_tr_farrow.py`), feed-forward acquisition and a PI loop that acts 50 blocks after the block it measured.
-- Frame search on the signs of the differential products, so detection does not depend on the signal level, with a detection report on every training found and a drop when the confirming detection does not come. The coarse frequency comes from products of symbols four apart over the confirming training, and the fine frequency from the reference symbol of every block (training and pilots).
+- Frame search on the signs of the differential products, so detection does not depend on the signal level, with a detection report on every training found and a drop when the confirming detection does not come. Both equalizer outputs pass a 32-block delay line by tag (`rk_sync_line`, behind `rk_ram`), so the coarse frequency of a first detection is measured over its own training, from products of symbols four apart, and reaches the H path 40 to 48 cycles after the report at full width. The fine frequency comes from the reference symbol of every block (training and pilots), and blocks flagged for loss of signal or an elastic restart stay out of its sum.
 - Blind adaptation of the equalizer weights and the polarization tracker on a constant-modulus error in both modes. In DP-16QAM the tracker keeps only the rotation part of its update and leaves the gain to the weights, and equalizer lock is judged on the distance to the nearest 16QAM ring.
 - Carrier slips corrected from the block where they started. The corrected symbols pass a 28-block delay line, and a step is counted once with at most one damaged block in the unit tests.
-- H estimation from the first detected training inside rk_upd (`UPD_CFG.HEST_EN`, off after reset), with the polarization tracker set to identity on the swap of its weights.
+- H estimation from the first detected training inside rk_upd (`UPD_CFG.HEST_EN`, off after reset), with the polarization tracker set to identity on the swap of its weights. A bin whose inversion is flagged copies its active entry, and its fold partner takes the whole weight, so the folded sum stays the identity.
 - A training found on the crossed outputs counts as the first detection and exchanges the rows of the polarization tracker 32 blocks later (`RK_EP_EXCHANGE`), so a blind equalizer that settled with the polarizations exchanged still reaches frame lock.
 - A timing loop that was tracking when a loss of signal began resumes on its held state when the signal returns.
-- Hand-written Verilog-2005, about 21,300 lines in `rtl/`, every multiplier registered on both sides, all storage in flip-flops. The slip delay line of rk_cpr and the H ring of rk_upd sit behind the RAM wrapper `rk_ram`, whose flip-flop array a read-first memory macro can replace.
+- Hand-written Verilog-2005, about 21,600 lines in `rtl/`, every multiplier registered on both sides, all storage in flip-flops. The slip delay line of rk_cpr, the delay line of rk_sync and the H ring of rk_upd sit behind the RAM wrapper `rk_ram`, whose flip-flop array a read-first memory macro can replace.
 
 ## Layout
 
@@ -72,7 +72,7 @@ The units of `rk_rx` and the modules inside them are listed below in datapath or
 | rk_mimo | rk_mimo_bank, rk_mimo_bfly (rk_mimo_dot, rk_mimo_csa), rk_fft (two), rk_mimo_rebeat, rk_mimo_trk (rk_mimo_sym, rk_mimo_csa) |
 | rk_upd | rk_upd_queue, rk_upd_err, rk_upd_espec (rk_fft), rk_upd_grad, rk_upd_taps, rk_upd_gstore, rk_fft (two), rk_upd_hest (rk_upd_ring with rk_upd_turn and rk_ram, rk_upd_hest_corr, rk_upd_hest_fwd, rk_upd_hest_comb, rk_sync_cordic) |
 | rk_cdiv | rk_cdiv_engine (two, each with rk_recip) |
-| rk_sync | rk_sync_search (two rk_sync_corr with rk_sync_count), rk_sync_lock (rk_tag_flags), rk_sync_freq (rk_sync_peak, rk_sync_fine, rk_sync_cordic, rk_sync_word) |
+| rk_sync | rk_sync_search (two rk_sync_corr with rk_sync_count), rk_sync_lock (rk_tag_flags), rk_sync_freq (rk_sync_line with rk_ram, rk_sync_peak (two), rk_sync_fine, rk_sync_cordic, rk_sync_word) |
 | rk_cpr | rk_cpr_derotate, rk_cpr_history, rk_cpr_bps (two, with rk_cpr_rotate, rk_cpr_metric, rk_cpr_window_bank, rk_cpr_window and rk_cpr_argmin), rk_cpr_unwrap (two), rk_cpr_slip (two, with rk_cpr_slip_start), rk_cpr_line (rk_ram, two rk_cpr_line_fix), rk_rebeat |
 | rk_demap | none |
 | rk_ctl | rk_ctl_axil, rk_ctl_regs, rk_ctl_tags, rk_ctl_cfg, rk_ctl_tap, rk_ctl_mon (rk_ctl_mon_err, rk_ctl_mon_norm, rk_ctl_mon_scale and rk_recip, two of each), rk_ctl_cd_store, rk_ctl_status (rk_ctl_counter) |
