@@ -105,7 +105,7 @@ make lint test elab
 
 ## Results
 
-All figures were measured on this RTL with the fixed seeds in the tests, in the reduced build unless the row says otherwise. The targets are the requirements' figures. BER figures count a zero LLR as half an error.
+All figures were measured with the fixed seeds in the tests, in the reduced build unless the row says otherwise. The targets are the requirements' figures. BER figures count a zero LLR as half an error. The rows of `make test` were measured on this RTL. The rows of `make full` and `make ber` marked "before the rk_sync delay line" were measured on the RTL before the rk_sync delay line, the second coarse peak and the rule that keeps flagged blocks out of the fine frequency sum, and were not run again.
 
 | Measurement | Result | Target | Make target |
 | --- | --- | --- | --- |
@@ -115,10 +115,10 @@ All figures were measured on this RTL with the fixed seeds in the tests, in the 
 | Hardware reset and datapath reset in mid-traffic (also with the wide timing gear), CD swap, weight swap, both in one block, commit, QPSK to 16QAM change, a timing stuff on a training sequence | every LLR equal to the model, frame lock regained after each reset, stuff and slip counters equal to the model, including the QPSK to 16QAM change now that rk_upd takes its mode and step at the commit tag | every LLR equal to the model | `make test` (`top.rst_mid`, `dprst_mid`, `dprst_wide`, `cd_swap`, `mimo_swap`, `joint_swap`, `commit`, `mode_change`, `stuff_train`) |
 | Performance monitor and tap readout | In the SNR cases every LLR, every `MON_*` register and both pilot error counters equal the model, and `MON_SNR` reads 9.38 and 9.39 dB on a 9 dB channel and 12.11 dB on a 12 dB channel. In the tap readout case every LLR, every CD coefficient, the tracker matrix and all 1,024 weights equal the model with `TAP_STAT.MET` set, but the SNR estimate reads 5.6 dB on the 9 dB channel, as the model's own estimate does (known issue) | SNR within 1.5 dB (doc/ctl.rst), pilot BER and taps equal to the model | `make test` (`top.mon_snr9`, `mon_snr12`, `tap_read`) |
 | H path from the training, QPSK at Es/N0 12 dB, 2 GHz | 1024 LLR blocks equal to the model, frame lock after 241 blocks (315 with 74 blocks of full-width latency), equalizer lock after 17, both held at the end | every LLR equal to the model | `make test` (`top.hest_acq`) |
-| Acquisition and impairment cases under the target conditions (80 samples of dispersion, 200 kHz, 2 GHz, 1 Mrad/s, Es/N0 at BER 1e-2) | All 25 cases match the model in every LLR, and every counter but the stuff count of `freq_in_m` (18 against 19). With the settings of the impaired channel in doc/specification.rst (including the CD table without the matched filter), `acq_qpsk_1` to `acq_qpsk_6`, `acq_16qam_1` to `acq_16qam_6`, `acq_qpsk_missed`, `false_det`, `rot40`, `pdl_reset`, `pdl_dprst`, `clip_los`, `freq_in_p` (+3.88 GHz), `freq_edge_p` (+4 GHz) and `joint_swap_rot` pass: frame lock after 367.7 blocks (441.7 with the full-width latency of 74 blocks), equalizer lock after 57.8 blocks (131.8) in `acq_qpsk_1` and 25.8 blocks (99.8) in `acq_16qam_1`, each output on its own polarization. `clip_los` relocks 167.1 blocks after the signal returns (241.1 with the latency), equalizer lock after 32.2 (106.2). `freq_edge_m`, `freq_in_m`, `resp_2g` and `resp_4g` fail their checks (known issues) | frame and equalizer lock within 512 blocks, every LLR equal to the model | `make test` (`top.acq_qpsk_1`, `acq_16qam_1`, `freq_edge_p`, `pdl_reset`, `false_det`, `clip_los`, `rot40`, `resp_2g`), `make full` (the other 17) |
-| Implementation loss and tracking penalty at BER 1e-2, three points per curve with more than 5,000 errors each, every LLR equal to the model | DP-QPSK at 7.33 dB: BER 2.72e-2 with the 1 Mrad/s rotation and 1.57e-2 without it, so -0.03 dB from the floating-point model, 1.65 dB from theory and a tracking penalty of 0.98 dB. DP-16QAM at 13.90 dB: BER 2.70e-2 with the rotation and 2.06e-2 without it, so 0.03 dB from the floating-point model, 1.81 dB from theory and a tracking penalty of 0.56 dB. Each figure rests on one seed per point, and the reference Es/N0 falls on the middle point of each curve | 0.3 dB from the floating-point model, 1.0 dB from theory, 0.5 dB tracking | `make ber` |
-| Throughput at the top level, 10^6 symbols per polarization with the line at +200 and -200 ppm under the clock contract | no dropped sample (`CNT_OVF` and `STATUS.ELASTIC_OVF` 0), 17 stuffs and 18 timing slips at +200 ppm and 530 and 0 at -200 ppm, equal to the model, every LLR equal to the model, and the line symbols carried against those made +0.8 (bound 2.0) and +4.6 (bound 5.9) | zero dropped samples, exact output symbol count | `make full` (`top.thru_p200`, `thru_m200`) |
-| Carrier slip rate at the reference Es/N0 with the 1 Mrad/s rotation, four times the length of a BER point | DP-QPSK: 11.5 slips per 10^6 symbols of both polarizations after the first CPR lock (17 over 737,400 symbols per polarization), each counted once, `st_slip` equal to the model. DP-16QAM: 2,585 per 10^6 against the sent symbols, because its outputs mix after block 1,100 (known issue) | reported | `make full` (`top.slip_qpsk`, `slip_16qam`) |
+| Acquisition and impairment cases under the target conditions (80 samples of dispersion, 200 kHz, 2 GHz, 1 Mrad/s, Es/N0 at BER 1e-2) | All 25 cases match the model in every LLR, and every counter but the stuff count of `freq_in_m` (18 against 19). With the settings of the impaired channel in doc/specification.rst (including the CD table without the matched filter), `acq_qpsk_1` to `acq_qpsk_6`, `acq_16qam_1` to `acq_16qam_6`, `acq_qpsk_missed`, `false_det`, `rot40`, `pdl_reset`, `pdl_dprst`, `clip_los`, `freq_in_p` (+3.88 GHz), `freq_edge_p` (+4 GHz) and `joint_swap_rot` pass: frame lock after 367.7 blocks (441.7 with the full-width latency of 74 blocks), equalizer lock after 57.8 blocks (131.8) in `acq_qpsk_1` and 25.8 blocks (99.8) in `acq_16qam_1`, each output on its own polarization. `clip_los` relocks 167.1 blocks after the signal returns (241.1 with the latency), equalizer lock after 32.2 (106.2). `freq_edge_m`, `freq_in_m`, `resp_2g` and `resp_4g` fail their checks (known issues) | frame and equalizer lock within 512 blocks, every LLR equal to the model | `make test` (`top.acq_qpsk_1`, `acq_16qam_1`, `freq_edge_p`, `pdl_reset`, `false_det`, `clip_los`, `rot40`, `resp_2g`), `make full` (the other 17, before the rk_sync delay line) |
+| Implementation loss and tracking penalty at BER 1e-2, three points per curve with more than 5,000 errors each, every LLR equal to the model | DP-QPSK at 7.33 dB: BER 2.72e-2 with the 1 Mrad/s rotation and 1.57e-2 without it, so -0.03 dB from the floating-point model, 1.65 dB from theory and a tracking penalty of 0.98 dB. DP-16QAM at 13.90 dB: BER 2.70e-2 with the rotation and 2.06e-2 without it, so 0.03 dB from the floating-point model, 1.81 dB from theory and a tracking penalty of 0.56 dB. Each figure rests on one seed per point, and the reference Es/N0 falls on the middle point of each curve | 0.3 dB from the floating-point model, 1.0 dB from theory, 0.5 dB tracking | `make ber`, before the rk_sync delay line |
+| Throughput at the top level, 10^6 symbols per polarization with the line at +200 and -200 ppm under the clock contract | no dropped sample (`CNT_OVF` and `STATUS.ELASTIC_OVF` 0), 17 stuffs and 18 timing slips at +200 ppm and 530 and 0 at -200 ppm, equal to the model, every LLR equal to the model, and the line symbols carried against those made +0.8 (bound 2.0) and +4.6 (bound 5.9) | zero dropped samples, exact output symbol count | `make full` (`top.thru_p200`, `thru_m200`), before the rk_sync delay line |
+| Carrier slip rate at the reference Es/N0 with the 1 Mrad/s rotation, four times the length of a BER point | DP-QPSK: 11.5 slips per 10^6 symbols of both polarizations after the first CPR lock (17 over 737,400 symbols per polarization), each counted once, `st_slip` equal to the model. DP-16QAM: 2,585 per 10^6 against the sent symbols, because its outputs mix after block 1,100 (known issue) | reported | `make full` (`top.slip_qpsk`, `slip_16qam`), before the rk_sync delay line |
 | rk_tr at full width, 10^6 symbols at 0 and 400 ppm slow (line at +200 and -200 ppm under the clock contract) | no lost interpolant, exact accounting | zero dropped samples, exact count over 10^6 symbols at ±200 ppm (target set for the reduced top level) | `make test` (`tr.long0`, `tr.long400` at 160) |
 | rk_tr pull-in from ±400 ppm | mean step error -157 and 14 in the first frame, 11 and -1 in the last | 450 and 150 (doc/tr.rst) | `make test` (`tr.pull400`, `tr.pullm400`) |
 | rk_tr interpolator in-band error, six-tap Farrow kernel | -31.9 dB for the quantized table, -32.0 dB bit-true on a root-raised-cosine line | 10 dB below the noise at Es/N0 16 dB (-26 dB) | `make lint` (`gen_tr_farrow.py --check`), `make test` (model test `test_farrow_inband_error`) |
@@ -126,50 +126,59 @@ All figures were measured on this RTL with the fixed seeds in the tests, in the 
 | rk_tr elastic stage beyond the clock contract | one overflow with its flag and restart | flagged error | `make test` (`tr.overflow` at 160) |
 | rk_fft against numpy.fft | largest error 0.43 (forward) and 0.41 (inverse) of the bound stated in doc/fft.rst, both builds identical | within the stated bound | `make test` (16), `make full` (160) |
 | rk_cdiv, 5,656 matrices | worst max\|WH - I\| per entry 2^-10.47 | 2^-9 | `make test` (`cdiv`) |
-| rk_sync, nine cases | every lock change, counter event, detection report, exchange request, peak and word equal to the model, training found between 0.5 and 1.5 of the nominal level, fine words at ±4 GHz within 111 of the true offset, a false first detection dropped and lock taken on the real training, lock dropped 24 blocks after the first held block and taken again after the hold, and a training on the crossed outputs taken as the first detection with a row exchange requested for 32 blocks later | every event equal to the model, offset over ±4 GHz | `make test` (`sync.lock`, `edge0`, `edge119`, `swap`, `level`, `freq_edge`, `false_det`, `hold`, `exchange`) |
+| rk_sync, ten cases | every lock change, counter event, detection report, exchange request, peak and word equal to the model, training found between 0.5 and 1.5 of the nominal level, fine words at ±4 GHz within 111 of the true offset, a false first detection dropped and lock taken on the real training, lock dropped 24 blocks after the first held block and taken again after the hold, a training on the crossed outputs taken as the first detection with a row exchange requested for 32 blocks later, a held block kept out of the fine frequency sum of its frame, and the coarse peak of a first detection measured over its own training from the delay line, 49 to 57 cycles after the report | every event equal to the model, offset over ±4 GHz | `make test` (`sync.lock`, `edge0`, `edge119`, `swap`, `level`, `freq_edge`, `false_det`, `hold`, `exchange`, `hold_fine`) |
 | Loss of signal and restart on block tags | rk_ingest group flag equal to the model's status two groups back on every beat in both builds (40 flagged groups in `ingest.clip`). rk_tr flags of 499 blocks (166 flagged) equal to the model, and interpolants and moves bit for bit through a hold in acquisition and one in tracking, after which the loop resumes on its held state, in both builds. rk_cpr ends a slip correction at its block also without frame lock (`cpr.step_unlock`) | the same blocks flagged in both builds, every interpolant equal to the model | `make test` (`ingest.clip`, `deskew`, `loops` at 16 and 160, `tr.hold` at 16 and 160, `cpr.step_unlock`) |
 | H estimation path alone, training at frame offsets 119 and 48, 0 and 2 GHz | H within 11 LSB of the NumPy reference (bound 24) and 0.174 rms of the true channel (bound 0.2), W·H within 0.25 x 2^-9 of identity on unfolded bins and folded sums, every H and weight equal to the model, a dropped detection writes nothing | 2^-9 | `make test` (`hest.f119_o0`, `hest.f48_o2`, `hest.drop`) |
 | rk_cpr, QPSK at the FEC-threshold SNR, 16 frames without an injected step | 4 search slips on X and 2 on Y, each counted once and corrected from its own block with at most 1 damaged block, and no correction without a search slip | zero slips | `make test` (`cpr.noslip`, `cpr.nofalse`) |
 | rk_cpr, injected 90 and 180 degree steps at several symbol positions, inside training blocks, on the block of a QPSK to 16QAM change, around a loss of frame lock and against a commit of the pilot sum length | each counted once with at most 1 damaged block, and every slip decided on the same block as the model | at most 2 damaged blocks, counted once | `make test` (`cpr.step`, `cpr.qam16`, `cpr.step_train`, `cpr.step_mode`, `cpr.step_unlock`, `cpr.step_size`) |
 | rk_cpr fine search on noiseless QPSK | mean phase error 0.073 degrees (X) and 0.099 degrees (Y) | 0 within 0.25 degrees | `make test` (`cpr.clean`) |
-| rk_sync and rk_cpr at full width, every case of each unit on the vectors of the reduced build | equal to the reduced build in every symbol, phase, decision and counted slip of rk_cpr (nine cases) and in every detection report, peak, frequency word, exchange request, lock change and counter event of rk_sync (nine cases), each kind in the same order. The full-width build sees rk_sync's events up to 24 input blocks later than the reduced build, with the same tags. `cpr.step` and `cpr.noslip` fail at full width as in the reduced build (known issue) | both builds bit-identical | `make full` (`sync` and `cpr` lines at 160), compared with `dv/unit/sync/compare_builds.py` and `dv/unit/cpr/compare_builds.py` |
+| rk_sync and rk_cpr at full width, on the vectors of the reduced build | rk_sync: `lock`, `edge0`, `edge119`, `swap`, `false_det` and `hold_fine` on this RTL equal to the reduced build in every detection report, peak, frequency word, exchange request, lock change and counter event, with the coarse peak 40 to 48 cycles after its report (bound 52). `exchange`, `level`, `freq_edge` and `hold` equal to it before the rk_sync delay line. rk_cpr: equal to the reduced build in every symbol, phase, decision and counted slip of its nine cases. `cpr.step` and `cpr.noslip` fail at full width as in the reduced build (known issue) | both builds bit-identical | `make full` (`sync` and `cpr` lines at 160), compared with `dv/unit/sync/compare_builds.py` and `dv/unit/cpr/compare_builds.py` |
 | rk_ctl and rk_demap, both builds | every register, counter, monitor field and tap readout equal to the unit model, including a clear against an increment and a readout against a swap | equal to the model | `make test` (`ctl`, `demap`) |
+| Near-singular H under 10 dB of polarization-dependent loss, weights read right after the training-derived swap | all 1,024 weights equal to the model, 56 fold pairs with exactly one flagged bin, their folded sums within 1.40 x 2^-12 of identity, `CNT_SINGULAR` 56 and `CNT_SWAP_TRAIN` 1 equal to the model | W·H within 2^-9 of identity | `make test` (`top.pdl_fold`) |
+| Acquisition from reset with the H path on, under the target conditions, training at symbol 0 or 119 of its block, seeds 11 to 13, DP-QPSK and DP-16QAM | every LLR equal to the model in all 12 cases. Frame lock after 366.7 and 367.7 blocks (440.7 and 441.7 with the full-width latency), equalizer lock after 57.8 blocks (131.8) in DP-QPSK and 25.8 (99.8) in DP-16QAM. `acq_qpsk_p0_11` and `acq_qpsk_p119_11` fail on wrong quarter turns (known issue). `acq_qpsk_miss` misses its first training and locks at 520.7 blocks with the latency (known issue) | frame and equalizer lock within 512 blocks | `make full` (`top.acq_qpsk_p0_11` to `acq_16qam_p119_13`, `acq_qpsk_miss`), before the rk_sync delay line |
+| BER at the range edge, DP-QPSK at Es/N0 7.33 dB (theory 1.00e-2), printed because the specification gives no bound | +4 GHz 1.10e-1, +3.88 GHz 2.92e-2, -3.88 GHz 4.10e-1, -4 GHz 4.14e-1 (floating-point model 5.04e-2, 5.93e-2, 4.89e-1, 3.06e-1) | reported | `make test` (`top.freq_edge_p`), `make full` (`freq_in_p`, `freq_in_m`, `freq_edge_m`), before the rk_sync delay line |
+| Loss budget of the floating-point model at BER 1e-2, counted from block 1024, one seed per point, at least 4,944 errors per point | DP-QPSK: all stages by genie 0.07 dB, then timing +0.04, CD filter +0.09, blind update +0.38, tracker under rotation +0.80, frequency words 0.00, phase search +0.16, with slip correction 1.54 dB. DP-16QAM: 0.07, +0.20, -0.04, +0.69, +1.36, 0.00, +1.27, and with slip correction the outputs mix from about block 900 (BER 0.21). Fine phases around the centre winner gain 0.08 dB in both (doc/budget.rst) | 1.0 dB from theory, 0.5 dB tracking | `make budget` |
+| Second-order tracker loop, floating point, reference Es/N0, one seed | tracking penalty 0.03 dB (DP-QPSK) and -0.09 dB (DP-16QAM), against 1.71 and 0.41 dB for the first-order loop of the RTL in the same model, `slip_16qam` 1.53e-2 against 0.300, phase margin 60 to 61 degrees (DP-QPSK) and 27 to 42 degrees (DP-16QAM) at the 16-block delay. Not built in the RTL (known issue) | 0.5 dB tracking | `make tracker-study` |
+| Decision-directed and pilot update error, floating point, one seed | penalty against theory 0.59 and 1.54 dB (DP-QPSK without and with rotation) against 0.63 and 1.68 dB blind, 1.98 and 2.21 dB (DP-16QAM) against 1.98 and 1.77 dB blind. Not built in the RTL (known issue) | 1.0 dB from theory | `make upd-study` |
 | Deliberate test bugs, 31 rows | 23 killed (rows 2 to 5, 7 to 10, 12 to 15, 17 to 19, 23, 27 and 29 to 34), 7 proved equivalent (6, 16, 20 to 22, 26 and 28) and 1 waived (11), with every row on its line. The 30 rows of CI took 2,164 CPU-seconds after the unit and top-level builds of their tests, two rows at a time on the shared machine, of which 324 for the top-level build of row 32 and 493 for the proof of row 16 | every one killed or proved equivalent, at most two waived | `make test` (mutants step, sum printed by `python3 scripts/mutants.py report`) |
 | CI time | 8 cores: 36 minutes (2,134 s) and 188 CPU-minutes (177 user, 11 system) for a clean clone with an empty HOME, `make test` at 75 passed, 0 failed and 4 listed known issues failing. The test queue took the whole run, with lint (773 s) and elab (651 s) beside it, and the top-level build took 746 s. 2 cores (`taskset -c 0,1`, the other six cores loaded): 89 minutes (5,361 s) and 165 CPU-minutes, measured on the tree before mutant row 32 joined the mutants step and while rows 24 and 25 were stale and did not run | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
 
 <!-- unit timing table: begin -->
 ### Unit timing
 
-`make synth` maps each line of `syn/units.txt` alone to ASAP7 RVT cells and times it at the slow corner before layout, with an ideal clock. The target is no negative setup slack at 1.870 ns. A line with `model` is judged on its register-to-register paths, because its ports are timed through its model in the parent. Hold slack before clock-tree synthesis is reported only. `SYN_JOBS` sets the lines that run side by side, and `SYN_BOX_JOBS` the lines with black boxes, which run one at a time by default.
+`make synth` maps each line of `syn/units.txt` alone to ASAP7 RVT cells and times it at the slow corner before layout, with an ideal clock and no buffering of high-fanout nets. The target is no negative setup slack at 1.870 ns. A line with `model` is judged on its register-to-register paths, because its ports are timed through its model in the parent. Every Yosys run is capped at 10 GB (`SYN_MEMORY`), and hold slack before clock-tree synthesis is reported only.
 
-Every figure below was measured on the current RTL by one `make synth` run over the lines of the reduced build (`SYN_PICK` leaving out rk_mimo_trk, rk_mimo and the full-width lines, `SYN_TIMEOUT=2400`), stopped after 2 h 17 min on the shared machine, and by `make synth SYN_PICK='^rk_tr_ted BLOCK_BEATS=1 '` for the full-width rk_tr_ted. No line that finished misses timing.
+The figures come from several runs of `SYN_JOBS=1 SYN_BOX_JOBS=1 SYN_TIMEOUT=5400 make synth SYN_PICK='...'` on this RTL, one or two lines at a time on a shared machine. The lines marked "earlier run" were measured by the earlier flow, and the RTL of those modules has not changed since, unless the note says so.
 
 | Line | Build | Worst setup slack | Note |
 | --- | --- | --- | --- |
-| rk_mul, rk_cmul, rk_recip, rk_fft_bfly3 | any | +308.1, +245.3, +213.4, +408.7 ps | |
-| rk_sync_cordic, rk_sync_word, rk_sync_count | any | +155.0, +747.5, +1229.5 ps | |
-| rk_sync_peak, rk_sync_fine, rk_sync_lock, rk_sync_freq | reduced | +703.0, +785.6, +470.9, +73.7 ps | rk_sync_freq holds its peak, fine and CORDIC stages |
-| rk_sync_search `u_corr_x`, `u_corr_y` | reduced | +1188.8, +1190.7 ps | |
-| rk_cdiv | reduced | +176.6 ps | |
-| rk_ctl, rk_ctl_axil, rk_ctl_regs, rk_ctl_mon | reduced | +188.8, +788.6, +528.7, +259.8 ps | |
-| rk_demap, whole and one group (`BLOCK_BEATS=20`) | reduced | +185.6, +293.2 ps | the whole unit took 1,947 s of synthesis |
-| rk_ingest_pol, rk_ingest_loop | reduced | +354.0, +494.5 ps | rk_ingest_pol has -134.9 ps through its ports, which only rk_ingest can judge |
-| rk_tr_farrow, rk_tr_ted | reduced | +515.1, +162.9 ps | |
-| rk_tr_ted | full width | +69.6 ps | worst path in the second eight-to-one stage of the Godard sum, 1,543 s of synthesis |
-| rk_cpr_metric, rk_cpr_rotate, rk_cpr_slip_start, rk_cpr_line_fix | reduced | +888.5, +353.8, +928.9, +289.8 ps | |
-| rk_cpr_slip (X and Y references), rk_cpr_argmin, rk_cpr_window_bank | reduced | +442.9, +446.5, +538.4, +820.9 ps | |
-| rk_cpr_unwrap, rk_cpr_line, rk_cpr_derotate, rk_cpr_history | reduced | +280.0, +986.0, +244.2, +1447.5 ps | rk_cpr_derotate has -1.3 ps through its ports, which only rk_cpr can judge |
-| rk_cpr_bps | reduced | no result | killed by the out-of-memory killer at 11.4 GB after 1,068 s in Yosys |
-| rk_fft (`IN_W=12`, for rk_cdc) | reduced | no result | killed by the out-of-memory killer at 11.6 GB after 1,207 s in Yosys |
-| rk_upd_err, rk_upd_gstore, rk_upd_taps | reduced | +193.5, +740.2, +1643.5 ps | |
-| rk_upd_grad | reduced | no result | stopped with the run after 1,369 s, still in Yosys |
-| rk_upd_hest_corr, rk_upd_hest_comb | reduced | no result | stopped with the run in Yosys, after 156 s and 113 s |
-| rk_upd_hest_fwd, rk_upd_ring, rk_fft (`IN_W=14`, forward and inverse), rk_mimo_bank, rk_mimo_bfly, rk_mimo_rebeat | reduced | not run | not reached in the time of the run |
-| rk_ingest, rk_tr, rk_sync_search, rk_sync as whole units | reduced | not run | not reached, because they wait for every other line. The flag lookup in front of `read_los_reg` in rk_tr is therefore untimed |
-| rk_cpr, rk_cdc, rk_upd as whole units | reduced | not run | the models of rk_cpr_bps and rk_fft are missing |
-| rk_mimo_trk | reduced | -104.0 ps | measured alone (`SYN_PICK='^rk_mimo_trk '`) after the restructures of its 16QAM update, worst path into `step_reg`, and -93.6 ps into `slot_reg` (known issue) |
-| rk_mimo | reduced | not run | waits for the models of its submodules, which were not all made |
-| rk_fft_outer, rk_tr, rk_cpr_unwrap, rk_cpr_window_bank, rk_sync_corr, rk_fft | full width | not run | not reached in the time of the run |
+| rk_mul, rk_recip | any | +308.1, +213.4 ps | earlier run |
+| rk_cmul, rk_fft_bfly3, rk_fft_bfly4 (`INVERSE=0`, `1`), rk_fft_cmul | any | +245.3, +408.7, +686.5, +737.7, +230.7 ps | |
+| rk_sync_cordic, rk_sync_word, rk_sync_count | any | +155.0, +747.5, +1229.5 ps | rk_sync_count earlier run |
+| rk_sync_peak, rk_sync_fine, rk_sync_lock, rk_sync_freq | reduced | +703.0, +785.6, +470.9, +73.7 ps | rk_sync_lock and rk_sync_freq earlier run, on their RTL before the delay line, the second peak and the fine-sum rule |
+| rk_sync_search `u_corr_x`, `u_corr_y`, whole | reduced | +1190.7, +1190.7, +945.9 ps | |
+| rk_sync | reduced | +842.0 ps | submodules as black boxes |
+| rk_ingest_pol, rk_ingest_loop, rk_ingest | reduced | +354.0, +494.5, +141.9 ps | the rk_ingest figure was scored with `syn/sta.tcl` and `syn/summary.py` on the netlist of the run, because `make synth` failed the line on four endpoints driven by a constant |
+| rk_tr_farrow, rk_tr_ted, rk_tr | reduced | +511.2, +120.1, +177.2 ps | `read_los_reg` at +1185.4 ps |
+| rk_cdiv | reduced | +176.6 ps | earlier run |
+| rk_ctl, rk_ctl_axil, rk_ctl_regs, rk_ctl_mon | reduced | +188.8, +788.6, +528.7, +259.8 ps | earlier run |
+| rk_demap, whole and one group (`BLOCK_BEATS=20`) | reduced | +185.6, +293.2 ps | earlier run |
+| rk_cpr_metric (`IN_W` 12, 13), rk_cpr_rotate (coarse, fine) | reduced | +1024.8, +1062.1, +981.2, +714.5 ps | |
+| rk_cpr_slip X and Y, rk_cpr_argmin (`COUNT` 30, 62), rk_cpr_window_bank (`COUNT` 62, 30) | reduced | +456.6, +447.1, +1128.0, +857.8, +1073.2, +1048.5 ps | |
+| rk_cpr_unwrap, rk_cpr_line, rk_cpr_derotate, rk_cpr_history, rk_cpr_slip_start, rk_cpr_line_fix | reduced | +268.5, +974.7, +250.0, +1447.5, +928.9, +289.8 ps | the last two earlier run |
+| rk_cpr_bps | reduced | +577.7 ps | leaf models, whose rotators take any coefficient, so the figure is pessimistic |
+| rk_cpr | reduced | +5.3 ps | worst path from `s_beat` into `u_derotate`; timing rerun with `syn/sta.tcl` after a fix to its model names |
+| rk_fft (`IN_W=12`, `IN_W=14` forward, inverse) | reduced | -154.0, -154.0, -149.7 ps | known issue |
+| rk_upd_err, rk_upd_hest_comb | reduced | +148.2, +253.7 ps | |
+| rk_mimo_bank | reduced | +1302.7 ps | scored with `syn/summary.py` after its timing run stopped on a Tcl error at the end |
+| rk_mimo_trk | reduced | -104.0 ps | earlier run, known issue |
+| rk_fft_outer (forward, inverse), rk_fft (inverse, forward `IN_W=12`) | full width | +353.4, +382.9, +219.8, +419.8 ps | |
+| rk_tr_ted, rk_tr, rk_cpr_unwrap (`SY=120`) | full width | +80.4, +115.5, +260.0 ps | |
+| rk_upd_grad, rk_upd_hest_fwd | reduced | no result | killed by the out-of-memory killer of the shared machine (2.6 GB after 1,562 s, 6.0 GB after 806 s) |
+| rk_upd_ring, rk_upd_gstore, rk_mimo_bfly | reduced | no result | stopped after 20, 17 and 6 minutes in Yosys. The ring's rk_ram holds 917,504 bits of flip-flops |
+| rk_upd_taps, rk_upd_hest_corr, rk_mimo_rebeat, rk_sync_line, and rk_cdc, rk_upd, rk_mimo whole | reduced | not run | not reached in the time of the runs |
+| rk_sync_corr (`SY=120`) | full width | no result | stopped at its 10 GB cap during mapping after 616 s |
+| rk_cpr_window_bank (`COUNT` 152, 120) | full width | not run | the reduced `COUNT=62` line alone took 1,148 s and 2.6 GB |
 <!-- unit timing table: end -->
 
 Checks that were not run, and why:
