@@ -70,8 +70,11 @@ rtl/rk_sync_search.v
 rtl/rk_sync_word.v
 rtl/rk_tag_flags.v
 rtl/rk_tr.v
+rtl/rk_tr_acq.v
 rtl/rk_tr_farrow.v
+rtl/rk_tr_godard.v
 rtl/rk_tr_norm.v
+rtl/rk_tr_pi.v
 rtl/rk_tr_sum8.v
 rtl/rk_tr_ted.v
 rtl/rk_upd.v

@@ -3,6 +3,9 @@ rtl/rk_delay_ctl.v
 rtl/rk_tr_farrow.v
 rtl/rk_tr_sum8.v
 rtl/rk_tr_norm.v
+rtl/rk_tr_godard.v
+rtl/rk_tr_acq.v
+rtl/rk_tr_pi.v
 rtl/rk_tr_ted.v
 rtl/rk_tr.v
 dv/checkers/rk_tr_chk.sv
