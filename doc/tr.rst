@@ -133,6 +133,18 @@ and the proportional gain per block is ``K*c*2^(3 - kp)``. Each step of ``kp`` b
 
 The proportional path alone holds lock against a frequency error of up to about ``K/32`` units (128 to 256), which is why the preset has to be close. The wide gear at its reset gains tracks out a preset error faster than the narrow gear but does not pull in sooner, because the phase pull-in is limited by the proportional gain, which both gears share. ``GEAR_BLOCKS`` therefore resets to 0. With ``kp`` of 6 the loop has no phase margin at either end of the ``K`` range, and it overshoots by several hundred units and rings for several frames.
 
+Detector RTL
+^^^^^^^^^^^^
+
+``rk_tr_ted`` decides the loop state once per CD block and passes the action of the block (a step of Acquire, Track or a restart) down a nine-stage pipeline, together with the tag of its result. It also normalizes ``G`` and registers the result with its NCO step. Three submodules hold the arithmetic, and they take their enables from the stages of the action pipeline:
+
+.. csv-table::
+   :header: Module, Contents
+
+   ``rk_tr_godard``, "Godard products, the three eight-to-one sum stages (``rk_tr_sum8``) and, in the reduced build, the sum over the beats of a block"
+   ``rk_tr_acq``, "Four-block history, phase step products, the accumulator ``A`` with its normalization, the CORDIC and the limited preset"
+   ``rk_tr_pi``, "Gear selection, the integrator with its clamp and the clamped ``delta`` of Track"
+
 Output and events
 -----------------
 
