@@ -111,14 +111,29 @@ The architecture was reviewed before design work by working concrete cases throu
      - At a BER of 1e-2, 200 bit errors resolve a point to ±0.11 dB and a penalty to ±0.15 dB, so a true loss of 0.15 dB fails the 0.3 dB target one time in six, and a single slip leaves more errors than the whole count.
      - Serious
      - Each curve is measured at three Es/N0 points around the one where the closed form gives 1e-2, with at least 5,000 bit errors per point, slips included, and the penalty is interpolated between the points.
-     - ``make ber`` runs ``ber_qpsk_a`` to ``ber_qpsk_c``, ``ber_16qam_a`` to ``ber_16qam_c`` (-0.5, 0 and +0.5 dB around the point, at 1 Mrad/s) and the same without rotation, each with more than 5,000 bit errors, then ``dv/top/ber.py`` reads each curve at the Es/N0 where the closed form gives 1e-2 and prints the loss against the floating-point model and theory and the tracking penalty. It ran on this RTL (README results). The slip rate comes from the longer ``slip_qpsk`` and ``slip_16qam`` runs in ``make full``.
-   * - DR-25
-     - Under high polarization-dependent loss the weaker bin of a fold pair is flagged first. If its partner keeps its own share P'/(P + P'), the folded sum is about 0.66 I, far outside the 2^-9 bound.
-     - Moderate
-     - A flagged bin takes zero weight and its unflagged partner takes the whole weight (c = 1 on the partner), so the folded sum stays the identity.
-     - rk_upd_hest_comb and ``rk_model.hest`` apply the rule, and ``dv/unit/hest`` checks the folded sum of every pair with one flagged bin within 2^-9 of the identity, and fails when a case has no such pair. In ``f119_o0`` and ``f48_o2`` (reduced build) 54 and 57 pairs have one bin flagged, because the roll-off leaves the outer bin of the pair without signal, and their folded sums lie within 0.21 x 2^-9. No case flags a bin by polarization-dependent loss alone.
+     - ``make ber`` runs ``ber_qpsk_a`` to ``ber_qpsk_c``, ``ber_16qam_a`` to ``ber_16qam_c`` (-0.5, 0 and +0.5 dB around the point, at 1 Mrad/s) and the same without rotation, each with more than 5,000 bit errors, then ``dv/top/ber.py`` reads each curve at the Es/N0 where the closed form gives 1e-2 and prints the loss against the floating-point model and theory and the tracking penalty. It ran on the RTL before the rk_sync delay line (README results), with the first-order tracker. The slip rate comes from the longer ``slip_qpsk`` and ``slip_16qam`` runs in ``make full``.
+   * - DR-21
+     - With a static channel and the rate matrix of a second-order tracker at rest, the tracker is at rest whenever the rate equals the pull of its leak, so a tracker at 1.5 with weights at 1/1.5 is as still as one at 1 with weights at 1. The error is zero in every split, the frequency-domain update never takes the shared part back, and gradient noise walks the split until the 14-bit matrix saturates.
+     - Serious
+     - The leak of the second-order loop pulls the tracker toward the nearest unitary matrix, and the rate cannot cancel it: in DP-QPSK the rate takes the leak together with the gradient, and in DP-16QAM the rate is skew-Hermitian. The frequency-domain update therefore takes back the gain and the unequal singular values, and the tracker holds only the turn, which the update cannot follow at 1 Mrad/s (doc/mimo.rst, second-order loop).
+     - The floating-point model runs the loop over the 4,608 blocks of ``slip_16qam`` under rotation with the tracker matrix printed (``make tracker-study``): its gain stays between 1.011 and 1.019 and the ratio of its singular values below 1.001. The bit-exact model runs the loop as an option, and the RTL still runs the first-order loop with its leak toward identity, so no top-level run covers the fix yet.
    * - DR-22
      - A training that starts at symbol 1 of block n ends in block n + 2, and at full width rk_sync reports it 4 to 7 blocks later, when the last three blocks hold only payload. A coarse frequency measured there is random, the H path derotates by it, and the reduced build, whose latency fits in one block, still works.
      - Serious
      - rk_sync keeps both outputs in a delay line addressed by tag (``rk_sync_line`` behind ``rk_ram``, 32 blocks), and on a first detection it replays the three training blocks into a second peak correlator, so the H path gets the coarse frequency of the training it was told about about 50 cycles after the report. The delay line's latency counts in the H path budget of ``doc/upd.rst``.
      - ``dv/unit/sync`` compares every detection peak, with its tag and both parts, with ``rk_model.sync`` and checks its latency after the report, and ``rk_sync_line_chk`` asserts that every replayed beat carries its own tag. All ten cases pass at reduced width. ``edge0`` and ``edge119`` (training at frame offsets 0 and 119), ``lock``, ``swap``, ``false_det`` and ``hold_fine`` pass at full width with every event equal to the reduced build. The top-level cases ``hest_acq``, ``false_det``, ``acq_qpsk_1``, ``acq_16qam_1``, ``freq_edge_p`` and ``clip_los`` pass on this RTL with every LLR equal to the model (``acq_qpsk_1`` frame lock 441.7 and equalizer lock 131.8 blocks with the full-width latency added).
+   * - DR-23
+     - DP-16QAM at 1 Mrad/s with the training-derived swap 150 blocks after the training: the channel has turned by 0.28 rad since the training, so crosstalk is -11 dB against noise at -13.9 dB, the tracker set to identity makes its first correction 16 blocks later and settles about 37 blocks after that, and equalizer lock comes near block 540.
+     - Serious
+     - The frequency-domain writes are held from the training tag to the swap tag, and on the swap tag the tracker is preset to the turn it followed over that interval, M(swap)·M(training)^-1, with its rate kept. The budget counts the settling and the CPR latency.
+     - Not built. The tracker is still set to identity on the swap tag, and the second-order loop of the bit-exact model keeps its rate there. The top-level ``hest_acq_swap`` and ``joint_swap_live`` cases (``make full``) fail and are listed as known issues.
+   * - DR-24
+     - A weight of P/(P + s) per bin does not cure the lock loss after the training-derived swap. For a near-unitary channel the pair weights are already the matched-filter weights of the root-raised-cosine pulse, so the change is a uniform scale of about 0.94 at Es/N0 12 dB. The estimation noise of the training fit, about 2L/240 of the signal (-10.8 dB for 10 lags), lies above the -12 dB noise and fits the measurement.
+     - Serious
+     - No Wiener weight is used. The fit is to use only the lags that the residual channel needs, solve least squares against the known correlation of the training (a constant table), and average in the confirming training where the budget allows, once the floating-point model confirms the cause. After the swap the error power must be no higher than before it.
+     - Not built. ``hest_acq_swap`` (Es/N0 12 dB) loses equalizer lock 8 blocks after the swap with the decision error power 3.5 times higher, and ``hest_ref_qpsk`` and ``hest_ref_16qam`` (reference Es/N0) make no swap in 1,024 blocks (``make full``, known issues).
+   * - DR-25
+     - Under high polarization-dependent loss the weaker bin of a fold pair is flagged first. If its partner keeps its own share P'/(P + P'), the folded sum is about 0.66 I, far outside the 2^-9 bound.
+     - Moderate
+     - A flagged bin takes zero weight and its unflagged partner takes the whole weight (c = 1 on the partner), so the folded sum stays the identity.
+     - rk_upd_hest_comb and ``rk_model.hest`` apply the rule, and ``dv/unit/hest`` checks the folded sum of every pair with one flagged bin within 2^-9 of the identity, and fails when a case has no such pair. In ``f119_o0`` and ``f48_o2`` (reduced build) 54 and 57 pairs have one bin flagged, because the roll-off leaves the outer bin of the pair without signal, and their folded sums lie within 0.21 x 2^-9. At the top level ``pdl_fold`` (10 dB of polarization-dependent loss, ``make test``) reads the weights after the training-derived swap: 56 fold pairs have one flagged bin, and their folded sums lie within 1.4 x 2^-12 of the identity.
