@@ -66,7 +66,7 @@ The units of `rk_rx` and the modules inside them are listed below in datapath or
 | --- | --- |
 | rk_rx | the units below, and rk_tag_flags for the flag ring of the blocks |
 | rk_ingest | rk_ingest_deskew, rk_ingest_pol (two), rk_ingest_loop, rk_tr_sum8 |
-| rk_tr | rk_tr_farrow (four per interpolant), rk_tr_ted (rk_tr_sum8, rk_tr_norm) |
+| rk_tr | rk_tr_farrow (four per interpolant), rk_tr_ted (rk_tr_godard with rk_tr_sum8, rk_tr_norm, rk_tr_acq with rk_tr_norm, rk_tr_pi) |
 | rk_cdc | rk_fft (two), rk_cmul |
 | rk_fft | rk_fft_outer (rk_fft_bfly4), rk_fft_core (rk_fft_bfly3, rk_fft_bfly4, rk_fft_twiddle), rk_fft_twiddle (rk_fft_cmul), with rk_fft_sat in the butterflies |
 | rk_mimo | rk_mimo_bank, rk_mimo_bfly (rk_mimo_dot, rk_mimo_csa), rk_fft (two), rk_mimo_rebeat, rk_mimo_trk (rk_mimo_sym, rk_mimo_csa) |
@@ -159,7 +159,7 @@ The figures come from several runs of `SYN_JOBS=1 SYN_BOX_JOBS=1 SYN_TIMEOUT=540
 | rk_sync_search `u_corr_x`, `u_corr_y`, whole | reduced | +1190.7, +1190.7, +945.9 ps | |
 | rk_sync | reduced | +842.0 ps | submodules as black boxes |
 | rk_ingest_pol, rk_ingest_loop, rk_ingest | reduced | +354.0, +494.5, +141.9 ps | the rk_ingest figure was scored with `syn/sta.tcl` and `syn/summary.py` on the netlist of the run, because `make synth` failed the line on four endpoints driven by a constant |
-| rk_tr_farrow, rk_tr_ted, rk_tr | reduced | +511.2, +120.1, +177.2 ps | `read_los_reg` at +1185.4 ps |
+| rk_tr_farrow, rk_tr_ted, rk_tr_pi, rk_tr_acq, rk_tr | reduced | +511.2, +109.2, +482.8, +118.1, +177.2 ps | rk_tr_ted and its parts after the split into rk_tr_godard, rk_tr_acq and rk_tr_pi. rk_tr_acq is -16.8 ps through its ports with the standard 400 ps input delay, where its inputs come from registers or a small compare in rk_tr_ted, which times those paths at +109.2 ps. rk_tr before the split, with `read_los_reg` at +1185.4 ps |
 | rk_cdiv | reduced | +176.6 ps | earlier run |
 | rk_ctl, rk_ctl_axil, rk_ctl_regs, rk_ctl_mon | reduced | +188.8, +788.6, +528.7, +259.8 ps | earlier run |
 | rk_demap, whole and one group (`BLOCK_BEATS=20`) | reduced | +185.6, +293.2 ps | earlier run |
@@ -173,7 +173,7 @@ The figures come from several runs of `SYN_JOBS=1 SYN_BOX_JOBS=1 SYN_TIMEOUT=540
 | rk_mimo_bank | reduced | +1302.7 ps | scored with `syn/summary.py` after its timing run stopped on a Tcl error at the end |
 | rk_mimo_trk | reduced | -104.0 ps | earlier run, known issue |
 | rk_fft_outer (forward, inverse), rk_fft (inverse, forward `IN_W=12`) | full width | +353.4, +382.9, +219.8, +419.8 ps | |
-| rk_tr_ted, rk_tr, rk_cpr_unwrap (`SY=120`) | full width | +80.4, +115.5, +260.0 ps | |
+| rk_tr_ted, rk_tr, rk_cpr_unwrap (`SY=120`) | full width | +92.6, +115.5, +260.0 ps | rk_tr_ted after the split, rk_tr before it |
 | rk_upd_grad, rk_upd_hest_fwd | reduced | no result | killed by the out-of-memory killer of the shared machine (2.6 GB after 1,562 s, 6.0 GB after 806 s) |
 | rk_upd_ring, rk_upd_gstore, rk_mimo_bfly | reduced | no result | stopped after 20, 17 and 6 minutes in Yosys. The ring's rk_ram holds 917,504 bits of flip-flops |
 | rk_upd_taps, rk_upd_hest_corr, rk_mimo_rebeat, rk_sync_line, and rk_cdc, rk_upd, rk_mimo whole | reduced | not run | not reached in the time of the runs |
@@ -193,25 +193,28 @@ Checks that were not run, and why:
 
 | Issue | Reason or best figure |
 | --- | --- |
-| Acquisition target missed | Frame lock comes at block 540 and equalizer lock at 556 at the full-width status port by the budget in doc/specification.rst, against 512, and the longer timing preset of the impaired channel adds 96 blocks to that budget. The measured cases of the impaired channel lock at 441.7 blocks with the full-width latency of 74 blocks, and `freq_edge_m` and `freq_in_m` at 569.7. With `UPD_CFG.HEST_EN` the training-derived swap lands 576 blocks after the training block (`RK_EP_HEST`), against 150, because the H path waits for the peak that rk_sync measures one frame after the first detection and then runs its steps one after another. |
+| Acquisition target missed | Counted block by block at the full-width status port for the worst training position (doc/specification.rst), frame lock comes at block 564 (660 with the settings of the impaired channel) against 512, and equalizer lock from the training-derived weights no earlier than block 1018. The training-derived swap lands 576 blocks after its training (`RK_EP_HEST`) against 150. The coarse peak of the first detection now reaches rk_upd by block r + 102 instead of r + 210, and the H path steps run one after another and end by r + 437. With `RK_EP_HEST` at 464, `top.freq_edge_p` exceeded its 0.25 polarization limit (BER 0.25 and 0.26, the RTL equal to the model), so the effect point stays at 576. Reaching 150 needs the correlation and the inversion of the H path side by side. Even then the timing loop takes 210 blocks and frame lock would come at block 592. The measured cases lock earlier than the worst position: 441.7 blocks with the full-width latency in `acq_qpsk_1`. |
+| Acquisition cases that fail | `acq_qpsk_p0_11`, `acq_qpsk_p119_11`, `acq_qpsk_p3_11` and `acq_qpsk_p3_13` (seeds 11 and 13, DP-QPSK under the target conditions with the H path on) take runs of up to about 30 blocks with a wrong quarter turn after frame lock, so the polarization BER is 0.29 to 0.49 against the limit of 0.25. `acq_qpsk_miss` misses its first training as planned and locks one frame later, at 520.7 blocks with the full-width latency against 512. Every LLR equals the model in all five (`make full`). |
+| Training-derived weights | In `hest_ref_qpsk` and `hest_ref_16qam` (the reference Es/N0) no training-derived swap happens in 1,024 blocks: a detection made before the timing preset has settled is dropped when its confirmation comes two symbols away, and the dropped estimate keeps the H path busy until block 651, after which the next report brings no peak. In `hest_acq_swap` (Es/N0 12 dB) equalizer lock falls 8 blocks after the swap at block 662, and the decision error power rises 3.5 times, because the per-bin inverse of the training fit carries estimation noise above the channel noise. A first detection within 64 blocks of a measured one gets no peak, so no swap follows from it. Every LLR equals the model (`make full`). |
+| 16QAM over long runs | In `slip_16qam` (4,608 blocks, `make full`) the BER is about 0.025 until block 1,100 and 0.29 over the run, and the bit-exact model does the same. The floating-point model finds the cause in the tracker leak toward identity, which pulls the gain of a tracker that holds a turn θ toward cos θ: the output gain falls to 0.58 (`make tracker-study`). The second-order loop of doc/mimo.rst, with its leak toward the nearest unitary matrix, holds 1.53e-2 there in floating point, and equalizer lock judged on the ring distance does not see the fall. `eq_relock_16qam` shows the same blindness: with both outputs at half gain after lock, equalizer lock never falls (`make full`). |
 | Exchanged polarizations after blind convergence | A blind equalizer that settles with the polarizations exchanged is now caught by the crossed training search and the tracker row exchange, and `top.rot40`, `top.pdl_reset` and `top.pdl_dprst` pass. A first detection made on the matched outputs is dropped when the outputs exchange before its confirmation, and the crossed training is then taken one frame later. Crossed results count only while the search has no detection pending. |
-| 16QAM over long runs | With the constant-modulus error and the rotation-only tracker update, every 16QAM case of the impaired channel passes (`acq_16qam_1` to `acq_16qam_6`, the `ber_16qam` points). In the four times longer `slip_16qam` run (4,608 blocks, locks and polarizations printed only) the BER is about 0.025 until block 1,100, then 0.35 to 0.48 until about block 3,900, and it degrades again from block 4,300, 0.29 over the run. No rotation per block removes the error, so the outputs are mixed rather than turned, and equalizer lock stays asserted throughout, so the lock rule on the ring distance does not see it. The bit-exact model does the same. It was not traced further. |
-| Carrier offset near -4 GHz | With the coarse estimate from lag-4 products, `freq_in_p` (+3.88 GHz) and `freq_edge_p` (+4 GHz) pass. At -3.88 GHz (`freq_in_m`) and -4 GHz (`freq_edge_m`) the first training is missed, so frame lock comes one frame late (569.7 blocks with the full-width latency), and the fine word takes effect only after the 768 blocks of the run. The coarse words are 8,857 and 17,848 units off, inside the bound of doc/sync.rst, but after lock the decisions hold no steady quarter turn and the BER is about 0.4 on each output, also in the floating-point model. `freq_in_p` holds its quarter turn with almost the same coarse error, so the coarse word alone does not explain it. `freq_in_m` counts 18 stuffs against 19 in the model, whose 19th stuff falls in the last block that `CNT_BLOCK` counts at the stop. Neither was traced further. `resp_2g` and `resp_4g` miss the -25 dB response bound (-10.8 dB in `resp_4g`), because the blind equalizer does not fully form the matched filter. |
-| `acq_qpsk_missed` no longer misses | The case places the training one block too early for the first detection, but with the level-free detection the model and the hardware now detect it at block 155 and confirm it at block 285. It locks at 392.7 blocks with the full-width latency and no longer exercises a missed first detection, which needs another training position. |
-| `joint_swap_rot` inverts Y | With adaptation frozen from the start, the BER is about 0.5 until the joint swap at block 876. After it X carries X at a BER of 0.025 to 0.043, but Y carries Y inverted (BER 0.96 to 0.98), in the model as well. The case prints its locks and polarizations only. It was not traced. |
-| DP-QPSK below its reference Es/N0 | `top.ber_qpsk_a` (0.5 dB below the reference) reaches frame and equalizer lock, but its BER is 0.32 (0.44 in the floating-point model), because without the matched filter in the CD table the timing preset carries more noise. Without rotation the same point reaches 0.065. The penalty is read at the reference Es/N0, so it hardly enters the figures. |
-| Training-derived weights raise the error at Es/N0 12 dB | In the model of `top.hest_acq` the error power rises from about 750 to 1250 after the training-derived swap and equalizer lock is lost from block 507 to 1400, because the per-bin inverse amplifies noise in the weak roll-off bins. |
+| Second-order tracker not built | The second-order polarization tracker of doc/mimo.rst is specified to the bit and runs in the bit-exact model as an option (`loop="second"`), within 0.00041 (DP-QPSK) and 0.00062 (DP-16QAM) per matrix component of the floating-point loop over 1,200 rotating blocks (`make test`, model tests). The RTL and the defaults of both models still run the first-order loop, so `make ber` measures that loop. At full width the 16QAM rate term has no free pipeline stage before the turn product. |
+| Decision-directed and pilot error not built | doc/upd.rst specifies the error and its switch rule, and the floating-point model runs them as an option (`make upd-study`). They gain 0.04 to 0.14 dB in DP-QPSK and lose 0.44 dB in DP-16QAM under rotation on one seed each, which does not pay for the longer loop (`RK_EP_UPD` 168 instead of 120), so the RTL keeps the blind error. The error power against the CPR decisions does not release lock for mixed DP-16QAM outputs in `slip_16qam` (decision SNR 8.5 to 13.2 dB). |
+| Implementation loss and tracking penalty | At the reference Es/N0 (`make ber`, first-order tracker) both modulations are within 0.03 dB of the floating-point model (met), but DP-QPSK is 1.65 dB and DP-16QAM 1.81 dB from theory against 1.0, and the tracking penalty at 1 Mrad/s is 0.98 dB and 0.56 dB against 0.5. The loss budget of the floating-point model (`make budget`, doc/budget.rst) names the causes: the tracker under rotation (+0.80 dB DP-QPSK, +1.36 dB DP-16QAM) and the blind update error (+0.38 and +0.69 dB). The second-order tracker brings the floating-point tracking penalty to 0.03 and -0.09 dB (`make tracker-study`), but it is not in the RTL. The floating-point and bit-exact models part only in the first frames after lock, where slips hit different stretches, and from block 1024 the bit-exact BER is 0 to 6 % above the floating-point one on seeds 41 to 43 (`make budget`). |
+| Carrier offset near -4 GHz | At -3.88 GHz (`freq_in_m`) and -4 GHz (`freq_edge_m`) the first training is missed, so frame lock comes one frame late (569.7 blocks with the full-width latency), and after lock the decisions hold no steady quarter turn. The BER at Es/N0 7.33 dB (theory 1.00e-2) is 4.10e-1 at -3.88 GHz and 4.14e-1 at -4 GHz, against 2.92e-2 at +3.88 GHz and 1.10e-1 at +4 GHz (`make test`, `make full`), with the floating-point model at 4.89e-1, 3.06e-1, 5.93e-2 and 5.04e-2. `freq_in_m` counts 18 stuffs against 19 in the model, whose 19th stuff falls in the last block that `CNT_BLOCK` counts at the stop. Neither was traced further. |
+| Equalizer response at 2 and 4 GHz | `resp_2g` and `resp_4g` read -18.7 and -10.8 dB against the -25 dB bound. `dv/top/check.py` compares the response of the weights with the channel at the generator's time origin, so the timing phase that rk_tr holds counts as error. Measured at rk_cpr's output, the floating-point model gives -27.5 and -29.4 dB with the blind error (`make upd-study`). The RTL has not been measured at its output. |
+| `acq_qpsk_missed` no longer misses | The case places the training one block too early for the first detection, but with the level-free detection it is detected at block 155 and locks at 392.7 blocks with the full-width latency. `acq_qpsk_miss` now covers a missed first detection. |
+| Wrong quarter turns around swaps on the rotating channel | In `joint_swap_rot` (adaptation frozen from the start) 196 (X) and 202 (Y) of 279 frame-locked blocks carry a wrong quarter turn, and Y leaves inverted after the joint swap, in the model as well (printed only). `joint_swap_live` (adaptation running, then frozen for the joint swap) fails: 326 (X) and 335 (Y) of 1,066 frame-locked blocks have a wrong quarter turn, most while frozen with lock still held, and blocks 1109 to 1126 after the swap until the lock loss takes effect (`make full`). In the reduced build the 1,024 `W_DATA` writes keep the tracker frozen for about 556 blocks of a 1 Mrad/s channel. |
+| DP-QPSK below its reference Es/N0 | `top.ber_qpsk_a` (6.83 dB) reaches frame and equalizer lock, but its BER is 0.32 (0.44 in the floating-point model). The tracker at `TRK_SHIFT` 5 follows only part of the rotation: the outputs are mixed from lock (0.19 of the other polarization at block 400, 0.62 at block 1,264) and the slip correction fires every 40 blocks, in both models (`make budget`). |
+| Detection reports during a freeze | The H path of rk_upd takes a detection report only while the freeze of the block on `tr_*` is low in the cycle of the report, which is not bound to the reported block, and the permission of a `W_DATA` write is still decided by cycle. A read of rk_rx's flag ring at the report's tag would come about 72 blocks after the write at full width, beyond the ring's 64. |
+| Mutant row 37 | It is proved equivalent only at `LANE_SAMPLES` = 16 and only for CD streams in which beat 0 never comes on two cycles in a row. At full width every beat is beat 0, and there the row rests on the argument that the next request block belongs to a job at least 8 tags later, which no tool has checked. Every proof of the table runs at `LANE_SAMPLES` = 16. |
 | `top.tap_read` fails | Every LLR beat, monitor register and tap read equals the model. The case fails on the SNR bound alone: `MON_SNR` reads 5.6 dB on the 9 dB channel, as the model's own estimate does, because in this realization the chain degrades from block 256 on with dense slips. The model presents fine frequency words of 2152 and 4173 there on a channel without offset, beyond the bound of doc/sync.rst, which was not traced. |
 | Timing after a loss of signal | The timing loop resumes on its held state after a loss of signal, so a line clock that moved by more than the pull-in of the loop (about K/32 units, doc/tr.rst) during the loss needs a datapath reset. |
-| Detection reports during a freeze | `CTRL.UPD_FREEZE` and a firmware weight swap now act on block tags (`CMD_TAG.FREEZE`, `LIVE.UPD_FROZEN`). The H path of rk_upd still takes a detection report only while the freeze of the block on `tr_*` is low in the cycle of the report, which is not bound to the reported block, and the permission of a `W_DATA` write is still decided by cycle. |
-| Fine frequency through flagged blocks | Frame lock now falls 24 blocks after a flagged block, so up to 24 blocks of loss of signal or of samples after an overflow restart can enter the fine frequency sum of rk_sync_fine, and a corrupted fine word can reach rk_cpr. The model does the same, so both builds match it, but the specification does not say which behaviour is wanted. |
 | Flag ring depth | The loss-of-signal and restart flags are kept in a ring of 64 blocks in rk_rx. `rk_rx_chk` asserts that every read finds the entry of its own block and prints the largest distance between a write and a read, but it runs only in the reduced-build top-level cases, and the full-width top level, where the reads come about 51 blocks after the writes, has not been simulated. |
 | `cpr.step`, `cpr.noslip` fail | With the 33-symbol window of the requirements, the phase search slips a quadrant about once every five frames per polarization at the QPSK threshold SNR, also in floating point. Every slip is counted once and corrected from its own block with at most one damaged block (`cpr.step_train`, `cpr.step_mode`, `cpr.nofalse` pass), but the count is not zero. |
-| Timing misses before layout | rk_mimo_trk misses by 104.0 ps after two restructures of the 16QAM rotation update (-233.4 ps as first built, -186.8 ps with the leak folded into the turn sum, -104.0 ps with the turn products reduced in carry-save form). The worst paths end in `step_reg` (the 34-bit gradient sum and its variable shift) and `slot_reg` (-93.6 ps, the 40-bit turn add, which abc maps as a ripple chain). Measured with `make synth` (`SYN_PICK='^rk_mimo_trk '`). |
-| Unit timing incomplete | No other line of `make synth` that finished misses 1.870 ns, but rk_cpr_bps and the reduced rk_fft were killed by the out-of-memory killer above 11 GB in Yosys, so rk_cpr, rk_cdc and rk_upd cannot be timed whole, and the other whole units and most full-width lines were not reached in the time of the run (see unit timing). The flag lookup in front of `read_los_reg` in rk_tr (three serial levels of compares and adds) has not been timed. |
+| Timing misses before layout | rk_mimo_trk misses by 104.0 ps after two restructures of the 16QAM rotation update (-233.4 ps as first built, -186.8 ps with the leak folded into the turn sum, -104.0 ps with the turn products reduced in carry-save form). The worst paths end in `step_reg` (the 34-bit gradient sum and its variable shift) and `slot_reg` (-93.6 ps, the 40-bit turn add). The second-order loop will rewrite this module. The reduced rk_fft misses by 154.0 ps (forward) and 149.7 ps (inverse): Yosys merges the twiddle registers of every element with the same twiddle bit in a beat, so one register drives about 250 loads, which abc buffers as a chain of 22 to 25 buffers (about 1.4 ns). A buffer tree after placement would be far shorter, but no `make pnr` run shows it. Both measured with `make synth`. rk_cpr passes by only 5.3 ps, on the port path into `u_derotate`. |
+| Unit timing incomplete | rk_upd_grad and rk_upd_hest_fwd were killed by the out-of-memory killer of the shared machine, rk_upd_ring, rk_upd_gstore and rk_mimo_bfly were stopped in Yosys, and rk_upd_taps, rk_upd_hest_corr, rk_mimo_rebeat and rk_sync_line were not reached, so rk_cdc, rk_upd and rk_mimo have not been timed whole. At full width only rk_fft_outer, rk_fft, rk_tr_ted, rk_tr and rk_cpr_unwrap were timed. The full-width rk_sync_corr stopped at its 10 GB cap, and the full-width rk_cpr_window_bank was not run (see unit timing). |
+| rk_sync area | rk_sync_peak has about 119,000 cells in either build, and rk_sync_freq now holds two of them and the 32-block delay line, whose area has not been synthesized. The correlation terms are selected by constant masks. |
 | Slip delay line area and latency | The 28-block delay line of rk_cpr is a RAM of about 330,000 bits behind the wrapper `rk_ram`, built of flip-flops in the RTL, and every rk_cpr output to rk_upd comes 28 blocks later. The margin of the update effect point (`RK_EP_UPD` = 120) at full width has not been rechecked. |
-| rk_sync area | rk_sync_peak has about 119,000 cells in either build. The correlation terms are selected by constant masks. |
 | Frequency-domain update step | The update acts on weights 15 updates old, so it is stable only for `UPD_CFG.MU_SHIFT` of 8 or more (reset value 10). |
-| CI time | `.ci/run` takes 36 minutes on 8 cores against 30. The 2-core run took 89 minutes, but the present tree uses 23 CPU-minutes more (mostly the top-level build of mutant row 32 and the replaced rows 33 and 34), so a 2-core run of it would take about 100 minutes, at the aim and within the limit of 120, with no margin. The longest serial step is the top-level build (746 s on 8 cores, 1,788 s on 2), and ccache reused 29% of the compiles. |
-| Not built yet | Decision-directed and pilot error. The 16QAM lock rule uses the ring distance, which is bounded, so a 16QAM output settled at a wrong gain, or mixed as in `slip_16qam`, can still pass it. |
-| Implementation loss and tracking penalty | At the reference Es/N0 (`make ber`) both modulations are within 0.03 dB of the floating-point model (met), but DP-QPSK is 1.65 dB and DP-16QAM 1.81 dB from theory against 1.0, and the tracking penalty at 1 Mrad/s is 0.98 dB and 0.56 dB against 0.5. The floating-point model shows the same losses against theory (1.68 and 1.78 dB), so they come from the algorithms: without rotation DP-QPSK is 0.68 dB from theory, and DP-QPSK lags the rotation by 0.16 to 0.27 rad at `TRK_SHIFT` 5. The 16QAM curves are not monotonic in Es/N0 with the rotation (2.70e-2 at 13.9 dB, 3.19e-2 at 14.4 dB, also in the floating-point model), which points to a floor from tracking or slips in these realizations. The floating-point model departs from the bit-exact one on two realizations without rotation (2.92e-2 against 2.06e-2 at 16QAM 13.9 dB, 0.141 against 0.065 at QPSK 6.83 dB), which was not traced. |
+| CI time | To be measured. |
