@@ -15,7 +15,7 @@ Rockford-DSP is the receive DSP of a pluggable coherent transceiver. The block `
         |                  H from the training on the detection report (UPD_CFG.HEST_EN)
    rk_mimo     2x2 butterfly per bin, fold 256 -> 192, rk_fft inverse 192,
         |      discard 36 + 36, 2x2 polarization tracker
-        +------> rk_sync   frame search on signs, detection report,
+        +------> rk_sync   frame search on signs, detection report, 32-block delay line,
         |                  coarse frequency over lag 4, fine frequency from training and pilots
    rk_cpr      derotation, BPS 16 + 8 phases, unwrap, pilot slip correction
         |      from the slip block through a 28-block delay line (RAM behind rk_ram)
