@@ -28,7 +28,7 @@ The impairment rows run the design on a channel with one impairment of the targe
 Budget
 ------
 
-The table gives the BER and the penalty at the reference Es/N0, as ``make budget`` measured them on this model.
+The table gives the BER and the penalty at the reference Es/N0, as ``python3 dv/model/rk_budget.py --jobs 3``, the first step of ``make budget``, measured them on this model (the impairment rows again with ``--only impairment``, with the same figures). The whole target was not run as one command.
 
 .. csv-table::
    :header: Row, DP-QPSK BER, DP-QPSK penalty (dB), Step (dB), DP-16QAM BER, DP-16QAM penalty (dB), Step (dB)
