@@ -140,8 +140,8 @@ All figures were measured with the fixed seeds in the tests, in the reduced buil
 | Loss budget of the floating-point model at BER 1e-2, counted from block 1024, one seed per point, at least 4,944 errors per point | DP-QPSK: all stages by genie 0.07 dB, then timing +0.04, CD filter +0.09, blind update +0.38, tracker under rotation +0.80, frequency words 0.00, phase search +0.16, with slip correction 1.54 dB. DP-16QAM: 0.07, +0.20, -0.04, +0.69, +1.36, 0.00, +1.27, and with slip correction the outputs mix from about block 900 (BER 0.21). Fine phases around the centre winner gain 0.08 dB in both (doc/budget.rst) | 1.0 dB from theory, 0.5 dB tracking | `make budget` |
 | Second-order tracker loop, floating point, reference Es/N0, one seed | tracking penalty 0.03 dB (DP-QPSK) and -0.09 dB (DP-16QAM), against 1.71 and 0.41 dB for the first-order loop of the RTL in the same model, `slip_16qam` 1.53e-2 against 0.300, phase margin 60 to 61 degrees (DP-QPSK) and 27 to 42 degrees (DP-16QAM) at the 16-block delay. Not built in the RTL (known issue) | 0.5 dB tracking | `make tracker-study` |
 | Decision-directed and pilot update error, floating point, one seed | penalty against theory 0.59 and 1.54 dB (DP-QPSK without and with rotation) against 0.63 and 1.68 dB blind, 1.98 and 2.21 dB (DP-16QAM) against 1.98 and 1.77 dB blind. Not built in the RTL (known issue) | 1.0 dB from theory | `make upd-study` |
-| Deliberate test bugs, 31 rows | 23 killed (rows 2 to 5, 7 to 10, 12 to 15, 17 to 19, 23, 27 and 29 to 34), 7 proved equivalent (6, 16, 20 to 22, 26 and 28) and 1 waived (11), with every row on its line. The 30 rows of CI took 2,164 CPU-seconds after the unit and top-level builds of their tests, two rows at a time on the shared machine, of which 324 for the top-level build of row 32 and 493 for the proof of row 16 | every one killed or proved equivalent, at most two waived | `make test` (mutants step, sum printed by `python3 scripts/mutants.py report`) |
-| CI time | 8 cores: 36 minutes (2,134 s) and 188 CPU-minutes (177 user, 11 system) for a clean clone with an empty HOME, `make test` at 75 passed, 0 failed and 4 listed known issues failing. The test queue took the whole run, with lint (773 s) and elab (651 s) beside it, and the top-level build took 746 s. 2 cores (`taskset -c 0,1`, the other six cores loaded): 89 minutes (5,361 s) and 165 CPU-minutes, measured on the tree before mutant row 32 joined the mutants step and while rows 24 and 25 were stale and did not run | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
+| Deliberate test bugs, 35 rows | 26 killed (rows 2 to 5, 7 to 10, 12 to 15, 17 to 19, 23, 27 and 29 to 36 and 38) and 9 proved equivalent (6, 11, 16, 20 to 22, 26, 28 and 37), none waived and none surviving, with every row on its line, in 3,977 CPU-seconds. Every proof runs at `LANE_SAMPLES` = 16, and row 37 holds only for CD streams in which beat 0 never comes on two cycles in a row (known issue). No row was redrawn. Rows 24 and 25 left when their rk_mimo_sym lines were removed, and rows 33 and 34 carry their faults on the lines that do those jobs now (row 34 inverts the mode term of the lock distance, because the `||` of row 25 no longer exists). Row 1 was dropped as if its line had left rk_demap, although the line had only been realigned, and row 35 brings it back (row 31 had been drawn in its place). Rows 11 and 27 once followed the nearest copy of their text to another line (the reset of `wr_valid_reg`, and `u_e_re_sat`), and rows 37 and 38 carry their drawn faults. Row 19 puts its sign fault on the `d_ri_ext` term since the adders of rk_tr_ted were split, and row 36 carries the drawn fault on the `d_ir_ext` term. Row 18 follows its line through a new shift constant and a move into rk_tr_pi with the same fault | every one killed or proved equivalent, at most two waived | `make test` (mutants step) |
+| CI time | 6 cores (`taskset -c 2-7`, with a 2-core run of the same tree on the other two cores): 34.5 minutes (2,069 s) and 200 CPU-minutes (189 user, 11 system) for a clean clone with an empty HOME, `make test` at 77 passed, 0 failed and 4 listed known issues failing, the mutants step at 35 rows with 26 killed and 9 proved. The test queue took the whole run, with lint (1,126 s) and elab (587 s) beside it. The longest steps were the top-level build (1,151 s) and the mutant rows (3,977 CPU-seconds in all) | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
 
 <!-- unit timing table: begin -->
 ### Unit timing
@@ -217,4 +217,4 @@ Checks that were not run, and why:
 | rk_sync area | rk_sync_peak has about 119,000 cells in either build, and rk_sync_freq now holds two of them and the 32-block delay line, whose area has not been synthesized. The correlation terms are selected by constant masks. |
 | Slip delay line area and latency | The 28-block delay line of rk_cpr is a RAM of about 330,000 bits behind the wrapper `rk_ram`, built of flip-flops in the RTL, and every rk_cpr output to rk_upd comes 28 blocks later. The margin of the update effect point (`RK_EP_UPD` = 120) at full width has not been rechecked. |
 | Frequency-domain update step | The update acts on weights 15 updates old, so it is stable only for `UPD_CFG.MU_SHIFT` of 8 or more (reset value 10). |
-| CI time | To be measured. |
+| CI time | `.ci/run` used 200 CPU-minutes on this tree (34.5 minutes on 6 cores). An 8-core run was not made, and by its CPU time and its longest chain (the top-level build of 1,151 s, then its cases) it needs about 30 minutes. On 2 cores the CPU time alone is 100 minutes, at the aim and near the limit of 120. The mutant rows take 66 CPU-minutes, lint 18 and elab 10. Mutant row 32 rebuilds the whole top level, because its parameter changes the headers that every C++ file includes, so ccache cannot reuse the top-level compile. |
