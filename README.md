@@ -184,10 +184,11 @@ The figures come from several runs of `SYN_JOBS=1 SYN_BOX_JOBS=1 SYN_TIMEOUT=540
 Checks that were not run, and why:
 
 - Verilator lint and Yosys elaboration of the whole full-width design do not fit the machine (Verilator needed more than 10 GB). `make lint` reads the full-width build unit by unit, `make elab-full` does the same in Yosys outside CI, and slang reads both builds whole.
-- The full-width top-level run (`full_width` in `make full`) has not been run, because Verilator needed more than 10 GB for the lint of the whole full-width design alone. Of `make full`, the top-level cases of the reduced build, the rk_sync, rk_cpr and rk_mimo lines at full width and the first rk_upd line at full width were run with this RTL. The other full-width unit lines and `make elab-full` were not.
+- The full-width top-level run (`full_width` in `make full`) has not been run, because Verilator needed more than 10 GB for the lint of the whole full-width design alone. `make full` was not run as a whole on this RTL. Its top-level cases of the reduced build (including the new acquisition cases) ran on the RTL before the rk_sync delay line, the rk_sync lines `lock`, `edge0`, `edge119`, `swap`, `false_det` and `hold_fine` and the fft line ran at full width on this RTL, and the rk_cpr, rk_mimo and first rk_upd lines at full width on earlier RTL of the same units. The other full-width unit lines and `make elab-full` were not run.
 - `make synth` has not finished every line of `syn/units.txt` (see unit timing), and its timing is before layout with an ideal clock. `make pnr` was not run with this RTL, so no routed figure exists.
 - Coverage and formal proofs are not set up yet.
-- `make ber` ran on this RTL with one seed per point (results).
+- `make ber` ran with one seed per point on the RTL before the rk_sync delay line (results), and `make budget`, `make tracker-study` and `make upd-study` ran step by step rather than as whole targets.
+- No 8-core run of `.ci/run` was made on this tree (CI time).
 
 ## Known issues
 
