@@ -105,7 +105,7 @@ make lint test elab
 
 ## Results
 
-All figures were measured with the fixed seeds in the tests, in the reduced build unless the row says otherwise. The targets are the requirements' figures. BER figures count a zero LLR as half an error. The rows of `make test` were measured on this RTL. The rows of `make full` and `make ber` marked "before the rk_sync delay line" were measured on the RTL before the rk_sync delay line, the second coarse peak and the rule that keeps flagged blocks out of the fine frequency sum, and were not run again.
+All figures were measured with the fixed seeds in the tests, in the reduced build unless the row says otherwise. The targets are the requirements' figures. BER figures count a zero LLR as half an error. The rows of `make test` were measured on this RTL. The top-level cases of `make full` in the reduced build were run again on this RTL, apart from the BER points, the throughput runs and the slip-rate runs. Those rows are marked "before the rk_sync delay line": they were measured on the RTL before the rk_sync delay line, the second coarse peak and the rule that keeps flagged blocks out of the fine frequency sum.
 
 | Measurement | Result | Target | Make target |
 | --- | --- | --- | --- |
@@ -115,7 +115,7 @@ All figures were measured with the fixed seeds in the tests, in the reduced buil
 | Hardware reset and datapath reset in mid-traffic (also with the wide timing gear), CD swap, weight swap, both in one block, commit, QPSK to 16QAM change, a timing stuff on a training sequence | every LLR equal to the model, frame lock regained after each reset, stuff and slip counters equal to the model, including the QPSK to 16QAM change now that rk_upd takes its mode and step at the commit tag | every LLR equal to the model | `make test` (`top.rst_mid`, `dprst_mid`, `dprst_wide`, `cd_swap`, `mimo_swap`, `joint_swap`, `commit`, `mode_change`, `stuff_train`) |
 | Performance monitor and tap readout | In the SNR cases every LLR, every `MON_*` register and both pilot error counters equal the model, and `MON_SNR` reads 9.38 and 9.39 dB on a 9 dB channel and 12.11 dB on a 12 dB channel. In the tap readout case every LLR, every CD coefficient, the tracker matrix and all 1,024 weights equal the model with `TAP_STAT.MET` set, but the SNR estimate reads 5.6 dB on the 9 dB channel, as the model's own estimate does (known issue) | SNR within 1.5 dB (doc/ctl.rst), pilot BER and taps equal to the model | `make test` (`top.mon_snr9`, `mon_snr12`, `tap_read`) |
 | H path from the training, QPSK at Es/N0 12 dB, 2 GHz | 1024 LLR blocks equal to the model, frame lock after 241 blocks (315 with 74 blocks of full-width latency), equalizer lock after 17, both held at the end | every LLR equal to the model | `make test` (`top.hest_acq`) |
-| Acquisition and impairment cases under the target conditions (80 samples of dispersion, 200 kHz, 2 GHz, 1 Mrad/s, Es/N0 at BER 1e-2) | All 25 cases match the model in every LLR, and every counter but the stuff count of `freq_in_m` (18 against 19). With the settings of the impaired channel in doc/specification.rst (including the CD table without the matched filter), `acq_qpsk_1` to `acq_qpsk_6`, `acq_16qam_1` to `acq_16qam_6`, `acq_qpsk_missed`, `false_det`, `rot40`, `pdl_reset`, `pdl_dprst`, `clip_los`, `freq_in_p` (+3.88 GHz), `freq_edge_p` (+4 GHz) and `joint_swap_rot` pass: frame lock after 367.7 blocks (441.7 with the full-width latency of 74 blocks), equalizer lock after 57.8 blocks (131.8) in `acq_qpsk_1` and 25.8 blocks (99.8) in `acq_16qam_1`, each output on its own polarization. `clip_los` relocks 167.1 blocks after the signal returns (241.1 with the latency), equalizer lock after 32.2 (106.2). `freq_edge_m`, `freq_in_m`, `resp_2g` and `resp_4g` fail their checks (known issues) | frame and equalizer lock within 512 blocks, every LLR equal to the model | `make test` (`top.acq_qpsk_1`, `acq_16qam_1`, `freq_edge_p`, `pdl_reset`, `false_det`, `clip_los`, `rot40`, `resp_2g`), `make full` (the other 17, before the rk_sync delay line) |
+| Acquisition and impairment cases under the target conditions (80 samples of dispersion, 200 kHz, 2 GHz, 1 Mrad/s, Es/N0 at BER 1e-2) | All 25 cases match the model in every LLR, and every counter but the stuff count of `freq_in_m` (18 against 19). With the settings of the impaired channel in doc/specification.rst (including the CD table without the matched filter), `acq_qpsk_1` to `acq_qpsk_6`, `acq_16qam_1` to `acq_16qam_6`, `acq_qpsk_missed`, `false_det`, `rot40`, `pdl_reset`, `pdl_dprst`, `clip_los`, `freq_in_p` (+3.88 GHz), `freq_edge_p` (+4 GHz) and `joint_swap_rot` pass: frame lock after 367.7 blocks (441.7 with the full-width latency of 74 blocks), equalizer lock after 57.8 blocks (131.8) in `acq_qpsk_1` and 25.8 blocks (99.8) in `acq_16qam_1`, each output on its own polarization. `clip_los` relocks 167.1 blocks after the signal returns (241.1 with the latency), equalizer lock after 32.2 (106.2). `freq_edge_m`, `freq_in_m`, `resp_2g` and `resp_4g` fail their checks (known issues) | frame and equalizer lock within 512 blocks, every LLR equal to the model | `make test` (`top.acq_qpsk_1`, `acq_16qam_1`, `freq_edge_p`, `pdl_reset`, `false_det`, `clip_los`, `rot40`, `resp_2g`), `make full` (the other 17) |
 | Implementation loss and tracking penalty at BER 1e-2, three points per curve with more than 5,000 errors each, every LLR equal to the model | DP-QPSK at 7.33 dB: BER 2.72e-2 with the 1 Mrad/s rotation and 1.57e-2 without it, so -0.03 dB from the floating-point model, 1.65 dB from theory and a tracking penalty of 0.98 dB. DP-16QAM at 13.90 dB: BER 2.70e-2 with the rotation and 2.06e-2 without it, so 0.03 dB from the floating-point model, 1.81 dB from theory and a tracking penalty of 0.56 dB. Each figure rests on one seed per point, and the reference Es/N0 falls on the middle point of each curve | 0.3 dB from the floating-point model, 1.0 dB from theory, 0.5 dB tracking | `make ber`, before the rk_sync delay line |
 | Throughput at the top level, 10^6 symbols per polarization with the line at +200 and -200 ppm under the clock contract | no dropped sample (`CNT_OVF` and `STATUS.ELASTIC_OVF` 0), 17 stuffs and 18 timing slips at +200 ppm and 530 and 0 at -200 ppm, equal to the model, every LLR equal to the model, and the line symbols carried against those made +0.8 (bound 2.0) and +4.6 (bound 5.9) | zero dropped samples, exact output symbol count | `make full` (`top.thru_p200`, `thru_m200`), before the rk_sync delay line |
 | Carrier slip rate at the reference Es/N0 with the 1 Mrad/s rotation, four times the length of a BER point | DP-QPSK: 11.5 slips per 10^6 symbols of both polarizations after the first CPR lock (17 over 737,400 symbols per polarization), each counted once, `st_slip` equal to the model. DP-16QAM: 2,585 per 10^6 against the sent symbols, because its outputs mix after block 1,100 (known issue) | reported | `make full` (`top.slip_qpsk`, `slip_16qam`), before the rk_sync delay line |
@@ -135,8 +135,8 @@ All figures were measured with the fixed seeds in the tests, in the reduced buil
 | rk_sync and rk_cpr at full width, on the vectors of the reduced build | rk_sync: `lock`, `edge0`, `edge119`, `swap`, `false_det` and `hold_fine` on this RTL equal to the reduced build in every detection report, peak, frequency word, exchange request, lock change and counter event, with the coarse peak 40 to 48 cycles after its report (bound 52). `exchange`, `level`, `freq_edge` and `hold` equal to it before the rk_sync delay line. rk_cpr: equal to the reduced build in every symbol, phase, decision and counted slip of its nine cases. `cpr.step` and `cpr.noslip` fail at full width as in the reduced build (known issue) | both builds bit-identical | `make full` (`sync` and `cpr` lines at 160), compared with `dv/unit/sync/compare_builds.py` and `dv/unit/cpr/compare_builds.py` |
 | rk_ctl and rk_demap, both builds | every register, counter, monitor field and tap readout equal to the unit model, including a clear against an increment and a readout against a swap | equal to the model | `make test` (`ctl`, `demap`) |
 | Near-singular H under 10 dB of polarization-dependent loss, weights read right after the training-derived swap | all 1,024 weights equal to the model, 56 fold pairs with exactly one flagged bin, their folded sums within 1.40 x 2^-12 of identity, `CNT_SINGULAR` 56 and `CNT_SWAP_TRAIN` 1 equal to the model | W·H within 2^-9 of identity | `make test` (`top.pdl_fold`) |
-| Acquisition from reset with the H path on, under the target conditions, training at symbol 0 or 119 of its block, seeds 11 to 13, DP-QPSK and DP-16QAM | every LLR equal to the model in all 12 cases. Frame lock after 366.7 and 367.7 blocks (440.7 and 441.7 with the full-width latency), equalizer lock after 57.8 blocks (131.8) in DP-QPSK and 25.8 (99.8) in DP-16QAM. `acq_qpsk_p0_11` and `acq_qpsk_p119_11` fail on wrong quarter turns (known issue). `acq_qpsk_miss` misses its first training and locks at 520.7 blocks with the latency (known issue) | frame and equalizer lock within 512 blocks | `make full` (`top.acq_qpsk_p0_11` to `acq_16qam_p119_13`, `acq_qpsk_miss`), before the rk_sync delay line |
-| BER at the range edge, DP-QPSK at Es/N0 7.33 dB (theory 1.00e-2), printed because the specification gives no bound | +4 GHz 1.10e-1, +3.88 GHz 2.92e-2, -3.88 GHz 4.10e-1, -4 GHz 4.14e-1 (floating-point model 5.04e-2, 5.93e-2, 4.89e-1, 3.06e-1) | reported | `make test` (`top.freq_edge_p`), `make full` (`freq_in_p`, `freq_in_m`, `freq_edge_m`), before the rk_sync delay line |
+| Acquisition from reset with the H path on, under the target conditions, training at symbol 0 or 119 of its block, seeds 11 to 13, DP-QPSK and DP-16QAM | every LLR equal to the model in all 12 cases. Frame lock after 366.7 and 367.7 blocks (440.7 and 441.7 with the full-width latency), equalizer lock after 57.8 blocks (131.8) in DP-QPSK and 25.8 (99.8) in DP-16QAM. `acq_qpsk_p0_11` and `acq_qpsk_p119_11` fail on wrong quarter turns (known issue). `acq_qpsk_miss` misses its first training and locks at 520.7 blocks with the latency (known issue) | frame and equalizer lock within 512 blocks | `make full` (`top.acq_qpsk_p0_11` to `acq_16qam_p119_13`, `acq_qpsk_miss`) |
+| BER at the range edge, DP-QPSK at Es/N0 7.33 dB (theory 1.00e-2), printed because the specification gives no bound | +4 GHz 1.10e-1, +3.88 GHz 2.92e-2, -3.88 GHz 4.10e-1, -4 GHz 4.14e-1 (floating-point model 5.04e-2, 5.93e-2, 4.89e-1, 3.06e-1) | reported | `make test` (`top.freq_edge_p`), `make full` (`freq_in_p`, `freq_in_m`, `freq_edge_m`) |
 | Loss budget of the floating-point model at BER 1e-2, counted from block 1024, one seed per point, at least 4,944 errors per point | DP-QPSK: all stages by genie 0.07 dB, then timing +0.04, CD filter +0.09, blind update +0.38, tracker under rotation +0.80, frequency words 0.00, phase search +0.16, with slip correction 1.54 dB. DP-16QAM: 0.07, +0.20, -0.04, +0.69, +1.36, 0.00, +1.27, and with slip correction the outputs mix from about block 900 (BER 0.21). Fine phases around the centre winner gain 0.08 dB in both (doc/budget.rst) | 1.0 dB from theory, 0.5 dB tracking | `make budget` |
 | Second-order tracker loop, floating point, reference Es/N0, one seed | tracking penalty 0.03 dB (DP-QPSK) and -0.09 dB (DP-16QAM), against 1.71 and 0.41 dB for the first-order loop of the RTL in the same model, `slip_16qam` 1.53e-2 against 0.300, phase margin 60 to 61 degrees (DP-QPSK) and 27 to 42 degrees (DP-16QAM) at the 16-block delay. Not built in the RTL (known issue) | 0.5 dB tracking | `make tracker-study` |
 | Decision-directed and pilot update error, floating point, one seed | penalty against theory 0.59 and 1.54 dB (DP-QPSK without and with rotation) against 0.63 and 1.68 dB blind, 1.98 and 2.21 dB (DP-16QAM) against 1.98 and 1.77 dB blind. Not built in the RTL (known issue) | 1.0 dB from theory | `make upd-study` |
@@ -184,7 +184,7 @@ The figures come from several runs of `SYN_JOBS=1 SYN_BOX_JOBS=1 SYN_TIMEOUT=540
 Checks that were not run, and why:
 
 - Verilator lint and Yosys elaboration of the whole full-width design do not fit the machine (Verilator needed more than 10 GB). `make lint` reads the full-width build unit by unit, `make elab-full` does the same in Yosys outside CI, and slang reads both builds whole.
-- The full-width top-level run (`full_width` in `make full`) has not been run, because Verilator needed more than 10 GB for the lint of the whole full-width design alone. `make full` was not run as a whole on this RTL. Its top-level cases of the reduced build (including the new acquisition cases) ran on the RTL before the rk_sync delay line, the rk_sync lines `lock`, `edge0`, `edge119`, `swap`, `false_det` and `hold_fine` and the fft line ran at full width on this RTL, and the rk_cpr, rk_mimo and first rk_upd lines at full width on earlier RTL of the same units. The other full-width unit lines and `make elab-full` were not run.
+- The full-width top-level run (`full_width` in `make full`) has not been run, because Verilator needed more than 10 GB for the lint of the whole full-width design alone. `make full` was not run as a whole on this RTL. Its 37 top-level cases of the reduced build other than the BER points and the throughput and slip-rate runs ran on this RTL (24 pass, and the 13 that fail are listed below, every LLR equal to the model in all 37), those three kinds ran on the RTL before the rk_sync delay line, the rk_sync lines `lock`, `edge0`, `edge119`, `swap`, `false_det` and `hold_fine` and the fft line ran at full width on this RTL, and the rk_cpr, rk_mimo and first rk_upd lines at full width on earlier RTL of the same units. The other full-width unit lines and `make elab-full` were not run.
 - `make synth` has not finished every line of `syn/units.txt` (see unit timing), and its timing is before layout with an ideal clock. `make pnr` was not run with this RTL, so no routed figure exists.
 - Coverage and formal proofs are not set up yet.
 - `make ber` ran with one seed per point on the RTL before the rk_sync delay line (results), and `make budget`, `make tracker-study` and `make upd-study` ran step by step rather than as whole targets.
