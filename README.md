@@ -95,7 +95,7 @@ make lint test elab
 | `make elab-full` | The same Yosys checks on every unit at full width. Outside CI |
 | `make full` | The `full` group of `dv/tests.txt` (full-width builds of the large units, the further acquisition cases, the long runs and the full-width top-level run), then `make elab-full`. Outside CI |
 | `make ber` | The BER points of the `full` group, then `dv/top/ber.py`, which prints the implementation loss against the floating-point model and theory and the tracking penalty. Outside CI |
-| `make budget`, `make tracker-study` | The loss budget of the floating-point model (doc/budget.rst) and the study of the tracker loops (doc/mimo.rst). Outside CI |
+| `make budget`, `make tracker-study`, `make upd-study` | The loss budget of the floating-point model (doc/budget.rst), the study of the tracker loops (doc/mimo.rst) and the study of the update error (doc/upd.rst). Outside CI |
 | `make unit-NAME`, `make top-CASE` | One unit test in both builds, or one top-level case |
 | `make mutants` | Every row of `dv/mutants.tsv` alone, on copies of `rtl/`: a test run for the rows marked `yes`, an equivalence proof for the rows marked `eqy`. It ends with a line that counts the rows killed, proved, waived, surviving and without a verdict, and fails on any row that is not killed or proved |
 | `make synth` | Each line of `syn/units.txt` alone, Yosys to ASAP7 RVT cells at the slow corner, then OpenSTA against `syn/constraints.sdc` (1.870 ns). Outside CI |
