@@ -253,7 +253,7 @@ CASES["joint_swap_rot"]["quadrant"] = 2
 # Plan entries that the testbench reads
 PLAN_KEYS = ("blocks", "qam16", "noise_scale", "lock", "freeze", "event_block", "fft_scale", "fft_scale_new",
              "reset_cycles", "max_cycles", "progress", "hest", "flow", "weights", "gear_blocks", "noise_ovr",
-             "tap_read", "acq_log2", "trk_shift", "eq_lock_thresh", "freeze_blocks")
+             "tap_read", "acq_log2", "trk_shift", "eq_lock_thresh", "freeze_blocks", "unit_dump")
 
 # Plan entries of the firmware swap flow
 PLAN_KEYS += ("swap_cd", "swap_weight_re", "swap_weight_im")
@@ -284,7 +284,7 @@ def case_plan(name):
                 noise_ovr=entry.get("noise_ovr", 1), tap_read=entry.get("tap_read", 0),
                 acq_log2=entry.get("acq_log2", 0), trk_shift=entry.get("trk_shift", 0),
                 eq_lock_thresh=entry.get("eq_lock_thresh", 0), cd_matched=entry.get("cd_matched", 1),
-                freeze_blocks=entry.get("freeze_blocks", 0))
+                freeze_blocks=entry.get("freeze_blocks", 0), unit_dump=entry.get("unit_dump", 0))
     if entry.get("flow") == 3:
         weight = entry.get("swap_weight", SWAP_WEIGHT)
         plan.update(swap_cd=entry.get("swap_cd", 0), swap_weight_re=weight[0], swap_weight_im=weight[1])

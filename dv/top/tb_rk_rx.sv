@@ -176,6 +176,7 @@ module tb_rk_rx #(
   int plan_swap_cd = 0;
   int plan_swap_weight_re = 0;
   int plan_swap_weight_im = 4096;
+  int plan_unit_dump = 0;
   int slips = 0;
   int slip_segment = -1;
   bit clip_seen = 1'b0;
@@ -462,6 +463,7 @@ module tb_rk_rx #(
         "swap_cd": plan_swap_cd = int'(value);
         "swap_weight_re": plan_swap_weight_re = int'(value);
         "swap_weight_im": plan_swap_weight_im = int'(value);
+        "unit_dump": plan_unit_dump = int'(value);
         default: $fatal(1, "plan.txt: unknown key %s", key);
       endcase
     end
@@ -1001,7 +1003,7 @@ module tb_rk_rx #(
     read_plan();
     events = $fopen(path("events.txt"), "w");
     sink.open_dump(path("llr.hex"));
-    if ($test$plusargs("dump_units")) unit_dump = $fopen(path("units.txt"), "w");
+    if ($test$plusargs("dump_units") || plan_unit_dump != 0) unit_dump = $fopen(path("units.txt"), "w");
     $display("case %s LANE_SAMPLES=%0d BLOCK_BEATS=%0d out %s", case_name, LANE_SAMPLES,
              BLOCK_BEATS, out_dir);
 
