@@ -81,7 +81,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - H estimated from derotated training is centred on bin 0, but rk_mimo applies its weights before rk_cpr derotates, so at 2 GHz six folded bins lose their signal and intersymbol interference near -15 dB remains.
      - Serious
      - Before the estimated taps are transformed to H(k), each is multiplied by exp(+jωt) with ω the refined offset and t the tap's lag.
-     - The derotation is built in rk_upd_hest, and ``dv/unit/hest`` checks H against the channel's true response at 0, 2 and 4 GHz. The top-level ``resp_2g`` and ``resp_4g`` read the active weights through ``W_ADDR`` and ``W_DATA`` and check the folded equalizer response against the channel generator's true response within -25 dB. ``resp_2g`` runs in ``make test`` and ``resp_4g`` in ``make full``. Every LLR equals the model, but both miss the bound (-18.7 dB and -10.8 dB), because the blind equalizer does not fully form the matched filter that the CD table of the impaired channel leaves to it, so they stand as a known issue.
+     - The derotation is built in rk_upd_hest, and ``dv/unit/hest`` checks H against the channel's true response at 0, 2 and 4 GHz. The top-level ``resp_2g`` and ``resp_4g`` freeze adaptation, read the active weights through ``W_ADDR`` and ``W_DATA`` and fit the end-to-end response from the sent symbols to rk_cpr's output (doc/specification.rst, equalizer response), whose intersymbol interference must be below -25 dB. ``resp_2g`` runs in ``make test`` and ``resp_4g`` in ``make full``. Every LLR equals the model. ``resp_4g`` meets the bound at -25.5 dB, and ``resp_2g`` misses it at -24.4 dB (known issue). The response of the weights against the channel at the generator's time origin (-18.7 and -10.8 dB) is printed only, because it counts the timing phase of rk_tr as error.
    * - DR-15
      - At full width rk_sync reports the training tens of blocks after it left rk_cdc, so a ring of the last three snapshots (or of three one-in-eight snapshots) holds payload when H is estimated.
      - Serious

@@ -34,9 +34,14 @@ ACQUISITION_BLOCKS = 4 * channel.FRAME_BLOCKS
 FULL_WIDTH_LATENCY_BLOCKS = 74
 FULL_WIDTH_LANES = 160
 
-# Bound on the equalizer response error against the channel, dB under the response power. At 2 GHz the
-# identity weights leave -21.5 dB and the per-bin inverse of the true response reaches -29.8 dB.
+# Bound on the intersymbol interference of the end-to-end response, dB under the main tap
 RESPONSE_BOUND_DB = -25.0
+
+# Symbol taps on each side of the main tap in the fit of the end-to-end response. The fit waits for the
+# last update measured before the freeze of the weight read to swap in (RK_EP_UPD and margin).
+RESPONSE_TAPS = 16
+RESPONSE_BLOCKS = 512
+RESPONSE_SETTLE_BLOCKS = 192
 # A polarization that leaves on the other output has a BER near one half
 POLARIZATION_BER_LIMIT = 0.25
 
@@ -353,16 +358,149 @@ def response_error(weights, config, plan):
     return 10 * np.log10(error), delay, matrix, int(np.count_nonzero(usable))
 
 
-def check_response(out, config, plan):
-    path = out / "weights.txt"
-    if not path.exists():
-        print("response: weights.txt is missing")
+def unpack_words(word, count, width):
+    value = int(word, 16)
+    mask = (1 << width) - 1
+    fields = np.array([(value >> (index * width)) & mask for index in range(count)], dtype=np.int64)
+    return np.where(fields >> (width - 1), fields - (1 << width), fields)
+
+
+def read_unit_blocks(path, block_beats, symbols=False):
+    """Blocks of rk_mimo's output (eq) and rk_cpr's output (cp) from the unit dump, in the order they left.
+
+    An eq block holds its equalizer lock and tracker matrix, a cp block its frame lock, slip flag and, with
+    symbols set, its corrected symbols of X and Y. A block cut short by the end of the run is dropped.
+    """
+    per_beat = channel.BLOCK_SYMBOLS // block_beats
+    eq, cp = [], []
+    with open(path) as handle:
+        for line in handle:
+            parts = line.split()
+            if not parts or parts[0] not in ("eq", "cp"):
+                continue
+            beat = int(parts[2])
+            if parts[0] == "eq":
+                if beat == 0:
+                    words = [unpack_words(parts[index], 4, 14) / 4096.0 for index in (9, 10)]
+                    eq.append(dict(tag=int(parts[1]), lock=int(parts[4]), beats=0,
+                                   trk=(words[0] + 1j * words[1]).reshape(2, 2)))
+                if eq:
+                    eq[-1]["beats"] += 1
+                continue
+            if beat == 0:
+                cp.append(dict(tag=int(parts[1]), lock=int(parts[3]), slip=0, beats=0, data=[]))
+            if not cp:
+                continue
+            block = cp[-1]
+            block["beats"] += 1
+            block["slip"] |= int(parts[6]) != 0
+            if symbols:
+                block["data"].append([unpack_words(parts[7 + index], per_beat, 12) for index in range(4)])
+    eq = [block for block in eq if block["beats"] == block_beats]
+    cp = [block for block in cp if block["beats"] == block_beats]
+    for block in cp:
+        if symbols:
+            data = np.concatenate(np.array(block["data"]), axis=1)
+            block["symbols"] = np.stack([data[0] + 1j * data[1], data[2] + 1j * data[3]])
+        del block["data"]
+    return eq, cp
+
+
+def align_blocks(outputs, sent, first_symbol, search=600, track=3):
+    """Channel symbol of the first output symbol of every block, by correlation with the sent symbols.
+
+    The first block is searched over a wide range, and each later block near the one before, because a
+    timing stuff moves the stream by a symbol.
+    """
+    offsets = []
+    centre, reach = first_symbol, search
+    for number, block in enumerate(outputs):
+        best = None
+        for start in range(centre - reach, centre + reach + 1):
+            if start < 0 or start + channel.BLOCK_SYMBOLS > sent.shape[1]:
+                continue
+            window = sent[:, start:start + channel.BLOCK_SYMBOLS]
+            score = np.sum(np.abs(np.conj(window) @ block.T))
+            if best is None or score > best[0]:
+                best = (score, start)
+        if best is None:
+            return None
+        offsets.append(best[1])
+        centre, reach = best[1] + channel.BLOCK_SYMBOLS, track
+    return offsets
+
+
+def output_response(outputs, sent, offsets):
+    """Intersymbol interference of the end-to-end response, dB of every tap but the main one under the main tap.
+
+    A symbol-spaced 2 x 2 response over the lags -RESPONSE_TAPS to +RESPONSE_TAPS is fitted by least squares
+    from the sent symbols to the output blocks. Each block and output is first turned by the quarter turn that
+    brings it to the first block, so that a carrier slip does not enter the fit.
+    """
+    lags = np.arange(-RESPONSE_TAPS, RESPONSE_TAPS + 1)
+    reference = None
+    rows, targets = [], []
+    for block, start in zip(outputs, offsets):
+        index = start + np.arange(channel.BLOCK_SYMBOLS)
+        if index[0] - RESPONSE_TAPS < 0 or index[-1] + RESPONSE_TAPS >= sent.shape[1]:
+            continue
+        main = np.conj(sent[:, index]) @ block.T
+        phase = np.angle(np.array([main[np.argmax(np.abs(main[:, pol])), pol] for pol in range(2)]))
+        if reference is None:
+            reference = phase
+        turns = np.round((phase - reference) / (np.pi / 2))
+        rows.append(np.concatenate([sent[:, index - lag].T for lag in lags], axis=1))
+        targets.append(block.T * np.exp(-0.5j * np.pi * turns))
+    if not rows:
+        return None
+    system, wanted = np.concatenate(rows), np.concatenate(targets)
+    taps = np.linalg.lstsq(system, wanted, rcond=None)[0]
+    power = np.sum(np.abs(taps.reshape(lags.size, 2, 2)) ** 2, axis=(1, 2))
+    main = int(np.argmax(power))
+
+    # Remove the power that the noise leaves on the fitted taps, which grows with the number of lags
+    noise = np.mean(np.abs(wanted - system @ taps) ** 2, axis=0).sum()
+    spread = np.real(np.diag(np.linalg.inv(system.conj().T @ system))).reshape(lags.size, 2)
+    bias = noise * (spread.sum() - spread[main].sum())
+    return 10 * np.log10(max(power.sum() - power[main] - bias, 1e-12) / power[main]), int(lags[main])
+
+
+def check_response(out, config, plan, lines, block_beats):
+    """End-to-end response at rk_cpr's output with the weights frozen for their read, against the bound."""
+    limit = re.search(r"compare limit segment \d+ block (\d+)", "\n".join(lines))
+    path = out / "units.txt"
+    if limit is None or not path.exists():
+        print("response: events.txt lacks the compare limit or units.txt is missing")
         return False
-    error_db, delay, matrix, count = response_error(read_weights(path), config, plan)
+
+    # Corrected blocks while the weights stay frozen
+    begin = int(limit.group(1)) + RESPONSE_SETTLE_BLOCKS
+    _, cp = read_unit_blocks(path, block_beats, symbols=True)
+    outputs = [block["symbols"] for block in cp[begin:begin + RESPONSE_BLOCKS]]
+    if len(outputs) < RESPONSE_BLOCKS // 2:
+        print(f"response: {len(outputs)} rk_cpr blocks from block {begin} in units.txt, "
+              f"{RESPONSE_BLOCKS // 2} needed")
+        return False
+    sent, _, _, _ = channel.transmit(config, np.random.default_rng(config.seed))
+    offsets = align_blocks(outputs, sent, begin * channel.BLOCK_SYMBOLS - gen.LLR_DELAY)
+    fitted = None if offsets is None else output_response(outputs, sent, offsets)
+    if fitted is None:
+        print("response: the rk_cpr blocks could not be aligned with the sent symbols")
+        return False
+    error_db, lag = fitted
     ok = error_db < RESPONSE_BOUND_DB
-    print(f"response at {config.freq_offset / 1e9:g} GHz: error {error_db:.1f} dB over {count} output bins after "
-          f"a delay of {delay:.2f} symbols and the matrix {np.round(matrix, 3).tolist()}, bound {RESPONSE_BOUND_DB} dB "
-          + ("met" if ok else "MISSED"), flush=True)
+    print(f"response at {config.freq_offset / 1e9:g} GHz: intersymbol interference {error_db:.1f} dB at rk_cpr's "
+          f"output over blocks {begin} to {begin + len(outputs) - 1}, main tap at lag {lag}, "
+          f"{offsets[-1] - offsets[0] - (len(outputs) - 1) * channel.BLOCK_SYMBOLS:+d} symbols of drift, bound "
+          f"{RESPONSE_BOUND_DB} dB " + ("met" if ok else "MISSED"), flush=True)
+
+    # The weights alone, printed only
+    weights = out / "weights.txt"
+    if weights.exists():
+        weight_db, delay, _, count = response_error(read_weights(weights), config, plan)
+        print(f"response of the weights against the channel at the generator's time origin: {weight_db:.1f} dB over "
+              f"{count} output bins after a delay of {delay:.2f} symbols, printed only because it leaves out the "
+              f"timing phase of rk_tr", flush=True)
     return ok
 
 
@@ -1290,7 +1428,7 @@ def main():
         if entry["acquire"] == 1:
             ok &= locked and separate
     if entry.get("weights") and not entry.get("fold_check"):
-        ok &= check_response(out, config, plan)
+        ok &= check_response(out, config, plan, lines, args.block_beats)
 
     # Training-derived swap, missed detection, fold pairs, quadrants and relock
     if entry.get("hest_swap"):

@@ -176,6 +176,10 @@ for modulation in ("qpsk", "16qam"):
     del entry["ber"]
     entry.update(acquire=2, slips=1)
     IMPAIRED[f"slip_{modulation}"] = entry
+
+# Dump the unit streams of the response cases, whose response is fitted at rk_cpr's output
+for name in ("resp_2g", "resp_4g"):
+    IMPAIRED[name]["unit_dump"] = 1
 for name, entry in IMPAIRED.items():
     if name.startswith("acq_") or name.startswith("ber_") or name.startswith("slip_"):
         continue
