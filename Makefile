@@ -66,12 +66,13 @@ full:
 	else echo "FAIL elab-full" >> $(BUILD)/results.txt; fi
 	@bash scripts/summary.sh $(BUILD)/results.txt dv/known_issues.txt
 
-# BER points of the full group, then the implementation loss and tracking penalty from them
+# BER points listed by ber.py, side by side on one top-level build, then the implementation loss and
+# tracking penalty from them
 ber:
 	@mkdir -p $(BUILD)
-	@awk '$$1 == "full" && $$5 ~ /^ber_/ {print $$2, $$3, $$4, $$5}' dv/tests.txt | \
-	  xargs -P $(JOBS) -L 1 bash scripts/run_test.sh
-	@python3 dv/top/ber.py --build $(BUILD)
+	@BUILD_ONLY=1 bash scripts/run_test.sh dv/top 16 4
+	@python3 dv/top/ber.py --list | xargs -P $(JOBS) -I CASE bash scripts/run_test.sh dv/top 16 4 CASE
+	@set -o pipefail; python3 dv/top/ber.py --build $(BUILD) | tee $(BUILD)/ber_report.txt
 
 # Loss budget of the floating-point model at BER 1e-2, and its departures from the bit-exact model on the
 # BER cases that show them, outside CI

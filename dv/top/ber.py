@@ -16,14 +16,16 @@ import gen  # noqa: E402
 import rk_ber  # noqa: E402
 
 TARGETS = {"float": 0.3, "theory": 1.0, "tracking": 0.5}
+MODULATIONS = ("qpsk", "16qam")
+REFERENCE = gen.REFERENCE_BER
 
 
 def read_point(build, case, lanes):
     path = build / f"top.{case}" / str(lanes) / "ber.txt"
     if not path.exists():
         return None
-    modulation, esn0, rate, errors, total = path.read_text().split()
-    return float(esn0), float(errors), int(total)
+    modulation, esn0, rate, errors, total, begin, end = path.read_text().split()
+    return float(esn0), float(errors), int(total), int(begin), int(end)
 
 
 def run_verdict(build, case, lanes):
@@ -34,14 +36,32 @@ def run_verdict(build, case, lanes):
     return "passed" if failure == "none" else f"failed ({failure})"
 
 
-def float_point(build, case, lanes):
-    """Errors and bits of the floating-point model over the LLR blocks of the hardware run."""
+def float_point(build, case, lanes, begin, end):
+    """Errors and bits of the floating-point model over the same output blocks as the hardware point."""
     plan = gen.case_plan(case)
     config = gen.case_channel(case)
     tx = check.load_channel(build / f"top.{case}" / str(lanes), config)
+    return check.float_ber(tx, plan, config, blocks=end, begin=begin)
 
-    # Stop at the last block of the hardware run, because the channel runs on for the pipeline
-    return check.float_ber(tx, plan, config, blocks=plan["blocks"])
+
+def crossing(points, ber=REFERENCE):
+    """Es/N0 where a curve crosses ber, with log10 BER linear in dB between the two points that bracket it.
+
+    Returns (Es/N0, text): Es/N0 is nan and text says why when no pair of points brackets the crossing.
+    """
+    points = sorted((snr, errors / total) for snr, errors, total in points)
+    if len(points) < 2:
+        return float("nan"), f"{len(points)} usable points"
+    target = np.log10(ber)
+    for (low, low_rate), (high, high_rate) in zip(points, points[1:]):
+        if low_rate >= ber > high_rate and high_rate > 0:
+            low_log, high_log = np.log10(low_rate), np.log10(high_rate)
+            return low + (target - low_log) * (high - low) / (high_log - low_log), f"between {low} and {high} dB"
+    if points and all(rate >= ber for _, rate in points):
+        return float("nan"), f"above {ber:g} at every point up to {points[-1][0]} dB"
+    if points and all(rate < ber for _, rate in points):
+        return float("nan"), f"below {ber:g} at every point from {points[0][0]} dB"
+    return float("nan"), "not bracketed by two adjacent points"
 
 
 def log_ber_at(points, snr):
@@ -64,67 +84,90 @@ def penalty_at(modulation, points, snr):
     return 10 ** log_ber, rk_ber.penalty_db(modulation, 10 ** log_ber, snr), inside
 
 
+def point_cases():
+    return [f"ber_{modulation}{rotation}_{step}" for modulation in MODULATIONS for rotation in ("", "_static")
+            for step in gen.BER_POINTS_DB]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=os.environ.get("BUILD", "build"))
     parser.add_argument("--lanes", type=int, default=16)
+    parser.add_argument("--list", action="store_true", help="print the cases of the BER points and stop")
     args = parser.parse_args()
+    if args.list:
+        print("\n".join(point_cases()))
+        return 0
     build = Path(args.build)
     ok = True
-    penalties = {}
+    crossings = {}
 
-    for modulation in ("qpsk", "16qam"):
-        reference = rk_ber.required_esn0(modulation, gen.REFERENCE_BER)
+    # Hardware and floating-point model at every point of every curve
+    for modulation in MODULATIONS:
         for rotation in ("", "_static"):
             label = f"{modulation}{rotation}"
             hardware, floating = [], []
-            for step in gen.BER_STEPS_DB:
+            for step in gen.BER_POINTS_DB:
                 case = f"ber_{modulation}{rotation}_{step}"
                 point = read_point(build, case, args.lanes)
                 if point is None:
                     print(f"{case}: no ber.txt under {build}, run the case first")
                     ok = False
                     continue
-                hardware.append(point)
-                print(f"{case}: hardware BER {point[1] / point[2]:.3e} ({point[1]:g} errors in {point[2]} bits) "
-                      f"at Es/N0 {point[0]} dB, run {run_verdict(build, case, args.lanes)}", flush=True)
-                if point[1] < gen.BER_ERRORS:
-                    print(f"{case}: fewer than {gen.BER_ERRORS} hardware errors, the point is too weak")
-                    ok = False
-                measured = float_point(build, case, args.lanes)
-                if measured is None:
-                    print(f"{case}: the float model found no frame start")
+                snr, errors, total, begin, end = point
+                verdict = run_verdict(build, case, args.lanes)
+                print(f"{case}: hardware BER {errors / total:.3e} ({errors:g} errors in {total} bits) at Es/N0 "
+                      f"{snr} dB, blocks {begin} to {end - 1}, run {verdict}", flush=True)
+                if verdict != "passed":
+                    print(f"{case}: the run did not pass, so the point is not used")
                     ok = False
                     continue
-                floating.append((point[0], measured[0], measured[1]))
+                if errors < gen.BER_ERRORS:
+                    print(f"{case}: fewer than {gen.BER_ERRORS} hardware errors, the point is too weak")
+                    ok = False
+                hardware.append((snr, errors, total))
+                measured = float_point(build, case, args.lanes, begin, end)
+                if measured is None:
+                    print(f"{case}: the float model has no frame start by block {begin}")
+                    ok = False
+                    continue
+                floating.append((snr, measured[0], measured[1]))
                 print(f"{case}: float model BER {measured[0] / measured[1]:.3e} ({measured[0]:g} errors in "
                       f"{measured[1]} bits)", flush=True)
                 if measured[0] < gen.BER_ERRORS:
                     print(f"{case}: fewer than {gen.BER_ERRORS} float model errors, the point is too weak")
                     ok = False
-            penalties[label] = (penalty_at(modulation, hardware, reference),
-                                penalty_at(modulation, floating, reference), reference)
+            crossings[label] = (crossing(hardware), crossing(floating))
 
-    # Read every curve at the Es/N0 where the closed form gives the reference BER
-    print(f"\nPenalty against theory at the Es/N0 where the closed form gives BER {gen.REFERENCE_BER:g}, "
-          f"interpolated between the points of each curve")
-    for label, ((rate, penalty, inside), (float_rate, float_penalty, float_inside), reference) in penalties.items():
-        note = "" if inside and float_inside else " (outside the measured points, extrapolated)"
-        print(f"{label} at {reference:.2f} dB: hardware BER {rate:.3e} ({penalty:.2f} dB), "
-              f"float model BER {float_rate:.3e} ({float_penalty:.2f} dB){note}")
-        ok &= inside and float_inside
+    # Es/N0 of every curve at BER 1e-2 against the closed form
+    print(f"\nEs/N0 at BER {REFERENCE:g}, log10 BER interpolated linearly in dB between the two points that "
+          f"bracket it")
+    for label, ((hardware, hardware_text), (floating, floating_text)) in crossings.items():
+        reference = rk_ber.required_esn0(label.split("_")[0], REFERENCE)
+        print(f"{label}: hardware {hardware:.2f} dB ({hardware_text}), float model {floating:.2f} dB "
+              f"({floating_text}), closed form {reference:.2f} dB", flush=True)
+
+    # Losses and tracking penalty against the targets
     rows = []
-    for modulation in ("qpsk", "16qam"):
-        (_, hardware, _), (_, floating, _), _ = penalties[modulation]
-        static = penalties[f"{modulation}_static"][0][1]
-        rows.append((f"{modulation} implementation loss against the float model", hardware - floating, "float"))
-        rows.append((f"{modulation} implementation loss against theory", hardware, "theory"))
+    for modulation in MODULATIONS:
+        reference = rk_ber.required_esn0(modulation, REFERENCE)
+        (hardware, _), (floating, _) = crossings[modulation]
+        (static, _), (float_static, _) = crossings[f"{modulation}_static"]
+        rows.append((f"{modulation} loss against the float model", hardware - floating, "float"))
+        rows.append((f"{modulation} loss against theory", hardware - reference, "theory"))
         rows.append((f"{modulation} tracking penalty at 1 Mrad/s", hardware - static, "tracking"))
+        print(f"{modulation} float model: {floating - reference:.2f} dB against theory, tracking penalty "
+              f"{floating - float_static:.2f} dB, printed only")
+        highest = max(gen.BER_POINTS_DB.values())
+        if not np.isfinite(hardware) and crossings[modulation][0][1].startswith("above"):
+            print(f"{modulation}: the hardware stays above {REFERENCE:g} at +{highest} dB, so its loss against "
+                  f"theory exceeds {highest} dB")
     print()
     for name, value, target in rows:
         met = np.isfinite(value) and value <= TARGETS[target]
         ok &= bool(met)
-        print(f"{name}: {value:.2f} dB, target {TARGETS[target]} dB " + ("met" if met else "MISSED"))
+        shown = f"{value:.2f} dB" if np.isfinite(value) else "not measured"
+        print(f"{name}: {shown}, target {TARGETS[target]} dB " + ("met" if met else "MISSED"))
     print("ber " + ("passed" if ok else "FAILED"))
     return 0 if ok else 1
 

@@ -515,10 +515,13 @@ def hardware_llrs(blocks, qam16):
     return np.stack([llr_x[:, :width], llr_y[:, :width]])
 
 
-def hardware_ber(blocks, tx, config):
-    """Payload BER of the LLR stream, aligned on its first frame start."""
+def hardware_ber(blocks, tx, config, begin=0):
+    """Payload BER of the LLR stream from output block begin, aligned on its first frame start.
+
+    None when the stream has no frame start, or none before block begin when begin is given.
+    """
     starts = [index * 120 + block["sof_pos"] for index, block in enumerate(blocks) if block["sof"]]
-    if not starts:
+    if not starts or (begin and starts[0] >= begin * channel.BLOCK_SYMBOLS):
         return None
     width = channel.bits_per_symbol(config.modulation)
     llrs = hardware_llrs(blocks, config.modulation == "16qam")
@@ -529,7 +532,7 @@ def hardware_ber(blocks, tx, config):
     candidates = []
     for frame_start in np.flatnonzero(tx.frame_index == 0):
         index = stream - starts[0] + frame_start
-        valid = (stream >= starts[0]) & (index >= 0) & (index < tx.bits.shape[1])
+        valid = (stream >= max(starts[0], begin * channel.BLOCK_SYMBOLS)) & (index >= 0) & (index < tx.bits.shape[1])
         valid &= tx.payload[np.clip(index, 0, tx.payload.size - 1)]
         if not valid.any():
             continue
@@ -551,13 +554,13 @@ def load_channel(out, config):
                                  payload=data["payload"], frame_index=data["frame_index"], scale=1.0, clipped=0)
 
 
-def float_ber(tx, plan, config, blocks=None):
+def float_ber(tx, plan, config, blocks=None, begin=0):
     """Payload BER of the floating-point model on the same ADC codes, counted as for the hardware."""
     table = gen.cd_bank(config, plan)
     cfg = {"mode_qam16": plan["qam16"], "noise_scale_value": plan["noise_scale"]}
     cfg.update(gen.target_registers(plan))
     records = rk_float.Chain(table, cfg).run(*tx.adc)
-    return hardware_ber(records["llr"][:blocks], tx, config)
+    return hardware_ber(records["llr"][:blocks], tx, config, begin)
 
 
 def report_ber(out, blocks, plan, config):
@@ -906,6 +909,88 @@ def check_slips(lines, blocks, out, config, model_tr):
           f"polarization: {true_slips * rate:.1f} per 10^6 symbols of both polarizations from the phase against "
           f"the sent symbols, {counter_slips * rate:.1f} from the slip decisions that the model counts "
           f"({true_slips} and {counter_slips} slips)", flush=True)
+    return ok
+
+
+def block_errors(blocks, tx, config):
+    """Bit errors (a zero LLR counts half) and payload bits of every output block, aligned on the first frame
+    start. None when the stream has no frame start."""
+    starts = frame_starts(blocks)
+    if not starts:
+        return None
+    llrs = hardware_llrs(blocks, config.modulation == "16qam")
+    first = frame_alignment(llrs, starts[0], tx)
+    width = llrs.shape[2]
+    count = len(blocks)
+    stream = np.arange(count * channel.BLOCK_SYMBOLS)
+    index = stream - starts[0] + first
+    valid = (stream >= starts[0]) & (index >= 0) & (index < tx.bits.shape[1])
+    valid &= tx.payload[np.clip(index, 0, tx.payload.size - 1)]
+    sent = tx.bits[:, np.clip(index, 0, tx.bits.shape[1] - 1), :width].astype(bool)
+    zero = llrs == 0
+    wrong = ((sent != (llrs < 0)) & ~zero) + 0.5 * zero
+    errors = np.sum(np.where(valid[None, :, None], wrong, 0.0), axis=(0, 2)).reshape(count, -1).sum(axis=1)
+    bits = (2 * width * valid).reshape(count, -1).sum(axis=1)
+    return errors, bits
+
+
+def tracker_text(matrix):
+    gains = np.linalg.svd(matrix, compute_uv=False)
+    turn = np.degrees(np.arctan2(np.abs(matrix[0, 1]), np.abs(matrix[0, 0])))
+    return f"tracker gains {gains[0]:.3f} and {gains[1]:.3f}, turn {turn:.1f} deg"
+
+
+def check_long_run(blocks, out, config, entry, block_beats):
+    """BER of every window of a long run against the BER over the span of its BER point.
+
+    The reference counts blocks BER_COUNT_BLOCK to reference_blocks, and each window of SLIP_WINDOW_BLOCKS from
+    BER_COUNT_BLOCK on must stay within SLIP_BER_FACTOR times it. Frame and equalizer lock, slips and the tracker
+    matrix come from the unit dump, and CPR lock from the model's monitor, because rk_ctl is not read here.
+    """
+    path = out / "units.txt"
+    if not path.exists() or not (out / "model_mon.txt").exists():
+        print("long run: units.txt or model_mon.txt is missing")
+        return False
+    counted = block_errors(blocks, load_channel(out, config), config)
+    if counted is None:
+        print("long run: no frame start in the LLR stream")
+        return False
+    errors, bits = counted
+    eq, cp = read_unit_blocks(path, block_beats)
+    cpr_lock = [row["lock"] for row in model_monitor(out / "model_mon.txt")]
+    begin, reference_end = gen.BER_COUNT_BLOCK, entry["reference_blocks"]
+    if min(len(eq), len(cp)) < len(blocks):
+        print(f"long run: units.txt holds {len(eq)} rk_mimo and {len(cp)} rk_cpr blocks, {len(blocks)} needed")
+        return False
+
+    # Reference BER over the span of the BER point
+    reference_bits = bits[begin:reference_end].sum()
+    if reference_bits == 0:
+        print("long run: no payload in the reference span")
+        return False
+    reference = errors[begin:reference_end].sum() / reference_bits
+    limit = gen.SLIP_BER_FACTOR * reference
+    print(f"long run: reference BER {reference:.3e} over blocks {begin} to {reference_end - 1}, theory "
+          f"{float(rk_ber.theory(config.modulation, config.esn0_db)):.3e}, window limit {limit:.3e} "
+          f"({gen.SLIP_BER_FACTOR:g} times)", flush=True)
+
+    # Every window after the count starts
+    ok = True
+    for start in range(begin, len(blocks), gen.SLIP_WINDOW_BLOCKS):
+        end = min(start + gen.SLIP_WINDOW_BLOCKS, len(blocks))
+        span = range(start, end)
+        window_bits = bits[start:end].sum()
+        rate = errors[start:end].sum() / window_bits if window_bits else float("nan")
+        held = window_bits > 0 and rate <= limit
+        ok &= bool(held)
+        locks = (f"frame lock {sum(cp[index]['lock'] for index in span)}, equalizer lock "
+                 f"{sum(eq[index]['lock'] for index in span)}, CPR lock (model) "
+                 f"{sum(cpr_lock[index] for index in span if index < len(cpr_lock))} of {len(span)} blocks")
+        print(f"long run: blocks {start} to {end - 1}, BER {rate:.3e}, {locks}, "
+              f"{sum(cp[index]['slip'] for index in span)} slips, {tracker_text(eq[end - 1]['trk'])}"
+              + ("" if held else " EXCEEDS the limit"), flush=True)
+    print(f"long run: every window within {gen.SLIP_BER_FACTOR:g} times the reference BER "
+          + ("met" if ok else "MISSED"), flush=True)
     return ok
 
 
@@ -1421,6 +1506,7 @@ def main():
         ok &= check_accounting(lines, segments[last], out, config)
     if entry.get("slips"):
         ok &= check_slips(lines, segments[last], out, config, model_tr)
+        ok &= check_long_run(segments[last], out, config, entry, args.block_beats)
     if entry.get("acquire"):
         locked = report_acquisition(lines, plan, out)
         # Blocks after a compare limit run under the freeze of the weight read, which a rotating channel mixes
@@ -1448,16 +1534,18 @@ def main():
         ok &= check_relock(commands, model_events, lines, segments[last], out, config)
     if entry.get("ber"):
         # Count the BER point on the hardware alone; ber.py adds the floating-point model
-        measured = hardware_ber(segments[last], load_channel(out, config), config)
+        begin = gen.BER_COUNT_BLOCK
+        measured = hardware_ber(segments[last], load_channel(out, config), config, begin)
         if measured is None:
-            print("BER point: no frame start in the LLR stream")
+            print(f"BER point: no frame start in the LLR stream by block {begin}, where the count starts")
             ok = False
         else:
             errors, total = measured
             (out / "ber.txt").write_text(f"{config.modulation} {config.esn0_db} {config.rotation_rate:g} "
-                                         f"{errors:g} {total}\n")
+                                         f"{errors:g} {total} {begin} {len(segments[last])}\n")
             enough = errors >= gen.BER_ERRORS
-            print(f"BER point: {errors:g} errors in {total} bits at Es/N0 {config.esn0_db} dB, "
+            print(f"BER point: {errors:g} errors in {total} bits (BER {errors / total:.3e}) at Es/N0 "
+                  f"{config.esn0_db} dB, counted from block {begin} to block {len(segments[last])}, "
                   f"{gen.BER_ERRORS} needed " + ("" if enough else "MISSED"), flush=True)
             ok &= enough
     elif args.case.startswith("awgn_"):

@@ -92,6 +92,13 @@ TARGET_CD_MATCHED = 0
 BER_ERRORS = 5000
 BER_STEPS_DB = {"a": -0.5, "b": 0.0, "c": 0.5}
 
+# Points of make ber above the reference, so that every curve within 1.5 dB of theory crosses 1e-2 between two
+# of them. A receiver never beats theory, so a point below the reference cannot bracket the crossing.
+BER_POINTS_DB = {"b": 0.0, "c": 0.5, "d": 1.0, "e": 1.5}
+
+# Output block where the bit errors of a BER point start to count, four frames after the datapath starts
+BER_COUNT_BLOCK = 4 * FRAME
+
 
 def frame_offset_at(block, position):
     """Frame offset that puts a training start at LLR symbol position of the given block."""
@@ -119,7 +126,7 @@ def ber_case(modulation, step, rotation=True):
 
     Adaptation stays blind, so the floating-point model runs the same path.
     """
-    esn0 = round(REFERENCE_ESN0[modulation] + BER_STEPS_DB[step], 2)
+    esn0 = round(REFERENCE_ESN0[modulation] + {**BER_STEPS_DB, **BER_POINTS_DB}[step], 2)
     bits = channel.bits_per_symbol(modulation) * 2 * channel.BLOCK_SYMBOLS
     blocks = int(np.ceil(BER_ERRORS / (float(rk_ber.theory(modulation, esn0)) * bits) / FRAME)) * FRAME
     conditions = dict(TARGET)
@@ -127,7 +134,7 @@ def ber_case(modulation, step, rotation=True):
         conditions["rotation_rate"] = 0.0
     entry = dict(channel=dict(modulation=modulation, esn0_db=esn0, seed=31, frame_offset=frame_offset_at(ACQ_BLOCK, 60),
                               **conditions),
-                 blocks=4 * FRAME + blocks, acquire=1, lock=0, ber=1, acq_log2=TARGET_ACQ_LOG2,
+                 blocks=BER_COUNT_BLOCK + blocks, acquire=1, lock=0, ber=1, acq_log2=TARGET_ACQ_LOG2,
                  cd_matched=TARGET_CD_MATCHED,
                  trk_shift=TARGET_TRK_SHIFT[modulation], eq_lock_thresh=TARGET_EQ_LOCK_THRESH[modulation])
     if modulation == "qpsk":
@@ -161,20 +168,25 @@ IMPAIRED.update({
     "joint_swap_rot": acquisition("qpsk", 10, 60, flow=2, event_block=5 * FRAME, freeze=1, acquire=2),
 })
 for modulation in ("qpsk", "16qam"):
-    for step in BER_STEPS_DB:
+    for step in {**BER_STEPS_DB, **BER_POINTS_DB}:
         IMPAIRED[f"ber_{modulation}_{step}"] = ber_case(modulation, step)
         IMPAIRED[f"ber_{modulation}_static_{step}"] = ber_case(modulation, step, rotation=False)
 
-# Slip rate runs: the BER point at the reference Es/N0 on its own seed, four times as long, with the locks
-# and polarizations printed only
+# Long runs: the BER point at the reference Es/N0 on its own seed, four times as long, with the locks and
+# polarizations printed. Their reference BER is counted over the span of the BER point (blocks 512 to the
+# end of that point) and every window of 256 blocks from block 512 on must stay within twice that BER. The
+# testbench dumps the unit streams, from which the locks, slips and tracker matrix of each window are printed.
 SLIP_SEED = 32
 SLIP_LENGTH = 4
+SLIP_WINDOW_BLOCKS = 2 * FRAME
+SLIP_BER_FACTOR = 2.0
 for modulation in ("qpsk", "16qam"):
     entry = ber_case(modulation, "b")
     entry["channel"]["seed"] = SLIP_SEED
+    entry["reference_blocks"] = entry["blocks"]
     entry["blocks"] *= SLIP_LENGTH
     del entry["ber"]
-    entry.update(acquire=2, slips=1)
+    entry.update(acquire=2, slips=1, unit_dump=1)
     IMPAIRED[f"slip_{modulation}"] = entry
 
 # Dump the unit streams of the response cases, whose response is fitted at rk_cpr's output
