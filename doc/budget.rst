@@ -6,9 +6,9 @@ The loss budget splits the distance of the floating-point model (``dv/model/rk_f
 Method
 ------
 
-Every row is read as ``make ber`` reads its curves. Three points are run at the reference Es/N0 (7.33 dB for DP-QPSK and 13.90 dB for DP-16QAM, where the closed form gives 1e-2) and 0.5 dB below and above it. The log of the BER is interpolated linearly in Es/N0 at the reference, and the penalty is the reference minus the Es/N0 at which the closed form gives that BER. Every point uses the channel seed (31), frame offset and registers of the ``ber_*`` cases of ``dv/top/gen.py`` (the settings for the impaired channel in ``doc/specification.rst``) and the CD table without the matched filter. The runs are longer than those cases, so the realizations differ from theirs.
+Every row is read from three points, run at the reference Es/N0 (7.33 dB for DP-QPSK and 13.90 dB for DP-16QAM, where the closed form gives 1e-2) and 0.5 dB below and above it. The log of the BER is interpolated linearly in Es/N0 at the reference, and the penalty is the reference minus the Es/N0 at which the closed form gives that BER. Every point uses the channel seed (31), frame offset and registers of the ``ber_*`` cases of ``dv/top/gen.py`` (the settings for the impaired channel in ``doc/specification.rst``) and the CD table without the matched filter. The runs are longer than those cases, so the realizations differ from theirs.
 
-Bit errors are counted on the payload from block 1024 (eight frames) to the end of the run, so the rows give the settled loss. The runs are long enough for 5,000 bit errors at the closed form, and every row of the chain has more because it lies above it. The last row counts from the first frame start, as ``make ber`` does.
+Bit errors are counted on the payload from block 1024 (eight frames) to the end of the run, so the rows give the settled loss. The runs are long enough for 5,000 bit errors at the closed form, and every row of the chain has more because it lies above it. The last row counts from the first frame start.
 
 The stage rows add one stage of the design at a time, and every stage that is not yet added is replaced by a genie.
 
@@ -66,7 +66,7 @@ The blind equalizer update is the second item, 0.38 dB for DP-QPSK and 0.69 dB f
 
 The stages without adaptation cost little. Timing recovery adds 0.04 dB for DP-QPSK and 0.20 dB for DP-16QAM, the CD filter 0.09 dB and -0.04 dB (within the spread), and dispersion, linewidth and carrier offset alone each add at most 0.06 dB to the design on AWGN. The frequency words add nothing that the phase genie can see, because the genie also removes a residual frequency, so their effect is counted with the phase search. The phase search adds 0.16 dB for DP-QPSK. Its fine search around the centre symbol's coarse winner gains 0.08 dB in both modulations over the search as built, in which every symbol of the fine window is turned by its own coarse winner. The genie row itself lies 0.07 dB above the closed form, which covers the converter, the table taper and the noise of the phase genie.
 
-Counting from the first frame start, as ``make ber`` does, adds 0.51 dB for DP-QPSK. The first frames after frame lock carry quadrant errors (below), which the settled rows leave out.
+Counting from the first frame start adds 0.51 dB for DP-QPSK. The first frames after frame lock carry quadrant errors (below), which the settled rows leave out.
 
 For the 1.0 dB target, the stages without adaptation and the phase search take about 0.36 dB of DP-QPSK (0.07 + 0.04 + 0.09 + 0.16). The tracker under 1 Mrad/s and the blind update must then share the remaining 0.6 dB, against 1.18 dB today. The tracker must follow a steady rotation without a lag that grows at the lowest Es/N0 and must keep the 16QAM outputs apart over runs of several frames. The update error must remove most of the 0.4 to 0.7 dB that the blind error costs on a channel without rotation.
 

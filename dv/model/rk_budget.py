@@ -23,8 +23,8 @@ import check  # noqa: E402
 import gen  # noqa: E402
 
 # Errors are counted from block 1024 (eight frames), after the blind equalizer has formed the
-# matched filter. Counting from the first frame start, as make ber does, also takes in the
-# slips of the first frames after lock.
+# matched filter. Counting from the first frame start also takes in the slips of the first
+# frames after lock.
 SETTLE_BLOCKS = 8 * channel.FRAME_BLOCKS
 ERRORS = 5000
 SEED = 31
@@ -393,7 +393,7 @@ def rows():
     out += [("frequency", STAGES[5][1]), ("design_phase", STAGES[6][1]), ("design", STAGES[7][1])]
     out += [("centre_phase", VARIANTS[0][1]), ("centre", VARIANTS[1][1])]
     out += [("only_" + name, label) for name, label, _ in IMPAIRMENTS]
-    out.append(("first_frame", "the design, counted from the first frame start as make ber counts"))
+    out.append(("first_frame", "the design, counted from the first frame start"))
     return out
 
 
