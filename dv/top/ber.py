@@ -84,6 +84,10 @@ def penalty_at(modulation, points, snr):
     return 10 ** log_ber, rk_ber.penalty_db(modulation, 10 ** log_ber, snr), inside
 
 
+def decibels(value):
+    return f"{value:.2f} dB" if np.isfinite(value) else "not measured"
+
+
 def point_cases():
     return [f"ber_{modulation}{rotation}_{step}" for modulation in MODULATIONS for rotation in ("", "_static")
             for step in gen.BER_POINTS_DB]
@@ -140,11 +144,11 @@ def main():
             crossings[label] = (crossing(hardware), crossing(floating))
 
     # Es/N0 of every curve at BER 1e-2 against the closed form
-    print(f"\nEs/N0 at BER {REFERENCE:g}, log10 BER interpolated linearly in dB between the two points that "
+    print(f"\nEs/N0 at BER {REFERENCE:.0e}, log10 BER interpolated linearly in dB between the two points that "
           f"bracket it")
     for label, ((hardware, hardware_text), (floating, floating_text)) in crossings.items():
         reference = rk_ber.required_esn0(label.split("_")[0], REFERENCE)
-        print(f"{label}: hardware {hardware:.2f} dB ({hardware_text}), float model {floating:.2f} dB "
+        print(f"{label}: hardware {decibels(hardware)} ({hardware_text}), float model {decibels(floating)} "
               f"({floating_text}), closed form {reference:.2f} dB", flush=True)
 
     # Losses and tracking penalty against the targets
@@ -156,8 +160,8 @@ def main():
         rows.append((f"{modulation} loss against the float model", hardware - floating, "float"))
         rows.append((f"{modulation} loss against theory", hardware - reference, "theory"))
         rows.append((f"{modulation} tracking penalty at 1 Mrad/s", hardware - static, "tracking"))
-        print(f"{modulation} float model: {floating - reference:.2f} dB against theory, tracking penalty "
-              f"{floating - float_static:.2f} dB, printed only")
+        print(f"{modulation} float model: {decibels(floating - reference)} against theory, tracking penalty "
+              f"{decibels(floating - float_static)}, printed only")
         highest = max(gen.BER_POINTS_DB.values())
         if not np.isfinite(hardware) and crossings[modulation][0][1].startswith("above"):
             print(f"{modulation}: the hardware stays above {REFERENCE:g} at +{highest} dB, so its loss against "
@@ -166,8 +170,7 @@ def main():
     for name, value, target in rows:
         met = np.isfinite(value) and value <= TARGETS[target]
         ok &= bool(met)
-        shown = f"{value:.2f} dB" if np.isfinite(value) else "not measured"
-        print(f"{name}: {shown}, target {TARGETS[target]} dB " + ("met" if met else "MISSED"))
+        print(f"{name}: {decibels(value)}, target {TARGETS[target]} dB " + ("met" if met else "MISSED"))
     print("ber " + ("passed" if ok else "FAILED"))
     return 0 if ok else 1
 
