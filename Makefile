@@ -91,12 +91,12 @@ STUDY := python3 dv/model/rk_tracker_study.py
 
 tracker-study:
 	$(STUDY) --gradient
-	$(STUDY) --cases $(STUDY_CASES) --variants design
+	$(STUDY) --cases $(STUDY_CASES) --variants design --loop first
 	$(STUDY) --cases $(STUDY_QAM_CASES) --variants cma ring --trk-shift 6
 	$(STUDY) --cases ber_16qam_b --variants cma --trk-shift 5
 	$(STUDY) --cases ber_16qam_b --variants cma --trk-shift 4
-	$(STUDY) --cases ber_16qam_b --variants design --trk-shift 2
-	$(STUDY) --cases $(SECOND_CASES) --variants design --loop second
+	$(STUDY) --cases ber_16qam_b --variants design --trk-shift 2 --loop first
+	$(STUDY) --cases $(SECOND_CASES) --variants design
 	$(STUDY) --cases ber_qpsk_b ber_16qam_b slip_16qam --variants design --loop rate_shift=8
 	$(STUDY) --cases ber_qpsk_b ber_16qam_b --variants design --loop rate_shift=7
 	$(STUDY) --cases slip_16qam --variants design --loop rate_shift=8 handover=1

@@ -51,7 +51,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - The decision-directed update loop is about 90 blocks at full width, so a gradient loop lags a 1 Mrad/s rotation by 0.11 to 0.22 rad, a penalty of 1.1 to 3.3 dB against 0.5 dB.
      - Serious
      - A per-block 2x2 polarization tracker after the discard, adapted from the blind error with a loop of at most 16 blocks.
-     - Tracker convergence in ``make unit-mimo``. ``make ber`` measures the tracking penalty at 1 Mrad/s: 0.98 dB for DP-QPSK and 0.56 dB for DP-16QAM against 0.5, with the same losses in the floating-point model (README known issues). The specification therefore makes the tracker a second-order loop with a leak toward the nearest unitary matrix (``doc/mimo.rst``). In the floating-point model of ``make tracker-study`` it takes the tracking penalty from 1.71 to 0.03 dB in DP-QPSK and from 0.41 to -0.09 dB in DP-16QAM, one seed per point. The RTL and the transaction-level model do not run it yet.
+     - Tracker convergence in ``make unit-mimo``. ``make ber`` measures the tracking penalty at 1 Mrad/s: 0.98 dB for DP-QPSK and 0.56 dB for DP-16QAM against 0.5, with the same losses in the floating-point model (README known issues). The specification therefore makes the tracker a second-order loop with a leak toward the nearest unitary matrix (``doc/mimo.rst``). In the floating-point model of ``make tracker-study`` it takes the tracking penalty from 1.71 to 0.03 dB in DP-QPSK and from 0.41 to -0.09 dB in DP-16QAM, one seed per point. The RTL runs it bit-exact to the transaction-level model, whose default it is (``make unit-mimo``), and the ``make ber`` figures above were measured before, with the first-order loop.
    * - DR-9
      - QPSK at its FEC-threshold BER puts about 4% of pilots in the wrong quadrant, and single-pilot decisions double the BER and count about 8.5e7 false slips per second.
      - Serious
@@ -116,7 +116,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - With a static channel and the rate matrix of a second-order tracker at rest, the tracker is at rest whenever the rate equals the pull of its leak, so a tracker at 1.5 with weights at 1/1.5 is as still as one at 1 with weights at 1. The error is zero in every split, the frequency-domain update never takes the shared part back, and gradient noise walks the split until the 14-bit matrix saturates.
      - Serious
      - The leak of the second-order loop pulls the tracker toward the nearest unitary matrix, and the rate cannot cancel it: in DP-QPSK the rate takes the leak together with the gradient, and in DP-16QAM the rate is skew-Hermitian. The frequency-domain update therefore takes back the gain and the unequal singular values, and the tracker holds only the turn, which the update cannot follow at 1 Mrad/s (doc/mimo.rst, second-order loop).
-     - The floating-point model runs the loop over the 4,608 blocks of ``slip_16qam`` under rotation with the tracker matrix printed (``make tracker-study``): its gain stays between 1.011 and 1.019 and the ratio of its singular values below 1.001. The bit-exact model runs the loop as an option, and the RTL still runs the first-order loop with its leak toward identity, so no top-level run covers the fix yet.
+     - The floating-point model runs the loop over the 4,608 blocks of ``slip_16qam`` under rotation with the tracker matrix printed (``make tracker-study``): its gain stays between 1.011 and 1.019 and the ratio of its singular values below 1.001. The RTL and both models now run this loop, and the top-level cases of ``make test`` compare every LLR with the model. The long runs of ``make full`` have not been repeated on this RTL.
    * - DR-22
      - A training that starts at symbol 1 of block n ends in block n + 2, and at full width rk_sync reports it 4 to 7 blocks later, when the last three blocks hold only payload. A coarse frequency measured there is random, the H path derotates by it, and the reduced build, whose latency fits in one block, still works.
      - Serious

@@ -125,7 +125,7 @@ Each sum fits in 34 bits. They are rounded to ``P = rnd_s(p)``, ``Q = rnd_s(q)``
 
 * ``g = rnd_12(S R)`` per real component, with every product of the 2x2 complex matrix product summed exactly before the rounding
 
-With the leak applied to the accumulator ``A(b)`` of the same block, the update of block ``b`` in either mode is, per real component,
+The tracker as built runs the second-order loop below, which adds a rate term to these steps and replaces the leak. The first-order loop, which the models keep for studies (``loop="first"`` of ``rk_model.mimo.Mimo`` and ``rk_float.FIRST_ORDER_LOOP``), leaks toward identity. With the leak applied to the accumulator ``A(b)`` of the same block, its update of block ``b`` in either mode is, per real component,
 
 * ``L = rnd_12(A(b) - I)``, where ``I`` is 262144 (1.0) in the real part of ``xx`` and ``yy`` and 0 elsewhere
 * ``U(b) = sat_20(-(g + L))``
@@ -135,7 +135,7 @@ The leak pulls the matrix toward identity by 2^-12 of its distance per block. It
 Choosing the step
 ^^^^^^^^^^^^^^^^^
 
-The loop delay of 16 blocks limits the step. A loop that applies its correction 16 blocks late is stable only for a loop gain below 2 sin(pi/66), about 0.095, and at ``cfg_trk_shift`` = 4 a DP-QPSK stream at the nominal level has a gain of 0.091. On a DP-QPSK stream mixed by a fixed rotation of 0.6 rad, the transaction-level model of this page locks after about 100 blocks at 4, and a value of 3 oscillates. The register default is 6.
+The figures of this section were taken with the first-order loop. The loop delay of 16 blocks limits the step. A loop that applies its correction 16 blocks late is stable only for a loop gain below 2 sin(pi/66), about 0.095, and at ``cfg_trk_shift`` = 4 a DP-QPSK stream at the nominal level has a gain of 0.091. On a DP-QPSK stream mixed by a fixed rotation of 0.6 rad, the transaction-level model of this page locks after about 100 blocks at 4, and a value of 3 oscillates. The register default is 6.
 
 The 16QAM update has no gain direction, so it takes a larger step. Under the 1 Mrad/s rotation of the targets you should set 3 for DP-16QAM and 5 for DP-QPSK. At 2 the 16QAM loop diverges. Note that the rotation step is exact only to first order, so every step raises the gain of ``R`` slightly and the leak must take it back. With identity weights and a fixed mixing of 0.6 rad, the tracker alone at 3 grows its gain without bound, while at 4 to 6 it separates the outputs. Shift 3 therefore relies on the frequency-domain weights to hold the static mixing, as they do under the targets.
 
@@ -209,7 +209,7 @@ DP-QPSK keeps its gradient. With the rotation update at shift 5 the floating-poi
 Second-order loop
 ^^^^^^^^^^^^^^^^^
 
-The first-order loop above lags a rotation at constant speed by that speed over its loop gain, and the 16-block delay keeps the gain low. Under the 1 Mrad/s rotation of the targets (1.9 mrad per block) the DP-QPSK outputs lag by 0.16 to 0.27 rad, which is most of the tracking penalty of ``make ber``. The tracker is therefore specified as a second-order loop with a different leak, described here in real values and under "Arithmetic" below in integers. Note that the RTL still runs the first-order loop. Until it follows, the transaction-level model (``loop="second"`` of ``rk_model.mimo.Mimo``) and the floating-point model (``rk_float.SECOND_ORDER_LOOP``) run the second-order loop as an option and keep the first-order loop as their default. The study figures below come from the floating-point model (``make tracker-study``).
+The first-order loop above lags a rotation at constant speed by that speed over its loop gain, and the 16-block delay keeps the gain low. Under the 1 Mrad/s rotation of the targets (1.9 mrad per block) the DP-QPSK outputs lag by 0.16 to 0.27 rad, which is most of the tracking penalty of ``make ber``. The tracker is therefore specified as a second-order loop with a different leak, described here in real values and under "Arithmetic" below in integers. The RTL runs this loop, and so do the transaction-level model (``loop="second"`` of ``rk_model.mimo.Mimo``, its default) and the floating-point model (``rk_float.SECOND_ORDER_LOOP``, its default). The study figures below come from the floating-point model (``make tracker-study``).
 
 A rate term ``W`` is formed with every update and added to it, so the matrix keeps turning at the speed that the updates have measured. ``W`` takes the part of each update that comes from the block, scaled by 2^-8, on every block without ``freeze``. With ``g`` the QPSK step and ``S`` the 16QAM skew matrix of the first-order loop, and ``L`` the leak below:
 
@@ -254,9 +254,11 @@ Events
    ``freeze`` (from the register or a loss of signal), As in the first-order loop, "Held. Updates formed while frozen still add ``W`` but do not change it"
    Row exchange (``RK_EP_EXCHANGE``), As in the first-order loop, "QPSK trades rows like ``A``. 16QAM trades ``p`` with ``q`` and negates ``a``, which is the same exchange of the output rows"
    Training-derived swap, Identity and discarded, Kept
+   Firmware weight swap, Unchanged, Kept
+   Commit that changes the mode, Unchanged, "Kept, and the components that the new mode does not use hold"
    ``rst_n`` or the datapath reset, Identity and cleared, Zero
 
-The rate is kept at a training-derived swap because the channel goes on turning at the same speed, and the new weights are close to the product of the old weights and the tracker.
+The rate is kept at a training-derived swap because the channel goes on turning at the same speed, and the new weights are close to the product of the old weights and the tracker. A firmware swap leaves the tracker alone in both loops, so the rate is kept there too.
 
 Arithmetic
 """"""""""
@@ -337,10 +339,29 @@ The latencies are counted from the cycle that carries input beat 0 to the cycle 
 
 At reduced width the re-beat waits for input beat 1 of the transform output, because output beat 0 draws on points 36 to 65.
 
+Inside the tracker the steps of a beat follow the cycle in which it arrives on ``t_*`` (cycle 0) in both builds. The update of a block is formed on its last beat.
+
+.. csv-table::
+   :header: Step, Cycle
+
+   "Accumulator takes the update of the block 16 tags back (beat 0)", 0
+   "Applied matrix ``R`` at the symbol slices", 2
+   "Output on ``m_*``", 5
+   "Leak ``L`` of the block", 6
+   "Error products of the beat", 10
+   "Beat sums added to the block sums in carry-save form", 11
+   "Block sums resolved", 12
+   "Step ``g`` or ``P`` ``Q`` ``Ar`` ``Br`` after the variable shift", 13
+   "Rate ``W`` updated, QPSK update and 16QAM product rows registered", 14
+   "Update ``U`` registered", 15
+   "Update written into its slot", "end of 15"
+
+At full width a block can arrive every cycle, so the block 16 tags later reads the slot in cycle 16, right after the write. This leaves no spare cycle in the loop. The variable shift and the 40-bit add of the 16QAM product each have a cycle of their own, and the rate is used in the same cycle as it is updated, because the update of block ``b`` adds ``W(b')``.
+
 Resets
 ------
 
-``rst_n`` clears the valid pipelines, the tracker accumulator and its update slots, the lock window and ``eq_lock``. It sets the identity override, and the applied configuration follows the inputs while it is low. The weight banks and the data registers are not reset. ``m_*`` and ``t_*`` data are undefined while their valid is low.
+``rst_n`` clears the valid pipelines, the tracker accumulator, its update slots and its rate, the lock window and ``eq_lock``. It sets the identity override, and the applied configuration follows the inputs while it is low. The weight banks and the data registers are not reset. ``m_*`` and ``t_*`` data are undefined while their valid is low.
 
 Verification
 ------------
@@ -355,7 +376,9 @@ The unit test in ``dv/unit/mimo`` drives one stimulus stream through the unit an
 
 Shadow writes (wide and single, one pair on the same word, one write during the reset and one in the first cycle after it) and reads of both ports run throughout.
 
-The ``qam16`` case runs the same stream in 16QAM mode from reset. Its first 200 blocks carry DP-16QAM (levels ±256 and ±768) under the same rotation, with ``cfg_trk_shift`` at 5 and ``cfg_eq_lock_thresh`` at 0x1800, so they exercise the constant-modulus error of 16QAM, the rotation update and the 16QAM block power.
+The ``qam16`` case runs the same stream in 16QAM mode from reset. Its first 200 blocks carry DP-16QAM (levels ±256 and ±768) under the same rotation, with ``cfg_trk_shift`` at 5 and ``cfg_eq_lock_thresh`` at 0x1800, so they exercise the constant-modulus error of 16QAM, the rotation update and the 16QAM block power. Its row exchanges trade and negate the 16QAM rate, and the freeze holds it.
+
+Both cases run the second-order loop of the model. The rate is not visible at the ports, so it is checked through ``m_trk_*`` of every later block. The saturation of ``W`` and the most negative ``Wa`` at an exchange are not reached by these streams.
 
 .. csv-table::
    :header: Check, Reference, Bound
@@ -370,7 +393,7 @@ The ``qam16`` case runs the same stream in 16QAM mode from reset. Its first 200 
    ``w_rd_*`` and ``tap_rd_*``, bank state per cycle in the generator, exact
    ``t_*`` and ``m_*`` of the two builds, output of the other build for the same blocks, exact
 
-The bound checker ``rk_mimo_chk`` asserts that the beats of every stream are consecutive, that the transform output follows its input by the latency that the mode delay assumes, that ``swap_done`` follows each swap once, that only a swap clears the override, that the update a block reads was written by the block 16 tags earlier, and that a row exchange is requested only after the previous one has been applied and its earlier updates have been written.
+The bound checker ``rk_mimo_chk`` asserts that the beats of every stream are consecutive, that the transform output follows its input by the latency that the mode delay assumes, that ``swap_done`` follows each swap once, that only a swap clears the override, that the update a block reads was written by the block 16 tags earlier, that a row exchange is requested only after the previous one has been applied and its earlier updates have been written, and that the rate ``W`` moves only on the last beat of a block, and in a frozen block only by an exchange.
 
 Results
 ^^^^^^^
@@ -378,7 +401,7 @@ Results
 .. csv-table::
    :header: Build, Command, Result
 
-   Reduced width, ``scripts/run_test.sh dv/unit/mimo 16 4``, "Pass (284 blocks exact with three row exchanges, butterfly within 0.5 LSB, tones within 1.42 LSB, dispersion from 0.604 to 0.058)"
+   Reduced width, ``scripts/run_test.sh dv/unit/mimo 16 4``, "Pass (284 blocks exact with three row exchanges, butterfly within 0.5 LSB, tones within 1.42 LSB, dispersion from 0.604 to 0.088)"
    Full width, ``scripts/run_test.sh dv/unit/mimo 160 1``, "Pass (same figures, ``t_*`` and ``m_*`` identical to the reduced build)"
-   "Reduced width, ``qam16``", ``scripts/run_test.sh dv/unit/mimo 16 4 qam16``, "Pass (284 blocks exact, dispersion from 0.253 to 0.084)"
+   "Reduced width, ``qam16``", ``scripts/run_test.sh dv/unit/mimo 16 4 qam16``, "Pass (284 blocks exact, dispersion from 0.253 to 0.087)"
    "Full width, ``qam16``", ``scripts/run_test.sh dv/unit/mimo 160 1 qam16``, "Pass (same figures, ``t_*`` and ``m_*`` identical to the reduced build)"

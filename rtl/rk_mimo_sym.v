@@ -42,7 +42,7 @@ module rk_mimo_sym (
   localparam [CAND_W-1:0] OUTER_EDGE = 26'd917504;
 
   // Input operands in pipeline order
-  reg signed  [SYM_W-1:0] t_reg[0:6] [0:3];
+  reg signed  [SYM_W-1:0] t_reg[0:5] [0:3];
   wire signed [SYM_W-1:0] t_in [0:3];
 
   assign t_in[0] = t_x_re;
@@ -60,7 +60,7 @@ module rk_mimo_sym (
       always @(posedge clk) begin
         t_reg[0][part] <= t_in[part];
       end
-      for (stage = 1; stage < 7; stage = stage + 1) begin : g_stage
+      for (stage = 1; stage < 6; stage = stage + 1) begin : g_stage
         always @(posedge clk) begin
           t_reg[stage][part] <= t_reg[stage-1][part];
         end
@@ -118,8 +118,8 @@ module rk_mimo_sym (
       reg below_inner_reg;
       reg below_outer_reg;
       reg signed [ERR_W-1:0] d_reg;
-      reg signed [SYM_W-1:0] z_re_delay_reg[0:3];
-      reg signed [SYM_W-1:0] z_im_delay_reg[0:3];
+      reg signed [SYM_W-1:0] z_re_delay_reg[0:2];
+      reg signed [SYM_W-1:0] z_im_delay_reg[0:2];
       reg signed [ED_W-1:0] ed_re_reg;
       reg signed [ED_W-1:0] ed_im_reg;
       reg signed [ERR_W-1:0] e_re_reg;
@@ -131,7 +131,8 @@ module rk_mimo_sym (
       wire [CAND_W-1:0] reference[0:5];
       // Shifted-out bits and the sign of the square are not needed
       /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [CAND_W-9:0] distance_shifted = distance_reg[CAND_W-1:8];
+      wire [CAND_W-1:0] distance = square_sum[0] + square_carry[0];
+      wire signed [CAND_W-9:0] distance_shifted = distance[CAND_W-1:8];
       wire signed [CAND_W-1:0] lock_distance;
       wire signed [CAND_W-9:0] lock_shifted = lock_distance[CAND_W-1:8];
       wire [ERR_W-1:0] d_sat;
@@ -180,7 +181,7 @@ module rk_mimo_sym (
       wire [CAND_W-1:0] outer_difference = square_sum[5] + square_carry[5];
 
       always @(posedge clk) begin
-        distance_reg <= square_sum[0] + square_carry[0];
+        distance_reg <= distance;
         ring_distance_reg[0] <= square_sum[1] + square_carry[1];
         ring_distance_reg[1] <= square_sum[2] + square_carry[2];
         ring_distance_reg[2] <= square_sum[3] + square_carry[3];
@@ -224,14 +225,12 @@ module rk_mimo_sym (
         z_im_delay_reg[1] <= z_im_delay_reg[0];
         z_re_delay_reg[2] <= z_re_delay_reg[1];
         z_im_delay_reg[2] <= z_im_delay_reg[1];
-        z_re_delay_reg[3] <= z_re_delay_reg[2];
-        z_im_delay_reg[3] <= z_im_delay_reg[2];
       end
 
       // Error vector and power
       always @(posedge clk) begin
-        ed_re_reg <= z_re_delay_reg[2] * d_reg;
-        ed_im_reg <= z_im_delay_reg[2] * d_reg;
+        ed_re_reg <= z_re_delay_reg[1] * d_reg;
+        ed_im_reg <= z_im_delay_reg[1] * d_reg;
         power_reg <= d_coarse_square[POWER_W-1:0];
       end
 
@@ -262,8 +261,8 @@ module rk_mimo_sym (
 
       assign error[row][0] = e_re_reg;
       assign error[row][1] = e_im_reg;
-      assign z_late[row][0] = z_re_delay_reg[3];
-      assign z_late[row][1] = z_im_delay_reg[3];
+      assign z_late[row][0] = z_re_delay_reg[2];
+      assign z_late[row][1] = z_im_delay_reg[2];
       assign power[row*POWER_W+:POWER_W] = power_reg;
     end
   endgenerate
@@ -275,8 +274,8 @@ module rk_mimo_sym (
 
   generate
     for (row = 0; row < 2; row = row + 1) begin : g_operand
-      wire signed [SYM_W-1:0] operand_re = qam16_product ? z_late[row][0] : t_reg[6][2*row];
-      wire signed [SYM_W-1:0] operand_im = qam16_product ? z_late[row][1] : t_reg[6][2*row+1];
+      wire signed [SYM_W-1:0] operand_re = qam16_product ? z_late[row][0] : t_reg[5][2*row];
+      wire signed [SYM_W-1:0] operand_im = qam16_product ? z_late[row][1] : t_reg[5][2*row+1];
 
       // Negate here so the multiplier stage holds only the product
       always @(posedge clk) begin

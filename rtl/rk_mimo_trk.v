@@ -43,25 +43,19 @@ module rk_mimo_trk #(
   localparam [BEAT_W-1:0] LAST_BEAT = LAST[BEAT_W-1:0];
   localparam ACC_W = 20;
   localparam ACC_FRACTION = 18;
-  localparam LEAK_SHIFT = 12;
-  localparam LEAK_W = ACC_W + 1 - LEAK_SHIFT;
+  localparam LEAK_W = 12;
   localparam COMPONENTS = 8;
   localparam SLOTS = 16;
   localparam [`RK_TAG_W-1:0] STALE_SPAN = SLOTS;
   localparam GRAD_W = 34;
-  localparam STEP_BASE = 10;
-  localparam STEP_W = GRAD_W - STEP_BASE;
-  localparam PRODUCT_W = STEP_W + COEF_W;
-  localparam TURN_W = PRODUCT_W + 2;
-  localparam TURN_FRACTION = 12;
-  localparam UPD_W = STEP_W + 2;
-  localparam R_LATE = 9;
+  localparam STEP_W = 24;
+  localparam R_LATE = 8;
+  localparam LEAK_LATE = 7;
   localparam POWER_W = 19;
   localparam POWER_SUM_W = 27;
   localparam BLOCK_POWER_W = POWER_SUM_W - 8;
   localparam WINDOW = 16;
   localparam WINDOW_SUM_W = BLOCK_POWER_W + 4;
-  localparam GRAD_TERMS = 2 * SY;
   localparam POWER_TERMS = 2 * SY;
   localparam SPLIT = 6;
   localparam DEPTH = 14;
@@ -75,15 +69,9 @@ module rk_mimo_trk #(
   function [COMPONENTS*ACC_W-1:0] exchange_rows;
     input [COMPONENTS*ACC_W-1:0] matrix;
     begin
-      exchange_rows = {matrix[COMPONENTS/2*ACC_W-1:0], matrix[COMPONENTS*ACC_W-1:COMPONENTS/2*ACC_W]};
-    end
-  endfunction
-
-  // Component c is entry c / 2, real part when c is even
-  function is_identity_re;
-    input integer component;
-    begin
-      is_identity_re = (component == 0) || (component == 6);
+      exchange_rows = {
+        matrix[COMPONENTS/2*ACC_W-1:0], matrix[COMPONENTS*ACC_W-1:COMPONENTS/2*ACC_W]
+      };
     end
   endfunction
 
@@ -93,9 +81,12 @@ module rk_mimo_trk #(
   reg [SLOTS-1:0] slot_valid_reg;
   reg [4*COEF_W-1:0] r_re_reg;
   reg [4*COEF_W-1:0] r_im_reg;
-  reg [COMPONENTS*LEAK_W-1:0] leak_reg;
   reg [3:0] shift_reg;
   reg [3:0] step_shift_reg;
+  reg freeze_reg;
+  reg step_freeze_reg;
+  reg exchange_reg;
+  reg step_exchange_reg;
   reg block_start_reg;
 
   wire block_start = s_valid && (s_beat == {BEAT_W{1'b0}});
@@ -103,24 +94,15 @@ module rk_mimo_trk #(
   wire [COMPONENTS*ACC_W-1:0] slot_word = slot_reg[slot_index*COMPONENTS*ACC_W+:COMPONENTS*ACC_W];
   wire [COMPONENTS*ACC_W-1:0] acc_next;
   wire [COMPONENTS*COEF_W-1:0] r_next;
-  wire [COMPONENTS*LEAK_W-1:0] leak_next;
 
   genvar component;
 
   generate
     for (component = 0; component < COMPONENTS; component = component + 1) begin : g_acc
-      localparam [ACC_W:0] LEAK_BIAS = is_identity_re(
-          component
-      ) ? (1 << (LEAK_SHIFT - 1)) - (1 << ACC_FRACTION) : (1 << (LEAK_SHIFT - 1));
-
       wire signed [ACC_W-1:0] acc = acc_reg[component*ACC_W+:ACC_W];
       wire signed [ACC_W-1:0] update = slot_valid_reg[slot_index] ?
           slot_word[component*ACC_W+:ACC_W] : {ACC_W{1'b0}};
       wire signed [ACC_W:0] acc_sum = {acc[ACC_W-1], acc} + {update[ACC_W-1], update};
-      // The fraction below the leak shift is dropped
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [ACC_W:0] leak_sum = {acc[ACC_W-1], acc} + LEAK_BIAS;
-      /* verilator lint_on UNUSEDSIGNAL */
 
       // Add the update of the block sixteen tags back
       rk_rsat #(
@@ -143,8 +125,6 @@ module rk_mimo_trk #(
           .out_value(r_next[component*COEF_W+:COEF_W]),
           .overflow ()
       );
-
-      assign leak_next[component*LEAK_W+:LEAK_W] = leak_sum[ACC_W:LEAK_SHIFT];
     end
   endgenerate
 
@@ -192,10 +172,14 @@ module rk_mimo_trk #(
       acc_reg         <= ACC_IDENTITY;
       block_start_reg <= 1'b0;
       shift_reg       <= 4'd0;
+      freeze_reg      <= 1'b0;
+      exchange_reg    <= 1'b0;
     end else begin
       block_start_reg <= block_start;
       if (block_start) begin
-        shift_reg <= cfg_trk_shift;
+        shift_reg    <= cfg_trk_shift;
+        freeze_reg   <= freeze;
+        exchange_reg <= exchange;
         if (restart) begin
           acc_reg <= ACC_IDENTITY;
         end else if (exchange) begin
@@ -221,11 +205,17 @@ module rk_mimo_trk #(
     end
   endgenerate
 
-  // Hold the step and the leak with the matrix, so a back-to-back block cannot change them early
+  // Hold the step, the freeze and the exchange with the matrix, so a back-to-back block cannot
+  // change them early
   always @(posedge clk) begin
-    if (block_start_reg) begin
-      leak_reg       <= leak_next;
-      step_shift_reg <= shift_reg;
+    if (!rst_n) begin
+      step_shift_reg    <= 4'd0;
+      step_freeze_reg   <= 1'b0;
+      step_exchange_reg <= 1'b0;
+    end else if (block_start_reg) begin
+      step_shift_reg    <= shift_reg;
+      step_freeze_reg   <= freeze_reg;
+      step_exchange_reg <= exchange_reg;
     end
   end
 
@@ -239,7 +229,7 @@ module rk_mimo_trk #(
   end
 
   // Control of each beat from the operand stage on
-  localparam CTL_W = 1 + BEAT_W + TAG_W + 1 + 4 + COMPONENTS * LEAK_W;
+  localparam CTL_W = 1 + BEAT_W + TAG_W + 1 + 4 + 2;
 
   wire [CTL_W-1:0] ctl_entry;
   wire [CTL_W-1:0] ctl_pipe[0:DEPTH];
@@ -255,7 +245,7 @@ module rk_mimo_trk #(
       .out_data(beat_d2)
   );
 
-  assign ctl_entry   = {beat_d2, step_shift_reg, leak_reg};
+  assign ctl_entry   = {beat_d2, step_shift_reg, step_freeze_reg, step_exchange_reg};
   assign ctl_pipe[0] = ctl_entry;
 
   genvar stage;
@@ -283,7 +273,9 @@ module rk_mimo_trk #(
   `define RK_TRK_TAG(k) ctl_pipe[k][TAG_LSB+:TAG_W]
   `define RK_TRK_SLOT(k) ctl_pipe[k][TAG_LSB+:4]
   `define RK_TRK_QAM16(k) ctl_pipe[k][TAG_LSB-1]
-  `define RK_TRK_SHIFT(k) ctl_pipe[k][COMPONENTS*LEAK_W+:4]
+  `define RK_TRK_SHIFT(k) ctl_pipe[k][2+:4]
+  `define RK_TRK_FREEZE(k) ctl_pipe[k][1]
+  `define RK_TRK_EXCHANGE(k) ctl_pipe[k][0]
 
   // Symbol slices
   wire [SY*2*POWER_W-1:0] power;
@@ -297,7 +289,7 @@ module rk_mimo_trk #(
       rk_mimo_sym u_sym (
           .clk          (clk),
           .qam16        (`RK_TRK_QAM16(4)),
-          .qam16_product(`RK_TRK_QAM16(7)),
+          .qam16_product(`RK_TRK_QAM16(6)),
           .t_x_re       (data_d2_reg[(0*SY+symbol)*SYM_W+:SYM_W]),
           .t_x_im       (data_d2_reg[(1*SY+symbol)*SYM_W+:SYM_W]),
           .t_y_re       (data_d2_reg[(2*SY+symbol)*SYM_W+:SYM_W]),
@@ -347,288 +339,59 @@ module rk_mimo_trk #(
   wire [         4*COEF_W-1:0] r_late_re = r_late[4*COEF_W-1:0];
   wire [         4*COEF_W-1:0] r_late_im = r_late[8*COEF_W-1:4*COEF_W];
 
-  // Gradient sums over the block
-  wire [COMPONENTS*GRAD_W-1:0] grad_sum;
-  wire [COMPONENTS*GRAD_W-1:0] grad_carry;
-  reg  [COMPONENTS*GRAD_W-1:0] grad_sum_reg;
-  reg  [COMPONENTS*GRAD_W-1:0] grad_carry_reg;
-  reg  [COMPONENTS*GRAD_W-1:0] grad_acc_reg;
-  reg  [COMPONENTS*STEP_W-1:0] step_reg;
-  reg  [COMPONENTS*STEP_W-1:0] step_late_reg;
-  wire [ COMPONENTS*ACC_W-1:0] update_next;
+  // Gradient and skew sums over the block
+  wire [COMPONENTS*STEP_W-1:0] step;
 
-  wire                         grad_first = (`RK_TRK_BEAT(11) == {BEAT_W{1'b0}});
-  wire                         grad_qam16 = `RK_TRK_QAM16(11);
-  wire [                  4:0] step_shift = {1'b0, `RK_TRK_SHIFT(11)} + STEP_BASE[4:0];
-  wire [           GRAD_W-1:0] grad_half = {{(GRAD_W - 1) {1'b0}}, 1'b1} << (step_shift - 5'd1);
-  wire [           GRAD_W-1:0] grad_pair_half = {{(GRAD_W - 1) {1'b0}}, 1'b1} << step_shift;
-  wire                         turn_qam16 = `RK_TRK_QAM16(13);
+  rk_mimo_trk_grad #(
+      .SY(SY)
+  ) u_grad (
+      .clk       (clk),
+      .gradient  (gradient),
+      .first     (`RK_TRK_BEAT(8) == {BEAT_W{1'b0}}),
+      .qam16     (`RK_TRK_QAM16(8)),
+      .shift     (`RK_TRK_SHIFT(8)),
+      .qam16_late(`RK_TRK_QAM16(10)),
+      .shift_late(`RK_TRK_SHIFT(10)),
+      .step      (step)
+  );
 
-  generate
-    for (component = 0; component < COMPONENTS; component = component + 1) begin : g_grad
-      localparam ENTRY = component / 2;
-      localparam IMAG = component % 2;
+  // Leak of the applied matrix
+  wire [COMPONENTS*LEAK_W-1:0] leak;
+  wire [COMPONENTS*LEAK_W-1:0] leak_late;
 
-      // In 16QAM xy re and xy im gather the skew pair a and b, which also take the yx sums
-      localparam PAIR = (component == 2) || (component == 3);
-      localparam PARTNER = component + 2;
-      localparam NEGATE_PARTNER = (component == 2);
+  rk_mimo_trk_leak u_leak (
+      .clk (clk),
+      .r_re(r_re_reg),
+      .r_im(r_im_reg),
+      .leak(leak)
+  );
 
-      wire [GRAD_TERMS*GRAD_W-1:0] terms;
-      wire [GRAD_W-1:0] acc_sum;
-      wire [GRAD_W-1:0] acc_carry;
-      wire pair_mode = PAIR && grad_qam16;
-      wire [GRAD_W-1:0] acc_start = !grad_first ? grad_acc_reg[component*GRAD_W+:GRAD_W] :
-          (pair_mode ? grad_pair_half : grad_half);
-      wire signed [GRAD_W-1:0] acc_total = acc_sum + acc_carry;
-      wire [4:0] total_shift = step_shift + {4'd0, pair_mode};
-      // The step fits its word after the smallest shift
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [GRAD_W-1:0] grad_shifted = acc_total >>> total_shift;
-      /* verilator lint_on UNUSEDSIGNAL */
+  rk_delay #(
+      .WIDTH(COMPONENTS * LEAK_W),
+      .DEPTH(LEAK_LATE)
+  ) u_leak_late (
+      .clk     (clk),
+      .in_data (leak),
+      .out_data(leak_late)
+  );
 
-      genvar term;
-      for (term = 0; term < SY; term = term + 1) begin : g_term
-        assign terms[(2*term)*GRAD_W+:GRAD_W] = gradient[(term*16+ENTRY*4+2*IMAG)*GRAD_W+:GRAD_W];
-        assign terms[(2*term+1)*GRAD_W+:GRAD_W] =
-            gradient[(term*16+ENTRY*4+2*IMAG+1)*GRAD_W+:GRAD_W];
-      end
+  // Rate and update of the block
+  wire [COMPONENTS*ACC_W-1:0] update_next;
 
-      // Reduce the beat in two stages
-      rk_mimo_csa #(
-          .COUNT      (GRAD_TERMS),
-          .WIDTH      (GRAD_W),
-          .SPLIT_LEVEL(SPLIT)
-      ) u_csa (
-          .clk      (clk),
-          .in_terms (terms),
-          .out_sum  (grad_sum[component*GRAD_W+:GRAD_W]),
-          .out_carry(grad_carry[component*GRAD_W+:GRAD_W])
-      );
-
-      always @(posedge clk) begin
-        grad_sum_reg[component*GRAD_W+:GRAD_W]   <= grad_sum[component*GRAD_W+:GRAD_W];
-        grad_carry_reg[component*GRAD_W+:GRAD_W] <= grad_carry[component*GRAD_W+:GRAD_W];
-      end
-
-      // Accumulate the beats, starting from the rounding half
-      if (PAIR) begin : g_pair
-        wire [GRAD_W-1:0] partner_sum = grad_sum_reg[PARTNER*GRAD_W+:GRAD_W];
-        wire [GRAD_W-1:0] partner_carry = grad_carry_reg[PARTNER*GRAD_W+:GRAD_W];
-        wire [GRAD_W-1:0] extra_sum = !grad_qam16 ? {GRAD_W{1'b0}} :
-            (NEGATE_PARTNER ? ~partner_sum : partner_sum);
-        wire [GRAD_W-1:0] extra_carry = !grad_qam16 ? {GRAD_W{1'b0}} :
-            (NEGATE_PARTNER ? ~partner_carry : partner_carry);
-        wire [GRAD_W-1:0] extra_one = {{(GRAD_W - 2) {1'b0}}, grad_qam16 && NEGATE_PARTNER, 1'b0};
-
-        // Subtract the partner as ~sum + ~carry + 2
-        rk_mimo_csa #(
-            .COUNT      (6),
-            .WIDTH      (GRAD_W),
-            .SPLIT_LEVEL(0)
-        ) u_acc_csa (
-            .clk(clk),
-            .in_terms({
-              extra_one,
-              extra_carry,
-              extra_sum,
-              acc_start,
-              grad_carry_reg[component*GRAD_W+:GRAD_W],
-              grad_sum_reg[component*GRAD_W+:GRAD_W]
-            }),
-            .out_sum(acc_sum),
-            .out_carry(acc_carry)
-        );
-      end else begin : g_single
-        rk_mimo_csa #(
-            .COUNT      (3),
-            .WIDTH      (GRAD_W),
-            .SPLIT_LEVEL(0)
-        ) u_acc_csa (
-            .clk(clk),
-            .in_terms({
-              acc_start,
-              grad_carry_reg[component*GRAD_W+:GRAD_W],
-              grad_sum_reg[component*GRAD_W+:GRAD_W]
-            }),
-            .out_sum(acc_sum),
-            .out_carry(acc_carry)
-        );
-      end
-
-      // Shift in the accumulate cycle, which frees the next stage for the 16QAM product
-      always @(posedge clk) begin
-        grad_acc_reg[component*GRAD_W+:GRAD_W] <= acc_total;
-        step_reg[component*STEP_W+:STEP_W] <= grad_shifted[STEP_W-1:0];
-        step_late_reg[component*STEP_W+:STEP_W] <= step_reg[component*STEP_W+:STEP_W];
-      end
-    end
-  endgenerate
-
-  // Turn the 16QAM step by the matrix of its block, S R with S = [jp, a + jb; -a + jb, jq]
-  localparam STEP_P = 1;
-  localparam STEP_A = 2;
-  localparam STEP_B = 3;
-  localparam STEP_Q = 7;
-
-  generate
-    for (component = 0; component < COMPONENTS; component = component + 1) begin : g_turn
-      localparam ENTRY = component / 2;
-      localparam IMAG = component % 2;
-      localparam ROW = ENTRY / 2;
-      localparam COLUMN = ENTRY % 2;
-      localparam DIAGONAL_ENTRY = 2 * ROW + COLUMN;
-      localparam OTHER_ENTRY = 2 * (1 - ROW) + COLUMN;
-      localparam DIAGONAL_STEP = (ROW == 0) ? STEP_P : STEP_Q;
-      localparam [TURN_W-1:0] TURN_BIAS = (1 << TURN_FRACTION) + (1 << (TURN_FRACTION - 1)) - 1;
-
-      wire signed [STEP_W-1:0] step_diagonal = step_reg[DIAGONAL_STEP*STEP_W+:STEP_W];
-      wire signed [STEP_W-1:0] step_a = step_reg[STEP_A*STEP_W+:STEP_W];
-      wire signed [STEP_W-1:0] step_b = step_reg[STEP_B*STEP_W+:STEP_W];
-      wire signed [COEF_W-1:0] diagonal_re = r_late_re[DIAGONAL_ENTRY*COEF_W+:COEF_W];
-      wire signed [COEF_W-1:0] diagonal_im = r_late_im[DIAGONAL_ENTRY*COEF_W+:COEF_W];
-      wire signed [COEF_W-1:0] other_re = r_late_re[OTHER_ENTRY*COEF_W+:COEF_W];
-      wire signed [COEF_W-1:0] other_im = r_late_im[OTHER_ENTRY*COEF_W+:COEF_W];
-
-      // Products of the real part take R im for jp and b, and R re for a
-      wire signed [COEF_W-1:0] diagonal_coef = (IMAG == 1) ? diagonal_re : diagonal_im;
-      wire signed [COEF_W-1:0] a_coef = (IMAG == 1) ? other_im : other_re;
-      wire signed [COEF_W-1:0] b_coef = (IMAG == 1) ? other_re : other_im;
-
-      wire [3*COEF_W*TURN_W-1:0] partial_terms;
-      wire [TURN_W-1:0] product_sum;
-      wire [TURN_W-1:0] product_carry;
-      reg [TURN_W-1:0] product_sum_reg;
-      reg [TURN_W-1:0] product_carry_reg;
-
-      // Form -(S R) as rows of the three products, with jp R and b R inverted in the imaginary
-      // part and a R in row x. Each inverted row takes the ones that complete it in free low bits,
-      // so the rows add up to -(S R) exactly and the products leave this cycle in carry-save form.
-      genvar product;
-      genvar row_bit;
-
-      for (product = 0; product < 3; product = product + 1) begin : g_product
-        localparam INVERT = (product == 1) ? (ROW == 0) : (IMAG == 1);
-        localparam SIGN_BIT = COEF_W - 1;
-
-        wire signed [STEP_W-1:0] multiplicand = (product == 0) ? step_diagonal :
-            ((product == 1) ? step_a : step_b);
-        wire [COEF_W-1:0] multiplier = (product == 0) ? diagonal_coef :
-            ((product == 1) ? a_coef : b_coef);
-        wire [TURN_W-1:0] extended = {{(TURN_W - STEP_W) {multiplicand[STEP_W-1]}}, multiplicand};
-
-        for (row_bit = 0; row_bit < COEF_W; row_bit = row_bit + 1) begin : g_row
-          localparam SUBTRACT = (INVERT == 1) != (row_bit == SIGN_BIT);
-          localparam [TURN_W-1:0] ROW_MASK = (row_bit == SIGN_BIT && INVERT == 0) ?
-              {TURN_W{1'b1}} : ({TURN_W{1'b1}} << row_bit);
-
-          wire [TURN_W-1:0] shifted = extended << row_bit;
-          wire [TURN_W-1:0] row_value = SUBTRACT ? (~shifted & ROW_MASK) : shifted;
-          wire [TURN_W-1:0] completion;
-
-          // Place the ones of the sign row in row 1, and those of the other rows in row 13
-          if (row_bit == 1 && INVERT == 0) begin : g_sign_one
-            assign completion = {{(TURN_W - 1) {1'b0}}, multiplier[SIGN_BIT]};
-          end else if (row_bit == SIGN_BIT && INVERT == 1) begin : g_row_ones
-            assign completion = {{(TURN_W - SIGN_BIT) {1'b0}}, multiplier[SIGN_BIT-1:0]};
-          end else begin : g_none
-            assign completion = {TURN_W{1'b0}};
-          end
-
-          assign partial_terms[(product*COEF_W+row_bit)*TURN_W+:TURN_W] =
-              (multiplier[row_bit] ? row_value : {TURN_W{1'b0}}) | completion;
-        end
-      end
-
-      // Reduce the rows of the three products
-      rk_mimo_csa #(
-          .COUNT      (3 * COEF_W),
-          .WIDTH      (TURN_W),
-          .SPLIT_LEVEL(0)
-      ) u_product_csa (
-          .clk      (clk),
-          .in_terms (partial_terms),
-          .out_sum  (product_sum),
-          .out_carry(product_carry)
-      );
-
-      always @(posedge clk) begin
-        product_sum_reg   <= product_sum;
-        product_carry_reg <= product_carry;
-      end
-      wire signed [LEAK_W-1:0] leak = ctl_pipe[13][component*LEAK_W+:LEAK_W];
-      wire [TURN_W-1:0] leak_term = {
-        ~{{(TURN_W - TURN_FRACTION - LEAK_W) {leak[LEAK_W-1]}}, leak}, {TURN_FRACTION{1'b0}}
-      };
-      wire [TURN_W-1:0] turn_sum;
-      wire [TURN_W-1:0] turn_carry;
-      // The fraction below the rounding point is dropped
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [TURN_W-1:0] turned = turn_sum + turn_carry;
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire [ACC_W-1:0] turn_update;
-
-      // Add -4096 L and the bias to -(S R)
-      // Rounding the negated sum down by 12 with a half less one gives -(rnd_12(S R) + L). The bias
-      // also holds the one that completes the inverted leak above the fraction.
-      rk_mimo_csa #(
-          .COUNT      (4),
-          .WIDTH      (TURN_W),
-          .SPLIT_LEVEL(0)
-      ) u_turn_csa (
-          .clk      (clk),
-          .in_terms ({TURN_BIAS, leak_term, product_carry_reg, product_sum_reg}),
-          .out_sum  (turn_sum),
-          .out_carry(turn_carry)
-      );
-
-      // Saturate the 16QAM update
-      rk_rsat #(
-          .IN_W (TURN_W - TURN_FRACTION),
-          .OUT_W(ACC_W),
-          .SHIFT(0)
-      ) u_turn_sat (
-          .in_value (turned[TURN_W-1:TURN_FRACTION]),
-          .out_value(turn_update),
-          .overflow ()
-      );
-
-      // Negate the QPSK step plus the leak as ~step + ~leak + 2
-      wire signed [STEP_W-1:0] step = step_late_reg[component*STEP_W+:STEP_W];
-      wire [UPD_W-1:0] negate_sum;
-      wire [UPD_W-1:0] negate_carry;
-      wire [UPD_W-1:0] negated = negate_sum + negate_carry;
-      wire [ACC_W-1:0] step_update;
-
-      rk_mimo_csa #(
-          .COUNT      (3),
-          .WIDTH      (UPD_W),
-          .SPLIT_LEVEL(0)
-      ) u_negate (
-          .clk(clk),
-          .in_terms({
-            {{(UPD_W - 2) {1'b0}}, 2'd2},
-            ~{{(UPD_W - LEAK_W) {leak[LEAK_W-1]}}, leak},
-            ~{{(UPD_W - STEP_W) {step[STEP_W-1]}}, step}
-          }),
-          .out_sum(negate_sum),
-          .out_carry(negate_carry)
-      );
-
-      rk_rsat #(
-          .IN_W (UPD_W),
-          .OUT_W(ACC_W),
-          .SHIFT(0)
-      ) u_update_sat (
-          .in_value (negated),
-          .out_value(step_update),
-          .overflow ()
-      );
-
-      // Pick the update of the block format
-      assign update_next[component*ACC_W+:ACC_W] = turn_qam16 ? turn_update : step_update;
-    end
-  endgenerate
+  rk_mimo_trk_rate u_rate (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .last      (`RK_TRK_VALID(11) && (`RK_TRK_BEAT(11) == LAST_BEAT)),
+      .qam16     (`RK_TRK_QAM16(11)),
+      .freeze    (`RK_TRK_FREEZE(11)),
+      .exchange  (`RK_TRK_EXCHANGE(11)),
+      .qam16_late(`RK_TRK_QAM16(12)),
+      .step      (step),
+      .leak      (leak_late),
+      .r_re      (r_late_re),
+      .r_im      (r_late_im),
+      .update    (update_next)
+  );
 
   // Write the update into the slot of its tag, one cycle before block tag + 16 can read it.
   // Updates of blocks ahead of a restart are still in the pipe and are dropped.
@@ -795,5 +558,7 @@ module rk_mimo_trk #(
   `undef RK_TRK_SLOT
   `undef RK_TRK_QAM16
   `undef RK_TRK_SHIFT
+  `undef RK_TRK_FREEZE
+  `undef RK_TRK_EXCHANGE
 
 endmodule

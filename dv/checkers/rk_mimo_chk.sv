@@ -6,27 +6,31 @@ module rk_mimo_chk #(
     parameter BLOCK_BEATS = 4,
     parameter FFT_LATENCY = 23
 ) (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       s_valid,
-    input logic [1:0] s_beat,
-    input logic       fold_valid,
-    input logic       inv_valid,
-    input logic       swap_hit,
-    input logic       swap_done,
-    input logic       override,
-    input logic       t_valid,
-    input logic [1:0] t_beat,
-    input logic       m_valid,
-    input logic [1:0] m_beat,
-    input logic       trk_start,
-    input logic [7:0] trk_tag,
-    input logic       trk_slot_valid,
-    input logic       trk_write,
-    input logic [7:0] trk_write_tag,
-    input logic       exchange_valid,
-    input logic       exchange_pend,
-    input logic       exchange_open
+    input logic         clk,
+    input logic         rst_n,
+    input logic         s_valid,
+    input logic [  1:0] s_beat,
+    input logic         fold_valid,
+    input logic         inv_valid,
+    input logic         swap_hit,
+    input logic         swap_done,
+    input logic         override,
+    input logic         t_valid,
+    input logic [  1:0] t_beat,
+    input logic         m_valid,
+    input logic [  1:0] m_beat,
+    input logic         trk_start,
+    input logic [  7:0] trk_tag,
+    input logic         trk_slot_valid,
+    input logic         trk_write,
+    input logic [  7:0] trk_write_tag,
+    input logic         exchange_valid,
+    input logic         exchange_pend,
+    input logic         exchange_open,
+    input logic         rate_last,
+    input logic         rate_freeze,
+    input logic         rate_exchange,
+    input logic [191:0] rate
 );
 
   localparam [1:0] LAST_BEAT = 2'(BLOCK_BEATS - 1);
@@ -81,6 +85,14 @@ module rk_mimo_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     exchange_valid |-> !exchange_pend && !exchange_open);
 
+  // The rate moves only on the last beat of a block, and a frozen block moves it only by an
+  // exchange
+  a_trk_rate_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(rate_last && (!rate_freeze || rate_exchange)) |=> $stable(
+      rate
+  ));
+
 endmodule
 
 bind rk_mimo rk_mimo_chk #(
@@ -107,5 +119,9 @@ bind rk_mimo rk_mimo_chk #(
     .trk_write_tag (u_trk.ctl_pipe[13][u_trk.TAG_LSB+:8]),
     .exchange_valid(exchange_valid),
     .exchange_pend (u_trk.exchange_pend_reg),
-    .exchange_open (u_trk.exchange_open_reg)
+    .exchange_open (u_trk.exchange_open_reg),
+    .rate_last     (u_trk.u_rate.last),
+    .rate_freeze   (u_trk.u_rate.freeze),
+    .rate_exchange (u_trk.u_rate.exchange),
+    .rate          (u_trk.u_rate.rate_reg)
 );

@@ -344,14 +344,16 @@ def rotation_gradient(ex, ey, zx, zy, r):
     return (rotation_skew(ex, ey, zx, zy) @ (r.reshape(2, 2) / 4096.0)).ravel()
 
 
-# Second-order tracker loop of the specification, which the RTL does not run yet
+# Tracker loops, the second-order loop as built and the first-order loop for studies
 SECOND_ORDER_LOOP = {"rate_shift": 8, "leak_to": "polar", "leak": 8}
+FIRST_ORDER_LOOP = {}
 
 
 class Mimo:
     """rk_mimo in float: butterfly, fold, inverse, discard and the per-block tracker.
 
-    ``loop`` selects the tracker loop for studies, and None is the first-order loop as built. With
+    ``loop`` selects the tracker loop for studies. None is the second-order loop as built
+    (``SECOND_ORDER_LOOP``), and an empty dict (``FIRST_ORDER_LOOP``) is the first-order loop. With
     ``rate_shift`` the loop is second order. A rate term takes every unfrozen update scaled by 2^-rate_shift
     and is added to each later update. In QPSK the rate is a matrix step that takes the leak as well, unless
     ``rate_input`` is "gradient". In 16QAM it is a skew matrix that is added to the skew part of the block
@@ -363,7 +365,7 @@ class Mimo:
     def __init__(self, qam16, scale, loop=None):
         self.shadow = np.zeros((4, mimo.BINS), dtype=complex)
         self.active = np.zeros((4, mimo.BINS), dtype=complex)
-        self.loop = dict(loop or {})
+        self.loop = dict(SECOND_ORDER_LOOP if loop is None else loop)
         self.reset(qam16, scale)
 
     def reset(self, qam16, scale):

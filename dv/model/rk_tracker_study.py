@@ -227,10 +227,14 @@ def loop_margin(gain, rate_shift, delay=mimo.EP_TRK):
 
 
 def parse_loop(items):
+    if items is None:
+        return None
     loop = {}
-    for item in items or []:
+    for item in items:
         if item == "second":
             loop.update(rk_float.SECOND_ORDER_LOOP)
+            continue
+        if item == "first":
             continue
         key, value = item.split("=")
         loop[key] = value if key in ("rate_input", "leak_to") else int(value)
@@ -273,7 +277,8 @@ def main():
     parser.add_argument("--esn0", type=float, default=13.9)
     parser.add_argument("--static", action="store_true", help="run the channels of the cases without rotation")
     parser.add_argument("--loop", nargs="*", default=None,
-                        help="tracker loop options of rk_float.Mimo as key=value, or second for the specified loop")
+                        help="tracker loop options of rk_float.Mimo as key=value, first for the first-order loop, "
+                        "or second for the loop as built")
     args = parser.parse_args()
 
     # Print the restoring force of each error on a mixed output
@@ -296,7 +301,7 @@ def main():
     for case in args.cases:
         for variant in args.variants:
             loop = parse_loop(args.loop)
-            print(f"{case} {variant}: running, tracker loop {loop or 'as built'}"
+            print(f"{case} {variant}: running, tracker loop {'as built' if loop is None else loop or 'first order'}"
                   + (", without rotation" if args.static else ""), flush=True)
             result, own, locked, blocks, powers, mixing, shape, step_gain = run_case(
                 case, variant, args.trk_shift, loop, args.static)
@@ -317,7 +322,7 @@ def main():
                   f"mean mixing {np.mean(angles):.3f} rad", flush=True)
 
             # Print the loop gain and its margin at the loop delay
-            crossover, margin = loop_margin(step_gain, loop.get("rate_shift"))
+            crossover, margin = loop_margin(step_gain, (rk_float.SECOND_ORDER_LOOP if loop is None else loop).get("rate_shift"))
             print(f"  loop gain {step_gain:.4f} per block, crossover {crossover:.4f} rad per block, "
                   f"phase margin {margin:.1f} degrees at the {mimo.EP_TRK}-block delay", flush=True)
 

@@ -313,11 +313,11 @@ class Mimo:
     ``tx_re tx_im ty_re ty_im`` and output ``x_re x_im y_re y_im`` (120
     symbols each), ``trk_re``/``trk_im`` (R of the block, xx xy yx yy),
     ``eq_lock``, ``swap_done``, ``qam16`` and ``scale`` (applied values).
-    ``loop`` is "first" for the first-order tracker loop or "second" for the
-    second-order loop with its rate ``rate_re``/``rate_im``.
+    ``loop`` is "second" for the second-order tracker loop with its rate
+    ``rate_re``/``rate_im``, as built, or "first" for the first-order loop of the studies.
     """
 
-    def __init__(self, qam16=False, scale=fft.DEFAULT_SCALE, trk_shift=8, eq_lock_thresh=0x800, loop="first"):
+    def __init__(self, qam16=False, scale=fft.DEFAULT_SCALE, trk_shift=8, eq_lock_thresh=0x800, loop="second"):
         if loop not in LOOPS:
             raise ValueError(f"tracker loop {loop!r} is not one of {LOOPS}")
         self.loop = loop

@@ -151,7 +151,7 @@ def tracker_lag(loop, qam16, trk_shift, rate=TARGET_TURN, blocks=1200, seed=7):
 
 @pytest.mark.parametrize("qam16,trk_shift", [(False, 5), (True, 3)])
 def test_second_order_tracker_removes_the_lag(qam16, trk_shift):
-    first = tracker_lag(None, qam16, trk_shift)
+    first = tracker_lag(rk_float.FIRST_ORDER_LOOP, qam16, trk_shift)
     second = tracker_lag(rk_float.SECOND_ORDER_LOOP, qam16, trk_shift)
     print(f"qam16 {qam16} shift {trk_shift}: lag {first:+.4f} rad first order, {second:+.4f} rad second order")
     assert first > 0.03
@@ -206,4 +206,4 @@ def test_bit_exact_second_order_tracker_follows_the_float_one(qam16, trk_shift):
           f"lag {lag_float:+.4f} rad float, {lag_exact:+.4f} rad bit-exact")
     assert differences.max() < SECOND_ORDER_MATRIX_BOUND
     assert abs(lag_exact - lag_float) < SECOND_ORDER_LAG_BOUND
-    assert lag_exact < tracker_lag(None, qam16, trk_shift) / 2
+    assert lag_exact < tracker_lag(rk_float.FIRST_ORDER_LOOP, qam16, trk_shift) / 2

@@ -277,7 +277,7 @@ def test_unitary_leak_spares_a_turn():
 
 
 def test_loop_option():
-    assert mimo.Mimo().loop == "first"
+    assert mimo.Mimo().loop == "second"
     try:
         mimo.Mimo(loop="third")
     except ValueError:

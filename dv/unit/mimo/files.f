@@ -16,5 +16,9 @@ rtl/rk_mimo_bfly.v
 rtl/rk_mimo_rebeat.v
 rtl/rk_mimo_sym.v
 rtl/rk_mimo_trk.v
+rtl/rk_mimo_trk_grad.v
+rtl/rk_mimo_trk_leak.v
+rtl/rk_mimo_trk_rate.v
+rtl/rk_mimo_trk_rows.v
 rtl/rk_mimo.v
 dv/checkers/rk_mimo_chk.sv
