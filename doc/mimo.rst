@@ -325,6 +325,21 @@ Without rotation (``--static``) the long runs give 1.26e-2 in ``slip_qpsk`` and 
 
 ``test_second_order_tracker_removes_the_lag`` in ``dv/model/tests/test_float.py`` drives the float tracker alone with clean symbols turning at the rate of the targets. The mixing left over the last 200 of 1200 blocks falls from 0.098 to 0.014 rad in DP-QPSK and from 0.048 to 0.019 rad in DP-16QAM.
 
+Top-level runs
+""""""""""""""
+
+The rotating BER points and the long runs were run on the RTL with the second-order loop, one case at a time (``make top-CASE``), and every LLR equals the transaction-level model. The table sets them against the floating-point study above. The long runs print the BER of each output against its own polarization, not the payload BER of the study.
+
+.. csv-table::
+   :header: Case, RTL, "Floating point, second order", "Floating point, first order"
+
+   ``ber_qpsk_b``, 1.60e-2, 1.37e-2, 3.44e-2
+   ``ber_16qam_b``, 2.19e-2, 1.60e-2, 2.06e-2
+   ``slip_16qam``, "1.94e-2 (X), 1.98e-2 (Y), 8.1 slips per 10^6 symbols", 1.53e-2, 0.300
+   ``slip_qpsk``, "1.59e-2 (X), 1.59e-2 (Y), 0.7 slips per 10^6 symbols", 1.29e-2, 2.11e-2
+
+The RTL follows the rotation over the long runs in both modes. Note that the bit-exact loop loses more against the floating-point loop than the first-order loop did, most in DP-16QAM (2.19e-2 against 1.60e-2 in ``ber_16qam_b``), and the cause has not been traced.
+
 Pipeline and latency
 --------------------
 
@@ -402,6 +417,6 @@ Results
    :header: Build, Command, Result
 
    Reduced width, ``scripts/run_test.sh dv/unit/mimo 16 4``, "Pass (284 blocks exact with three row exchanges, butterfly within 0.5 LSB, tones within 1.42 LSB, dispersion from 0.604 to 0.088)"
-   Full width, ``scripts/run_test.sh dv/unit/mimo 160 1``, "Pass (same figures, ``t_*`` and ``m_*`` identical to the reduced build)"
+   Full width, ``scripts/run_test.sh dv/unit/mimo 160 1``, Not run on the RTL of the second-order loop
    "Reduced width, ``qam16``", ``scripts/run_test.sh dv/unit/mimo 16 4 qam16``, "Pass (284 blocks exact, dispersion from 0.253 to 0.087)"
-   "Full width, ``qam16``", ``scripts/run_test.sh dv/unit/mimo 160 1 qam16``, "Pass (same figures, ``t_*`` and ``m_*`` identical to the reduced build)"
+   "Full width, ``qam16``", ``scripts/run_test.sh dv/unit/mimo 160 1 qam16``, Not run on the RTL of the second-order loop
