@@ -116,7 +116,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - With a static channel and the rate matrix of a second-order tracker at rest, the tracker is at rest whenever the rate equals the pull of its leak, so a tracker at 1.5 with weights at 1/1.5 is as still as one at 1 with weights at 1. The error is zero in every split, the frequency-domain update never takes the shared part back, and gradient noise walks the split until the 14-bit matrix saturates.
      - Serious
      - The leak of the second-order loop pulls the tracker toward the nearest unitary matrix, and the rate cannot cancel it: in DP-QPSK the rate takes the leak together with the gradient, and in DP-16QAM the rate is skew-Hermitian. The frequency-domain update therefore takes back the gain and the unequal singular values, and the tracker holds only the turn, which the update cannot follow at 1 Mrad/s (doc/mimo.rst, second-order loop).
-     - The floating-point model runs the loop over the 4,608 blocks of ``slip_16qam`` under rotation with the tracker matrix printed (``make tracker-study``): its gain stays between 1.011 and 1.019 and the ratio of its singular values below 1.001. The RTL and both models now run this loop, and the top-level cases of ``make test`` compare every LLR with the model. The long runs of ``make full`` have not been repeated on this RTL.
+     - The floating-point model runs the loop over the 4,608 blocks of ``slip_16qam`` under rotation with the tracker matrix printed (``make tracker-study``): its gain stays between 1.011 and 1.019 and the ratio of its singular values below 1.001. The RTL and both models now run this loop. ``top.slip_16qam`` and ``top.slip_qpsk`` ran on it one case at a time, with every LLR equal to the model and a BER of 1.94e-2 to 1.98e-2 (DP-16QAM) and 1.59e-2 (DP-QPSK) per output against its own polarization over the whole run (doc/mimo.rst). The tracker gain was not printed in these runs.
    * - DR-22
      - A training that starts at symbol 1 of block n ends in block n + 2, and at full width rk_sync reports it 4 to 7 blocks later, when the last three blocks hold only payload. A coarse frequency measured there is random, the H path derotates by it, and the reduced build, whose latency fits in one block, still works.
      - Serious

@@ -338,7 +338,7 @@ The rotating BER points and the long runs were run on the RTL with the second-or
    ``slip_16qam``, "1.94e-2 (X), 1.98e-2 (Y), 8.1 slips per 10^6 symbols", 1.53e-2, 0.300
    ``slip_qpsk``, "1.59e-2 (X), 1.59e-2 (Y), 0.7 slips per 10^6 symbols", 1.29e-2, 2.11e-2
 
-The RTL follows the rotation over the long runs in both modes. Note that the bit-exact loop loses more against the floating-point loop than the first-order loop did, most in DP-16QAM (2.19e-2 against 1.60e-2 in ``ber_16qam_b``), and the cause has not been traced.
+The RTL follows the rotation over the long runs in both modes. With the first-order loop the RTL gave 2.72e-2 in ``ber_qpsk_b`` and 2.70e-2 in ``ber_16qam_b`` (``make ber``, before the rk_sync delay line). ``make ber`` has not been run with the second-order loop, so its loss against the floating-point model and theory is not measured. The study runs its own floating-point chain, and the RTL lies above its second-order figures in every case, most in DP-16QAM.
 
 Pipeline and latency
 --------------------
