@@ -16,7 +16,7 @@ VL_JOBS ?= 2
 VL_TOP_JOBS ?= $(shell echo $$(( $(CORES) > 4 ? $(CORES) - 2 : $(CORES) )))
 export JOBS VL_JOBS VL_TOP_JOBS
 
-.PHONY: all lint test elab elab-full model-test full ber budget tracker-study upd-study synth pnr mutants regs clean
+.PHONY: all lint test elab elab-full model-test full ber budget tracker-study upd-study hest-study synth pnr mutants regs clean
 
 all: lint test elab
 
@@ -109,6 +109,11 @@ UPD_STUDY_CASES := ber_qpsk_static_b ber_qpsk_b ber_16qam_static_b ber_16qam_b r
 upd-study:
 	python3 dv/model/rk_upd_study.py --cases $(UPD_STUDY_CASES) --errors blind decision locked
 	python3 dv/model/rk_upd_study.py --cases ber_qpsk_b ber_16qam_b slip_16qam --errors power corrected
+
+# Floating-point study of the training fit of the H path (doc/upd.rst), outside CI
+hest-study:
+	@mkdir -p $(BUILD)
+	set -o pipefail; python3 dv/model/rk_hest_study.py --seeds 1 2 3 | tee $(BUILD)/hest_study.txt
 
 # One unit or top-level test in both builds, for example make unit-fft
 unit-%:
