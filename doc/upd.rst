@@ -330,13 +330,50 @@ Training symbol ``n`` (0 to 239) of polarization ``q`` is ``T_q(n) = (1 - 2 b_2n
 
 The product with ``conj(T)`` is an exact sum or difference of the two components.
 
+Least-squares fit
+^^^^^^^^^^^^^^^^^
+
+The correlation taps are not the channel taps yet. The training is not white on the 4/3 grid, so every tap also holds the other training symbols of all three phases, each weighted by its own channel tap. This self-noise is near the signal level divided by the 80 symbols of a phase, summed over every tap of the fit, and it lies above the channel noise at the Es/N0 of the tests. The fit removes it by solving for the channel taps against the known correlation of the training.
+
+For each receive polarization ``p`` the taps ``c_pqphi(l)`` of lags -4 to 4, both trainings ``q`` and the three phases form a vector ``c_p`` of 54 entries, with entry ``a = (3 q + phi) 9 + l + 4``. With ``s = f mod 3``:
+
+* ``t_p(a) = sat_14(rnd_12(sum over b of M_s(a, b) c_p(b)))``, as a complex product sum, exact
+
+Write ``t_pqphi(l)`` for ``t_p(a)`` at lags -4 to 4 and 0 at lags -6, -5, 5 and 6. The steps below take ``t`` in place of ``c`` on all 13 lags.
+
+``M_s`` is a constant table. Column ``(q, phi, l)`` of the training matrix ``A`` holds ``T_q(n)`` in row ``j_n + l`` for every training symbol ``n`` of phase ``phi``, so the correlation is ``A^H d``. ``G_s = A^H A`` is the correlation of the training with itself on the 4/3 grid. It depends on ``f`` only through ``s``, its entries are integers and its diagonal is 160. The table holds
+
+* ``M_s(a, b) = round(4096 * 160 * G_s^-1(a, b))`` per component, round half up
+
+``M_s`` is Hermitian, its entries lie between -878 and 5129, and ``M_s`` would be ``4096 I`` for a white training, so ``t`` keeps the scale of ``c``. ``scripts/gen_upd_hest_fit.py`` writes the three tables into ``rtl/rk_upd_hest_fit_tab.vh`` from ``rk_model.hest``, and ``make lint`` checks the file against it.
+
+The fit takes the lags -4 to 4 (three symbols on each side of the main tap) because the residual channel after CD compensation needs no more. More lags carry more noise, and fewer lags cut off the tails of the pulse and the differential group delay. Note that the confirming training is not averaged in. Its report arrives after block ``r + 178``, beyond the 150 blocks in which the acquisition budget asks for the swap, and it gains only 0.1 dB in the study below.
+
+Floating-point results of the fit
+"""""""""""""""""""""""""""""""""
+
+``make hest-study`` (``dv/model/rk_hest_study.py``) builds the CD spectra of a stream with two trainings one frame apart, adapts the floating-point rk_mimo and rk_upd blindly from the identity, and measures the error power at the equalizer output over blocks ``r + 144`` to ``r + 207``. Each set of weights is applied to the same blocks with the tracker at identity, as after the swap. The error power is taken against the sent symbols of each output after the carrier, the best delay and one complex gain are removed. The weights are formed in floating point with the inversion, the flags and the fold rule of this page. The channel of the top-level H path cases has a raised-cosine pulse with roll-off 0.1, no rotation and a 2 GHz offset, with the training at ``f`` = 48. The table gives the mean over seeds 1 to 3 in dB.
+
+.. csv-table::
+   :header: Mode, Es/N0 (dB), Blind before the swap, Inverse of the true channel, Correlation, "Fit, lags -6 to 6", "Fit, lags -4 to 4", "Fit, lags -4 to 4, two trainings"
+
+   DP-QPSK, 40, -38.45, -37.70, -11.50, -24.50, -23.11, -23.37
+   DP-QPSK, 12, -10.80, -11.76, -8.18, -11.21, -11.28, -11.37
+   DP-QPSK, 7.33, -6.14, -7.09, -5.10, -6.59, -6.73, -6.83
+   DP-16QAM, 12, -10.66, -11.75, -8.19, -11.20, -11.27, -11.36
+   DP-16QAM, 13.90, -12.59, -13.65, -9.09, -13.00, -13.04, -13.14
+
+At Es/N0 40 dB the correlation leaves -11.5 dB, which is the self-noise of the training alone. It confirms the cause of the loss of equalizer lock after the swap in ``hest_acq_swap``, where the correlation raises the error power 2.6 dB above that of the blind weights at 12 dB. The fit of lags -4 to 4 lies 0.41 to 0.59 dB below the blind weights at every Es/N0 of the tests and in every seed. At 40 dB the fit leaves -23 dB, from the payload around the training and the lags it leaves out, so at high Es/N0 the blind weights are better once they have converged. On the channel of the H path unit test (rotation, differential group delay, dispersion and roll-off 0.3) the blind weights have not converged by block ``r + 144`` after 1,944 blocks, and the fit of lags -4 to 4 lies within 0.15 to 0.19 dB of the inverse of the true channel, while lags -2 to 2 lose 0.37 to 1.14 dB against it.
+
+At the top level the fit does not yet reach the aim that the error power after the swap is no higher than before it. In ``hest_acq_swap`` (DP-QPSK, Es/N0 12 dB, 2 GHz) equalizer lock now holds through the swap at block 662, where the correlation lost it 8 blocks later, but the decision error power of the first monitor window after the swap (``MON_NOISE_X`` + ``MON_NOISE_Y``) is 3.1 times that of the last window before it, against 3.5 times with the correlation. The training of that case lies at block 86, four blocks after the timing preset takes effect, while the wide-gear loop still pulls in. Between the training and the swap the NCO of rk_tr in the bit-exact model advances 0.27 interpolants less than the sample clock, so the weights meet a channel delayed by about 0.2 symbols. On a flat band such a delay leaves about -8.8 dB of error, which with the noise of a 12 dB channel accounts for the factor of three. The fit study has ideal timing and does not see it.
+
 Derotation of the taps
 ^^^^^^^^^^^^^^^^^^^^^^
 
 rk_mimo applies its weights ahead of rk_cpr's derotation, so it must see the channel shifted by the frequency offset. Each tap is therefore rotated forward by the offset over its own lag ``l - phi/3`` before the transform:
 
 * ``kappa = rnd_15(w (3 l - phi)) mod 1024``
-* ``e_pqphi(l) = sat_14(rnd_12(c_pqphi(l) ROT[kappa]))``
+* ``e_pqphi(l) = sat_14(rnd_12(t_pqphi(l) ROT[kappa]))``
 
 Forward transform to H(k)
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -358,7 +395,9 @@ with the sum exact. ``H(k)`` has 12 fraction bits, so a channel that passes both
    ``ROT`` and ``RAMP`` entries, 14, Signed, magnitude 5866 and 2860
    Derotated sample ``d``, 14, "Signed, RMS 819"
    Correlation sum ``C``, 22, Signed
-   Taps ``c`` and ``e``, 14, "Signed, main tap near 1024 and 1467 for a unit channel"
+   Fit entries ``M``, 14, "Signed, 12 fraction bits, -878 to 5129"
+   Fit sum, 35, Signed
+   "Taps ``c``, ``t`` and ``e``", 14, "Signed, main tap near 1024 and 1467 for a unit channel"
    Transform output ``F``, 14, Signed
    ``H(k)`` and ``H(k)^-1``, 14, "Signed, 12 fraction bits"
    Power ``P(k)``, 30, Unsigned
@@ -418,6 +457,7 @@ The estimate is a sequence of steps, each started when the previous one is done.
    "Ring read and six time transforms", "4 + 6 + L + 3", "4 + 24 + 4 + L + 3"
    "Angle of the peak and correlation set-up, from ``det_peak_valid``", 1 + 20 + 41, 1 + 20 + 41
    "Correlation, six passes of ten chunks", 60 + 11, 60 + 11
+   "Least-squares fit, 54 rows", 54 + 11, 54 + 11
    "Twelve forward transforms, ramp and sum", "12 + 5 + L + 5", "48 + 5 + L + 5"
    "Inversion of 128 bin pairs, combination and store", 128 + 31, 128 + 31
    "Shadow writes, from block ``r + P_H - 8``", 4 + 1, 16 + 1
@@ -429,22 +469,24 @@ The budget of ``P_H`` at full width, worst training position first, is given in 
 
    "Report (block ``r + 2`` on ``cd_*``, 31 cycles to ``y_*``, 15 cycles in rk_sync and 2 registers)", 50, r + 50
    "Peak from rk_sync's delay line, after the report", 52, r + 102
-   "Set-up, correlation, forward transforms, inversion and combination", 335, r + 437
-   Margin, 131, r + 568
+   "Set-up, correlation, fit, forward transforms, inversion and combination", 400, r + 502
+   Margin, 66, r + 568
    Shadow writes and swap request, 7, r + 575
    Swap, 1, r + 576
 
-The steps end by block ``r + 437``, so ``P_H`` could come down to about 464. With ``P_H`` = 464 the top-level case ``freq_edge_p`` ended with both outputs above its polarization BER limit of 0.25 (RTL equal to the model), while the model with 576 stayed below it, so ``P_H`` stays at 576. The ring read and the time transforms end long before the peak. The reduced build takes about 370 cycles for the same steps, or 37 blocks at the nominal rate, so its weights wait for their write block. The inversion with two rk_cdiv engines and the serial correlation are the long steps. A swap within 150 blocks of the training block, which the acquisition budget asks for, leaves 48 blocks after the peak for 335 cycles of serial steps, so it cannot be reached while the correlation and the inversion are serial at full width.
+The steps end by block ``r + 502``. The ring read and the time transforms end long before the peak. The reduced build takes about 435 cycles for the same steps, or 44 blocks at the nominal rate, so its weights wait for their write block.
+
+``P_H`` stays at 576. With ``P_H`` = 464 the top-level case ``freq_edge_p`` ended with both outputs above its polarization BER limit of 0.25 (RTL equal to the model), while the model with 576 stayed below it. The inversion with two rk_cdiv engines and the serial correlation are the long steps. A swap within 150 blocks of the training block, which the acquisition budget asks for, leaves 48 blocks after the peak for 400 cycles of serial steps, so it cannot be reached while the correlation and the inversion are serial at full width.
 
 Status of the H path
 ^^^^^^^^^^^^^^^^^^^^
 
-The H path is built as ``rk_upd_hest`` with the ring (``rk_upd_ring``, ``rk_upd_turn``, ``rk_ram``), the correlation (``rk_upd_hest_corr``), the forward step (``rk_upd_hest_fwd``) and the combination (``rk_upd_hest_comb``), and rk_upd instantiates it with its own 256-point module. Its unit test has been run in the reduced build only (see the H path unit test).
+The H path is built as ``rk_upd_hest`` with the ring (``rk_upd_ring``, ``rk_upd_turn``, ``rk_ram``), the correlation (``rk_upd_hest_corr``), the least-squares fit (``rk_upd_hest_fit``), the forward step (``rk_upd_hest_fwd``) and the combination (``rk_upd_hest_comb``), and rk_upd instantiates it with its own 256-point module. Its unit test passes in both builds with every ``H`` and weight equal to the model (see the H path unit test).
 
 Verification bounds
 ^^^^^^^^^^^^^^^^^^^
 
-For a channel whose response lies within the equalizer span, ``H(k)`` must match the true response, shifted by the frequency offset, within the bounds below. The error is taken per entry over the bins where the true response has an entry above 0.25, after one common phase is removed from the estimate. That phase is the carrier phase at the training, which rk_cpr removes. The training is surrounded by random QPSK payload. The correlation over 80 symbols per phase leaves self-noise from the other training and payload symbols, and this self-noise sets the bounds. ``W H`` must lie within 2^-9 of the identity for every unfolded bin that is not flagged and for every folded sum of a pair with at least one unflagged bin, with ``H`` the words sent to rk_cdiv.
+For a channel whose response lies within the equalizer span, ``H(k)`` must match the true response, shifted by the frequency offset, within the bounds below. The error is taken per entry over the bins where the true response has an entry above 0.25, after one common phase is removed from the estimate. That phase is the carrier phase at the training, which rk_cpr removes. The training is surrounded by random QPSK payload, which the fit leaves in the samples at both ends of the training. ``W H`` must lie within 2^-9 of the identity for every unfolded bin that is not flagged and for every folded sum of a pair with at least one unflagged bin, with ``H`` the words sent to rk_cdiv.
 
 .. csv-table::
    :header: Check, Bound
@@ -493,7 +535,7 @@ Both builds pass the QPSK run, with the first update within 0.76 LSB of the refe
 H path unit test
 ----------------
 
-The unit test in ``dv/unit/hest`` runs the H path (``rk_upd_hest``) with its own 256-point module and rk_cdiv, as rk_upd does. ``gen.py`` builds the CD spectra of a channel with a polarization rotation of 0.5 rad, a differential group delay of half a symbol, residual dispersion and a raised-cosine pulse with roll-off 0.3, with the training placed at ``frame_sym`` in block 40 and random QPSK payload around it. ``cfg_hest_en`` is tied high in the testbench, the detection report arrives 50 blocks after the training block, and the active bank is the identity. The peak comes 102 blocks after the training block, the latest it can come at full width, one block after a peak with another tag that the path must ignore. It has a magnitude of 3000 at the phase advance of the channel offset over four symbols, and the word that rk_sync's coarse rule gives for that peak is the one the reference uses. The independent reference ``hest_ref.py`` follows this page with ``numpy.fft`` in place of the rounded transforms and takes the inversion from ``rk_model.cdiv``.
+The unit test in ``dv/unit/hest`` runs the H path (``rk_upd_hest``) with its own 256-point module and rk_cdiv, as rk_upd does. ``gen.py`` builds the CD spectra of a channel with a polarization rotation of 0.5 rad, a differential group delay of half a symbol, residual dispersion and a raised-cosine pulse with roll-off 0.3, with the training placed at ``frame_sym`` in block 40 and random QPSK payload around it. ``cfg_hest_en`` is tied high in the testbench, the detection report arrives 50 blocks after the training block, and the active bank is the identity. The peak comes 102 blocks after the training block, the latest it can come at full width, one block after a peak with another tag that the path must ignore. It has a magnitude of 3000 at the phase advance of the channel offset over four symbols, and the word that rk_sync's coarse rule gives for that peak is the one the reference uses. The independent reference ``hest_ref.py`` follows this page with ``numpy.fft`` in place of the rounded transforms, solves the fit with its own floating-point inverse of ``A^H A`` in place of the table, and takes the inversion from ``rk_model.cdiv``.
 
 .. csv-table::
    :header: Check, Pass condition

@@ -86,6 +86,7 @@ rtl/rk_upd_gstore.v
 rtl/rk_upd_hest.v
 rtl/rk_upd_hest_comb.v
 rtl/rk_upd_hest_corr.v
+rtl/rk_upd_hest_fit.v
 rtl/rk_upd_hest_fwd.v
 rtl/rk_upd_queue.v
 rtl/rk_ram.v

@@ -140,6 +140,9 @@ module rk_upd_hest #(
   // Correlation, transforms and combination
   wire                 corr_ready;
   wire                 corr_done;
+  wire [ 12*13*14-1:0] corr_re;
+  wire [ 12*13*14-1:0] corr_im;
+  wire                 fit_done;
   wire [    39*10-1:0] tap_index;
   wire                 tap_pol;
   wire                 tap_train;
@@ -327,7 +330,7 @@ module rk_upd_hest #(
             end
           end
           CORR: begin
-            if (corr_done) begin
+            if (fit_done) begin
               state_reg <= FORWARD;
             end
           end
@@ -445,6 +448,18 @@ module rk_upd_hest #(
       .ready    (corr_ready),
       .done     (corr_done),
       .tap_index(tap_index),
+      .taps_re  (corr_re),
+      .taps_im  (corr_im)
+  );
+
+  rk_upd_hest_fit u_fit (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .frame_sym(sym_reg),
+      .start    (corr_done),
+      .done     (fit_done),
+      .corr_re  (corr_re),
+      .corr_im  (corr_im),
       .rd_pol   (tap_pol),
       .rd_train (tap_train),
       .rd_phase (tap_phase),
@@ -457,7 +472,7 @@ module rk_upd_hest #(
   ) u_fwd (
       .clk      (clk),
       .rst_n    (rst_n),
-      .start    (corr_done),
+      .start    (fit_done),
       .done     (fwd_done),
       .feeding  (),
       .tap_index(tap_index),

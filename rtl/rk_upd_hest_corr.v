@@ -24,11 +24,8 @@ module rk_upd_hest_corr #(
     output wire                          ready,
     output reg                           done,
     output wire [             39*10-1:0] tap_index,
-    input  wire                          rd_pol,
-    input  wire                          rd_train,
-    input  wire [                   1:0] rd_phase,
-    output wire [             13*14-1:0] rd_re,
-    output wire [             13*14-1:0] rd_im
+    output wire [          12*13*14-1:0] taps_re,
+    output wire [          12*13*14-1:0] taps_im
 );
 
   `include "rk_upd_hest_tab.vh"
@@ -119,7 +116,6 @@ module rk_upd_hest_corr #(
   wire [ COARSE*WORD_W-1:0] fine_re;
   wire [ COARSE*WORD_W-1:0] fine_im;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [               3:0] rd_set;
   reg  [ WINDOW*WORD_W-1:0] rot_re_reg;
   reg  [ WINDOW*WORD_W-1:0] rot_im_reg;
   wire [ WINDOW*WORD_W-1:0] derot_re;
@@ -543,9 +539,7 @@ module rk_upd_hest_corr #(
     end
   end
 
-  // Read the 13 taps of one set
-  assign rd_set = ({2'b00, rd_pol, rd_train} * 4'd3) + {2'b00, rd_phase};
-  assign rd_re  = taps_re_reg[rd_set*LAGS*WORD_W+:LAGS*WORD_W];
-  assign rd_im  = taps_im_reg[rd_set*LAGS*WORD_W+:LAGS*WORD_W];
+  assign taps_re = taps_re_reg;
+  assign taps_im = taps_im_reg;
 
 endmodule

@@ -12,7 +12,7 @@ status=0
 
 python3 scripts/gen_regs.py --check || status=1
 python3 scripts/gen_frame.py --check || status=1
-for generator in gen_twiddle gen_sync_tab gen_cpr_tab gen_tr_farrow; do
+for generator in gen_twiddle gen_sync_tab gen_cpr_tab gen_tr_farrow gen_upd_hest_fit; do
     python3 "scripts/$generator.py" --check || status=1
 done
 python3 scripts/gen_upd_hest_tab.py --out "$BUILD/rk_upd_hest_tab.vh" > /dev/null &&

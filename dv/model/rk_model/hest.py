@@ -17,6 +17,9 @@ ROT_MAGNITUDE = 5866
 RAMP_MAGNITUDE = 2860
 UNFOLDED = np.r_[0:64, 192:256]
 FOLD_LOW = np.arange(64, 128)
+FIT_LAGS = np.arange(-4, 5)
+FIT_SIZE = 2 * PHASES * FIT_LAGS.size
+FIT_ONE = 4096
 
 
 def _nearest(value):
@@ -84,6 +87,61 @@ def correlate(d_re, d_im, frame_sym, pol):
     return fixed.rsat(c_re, 7, 14), fixed.rsat(c_im, 7, 14)
 
 
+def training_gram(rest):
+    """Correlation of the training with itself on the 4/3 grid, (54, 54) complex.
+
+    Entry (a, b) is the sum over samples j of conj(A(j, a)) A(j, b), where column (q, phi, l)
+    of A holds T_q(n) at sample j_n + l for the training symbols n of phase phi. It depends on
+    the frame symbol f only through ``rest`` = f mod 3.
+    """
+    sigma = int(rest) + np.arange(TRAIN)
+    phase = sigma % PHASES
+    base = 4 * (sigma // PHASES) + phase
+    columns = np.zeros((STREAM + 8, FIT_SIZE), dtype=complex)
+    for q, pol in enumerate("xy"):
+        t_re, t_im = frame.training(pol, level=1)
+        for phi in range(PHASES):
+            pick = phase == phi
+            for index, lag in enumerate(FIT_LAGS):
+                columns[base[pick] + lag + MARGIN, (q * PHASES + phi) * FIT_LAGS.size + index] = \
+                    t_re[pick] + 1j * t_im[pick]
+    return columns.conj().T @ columns
+
+
+def fit_table(rest):
+    """Fit matrix (re, im) of shape (54, 54): round(4096 * 160 * inverse of the training gram)."""
+    gram = training_gram(rest)
+    inverse = np.linalg.inv(gram) * np.real(gram[0, 0]) * FIT_ONE
+    return _nearest(inverse.real), _nearest(inverse.imag)
+
+
+FIT_TABLES = [fit_table(rest) for rest in range(PHASES)]
+
+
+def fit(taps, frame_sym):
+    """Least-squares taps of one receive polarization from its correlation taps.
+
+    ``taps``: dict by training polarization of (c_re, c_im), each (3, 13). Returns the
+    same layout with lags -4 to 4 replaced by sat_14(rnd_12(M c)) and the outer lags zero.
+    """
+    m_re, m_im = FIT_TABLES[int(frame_sym) % PHASES]
+    inner = slice(MARGIN + FIT_LAGS[0], MARGIN + FIT_LAGS[-1] + 1)
+    c_re = np.concatenate([fixed.as_int(taps[pol][0])[:, inner].ravel() for pol in "xy"])
+    c_im = np.concatenate([fixed.as_int(taps[pol][1])[:, inner].ravel() for pol in "xy"])
+    total_re = m_re @ c_re - m_im @ c_im
+    total_im = m_re @ c_im + m_im @ c_re
+    out_re = fixed.rsat(total_re, 12, 14).reshape(2, PHASES, FIT_LAGS.size)
+    out_im = fixed.rsat(total_im, 12, 14).reshape(2, PHASES, FIT_LAGS.size)
+    result = {}
+    for q, pol in enumerate("xy"):
+        full_re = np.zeros((PHASES, LAGS.size), dtype=np.int64)
+        full_im = np.zeros((PHASES, LAGS.size), dtype=np.int64)
+        full_re[:, inner] = out_re[q]
+        full_im[:, inner] = out_im[q]
+        result[pol] = (full_re, full_im)
+    return result
+
+
 def rotate_taps(c_re, c_im, word):
     """e = sat_14(rnd_12(c ROT[kappa])) with kappa = rnd_15(w (3 l - phi)) mod 1024."""
     lag_offset = 3 * LAGS[None, :] - np.arange(PHASES)[:, None]
@@ -115,9 +173,9 @@ def estimate(spectra, frame_sym, word):
     for p, rx in enumerate("xy"):
         windows = [time_samples(s[rx + "_re"], s[rx + "_im"]) for s in spectra]
         d_re, d_im = derotate(*training_stream(windows), word)
+        fitted = fit({pol: correlate(d_re, d_im, frame_sym, pol) for pol in "xy"}, frame_sym)
         for q, pol in enumerate("xy"):
-            c_re, c_im = correlate(d_re, d_im, frame_sym, pol)
-            e_re, e_im = rotate_taps(c_re, c_im, word)
+            e_re, e_im = rotate_taps(*fitted[pol], word)
             entry = 2 * p + q
             h_re[:, entry], h_im[:, entry] = response(e_re, e_im)
     return h_re, h_im

@@ -135,6 +135,29 @@ def fwd256(re, im, shift):
     return sat(np.floor(spec.real + 0.5), 14), sat(np.floor(spec.imag + 0.5), 14)
 
 
+FIT_SPAN = 4
+
+
+def fit_matrix(frame_sym):
+    """160 times the inverse of A^H A, where A maps the taps of lags -4 to 4 of both trainings
+    and all three phases onto the 492 samples of the stream."""
+    train = [training("x"), training("y")]
+    sigma = frame_sym + np.arange(240)
+    phase = sigma % 3
+    base = 4 * (sigma // 3) + phase
+    lags = range(-FIT_SPAN, FIT_SPAN + 1)
+    columns = []
+    for q in range(2):
+        for phi in range(3):
+            for lag in lags:
+                column = np.zeros(492 + 8, complex)
+                pick = phase == phi
+                column[base[pick] + lag + SPAN] = train[q][pick]
+                columns.append(column)
+    a = np.array(columns).T
+    return 160 * np.linalg.inv(a.conj().T @ a)
+
+
 def estimate(spec_re, spec_im, frame_sym, word):
     """H(k) as (256, 4) re and im words (xx xy yx yy) from three CD spectra."""
     rot_re, rot_im = rot_table()
@@ -166,21 +189,33 @@ def estimate(spec_re, spec_im, frame_sym, word):
     base = 4 * (sigma // 3) + phase
     ramps = ramp_table()
     h = np.zeros((256, 4), complex)
+    fit = fit_matrix(frame_sym)
     for p in range(2):
+        # Correlate both trainings, then solve for the taps of lags -4 to 4
+        taps = np.zeros((2, 3, 2 * SPAN + 1), complex)
         for q in range(2):
-            total_re = np.zeros(256, np.int64)
-            total_im = np.zeros(256, np.int64)
             for phi in range(3):
                 pick = phase == phi
-                taps_re = np.zeros(256, np.int64)
-                taps_im = np.zeros(256, np.int64)
                 for lag in range(-SPAN, SPAN + 1):
                     idx = base[pick] + lag + SPAN
                     t_re = train[q][pick].real.astype(np.int64)
                     t_im = train[q][pick].imag.astype(np.int64)
                     c_re = np.sum(d_re[p, idx] * t_re + d_im[p, idx] * t_im)
                     c_im = np.sum(d_im[p, idx] * t_re - d_re[p, idx] * t_im)
-                    c_re, c_im = sat(rnd(c_re, 7), 14), sat(rnd(c_im, 7), 14)
+                    taps[q, phi, lag + SPAN] = sat(rnd(c_re, 7), 14) + 1j * sat(rnd(c_im, 7), 14)
+        inner = taps[:, :, SPAN - FIT_SPAN:SPAN + FIT_SPAN + 1].ravel()
+        solved = (fit @ inner).reshape(2, 3, 2 * FIT_SPAN + 1)
+        solved = sat(np.floor(solved.real + 0.5), 14) + 1j * sat(np.floor(solved.imag + 0.5), 14)
+
+        for q in range(2):
+            total_re = np.zeros(256, np.int64)
+            total_im = np.zeros(256, np.int64)
+            for phi in range(3):
+                taps_re = np.zeros(256, np.int64)
+                taps_im = np.zeros(256, np.int64)
+                for lag in range(-FIT_SPAN, FIT_SPAN + 1):
+                    c_re = int(solved[q, phi, lag + FIT_SPAN].real)
+                    c_im = int(solved[q, phi, lag + FIT_SPAN].imag)
                     kappa = rnd(word * (3 * lag - phi), 15) % 1024
                     taps_re[lag % 256] = sat(rnd(c_re * rot_re[kappa] - c_im * rot_im[kappa], 12), 14)
                     taps_im[lag % 256] = sat(rnd(c_re * rot_im[kappa] + c_im * rot_re[kappa], 12), 14)

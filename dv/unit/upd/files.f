@@ -23,6 +23,7 @@ rtl/rk_ram.v
 rtl/rk_upd_turn.v
 rtl/rk_upd_ring.v
 rtl/rk_upd_hest_corr.v
+rtl/rk_upd_hest_fit.v
 rtl/rk_upd_hest_fwd.v
 rtl/rk_upd_hest_comb.v
 rtl/rk_upd_hest.v
