@@ -476,7 +476,26 @@ The budget of ``P_H`` at full width, worst training position first, is given in 
 
 The steps end by block ``r + 502``. The ring read and the time transforms end long before the peak. The reduced build takes about 435 cycles for the same steps, or 44 blocks at the nominal rate, so its weights wait for their write block.
 
-``P_H`` stays at 576. With ``P_H`` = 464 the top-level case ``freq_edge_p`` ended with both outputs above its polarization BER limit of 0.25 (RTL equal to the model), while the model with 576 stayed below it. The inversion with two rk_cdiv engines and the serial correlation are the long steps. A swap within 150 blocks of the training block, which the acquisition budget asks for, leaves 48 blocks after the peak for 400 cycles of serial steps, so it cannot be reached while the correlation and the inversion are serial at full width.
+``P_H`` stays at 576. With ``P_H`` = 464 the top-level case ``freq_edge_p`` ended with both outputs above its polarization BER limit of 0.25, but the effect point was not the cause. Its run of 768 blocks ends before ``r + 576``, so with ``P_H`` = 576 no training-derived swap happens in it at all. When the bit-exact model runs the same channel for 896 blocks with ``P_H`` = 576, both outputs reach a BER of 0.49 to 0.51 in the frame after the swap, with the correlation and with the fit alike. The cause is the polarization rotation of 1 Mrad/s under the target conditions. The channel turns by about 1.1 rad between the training and the swap at ``r + 576`` (0.87 rad at ``r + 464``), the weights undo the channel of the training, and the tracker starts from the identity at the swap. Without the rotation the same run keeps the polarizations apart after the swap, at a BER of 0.026 to 0.054 per 16 blocks and polarization against 0.014 to 0.021 before it, apart from one stretch of 32 blocks on Y that reaches 0.43. Every effect point therefore needs the tracker preset at the swap before it can come down.
+
+Schedule for a swap within 150 blocks
+"""""""""""""""""""""""""""""""""""""
+
+The acquisition budget asks for the swap at block ``r + 150`` at the latest. The shadow writes then start with block ``r + 142``, so every step must end by block ``r + 141``, 39 blocks after the peak. At full width a block arrives every cycle, so the table below counts cycles as blocks. It gives the steps after the peak with every step placed side by side as far as its data allows, against the serial RTL.
+
+.. csv-table::
+   :header: Step, Serial RTL (cycles), Side by side (cycles), Ends by block (side by side)
+
+   "Peak from rk_sync's delay line", , , r + 102
+   "Angle of the peak (rk_sync_cordic)", 1 + 20, 1 + 20, r + 123
+   "Correlation set-up, 41 sample phases", 41, "2, one product per phase", r + 125
+   "Correlation", "60 + 11, six passes in turn", "10 + 11, six passes at once", r + 146
+   "Least-squares fit", "54 + 11, one row per cycle", "27 + 11, two rows per cycle, forward transforms start per set", r + 184
+   "Forward transforms, ramp and sum", "12 + 5 + L + 5", "5 + L + 5 after the last set of the fit", r + 212
+   "Inversion and combination", "128 + 31, two rk_cdiv engines", "16 + 31, sixteen engines", r + 259
+   "Shadow writes and swap", 8, 8, r + 267
+
+Even side by side the swap comes at block ``r + 267``, 117 blocks after the limit. The chain of latencies alone (the angle, the correlation and fit pipelines, one transform and one inversion, about 100 cycles) does not fit into the 39 blocks that are left after the peak, however many engines run. The peak itself comes 102 blocks after the training block, because the report takes 50 blocks (31 of them in rk_mimo) and rk_sync replays the three training blocks from its delay line for another 52. A swap within 150 blocks therefore needs the coarse frequency at the report and every step from the report to the end of the combination within 91 blocks, which the present split between rk_sync and rk_upd cannot give. The side-by-side schedule is not built, and ``RK_EP_HEST`` stays at 576.
 
 Status of the H path
 ^^^^^^^^^^^^^^^^^^^^
