@@ -114,6 +114,7 @@ upd-study:
 hest-study:
 	@mkdir -p $(BUILD)
 	set -o pipefail; python3 dv/model/rk_hest_study.py --seeds 1 2 3 | tee $(BUILD)/hest_study.txt
+	set -o pipefail; python3 dv/model/rk_hest_study.py --channels acq --seeds 1 2 3 --fits correlation ls9 --delay 0.27 | tee $(BUILD)/hest_study_delay.txt
 
 # One unit or top-level test in both builds, for example make unit-fft
 unit-%:

@@ -131,7 +131,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - A weight of P/(P + s) per bin does not cure the lock loss after the training-derived swap. For a near-unitary channel the pair weights are already the matched-filter weights of the root-raised-cosine pulse, so the change is a uniform scale of about 0.94 at Es/N0 12 dB. The estimation noise of the training fit, about 2L/240 of the signal (-10.8 dB for 10 lags), lies above the -12 dB noise and fits the measurement.
      - Serious
      - No Wiener weight is used. The fit is to use only the lags that the residual channel needs, solve least squares against the known correlation of the training (a constant table), and average in the confirming training where the budget allows, once the floating-point model confirms the cause. After the swap the error power must be no higher than before it.
-     - The fit is built in ``rk_upd_hest_fit`` and ``rk_model.hest``, with the table written by ``scripts/gen_upd_hest_fit.py``, and the confirming training is not averaged in (``doc/upd.rst``). ``make hest-study`` confirms the cause in floating point, where the correlation alone leaves -11.5 dB of error power at Es/N0 40 dB, and puts the fit 0.41 to 0.64 dB below the blind weights at Es/N0 12 dB and the reference Es/N0 in DP-QPSK and DP-16QAM. ``dv/unit/hest`` now finds ``H`` within 0.023 to 0.027 rms of the channel in both builds. In ``hest_acq_swap`` equalizer lock holds through the swap, but the decision error power of the first window after it is still 3.1 times that of the window before it. The training there lies four blocks after the timing preset, and the bit-exact model shows rk_tr's sampling phase moving by about 0.27 interpolants between the training and the swap, which alone raises the error power about three times. ``hest_ref_qpsk`` and ``hest_ref_16qam`` still make no swap in 1,024 blocks (``make full``, known issues).
+     - The fit is built in ``rk_upd_hest_fit`` and ``rk_model.hest``, with the table written by ``scripts/gen_upd_hest_fit.py``, and the confirming training is not averaged in (``doc/upd.rst``). ``make hest-study`` confirms the cause in floating point, where the correlation alone leaves -11.5 dB of error power at Es/N0 40 dB, and puts the fit 0.41 to 0.64 dB below the blind weights at Es/N0 12 dB and the reference Es/N0 in DP-QPSK and DP-16QAM. ``dv/unit/hest`` now finds ``H`` within 0.023 to 0.027 rms of the channel in both builds. In ``hest_acq_swap`` equalizer lock holds through the swap, but the decision error power of the first window after it is still 3.1 times that of the window before it. The training there lies four blocks after the timing preset, and the bit-exact model shows rk_tr's sampling phase moving by about 0.27 interpolants between the training and the swap, and the fit study raises the error power of the fit 3.9 to 4.0 dB above the blind weights with that shift alone (``make hest-study``, ``--delay 0.27``). ``hest_ref_qpsk`` and ``hest_ref_16qam`` still make no swap in 1,024 blocks (``make full``, known issues).
    * - DR-25
      - Under high polarization-dependent loss the weaker bin of a fold pair is flagged first. If its partner keeps its own share P'/(P + P'), the folded sum is about 0.66 I, far outside the 2^-9 bound.
      - Moderate

@@ -365,7 +365,7 @@ Floating-point results of the fit
 
 At Es/N0 40 dB the correlation leaves -11.5 dB, which is the self-noise of the training alone. It confirms the cause of the loss of equalizer lock after the swap in ``hest_acq_swap``, where the correlation raises the error power 2.6 dB above that of the blind weights at 12 dB. The fit of lags -4 to 4 lies 0.41 to 0.64 dB below the blind weights at every Es/N0 of the tests and in every seed. At 40 dB the fit leaves -23 dB, from the payload around the training and the lags it leaves out, so at high Es/N0 the blind weights are better once they have converged. On the channel of the H path unit test (rotation, differential group delay, dispersion and roll-off 0.3) the blind weights have not converged by block ``r + 144`` after 1,944 blocks, and the fit of lags -4 to 4 lies within 0.15 to 0.19 dB of the inverse of the true channel, while lags -2 to 2 lose 0.37 to 1.14 dB against it.
 
-At the top level the fit does not yet reach the aim that the error power after the swap is no higher than before it. In ``hest_acq_swap`` (DP-QPSK, Es/N0 12 dB, 2 GHz) equalizer lock now holds through the swap at block 662, where the correlation lost it 8 blocks later, but the decision error power of the first monitor window after the swap (``MON_NOISE_X`` + ``MON_NOISE_Y``) is 3.1 times that of the last window before it, against 3.5 times with the correlation. The training of that case lies at block 86, four blocks after the timing preset takes effect, while the wide-gear loop still pulls in. Between the training and the swap the NCO of rk_tr in the bit-exact model advances 0.27 interpolants less than the sample clock, so the weights meet a channel delayed by about 0.2 symbols. On a flat band such a delay leaves about -8.8 dB of error, which with the noise of a 12 dB channel accounts for the factor of three. The fit study has ideal timing and does not see it.
+At the top level the fit does not yet reach the aim that the error power after the swap is no higher than before it. In ``hest_acq_swap`` (DP-QPSK, Es/N0 12 dB, 2 GHz) equalizer lock now holds through the swap at block 662, where the correlation lost it 8 blocks later, but the decision error power of the first monitor window after the swap (``MON_NOISE_X`` + ``MON_NOISE_Y``) is 3.1 times that of the last window before it, against 3.5 times with the correlation. The training of that case lies at block 86, four blocks after the timing preset takes effect, while the wide-gear loop still pulls in. Between the training and the swap the NCO of rk_tr in the bit-exact model advances 0.27 interpolants less than the sample clock, so the weights meet a channel delayed by about 0.2 symbols. The fit study reproduces this with ``--delay 0.27``, which samples the blocks up to the end of the training 0.27 interpolants away from the later ones (second run of ``make hest-study``, channel of the top-level cases, seeds 1 to 3). The fit of lags -4 to 4 then lies 3.9 to 4.0 dB above the blind weights in DP-QPSK at 12 dB (-6.59 dB against -10.54 dB on average), 1.8 to 1.9 dB above at 7.33 dB, 3.7 to 3.9 dB above in DP-16QAM at 12 dB and 4.8 to 5.1 dB above at 13.90 dB. The weights of a training therefore hold only if the sampling phase of rk_tr stays where it was at the training.
 
 Derotation of the taps
 ^^^^^^^^^^^^^^^^^^^^^^

@@ -50,8 +50,12 @@ def symbols(rng, modulation, count):
     return rng.choice(levels, (2, count)) + 1j * rng.choice(levels, (2, count))
 
 
-def make_stream(channel, modulation, esn0_db, blocks, training_blocks, seed):
-    """Sent symbols (2, N) and CD spectra (blocks, 2, 256) after ideal CD removal, with white noise."""
+def make_stream(channel, modulation, esn0_db, blocks, training_blocks, seed, delay=0.0):
+    """Sent symbols (2, N) and CD spectra (blocks, 2, 256) after ideal CD removal, with white noise.
+
+    ``delay`` (interpolants) shifts the sampling of every block up to the end of the first training, as a
+    timing loop that is still pulling in at the training would.
+    """
     rng = np.random.default_rng(seed)
     count = (blocks + 3) * SYMBOLS
     data = symbols(rng, modulation, count)
@@ -74,10 +78,14 @@ def make_stream(channel, modulation, esn0_db, blocks, training_blocks, seed):
     sigma2 = 4.0 / 3.0 * 2 * LEVEL ** 2 / 10 ** (esn0_db / 10)
     stream += np.sqrt(sigma2 / 2) * (rng.standard_normal(stream.shape) + 1j * rng.standard_normal(stream.shape))
 
+    # Resample the stream by the delay for the blocks up to the end of the first training
+    early = np.fft.ifft(np.fft.fft(stream, axis=1) * np.exp(2j * np.pi * np.fft.fftfreq(points) * delay), axis=1)
+
     spectra = np.zeros((blocks, 2, 256), complex)
     for block in range(blocks):
         first = INTERPOLANTS + INTERPOLANTS * block - WINDOW_FIRST
-        spectra[block] = np.fft.fft(stream[:, first:first + 256], axis=1) / 16
+        source = early if block < training_blocks[0] + 3 else stream
+        spectra[block] = np.fft.fft(source[:, first:first + 256], axis=1) / 16
     return data, spectra
 
 
@@ -203,7 +211,7 @@ def error_power(outputs, data, first_block, offset):
     return float(np.mean(result))
 
 
-def run_case(channel_name, modulation, esn0_db, seed, fits):
+def run_case(channel_name, modulation, esn0_db, seed, fits, delay=0.0):
     cfg = chain.DEFAULT_CFG
     qam16 = modulation == "16qam"
     channel = hest_ref.Channel(**CHANNELS[channel_name])
@@ -211,7 +219,7 @@ def run_case(channel_name, modulation, esn0_db, seed, fits):
     measure = (first + MEASURE[0], first + MEASURE[1])
     blocks = measure[1] + 1
     trainings = (first, first + FRAME_BLOCKS)
-    data, spectra = make_stream(channel, modulation, esn0_db, blocks, trainings, seed)
+    data, spectra = make_stream(channel, modulation, esn0_db, blocks, trainings, seed, delay)
 
     # Adapt blindly from the identity, as the receiver does before the swap
     eq = rk_float.Mimo(qam16, cfg["fft_scale_mimo_inv"])
@@ -252,19 +260,21 @@ def main():
     parser.add_argument("--channels", nargs="+", default=list(CHANNELS), choices=list(CHANNELS))
     parser.add_argument("--seeds", type=int, nargs="+", default=[1])
     parser.add_argument("--fits", nargs="+", default=list(FITS), choices=FITS)
+    parser.add_argument("--delay", type=float, default=0.0,
+                        help="sampling delay in interpolants of the blocks up to the end of the first training")
     args = parser.parse_args()
 
     points = [("qpsk", QUIET_ESN0), ("qpsk", 12.0), ("qpsk", REFERENCE_ESN0["qpsk"]), ("16qam", 12.0),
               ("16qam", REFERENCE_ESN0["16qam"])]
     names = ["before", "true"] + args.fits
-    print("hest-study: error power against the sent symbols in dB, blocks r + %d to r + %d, training at r and r + %d"
-          % (MEASURE[0], MEASURE[1] - 1, FRAME_BLOCKS))
+    print("hest-study: error power against the sent symbols in dB, blocks r + %d to r + %d, training at r and r + %d,"
+          " sampling delay %.2f interpolants up to block r + 2" % (MEASURE[0], MEASURE[1] - 1, FRAME_BLOCKS, args.delay))
     print("%-9s %-6s %6s %4s %4s " % ("channel", "mode", "Es/N0", "seed", "lock")
           + " ".join("%11s" % name for name in names))
     for channel_name in args.channels:
         for modulation, esn0_db in points:
             for seed in args.seeds:
-                rows = run_case(channel_name, modulation, esn0_db, seed, args.fits)
+                rows = run_case(channel_name, modulation, esn0_db, seed, args.fits, args.delay)
                 line = " ".join("%11.2f" % (10 * np.log10(rows[name])) for name in names)
                 print("%-9s %-6s %6.2f %4d %4d " % (channel_name, modulation, esn0_db, seed, rows["lock"]) + line,
                       flush=True)
