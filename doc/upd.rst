@@ -570,4 +570,4 @@ The unit test in ``dv/unit/hest`` runs the H path (``rk_upd_hest``) with its own
    Flagged bins and training swaps, "Pulses on ``singular`` equal to the flags of ``rk_model.hest``, and one swap with ``swap_train``"
    Withdrawal (case ``drop``), "``det_drop`` at block ``r + 180`` drops the estimate once, with no shadow write and no swap"
 
-The case ``ring`` checks the H ring alone. Blocks arrive with random gaps, reads at distances up to the worst report latency must return the stored spectra in time order, and reads beyond the ring must miss. The cases ``f0_o0`` to ``f119_o4`` set ``frame_sym`` to 0, 48 or 119 and the offset to 0, 2 or 4 GHz, and the default case is ``frame_sym`` 48 at 2 GHz. You run a case with ``scripts/run_test.sh dv/unit/hest 16 4 [CASE]`` or ``160 1``. ``make test`` runs ``f119_o0``, ``f48_o2`` and ``drop`` in the reduced build, and ``make full`` runs the three at full width and ``ring`` in both builds.
+The case ``ring`` checks the H ring alone. Blocks arrive with random gaps, reads at distances up to the worst report latency must return the stored spectra in time order, and reads beyond the ring must miss. The cases ``f0_o0`` to ``f119_o4`` set ``frame_sym`` to 0, 48, 100 or 119 and the offset to 0, 2 or 4 GHz, so the three tables of the fit are all used, and the default case is ``frame_sym`` 48 at 2 GHz. You run a case with ``scripts/run_test.sh dv/unit/hest 16 4 [CASE]`` or ``160 1``. ``make test`` runs ``f119_o0``, ``f48_o2``, ``f100_o4`` and ``drop`` in the reduced build, and ``make full`` runs the four at full width and ``ring`` in both builds.

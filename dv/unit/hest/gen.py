@@ -24,7 +24,7 @@ CASES = {
     "ring": None,
     "drop": (48, 2e9, DROP_DISTANCE),
 }
-for sym in (0, 48, 119):
+for sym in (0, 48, 100, 119):
     for ghz in (0, 2, 4):
         CASES[f"f{sym}_o{ghz}"] = (sym, ghz * 1e9, 0)
 
