@@ -16,7 +16,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - With an identity channel and a roll-off of 0.1, inverting every bin alone doubles the signal after the 4/3 fold in about 19 of 192 bins (a signal-to-error ratio near 10 dB), and noise-only bins get huge weights.
      - Serious
      - Unfolded bins take H^-1. A fold pair takes c H^-1 and (1 - c) H^-1 with c = P/(P + P'), so the folded sum is exactly I. A flagged bin with an unflagged partner gets zero weight.
-     - The combination is built in rk_upd_hest_comb, and ``dv/unit/hest`` checks W·H within 2^-9 of identity on unfolded bins and folded sums (cases ``f119_o0`` and ``f48_o2`` in ``make test``). rk_upd runs the H path when ``UPD_CFG.HEST_EN`` is set. The per-bin bound of rk_cdiv is covered by ``make unit-cdiv``. The top-level ``pdl_fold`` (10 dB of polarization-dependent loss, ``make test``) reads the weights after the training-derived swap. All 1,024 equal the model, 56 fold pairs have exactly one flagged bin, their folded sums with the model's H lie within 1.4 x 2^-12 of the identity, and ``CNT_SINGULAR`` and ``CNT_SWAP_TRAIN`` equal the model.
+     - The combination is built in rk_upd_hest_comb, and ``dv/unit/hest`` checks W·H within 2^-9 of identity on unfolded bins and folded sums (cases ``f119_o0`` and ``f48_o2`` in ``make test``). rk_upd runs the H path when ``UPD_CFG.HEST_EN`` is set. The per-bin bound of rk_cdiv is covered by ``make unit-cdiv``. The top-level ``pdl_fold`` (10 dB of polarization-dependent loss, ``make test``) reads the weights after the training-derived swap. All 1,024 equal the model, 61 fold pairs have exactly one flagged bin, their folded sums with the model's H lie within 1.55 x 2^-12 of the identity, and ``CNT_SINGULAR`` and ``CNT_SWAP_TRAIN`` equal the model.
    * - DR-2
      - At a 2 GHz offset the training is shifted six bins, a block window holds the whole training only for some frame offsets and then gives rank 1 per bin, and the first 96 samples of a window are circular wrap.
      - Serious
@@ -91,7 +91,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - After either reset a flagged bin of the first training-derived swap kept its previous weights, which were shadow entries never written. One full-scale bin puts a tone on every symbol, and the frame search never sees the training.
      - Serious
      - A flagged bin copies its active entry, which reads as the identity under the override, and every update is formed from the active weights read back.
-     - ``dv/unit/hest`` (``f119_o0``, ``f48_o2`` and the default case) checks every written weight against the combination applied to the active bank read back, with 56 flagged bins in the default case, and compares the flagged-bin count of ``CNT_SINGULAR`` with the model. The top-level ``pdl_reset`` case (high polarization-dependent loss from reset) passes in ``make test`` and ``pdl_dprst`` (after the datapath reset) in ``make full``, with every LLR equal to the model and lock within the target.
+     - ``dv/unit/hest`` (``f119_o0``, ``f48_o2`` and the default case) checks every written weight against the combination applied to the active bank read back, with 55 flagged bins in the default case, and compares the flagged-bin count of ``CNT_SINGULAR`` with the model. The top-level ``pdl_reset`` case (high polarization-dependent loss from reset) passes in ``make test`` and ``pdl_dprst`` (after the datapath reset) in ``make full``, with every LLR equal to the model and lock within the target.
    * - DR-17
      - The acquisition budget left out about 65 blocks of full-width pipeline from the ADC to the lock outputs, which the reduced build compresses to a few blocks, so a reduced-build test passed a design that misses four frames.
      - Serious
@@ -136,4 +136,4 @@ The architecture was reviewed before design work by working concrete cases throu
      - Under high polarization-dependent loss the weaker bin of a fold pair is flagged first. If its partner keeps its own share P'/(P + P'), the folded sum is about 0.66 I, far outside the 2^-9 bound.
      - Moderate
      - A flagged bin takes zero weight and its unflagged partner takes the whole weight (c = 1 on the partner), so the folded sum stays the identity.
-     - rk_upd_hest_comb and ``rk_model.hest`` apply the rule, and ``dv/unit/hest`` checks the folded sum of every pair with one flagged bin within 2^-9 of the identity, and fails when a case has no such pair. In ``f119_o0`` and ``f48_o2`` (reduced build) 54 and 57 pairs have one bin flagged, because the roll-off leaves the outer bin of the pair without signal, and their folded sums lie within 0.21 x 2^-9. At the top level ``pdl_fold`` (10 dB of polarization-dependent loss, ``make test``) reads the weights after the training-derived swap: 56 fold pairs have one flagged bin, and their folded sums lie within 1.4 x 2^-12 of the identity.
+     - rk_upd_hest_comb and ``rk_model.hest`` apply the rule, and ``dv/unit/hest`` checks the folded sum of every pair with one flagged bin within 2^-9 of the identity, and fails when a case has no such pair. In ``f119_o0`` and ``f48_o2`` (both builds) 56 and 55 pairs have one bin flagged, because the roll-off leaves the outer bin of the pair without signal, and their folded sums lie within 0.20 x 2^-9. At the top level ``pdl_fold`` (10 dB of polarization-dependent loss, ``make test``) reads the weights after the training-derived swap: 61 fold pairs have one flagged bin, and their folded sums lie within 1.55 x 2^-12 of the identity.
