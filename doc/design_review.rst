@@ -16,7 +16,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - With an identity channel and a roll-off of 0.1, inverting every bin alone doubles the signal after the 4/3 fold in about 19 of 192 bins (a signal-to-error ratio near 10 dB), and noise-only bins get huge weights.
      - Serious
      - Unfolded bins take H^-1. A fold pair takes c H^-1 and (1 - c) H^-1 with c = P/(P + P'), so the folded sum is exactly I. A flagged bin with an unflagged partner gets zero weight.
-     - The combination is built in rk_upd_hest_comb, and ``dv/unit/hest`` checks W·H within 2^-9 of identity on unfolded bins and folded sums (cases ``f119_o0`` and ``f48_o2`` in ``make test``). rk_upd runs the H path when ``UPD_CFG.HEST_EN`` is set. The per-bin bound of rk_cdiv is covered by ``make unit-cdiv``. The top-level ``pdl_fold`` (10 dB of polarization-dependent loss, ``make test``) reads the weights after the training-derived swap. All 1,024 equal the model, 56 fold pairs have exactly one flagged bin, their folded sums with the model's H lie within 1.4 x 2^-12 of the identity, and ``CNT_SINGULAR`` and ``CNT_SWAP_TRAIN`` equal the model.
+     - The combination is built in rk_upd_hest_comb, and ``dv/unit/hest`` checks W·H within 2^-9 of identity on unfolded bins and folded sums (cases ``f119_o0`` and ``f48_o2`` in ``make test``). rk_upd runs the H path when ``UPD_CFG.HEST_EN`` is set. The per-bin bound of rk_cdiv is covered by ``make unit-cdiv``. The top-level ``pdl_fold`` (10 dB of polarization-dependent loss, ``make test``) reads the weights after the training-derived swap. All 1,024 equal the model, 61 fold pairs have exactly one flagged bin, their folded sums with the model's H lie within 1.55 x 2^-12 of the identity, and ``CNT_SINGULAR`` and ``CNT_SWAP_TRAIN`` equal the model.
    * - DR-2
      - At a 2 GHz offset the training is shifted six bins, a block window holds the whole training only for some frame offsets and then gives rank 1 per bin, and the first 96 samples of a window are circular wrap.
      - Serious
@@ -91,7 +91,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - After either reset a flagged bin of the first training-derived swap kept its previous weights, which were shadow entries never written. One full-scale bin puts a tone on every symbol, and the frame search never sees the training.
      - Serious
      - A flagged bin copies its active entry, which reads as the identity under the override, and every update is formed from the active weights read back.
-     - ``dv/unit/hest`` (``f119_o0``, ``f48_o2`` and the default case) checks every written weight against the combination applied to the active bank read back, with 56 flagged bins in the default case, and compares the flagged-bin count of ``CNT_SINGULAR`` with the model. The top-level ``pdl_reset`` case (high polarization-dependent loss from reset) passes in ``make test`` and ``pdl_dprst`` (after the datapath reset) in ``make full``, with every LLR equal to the model and lock within the target.
+     - ``dv/unit/hest`` (``f119_o0``, ``f48_o2`` and the default case) checks every written weight against the combination applied to the active bank read back, with 55 flagged bins in the default case, and compares the flagged-bin count of ``CNT_SINGULAR`` with the model. The top-level ``pdl_reset`` case (high polarization-dependent loss from reset) passes in ``make test`` and ``pdl_dprst`` (after the datapath reset) in ``make full``, with every LLR equal to the model and lock within the target.
    * - DR-17
      - The acquisition budget left out about 65 blocks of full-width pipeline from the ADC to the lock outputs, which the reduced build compresses to a few blocks, so a reduced-build test passed a design that misses four frames.
      - Serious
@@ -131,9 +131,9 @@ The architecture was reviewed before design work by working concrete cases throu
      - A weight of P/(P + s) per bin does not cure the lock loss after the training-derived swap. For a near-unitary channel the pair weights are already the matched-filter weights of the root-raised-cosine pulse, so the change is a uniform scale of about 0.94 at Es/N0 12 dB. The estimation noise of the training fit, about 2L/240 of the signal (-10.8 dB for 10 lags), lies above the -12 dB noise and fits the measurement.
      - Serious
      - No Wiener weight is used. The fit is to use only the lags that the residual channel needs, solve least squares against the known correlation of the training (a constant table), and average in the confirming training where the budget allows, once the floating-point model confirms the cause. After the swap the error power must be no higher than before it.
-     - Not built. ``hest_acq_swap`` (Es/N0 12 dB) loses equalizer lock 8 blocks after the swap with the decision error power 3.5 times higher, and ``hest_ref_qpsk`` and ``hest_ref_16qam`` (reference Es/N0) make no swap in 1,024 blocks (``make full``, known issues).
+     - The fit is built in ``rk_upd_hest_fit`` and ``rk_model.hest``, with the table written by ``scripts/gen_upd_hest_fit.py``, and the confirming training is not averaged in (``doc/upd.rst``). ``make hest-study`` confirms the cause in floating point, where the correlation alone leaves -11.5 dB of error power at Es/N0 40 dB, and puts the fit 0.41 to 0.64 dB below the blind weights at Es/N0 12 dB and the reference Es/N0 in DP-QPSK and DP-16QAM. ``dv/unit/hest`` now finds ``H`` within 0.023 to 0.027 rms of the channel in both builds. In ``hest_acq_swap`` equalizer lock holds through the swap, but the decision error power of the first window after it is still 3.1 times that of the window before it. The training there lies four blocks after the timing preset, and the bit-exact model shows rk_tr's sampling phase moving by about 0.27 interpolants between the training and the swap, and the fit study raises the error power of the fit 3.9 to 4.0 dB above the blind weights with that shift alone (``make hest-study``, ``--delay 0.27``). ``hest_ref_qpsk`` and ``hest_ref_16qam`` still make no swap in 1,024 blocks (``make full``, known issues).
    * - DR-25
      - Under high polarization-dependent loss the weaker bin of a fold pair is flagged first. If its partner keeps its own share P'/(P + P'), the folded sum is about 0.66 I, far outside the 2^-9 bound.
      - Moderate
      - A flagged bin takes zero weight and its unflagged partner takes the whole weight (c = 1 on the partner), so the folded sum stays the identity.
-     - rk_upd_hest_comb and ``rk_model.hest`` apply the rule, and ``dv/unit/hest`` checks the folded sum of every pair with one flagged bin within 2^-9 of the identity, and fails when a case has no such pair. In ``f119_o0`` and ``f48_o2`` (reduced build) 54 and 57 pairs have one bin flagged, because the roll-off leaves the outer bin of the pair without signal, and their folded sums lie within 0.21 x 2^-9. At the top level ``pdl_fold`` (10 dB of polarization-dependent loss, ``make test``) reads the weights after the training-derived swap: 56 fold pairs have one flagged bin, and their folded sums lie within 1.4 x 2^-12 of the identity.
+     - rk_upd_hest_comb and ``rk_model.hest`` apply the rule, and ``dv/unit/hest`` checks the folded sum of every pair with one flagged bin within 2^-9 of the identity, and fails when a case has no such pair. In ``f119_o0`` and ``f48_o2`` (both builds) 56 and 55 pairs have one bin flagged, because the roll-off leaves the outer bin of the pair without signal, and their folded sums lie within 0.20 x 2^-9. At the top level ``pdl_fold`` (10 dB of polarization-dependent loss, ``make test``) reads the weights after the training-derived swap: 61 fold pairs have one flagged bin, and their folded sums lie within 1.55 x 2^-12 of the identity.
