@@ -187,10 +187,9 @@ if [ ! -x "$obj/V$top" ] || [ -n "$newer" ]; then
         groups=12
     fi
     make_flags="OPT_SLOW=-O0 OPT_FAST=$opt_fast OPT_GLOBAL=$opt_fast"
-    mode=--binary
-    if [ -n "${PCH_FROM:-}" ]; then
-        mode="--main --exe --cc"
-    fi
+
+    # Verilate, then compile in a second step
+    mode="--main --exe --cc"
     # Name the RTL by a relative path, so a mutant copy of rtl/ writes the same
     # C++ as the original apart from its own change and ccache can reuse the rest
     (cd "$(dirname "$rtl")" && verilator $mode --timing --assert -j "$jobs" \
@@ -240,15 +239,26 @@ if [ ! -x "$obj/V$top" ] || [ -n "$newer" ]; then
             echo "the headers differ from $PCH_FROM or it has no precompiled headers, so they are rebuilt" \
                 "and the per-cycle code is compiled at ${VL_OPT_FAST:--O0}" | tee -a "$out/build.log"
         fi
-        make -C "$obj" -f "V$top.mk" -j "$jobs" $make_flags >> "$out/build.log" 2>&1
-        build_status=$?
-        if [ "$build_status" -ne 0 ]; then
-            grep -m 20 -E 'error' "$out/build.log"
-            rm -f "$obj/V$top"
-            flock -u 9
-            memory_failure "$build_status" "$out/build.log" && finish FAIL build-oom
-            finish FAIL build
-        fi
+    fi
+
+    # Precompile the headers once when both kinds of code are built at -O0,
+    # because the two headers are then the same and each costs several
+    # CPU-seconds. gcc takes the copy, since its options match.
+    if [[ $make_flags == "OPT_SLOW=-O0 OPT_FAST=-O0 "* ]]; then
+        pch=$obj/V${top}__pch.h
+        make -C "$obj" -f "V$top.mk" $make_flags "$(basename "$pch").fast.gch" >> "$out/build.log" 2>&1 &&
+            cp -p "$pch.fast.gch" "$pch.slow.gch"
+    fi
+
+    # Compile
+    make -C "$obj" -f "V$top.mk" -j "$jobs" $make_flags >> "$out/build.log" 2>&1
+    build_status=$?
+    if [ "$build_status" -ne 0 ]; then
+        grep -m 20 -E 'error' "$out/build.log"
+        rm -f "$obj/V$top"
+        flock -u 9
+        memory_failure "$build_status" "$out/build.log" && finish FAIL build-oom
+        finish FAIL build
     fi
 fi
 flock -u 9
