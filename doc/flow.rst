@@ -23,7 +23,9 @@ Testbench builds
 
 ``scripts/run_test.sh DIR LANE_SAMPLES BLOCK_BEATS [CASE]`` builds the testbench of ``DIR`` once per build, in ``build/NAME/obj_LANES``, and every case of that build shares the binary. A lock on the build folder keeps two jobs from building it at once, and a case rebuilds only when a source is newer than the binary.
 
-The Verilator C++ is compiled at two levels. The run-once code (constructors, reset and initial code) is compiled at ``-O0``, and Verilator splits every function longer than 2,000 statements, because gcc slows down much faster than a function grows. The per-cycle code is compiled at ``-O1`` for the top level, rk_cpr and rk_sync, whose cases simulate long enough to repay the compile, and at ``-O0`` for the other units. A unit build compiles each C++ file on its own, so that ccache can reuse every file that a mutant leaves unchanged. The top-level build puts its files into 12 groups, because loading its precompiled header takes about a second of CPU for each compile.
+Verilator writes the C++ and the makefile first, and the build then runs make itself, so that a mutant build can take the precompiled headers of its unit in between (see below). The Verilator C++ is compiled at two levels. The run-once code (constructors, reset and initial code) is compiled at ``-O0``, and Verilator splits every function longer than 2,000 statements, because gcc slows down much faster than a function grows. The per-cycle code is compiled at ``-O1`` for the top level, rk_cpr and rk_sync, whose cases simulate long enough to repay the compile, and at ``-O0`` for the other units. A unit build compiles each C++ file on its own, so that ccache can reuse every file that a mutant leaves unchanged. The top-level build puts its files into 12 groups, because loading its precompiled header takes about a second of CPU for each compile.
+
+Each level normally has its own precompiled header. When both levels are ``-O0`` (every unit but rk_cpr and rk_sync, and a mutant build whose headers differ from its unit), the build precompiles the header once and copies it for the other level, because gcc accepts a header precompiled with the same options. This saves one header compile per build, about 7 CPU-seconds for rk_upd.
 
 The top-level configuration ``dv/top/sim.vlt`` keeps one copy of each module that both polarizations use (rk_cpr_bps, rk_cpr_unwrap, rk_fft, rk_ingest_pol, rk_sync_corr). Verilator otherwise inlines such a module into every instance.
 
@@ -46,6 +48,8 @@ A mutant row runs on a copy of ``rtl/`` in ``build/mutants/mID``. The Verilator 
 
 While the unit's own build is still running, the mutant build waits for its Verilator step and compares the headers. It waits for the compile as well only when the headers match. When they differ (a changed parameter or array size, as in the top-level row 32), nothing of the unit's compile can be reused, so the mutant compiles everything at once, with the per-cycle code at ``-O0``, because it runs one case.
 
+Row 32 changes ``FLAG_RING_LOG2`` in rk_rx, the depth of the block flag ring (``u_flags``) and of the copy of the ring that rk_rx_chk keeps. Both exist only in rk_rx, so no unit testbench contains the fault, and it is killed by the top-level case ``awgn_qpsk``. Verilator places the ring arrays in the root class of the model, whose header every C++ file includes through the symbol table header, so the row recompiles every file of the top level and ccache reuses none of them. In the 2-core run of ``.ci/run`` it took 907 CPU-seconds, of 2,978 for all the mutant rows.
+
 An rk_demap mutant (``python3 scripts/mutants.py one 2`` after ``scripts/run_test.sh dv/unit/demap 16 4``) rebuilt in 29 s instead of the 114 s of the cold build on the same loaded machine, with 12 of its 14 compiles from the cache.
 
 Vectors and model runs
@@ -62,12 +66,33 @@ Lint and elaboration
 
 ``make lint`` checks the generated headers and tables against their generators, runs slang on both builds whole, and runs Verilator ``-Wall`` on the whole reduced build and on every unit at full width. The full-width build whole needs more than the memory of the machine, so each unit is linted on its own. ``make elab`` reads the whole reduced build into Yosys and checks it for latches, combinational loops, undriven and multiply driven nets. ``make elab-full`` does the same for every unit at full width, outside CI.
 
-``.ci/run`` runs lint and then elaboration beside the test queue, because they are a few long single-threaded processes. Lint runs two Verilator processes at a time on more than four cores and one on four cores or fewer, so that on a small machine the test queue keeps its cores. They run one after the other, because Yosys needs more than 4 GB to read the whole reduced build.
+``.ci/run`` runs lint and elaboration beside the test queue, because they are a few long single-threaded processes. On more than four cores lint runs two Verilator processes at a time and elaboration starts beside it, because one after the other they took 1,713 s of the 2,069 s of a 6-core run. On four cores or fewer lint runs one Verilator process at a time and elaboration follows it, so that the test queue keeps its cores and Yosys, which needs more than 4 GB for the whole reduced build, never runs beside a lint job.
+
+The two Verilator options tried for a cheaper lint change its verdict. ``--lint-only`` in this Verilator runs the whole optimization and scheduling flow, and with ``-O0`` or ``-fno-dfg`` the full-width rk_mimo lint reports ``UNOPTFLAT`` warnings that the default flow does not, so the verdict would change. The default run of rk_mimo at full width takes 115 CPU-seconds and 1.3 GB.
 
 Time records
 ------------
 
 ``scripts/run_test.sh`` appends one line per test to ``build/times.txt``, with the label, the wall seconds of the vectors, the build and the run, and then the CPU seconds of the same three steps. A build job appears as ``NAME.build@LANES``, and its cases show a build of about a second. Each mutant row prints its CPU seconds, and ``python3 scripts/mutants.py report`` prints their sum. ``.ci/run`` prints the CPU seconds of lint, test and elab, the CPU of the vectors, builds and runs of the unit and top-level tests, and the longest steps.
+
+On two cores the CI run is bound by CPU, so its wall time is close to half its CPU time. The table gives where the CPU went in the 2-core run of ``.ci/run`` (``taskset -c 0,1``) on the tree before the single precompiled header, which took 84 minutes and 9,936 CPU-seconds.
+
+.. csv-table::
+   :header: Part, CPU seconds, Share
+
+   Unit testbench builds (16), "1,834", 18 %
+   Top-level build, "1,334", 13 %
+   Top-level cases, 947, 10 %
+   Top-level vectors (model runs), 629, 6 %
+   Unit cases (runs and vectors), 489, 5 %
+   "Mutant rows run on a unit testbench (25)", "1,365", 14 %
+   Mutant row 32 (whole top level), 907, 9 %
+   Mutant rows proved equivalent (9), 706, 7 %
+   Lint (``make lint``), "1,060", 11 %
+   Elaboration (``make elab``), 464, 5 %
+   "Model tests and the queue itself", 201, 2 %
+
+The model tests (``python3 -m pytest -q dv/model/tests``) took 123 CPU-seconds when run on their own. The unit builds and the mutant rows are mostly C++ compiles, so ccache and the precompiled headers matter more than any single test.
 
 The following table gives the CPU seconds behind the compile settings, each pair measured on the same RTL without ccache on the shared machine.
 
