@@ -56,11 +56,13 @@ while read -r id test kind; do
     [ "$kind" = eqy ] && add_job "mutant $id" "" "python3 scripts/mutants.py one $id"
 done <<< "$rows"
 
-# Run the cases once their build and vectors are ready
+# Run the cases once their build and vectors are ready. A full-width top-level
+# case also waits for its reduced run, whose LLRs its check compares.
 while read -r dir lanes beats name; do
     [ -n "$dir" ] || continue
     need="build $dir $lanes"
     [ "$dir" = dv/top ] && need="$need|vectors $dir $lanes $name"
+    [ "$dir" = dv/top ] && [ "$lanes" = 160 ] && need="$need|test $dir 16 $name"
     add_job "test $dir $lanes $name" "$need" "bash scripts/run_test.sh $dir $lanes $beats $name"
 done <<< "$cases"
 
