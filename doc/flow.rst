@@ -117,3 +117,16 @@ Checks outside CI
 -----------------
 
 The full-width Yosys elaboration of every unit takes about 20 minutes and rk_sync alone about 10 GB, so ``make elab`` reads only the whole reduced build and ``make elab-full`` reads every unit at full width. Verilator ``-Wall`` of every unit at full width stays in ``make lint``. The second build of rk_cdiv runs in ``make full``, because rk_cdiv uses neither ``LANE_SAMPLES`` nor ``BLOCK_BEATS`` and its vectors do not depend on them. rk_ctl, rk_demap, rk_ingest and rk_tr are tested in both builds in CI, because their logic or stimulus depends on the build.
+
+Full-width runs
+---------------
+
+The full-width top level (``full_width`` in the ``full`` group) is built by the same flow as the reduced one, with the same ``dv/top/sim.vlt``. Its Verilator step needs about 7 GB, so you should give it a machine with that much free memory and build it alone. ``dv/top/check.py`` compares its LLRs with the reduced run of the same case when ``build/top.full_width/16`` exists, so ``make full`` runs ``full_width`` in the reduced build first and the full-width case waits for it.
+
+.. csv-table::
+   :header: Run, Result, Build, Case
+
+   "Top level, ``full_width`` at 160", "262 LLR blocks equal to the model, every counter and status bit equal to the model or within its range, and 256 blocks equal to the reduced run", "86 minutes, 5,865 CPU-seconds, 7.1 GB peak", "29 s, 0.5 GB"
+   "rk_cpr unit, the nine ``cpr`` lines at 160", "seven pass, and ``step`` and ``noslip`` fail as in the reduced build (known issue). Every block equals the model, and every symbol, phase, decision and counted slip equals the reduced build (``dv/unit/cpr/compare_builds.py``)", "17 minutes, 581 CPU-seconds, 1.4 GB peak", 12 to 70 s each
+
+Both ran on this RTL on the shared machine, each under a 9 GB address-space limit (``prlimit --as=9000000000``). Note that the top-level build in the table was made with the large units marked as hierarchical blocks (``hier_block`` with ``--hierarchical``). Verilator verilated and compiled the eight blocks, and then verilated the top level flat all the same (675 MB of C++ in 842 files, with no block in the model). The 7.1 GB peak is that of the flat step, and the time includes the unused blocks. A build without the blocks was not run, and the hierarchical configuration was not kept.
