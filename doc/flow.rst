@@ -66,7 +66,7 @@ Lint and elaboration
 
 ``make lint`` checks the generated headers and tables against their generators, runs slang on both builds whole, and runs Verilator ``-Wall`` on the whole reduced build and on every unit at full width. The full-width build whole needs more than the memory of the machine, so each unit is linted on its own. ``make elab`` reads the whole reduced build into Yosys and checks it for latches, combinational loops, undriven and multiply driven nets. ``make elab-full`` does the same for every unit at full width, outside CI.
 
-``.ci/run`` runs lint and elaboration beside the test queue, because they are a few long single-threaded processes. On more than four cores lint runs two Verilator processes at a time and elaboration starts beside it, because one after the other they took 1,713 s of the 2,069 s of a 6-core run. On four cores or fewer lint runs one Verilator process at a time and elaboration follows it, so that the test queue keeps its cores and Yosys, which needs more than 4 GB for the whole reduced build, never runs beside a lint job.
+``.ci/run`` runs lint and then elaboration beside the test queue, because they are a few long single-threaded processes. Lint runs two Verilator processes at a time on more than four cores and one on four cores or fewer, so that on a small machine the test queue keeps its cores. They run one after the other, because Yosys needs more than 4 GB to read the whole reduced build. Note that in a 6-core run the two took 1,713 s of the 2,069 s in all, so on eight cores they come close to the length of the test queue. Starting elaboration beside lint would shorten that chain, but it would add Yosys to the two top-level Verilator steps (2.5 GB each), the lint of the whole reduced build (2.6 GB) and the model tests (4.6 GB) at the start of the run, on a machine where the model tests were already stopped once by the out-of-memory killer.
 
 The two Verilator options tried for a cheaper lint change its verdict. ``--lint-only`` in this Verilator runs the whole optimization and scheduling flow, and with ``-O0`` or ``-fno-dfg`` the full-width rk_mimo lint reports ``UNOPTFLAT`` warnings that the default flow does not, so the verdict would change. The default run of rk_mimo at full width takes 115 CPU-seconds and 1.3 GB.
 
