@@ -417,6 +417,6 @@ Results
    :header: Build, Command, Result
 
    Reduced width, ``scripts/run_test.sh dv/unit/mimo 16 4``, "Pass (284 blocks exact with three row exchanges, butterfly within 0.5 LSB, tones within 1.42 LSB, dispersion from 0.604 to 0.088)"
-   Full width, ``scripts/run_test.sh dv/unit/mimo 160 1``, Not run on the RTL of the second-order loop
+   Full width, ``scripts/run_test.sh dv/unit/mimo 160 1``, "Pass (same figures, ``t_*`` and ``m_*`` identical to the reduced build)"
    "Reduced width, ``qam16``", ``scripts/run_test.sh dv/unit/mimo 16 4 qam16``, "Pass (284 blocks exact, dispersion from 0.253 to 0.087)"
-   "Full width, ``qam16``", ``scripts/run_test.sh dv/unit/mimo 160 1 qam16``, Not run on the RTL of the second-order loop
+   "Full width, ``qam16``", ``scripts/run_test.sh dv/unit/mimo 160 1 qam16``, "Pass (same figures, ``t_*`` and ``m_*`` identical to the reduced build)"
