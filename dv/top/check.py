@@ -478,9 +478,16 @@ def compare_counters(lines, status):
         return False
     stuff = sum(entry[0] for entry in status[:blocks])
     slip = sum(entry[1] for entry in status[:blocks])
-    same = (stuff, slip) == (counted["stuff"], counted["tr_slip"])
+
+    # CNT_BLOCK counts a block at its beat 0, but its stuff or slip pulses with a later beat, so a stop
+    # inside the last counted block may leave that block's move uncounted
+    last_stuff, last_slip = status[blocks - 1][:2] if blocks else (0, 0)
+    allowed = {(stuff, slip), (stuff - last_stuff, slip - last_slip)}
+    same = (counted["stuff"], counted["tr_slip"]) in allowed
+    note = "" if (last_stuff, last_slip) == (0, 0) else f", {stuff - last_stuff} and {slip - last_slip} without the " \
+        f"move of the last counted block"
     print(f"counters over {blocks} blocks: stuff {counted['stuff']} (model {stuff}), "
-          f"tr_slip {counted['tr_slip']} (model {slip})" + ("" if same else " DIFFER"), flush=True)
+          f"tr_slip {counted['tr_slip']} (model {slip}{note})" + ("" if same else " DIFFER"), flush=True)
     return same
 
 
