@@ -24,11 +24,14 @@ module rk_cpr_line_fix #(
   localparam SYM_W = 12;
   localparam PSI_W = 9;
   localparam signed [SYM_W-1:0] DEC_SPLIT = 512;
+  localparam SLOTS = 16;
+  localparam SLOT_W = 4;
 
   reg  [         1:0] true_offset_reg;
-  reg                 pend_reg;
-  reg  [         1:0] pend_value_reg;
-  reg  [         7:0] pend_tag_reg;
+  reg  [         1:0] slot_value_reg  [0:SLOTS-1];
+  reg  [         7:0] slot_tag_reg    [0:SLOTS-1];
+  reg  [  SLOT_W-1:0] head_reg;
+  reg  [    SLOT_W:0] count_reg;
 
   wire [SY*SYM_W-1:0] in_re;
   wire [SY*SYM_W-1:0] in_im;
@@ -42,27 +45,32 @@ module rk_cpr_line_fix #(
 
   assign {in_re, in_im, in_phase, in_psi, in_offset} = in_data;
 
-  // Take the true offset from the located block
-  assign out_apply = in_valid & in_first & pend_reg & (in_tag == pend_tag_reg);
-  assign true_use = out_apply ? pend_value_reg : true_offset_reg;
+  // Take the true offset from the oldest located block
+  wire              pend = count_reg != {(SLOT_W + 1) {1'b0}};
+  wire [SLOT_W-1:0] tail = head_reg + count_reg[SLOT_W-1:0];
+
+  assign out_apply = in_valid & in_first & pend & (in_tag == slot_tag_reg[head_reg]);
+  assign true_use = out_apply ? slot_value_reg[head_reg] : true_offset_reg;
   assign fix = true_use - in_offset;
+
+  always @(posedge clk) begin
+    if (start_set) begin
+      slot_value_reg[tail] <= start_value;
+      slot_tag_reg[tail]   <= start_tag;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       true_offset_reg <= 2'd0;
-      pend_reg <= 1'b0;
-      pend_value_reg <= 2'd0;
-      pend_tag_reg <= 8'd0;
+      head_reg <= {SLOT_W{1'b0}};
+      count_reg <= {(SLOT_W + 1) {1'b0}};
     end else begin
       if (out_apply) begin
-        true_offset_reg <= pend_value_reg;
-        pend_reg <= 1'b0;
+        true_offset_reg <= slot_value_reg[head_reg];
+        head_reg <= head_reg + 1'b1;
       end
-      if (start_set) begin
-        pend_reg <= 1'b1;
-        pend_value_reg <= start_value;
-        pend_tag_reg <= start_tag;
-      end
+      count_reg <= count_reg + {{SLOT_W{1'b0}}, start_set} - {{SLOT_W{1'b0}}, out_apply};
     end
   end
 

@@ -54,10 +54,10 @@ module rk_cpr_slip #(
   reg         [       ACC_W-1:0] sum_u_reg;
   reg         [       ACC_W-1:0] sum_v_reg;
   reg         [             7:0] count_reg;
-  reg                            clean_reg;
   reg                            pend_reg;
   reg         [             7:0] pend_tag_reg;
   reg         [             1:0] offset_reg;
+  reg         [             1:0] applied_reg;
   reg         [             2:0] size_log2_reg;
 
   wire signed [             8:0] position;
@@ -211,28 +211,55 @@ module rk_cpr_slip #(
     end
   end
 
+  // Turn the pilot by the decided slips that the unwrap has not applied yet
+  // A quarter turn maps (U, V) to (V, -U), so no multiplier is needed.
+  wire pend_ends = pend_reg & (block_tag == pend_tag_reg);
+  wire [1:0] applied_now = pend_ends ? offset_reg : applied_reg;
+  wire [1:0] turn = offset_reg - applied_now;
+  reg signed [Z_W:0] turned_u;
+  reg signed [Z_W:0] turned_v;
+
+  always @(*) begin
+    case (turn)
+      2'd0: begin
+        turned_u = block_u_reg;
+        turned_v = block_v_reg;
+      end
+      2'd1: begin
+        turned_u = block_v_reg;
+        turned_v = -block_u_reg;
+      end
+      2'd2: begin
+        turned_u = -block_u_reg;
+        turned_v = -block_v_reg;
+      end
+      default: begin
+        turned_u = -block_v_reg;
+        turned_v = block_u_reg;
+      end
+    endcase
+  end
+
   // Sum the group and decide
   wire [7:0] group_size = 8'd1 << log2_clamped;
   wire [6:0] group_mask = group_size[6:0] - 7'd1;
   wire group_start = (pilot_frame & group_mask) == 7'd0;
   wire group_end = (pilot_frame & group_mask) == group_mask;
-  wire block_clean = ~(pend_reg & (block_tag != pend_tag_reg));
-  wire signed [ACC_W-1:0] block_u_wide = {{(ACC_W - Z_W - 1) {block_u_reg[Z_W]}}, block_u_reg};
-  wire signed [ACC_W-1:0] block_v_wide = {{(ACC_W - Z_W - 1) {block_v_reg[Z_W]}}, block_v_reg};
+  wire signed [ACC_W-1:0] block_u_wide = {{(ACC_W - Z_W - 1) {turned_u[Z_W]}}, turned_u};
+  wire signed [ACC_W-1:0] block_v_wide = {{(ACC_W - Z_W - 1) {turned_v[Z_W]}}, turned_v};
   wire [ACC_W-1:0] sum_u_next = group_start ? block_u_wide : sum_u_reg + block_u_wide;
   wire [ACC_W-1:0] sum_v_next = group_start ? block_v_wide : sum_v_reg + block_v_wide;
   wire [7:0] count_next = group_start ? 8'd1 : count_reg + 8'd1;
-  wire clean_next = group_start ? block_clean : clean_reg & block_clean;
-  wire decide = block_lock & group_end & (count_next == group_size) & clean_next;
+  wire decide = block_lock & group_end & (count_next == group_size);
   wire [1:0] quadrant = {sum_v_next[ACC_W-1], sum_u_next[ACC_W-1] ^ sum_v_next[ACC_W-1]};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       count_reg <= 8'd0;
-      clean_reg <= 1'b0;
       pend_reg <= 1'b0;
       pend_tag_reg <= 8'd0;
       offset_reg <= 2'd0;
+      applied_reg <= 2'd0;
       slip_event <= 1'b0;
       offset_set <= 1'b0;
       offset_value <= 2'd0;
@@ -241,14 +268,14 @@ module rk_cpr_slip #(
       slip_event <= 1'b0;
       offset_set <= 1'b0;
       if (block_done) begin
-        if (pend_reg & (block_tag == pend_tag_reg)) begin
+        if (pend_ends) begin
           pend_reg <= 1'b0;
+          applied_reg <= offset_reg;
         end
         if (!block_lock) begin
           count_reg <= 8'd0;
         end else begin
           count_reg <= count_next;
-          clean_reg <= clean_next;
         end
         if (decide && quadrant != 2'd0) begin
           slip_event <= 1'b1;
@@ -283,10 +310,12 @@ module rk_cpr_slip #(
   reg  [            1:0] locate_value_reg;
   reg  [            7:0] locate_tag_reg;
 
-  wire [     GAIN_W-1:0] block_gain1 = -{{(GAIN_W - Z_W - 1) {block_u_reg[Z_W]}}, block_u_reg};
-  wire [     GAIN_W-1:0] block_gain3 = -{{(GAIN_W - Z_W - 1) {block_v_reg[Z_W]}}, block_v_reg};
+  reg                    cut_reg;
+
+  wire [     GAIN_W-1:0] block_gain1 = -{{(GAIN_W - Z_W - 1) {turned_u[Z_W]}}, turned_u};
+  wire [     GAIN_W-1:0] block_gain3 = -{{(GAIN_W - Z_W - 1) {turned_v[Z_W]}}, turned_v};
   wire [     GAIN_W-1:0] block_gain2 = block_gain1 + block_gain3;
-  wire                   block_usable = block_lock & block_clean;
+  wire                   block_usable = block_lock;
 
   generate
     for (g = 0; g < AGES; g = g + 1) begin : g_age
@@ -311,9 +340,11 @@ module rk_cpr_slip #(
   endgenerate
 
   // Keep the ages reached without an unusable block
+  // The blocks up to a decision are cut off, so a later start always lies after it.
   always @(posedge clk) begin
     if (!rst_n) begin
       usable_reg <= {AGES{1'b0}};
+      cut_reg <= 1'b0;
       locate_reg <= 1'b0;
       locate_slip_reg <= 2'd0;
       locate_value_reg <= 2'd0;
@@ -321,7 +352,8 @@ module rk_cpr_slip #(
     end else begin
       locate_reg <= 1'b0;
       if (block_done) begin
-        usable_reg <= {usable_reg[AGES-2:0] & {(AGES - 1) {block_usable}}, block_usable};
+        usable_reg <= {usable_reg[AGES-2:0] & {(AGES - 1) {block_usable & ~cut_reg}}, block_usable};
+        cut_reg <= decide && quadrant != 2'd0;
         if (decide && quadrant != 2'd0) begin
           locate_reg <= 1'b1;
           locate_slip_reg <= quadrant;

@@ -912,12 +912,12 @@ class CprPolarization:
         self.k_last = 0
         self.offset = 0
         self.pending = None
+        self.decided = 0
         self.group_sum = 0j
         self.group_count = 0
         self.group_valid = False
-        self.unclean_until = None
         self.window = []
-        self.start = None
+        self.starts = []
         self.true_offset = 0
 
 
@@ -969,9 +969,8 @@ class Cpr:
     def _correct(self, core):
         out = dict(core)
         for name, state in self.pol.items():
-            if state.start is not None and state.start[0] == core["tag"]:
-                state.true_offset = state.start[1]
-                state.start = None
+            if state.starts and state.starts[0][0] == core["tag"]:
+                state.true_offset = state.starts.pop(0)[1]
             out[name] = core[name] * (-1j) ** ((state.true_offset - core["offset_" + name]) % 4)
         return out
 
@@ -1005,9 +1004,6 @@ class Cpr:
         return out
 
     def _slip(self, state, name, tag, lock, frame_sym, ref_tag, symbols):
-        clean = state.unclean_until is None or tag == state.unclean_until
-        if clean:
-            state.unclean_until = None
         if not lock:
             state.group_valid = False
             state.window = [(0, 0, False)] + state.window[:cpr.LOCATE_BLOCKS - 1]
@@ -1015,28 +1011,26 @@ class Cpr:
         size = 1 << min(max(int(self.slip_blocks_log2), 1), 3)
         block = (tag - ref_tag) % sync.FRAME_BLOCKS
 
-        # Strip the reference and keep the gain for locating a slip
-        z = symbols[frame_sym] * np.conj(REFS[name][block])
-        state.window = [(z.real - z.imag, z.real + z.imag, clean)] + state.window[:cpr.LOCATE_BLOCKS - 1]
+        # Strip the reference, turn by the slips decided but not yet applied, and keep the gain
+        z = symbols[frame_sym] * np.conj(REFS[name][block]) * (-1j) ** ((state.decided - state.offset) % 4)
+        state.window = [(z.real - z.imag, z.real + z.imag, True)] + state.window[:cpr.LOCATE_BLOCKS - 1]
 
         # Sum the group and decide
         if block % size == 0:
             state.group_sum = 0j
             state.group_count = 0
             state.group_valid = True
-        if not clean:
-            state.group_valid = False
         state.group_sum += z
         state.group_count += 1
         if block % size != size - 1 or not state.group_valid or state.group_count != size:
             return 0
         slip = cpr.slip_quadrant(state.group_sum.real, state.group_sum.imag)
         if slip:
-            effect = (tag + cpr.EP_SLIP) & 0xFF
-            state.pending = (effect, (state.offset + slip) % 4)
-            state.unclean_until = effect
+            state.decided = (state.decided + slip) % 4
+            state.pending = ((tag + cpr.EP_SLIP) & 0xFF, state.decided)
             age = cpr.locate(state.window, slip)
-            state.start = ((tag - age) & 0xFF, (state.offset + slip) % 4)
+            state.starts.append(((tag - age) & 0xFF, state.decided))
+            state.window = [(0, 0, False)]
         return slip
 
 

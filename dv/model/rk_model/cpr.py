@@ -186,12 +186,12 @@ class _Polarization:
         self.k_last = 0
         self.offset = 0
         self.pending = None
+        self.decided = 0
         self.group_sum = (0, 0)
         self.group_count = 0
         self.group_valid = False
-        self.unclean_until = None
         self.window = []
-        self.start = None
+        self.starts = []
         self.true_offset = 0
 
 
@@ -277,9 +277,8 @@ class Cpr:
     def _correct(self, core):
         out = dict(core)
         for name, state in self.pol.items():
-            if state.start is not None and state.start[0] == core["tag"]:
-                state.true_offset = state.start[1]
-                state.start = None
+            if state.starts and state.starts[0][0] == core["tag"]:
+                state.true_offset = state.starts.pop(0)[1]
             fix = (state.true_offset - core["offset_" + name]) % 4
             sym_re, sym_im = quarter_turn(core[name + "_re"], core[name + "_im"], fix)
             out[name + "_re"], out[name + "_im"] = sym_re, sym_im
@@ -337,12 +336,6 @@ class Cpr:
         return out
 
     def _slip(self, state, name, tag, lock, frame_sym, ref_tag, sym_re, sym_im, slip_log2):
-        # End the correction at its block also without frame lock. Waiting for a locked block
-        # with that tag would hold every group back for a whole turn of the tags.
-        clean = state.unclean_until is None or tag == state.unclean_until
-        if clean:
-            state.unclean_until = None
-
         if not lock:
             state.group_valid = False
             state.window = [(0, 0, False)] + state.window[:LOCATE_BLOCKS - 1]
@@ -357,14 +350,16 @@ class Cpr:
         y_re, y_im = int(sym_re[frame_sym]), int(sym_im[frame_sym])
         z_re = y_re * k_re + y_im * k_im
         z_im = y_im * k_re - y_re * k_im
-        state.window = [(z_re - z_im, z_re + z_im, clean)] + state.window[:LOCATE_BLOCKS - 1]
+
+        # Turn the pilot by the decided slips that the unwrap has not applied yet
+        for _ in range((state.decided - state.offset) % 4):
+            z_re, z_im = z_im, -z_re
+        state.window = [(z_re - z_im, z_re + z_im, True)] + state.window[:LOCATE_BLOCKS - 1]
 
         if block % size == 0:
             state.group_sum = (0, 0)
             state.group_count = 0
             state.group_valid = True
-        if not clean:
-            state.group_valid = False
         state.group_sum = (state.group_sum[0] + z_re, state.group_sum[1] + z_im)
         state.group_count += 1
         if block % size != size - 1 or not state.group_valid or state.group_count != size:
@@ -372,9 +367,11 @@ class Cpr:
 
         slip = slip_quadrant(*state.group_sum)
         if slip:
-            effect = (tag + EP_SLIP) & 0xFF
-            state.pending = (effect, (state.offset + slip) % 4)
-            state.unclean_until = effect
+            state.decided = (state.decided + slip) % 4
+            state.pending = ((tag + EP_SLIP) & 0xFF, state.decided)
             age = locate(state.window, slip)
-            state.start = ((tag - age) & 0xFF, (state.offset + slip) % 4)
+            state.starts.append(((tag - age) & 0xFF, state.decided))
+
+            # Later starts are located only among the blocks after this decision
+            state.window = [(0, 0, False)]
         return slip
