@@ -20,7 +20,11 @@ module rk_fft_cmul (
 
   reg signed  [WORD_W-1:0] a_re_reg;
   reg signed  [WORD_W-1:0] a_im_reg;
+  // Keep a twiddle register in every multiplier. Merged across the elements,
+  // one register drove about 250 loads through a chain of over 20 buffers.
+  (* keep *)
   reg signed  [WORD_W-1:0] w_re_reg;
+  (* keep *)
   reg signed  [WORD_W-1:0] w_im_reg;
   reg                      ovf_reg;
   reg signed  [PROD_W-1:0] rr_reg;

@@ -126,6 +126,10 @@ if {[llength $share] == 0 && [llength $blackbox] == 0 && $instance eq ""} {
   opt_clean -purge
 }
 
+# Give the keep of a register to its flip-flops. Yosys keeps only the wire,
+# and opt_merge would still merge equal registers of other instances.
+setattr -set keep 1 w:* a:keep %i %ci1:+\[Q\] c:* %i
+
 # Map to generic cells, leaving the logic mapping to the one abc run below as
 # the OpenROAD flow does (-noabc)
 synth -top $top -flatten -booth -noabc
