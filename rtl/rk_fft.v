@@ -207,14 +207,14 @@ module rk_fft #(
             .EXP2       (n * 2),
             .EXP3       (n * 3)
         ) u_twiddle (
-            .clk    (clk),
-            .beat   (beat_pipe[TURN_DEPTH]),
-            .in_re  (turn_in_re[(set*SET_ELEMS+n)*WORD_W+:WORD_W]),
-            .in_im  (turn_in_im[(set*SET_ELEMS+n)*WORD_W+:WORD_W]),
-            .in_ovf (turn_in_ovf[set*SET_ELEMS+n]),
-            .out_re (turn_re[(set*SET_ELEMS+n)*WORD_W+:WORD_W]),
-            .out_im (turn_im[(set*SET_ELEMS+n)*WORD_W+:WORD_W]),
-            .out_ovf(turn_ovf[set*SET_ELEMS+n])
+            .clk       (clk),
+            .beat_ahead(beat_pipe[TURN_DEPTH-1]),
+            .in_re     (turn_in_re[(set*SET_ELEMS+n)*WORD_W+:WORD_W]),
+            .in_im     (turn_in_im[(set*SET_ELEMS+n)*WORD_W+:WORD_W]),
+            .in_ovf    (turn_in_ovf[set*SET_ELEMS+n]),
+            .out_re    (turn_re[(set*SET_ELEMS+n)*WORD_W+:WORD_W]),
+            .out_im    (turn_im[(set*SET_ELEMS+n)*WORD_W+:WORD_W]),
+            .out_ovf   (turn_ovf[set*SET_ELEMS+n])
         );
       end
     end

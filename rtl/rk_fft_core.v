@@ -119,14 +119,14 @@ module rk_fft_core #(
             .TABLE      (TABLE),
             .EXP0       (4 * r * p)
         ) u_twiddle (
-            .clk    (clk),
-            .beat   (2'd0),
-            .in_re  (stage0_re[(r*16+p)*WORD_W+:WORD_W]),
-            .in_im  (stage0_im[(r*16+p)*WORD_W+:WORD_W]),
-            .in_ovf (stage0_ovf[r*16+p]),
-            .out_re (turn0_re[(r*16+p)*WORD_W+:WORD_W]),
-            .out_im (turn0_im[(r*16+p)*WORD_W+:WORD_W]),
-            .out_ovf(turn0_ovf[r*16+p])
+            .clk       (clk),
+            .beat_ahead(2'd0),
+            .in_re     (stage0_re[(r*16+p)*WORD_W+:WORD_W]),
+            .in_im     (stage0_im[(r*16+p)*WORD_W+:WORD_W]),
+            .in_ovf    (stage0_ovf[r*16+p]),
+            .out_re    (turn0_re[(r*16+p)*WORD_W+:WORD_W]),
+            .out_im    (turn0_im[(r*16+p)*WORD_W+:WORD_W]),
+            .out_ovf   (turn0_ovf[r*16+p])
         );
       end
     end
@@ -179,14 +179,14 @@ module rk_fft_core #(
               .TABLE      (TABLE),
               .EXP0       (4 * RADIX * e * g)
           ) u_twiddle (
-              .clk    (clk),
-              .beat   (2'd0),
-              .in_re  (stage1_re[(r*16+e*4+g)*WORD_W+:WORD_W]),
-              .in_im  (stage1_im[(r*16+e*4+g)*WORD_W+:WORD_W]),
-              .in_ovf (stage1_ovf[r*16+e*4+g]),
-              .out_re (turn1_re[(r*16+e*4+g)*WORD_W+:WORD_W]),
-              .out_im (turn1_im[(r*16+e*4+g)*WORD_W+:WORD_W]),
-              .out_ovf(turn1_ovf[r*16+e*4+g])
+              .clk       (clk),
+              .beat_ahead(2'd0),
+              .in_re     (stage1_re[(r*16+e*4+g)*WORD_W+:WORD_W]),
+              .in_im     (stage1_im[(r*16+e*4+g)*WORD_W+:WORD_W]),
+              .in_ovf    (stage1_ovf[r*16+e*4+g]),
+              .out_re    (turn1_re[(r*16+e*4+g)*WORD_W+:WORD_W]),
+              .out_im    (turn1_im[(r*16+e*4+g)*WORD_W+:WORD_W]),
+              .out_ovf   (turn1_ovf[r*16+e*4+g])
           );
         end
       end

@@ -9,7 +9,7 @@ module rk_fft_twiddle #(
     parameter EXP3        = 0
 ) (
     input  wire        clk,
-    input  wire [ 1:0] beat,
+    input  wire [ 1:0] beat_ahead,
     input  wire [13:0] in_re,
     input  wire [13:0] in_im,
     input  wire        in_ovf,
@@ -32,7 +32,7 @@ module rk_fft_twiddle #(
     if (TRIVIAL) begin : g_pass
       // A unit twiddle has no beat select
       /* verilator lint_off UNUSEDSIGNAL */
-      wire unused_beat = |beat;
+      wire unused_beat = |beat_ahead;
       /* verilator lint_on UNUSEDSIGNAL */
 
       // Unit twiddles leave the element exact, so only the latency is kept
@@ -46,14 +46,30 @@ module rk_fft_twiddle #(
       );
     end else begin : g_rotate
       wire [2*WORD_W-1:0] twiddle;
+      wire [         1:0] beat;
 
-      // Select the twiddle of the beat, a full-width stage has one
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire unused_beat = (BLOCK_BEATS == 1) & (|beat);
-      /* verilator lint_on UNUSEDSIGNAL */
+      if (BLOCK_BEATS == 1) begin : g_fixed
+        // A full-width stage has one twiddle
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire unused_beat = |beat_ahead;
+        /* verilator lint_on UNUSEDSIGNAL */
 
-      assign twiddle = (BLOCK_BEATS == 1) || (beat == 2'd0) ? TW0 :
-          (beat == 2'd1) ? TW1 : (beat == 2'd2) ? TW2 : TW3;
+        assign beat = 2'd0;
+      end else begin : g_local
+        // Copy the beat into every element, one cycle ahead of the data. One
+        // beat decode shared by all elements drove over 200 twiddle registers.
+        (* keep *)
+        reg [1:0] beat_reg;
+
+        always @(posedge clk) begin
+          beat_reg <= beat_ahead;
+        end
+
+        assign beat = beat_reg;
+      end
+
+      // Select the twiddle of the beat
+      assign twiddle = (beat == 2'd0) ? TW0 : (beat == 2'd1) ? TW1 : (beat == 2'd2) ? TW2 : TW3;
 
       rk_fft_cmul u_cmul (
           .clk  (clk),
