@@ -92,3 +92,14 @@ Checks outside CI
 -----------------
 
 The full-width Yosys elaboration of every unit takes about 20 minutes and rk_sync alone about 10 GB, so ``make elab`` reads only the whole reduced build and ``make elab-full`` reads every unit at full width. Verilator ``-Wall`` of every unit at full width stays in ``make lint``. The second build of rk_cdiv runs in ``make full``, because rk_cdiv uses neither ``LANE_SAMPLES`` nor ``BLOCK_BEATS`` and its vectors do not depend on them. rk_ctl, rk_demap, rk_ingest and rk_tr are tested in both builds in CI, because their logic or stimulus depends on the build.
+
+Unit timing
+-----------
+
+``make synth`` reads every line of ``syn/units.txt``, maps the unit alone to ASAP7 RVT cells with Yosys and times it at the slow corner with OpenSTA against 1.870 ns. You run a few lines with ``SYN_PICK``, an extended regular expression on the lines, and you name a run with ``SYN_RUN`` when two runs share the build folder. Each line writes its netlist, reports and ``result.txt`` into its own folder in ``build/synth``.
+
+A unit that is too large to map whole keeps its submodules as black boxes. Each of them is timed on its own line with ``model``, which writes a Liberty model of its ports, and the parent names that line in ``blackbox=``. The parent line must run after the model line on the same RTL.
+
+A RAM behind ``rk_ram`` is timed as a black box through the model of a four-word copy with the same ports (``DEPTH=4``). The flip-flop array of the wrapper is not timed, because a read-first memory macro replaces it in the product. Note that the model holds the clock-to-output time of a flip-flop, not the access time of a macro.
+
+A register marked ``(* keep *)`` in the RTL keeps its own flip-flops. Yosys keeps only the wire of such a register and would still merge its flip-flops with equal ones, so ``syn/synth.tcl`` sets ``keep`` on the flip-flops as well. rk_fft_cmul uses this for its twiddle registers, which would otherwise be merged across every element of the transform.
