@@ -7,6 +7,12 @@ work=$2
 root=$(cd "$(dirname "$0")/.." && pwd)
 jobs=${SYN_JOBS:-1}
 memory_cap=${SYN_MEMORY:-10000000000}
+# Keep under a memory cap that the caller has set already, because prlimit
+# cannot raise it and Yosys would then fail at once
+hard_cap=$(ulimit -H -v)
+if [ "$hard_cap" != unlimited ] && [ $((hard_cap * 1024)) -lt "$memory_cap" ]; then
+    memory_cap=$((hard_cap * 1024))
+fi
 export TMPDIR=/tmp
 mkdir -p "$work"
 
