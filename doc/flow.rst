@@ -130,3 +130,14 @@ The full-width top level (``full_width`` in the ``full`` group) is built by the 
    "rk_cpr unit, the nine ``cpr`` lines at 160", "seven pass, and ``step`` and ``noslip`` fail as in the reduced build (known issue). Every block equals the model, and every symbol, phase, decision and counted slip equals the reduced build (``dv/unit/cpr/compare_builds.py``)", "17 minutes, 581 CPU-seconds, 1.4 GB peak", 12 to 70 s each
 
 Both ran on this RTL on the shared machine, each under a 9 GB address-space limit (``prlimit --as=9000000000``). Note that the top-level build in the table was made with the large units marked as hierarchical blocks (``hier_block`` with ``--hierarchical``). Verilator verilated and compiled the eight blocks, and then verilated the top level flat all the same (675 MB of C++ in 842 files, with no block in the model). The 7.1 GB peak is that of the flat step, and the time includes the unused blocks. A build without the blocks was not run, and the hierarchical configuration was not kept.
+
+Unit timing
+-----------
+
+``make synth`` reads every line of ``syn/units.txt``, maps the unit alone to ASAP7 RVT cells with Yosys and times it at the slow corner with OpenSTA against 1.870 ns. You run a few lines with ``SYN_PICK``, an extended regular expression on the lines, and you name a run with ``SYN_RUN`` when two runs share the build folder. Each line writes its netlist, reports and ``result.txt`` into its own folder in ``build/synth``.
+
+A unit that is too large to map whole keeps its submodules as black boxes. Each of them is timed on its own line with ``model``, which writes a Liberty model of its ports, and the parent names that line in ``blackbox=``. The parent line must run after the model line on the same RTL.
+
+A RAM behind ``rk_ram`` is timed as a black box through the model of a four-word copy with the same ports (``DEPTH=4``). The flip-flop array of the wrapper is not timed, because a read-first memory macro replaces it in the product. Note that the model holds the clock-to-output time of a flip-flop, not the access time of a macro.
+
+A register marked ``(* keep *)`` in the RTL keeps its own flip-flops. Yosys keeps only the wire of such a register and would still merge its flip-flops with equal ones, so ``syn/synth.tcl`` sets ``keep`` on the flip-flops as well. rk_fft_cmul uses this for its twiddle registers, which would otherwise be merged across every element of the transform.
