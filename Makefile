@@ -16,7 +16,7 @@ VL_JOBS ?= 2
 VL_TOP_JOBS ?= $(shell echo $$(( $(CORES) > 4 ? $(CORES) - 2 : $(CORES) )))
 export JOBS VL_JOBS VL_TOP_JOBS
 
-.PHONY: all lint test elab elab-full model-test full ber budget tracker-study upd-study synth pnr mutants regs clean
+.PHONY: all lint test elab elab-full model-test full ber budget tracker-study upd-study eqlock-study synth pnr mutants regs clean
 
 all: lint test elab
 
@@ -109,6 +109,12 @@ UPD_STUDY_CASES := ber_qpsk_static_b ber_qpsk_b ber_16qam_static_b ber_16qam_b r
 upd-study:
 	python3 dv/model/rk_upd_study.py --cases $(UPD_STUDY_CASES) --errors blind decision locked
 	python3 dv/model/rk_upd_study.py --cases ber_qpsk_b ber_16qam_b slip_16qam --errors power corrected
+
+# Floating-point study of DP-16QAM equalizer lock from the decision error (doc/ctl.rst), outside CI
+eqlock-study:
+	python3 dv/model/rk_eqlock_study.py --esn0 13.9 11.9
+	python3 dv/model/rk_eqlock_study.py --case slip_16qam --esn0 13.9 --faults right --blocks 4608 \
+	  --fault-block 100000 --windows
 
 # One unit or top-level test in both builds, for example make unit-fft
 unit-%:

@@ -276,6 +276,45 @@ CPR lock is decided for each noise window. It is 1 when every block of the windo
 
 The windows, the CPR lock and the estimate on its way to rk_demap are reset by either reset. The ``MON_*`` registers are reset only by ``rst_n``, so they keep the last windows through a datapath reset. ``MON_WIN`` counts windows since ``rst_n`` and wraps.
 
+Equalizer lock from the decision error
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``ev_eq_lock`` comes from rk_mimo in both modes. In DP-16QAM rk_mimo judges it on the distance to the nearest 16QAM ring, which does not see an output at half gain or a mixed output. The rule below judges DP-16QAM equalizer lock on this monitor instead. It was chosen in the floating-point model and is not yet in the bit-exact model or the RTL, so you will still see the ring-distance lock on ``st_eq_lock``.
+
+For each polarization the monitor would sum two values over windows of 16 tags (tags ``16 k`` to ``16 k + 15``). The first is the decision error power ``E`` of the noise window above. The second is the decision energy ``D``, the sum of the squared decision levels of both dimensions of every symbol (65,536 and 589,824 for the inner and outer 16QAM levels, 327,184 for the QPSK level of training and pilots). At the end of each window:
+
+.. csv-table::
+   :header: Condition, Equalizer lock
+
+   "``D >= 16 E`` for both polarizations (12.0 dB)", 1
+   "``D < 14 E`` for either polarization (11.5 dB)", 0
+   Otherwise, unchanged
+
+The decision energy is used in place of the signal power because it needs no squares of the symbols and it separates the mixed outputs better (table below). QPSK keeps the lock of rk_mimo.
+
+Study
+"""""
+
+``make eqlock-study`` (``dv/model/rk_eqlock_study.py``) runs the floating-point model on the channel of ``ber_16qam_static_b`` (seed 31) at the DP-16QAM reference Es/N0 of 13.9 dB and at 11.9 dB. From block 1024 the equalizer outputs take a fault matrix on their way to rk_sync and rk_cpr, while the equalizer and its update keep the true outputs, so the fault stays for the rest of the run. The sums are taken on rk_cpr's output with the decision levels of the monitor. The table gives the range over the 16-tag windows of both polarizations, for the right output over 32 locked windows before block 1024 and 60 windows after it, and for the faults over the 60 windows that start 72 blocks after the fault.
+
+.. csv-table::
+   :header: Output, Matrix, "Es/N0 (dB)", "D / E (dB)", "Signal / E (dB)", Lock by the rule
+
+   Right, identity, 13.9, 13.37 to 14.05, 13.30 to 13.98, held
+   Right, identity, 11.9, 12.08 to 12.86, 12.05 to 12.82, held
+   Half gain, 0.5 I, 13.9, 5.81 to 6.42, 4.45 to 6.50, released
+   Half gain, 0.5 I, 11.9, 5.78 to 6.61, 4.23 to 6.42, released
+   "Mixed, 45 degrees", "[[1, 1], [-1, 1]] / sqrt(2)", 13.9, 8.56 to 10.39, 9.09 to 10.95, released
+   "Mixed, 45 degrees", "[[1, 1], [-1, 1]] / sqrt(2)", 11.9, 8.56 to 10.47, 9.07 to 10.97, released
+   "Crosstalk, -7 dB", "[[1, 0.5], [-0.5, 1]] / sqrt(1.25)", 13.9, 9.34 to 10.90, 9.73 to 11.27, released
+   "Crosstalk, -7 dB", "[[1, 0.5], [-0.5, 1]] / sqrt(1.25)", 11.9, 9.26 to 10.82, 9.61 to 11.20, released
+
+At the reference the right output lies 1.9 dB above the release level, and every fault lies at least 0.56 dB below it. At 11.9 dB the right output keeps a lock that it holds, with 0.62 dB to spare, but its lowest window lies only 0.04 dB above the lock level, so lock can take more than one window to come. At 11.9 dB the gap between the lowest right window and the highest fault window is 1.26 dB with ``D`` and 0.85 dB with the signal power. Against the nominal symbol energy the half-gain output reads 10.6 to 12.7 dB, which overlaps the right output at 11.9 dB (12.2 to 13.0 dB).
+
+Note that the decision error cannot grow much past the size of a decision region, so ``D / E`` of a badly mixed output stays near 10 dB whatever the noise. The rule therefore separates the faults only while a right output lies well above 11.5 dB, which holds at the reference Es/N0 and above. A slightly mixed output at a higher Es/N0 can read like a right output at the reference. On ``slip_16qam`` (13.9 dB, 1 Mrad/s, 4,608 blocks), whose outputs drift in gain and mix after about block 1,100, the rule holds lock in every window that closes before block 1,536 (counted at the equalizer). It releases lock in 27 of the 32 windows that close in blocks 1,536 to 2,047 and in every window up to block 3,583, takes it again from block 3,584 and releases it in 29 of the 32 windows after block 4,608.
+
+The lock would also come later. rk_cpr's output runs about 68 blocks behind its input at full width (the delay line and its pipeline), so DP-16QAM equalizer lock would follow the rk_mimo output by that delay and one window of 16 blocks. The acquisition budget of the specification would grow by the same amount.
+
 Tap readout
 -----------
 
