@@ -117,6 +117,15 @@ Pipeline and latency
 
 The engine is a chain of stages with a queue of snapshot tags between them, so several updates are in flight. The 192-point module transforms the ``x`` and ``y`` error frames back to back. The 256-point module is shared by the inverse and the forward constraint transforms of all entries, in sets of four transforms (``4*B`` cycles), and a forward set that is ready goes ahead of an inverse set. The inverse set of a snapshot starts as soon as its ``x`` error spectrum is in, and its forward set is queued ``L + B`` cycles later, where ``L`` is the 256-point latency, so that the forward set reads each entry's taps after they arrive. At full width this spacing also places the forward set between the inverse sets of later snapshots. A forward set waits until block ``s + 64`` (full width) or ``s + 96`` (reduced width) has been seen, which bounds the number of gradients that wait for their window.
 
+The blind path is built from three modules, and ``rtl/rk_upd.v`` places them beside the H path and shares the weight port between the two.
+
+.. csv-table::
+   :header: Module, Instance, Contents
+
+   ``rk_upd_intake``, ``u_intake``, "Last tag on ``cd_*``, snapshot start, step and mode of each job, wait queue, error at the tracker output (``rk_upd_err``)"
+   ``rk_upd_transform``, ``u_transform``, "Error spectrum (``rk_upd_espec``), inverse and forward queues, set commands, gradient (``rk_upd_grad``), taps (``rk_upd_taps``), the shared 256-point module and the gradient store (``rk_upd_gstore``)"
+   ``rk_upd_write``, ``u_write``, "Write queue, write window and its abort, reads and writes of the shadow bank, done count, ``swap_req``, ``update_event`` and the weight step"
+
 The latencies below are counted from the cycle that carries beat 0 of a snapshot's block on ``y_*`` to the cycle in which the point is first visible, when the shared module is free.
 
 .. csv-table::

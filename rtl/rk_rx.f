@@ -87,8 +87,11 @@ rtl/rk_upd_hest.v
 rtl/rk_upd_hest_comb.v
 rtl/rk_upd_hest_corr.v
 rtl/rk_upd_hest_fwd.v
+rtl/rk_upd_intake.v
 rtl/rk_upd_queue.v
 rtl/rk_ram.v
 rtl/rk_upd_ring.v
 rtl/rk_upd_taps.v
+rtl/rk_upd_transform.v
 rtl/rk_upd_turn.v
+rtl/rk_upd_write.v

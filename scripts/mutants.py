@@ -62,8 +62,8 @@ TEST_OF_UNIT = {
 # input port. A row whose fault shows only on an input sequence that the design
 # never sends names a stream rule: "earlier" is a condition on the inputs that
 # the relation keeps for one cycle as {earlier}, and the proof takes only the
-# inputs for which "allowed" holds. The names are those of rk_upd and
-# rk_sync_lock at LANE_SAMPLES=16.
+# inputs for which "allowed" holds. The names are those of rk_upd_write,
+# rk_upd_transform and rk_sync_lock at LANE_SAMPLES=16.
 RELATED = {
     "6": {
         "flatten": (),

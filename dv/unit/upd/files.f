@@ -26,6 +26,9 @@ rtl/rk_upd_hest_corr.v
 rtl/rk_upd_hest_fwd.v
 rtl/rk_upd_hest_comb.v
 rtl/rk_upd_hest.v
+rtl/rk_upd_intake.v
+rtl/rk_upd_transform.v
+rtl/rk_upd_write.v
 rtl/rk_upd.v
 dv/checkers/rk_upd_chk.sv
 dv/checkers/rk_fft_chk.sv
