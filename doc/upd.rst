@@ -140,6 +140,31 @@ The latencies below are counted from the cycle that carries beat 0 of a snapshot
 
 At full width rk_mimo presents block ``s`` on ``y_*`` 31 cycles after its beat 0 on ``cd_*``, so the gradient is in the store 108 cycles after the snapshot, four cycles ahead of the earliest possible window. At reduced width the gradient waits in the store for its window.
 
+Loop margin at full width
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The loop is counted at full width with one block in every cycle, which is the tightest case. A timing stuff leaves every count in cycles unchanged and only delays the later blocks. Cycle 0 carries beat 0 of snapshot ``s`` on ``cd_*``, and updates are taken every 8 blocks, so the update of snapshot ``s - 8`` is swapped in at block ``s + 112``.
+
+.. csv-table::
+   :header: Step, Cycles, Ends at cycle
+
+   "rk_mimo, block ``s`` on ``y_*``", 31, 31
+   "Error frame, 192-point input of the ``x`` frame", 10, 41
+   "Error spectrum of ``x`` complete", 20, 61
+   "256-point input of the inverse set", 4, 65
+   "Taps of entry ``xx`` complete", 19, 84
+   "256-point input of the forward set (block ``s + 64`` seen in cycle 64)", 1, 85
+   "Projected gradient of all entries complete", 22, 107
+   "Job in the write queue", 1, 108
+   "Margin to the window, which opens with block ``s + 112``", 4, 112
+   "Swap of update ``s - 8`` at block ``s + 112``, ``swap_pend`` low", 2, 114
+   "Reads issued from cycle 114, writes in cycles 116 to 119", 5, 119
+   "``swap_req`` with block ``s + 119``, rk_mimo swaps at block ``s + 120``", 1, 120
+
+The gradient therefore reaches the store 4 cycles ahead of its window, and ``RK_EP_UPD`` = 120 holds at full width. The rk_sync delay line and the rk_cpr slip line do not lie in this loop, because rk_upd takes the tracker output (``eq_*`` of rk_rx) ahead of both units. The ``p_*`` stream from behind the rk_cpr line drives only the H path.
+
+Note that the write window has no spare cycle in steady state. The last write falls in the cycle of the request block, so any cycle added between rk_mimo's swap and the fall of ``swap_pend`` (for example a register on ``mimo_swap_pend`` in rk_rx) will drop every blind update at full width. A stage added between ``y_*`` and the gradient store can take at most the 4 cycles of margin. Beyond that ``RK_EP_UPD`` must be raised, which moves the window and the request block by the same number of blocks.
+
 Decision-directed and pilot error
 ---------------------------------
 
