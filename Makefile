@@ -113,6 +113,7 @@ upd-study:
 # Floating-point study of DP-16QAM equalizer lock from the decision error (doc/ctl.rst), outside CI
 eqlock-study:
 	python3 dv/model/rk_eqlock_study.py --esn0 13.9 11.9
+	python3 dv/model/rk_eqlock_study.py --esn0 13.9 11.9 --seed 41
 	python3 dv/model/rk_eqlock_study.py --case slip_16qam --esn0 13.9 --faults right --blocks 4608 \
 	  --fault-block 100000 --windows
 

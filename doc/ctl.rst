@@ -295,7 +295,7 @@ The decision energy is used in place of the signal power because it needs no squ
 Study
 """""
 
-``make eqlock-study`` (``dv/model/rk_eqlock_study.py``) runs the floating-point model on the channel of ``ber_16qam_static_b`` (seed 31) at the DP-16QAM reference Es/N0 of 13.9 dB and at 11.9 dB. From block 1024 the equalizer outputs take a fault matrix on their way to rk_sync and rk_cpr, while the equalizer and its update keep the true outputs, so the fault stays for the rest of the run. The sums are taken on rk_cpr's output with the decision levels of the monitor. The table gives the range over the 16-tag windows of both polarizations, for the right output over 32 locked windows before block 1024 and 60 windows after it, and for the faults over the 60 windows that start 72 blocks after the fault.
+``make eqlock-study`` (``dv/model/rk_eqlock_study.py``) runs the floating-point model on the channel of ``ber_16qam_static_b`` (seed 31, and 41 as a check) at the DP-16QAM reference Es/N0 of 13.9 dB and at 11.9 dB. From block 1024 the equalizer outputs take a fault matrix on their way to rk_sync and rk_cpr, while the equalizer and its update keep the true outputs, so the fault stays for the rest of the run. The sums are taken on rk_cpr's output with the decision levels of the monitor. The table gives the range on seed 31 over the 16-tag windows of both polarizations, for the right output over 32 locked windows before block 1024 and 60 windows after it, and for the faults over the 60 windows that start 72 blocks after the fault.
 
 .. csv-table::
    :header: Output, Matrix, "Es/N0 (dB)", "D / E (dB)", "Signal / E (dB)", Lock by the rule
@@ -309,7 +309,7 @@ Study
    "Crosstalk, -7 dB", "[[1, 0.5], [-0.5, 1]] / sqrt(1.25)", 13.9, 9.34 to 10.90, 9.73 to 11.27, released
    "Crosstalk, -7 dB", "[[1, 0.5], [-0.5, 1]] / sqrt(1.25)", 11.9, 9.26 to 10.82, 9.61 to 11.20, released
 
-At the reference the right output lies 1.9 dB above the release level, and every fault lies at least 0.56 dB below it. At 11.9 dB the right output keeps a lock that it holds, with 0.62 dB to spare, but its lowest window lies only 0.04 dB above the lock level, so lock can take more than one window to come. At 11.9 dB the gap between the lowest right window and the highest fault window is 1.26 dB with ``D`` and 0.85 dB with the signal power. Against the nominal symbol energy the half-gain output reads 10.6 to 12.7 dB, which overlaps the right output at 11.9 dB (12.2 to 13.0 dB).
+At the reference the right output lies 1.9 dB above the release level, and every fault lies at least 0.56 dB below it. At 11.9 dB the right output keeps a lock that it holds, with 0.62 dB to spare, but its lowest window lies only 0.04 dB above the lock level, so lock can take more than one window to come. With channel seed 41 every range moves by 0.16 dB or less, the highest fault window reads 10.93 dB and the lowest right window 12.24 dB at 11.9 dB. At 11.9 dB the gap between the lowest right window and the highest fault window is 1.26 dB with ``D`` and 0.85 dB with the signal power. Against the nominal symbol energy the half-gain output reads 10.6 to 12.7 dB, which overlaps the right output at 11.9 dB (12.2 to 13.0 dB).
 
 Note that the decision error cannot grow much past the size of a decision region, so ``D / E`` of a badly mixed output stays near 10 dB whatever the noise. The rule therefore separates the faults only while a right output lies well above 11.5 dB, which holds at the reference Es/N0 and above. A slightly mixed output at a higher Es/N0 can read like a right output at the reference. On ``slip_16qam`` (13.9 dB, 1 Mrad/s, 4,608 blocks), whose outputs drift in gain and mix after about block 1,100, the rule holds lock in every window that closes before block 1,536 (counted at the equalizer). It releases lock in 27 of the 32 windows that close in blocks 1,536 to 2,047 and in every window up to block 3,583, takes it again from block 3,584 and releases it in 29 of the 32 windows after block 4,608.
 

@@ -100,11 +100,13 @@ class FaultChain(rk_float.Chain):
                                  "decided": self.decided.copy(), "frame_lock": self.held})
 
 
-def run(case, esn0_db, fault, fault_block, window_blocks):
+def run(case, esn0_db, fault, fault_block, window_blocks, seed=None):
     import gen
 
     plan = gen.case_plan(case)
     config = dataclasses.replace(gen.case_channel(case), esn0_db=esn0_db)
+    if seed is not None:
+        config = dataclasses.replace(config, seed=seed)
     tx = channel.generate(config)
     table = gen.cd_bank(config, plan)
     cfg = {"mode_qam16": plan["qam16"], "noise_scale_value": plan["noise_scale"]}
@@ -131,6 +133,7 @@ def main():
     parser.add_argument("--fault-block", type=int, default=1024)
     parser.add_argument("--blocks", type=int, default=1536)
     parser.add_argument("--window-blocks", type=int, default=16)
+    parser.add_argument("--seed", type=int, default=None, help="channel seed in place of the case's own")
     parser.add_argument("--windows", action="store_true", help="print every window")
     args = parser.parse_args()
 
@@ -140,7 +143,7 @@ def main():
     for esn0_db in args.esn0:
         for fault in args.faults:
             print(f"{args.case} {esn0_db:.1f} dB {fault}: running", flush=True)
-            windows = run(args.case, esn0_db, fault, args.fault_block, args.window_blocks)
+            windows = run(args.case, esn0_db, fault, args.fault_block, args.window_blocks, args.seed)
 
             # Print every window on request
             for window in windows if args.windows else []:
