@@ -16,7 +16,7 @@ VL_JOBS ?= 2
 VL_TOP_JOBS ?= $(shell echo $$(( $(CORES) > 4 ? $(CORES) - 2 : $(CORES) )))
 export JOBS VL_JOBS VL_TOP_JOBS
 
-.PHONY: all lint test elab elab-full model-test full ber budget tracker-study upd-study hest-study synth pnr mutants regs clean
+.PHONY: all lint test elab elab-full model-test full ber budget tracker-study upd-study hest-study eqlock-study synth pnr mutants regs clean
 
 all: lint test elab
 
@@ -116,6 +116,13 @@ hest-study:
 	@mkdir -p $(BUILD)
 	set -o pipefail; python3 dv/model/rk_hest_study.py --seeds 1 2 3 | tee $(BUILD)/hest_study.txt
 	set -o pipefail; python3 dv/model/rk_hest_study.py --channels acq --seeds 1 2 3 --fits correlation ls9 --delay 0.27 | tee $(BUILD)/hest_study_delay.txt
+
+# Floating-point study of DP-16QAM equalizer lock from the decision error (doc/ctl.rst), outside CI
+eqlock-study:
+	python3 dv/model/rk_eqlock_study.py --esn0 13.9 11.9
+	python3 dv/model/rk_eqlock_study.py --esn0 13.9 11.9 --seed 41
+	python3 dv/model/rk_eqlock_study.py --case slip_16qam --esn0 13.9 --faults right --blocks 4608 \
+	  --fault-block 100000 --windows
 
 # One unit or top-level test in both builds, for example make unit-fft
 unit-%:

@@ -117,6 +117,15 @@ Pipeline and latency
 
 The engine is a chain of stages with a queue of snapshot tags between them, so several updates are in flight. The 192-point module transforms the ``x`` and ``y`` error frames back to back. The 256-point module is shared by the inverse and the forward constraint transforms of all entries, in sets of four transforms (``4*B`` cycles), and a forward set that is ready goes ahead of an inverse set. The inverse set of a snapshot starts as soon as its ``x`` error spectrum is in, and its forward set is queued ``L + B`` cycles later, where ``L`` is the 256-point latency, so that the forward set reads each entry's taps after they arrive. At full width this spacing also places the forward set between the inverse sets of later snapshots. A forward set waits until block ``s + 64`` (full width) or ``s + 96`` (reduced width) has been seen, which bounds the number of gradients that wait for their window.
 
+The blind path is built from three modules, and ``rtl/rk_upd.v`` places them beside the H path and shares the weight port between the two.
+
+.. csv-table::
+   :header: Module, Instance, Contents
+
+   ``rk_upd_intake``, ``u_intake``, "Last tag on ``cd_*``, snapshot start, step and mode of each job, wait queue, error at the tracker output (``rk_upd_err``)"
+   ``rk_upd_transform``, ``u_transform``, "Error spectrum (``rk_upd_espec``), inverse and forward queues, set commands, gradient (``rk_upd_grad``), taps (``rk_upd_taps``), the shared 256-point module and the gradient store (``rk_upd_gstore``)"
+   ``rk_upd_write``, ``u_write``, "Write queue, write window and its abort, reads and writes of the shadow bank, done count, ``swap_req``, ``update_event`` and the weight step"
+
 The latencies below are counted from the cycle that carries beat 0 of a snapshot's block on ``y_*`` to the cycle in which the point is first visible, when the shared module is free.
 
 .. csv-table::
@@ -130,6 +139,31 @@ The latencies below are counted from the cycle that carries beat 0 of a snapshot
    Projected gradient of all entries complete, 76, 42 after the forward set starts
 
 At full width rk_mimo presents block ``s`` on ``y_*`` 31 cycles after its beat 0 on ``cd_*``, so the gradient is in the store 108 cycles after the snapshot, four cycles ahead of the earliest possible window. At reduced width the gradient waits in the store for its window.
+
+Loop margin at full width
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The loop is counted at full width with one block in every cycle, which is the tightest case. A timing stuff leaves every count in cycles unchanged and only delays the later blocks. Cycle 0 carries beat 0 of snapshot ``s`` on ``cd_*``, and updates are taken every 8 blocks, so the update of snapshot ``s - 8`` is swapped in at block ``s + 112``.
+
+.. csv-table::
+   :header: Step, Cycles, Ends at cycle
+
+   "rk_mimo, block ``s`` on ``y_*``", 31, 31
+   "Error frame, 192-point input of the ``x`` frame", 10, 41
+   "Error spectrum of ``x`` complete", 20, 61
+   "256-point input of the inverse set", 4, 65
+   "Taps of entry ``xx`` complete", 19, 84
+   "256-point input of the forward set (block ``s + 64`` seen in cycle 64)", 1, 85
+   "Projected gradient of all entries complete", 22, 107
+   "Job in the write queue", 1, 108
+   "Margin to the window, which opens with block ``s + 112``", 4, 112
+   "Swap of update ``s - 8`` at block ``s + 112``, ``swap_pend`` low", 2, 114
+   "Reads issued from cycle 114, writes in cycles 116 to 119", 5, 119
+   "``swap_req`` with block ``s + 119``, rk_mimo swaps at block ``s + 120``", 1, 120
+
+The gradient therefore reaches the store 4 cycles ahead of its window, and ``RK_EP_UPD`` = 120 holds at full width. The rk_sync delay line and the rk_cpr slip line do not lie in this loop, because rk_upd takes the tracker output (``eq_*`` of rk_rx) ahead of both units. The ``p_*`` stream from behind the rk_cpr line drives only the H path.
+
+Note that the write window has no spare cycle in steady state. The last write falls in the cycle of the request block, so any cycle added between rk_mimo's swap and the fall of ``swap_pend`` (for example a register on ``mimo_swap_pend`` in rk_rx) will drop every blind update at full width. A stage added between ``y_*`` and the gradient store can take at most the 4 cycles of margin. Beyond that ``RK_EP_UPD`` must be raised, which moves the window and the request block by the same number of blocks.
 
 Decision-directed and pilot error
 ---------------------------------
