@@ -41,7 +41,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - Two 32-bit adds in one stage take 2.2 ns at the slow corner against a 1.870 ns period (PI output then NCO accumulate, the Godard sum, the BPS window sums).
      - Serious
      - At most about 1.65 ns of logic per stage: one carry-propagate add wider than 16 bits or two levels of adds of 14 bits or less, and carry-save multi-operand sums.
-     - ``make synth`` on single units and submodules before layout (README, unit timing). Every line that finished meets 1.870 ns. rk_mimo_trk had missed by 104.0 ps before the second-order loop gave its variable shift and its 40-bit turn add a stage each, and its new submodules meet it on their own register-to-register paths (``make synth``, reduced build): rk_mimo_trk_grad at +565.0 ps, rk_mimo_trk_leak at +176.0 ps and rk_mimo_trk_rate at +299.1 ps. With them as timed black boxes, rk_mimo_trk meets it at +24.2 ps, on the path from the applied matrix into the Gram products of the leak. rk_tr_ted meets it at +162.9 ps in the reduced build and +69.6 ps at full width. rk_cpr_bps and the reduced rk_fft did not fit the machine, and rk_ingest, rk_cdc, rk_tr, rk_cpr, rk_sync, rk_upd and rk_mimo as whole units, and every full-width unit but rk_tr_ted, have not been timed on this RTL.
+     - ``make synth`` on single units and submodules before layout (README, unit timing). Every line that finished meets 1.870 ns. rk_mimo_trk had missed by 104.0 ps before the second-order loop gave its variable shift and its 40-bit turn add a stage each, and its new submodules meet it on their own register-to-register paths (``make synth``, reduced build): rk_mimo_trk_grad at +565.0 ps, rk_mimo_trk_leak at +176.0 ps and rk_mimo_trk_rate at +299.1 ps. With them as timed black boxes, rk_mimo_trk meets it at +24.2 ps, on the path from the applied matrix into the Gram products of the leak. The reduced rk_fft had missed by 154.0 ps because Yosys merged the twiddle registers of every element into one register with about 250 loads. Every multiplier now keeps its own twiddle register and every rotating twiddle its own copy of the beat, and the forward and inverse lines meet it at +168.2 to +172.2 ps. rk_ingest, rk_tr, rk_cdc, rk_cpr and rk_sync meet it as whole units with their submodules as timed black boxes. rk_upd_hest_fwd stopped at its memory cap, and rk_upd and rk_mimo as whole units, several rk_upd submodules and most full-width lines have not been timed (README, unit timing).
    * - DR-7
      - With all 72 discards at the front, the last kept symbol draws sinc weights from wrapped samples, an error of -8 dB on that symbol and about 1.2 dB at a 1e-3 reference, which the floating-point model shares.
      - Serious

@@ -12,9 +12,9 @@ Rockford-DSP is the receive DSP of a pluggable coherent transceiver. The block `
    rk_cdc      overlap-save window, rk_fft forward 256, x Hcd(k)            |
         +-------------------------------------------------------------------+ Godard TED, PI loop
         +------> rk_upd    constant-modulus error, constrained gradient (own rk_fft), shadow weights,
-        |                  H from the training on the detection report (UPD_CFG.HEST_EN)
+        |                  H from a least-squares fit to the training on the detection report (UPD_CFG.HEST_EN)
    rk_mimo     2x2 butterfly per bin, fold 256 -> 192, rk_fft inverse 192,
-        |      discard 36 + 36, 2x2 polarization tracker
+        |      discard 36 + 36, second-order 2x2 polarization tracker
         +------> rk_sync   frame search on signs, detection report, 32-block delay line,
         |                  coarse frequency over lag 4, fine frequency from training and pilots
    rk_cpr      derotation, BPS 16 + 8 phases, unwrap, pilot slip correction
@@ -40,12 +40,12 @@ Rockford-DSP is the receive DSP of a pluggable coherent transceiver. The block `
 - Tap readout through `TAP_ADDR` and `TAP_DATA` of every active equalizer weight, both CD coefficient banks and the tracker matrix, with the swap generation of each weight read and a flag when a readout meets a weight swap.
 - Timing recovery with a six-tap cubic Farrow interpolator whose coefficients are fitted over the occupied band (`scripts/gen_tr_farrow.py`), feed-forward acquisition and a PI loop that acts 50 blocks after the block it measured.
 - Frame search on the signs of the differential products, so detection does not depend on the signal level, with a detection report on every training found and a drop when the confirming detection does not come. Both equalizer outputs pass a 32-block delay line by tag (`rk_sync_line`, behind `rk_ram`), so the coarse frequency of a first detection is measured over its own training, from products of symbols four apart, and reaches the H path 40 to 48 cycles after the report at full width. The fine frequency comes from the reference symbol of every block (training and pilots), and blocks flagged for loss of signal or an elastic restart stay out of its sum.
-- Blind adaptation of the equalizer weights and the polarization tracker on a constant-modulus error in both modes. In DP-16QAM the tracker keeps only the rotation part of its update and leaves the gain to the weights, and equalizer lock is judged on the distance to the nearest 16QAM ring.
-- Carrier slips corrected from the block where they started. The corrected symbols pass a 28-block delay line, and a step is counted once with at most one damaged block in the unit tests.
-- H estimation from the first detected training inside rk_upd (`UPD_CFG.HEST_EN`, off after reset), with the polarization tracker set to identity on the swap of its weights. A bin whose inversion is flagged copies its active entry, and its fold partner takes the whole weight, so the folded sum stays the identity.
+- Blind adaptation of the equalizer weights and the polarization tracker on a constant-modulus error in both modes. The tracker is a second-order loop: a rate matrix, fed by a step 2^-8 of the proportional one, is added every block, so a rotation at constant speed leaves no steady lag, and its leak pulls the matrix toward the nearest unitary matrix rather than toward identity (doc/mimo.rst). In DP-16QAM the tracker keeps only the rotation part of its update and leaves the gain to the weights, and equalizer lock is judged on the distance to the nearest 16QAM ring.
+- Carrier slips corrected from the block where they started. Each pilot group is decided on pilots turned by the slips already decided but not yet applied, so a second slip is caught by its own group. The corrected symbols pass a 28-block delay line, and a step is counted once with at most one damaged block in the unit tests.
+- H estimation from the first detected training inside rk_upd (`UPD_CFG.HEST_EN`, off after reset), by a least-squares fit over the lags -4 to 4 against the known correlation of the training (`rk_upd_hest_fit`, table from `scripts/gen_upd_hest_fit.py`), with the polarization tracker set to identity on the swap of its weights. A bin whose inversion is flagged copies its active entry, and its fold partner takes the whole weight, so the folded sum stays the identity.
 - A training found on the crossed outputs counts as the first detection and exchanges the rows of the polarization tracker 32 blocks later (`RK_EP_EXCHANGE`), so a blind equalizer that settled with the polarizations exchanged still reaches frame lock.
 - A timing loop that was tracking when a loss of signal began resumes on its held state when the signal returns.
-- Hand-written Verilog-2005, about 21,600 lines in `rtl/`, every multiplier registered on both sides, all storage in flip-flops. The slip delay line of rk_cpr, the delay line of rk_sync and the H ring of rk_upd sit behind the RAM wrapper `rk_ram`, whose flip-flop array a read-first memory macro can replace.
+- Hand-written Verilog-2005, about 22,800 lines in `rtl/`, every multiplier registered on both sides, all storage in flip-flops. The slip delay line of rk_cpr, the delay line of rk_sync and the H ring of rk_upd sit behind the RAM wrapper `rk_ram`, whose flip-flop array a read-first memory macro can replace.
 
 ## Layout
 
@@ -69,8 +69,8 @@ The units of `rk_rx` and the modules inside them are listed below in datapath or
 | rk_tr | rk_tr_farrow (four per interpolant), rk_tr_ted (rk_tr_godard with rk_tr_sum8, rk_tr_norm, rk_tr_acq with rk_tr_norm, rk_tr_pi) |
 | rk_cdc | rk_fft (two), rk_cmul |
 | rk_fft | rk_fft_outer (rk_fft_bfly4), rk_fft_core (rk_fft_bfly3, rk_fft_bfly4, rk_fft_twiddle), rk_fft_twiddle (rk_fft_cmul), with rk_fft_sat in the butterflies |
-| rk_mimo | rk_mimo_bank, rk_mimo_bfly (rk_mimo_dot, rk_mimo_csa), rk_fft (two), rk_mimo_rebeat, rk_mimo_trk (rk_mimo_sym, rk_mimo_csa) |
-| rk_upd | rk_upd_queue, rk_upd_err, rk_upd_espec (rk_fft), rk_upd_grad, rk_upd_taps, rk_upd_gstore, rk_fft (two), rk_upd_hest (rk_upd_ring with rk_upd_turn and rk_ram, rk_upd_hest_corr, rk_upd_hest_fwd, rk_upd_hest_comb, rk_sync_cordic) |
+| rk_mimo | rk_mimo_bank, rk_mimo_bfly (rk_mimo_dot, rk_mimo_csa), rk_fft (two), rk_mimo_rebeat, rk_mimo_trk (rk_mimo_sym, rk_mimo_trk_grad, rk_mimo_trk_leak, rk_mimo_trk_rate with rk_mimo_trk_rows, rk_mimo_csa) |
+| rk_upd | rk_upd_intake (rk_upd_queue, rk_upd_err), rk_upd_transform (rk_upd_espec with rk_fft, two rk_upd_queue, rk_upd_grad, rk_upd_taps, rk_fft, rk_upd_gstore), rk_upd_write (rk_upd_queue), rk_fft, rk_upd_hest (rk_upd_ring with rk_upd_turn and rk_ram, rk_upd_hest_corr, rk_upd_hest_fit, rk_upd_hest_fwd, rk_upd_hest_comb, rk_sync_cordic) |
 | rk_cdiv | rk_cdiv_engine (two, each with rk_recip) |
 | rk_sync | rk_sync_search (two rk_sync_corr with rk_sync_count), rk_sync_lock (rk_tag_flags), rk_sync_freq (rk_sync_line with rk_ram, rk_sync_peak (two), rk_sync_fine, rk_sync_cordic, rk_sync_word) |
 | rk_cpr | rk_cpr_derotate, rk_cpr_history, rk_cpr_bps (two, with rk_cpr_rotate, rk_cpr_metric, rk_cpr_window_bank, rk_cpr_window and rk_cpr_argmin), rk_cpr_unwrap (two), rk_cpr_slip (two, with rk_cpr_slip_start), rk_cpr_line (rk_ram, two rk_cpr_line_fix), rk_rebeat |
@@ -94,8 +94,8 @@ make lint test elab
 | `make elab` | Yosys (`read_slang`, `proc`, `check -assert`, no latch cells) on the whole reduced build |
 | `make elab-full` | The same Yosys checks on every unit at full width. Outside CI |
 | `make full` | The `full` group of `dv/tests.txt` (full-width builds of the large units, the further acquisition cases, the long runs and the full-width top-level run), then `make elab-full`. Outside CI |
-| `make ber` | The BER points of the `full` group, then `dv/top/ber.py`, which prints the implementation loss against the floating-point model and theory and the tracking penalty. Outside CI |
-| `make budget`, `make tracker-study`, `make upd-study` | The loss budget of the floating-point model (doc/budget.rst), the study of the tracker loops (doc/mimo.rst) and the study of the update error (doc/upd.rst). Outside CI |
+| `make ber` | The BER points that `dv/top/ber.py --list` names (four per curve, doc/specification.rst), side by side on one top-level build, then `dv/top/ber.py`, which runs the floating-point model on the same ADC codes and prints the implementation loss against it and against theory and the tracking penalty. Outside CI |
+| `make budget`, `make tracker-study`, `make upd-study`, `make hest-study`, `make eqlock-study` | The loss budget of the floating-point model (doc/budget.rst), the studies of the tracker loops (doc/mimo.rst), the update error and the training fit (doc/upd.rst), and of DP-16QAM equalizer lock from the decision error (doc/ctl.rst). Outside CI |
 | `make unit-NAME`, `make top-CASE` | One unit test in both builds, or one top-level case |
 | `make mutants` | Every row of `dv/mutants.tsv` alone, on copies of `rtl/`: a test run for the rows marked `yes`, an equivalence proof for the rows marked `eqy`. It ends with a line that counts the rows killed, proved, waived, surviving and without a verdict, and fails on any row that is not killed or proved |
 | `make synth` | Each line of `syn/units.txt` alone, Yosys to ASAP7 RVT cells at the slow corner, then OpenSTA against `syn/constraints.sdc` (1.870 ns). Outside CI |
