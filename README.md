@@ -110,15 +110,15 @@ All figures were measured with the fixed seeds in the tests, in the reduced buil
 | Measurement | Result | Target | Make target |
 | --- | --- | --- | --- |
 | Top level, DP-QPSK at Es/N0 9 dB with 80 samples of dispersion | 768 LLR blocks equal to the model bit for bit, frame and equalizer lock reached, 22 timing stuffs and no slip, equal to the model | every LLR equal to the model, exact accounting | `make test` (`top.awgn_qpsk`) |
-| Same run, pre-FEC BER (one point, about 800 bit errors) | 4.01e-3 against 2.41e-3 from theory and 3.52e-3 from the floating-point model of the same algorithms: 0.53 dB from theory and 0.14 dB from the floating-point model at this point. The targets are read at BER 1e-2 by `make ber` (below) | 1.0 dB from theory, 0.3 dB from the floating-point model, read at BER 1e-2 | `make test` (`top.awgn_qpsk`) |
-| Top level, DP-16QAM at Es/N0 16 dB | 768 blocks bit-exact, frame and equalizer lock reached, BER 5.84e-3 against 1.79e-3 from theory: 1.34 dB from theory and 0.40 dB from the floating-point model at this point, with about 2,300 bit errors | as above | `make test` (`top.awgn_16qam`) |
+| Same run, pre-FEC BER (one point, about 790 bit errors) | 3.96e-3 against 2.41e-3 from theory and 3.48e-3 from the floating-point model of the same algorithms: 0.52 dB from theory and 0.14 dB from the floating-point model at this point. The targets are read at BER 1e-2 by `make ber` (below) | 1.0 dB from theory, 0.3 dB from the floating-point model, read at BER 1e-2 | `make test` (`top.awgn_qpsk`) |
+| Top level, DP-16QAM at Es/N0 16 dB | 768 blocks bit-exact, frame and equalizer lock reached, BER 6.03e-3 against 1.79e-3 from theory: 1.38 dB from theory and 0.44 dB from the floating-point model at this point, with about 2,400 bit errors | as above | `make test` (`top.awgn_16qam`) |
 | Hardware reset and datapath reset in mid-traffic (also with the wide timing gear), CD swap, weight swap, both in one block, commit, QPSK to 16QAM change, a timing stuff on a training sequence | every LLR equal to the model, frame lock regained after each reset, stuff and slip counters equal to the model, including the QPSK to 16QAM change now that rk_upd takes its mode and step at the commit tag | every LLR equal to the model | `make test` (`top.rst_mid`, `dprst_mid`, `dprst_wide`, `cd_swap`, `mimo_swap`, `joint_swap`, `commit`, `mode_change`, `stuff_train`) |
 | Performance monitor and tap readout | In the SNR cases every LLR, every `MON_*` register and both pilot error counters equal the model, and `MON_SNR` reads 9.38 and 9.39 dB on a 9 dB channel and 12.11 dB on a 12 dB channel. In the tap readout case every LLR, every CD coefficient, the tracker matrix and all 1,024 weights equal the model with `TAP_STAT.MET` set, but the SNR estimate reads 5.6 dB on the 9 dB channel, as the model's own estimate does (known issue) | SNR within 1.5 dB (doc/ctl.rst), pilot BER and taps equal to the model | `make test` (`top.mon_snr9`, `mon_snr12`, `tap_read`) |
 | H path from the training, QPSK at Es/N0 12 dB, 2 GHz | 1024 LLR blocks equal to the model, frame lock after 241 blocks (315 with 74 blocks of full-width latency), equalizer lock after 17, both held at the end | every LLR equal to the model | `make test` (`top.hest_acq`) |
 | Acquisition and impairment cases under the target conditions (80 samples of dispersion, 200 kHz, 2 GHz, 1 Mrad/s, Es/N0 at BER 1e-2) | All 25 cases match the model in every LLR, and every counter but the stuff count of `freq_in_m` (18 against 19). With the settings of the impaired channel in doc/specification.rst (including the CD table without the matched filter), `acq_qpsk_1` to `acq_qpsk_6`, `acq_16qam_1` to `acq_16qam_6`, `acq_qpsk_missed`, `false_det`, `rot40`, `pdl_reset`, `pdl_dprst`, `clip_los`, `freq_in_p` (+3.88 GHz), `freq_edge_p` (+4 GHz) and `joint_swap_rot` pass: frame lock after 367.7 blocks (441.7 with the full-width latency of 74 blocks), equalizer lock after 57.8 blocks (131.8) in `acq_qpsk_1` and 25.8 blocks (99.8) in `acq_16qam_1`, each output on its own polarization. `clip_los` relocks 167.1 blocks after the signal returns (241.1 with the latency), equalizer lock after 32.2 (106.2). `freq_edge_m`, `freq_in_m`, `resp_2g` and `resp_4g` fail their checks (known issues) | frame and equalizer lock within 512 blocks, every LLR equal to the model | `make test` (`top.acq_qpsk_1`, `acq_16qam_1`, `freq_edge_p`, `pdl_reset`, `false_det`, `clip_los`, `rot40`, `resp_2g`), `make full` (the other 17) |
 | Implementation loss and tracking penalty at BER 1e-2, three points per curve with more than 5,000 errors each, every LLR equal to the model | DP-QPSK at 7.33 dB: BER 2.72e-2 with the 1 Mrad/s rotation and 1.57e-2 without it, so -0.03 dB from the floating-point model, 1.65 dB from theory and a tracking penalty of 0.98 dB. DP-16QAM at 13.90 dB: BER 2.70e-2 with the rotation and 2.06e-2 without it, so 0.03 dB from the floating-point model, 1.81 dB from theory and a tracking penalty of 0.56 dB. Each figure rests on one seed per point, and the reference Es/N0 falls on the middle point of each curve | 0.3 dB from the floating-point model, 1.0 dB from theory, 0.5 dB tracking | `make ber`, before the rk_sync delay line |
 | Throughput at the top level, 10^6 symbols per polarization with the line at +200 and -200 ppm under the clock contract | no dropped sample (`CNT_OVF` and `STATUS.ELASTIC_OVF` 0), 17 stuffs and 18 timing slips at +200 ppm and 530 and 0 at -200 ppm, equal to the model, every LLR equal to the model, and the line symbols carried against those made +0.8 (bound 2.0) and +4.6 (bound 5.9) | zero dropped samples, exact output symbol count | `make full` (`top.thru_p200`, `thru_m200`), before the rk_sync delay line |
-| Carrier slip rate at the reference Es/N0 with the 1 Mrad/s rotation, four times the length of a BER point | DP-QPSK: 11.5 slips per 10^6 symbols of both polarizations after the first CPR lock (17 over 737,400 symbols per polarization), each counted once, `st_slip` equal to the model. DP-16QAM: 2,585 per 10^6 against the sent symbols, because its outputs mix after block 1,100 (known issue) | reported | `make full` (`top.slip_qpsk`, `slip_16qam`), before the rk_sync delay line |
+| Long runs at the reference Es/N0 with the 1 Mrad/s rotation, four times the length of a BER point, 256-block windows from block 512 | @@SLIP@@ | every window within twice the BER of the point's span (doc/specification.rst) | `make full` (`top.slip_qpsk`, `slip_16qam`) |
 | rk_tr at full width, 10^6 symbols at 0 and 400 ppm slow (line at +200 and -200 ppm under the clock contract) | no lost interpolant, exact accounting | zero dropped samples, exact count over 10^6 symbols at ±200 ppm (target set for the reduced top level) | `make test` (`tr.long0`, `tr.long400` at 160) |
 | rk_tr pull-in from ±400 ppm | mean step error -157 and 14 in the first frame, 11 and -1 in the last | 450 and 150 (doc/tr.rst) | `make test` (`tr.pull400`, `tr.pullm400`) |
 | rk_tr interpolator in-band error, six-tap Farrow kernel | -31.9 dB for the quantized table, -32.0 dB bit-true on a root-raised-cosine line | 10 dB below the noise at Es/N0 16 dB (-26 dB) | `make lint` (`gen_tr_farrow.py --check`), `make test` (model test `test_farrow_inband_error`) |
@@ -128,7 +128,7 @@ All figures were measured with the fixed seeds in the tests, in the reduced buil
 | rk_cdiv, 5,656 matrices | worst max\|WH - I\| per entry 2^-10.47 | 2^-9 | `make test` (`cdiv`) |
 | rk_sync, ten cases | every lock change, counter event, detection report, exchange request, peak and word equal to the model, training found between 0.5 and 1.5 of the nominal level, fine words at ±4 GHz within 111 of the true offset, a false first detection dropped and lock taken on the real training, lock dropped 24 blocks after the first held block and taken again after the hold, a training on the crossed outputs taken as the first detection with a row exchange requested for 32 blocks later, a held block kept out of the fine frequency sum of its frame, and the coarse peak of a first detection measured over its own training from the delay line, 49 to 57 cycles after the report | every event equal to the model, offset over ±4 GHz | `make test` (`sync.lock`, `edge0`, `edge119`, `swap`, `level`, `freq_edge`, `false_det`, `hold`, `exchange`, `hold_fine`) |
 | Loss of signal and restart on block tags | rk_ingest group flag equal to the model's status two groups back on every beat in both builds (40 flagged groups in `ingest.clip`). rk_tr flags of 499 blocks (166 flagged) equal to the model, and interpolants and moves bit for bit through a hold in acquisition and one in tracking, after which the loop resumes on its held state, in both builds. rk_cpr ends a slip correction at its block also without frame lock (`cpr.step_unlock`) | the same blocks flagged in both builds, every interpolant equal to the model | `make test` (`ingest.clip`, `deskew`, `loops` at 16 and 160, `tr.hold` at 16 and 160, `cpr.step_unlock`) |
-| H estimation path alone, training at frame offsets 119 and 48, 0 and 2 GHz | H within 11 LSB of the NumPy reference (bound 24) and 0.174 rms of the true channel (bound 0.2), W·H within 0.25 x 2^-9 of identity on unfolded bins and folded sums, every H and weight equal to the model, a dropped detection writes nothing | 2^-9 | `make test` (`hest.f119_o0`, `hest.f48_o2`, `hest.drop`) |
+| H estimation path alone, training at frame offsets 0, 48, 100 and 119, 0 to 4 GHz, both builds | H within 14.9 LSB of the NumPy least-squares reference (bound 24) and 0.027 rms of the true channel (bound 0.2), W·H within 0.222 x 2^-9 of identity on unfolded bins and folded sums, every H and weight equal to the model, a dropped detection writes nothing | 2^-9 | `make test` (`hest.f119_o0`, `f48_o2`, `f100_o4`, `drop`), `make full` (the same at 160) |
 | rk_cpr, QPSK at the FEC-threshold SNR, 16 frames without an injected step | 4 search slips on X and 2 on Y, each counted once and corrected from its own block with at most 1 damaged block, and no correction without a search slip | zero slips | `make test` (`cpr.noslip`, `cpr.nofalse`) |
 | rk_cpr, injected 90 and 180 degree steps at several symbol positions, inside training blocks, on the block of a QPSK to 16QAM change, around a loss of frame lock and against a commit of the pilot sum length | each counted once with at most 1 damaged block, and every slip decided on the same block as the model | at most 2 damaged blocks, counted once | `make test` (`cpr.step`, `cpr.qam16`, `cpr.step_train`, `cpr.step_mode`, `cpr.step_unlock`, `cpr.step_size`) |
 | rk_cpr fine search on noiseless QPSK | mean phase error 0.073 degrees (X) and 0.099 degrees (Y) | 0 within 0.25 degrees | `make test` (`cpr.clean`) |
@@ -138,7 +138,10 @@ All figures were measured with the fixed seeds in the tests, in the reduced buil
 | Acquisition from reset with the H path on, under the target conditions, training at symbol 0 or 119 of its block, seeds 11 to 13, DP-QPSK and DP-16QAM | every LLR equal to the model in all 12 cases. Frame lock after 366.7 and 367.7 blocks (440.7 and 441.7 with the full-width latency), equalizer lock after 57.8 blocks (131.8) in DP-QPSK and 25.8 (99.8) in DP-16QAM. `acq_qpsk_p0_11` and `acq_qpsk_p119_11` fail on wrong quarter turns (known issue). `acq_qpsk_miss` misses its first training and locks at 520.7 blocks with the latency (known issue) | frame and equalizer lock within 512 blocks | `make full` (`top.acq_qpsk_p0_11` to `acq_16qam_p119_13`, `acq_qpsk_miss`) |
 | BER at the range edge, DP-QPSK at Es/N0 7.33 dB (theory 1.00e-2), printed because the specification gives no bound | +4 GHz 1.10e-1, +3.88 GHz 2.92e-2, -3.88 GHz 4.10e-1, -4 GHz 4.14e-1 (floating-point model 5.04e-2, 5.93e-2, 4.89e-1, 3.06e-1) | reported | `make test` (`top.freq_edge_p`), `make full` (`freq_in_p`, `freq_in_m`, `freq_edge_m`) |
 | Loss budget of the floating-point model at BER 1e-2, counted from block 1024, one seed per point, at least 4,944 errors per point | DP-QPSK: all stages by genie 0.07 dB, then timing +0.04, CD filter +0.09, blind update +0.38, tracker under rotation +0.80, frequency words 0.00, phase search +0.16, with slip correction 1.54 dB. DP-16QAM: 0.07, +0.20, -0.04, +0.69, +1.36, 0.00, +1.27, and with slip correction the outputs mix from about block 900 (BER 0.21). Fine phases around the centre winner gain 0.08 dB in both (doc/budget.rst) | 1.0 dB from theory, 0.5 dB tracking | `make budget` |
-| Second-order tracker loop, floating point, reference Es/N0, one seed | tracking penalty 0.03 dB (DP-QPSK) and -0.09 dB (DP-16QAM), against 1.71 and 0.41 dB for the first-order loop of the RTL in the same model, `slip_16qam` 1.53e-2 against 0.300, phase margin 60 to 61 degrees (DP-QPSK) and 27 to 42 degrees (DP-16QAM) at the 16-block delay. Not built in the RTL (known issue) | 0.5 dB tracking | `make tracker-study` |
+| Second-order tracker loop, floating point, reference Es/N0, one seed | tracking penalty 0.03 dB (DP-QPSK) and -0.09 dB (DP-16QAM), against 1.71 and 0.41 dB for the first-order loop of the RTL in the same model, `slip_16qam` 1.53e-2 against 0.300, phase margin 60 to 61 degrees (DP-QPSK) and 27 to 42 degrees (DP-16QAM) at the 16-block delay. The RTL runs this loop, bit-exact to the model in both builds and both modes (`make unit-mimo`, and `scripts/run_test.sh dv/unit/mimo 160 1` at full width) | 0.5 dB tracking | `make tracker-study` |
+| Training fit of the H path, floating point, seeds 1 to 3, ideal timing | decision error power after the swap -11.28 and -6.73 dB (DP-QPSK at 12 and 7.33 dB) and -11.27 and -13.04 dB (DP-16QAM at 12 and 13.90 dB), against -10.80, -6.14, -10.66 and -12.59 dB for the converged blind weights and -8.18, -5.10, -8.19 and -9.09 dB for the correlation alone | after the swap no higher than before | `make hest-study` |
+| DP-16QAM equalizer lock from the decision error, floating point, seed 31 (seed 41 as a check) | decision to error power 13.37 to 14.05 dB for the right output at 13.9 dB and 12.08 to 12.86 dB at 11.9 dB, 5.78 to 6.61 dB at half gain, 8.56 to 10.47 dB with a 45 degree mix, 9.26 to 10.90 dB with -7 dB crosstalk (10.93 on seed 41). Not built (known issue) | lock released for an output at half gain or mixed | `make eqlock-study` |
+| Full-width top level (`full_width`, 160 lanes, one beat per block), on the RTL before the second-order tracker, the training fit and the slip decision on turned pilots | 262 LLR blocks equal to the model, every counter and status bit equal to the model or within its range, 256 blocks equal to the reduced run. A flat Verilator build of about 7 GB, 86 minutes and 5,865 CPU-seconds | both builds bit-identical | `make full` (`top.full_width` at 16 and 160) |
 | Decision-directed and pilot update error, floating point, one seed | penalty against theory 0.59 and 1.54 dB (DP-QPSK without and with rotation) against 0.63 and 1.68 dB blind, 1.98 and 2.21 dB (DP-16QAM) against 1.98 and 1.77 dB blind. Not built in the RTL (known issue) | 1.0 dB from theory | `make upd-study` |
 | Deliberate test bugs, 35 rows | 26 killed (rows 2 to 5, 7 to 10, 12 to 15, 17 to 19, 23, 27 and 29 to 36 and 38) and 9 proved equivalent (6, 11, 16, 20 to 22, 26, 28 and 37), none waived and none surviving, with every row on its line, in 3,977 CPU-seconds. Every proof runs at `LANE_SAMPLES` = 16, and row 37 holds only for CD streams in which beat 0 never comes on two cycles in a row (known issue). No row was redrawn. Rows 24 and 25 left when their rk_mimo_sym lines were removed, and rows 33 and 34 carry their faults on the lines that do those jobs now (row 34 inverts the mode term of the lock distance, because the `||` of row 25 no longer exists). Row 1 was dropped as if its line had left rk_demap, although the line had only been realigned, and row 35 brings it back (row 31 had been drawn in its place). Rows 11 and 27 once followed the nearest copy of their text to another line (the reset of `wr_valid_reg`, and `u_e_re_sat`), and rows 37 and 38 carry their drawn faults. Row 19 puts its sign fault on the `d_ri_ext` term since the adders of rk_tr_ted were split, and row 36 carries the drawn fault on the `d_ir_ext` term. Row 18 follows its line through a new shift constant and a move into rk_tr_pi with the same fault | every one killed or proved equivalent, at most two waived | `make test` (mutants step) |
 | CI time | 2 cores (`taskset -c 0,1`, with the other six cores loaded by a 6-core run of the same tree and then by other top-level runs): 84 minutes (5,036 s) and 166 CPU-minutes (157 user, 9 system) for a clean clone with an empty HOME, with lint (2,209 s) and elab (752 s) beside the test queue. 6 cores (`taskset -c 2-7`, with the 2-core run beside it): 34.5 minutes (2,069 s) and 200 CPU-minutes (189 user, 11 system), with the top-level build at 1,151 s and the mutant rows at 3,977 CPU-seconds. Both runs: `make test` at 77 passed, 0 failed and 4 listed known issues failing, the mutants step at 35 rows with 26 killed and 9 proved. No 8-core run was made | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
@@ -184,38 +187,38 @@ The figures come from several runs of `SYN_JOBS=1 SYN_BOX_JOBS=1 SYN_TIMEOUT=540
 Checks that were not run, and why:
 
 - Verilator lint and Yosys elaboration of the whole full-width design do not fit the machine (Verilator needed more than 10 GB). `make lint` reads the full-width build unit by unit, `make elab-full` does the same in Yosys outside CI, and slang reads both builds whole.
-- The full-width top-level run (`full_width` in `make full`) has not been run, because Verilator needed more than 10 GB for the lint of the whole full-width design alone. `make full` was not run as a whole on this RTL. Its 37 top-level cases of the reduced build other than the BER points and the throughput and slip-rate runs ran on this RTL (24 pass, and the 13 that fail are listed below, every LLR equal to the model in all 37), those three kinds ran on the RTL before the rk_sync delay line, the rk_sync lines `lock`, `edge0`, `edge119`, `swap`, `false_det` and `hold_fine` and the fft line ran at full width on this RTL, and the rk_cpr, rk_mimo and first rk_upd lines at full width on earlier RTL of the same units. The other full-width unit lines and `make elab-full` were not run.
+- `make full` was not run as a whole on this RTL. The full-width top-level run (`full_width`, a flat Verilator build of about 7 GB, 86 minutes and 5,865 CPU-seconds on the shared machine) passed once on the RTL before the second-order tracker, the training fit, the slip decision on turned pilots, the twiddle registers and the split of rk_upd: 262 LLR blocks equal to the model and 256 equal to the reduced run. The full-width unit lines of rk_mimo (both modes), rk_fft, rk_cdc, rk_upd (both modes), the H path estimate (`f119_o0`, `f48_o2`, `f100_o4`, `drop`, `ring`) and rk_cpr (all nine, `step` and `noslip` failing as in the reduced build) ran on the RTL of their own unit's latest change and equal the reduced build. The reduced top-level cases of the `full` group ran on the branches of their changes, not on this merged RTL, apart from the BER points and the long runs (results). `make elab-full` was not run.
 - `make synth` has not finished every line of `syn/units.txt` (see unit timing), and its timing is before layout with an ideal clock. `make pnr` was not run with this RTL, so no routed figure exists.
 - Coverage and formal proofs are not set up yet.
-- `make ber` ran with one seed per point on the RTL before the rk_sync delay line (results), and `make budget`, `make tracker-study` and `make upd-study` ran step by step rather than as whole targets.
-- No 8-core run of `.ci/run` was made on this tree (CI time).
+- `make ber` ran with one seed per point (results). `make budget`, `make tracker-study` and `make upd-study` ran step by step rather than as whole targets, and before the second-order tracker became the default of the models.
 
 ## Known issues
 
 | Issue | Reason or best figure |
 | --- | --- |
-| Acquisition target missed | Counted block by block at the full-width status port for the worst training position (doc/specification.rst), frame lock comes at block 564 (660 with the settings of the impaired channel) against 512, and equalizer lock from the training-derived weights no earlier than block 1018. The training-derived swap lands 576 blocks after its training (`RK_EP_HEST`) against 150. The coarse peak of the first detection now reaches rk_upd by block r + 102 instead of r + 210, and the H path steps run one after another and end by r + 437. With `RK_EP_HEST` at 464, `top.freq_edge_p` exceeded its 0.25 polarization limit (BER 0.25 and 0.26, the RTL equal to the model), so the effect point stays at 576. Reaching 150 needs the correlation and the inversion of the H path side by side. Even then the timing loop takes 210 blocks and frame lock would come at block 592. The measured cases lock earlier than the worst position: 441.7 blocks with the full-width latency in `acq_qpsk_1`. |
-| Acquisition cases that fail | `acq_qpsk_p0_11`, `acq_qpsk_p119_11`, `acq_qpsk_p3_11` and `acq_qpsk_p3_13` (seeds 11 and 13, DP-QPSK under the target conditions with the H path on) take runs of up to about 30 blocks with a wrong quarter turn after frame lock, so the polarization BER is 0.29 to 0.49 against the limit of 0.25. `acq_qpsk_miss` misses its first training as planned and locks one frame later, at 520.7 blocks with the full-width latency against 512. Every LLR equals the model in all five (`make full`). |
-| Training-derived weights | In `hest_ref_qpsk` and `hest_ref_16qam` (the reference Es/N0) no training-derived swap happens in 1,024 blocks: a detection made before the timing preset has settled is dropped when its confirmation comes two symbols away, and the dropped estimate keeps the H path busy until block 651, after which the next report brings no peak. In `hest_acq_swap` (Es/N0 12 dB) equalizer lock falls 8 blocks after the swap at block 662, and the decision error power rises 3.5 times, because the per-bin inverse of the training fit carries estimation noise above the channel noise. A first detection within 64 blocks of a measured one gets no peak, so no swap follows from it. Every LLR equals the model (`make full`). |
-| 16QAM over long runs | In `slip_16qam` (4,608 blocks, `make full`) the BER is about 0.025 until block 1,100 and 0.29 over the run, and the bit-exact model does the same. The floating-point model finds the cause in the tracker leak toward identity, which pulls the gain of a tracker that holds a turn θ toward cos θ: the output gain falls to 0.58 (`make tracker-study`). The second-order loop of doc/mimo.rst, with its leak toward the nearest unitary matrix, holds 1.53e-2 there in floating point, and equalizer lock judged on the ring distance does not see the fall. `eq_relock_16qam` shows the same blindness: with both outputs at half gain after lock, equalizer lock never falls (`make full`). |
+| Acquisition target missed | Counted block by block at the full-width status port for the worst training position (doc/specification.rst), frame lock comes at block 564 (660 with the settings of the impaired channel) against 512, and equalizer lock from the training-derived weights no earlier than block 1018. The training-derived swap lands 576 blocks after its training (`RK_EP_HEST`) against 150. The coarse peak of the first detection reaches rk_upd by block r + 102, and doc/upd.rst counts the schedule with every H path step side by side and sixteen rk_cdiv engines: the swap would still come at r + 267, so that schedule was not built. With `RK_EP_HEST` at 464, `top.freq_edge_p` lost its polarizations after the swap, because the channel turns by about 1 rad between the training and the swap while the tracker restarts at identity (DR-23, not built). The measured cases lock earlier than the worst position: 441.7 blocks with the full-width latency in `acq_qpsk_1`. |
+| Acquisition cases that fail | `acq_qpsk_p3_11` (seed 11, DP-QPSK under the target conditions with the H path on) locks within the target, but after frame lock the phase search slips every few blocks, faster than the pilot groups of eight blocks follow, so 147 and 132 of 301 locked blocks leave with a wrong quarter turn (polarization BER 0.35 and 0.32 against 0.25). In the floating-point model the timing detector settles about 130 degrees from lock there. `acq_qpsk_miss` misses its first training as planned and locks one frame later, at 520.7 blocks with the full-width latency against 512. `pdl_reset` (10 dB of polarization-dependent loss from reset, `make test`) now misses the training that the first-order loop detected at block 335 and reaches frame lock at 569.7 blocks with the full-width latency. In the bit-exact model the rate term and the new leak together cause it, and either one alone does not. `clip_los` (`make test`) relocks within the target, but its polarization check reads 0.253 for X against 0.25, counted on one alignment from the first frame start through the loss of signal; it read 0.18 before the tracker and the slip decision were combined, and it was not traced. Every LLR equals the model in all of them. The figures of `acq_qpsk_p3_11` and `acq_qpsk_miss` come from runs before the second-order tracker was merged (`make full`). |
+| Training-derived weights | In `hest_acq_swap` (Es/N0 12 dB) equalizer lock now holds through the swap at block 662, but the decision error power of the next window is 3.1 times that before it. The least-squares fit beats the blind weights by 0.41 to 0.64 dB of error power in floating point with ideal timing (`make hest-study`), and the rest comes from rk_tr's sampling phase, which moves by about 0.27 interpolants between the training at block 86 and the swap: with that delay the study puts the fit 3.9 to 4.0 dB above the blind weights. In `hest_ref_qpsk` and `hest_ref_16qam` (the reference Es/N0) no training-derived swap happens in 1,024 blocks, because a dropped first detection keeps the H path busy until r + 575. Freeing the H path at once on a drop needs an abort of every H path step. Every LLR equals the model (`make full`). |
+| DP-16QAM equalizer lock | Equalizer lock is still judged on the distance to the nearest 16QAM ring, which does not see an output at half gain: in `eq_relock_16qam` (`make full`) both outputs at half gain keep lock, with a BER of 0.19 and 0.17 over the last 64 blocks. doc/ctl.rst gives a rule on the decision error against the signal power (lock at D >= 16E, release at D < 14E), which separates the right outputs (13.37 to 14.05 dB at 13.9 dB) from outputs at half gain (5.78 to 6.61 dB) and a 45 degree mix (8.56 to 10.47 dB) in floating point (`make eqlock-study`), but a -7 dB crosstalk reads 9.26 to 10.90 dB. It is not built in the model or the RTL, and it would delay DP-16QAM equalizer lock by about 84 blocks at full width. |
 | Exchanged polarizations after blind convergence | A blind equalizer that settles with the polarizations exchanged is now caught by the crossed training search and the tracker row exchange, and `top.rot40`, `top.pdl_reset` and `top.pdl_dprst` pass. A first detection made on the matched outputs is dropped when the outputs exchange before its confirmation, and the crossed training is then taken one frame later. Crossed results count only while the search has no detection pending. |
-| Second-order tracker not built | The second-order polarization tracker of doc/mimo.rst is specified to the bit and runs in the bit-exact model as an option (`loop="second"`), within 0.00041 (DP-QPSK) and 0.00062 (DP-16QAM) per matrix component of the floating-point loop over 1,200 rotating blocks (`make test`, model tests). The RTL and the defaults of both models still run the first-order loop, so `make ber` measures that loop. At full width the 16QAM rate term has no free pipeline stage before the turn product. |
-| Decision-directed and pilot error not built | doc/upd.rst specifies the error and its switch rule, and the floating-point model runs them as an option (`make upd-study`). They gain 0.04 to 0.14 dB in DP-QPSK and lose 0.44 dB in DP-16QAM under rotation on one seed each, which does not pay for the longer loop (`RK_EP_UPD` 168 instead of 120), so the RTL keeps the blind error. The error power against the CPR decisions does not release lock for mixed DP-16QAM outputs in `slip_16qam` (decision SNR 8.5 to 13.2 dB). |
-| Implementation loss and tracking penalty | At the reference Es/N0 (`make ber`, first-order tracker) both modulations are within 0.03 dB of the floating-point model (met), but DP-QPSK is 1.65 dB and DP-16QAM 1.81 dB from theory against 1.0, and the tracking penalty at 1 Mrad/s is 0.98 dB and 0.56 dB against 0.5. The loss budget of the floating-point model (`make budget`, doc/budget.rst) names the causes: the tracker under rotation (+0.80 dB DP-QPSK, +1.36 dB DP-16QAM) and the blind update error (+0.38 and +0.69 dB). The second-order tracker brings the floating-point tracking penalty to 0.03 and -0.09 dB (`make tracker-study`), but it is not in the RTL. The floating-point and bit-exact models part only in the first frames after lock, where slips hit different stretches, and from block 1024 the bit-exact BER is 0 to 6 % above the floating-point one on seeds 41 to 43 (`make budget`). |
-| Carrier offset near -4 GHz | At -3.88 GHz (`freq_in_m`) and -4 GHz (`freq_edge_m`) the first training is missed, so frame lock comes one frame late (569.7 blocks with the full-width latency), and after lock the decisions hold no steady quarter turn. The BER at Es/N0 7.33 dB (theory 1.00e-2) is 4.10e-1 at -3.88 GHz and 4.14e-1 at -4 GHz, against 2.92e-2 at +3.88 GHz and 1.10e-1 at +4 GHz (`make test`, `make full`), with the floating-point model at 4.89e-1, 3.06e-1, 5.93e-2 and 5.04e-2. `freq_in_m` counts 18 stuffs against 19 in the model, whose 19th stuff falls in the last block that `CNT_BLOCK` counts at the stop. Neither was traced further. |
-| Equalizer response at 2 and 4 GHz | `resp_2g` and `resp_4g` read -18.7 and -10.8 dB against the -25 dB bound. `dv/top/check.py` compares the response of the weights with the channel at the generator's time origin, so the timing phase that rk_tr holds counts as error. Measured at rk_cpr's output, the floating-point model gives -27.5 and -29.4 dB with the blind error (`make upd-study`). The RTL has not been measured at its output. |
+| Second-order tracker | The RTL runs the second-order loop of doc/mimo.rst, bit-exact to the model in both builds, but its DP-16QAM BER sits above the floating-point study (`ber_16qam_b` 2.19e-2 against 1.60e-2 in the study's own chain), which was not traced. Saturation of the rate matrix and the most negative rate at a row exchange are not reached by any test. |
+| Decision-directed and pilot error not built | doc/upd.rst specifies the error and its switch rule, and the floating-point model runs them as an option (`make upd-study`). They gain 0.04 to 0.14 dB in DP-QPSK and lose 0.44 dB in DP-16QAM under rotation on one seed each, which does not pay for the longer loop (`RK_EP_UPD` 168 instead of 120), so the RTL keeps the blind error. The study ran with the first-order tracker and has not been repeated with the second-order one. The error power against the CPR decisions does not release lock for mixed DP-16QAM outputs in `slip_16qam` (decision SNR 8.5 to 13.2 dB). |
+| Implementation loss and tracking penalty | @@BER@@ |
+| Carrier offset near -4 GHz | At -4 GHz (`freq_edge_m`) and -3.88 GHz (`freq_in_m`) the first training is missed and frame lock comes one frame late (569.7 blocks with the full-width latency). The frequency words are within their bounds in the model. The cause lies in timing recovery: on this channel the timing phase at the start of tracking lies about 150 degrees from lock on the Godard detector, and the PI loop takes about 400 blocks to pull in, while the phase search slips. The dispersion of the CD table at the offset sets that phase, so +4 GHz starts near lock on the same seed, and moving the channel's timing phase by a quarter symbol makes -4 GHz work in floating point. A timing-phase preset at the start of tracking helped both cases in floating point but hurt `freq_edge_p` and `acq_qpsk_p3_11`, so it was not built. @@EDGE@@ `freq_in_m` counts 18 stuffs, which equals the model once the stop falls inside the last counted block (the check accepts either span). |
+| Equalizer response at 2 GHz | The response is now judged end to end at rk_cpr's output (doc/specification.rst, target measurements). `resp_2g` reads @@RESP@@ dB of intersymbol interference against -25 dB with the weights frozen at block 768, and depends on the lag window of the fit (-25.6 dB over ±6 lags, -24.4 dB over ±16). In floating point it falls from -23.6 dB over blocks 500 to 1011 to -26.2 dB over blocks 1698 to 2209, so the weights have not converged at the freeze. `resp_4g` meets it (-25.5 dB, `make full`, measured before the tracker and slip decision were merged). |
 | `acq_qpsk_missed` no longer misses | The case places the training one block too early for the first detection, but with the level-free detection it is detected at block 155 and locks at 392.7 blocks with the full-width latency. `acq_qpsk_miss` now covers a missed first detection. |
-| Wrong quarter turns around swaps on the rotating channel | In `joint_swap_rot` (adaptation frozen from the start) 196 (X) and 202 (Y) of 279 frame-locked blocks carry a wrong quarter turn, and Y leaves inverted after the joint swap, in the model as well (printed only). `joint_swap_live` (adaptation running, then frozen for the joint swap) fails: 326 (X) and 335 (Y) of 1,066 frame-locked blocks have a wrong quarter turn, most while frozen with lock still held, and blocks 1109 to 1126 after the swap until the lock loss takes effect (`make full`). In the reduced build the 1,024 `W_DATA` writes keep the tracker frozen for about 556 blocks of a 1 Mrad/s channel. |
-| DP-QPSK below its reference Es/N0 | `top.ber_qpsk_a` (6.83 dB) reaches frame and equalizer lock, but its BER is 0.32 (0.44 in the floating-point model). The tracker at `TRK_SHIFT` 5 follows only part of the rotation: the outputs are mixed from lock (0.19 of the other polarization at block 400, 0.62 at block 1,264) and the slip correction fires every 40 blocks, in both models (`make budget`). |
+| Wrong quarter turns around swaps on the rotating channel | In `joint_swap_rot` (adaptation frozen from the start) the outputs print a polarization BER of 0.50 (printed only). `joint_swap_live` (adaptation running, then frozen for the joint swap) fails: X 242 and Y 231 of 1,066 frame-locked blocks have a wrong quarter turn, most while the 1,024 `W_DATA` writes of the reduced build keep the tracker frozen on a 1 Mrad/s channel (about 556 blocks), and X 13 and Y 6 of the 424 locked blocks after the swap (`make full`, before the second-order tracker was merged). |
+| DP-QPSK below its reference Es/N0 | `top.ber_qpsk_a` (6.83 dB, `make full`) read 0.142 with the new slip decision and the first-order tracker, and passes its check. It has not been run with the second-order tracker. |
 | Detection reports during a freeze | The H path of rk_upd takes a detection report only while the freeze of the block on `tr_*` is low in the cycle of the report, which is not bound to the reported block, and the permission of a `W_DATA` write is still decided by cycle. A read of rk_rx's flag ring at the report's tag would come about 72 blocks after the write at full width, beyond the ring's 64. |
 | Mutant row 37 | It is proved equivalent only at `LANE_SAMPLES` = 16 and only for CD streams in which beat 0 never comes on two cycles in a row. At full width every beat is beat 0, and there the row rests on the argument that the next request block belongs to a job at least 8 tags later, which no tool has checked. Every proof of the table runs at `LANE_SAMPLES` = 16. |
-| `top.tap_read` fails | Every LLR beat, monitor register and tap read equals the model. The case fails on the SNR bound alone: `MON_SNR` reads 5.6 dB on the 9 dB channel, as the model's own estimate does, because in this realization the chain degrades from block 256 on with dense slips. The model presents fine frequency words of 2152 and 4173 there on a channel without offset, beyond the bound of doc/sync.rst, which was not traced. |
+| `top.tap_read` fails | Every LLR beat, monitor register and tap read equals the model. The case fails on the SNR bound alone: `MON_SNR` reads 5.7 and 5.6 dB on the 9 dB channel, as the model's own estimate does. With the reset `ACQ_LOG2` the timing preset of this realization lands about 300 units off and the PI loop never pulls in, so the timing phase turns by one symbol about every 640 blocks. Near block 560 the stream moves by one symbol, frame lock keeps the old position for three missed trainings, and the fine frequency words (2152 and 4173) and slip decisions are taken on data symbols. In floating point `ACQ_LOG2` = 7 locks the timing and the BER falls from 0.48 to 3.0e-3. |
 | Timing after a loss of signal | The timing loop resumes on its held state after a loss of signal, so a line clock that moved by more than the pull-in of the loop (about K/32 units, doc/tr.rst) during the loss needs a datapath reset. |
 | Flag ring depth | The loss-of-signal and restart flags are kept in a ring of 64 blocks in rk_rx. `rk_rx_chk` asserts that every read finds the entry of its own block and prints the largest distance between a write and a read, but it runs only in the reduced-build top-level cases, and the full-width top level, where the reads come about 51 blocks after the writes, has not been simulated. |
 | `cpr.step`, `cpr.noslip` fail | With the 33-symbol window of the requirements, the phase search slips a quadrant about once every five frames per polarization at the QPSK threshold SNR, also in floating point. Every slip is counted once and corrected from its own block with at most one damaged block (`cpr.step_train`, `cpr.step_mode`, `cpr.nofalse` pass), but the count is not zero. |
-| Timing misses before layout | rk_mimo_trk misses by 104.0 ps after two restructures of the 16QAM rotation update (-233.4 ps as first built, -186.8 ps with the leak folded into the turn sum, -104.0 ps with the turn products reduced in carry-save form). The worst paths end in `step_reg` (the 34-bit gradient sum and its variable shift) and `slot_reg` (-93.6 ps, the 40-bit turn add). The second-order loop will rewrite this module. The reduced rk_fft misses by 154.0 ps (forward) and 149.7 ps (inverse): Yosys merges the twiddle registers of every element with the same twiddle bit in a beat, so one register drives about 250 loads, which abc buffers as a chain of 22 to 25 buffers (about 1.4 ns). A buffer tree after placement would be far shorter, but no `make pnr` run shows it. Both measured with `make synth`. rk_cpr passes by only 5.3 ps, on the port path into `u_derotate`. |
-| Unit timing incomplete | rk_upd_grad and rk_upd_hest_fwd were killed by the out-of-memory killer of the shared machine, rk_upd_ring, rk_upd_gstore and rk_mimo_bfly were stopped in Yosys, and rk_upd_taps, rk_upd_hest_corr, rk_mimo_rebeat and rk_sync_line were not reached, so rk_cdc, rk_upd and rk_mimo have not been timed whole. At full width only rk_fft_outer, rk_fft, rk_tr_ted, rk_tr and rk_cpr_unwrap were timed. The full-width rk_sync_corr stopped at its 10 GB cap, and the full-width rk_cpr_window_bank was not run (see unit timing). |
+| Slip start queue | rk_cpr_line_fix keeps up to 16 located slip starts, and doc/cpr.rst argues that at most 15 can wait at once. No checker asserts it, and the queue sits in flip-flops (160 bits) rather than behind rk_ram. The slip-correction row of `make budget` was measured with the earlier slip decision. |
+| Timing misses before layout | None of the lines that finished misses 1.870 ns. rk_mimo_trk meets it by only 24.2 ps (applied matrix into the Gram products of the leak) and rk_cpr by 5.3 ps. The keep of the transform's twiddle registers is passed to the flip-flops by `syn/synth.tcl` only, and `make pnr` has not been run to show that the OpenROAD flow keeps it. The models of the RAMs behind rk_ram are four-word flip-flop copies, which leave out a macro's access time. Hold slack before clock-tree synthesis reaches -64.0 ps and is reported only (`make synth`). |
+| Unit timing incomplete | @@UNITS@@ |
 | rk_sync area | rk_sync_peak has about 119,000 cells in either build, and rk_sync_freq now holds two of them and the 32-block delay line, whose area has not been synthesized. The correlation terms are selected by constant masks. |
-| Slip delay line area and latency | The 28-block delay line of rk_cpr is a RAM of about 330,000 bits behind the wrapper `rk_ram`, built of flip-flops in the RTL, and every rk_cpr output to rk_upd comes 28 blocks later. The margin of the update effect point (`RK_EP_UPD` = 120) at full width has not been rechecked. |
+| Slip delay line area and latency | The 28-block delay line of rk_cpr is a RAM of about 330,000 bits behind the wrapper `rk_ram`, built of flip-flops in the RTL, and every rk_cpr output to rk_upd comes 28 blocks later. The slip delay line is not in the update loop. Counted at full width in doc/upd.rst, the gradient reaches the store 4 cycles before its write window, and the last weight write falls in the request cycle of the swap, so `RK_EP_UPD` = 120 holds with no spare cycle in the write window. |
 | Frequency-domain update step | The update acts on weights 15 updates old, so it is stable only for `UPD_CFG.MU_SHIFT` of 8 or more (reset value 10). |
 | CI time | No 8-core run of `.ci/run` was made on this tree. It used 166 CPU-minutes on 2 cores (84 minutes) and 200 on 6 cores (34.5 minutes), and its longest chain is the top-level build (1,151 s on 6 cores) and its cases, so an 8-core run is estimated at about 30 minutes, at the aim with no margin. The 2-core run has 16 minutes to the aim of 100 and 36 to the limit of 120. The mutant rows take up to 66 CPU-minutes, lint 18 and elab 10. Mutant row 32 rebuilds the whole top level, because its parameter changes the headers that every C++ file includes, so ccache cannot reuse the top-level compile. |
