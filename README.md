@@ -113,12 +113,12 @@ All figures were measured with the fixed seeds in the tests, in the reduced buil
 | Same run, pre-FEC BER (one point, about 790 bit errors) | 3.96e-3 against 2.41e-3 from theory and 3.48e-3 from the floating-point model of the same algorithms: 0.52 dB from theory and 0.14 dB from the floating-point model at this point. The targets are read at BER 1e-2 by `make ber` (below) | 1.0 dB from theory, 0.3 dB from the floating-point model, read at BER 1e-2 | `make test` (`top.awgn_qpsk`) |
 | Top level, DP-16QAM at Es/N0 16 dB | 768 blocks bit-exact, frame and equalizer lock reached, BER 6.03e-3 against 1.79e-3 from theory: 1.38 dB from theory and 0.44 dB from the floating-point model at this point, with about 2,400 bit errors | as above | `make test` (`top.awgn_16qam`) |
 | Hardware reset and datapath reset in mid-traffic (also with the wide timing gear), CD swap, weight swap, both in one block, commit, QPSK to 16QAM change, a timing stuff on a training sequence | every LLR equal to the model, frame lock regained after each reset, stuff and slip counters equal to the model, including the QPSK to 16QAM change now that rk_upd takes its mode and step at the commit tag | every LLR equal to the model | `make test` (`top.rst_mid`, `dprst_mid`, `dprst_wide`, `cd_swap`, `mimo_swap`, `joint_swap`, `commit`, `mode_change`, `stuff_train`) |
-| Performance monitor and tap readout | In the SNR cases every LLR, every `MON_*` register and both pilot error counters equal the model, and `MON_SNR` reads 9.38 and 9.39 dB on a 9 dB channel and 12.11 dB on a 12 dB channel. In the tap readout case every LLR, every CD coefficient, the tracker matrix and all 1,024 weights equal the model with `TAP_STAT.MET` set, but the SNR estimate reads 5.6 dB on the 9 dB channel, as the model's own estimate does (known issue) | SNR within 1.5 dB (doc/ctl.rst), pilot BER and taps equal to the model | `make test` (`top.mon_snr9`, `mon_snr12`, `tap_read`) |
+| Performance monitor and tap readout | In the SNR cases every LLR, every `MON_*` register and both pilot error counters equal the model, and `MON_SNR` reads 9.41 and 9.40 dB on a 9 dB channel and 12.13 and 12.12 dB on a 12 dB channel. In the tap readout case every LLR, every CD coefficient, the tracker matrix and all 1,024 weights equal the model with `TAP_STAT.MET` set, but the SNR estimate reads 5.7 and 5.6 dB on the 9 dB channel, as the model's own estimate does (known issue) | SNR within 1.5 dB (doc/ctl.rst), pilot BER and taps equal to the model | `make test` (`top.mon_snr9`, `mon_snr12`, `tap_read`) |
 | H path from the training, QPSK at Es/N0 12 dB, 2 GHz | 1024 LLR blocks equal to the model, frame lock after 241 blocks (315 with 74 blocks of full-width latency), equalizer lock after 17, both held at the end | every LLR equal to the model | `make test` (`top.hest_acq`) |
-| Acquisition and impairment cases under the target conditions (80 samples of dispersion, 200 kHz, 2 GHz, 1 Mrad/s, Es/N0 at BER 1e-2) | All 25 cases match the model in every LLR, and every counter but the stuff count of `freq_in_m` (18 against 19). With the settings of the impaired channel in doc/specification.rst (including the CD table without the matched filter), `acq_qpsk_1` to `acq_qpsk_6`, `acq_16qam_1` to `acq_16qam_6`, `acq_qpsk_missed`, `false_det`, `rot40`, `pdl_reset`, `pdl_dprst`, `clip_los`, `freq_in_p` (+3.88 GHz), `freq_edge_p` (+4 GHz) and `joint_swap_rot` pass: frame lock after 367.7 blocks (441.7 with the full-width latency of 74 blocks), equalizer lock after 57.8 blocks (131.8) in `acq_qpsk_1` and 25.8 blocks (99.8) in `acq_16qam_1`, each output on its own polarization. `clip_los` relocks 167.1 blocks after the signal returns (241.1 with the latency), equalizer lock after 32.2 (106.2). `freq_edge_m`, `freq_in_m`, `resp_2g` and `resp_4g` fail their checks (known issues) | frame and equalizer lock within 512 blocks, every LLR equal to the model | `make test` (`top.acq_qpsk_1`, `acq_16qam_1`, `freq_edge_p`, `pdl_reset`, `false_det`, `clip_los`, `rot40`, `resp_2g`), `make full` (the other 17) |
-| Implementation loss and tracking penalty at BER 1e-2, three points per curve with more than 5,000 errors each, every LLR equal to the model | DP-QPSK at 7.33 dB: BER 2.72e-2 with the 1 Mrad/s rotation and 1.57e-2 without it, so -0.03 dB from the floating-point model, 1.65 dB from theory and a tracking penalty of 0.98 dB. DP-16QAM at 13.90 dB: BER 2.70e-2 with the rotation and 2.06e-2 without it, so 0.03 dB from the floating-point model, 1.81 dB from theory and a tracking penalty of 0.56 dB. Each figure rests on one seed per point, and the reference Es/N0 falls on the middle point of each curve | 0.3 dB from the floating-point model, 1.0 dB from theory, 0.5 dB tracking | `make ber`, before the rk_sync delay line |
+| Acquisition and impairment cases under the target conditions (80 samples of dispersion, 200 kHz, 2 GHz, 1 Mrad/s, Es/N0 at BER 1e-2) | Every LLR equal to the model in all 25 cases. With the settings of the impaired channel in doc/specification.rst (including the CD table without the matched filter), `acq_qpsk_1`, `acq_16qam_1`, `false_det`, `rot40` and `freq_edge_p` (+4 GHz) pass on this RTL: frame lock after 367.7 blocks (441.7 with the full-width latency of 74 blocks), equalizer lock after 57.8 blocks (131.8) in `acq_qpsk_1` and 25.8 blocks (99.8) in `acq_16qam_1`, each output on its own polarization. `clip_los` relocks 167.1 blocks after the signal returns (241.1 with the latency), equalizer lock after 24.2 (98.2), but fails its polarization check, and `pdl_reset` and `resp_2g` fail (known issues). Of the `make full` cases, `acq_qpsk_2` to `acq_qpsk_6`, `acq_16qam_2` to `acq_16qam_6`, `acq_qpsk_missed`, `pdl_dprst`, `freq_in_p` (+3.88 GHz) and `resp_4g` passed on the branches of the training fit, the slip decision or the response measure, before the second-order tracker was merged, and `freq_edge_m` and `freq_in_m` failed (known issue) | frame and equalizer lock within 512 blocks, every LLR equal to the model | `make test` (`top.acq_qpsk_1`, `acq_16qam_1`, `freq_edge_p`, `pdl_reset`, `false_det`, `clip_los`, `rot40`, `resp_2g`), `make full` (the other 17) |
+| Implementation loss and tracking penalty at BER 1e-2, four points per curve from 0 to +1.5 dB above the closed form, 7,995 to 13,179 bit errors per point counted from block 512, every LLR equal to the model | DP-QPSK crosses 1e-2 at 8.11 dB with the 1 Mrad/s rotation (floating-point model 8.04 dB) and 8.03 dB without it: 0.07 dB from the floating-point model, 0.78 dB from theory, tracking penalty 0.08 dB. DP-16QAM crosses at 15.16 dB with the rotation (floating-point model 15.13 dB) and 15.13 dB without it: 0.02 dB from the floating-point model, 1.26 dB from theory (missed, known issue), tracking penalty 0.02 dB. One seed per point | 0.3 dB from the floating-point model, 1.0 dB from theory, 0.5 dB tracking | `make ber` |
 | Throughput at the top level, 10^6 symbols per polarization with the line at +200 and -200 ppm under the clock contract | no dropped sample (`CNT_OVF` and `STATUS.ELASTIC_OVF` 0), 17 stuffs and 18 timing slips at +200 ppm and 530 and 0 at -200 ppm, equal to the model, every LLR equal to the model, and the line symbols carried against those made +0.8 (bound 2.0) and +4.6 (bound 5.9) | zero dropped samples, exact output symbol count | `make full` (`top.thru_p200`, `thru_m200`), before the rk_sync delay line |
-| Long runs at the reference Es/N0 with the 1 Mrad/s rotation, four times the length of a BER point, 256-block windows from block 512 | @@SLIP@@ | every window within twice the BER of the point's span (doc/specification.rst) | `make full` (`top.slip_qpsk`, `slip_16qam`) |
+| Long runs at the reference Es/N0 with the 1 Mrad/s rotation, four times the length of a BER point, 256-block windows from block 512 | DP-QPSK (6,656 blocks): windows 1.45e-2 to 2.08e-2 against a reference of 1.76e-2, 0.7 slips per 10^6 symbols of both polarizations after the first CPR lock, tracker gains 0.90 to 1.06. DP-16QAM (4,608 blocks): windows 1.66e-2 to 2.17e-2 against a reference of 2.13e-2, 8.1 slips per 10^6, tracker gains near 1.02. Frame and equalizer lock held in every window, every LLR equal to the model | every window within twice the BER of the point's span (doc/specification.rst) | `make full` (`top.slip_qpsk`, `slip_16qam`) |
 | rk_tr at full width, 10^6 symbols at 0 and 400 ppm slow (line at +200 and -200 ppm under the clock contract) | no lost interpolant, exact accounting | zero dropped samples, exact count over 10^6 symbols at ±200 ppm (target set for the reduced top level) | `make test` (`tr.long0`, `tr.long400` at 160) |
 | rk_tr pull-in from ±400 ppm | mean step error -157 and 14 in the first frame, 11 and -1 in the last | 450 and 150 (doc/tr.rst) | `make test` (`tr.pull400`, `tr.pullm400`) |
 | rk_tr interpolator in-band error, six-tap Farrow kernel | -31.9 dB for the quantized table, -32.0 dB bit-true on a root-raised-cosine line | 10 dB below the noise at Es/N0 16 dB (-26 dB) | `make lint` (`gen_tr_farrow.py --check`), `make test` (model test `test_farrow_inband_error`) |
@@ -134,9 +134,9 @@ All figures were measured with the fixed seeds in the tests, in the reduced buil
 | rk_cpr fine search on noiseless QPSK | mean phase error 0.073 degrees (X) and 0.099 degrees (Y) | 0 within 0.25 degrees | `make test` (`cpr.clean`) |
 | rk_sync and rk_cpr at full width, on the vectors of the reduced build | rk_sync: `lock`, `edge0`, `edge119`, `swap`, `false_det` and `hold_fine` on this RTL equal to the reduced build in every detection report, peak, frequency word, exchange request, lock change and counter event, with the coarse peak 40 to 48 cycles after its report (bound 52). `exchange`, `level`, `freq_edge` and `hold` equal to it before the rk_sync delay line. rk_cpr: equal to the reduced build in every symbol, phase, decision and counted slip of its nine cases. `cpr.step` and `cpr.noslip` fail at full width as in the reduced build (known issue) | both builds bit-identical | `make full` (`sync` and `cpr` lines at 160), compared with `dv/unit/sync/compare_builds.py` and `dv/unit/cpr/compare_builds.py` |
 | rk_ctl and rk_demap, both builds | every register, counter, monitor field and tap readout equal to the unit model, including a clear against an increment and a readout against a swap | equal to the model | `make test` (`ctl`, `demap`) |
-| Near-singular H under 10 dB of polarization-dependent loss, weights read right after the training-derived swap | all 1,024 weights equal to the model, 56 fold pairs with exactly one flagged bin, their folded sums within 1.40 x 2^-12 of identity, `CNT_SINGULAR` 56 and `CNT_SWAP_TRAIN` 1 equal to the model | W·H within 2^-9 of identity | `make test` (`top.pdl_fold`) |
-| Acquisition from reset with the H path on, under the target conditions, training at symbol 0 or 119 of its block, seeds 11 to 13, DP-QPSK and DP-16QAM | every LLR equal to the model in all 12 cases. Frame lock after 366.7 and 367.7 blocks (440.7 and 441.7 with the full-width latency), equalizer lock after 57.8 blocks (131.8) in DP-QPSK and 25.8 (99.8) in DP-16QAM. `acq_qpsk_p0_11` and `acq_qpsk_p119_11` fail on wrong quarter turns (known issue). `acq_qpsk_miss` misses its first training and locks at 520.7 blocks with the latency (known issue) | frame and equalizer lock within 512 blocks | `make full` (`top.acq_qpsk_p0_11` to `acq_16qam_p119_13`, `acq_qpsk_miss`) |
-| BER at the range edge, DP-QPSK at Es/N0 7.33 dB (theory 1.00e-2), printed because the specification gives no bound | +4 GHz 1.10e-1, +3.88 GHz 2.92e-2, -3.88 GHz 4.10e-1, -4 GHz 4.14e-1 (floating-point model 5.04e-2, 5.93e-2, 4.89e-1, 3.06e-1) | reported | `make test` (`top.freq_edge_p`), `make full` (`freq_in_p`, `freq_in_m`, `freq_edge_m`) |
+| Near-singular H under 10 dB of polarization-dependent loss, weights read right after the training-derived swap | With the training fit alone, all 1,024 weights equal to the model, 61 fold pairs with exactly one flagged bin, their folded sums within 1.55 x 2^-12 of identity, `CNT_SINGULAR` 61 and `CNT_SWAP_TRAIN` 1 equal to the model. On this RTL every compared LLR equals the model, but the case fails: 800 weights read differ from the model's training-derived bank and `CNT_SINGULAR` reads 57 against 56 (known issue) | W·H within 2^-9 of identity | `make test` (`top.pdl_fold`) |
+| Acquisition from reset with the H path on, under the target conditions, training at symbol 0 or 119 of its block, seeds 11 to 13, DP-QPSK and DP-16QAM | every LLR equal to the model in all 12 cases, on the branch of the slip decision before the second-order tracker was merged. Frame lock after 366.7 and 367.7 blocks (440.7 and 441.7 with the full-width latency). With pilot groups decided on turned pilots, `acq_qpsk_p0_11`, `acq_qpsk_p119_11` and `acq_qpsk_p3_13` pass (polarization BER 0.131 and 0.127, 0.164 and 0.133, 0.079 and 0.074), and `acq_qpsk_p3_11` fails (known issue). `acq_qpsk_miss` misses its first training and locks at 520.7 blocks with the latency (known issue) | frame and equalizer lock within 512 blocks | `make full` (`top.acq_qpsk_p0_11` to `acq_16qam_p119_13`, `acq_qpsk_miss`) |
+| BER at the range edge, DP-QPSK at Es/N0 7.33 dB (theory 1.00e-2), printed because the specification gives no bound | +4 GHz 2.44e-2 on this RTL (floating-point model 2.17e-2). Before the second-order tracker was merged: -4 GHz 0.22 and -3.88 GHz 0.30 (floating-point model 0.15 and 0.41, known issue) | reported | `make test` (`top.freq_edge_p`), `make full` (`freq_in_p`, `freq_in_m`, `freq_edge_m`) |
 | Loss budget of the floating-point model at BER 1e-2, counted from block 1024, one seed per point, at least 4,944 errors per point | DP-QPSK: all stages by genie 0.07 dB, then timing +0.04, CD filter +0.09, blind update +0.38, tracker under rotation +0.80, frequency words 0.00, phase search +0.16, with slip correction 1.54 dB. DP-16QAM: 0.07, +0.20, -0.04, +0.69, +1.36, 0.00, +1.27, and with slip correction the outputs mix from about block 900 (BER 0.21). Fine phases around the centre winner gain 0.08 dB in both (doc/budget.rst) | 1.0 dB from theory, 0.5 dB tracking | `make budget` |
 | Second-order tracker loop, floating point, reference Es/N0, one seed | tracking penalty 0.03 dB (DP-QPSK) and -0.09 dB (DP-16QAM), against 1.71 and 0.41 dB for the first-order loop of the RTL in the same model, `slip_16qam` 1.53e-2 against 0.300, phase margin 60 to 61 degrees (DP-QPSK) and 27 to 42 degrees (DP-16QAM) at the 16-block delay. The RTL runs this loop, bit-exact to the model in both builds and both modes (`make unit-mimo`, and `scripts/run_test.sh dv/unit/mimo 160 1` at full width) | 0.5 dB tracking | `make tracker-study` |
 | Training fit of the H path, floating point, seeds 1 to 3, ideal timing | decision error power after the swap -11.28 and -6.73 dB (DP-QPSK at 12 and 7.33 dB) and -11.27 and -13.04 dB (DP-16QAM at 12 and 13.90 dB), against -10.80, -6.14, -10.66 and -12.59 dB for the converged blind weights and -8.18, -5.10, -8.19 and -9.09 dB for the correlation alone | after the swap no higher than before | `make hest-study` |
@@ -171,15 +171,16 @@ The figures come from several runs of `SYN_JOBS=1 SYN_BOX_JOBS=1 SYN_TIMEOUT=540
 | rk_cpr_unwrap, rk_cpr_line, rk_cpr_derotate, rk_cpr_history, rk_cpr_slip_start, rk_cpr_line_fix | reduced | +268.5, +974.7, +250.0, +1447.5, +928.9, +289.8 ps | the last two earlier run |
 | rk_cpr_bps | reduced | +577.7 ps | leaf models, whose rotators take any coefficient, so the figure is pessimistic |
 | rk_cpr | reduced | +5.3 ps | worst path from `s_beat` into `u_derotate`; timing rerun with `syn/sta.tcl` after a fix to its model names |
-| rk_fft (`IN_W=12`, `IN_W=14` forward, inverse) | reduced | -154.0, -154.0, -149.7 ps | known issue |
-| rk_upd_err, rk_upd_hest_comb | reduced | +148.2, +253.7 ps | |
-| rk_mimo_bank | reduced | +1302.7 ps | scored with `syn/summary.py` after its timing run stopped on a Tcl error at the end |
-| rk_mimo_trk | reduced | -104.0 ps | earlier run, known issue |
+| rk_fft (`IN_W=12`, `IN_W=14` forward, inverse) | reduced | +172.2, +168.2, +169.8 ps | every multiplier keeps its own twiddle register and every rotating twiddle its own copy of the beat |
+| rk_upd_err, rk_upd_hest_comb, rk_upd_ring, rk_upd_taps | reduced | +148.2, +253.7, +1080.3, +1642.1 ps | rk_upd_ring with rk_upd_turn, its rk_ram a black box timed through the model of a four-word copy (+1565.4 ps), which leaves out a macro's access time. rk_upd_ring and rk_upd_taps register to register |
+| rk_mimo_bank, rk_mimo_bfly, rk_mimo_rebeat | reduced | +1302.7, +232.4, +1214.3 ps | rk_mimo_bfly maps one shared rk_mimo_dot. rk_mimo_rebeat register to register |
+| rk_cdc, rk_cmul (`OUT_W=29 SHIFT=0`), rk_sync_line | reduced | +1095.0, +255.9, +780.1 ps | rk_cdc with its transforms and rk_cmul as black boxes. rk_sync_line with its rk_ram timed through a four-word model (+1594.5 ps) |
+| rk_mimo_trk_grad, rk_mimo_trk_leak, rk_mimo_trk_rate, rk_mimo_trk | reduced | +565.0, +176.0, +299.1, +24.2 ps | the second-order loop. The three submodules register to register, and rk_mimo_trk with them as black boxes |
 | rk_fft_outer (forward, inverse), rk_fft (inverse, forward `IN_W=12`) | full width | +353.4, +382.9, +219.8, +419.8 ps | |
 | rk_tr_ted, rk_tr, rk_cpr_unwrap (`SY=120`) | full width | +92.6, +115.5, +260.0 ps | rk_tr_ted after the split, rk_tr before it |
-| rk_upd_grad, rk_upd_hest_fwd | reduced | no result | killed by the out-of-memory killer of the shared machine (2.6 GB after 1,562 s, 6.0 GB after 806 s) |
-| rk_upd_ring, rk_upd_gstore, rk_mimo_bfly | reduced | no result | stopped after 20, 17 and 6 minutes in Yosys. The ring's rk_ram holds 917,504 bits of flip-flops |
-| rk_upd_taps, rk_upd_hest_corr, rk_mimo_rebeat, rk_sync_line, and rk_cdc, rk_upd, rk_mimo whole | reduced | not run | not reached in the time of the runs |
+| rk_upd_hest_fwd | reduced | no result | stopped at its 9 GB cap after 253 s, while mapping the variable part-selects of its 14,336-bit store as shifters |
+| rk_upd_grad, rk_upd_gstore, rk_upd_hest_corr, rk_upd_hest_fit, rk_upd_intake, rk_upd_write, rk_upd_hest, and rk_upd, rk_mimo whole | reduced | not run | not reached in the time of the runs. rk_upd and rk_mimo whole need the timing models of all their submodules from runs of the same RTL |
+| rk_cpr_window_bank (`COUNT` 152, 120), rk_sync_corr (`SY=120`), rk_fft after the twiddle change | full width | not run | rk_sync_corr stopped at its 10 GB cap during mapping in an earlier run. The full-width twiddles are constants, so the twiddle change adds no logic there |
 | rk_sync_corr (`SY=120`) | full width | no result | stopped at its 10 GB cap during mapping after 616 s |
 | rk_cpr_window_bank (`COUNT` 152, 120) | full width | not run | the reduced `COUNT=62` line alone took 1,148 s and 2.6 GB |
 <!-- unit timing table: end -->
@@ -203,9 +204,9 @@ Checks that were not run, and why:
 | Exchanged polarizations after blind convergence | A blind equalizer that settles with the polarizations exchanged is now caught by the crossed training search and the tracker row exchange, and `top.rot40`, `top.pdl_reset` and `top.pdl_dprst` pass. A first detection made on the matched outputs is dropped when the outputs exchange before its confirmation, and the crossed training is then taken one frame later. Crossed results count only while the search has no detection pending. |
 | Second-order tracker | The RTL runs the second-order loop of doc/mimo.rst, bit-exact to the model in both builds, but its DP-16QAM BER sits above the floating-point study (`ber_16qam_b` 2.19e-2 against 1.60e-2 in the study's own chain), which was not traced. Saturation of the rate matrix and the most negative rate at a row exchange are not reached by any test. |
 | Decision-directed and pilot error not built | doc/upd.rst specifies the error and its switch rule, and the floating-point model runs them as an option (`make upd-study`). They gain 0.04 to 0.14 dB in DP-QPSK and lose 0.44 dB in DP-16QAM under rotation on one seed each, which does not pay for the longer loop (`RK_EP_UPD` 168 instead of 120), so the RTL keeps the blind error. The study ran with the first-order tracker and has not been repeated with the second-order one. The error power against the CPR decisions does not release lock for mixed DP-16QAM outputs in `slip_16qam` (decision SNR 8.5 to 13.2 dB). |
-| Implementation loss and tracking penalty | @@BER@@ |
-| Carrier offset near -4 GHz | At -4 GHz (`freq_edge_m`) and -3.88 GHz (`freq_in_m`) the first training is missed and frame lock comes one frame late (569.7 blocks with the full-width latency). The frequency words are within their bounds in the model. The cause lies in timing recovery: on this channel the timing phase at the start of tracking lies about 150 degrees from lock on the Godard detector, and the PI loop takes about 400 blocks to pull in, while the phase search slips. The dispersion of the CD table at the offset sets that phase, so +4 GHz starts near lock on the same seed, and moving the channel's timing phase by a quarter symbol makes -4 GHz work in floating point. A timing-phase preset at the start of tracking helped both cases in floating point but hurt `freq_edge_p` and `acq_qpsk_p3_11`, so it was not built. @@EDGE@@ `freq_in_m` counts 18 stuffs, which equals the model once the stop falls inside the last counted block (the check accepts either span). |
-| Equalizer response at 2 GHz | The response is now judged end to end at rk_cpr's output (doc/specification.rst, target measurements). `resp_2g` reads @@RESP@@ dB of intersymbol interference against -25 dB with the weights frozen at block 768, and depends on the lag window of the fit (-25.6 dB over ±6 lags, -24.4 dB over ±16). In floating point it falls from -23.6 dB over blocks 500 to 1011 to -26.2 dB over blocks 1698 to 2209, so the weights have not converged at the freeze. `resp_4g` meets it (-25.5 dB, `make full`, measured before the tracker and slip decision were merged). |
+| Implementation loss and tracking penalty | At the reference conditions (`make ber`, four points per curve, one seed per point) DP-QPSK meets every target: 0.07 dB from the floating-point model, 0.78 dB from theory and a tracking penalty of 0.08 dB at 1 Mrad/s. DP-16QAM meets 0.3 dB against the floating-point model (0.02 dB) and the tracking penalty (0.02 dB), but misses 1.0 dB from theory at 1.26 dB, after a first attempt at 1.81 dB with the first-order tracker. The floating-point model of the same algorithms is 1.23 dB from theory, so the loss is in the algorithms. The loss budget (`make budget`, doc/budget.rst, measured with the first-order tracker) names the blind update error (+0.69 dB in DP-16QAM) and the phase search (+1.27 dB, of which fine phases around the centre winner would take back 0.08 dB) as the largest terms after the tracker. The decision-directed error that would form the matched filter lost 0.44 dB in DP-16QAM in floating point (`make upd-study`), so neither was changed. |
+| Carrier offset near -4 GHz | At -4 GHz (`freq_edge_m`) and -3.88 GHz (`freq_in_m`) the first training is missed and frame lock comes one frame late (569.7 blocks with the full-width latency). The frequency words are within their bounds in the model. The cause lies in timing recovery: on this channel the timing phase at the start of tracking lies about 150 degrees from lock on the Godard detector, and the PI loop takes about 400 blocks to pull in, while the phase search slips. The dispersion of the CD table at the offset sets that phase, so +4 GHz starts near lock on the same seed, and moving the channel's timing phase by a quarter symbol makes -4 GHz work in floating point. A timing-phase preset at the start of tracking helped both cases in floating point but hurt `freq_edge_p` and `acq_qpsk_p3_11`, so it was not built. On the branch of the slip decision, before the second-order tracker was merged, the BER at Es/N0 7.33 dB was 0.22 at -4 GHz (polarizations 0.26 and 0.18) and 0.30 at -3.88 GHz (0.30 and 0.31), with the floating-point model at 0.15 and 0.41 (`make full`). `freq_in_m` counts 18 stuffs, which equals the model once the stop falls inside the last counted block (the check accepts either span). |
+| Equalizer response at 2 GHz | The response is now judged end to end at rk_cpr's output (doc/specification.rst, target measurements). `resp_2g` reads -24.4 dB of intersymbol interference against -25 dB with the weights frozen at block 768, and depends on the lag window of the fit (-25.6 dB over ±6 lags, -24.4 dB over ±16). In floating point it falls from -23.6 dB over blocks 500 to 1011 to -26.2 dB over blocks 1698 to 2209, so the weights have not converged at the freeze. `resp_4g` meets it (-25.5 dB, `make full`, measured before the tracker and slip decision were merged). |
 | `acq_qpsk_missed` no longer misses | The case places the training one block too early for the first detection, but with the level-free detection it is detected at block 155 and locks at 392.7 blocks with the full-width latency. `acq_qpsk_miss` now covers a missed first detection. |
 | Wrong quarter turns around swaps on the rotating channel | In `joint_swap_rot` (adaptation frozen from the start) the outputs print a polarization BER of 0.50 (printed only). `joint_swap_live` (adaptation running, then frozen for the joint swap) fails: X 242 and Y 231 of 1,066 frame-locked blocks have a wrong quarter turn, most while the 1,024 `W_DATA` writes of the reduced build keep the tracker frozen on a 1 Mrad/s channel (about 556 blocks), and X 13 and Y 6 of the 424 locked blocks after the swap (`make full`, before the second-order tracker was merged). |
 | DP-QPSK below its reference Es/N0 | `top.ber_qpsk_a` (6.83 dB, `make full`) read 0.142 with the new slip decision and the first-order tracker, and passes its check. It has not been run with the second-order tracker. |
@@ -217,7 +218,7 @@ Checks that were not run, and why:
 | `cpr.step`, `cpr.noslip` fail | With the 33-symbol window of the requirements, the phase search slips a quadrant about once every five frames per polarization at the QPSK threshold SNR, also in floating point. Every slip is counted once and corrected from its own block with at most one damaged block (`cpr.step_train`, `cpr.step_mode`, `cpr.nofalse` pass), but the count is not zero. |
 | Slip start queue | rk_cpr_line_fix keeps up to 16 located slip starts, and doc/cpr.rst argues that at most 15 can wait at once. No checker asserts it, and the queue sits in flip-flops (160 bits) rather than behind rk_ram. The slip-correction row of `make budget` was measured with the earlier slip decision. |
 | Timing misses before layout | None of the lines that finished misses 1.870 ns. rk_mimo_trk meets it by only 24.2 ps (applied matrix into the Gram products of the leak) and rk_cpr by 5.3 ps. The keep of the transform's twiddle registers is passed to the flip-flops by `syn/synth.tcl` only, and `make pnr` has not been run to show that the OpenROAD flow keeps it. The models of the RAMs behind rk_ram are four-word flip-flop copies, which leave out a macro's access time. Hold slack before clock-tree synthesis reaches -64.0 ps and is reported only (`make synth`). |
-| Unit timing incomplete | @@UNITS@@ |
+| Unit timing incomplete | rk_upd_hest_fwd stops at its 9 GB cap while mapping the variable part-selects of its store as shifters (a select written as a sum of products, as in rk_fft_outer, would likely fit). rk_upd_grad, rk_upd_gstore, rk_upd_hest_corr, rk_upd_hest_fit, rk_upd_intake, rk_upd_write and rk_upd_hest have not been timed, so rk_upd and rk_mimo are not timed whole, and at full width rk_cpr_window_bank and rk_sync_corr have no figure (see unit timing, `make synth`). |
 | rk_sync area | rk_sync_peak has about 119,000 cells in either build, and rk_sync_freq now holds two of them and the 32-block delay line, whose area has not been synthesized. The correlation terms are selected by constant masks. |
 | Slip delay line area and latency | The 28-block delay line of rk_cpr is a RAM of about 330,000 bits behind the wrapper `rk_ram`, built of flip-flops in the RTL, and every rk_cpr output to rk_upd comes 28 blocks later. The slip delay line is not in the update loop. Counted at full width in doc/upd.rst, the gradient reaches the store 4 cycles before its write window, and the last weight write falls in the request cycle of the swap, so `RK_EP_UPD` = 120 holds with no spare cycle in the write window. |
 | Frequency-domain update step | The update acts on weights 15 updates old, so it is stable only for `UPD_CFG.MU_SHIFT` of 8 or more (reset value 10). |
