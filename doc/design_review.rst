@@ -36,7 +36,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - With per-build loop effect points the NCO paths of the two builds diverge from the first correction, one model cannot match both, and the reduced build measures loops ten times faster than the product's.
      - Serious
      - One effect point per loop in blocks, the same in both builds and no earlier than the full-width arrival. The reduced build holds each result until then.
-     - Both builds of the unit tests, and ``make full`` (the top-level vectors at full width). rk_cpr and rk_sync are compared between the builds on the vectors of the reduced build (doc/cpr.rst, doc/sync.rst). The full-width top level ran its ``full_width`` case on this RTL, with every LLR equal to the model and to the reduced run (doc/flow.rst).
+     - Both builds of the unit tests, and ``make full`` (the top-level vectors at full width). rk_cpr and rk_sync are compared between the builds on the vectors of the reduced build (doc/cpr.rst, doc/sync.rst). The full-width top level ran its ``full_width`` case once, on the RTL before the second-order tracker, the training fit and the slip decision on turned pilots, with every LLR equal to the model and to the reduced run (doc/flow.rst).
    * - DR-6
      - Two 32-bit adds in one stage take 2.2 ns at the slow corner against a 1.870 ns period (PI output then NCO accumulate, the Godard sum, the BPS window sums).
      - Serious
