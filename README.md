@@ -144,7 +144,7 @@ All figures were measured with the fixed seeds in the tests, in the reduced buil
 | Full-width top level (`full_width`, 160 lanes, one beat per block), on the RTL before the second-order tracker, the training fit and the slip decision on turned pilots | 262 LLR blocks equal to the model, every counter and status bit equal to the model or within its range, 256 blocks equal to the reduced run. A flat Verilator build of about 7 GB, 86 minutes and 5,865 CPU-seconds | both builds bit-identical | `make full` (`top.full_width` at 16 and 160) |
 | Decision-directed and pilot update error, floating point, one seed | penalty against theory 0.59 and 1.54 dB (DP-QPSK without and with rotation) against 0.63 and 1.68 dB blind, 1.98 and 2.21 dB (DP-16QAM) against 1.98 and 1.77 dB blind. Not built in the RTL (known issue) | 1.0 dB from theory | `make upd-study` |
 | Deliberate test bugs, 35 rows | 26 killed (rows 2 to 5, 7 to 10, 12 to 15, 17 to 19, 23, 27 and 29 to 36 and 38) and 9 proved equivalent (6, 11, 16, 20 to 22, 26, 28 and 37), none waived and none surviving, with every row on its line, in 2,692 CPU-seconds (8-core run of `.ci/run`). Every proof runs at `LANE_SAMPLES` = 16, and row 37 holds only for CD streams in which beat 0 never comes on two cycles in a row (known issue). No row was redrawn. Rows 24 and 25 left when their rk_mimo_sym lines were removed, and rows 33 and 34 carry their faults on the lines that do those jobs now (row 34 inverts the mode term of the lock distance, because the `||` of row 25 no longer exists). Row 1 was dropped as if its line had left rk_demap, although the line had only been realigned, and row 35 brings it back (row 31 had been drawn in its place). Rows 11 and 27 once followed the nearest copy of their text to another line (the reset of `wr_valid_reg`, and `u_e_re_sat`), and rows 37 and 38 carry their drawn faults. Row 19 puts its sign fault on the `d_ri_ext` term since the adders of rk_tr_ted were split, and row 36 carries the drawn fault on the `d_ir_ext` term. Row 18 follows its line through a new shift constant and a move into rk_tr_pi with the same fault | every one killed or proved equivalent, at most two waived | `make test` (mutants step) |
-| CI time | 8 cores (no other work on the machine): 20.7 minutes (1,242 s) for a clean clone with an empty HOME, 144 CPU-minutes (test 7,351 s, lint 843 s, elab 441 s), with lint (764 s) and elab (477 s) beside the test queue. @@CI2@@ Both runs: `make test` at 75 passed, 0 failed and 7 listed known issues failing, the mutants step at 35 rows with 26 killed and 9 proved | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
+| CI time | 8 cores (no other work on the machine): 20.7 minutes (1,242 s) for a clean clone with an empty HOME, 144 CPU-minutes (test 7,351 s, lint 843 s, elab 441 s), with lint (764 s) and elab (477 s) beside the test queue. No 2-core run of this tree has finished. The 8-core run: `make test` at 75 passed, 0 failed and 7 listed known issues failing, the mutants step at 35 rows with 26 killed and 9 proved | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
 
 <!-- unit timing table: begin -->
 ### Unit timing
@@ -222,4 +222,4 @@ Checks that were not run, and why:
 | rk_sync area | rk_sync_peak has about 119,000 cells in either build, and rk_sync_freq now holds two of them and the 32-block delay line, whose area has not been synthesized. The correlation terms are selected by constant masks. |
 | Slip delay line area and latency | The 28-block delay line of rk_cpr is a RAM of about 330,000 bits behind the wrapper `rk_ram`, built of flip-flops in the RTL, and every rk_cpr output to rk_upd comes 28 blocks later. The slip delay line is not in the update loop. Counted at full width in doc/upd.rst, the gradient reaches the store 4 cycles before its write window, and the last weight write falls in the request cycle of the swap, so `RK_EP_UPD` = 120 holds with no spare cycle in the write window. |
 | Frequency-domain update step | The update acts on weights 15 updates old, so it is stable only for `UPD_CFG.MU_SHIFT` of 8 or more (reset value 10). |
-| CI time | @@CIK@@ |
+| CI time | No 2-core run of `.ci/run` has finished on this tree. The earlier tree took 84 minutes on 2 cores (166 CPU-minutes), and this one used 144 CPU-minutes on 8 cores. Mutant row 32 still rebuilds the whole top level, because its parameter changes the headers that every C++ file includes. |
