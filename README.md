@@ -144,7 +144,7 @@ All figures were measured with the fixed seeds in the tests, in the reduced buil
 | Full-width top level (`full_width`, 160 lanes, one beat per block), on the RTL before the second-order tracker, the training fit and the slip decision on turned pilots | 262 LLR blocks equal to the model, every counter and status bit equal to the model or within its range, 256 blocks equal to the reduced run. A flat Verilator build of about 7 GB, 86 minutes and 5,865 CPU-seconds | both builds bit-identical | `make full` (`top.full_width` at 16 and 160) |
 | Decision-directed and pilot update error, floating point, one seed | penalty against theory 0.59 and 1.54 dB (DP-QPSK without and with rotation) against 0.63 and 1.68 dB blind, 1.98 and 2.21 dB (DP-16QAM) against 1.98 and 1.77 dB blind. Not built in the RTL (known issue) | 1.0 dB from theory | `make upd-study` |
 | Deliberate test bugs, 35 rows | 26 killed (rows 2 to 5, 7 to 10, 12 to 15, 17 to 19, 23, 27 and 29 to 36 and 38) and 9 proved equivalent (6, 11, 16, 20 to 22, 26, 28 and 37), none waived and none surviving, with every row on its line, in 2,692 CPU-seconds (8-core run of `.ci/run`). Every proof runs at `LANE_SAMPLES` = 16, and row 37 holds only for CD streams in which beat 0 never comes on two cycles in a row (known issue). No row was redrawn. Rows 24 and 25 left when their rk_mimo_sym lines were removed, and rows 33 and 34 carry their faults on the lines that do those jobs now (row 34 inverts the mode term of the lock distance, because the `||` of row 25 no longer exists). Row 1 was dropped as if its line had left rk_demap, although the line had only been realigned, and row 35 brings it back (row 31 had been drawn in its place). Rows 11 and 27 once followed the nearest copy of their text to another line (the reset of `wr_valid_reg`, and `u_e_re_sat`), and rows 37 and 38 carry their drawn faults. Row 19 puts its sign fault on the `d_ri_ext` term since the adders of rk_tr_ted were split, and row 36 carries the drawn fault on the `d_ir_ext` term. Row 18 follows its line through a new shift constant and a move into rk_tr_pi with the same fault | every one killed or proved equivalent, at most two waived | `make test` (mutants step) |
-| CI time | 8 cores (no other work on the machine): 20.7 minutes (1,242 s) for a clean clone with an empty HOME, 144 CPU-minutes (test 7,351 s, lint 843 s, elab 441 s), with lint (764 s) and elab (477 s) beside the test queue. No 2-core run of this tree has finished. The 8-core run: `make test` at 75 passed, 0 failed and 7 listed known issues failing, the mutants step at 35 rows with 26 killed and 9 proved | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
+| CI time | 8 cores (no other work on the machine): 20.7 minutes (1,242 s) and 144 CPU-minutes (test 7,351 s, lint 843 s, elab 441 s) for a clean clone with an empty HOME, with lint (764 s) and elab (477 s) beside the test queue. 2 cores (`taskset -c 0,1`, with Yosys runs and two top-level cases on other cores): 64.9 minutes (3,896 s) and 128 CPU-minutes (test 6,559 s, lint 758 s, elab 383 s), lint (1,574 s) and elab (564 s) beside the queue. Both runs on the same tree: `make test` at 75 passed, 0 failed and 7 listed known issues failing, the mutants step at 35 rows with 26 killed and 9 proved | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
 
 <!-- unit timing table: begin -->
 ### Unit timing
@@ -179,7 +179,11 @@ The figures come from several runs of `SYN_JOBS=1 SYN_BOX_JOBS=1 SYN_TIMEOUT=540
 | rk_fft_outer (forward, inverse), rk_fft (inverse, forward `IN_W=12`) | full width | +353.4, +382.9, +219.8, +419.8 ps | |
 | rk_tr_ted, rk_tr, rk_cpr_unwrap (`SY=120`) | full width | +92.6, +115.5, +260.0 ps | rk_tr_ted after the split, rk_tr before it |
 | rk_upd_hest_fwd | reduced | no result | stopped at its 9 GB cap after 253 s, while mapping the variable part-selects of its 14,336-bit store as shifters |
-| rk_upd_grad, rk_upd_gstore, rk_upd_hest_corr, rk_upd_hest_fit, rk_upd_intake, rk_upd_write, rk_upd_hest, and rk_upd, rk_mimo whole | reduced | not run | not reached in the time of the runs. rk_upd and rk_mimo whole need the timing models of all their submodules from runs of the same RTL |
+| rk_upd_grad, rk_upd_intake, rk_upd_write, rk_upd_hest_fit | reduced | +197.1, +1028.3, +919.8, +216.6 ps | register to register. rk_upd_grad's timing was rerun with `syn/sta.tcl` on the netlist of its run. rk_upd_hest_fit is -11.2 ps through its ports with the standard 400 ps input delay, which only its parent rk_upd_hest can judge, and that line needs the model of rk_upd_hest_fwd |
+| rk_mimo | reduced | +354.3 ps | rk_mimo_bank, rk_mimo_bfly, rk_mimo_rebeat, rk_mimo_trk and the inverse rk_fft as black boxes through the models of their own lines |
+| rk_upd_hest_corr | reduced | +174.4 ps | register to register, +163.1 ps with its ports |
+| rk_upd_gstore | reduced | no result | mapped, then stopped at 1,500 s in the autoname pass of Yosys (peak 2.0 GB), after being stopped at 17 minutes in an earlier run. Its gradient store is a flip-flop array outside rk_ram |
+| rk_upd_transform, rk_upd_hest, rk_upd whole | reduced | no result | they need the timing models of rk_upd_gstore and rk_upd_hest_fwd |
 | rk_cpr_window_bank (`COUNT` 152, 120), rk_sync_corr (`SY=120`), rk_fft after the twiddle change | full width | not run | rk_sync_corr stopped at its 10 GB cap during mapping in an earlier run. The full-width twiddles are constants, so the twiddle change adds no logic there |
 | rk_sync_corr (`SY=120`) | full width | no result | stopped at its 10 GB cap during mapping after 616 s |
 | rk_cpr_window_bank (`COUNT` 152, 120) | full width | not run | the reduced `COUNT=62` line alone took 1,148 s and 2.6 GB |
@@ -218,8 +222,8 @@ Checks that were not run, and why:
 | `cpr.step`, `cpr.noslip` fail | With the 33-symbol window of the requirements, the phase search slips a quadrant about once every five frames per polarization at the QPSK threshold SNR, also in floating point. Every slip is counted once and corrected from its own block with at most one damaged block (`cpr.step_train`, `cpr.step_mode`, `cpr.nofalse` pass), but the count is not zero. |
 | Slip start queue | rk_cpr_line_fix keeps up to 16 located slip starts, and doc/cpr.rst argues that at most 15 can wait at once. No checker asserts it, and the queue sits in flip-flops (160 bits) rather than behind rk_ram. The slip-correction row of `make budget` was measured with the earlier slip decision. |
 | Timing misses before layout | None of the lines that finished misses 1.870 ns. rk_mimo_trk meets it by only 24.2 ps (applied matrix into the Gram products of the leak) and rk_cpr by 5.3 ps. The keep of the transform's twiddle registers is passed to the flip-flops by `syn/synth.tcl` only, and `make pnr` has not been run to show that the OpenROAD flow keeps it. The models of the RAMs behind rk_ram are four-word flip-flop copies, which leave out a macro's access time. Hold slack before clock-tree synthesis reaches -64.0 ps and is reported only (`make synth`). |
-| Unit timing incomplete | rk_upd_hest_fwd stops at its 9 GB cap while mapping the variable part-selects of its store as shifters (a select written as a sum of products, as in rk_fft_outer, would likely fit). rk_upd_grad, rk_upd_gstore, rk_upd_hest_corr, rk_upd_hest_fit, rk_upd_intake, rk_upd_write and rk_upd_hest have not been timed, so rk_upd and rk_mimo are not timed whole, and at full width rk_cpr_window_bank and rk_sync_corr have no figure (see unit timing, `make synth`). |
+| Unit timing incomplete | rk_upd_hest_fwd stops at its 9 GB cap while mapping the variable part-selects of its store as shifters (a select written as a sum of products, as in rk_fft_outer, would likely fit), and rk_upd_gstore runs past 1,500 s in the autoname pass of Yosys, each after two attempts. So rk_upd_transform, rk_upd_hest and rk_upd whole have no figure, and rk_upd_hest_fit's port paths (-11.2 ps with the standard input delay) are not judged in their parent. rk_upd_gstore holds its gradient words in a flip-flop array outside rk_ram. At full width rk_sync_corr stopped at its 10 GB cap in an earlier run and rk_cpr_window_bank has not been run (`make synth`). |
 | rk_sync area | rk_sync_peak has about 119,000 cells in either build, and rk_sync_freq now holds two of them and the 32-block delay line, whose area has not been synthesized. The correlation terms are selected by constant masks. |
 | Slip delay line area and latency | The 28-block delay line of rk_cpr is a RAM of about 330,000 bits behind the wrapper `rk_ram`, built of flip-flops in the RTL, and every rk_cpr output to rk_upd comes 28 blocks later. The slip delay line is not in the update loop. Counted at full width in doc/upd.rst, the gradient reaches the store 4 cycles before its write window, and the last weight write falls in the request cycle of the swap, so `RK_EP_UPD` = 120 holds with no spare cycle in the write window. |
 | Frequency-domain update step | The update acts on weights 15 updates old, so it is stable only for `UPD_CFG.MU_SHIFT` of 8 or more (reset value 10). |
-| CI time | No 2-core run of `.ci/run` has finished on this tree. The earlier tree took 84 minutes on 2 cores (166 CPU-minutes), and this one used 144 CPU-minutes on 8 cores. Mutant row 32 still rebuilds the whole top level, because its parameter changes the headers that every C++ file includes. |
+| CI time | The 2-core run took 64.9 minutes, so it has 35 minutes to the aim of 100 and 55 to the limit of 120. Its longest single step is the top-level build (1,157 s on 2 cores). Mutant row 32 still rebuilds the whole top level, because its parameter changes the headers that every C++ file includes, so ccache cannot reuse the top-level compile. `make elab` now peaks at 11.2 GB, so a machine with less memory than the 23 GB of these runs may not hold it beside the test queue. |
