@@ -105,7 +105,7 @@ make lint test elab
 
 ## Results
 
-All figures were measured with the fixed seeds in the tests, in the reduced build unless the row says otherwise. The targets are the requirements' figures. BER figures count a zero LLR as half an error. The rows of `make test` were measured on this RTL. The top-level cases of `make full` in the reduced build were run again on this RTL, apart from the BER points, the throughput runs and the slip-rate runs. Those rows are marked "before the rk_sync delay line": they were measured on the RTL before the rk_sync delay line, the second coarse peak and the rule that keeps flagged blocks out of the fine frequency sum.
+All figures were measured with the fixed seeds in the tests, in the reduced build unless the row says otherwise. The targets are the requirements' figures. BER figures count a zero LLR as half an error. The rows of `make test` were measured on this RTL. `make ber` and the long runs ran on this RTL before the twiddle registers of rk_fft and the split of rk_upd, which leave every output bit unchanged in every CI case. The other top-level cases of `make full` in the reduced build ran on the branch of each change before the merge, and a row says so where it quotes them. The throughput rows were measured on the RTL before the rk_sync delay line and say so.
 
 | Measurement | Result | Target | Make target |
 | --- | --- | --- | --- |
