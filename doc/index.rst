@@ -20,4 +20,5 @@ Rockford-DSP
    ctl
    budget
    design_review
+   timing
    flow
