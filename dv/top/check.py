@@ -1249,22 +1249,46 @@ def check_missed(events, training_block):
     return missed
 
 
-def check_fold(out, lines):
-    """Active weights after the training-derived swap against the model, and the folded sums with its H."""
+def check_fold(out, lines, limit):
+    """Active weights read after the training-derived swap against the model, and the folded sums with its H.
+
+    The model runs on past the weight read with adaptation on, so the bank and the flag count are taken
+    from the estimates swapped in up to the last compared block, not from the last estimate of the run.
+    """
     path = out / "model_hest.npz"
     if not path.exists() or not (out / "weights.txt").exists():
         print("fold pairs: model_hest.npz or weights.txt is missing")
         return False
     model = np.load(path)
-    if int(model["swap_block"]) < 0:
+    if int(model["swap_block"]) < 0 or "all_swaps" not in model:
         print("fold pairs: the model made no training-derived swap in the run")
         return False
-    flags = model["flags"].astype(bool)
+    if limit is None:
+        print("fold pairs: events.txt gives no compare limit, so the block of the weight read is unknown")
+        return False
+
+    # Pick the estimate in the active bank at the last compared block
+    read_block = limit + int(model["llr_delay"])
+    swaps = model["all_swaps"]
+    before = np.flatnonzero((swaps >= 0) & (swaps <= read_block))
+    if not before.size:
+        print(f"fold pairs: no training-derived swap in the model by block {read_block}, the last compared block")
+        return False
+    chosen = int(before[-1])
+    swap = int(swaps[chosen])
+    later = [int(block) for block in model["model_swaps"] if swap < block <= read_block]
+    print(f"fold pairs: weights read after LLR block {limit} (model block {read_block}), estimate {chosen} of "
+          f"{swaps.size} swapped in at block {swap}" + (f", then other swaps at {later}" if later else ""),
+          flush=True)
+    ok = not later
+    flags = model["all_flags"][chosen].astype(bool)
+    formed = model["all_formed"] <= read_block
+    counted = int(model["all_flags"][formed].sum())
     low = np.arange(64, 128)
     single = low[flags[low] != flags[low + 64]]
     print(f"fold pairs: {int(flags.sum())} bins flagged, {single.size} pairs with exactly one flagged bin "
           f"{single[:8].tolist()}{' ...' if single.size > 8 else ''}", flush=True)
-    ok = single.size > 0
+    ok &= single.size > 0
 
     # Weights read through W_DATA, bit for bit
     words = {}
@@ -1273,14 +1297,15 @@ def check_fold(out, lines):
             entry, index, word = line.split()
             words[(int(entry), int(index))] = int(word, 16)
     seen = np.array([[words.get((entry, index), -1) for index in range(256)] for entry in range(4)])
-    want = (model["w_re"].astype(np.int64) & 0x3FFF) | ((model["w_im"].astype(np.int64) & 0x3FFF) << 16)
+    want = ((model["all_w_re"][chosen].astype(np.int64) & 0x3FFF)
+            | ((model["all_w_im"][chosen].astype(np.int64) & 0x3FFF) << 16))
     differ = int(np.count_nonzero(seen != want))
     print(f"fold pairs: {differ} of 1024 active weights differ from the model's training-derived bank", flush=True)
     ok &= differ == 0
 
     # Folded sum of the weights read with the model's H, 2^-9 of identity
     weights = read_weights(out / "weights.txt")
-    h = (model["h_re"] + 1j * model["h_im"]).reshape(256, 2, 2) / 4096.0
+    h = (model["all_h_re"][chosen] + 1j * model["all_h_im"][chosen]).reshape(256, 2, 2) / 4096.0
     products = weights @ h
     eye = np.eye(2)
     folded = np.max(np.abs(products[single] + products[single + 64] - eye), axis=(1, 2)) * 4096
@@ -1295,7 +1320,8 @@ def check_fold(out, lines):
 
     # Flag and swap counters
     seen_counts = {name: int(value) for name, value in re.findall(r"monitor (CNT_\w+) (\d+)", "\n".join(lines))}
-    for name, expected in (("CNT_SINGULAR", int(flags.sum())), ("CNT_SWAP_TRAIN", 1)):
+    trained = int(np.count_nonzero(formed & (swaps >= 0) & (swaps <= read_block)))
+    for name, expected in (("CNT_SINGULAR", counted), ("CNT_SWAP_TRAIN", trained)):
         same = seen_counts.get(name) == expected
         ok &= same
         print(f"fold pairs: {name} {seen_counts.get(name)} (model {expected})" + ("" if same else " DIFFER"))
@@ -1531,7 +1557,7 @@ def main():
     if entry.get("missed_block"):
         ok &= check_missed(model_events, entry["missed_block"])
     if entry.get("fold_check"):
-        ok &= check_fold(out, lines)
+        ok &= check_fold(out, lines, limits.get(last))
     if entry.get("quadrant"):
         after = max((int(match.group(4)) for match in commands), default=None)
         right = check_quadrants(segments[last], out, config, model_events, after)

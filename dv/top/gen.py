@@ -498,34 +498,62 @@ def save_corrected(path, blocks):
 
 
 def capture_estimates():
-    """Keep the H words, weights and flags of every training-derived estimate that the model writes."""
-    from rk_model import hest
+    """Keep the block, H words, weights and flags of every training-derived estimate that the model forms."""
+    from rk_model import chain, hest
 
     kept = []
+    current = [0]
+    original_block = chain.Chain._block
     original = hest.new_weights
+
+    def counted_block(self, block, records):
+        current[0] = len(records["status"])
+        return original_block(self, block, records)
 
     def new_weights(h_re, h_im, previous_re, previous_im):
         result = original(h_re, h_im, previous_re, previous_im)
-        kept.append((np.array(h_re), np.array(h_im), result))
+        kept.append((current[0], np.array(h_re), np.array(h_im), result))
         return result
 
+    chain.Chain._block = counted_block
     hest.new_weights = new_weights
     return kept
 
 
+def estimate_swaps(records, kept):
+    """Block of the swap that carried the weights of each estimate, -1 for an estimate never swapped in."""
+    swaps = [index for index, entry in enumerate(records["status"]) if entry["mimo_swap_done"]]
+    blocks = []
+    for _, _, _, (w_re, w_im, _) in kept:
+        block = -1
+        for index, (bank_re, bank_im) in zip(swaps, records["weights"][1:]):
+            if np.array_equal(np.asarray(bank_re), w_re) and np.array_equal(np.asarray(bank_im), w_im):
+                block = index
+        blocks.append(block)
+    return swaps, blocks
+
+
 def save_estimate(path, records, kept):
-    """The last estimate with the block of the swap that carried its weights (-1 if none did)."""
+    """Every estimate with the block that formed it and the block of its swap, the last one also alone.
+
+    swap_block is the swap of the last estimate (-1 if none). The LLR stream trails the model blocks by
+    llr_delay, so a check can find the estimates that came before a given LLR block.
+    """
     if not kept:
         np.savez_compressed(path, swap_block=-1)
         return -1
-    h_re, h_im, (w_re, w_im, flags) = kept[-1]
-    swaps = [index for index, entry in enumerate(records["status"]) if entry["mimo_swap_done"]]
-    block = -1
-    for index, (bank_re, bank_im) in zip(swaps, records["weights"][1:]):
-        if np.array_equal(np.asarray(bank_re), w_re) and np.array_equal(np.asarray(bank_im), w_im):
-            block = index
-    np.savez_compressed(path, swap_block=block, h_re=h_re, h_im=h_im, w_re=w_re, w_im=w_im, flags=flags)
-    return block
+    swaps, blocks = estimate_swaps(records, kept)
+    _, h_re, h_im, (w_re, w_im, flags) = kept[-1]
+    np.savez_compressed(path, swap_block=blocks[-1], h_re=h_re, h_im=h_im, w_re=w_re, w_im=w_im, flags=flags,
+                        all_formed=np.array([entry[0] for entry in kept]), all_swaps=np.array(blocks),
+                        all_h_re=np.stack([entry[1] for entry in kept]),
+                        all_h_im=np.stack([entry[2] for entry in kept]),
+                        all_w_re=np.stack([entry[3][0] for entry in kept]),
+                        all_w_im=np.stack([entry[3][1] for entry in kept]),
+                        all_flags=np.stack([entry[3][2] for entry in kept]),
+                        model_swaps=np.array(swaps, dtype=np.int64),
+                        llr_delay=len(records["status"]) - len(records["llr"]))
+    return blocks[-1]
 
 
 def write_lines(path, lines):
@@ -623,8 +651,11 @@ def main():
             record += ("weights",)
         blocks = model_blocks(tx.adc, controls, [], record=record)
         if estimates:
-            swap = save_estimate(out / "model_hest.npz", model_blocks.records, kept)
-            print(f"model: {len(kept)} training-derived estimates, the last swapped in at block {swap}", flush=True)
+            save_estimate(out / "model_hest.npz", model_blocks.records, kept)
+            _, swaps = estimate_swaps(model_blocks.records, kept)
+            for (formed, _, _, (_, _, flags)), swap in zip(kept, swaps):
+                print(f"model: training-derived estimate formed at block {formed} with {int(np.sum(flags))} flagged "
+                      f"bins, " + (f"swapped in at block {swap}" if swap >= 0 else "never swapped in"), flush=True)
         status = model_blocks.status
     print(f"channel: {tx.adc.shape[1]} samples per lane, {tx.clipped} clipped, frame offset "
           f"{config.frame_offset}", flush=True)
