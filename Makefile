@@ -111,11 +111,19 @@ upd-study:
 	python3 dv/model/rk_upd_study.py --cases $(UPD_STUDY_CASES) --errors blind decision locked
 	python3 dv/model/rk_upd_study.py --cases ber_qpsk_b ber_16qam_b slip_16qam --errors power corrected
 
-# Floating-point study of the training fit of the H path (doc/upd.rst), outside CI
+# Floating-point study of the training fit of the H path and of the tracker at its swap (doc/upd.rst), outside CI
+HEST_SWAP_VARIANTS := identity preset_kept preset_held preset preset_exact preset_scaled preset_herm preset_slots \
+  preset_back4 preset_back16
+HEST_TIMING_VARIANTS := identity preset identity_timing preset_timing preset_timing_sign preset_timing_natural
+
 hest-study:
 	@mkdir -p $(BUILD)
 	set -o pipefail; python3 dv/model/rk_hest_study.py --seeds 1 2 3 | tee $(BUILD)/hest_study.txt
 	set -o pipefail; python3 dv/model/rk_hest_study.py --channels acq --seeds 1 2 3 --fits correlation ls9 --delay 0.27 | tee $(BUILD)/hest_study_delay.txt
+	set -o pipefail; python3 dv/model/rk_hest_study.py --swap --seeds 1 2 3 --variants $(HEST_SWAP_VARIANTS) | tee $(BUILD)/hest_study_swap.txt
+	set -o pipefail; python3 dv/model/rk_hest_study.py --swap --channels acq --seeds 1 2 3 --ep 150 --variants identity preset | tee $(BUILD)/hest_study_swap150.txt
+	set -o pipefail; python3 dv/model/rk_hest_study.py --swap --channels acq --modes qpsk --offset 4e9 --seeds 1 2 3 --variants identity preset | tee $(BUILD)/hest_study_swap4g.txt
+	set -o pipefail; python3 dv/model/rk_hest_study.py --swap --channels acq --seeds 1 2 3 --delay 0.27 --variants $(HEST_TIMING_VARIANTS) | tee $(BUILD)/hest_study_timing.txt
 
 # Floating-point study of DP-16QAM equalizer lock from the decision error (doc/ctl.rst), outside CI
 eqlock-study:

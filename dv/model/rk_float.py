@@ -349,6 +349,25 @@ SECOND_ORDER_LOOP = {"rate_shift": 8, "leak_to": "polar", "leak": 8}
 FIRST_ORDER_LOOP = {}
 
 
+# Tracker preset at a training-derived swap: inverse of the training matrix, rate and stored updates
+PRESET_INVERSES = ("exact", "scaled", "power", "hermitian")
+PRESET_DEFAULT = {"inverse": "power", "rate": "turned", "slots": "dropped", "back": 0}
+
+
+def preset_inverse(matrix, kind):
+    """Inverse of a 2x2 tracker matrix: exact, M^H / |det M|, M^H over half its power, or M^H alone.
+
+    The last three are exact for a multiple of a unitary matrix. Half the power needs no square root.
+    """
+    if kind == "exact":
+        return np.linalg.inv(matrix)
+    if kind == "scaled":
+        return matrix.conj().T / abs(np.linalg.det(matrix))
+    if kind == "power":
+        return matrix.conj().T / (np.sum(np.abs(matrix) ** 2) / 2)
+    return matrix.conj().T
+
+
 class Mimo:
     """rk_mimo in float: butterfly, fold, inverse, discard and the per-block tracker.
 
@@ -360,12 +379,20 @@ class Mimo:
     before the product with R. ``leak`` replaces the leak shift of 12, ``leak_to`` "polar" pulls the matrix
     toward the nearest unitary matrix, by (A A^H - I) A / 2, instead of identity, and ``handover`` folds the
     tracker matrix into the weights at every swap.
+
+    ``preset`` selects the tracker at a training-derived swap for studies. None sets it to identity, as
+    built. Otherwise ``capture`` keeps the matrix M of the training block, and the swap sets the matrix
+    to A(swap) M(training)^-1, with the inverse taken as ``inverse`` names it (PRESET_INVERSES). ``rate`` "kept"
+    leaves the rate as it stands and "turned" multiplies a QPSK rate by the same inverse. ``slots``
+    "dropped" discards the stored updates and "turned" multiplies them by the inverse. ``back`` takes the
+    matrix that was applied that many blocks before the swap in place of A(swap).
     """
 
-    def __init__(self, qam16, scale, loop=None):
+    def __init__(self, qam16, scale, loop=None, preset=None):
         self.shadow = np.zeros((4, mimo.BINS), dtype=complex)
         self.active = np.zeros((4, mimo.BINS), dtype=complex)
         self.loop = dict(SECOND_ORDER_LOOP if loop is None else loop)
+        self.preset = None if preset is None else dict(PRESET_DEFAULT, **preset)
         self.reset(qam16, scale)
 
     def reset(self, qam16, scale):
@@ -377,6 +404,8 @@ class Mimo:
         self.acc = np.array([TRK_ONE, 0, 0, TRK_ONE], dtype=complex)
         self.slots = np.zeros((mimo.EP_TRK, 4), dtype=complex)
         self.rate = np.zeros(4, dtype=complex)
+        self.history = np.zeros((256, 4), dtype=complex)
+        self.captured = None
         self.powers = []
         self.blocks = 0
         self.eq_lock = False
@@ -391,6 +420,28 @@ class Mimo:
 
     def swap(self, tag, train=False):
         self.swaps.add(tag, "train" if train else True)
+
+    def capture(self, training_tag):
+        """Keep the matrix applied to the training block, which must lie within the last 256 blocks."""
+        self.captured = self.history[int(training_tag) & 0xFF].copy()
+
+    def _preset(self, tag, freeze):
+        """Turn the tracker by the inverse of its matrix at the training block."""
+        training = self.captured.reshape(2, 2) / TRK_ONE
+        self.captured = None
+        inverse = preset_inverse(training, self.preset["inverse"])
+        slot = tag % mimo.EP_TRK
+        current = self.acc + (0 if freeze else self.slots[slot])
+        if self.preset["back"]:
+            current = self.history[(tag - self.preset["back"]) & 0xFF]
+        self.acc = (current.reshape(2, 2) @ inverse).ravel()
+        if self.preset["slots"] == "turned":
+            self.slots = (self.slots.reshape(-1, 2, 2) @ inverse).reshape(-1, 4)
+            self.slots[slot] = 0
+        else:
+            self.slots[...] = 0
+        if self.preset["rate"] == "turned" and not self.qam16:
+            self.rate = (self.rate.reshape(2, 2) @ inverse).ravel()
 
     def fold(self):
         """Move the tracker matrix into the active weights and divide it out of the tracker."""
@@ -413,9 +464,14 @@ class Mimo:
             if swap_value is True and self.loop.get("handover"):
                 self.fold()
         exchange = self.exchanges.take(tag) is not None
+        preset = False
         if swap_value == "train":
-            self.acc = np.array([TRK_ONE, 0, 0, TRK_ONE], dtype=complex)
-            self.slots[...] = 0
+            if self.preset is not None and self.captured is not None:
+                self._preset(tag, freeze)
+                preset = True
+            else:
+                self.acc = np.array([TRK_ONE, 0, 0, TRK_ONE], dtype=complex)
+                self.slots[...] = 0
             exchange = False
 
         if exchange:
@@ -428,8 +484,9 @@ class Mimo:
 
         # Apply the tracker with the update due at this block
         slot = tag % mimo.EP_TRK
-        if not freeze:
+        if not freeze and not preset:
             self.acc = self.acc + self.slots[slot]
+        self.history[tag] = self.acc
         r = self.acc / 64.0
         zx = (r[mimo.XX] * tx + r[mimo.XY] * ty) / 4096.0
         zy = (r[mimo.YX] * tx + r[mimo.YY] * ty) / 4096.0
@@ -671,12 +728,14 @@ class Upd:
         mean = np.mean(self.power)
         return np.minimum(mean / np.maximum(self.power, 1e-9), SCALE_LIMIT)
 
-    def process(self, tag, x, y, zx, zy, r, freeze, qam16, mu_shift, active):
+    def process(self, tag, x, y, zx, zy, r, freeze, qam16, mu_shift, active, snapshot=True, hold=False):
+        """One block. ``snapshot`` low skips the snapshot of this block and ``hold`` drops an update whose
+        write falls on it, as the H path asks ahead of a training-derived swap."""
         out = {"write": None, "swap_req": False}
         self.qam16 = bool(qam16)
         for update in list(self.pending):
             if tag == (update["tag"] + upd.WRITE_AFTER) & 0xFF:
-                if freeze or update["p"] is None:
+                if freeze or hold or update["p"] is None:
                     self.pending.remove(update)
                     continue
                 out["write"] = active() - update["p"] / 2.0 ** update["mu"]
@@ -685,7 +744,7 @@ class Upd:
                 self.pending.remove(update)
                 if update.get("written") and not freeze:
                     out["swap_req"] = True
-        if tag % upd.SNAPSHOT_EVERY == 0 and not freeze:
+        if tag % upd.SNAPSHOT_EVERY == 0 and not freeze and snapshot:
             update = {"tag": tag, "p": None, "mu": upd.step_shift(mu_shift, qam16)}
             if self.error == "blind":
                 update["p"] = snapshot_gradient(x, y, zx, zy, r, qam16)

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Training fit study"""
 import argparse
+import copy
 import sys
 from pathlib import Path
 
@@ -50,11 +51,14 @@ def symbols(rng, modulation, count):
     return rng.choice(levels, (2, count)) + 1j * rng.choice(levels, (2, count))
 
 
-def make_stream(channel, modulation, esn0_db, blocks, training_blocks, seed, delay=0.0):
+def make_stream(channel, modulation, esn0_db, blocks, training_blocks, seed, delay=0.0, rotation_rate=0.0,
+                ramp_end=None):
     """Sent symbols (2, N) and CD spectra (blocks, 2, 256) after ideal CD removal, with white noise.
 
     ``delay`` (interpolants) shifts the sampling of every block up to the end of the first training, as a
-    timing loop that is still pulling in at the training would.
+    timing loop that is still pulling in at the training would. With ``ramp_end`` the shift falls linearly
+    to zero from there to that block instead of at once. ``rotation_rate`` (rad/s) turns the polarizations
+    at the transmitter.
     """
     rng = np.random.default_rng(seed)
     count = (blocks + 3) * SYMBOLS
@@ -65,10 +69,17 @@ def make_stream(channel, modulation, esn0_db, blocks, training_blocks, seed, del
             data[pol, start:start + TRAIN] = hest_ref.training(name)
     data *= LEVEL
 
+    # Turn the polarizations at a constant speed ahead of the channel, where a flat tracker can follow them
+    sent = data
+    if rotation_rate:
+        angle = rotation_rate * np.arange(count) / hest_ref.SYMBOL_RATE
+        c, s = np.cos(angle), np.sin(angle)
+        sent = np.stack([c * data[0] - s * data[1], s * data[0] + c * data[1]])
+
     # Interpolate to 4/3 samples per symbol through the channel in the frequency domain
     points = count * 4 // 3
     freq = np.fft.fftfreq(points) * 4 / 3
-    spectrum = np.fft.fft(data, axis=1)
+    spectrum = np.fft.fft(sent, axis=1)
     index = np.round(freq * count).astype(int) % count
     stream = np.fft.ifft(np.einsum("fpq,qf->pf", channel.response(freq), spectrum[:, index]), axis=1)
     stream *= points / count
@@ -82,11 +93,25 @@ def make_stream(channel, modulation, esn0_db, blocks, training_blocks, seed, del
     early = np.fft.ifft(np.fft.fft(stream, axis=1) * np.exp(2j * np.pi * np.fft.fftfreq(points) * delay), axis=1)
 
     spectra = np.zeros((blocks, 2, 256), complex)
+    ramp_start = training_blocks[0] + 3
     for block in range(blocks):
         first = INTERPOLANTS + INTERPOLANTS * block - WINDOW_FIRST
-        source = early if block < training_blocks[0] + 3 else stream
-        spectra[block] = np.fft.fft(source[:, first:first + 256], axis=1) / 16
+        if ramp_end is not None and ramp_start <= block < ramp_end and delay:
+            window = delayed_window(stream, first, delay * (ramp_end - block) / (ramp_end - ramp_start + 1))
+        else:
+            source = early if block < ramp_start else stream
+            window = source[:, first:first + 256]
+        spectra[block] = np.fft.fft(window, axis=1) / 16
     return data, spectra
+
+
+def delayed_window(stream, first, delay):
+    """The 256 samples from ``first`` of the stream sampled ``delay`` interpolants later."""
+    pad = 1024
+    segment = stream[:, first - pad:first + 256 + pad]
+    freq = np.fft.fftfreq(segment.shape[1])
+    moved = np.fft.ifft(np.fft.fft(segment, axis=1) * np.exp(2j * np.pi * freq * delay), axis=1)
+    return moved[:, pad:pad + 256]
 
 
 class Fit:
@@ -255,6 +280,126 @@ def run_case(channel_name, modulation, esn0_db, seed, fits, delay=0.0):
     return rows
 
 
+# Swap study: rotation of the targets, tracker shift of the targets, and the windows of 64 blocks before the
+# swap, after it and one window later
+ROTATION_RATE = 1e6
+TRK_SHIFT = {"qpsk": 5, "16qam": 3}
+SWAP_WINDOWS = {"before": (-64, 0), "after": (0, 64), "later": (64, 128)}
+REPORT_AFTER = 50
+
+# Swap variants: tracker preset at the swap (PRESET_DEFAULT of rk_float unless named), blind writes held from
+# the training to the swap, and the timing term on the new weights
+SWAP_VARIANTS = {
+    "identity": dict(preset=None, hold=False, timing=None),
+    "preset_kept": dict(preset={"rate": "kept"}, hold=True, timing=None),
+    "preset_held": dict(preset={}, hold=True, timing=None),
+    "preset": dict(preset={}, hold=False, timing=None),
+    "preset_exact": dict(preset={"inverse": "exact"}, hold=False, timing=None),
+    "preset_scaled": dict(preset={"inverse": "scaled"}, hold=False, timing=None),
+    "preset_herm": dict(preset={"inverse": "hermitian"}, hold=False, timing=None),
+    "preset_slots": dict(preset={"slots": "turned"}, hold=False, timing=None),
+    "preset_back4": dict(preset={"back": 4}, hold=False, timing=None),
+    "preset_back16": dict(preset={"back": 16}, hold=False, timing=None),
+    "identity_timing": dict(preset=None, hold=False, timing="folded"),
+    "preset_timing": dict(preset={}, hold=False, timing="folded"),
+    "preset_timing_sign": dict(preset={}, hold=False, timing="opposite"),
+    "preset_timing_natural": dict(preset={}, hold=False, timing="natural"),
+}
+
+
+def timing_term(weights, advance, kind="folded"):
+    """Weights moved by a sampling advance of ``advance`` interpolants, exp(-j 2 pi nu d / 256) on bin nu.
+
+    ``kind`` "opposite" turns the other way, and "natural" counts the bins from 0 to 255 without the fold.
+    """
+    nu = np.where(np.arange(256) < 128, np.arange(256), np.arange(256) - 256)
+    if kind == "natural":
+        nu = np.arange(256)
+    sign = 1 if kind == "opposite" else -1
+    return weights * np.exp(sign * 2j * np.pi * nu * advance / 256)[None, :]
+
+
+def run_swap_case(channel_name, modulation, esn0_db, seed, ep, delay, variants, offset_hz=None):
+    """Error power around a training-derived swap at block r + ep on a rotating channel, per variant."""
+    cfg = chain.DEFAULT_CFG
+    qam16 = modulation == "16qam"
+    settings = dict(CHANNELS[channel_name])
+    if offset_hz is not None:
+        settings["offset_hz"] = offset_hz
+    channel = hest_ref.Channel(**settings)
+    first = FIRST_TRAINING[channel_name]
+    swap = first + ep
+    blocks = swap + SWAP_WINDOWS["later"][1]
+    trainings = (first, first + FRAME_BLOCKS)
+    data, spectra = make_stream(channel, modulation, esn0_db, blocks, trainings, seed, delay, ROTATION_RATE,
+                                ramp_end=swap)
+
+    # Fit the first training with the lags of the design
+    h = estimate(spectra, trainings[:1], channel.offset, np.arange(-4, 5), True)
+    fitted, _ = weights_of(h)
+
+    def step(eq, update, block, snapshot=True, hold=False):
+        tag = block & 0xFF
+        x, y = spectra[block]
+        out = eq.process(tag, x, y, False, TRK_SHIFT[modulation], cfg["upd_cfg_eq_lock_thresh"])
+        adapt = update.process(tag, x, y, *out["z"], out["r"], False, qam16, cfg["upd_cfg_mu_shift"],
+                               eq.read_active, snapshot=snapshot, hold=hold)
+        if adapt["write"] is not None:
+            eq.shadow[...] = adapt["write"]
+        if adapt["swap_req"] and not eq.swaps.pending():
+            eq.swap((tag + 1) & 0xFF)
+        return out["z"]
+
+    # Adapt blindly from the identity up to the training, once for every variant
+    eq = rk_float.Mimo(qam16, cfg["fft_scale_mimo_inv"])
+    update = rk_float.Upd("blind")
+    for block in range(first):
+        step(eq, update, block)
+    start = (eq, update)
+
+    rows = {}
+    for name in variants:
+        variant = SWAP_VARIANTS[name]
+        eq, update = copy.deepcopy(start)
+        eq.preset = None if variant["preset"] is None else dict(rk_float.PRESET_DEFAULT, **variant["preset"])
+        outputs = {}
+        for block in range(first, blocks):
+            if block == first + REPORT_AFTER:
+                eq.capture(first & 0xFF)
+            snapshot = not swap - 127 <= block < swap
+            hold = variant["hold"] and first <= block < swap
+            outputs[block] = step(eq, update, block, snapshot, hold)
+
+            # Write the fitted weights and request the training-derived swap
+            if block == swap - 1:
+                eq.shadow[...] = timing_term(fitted, -delay, variant["timing"]) if variant["timing"] else fitted
+                eq.swap(swap & 0xFF, train=True)
+        for window, (low, high) in SWAP_WINDOWS.items():
+            span = range(swap + low, swap + high)
+            rows[(name, window)] = error_power([outputs[b] for b in span], data, span[0], channel.offset)
+    return rows
+
+
+def swap_main(args):
+    points = {"qpsk": [12.0, REFERENCE_ESN0["qpsk"]], "16qam": [REFERENCE_ESN0["16qam"]]}
+    print("hest-study: swap at r + %d on a channel turning at %.0f rad/s, sampling %.2f interpolants later at the"
+          " training, error power against the sent symbols in dB over 64 blocks before the swap, after it and"
+          " one window later" % (args.ep, ROTATION_RATE, args.delay), flush=True)
+    print("%-9s %-6s %6s %4s %-16s %8s %8s %8s %8s" % ("channel", "mode", "Es/N0", "seed", "variant", "before",
+                                                      "after", "later", "ratio"), flush=True)
+    for channel_name in args.channels:
+        for modulation in args.modes:
+            for esn0_db in points[modulation]:
+                for seed in args.seeds:
+                    rows = run_swap_case(channel_name, modulation, esn0_db, seed, args.ep, args.delay, args.variants,
+                                         args.offset)
+                    for name in args.variants:
+                        values = [rows[(name, window)] for window in SWAP_WINDOWS]
+                        print("%-9s %-6s %6.2f %4d %-16s " % (channel_name, modulation, esn0_db, seed, name)
+                              + " ".join("%8.2f" % (10 * np.log10(v)) for v in values)
+                              + " %8.2f" % (values[1] / values[0]), flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--channels", nargs="+", default=list(CHANNELS), choices=list(CHANNELS))
@@ -262,7 +407,16 @@ def main():
     parser.add_argument("--fits", nargs="+", default=list(FITS), choices=FITS)
     parser.add_argument("--delay", type=float, default=0.0,
                         help="sampling delay in interpolants of the blocks up to the end of the first training")
+    parser.add_argument("--swap", action="store_true",
+                        help="study the tracker around the training-derived swap on a rotating channel")
+    parser.add_argument("--ep", type=int, default=576, help="blocks from the training to the swap")
+    parser.add_argument("--modes", nargs="+", default=["qpsk", "16qam"], choices=["qpsk", "16qam"])
+    parser.add_argument("--variants", nargs="+", default=["identity", "preset"], choices=list(SWAP_VARIANTS))
+    parser.add_argument("--offset", type=float, default=None, help="carrier offset in Hz of the swap study")
     args = parser.parse_args()
+    if args.swap:
+        swap_main(args)
+        return
 
     points = [("qpsk", QUIET_ESN0), ("qpsk", 12.0), ("qpsk", REFERENCE_ESN0["qpsk"]), ("16qam", 12.0),
               ("16qam", REFERENCE_ESN0["16qam"])]

@@ -31,6 +31,9 @@ TRACKER_BOUND_DB = -30.0
 SECOND_ORDER_MATRIX_BOUND = 2e-3
 SECOND_ORDER_LAG_BOUND = 2e-3
 
+# Largest mixing in rad of the float chain after a training-derived swap with the tracker preset
+PRESET_MIXING_BOUND = 0.05
+
 
 def float_equalizer_error(keep_first=36):
     """Float CD filter and equalizer (identity weights) against linear convolution and resampling."""
@@ -207,3 +210,47 @@ def test_bit_exact_second_order_tracker_follows_the_float_one(qam16, trk_shift):
     assert differences.max() < SECOND_ORDER_MATRIX_BOUND
     assert abs(lag_exact - lag_float) < SECOND_ORDER_LAG_BOUND
     assert lag_exact < tracker_lag(rk_float.FIRST_ORDER_LOOP, qam16, trk_shift) / 2
+
+
+def preset_mixing(preset, qam16, trk_shift, training=300, swap=700, after=64, seed=7):
+    """Largest mixing of the float tracker chain over the blocks after a training-derived swap.
+
+    The new weights are the tracker matrix of the training block on every bin, which is what a perfect fit
+    gives when the weights before it are the identity.
+    """
+    rng = np.random.default_rng(seed)
+    levels = np.array([-768, -256, 256, 768]) if qam16 else np.array([-572, 572])
+    scale = fft.DEFAULT_SCALE
+    unit = rk_float.Mimo(qam16, scale, preset=preset)
+    mixing = []
+    weights = np.eye(2)
+    for block in range(swap + after):
+        if block == training + 50:
+            unit.capture(training & 0xFF)
+        if block == swap - 1:
+            weights = unit.captured / rk_float.TRK_ONE
+            unit.shadow[...] = weights.reshape(4, 1) * 4096.0
+            unit.swap(swap & 0xFF, train=True)
+            weights = weights.reshape(2, 2)
+        sent = rng.choice(levels, (2, 2, 120))
+        sx, sy = sent[:, 0] + 1j * sent[:, 1]
+        angle = TARGET_TURN * block
+        tx = np.cos(angle) * sx - np.sin(angle) * sy
+        ty = np.sin(angle) * sx + np.cos(angle) * sy
+        out = unit.process(block & 0xFF, tracker_spectrum(tx, scale), tracker_spectrum(ty, scale), False, trk_shift, 0)
+        if block >= swap:
+            total = out["r"].reshape(2, 2) / 4096.0 @ weights
+            total = total @ np.array([[np.cos(angle), -np.sin(angle)], [np.sin(angle), np.cos(angle)]])
+            magnitude = np.abs(total)
+            mixing.append(np.arctan2(magnitude[0, 1] + magnitude[1, 0], magnitude[0, 0] + magnitude[1, 1]))
+    return float(np.max(mixing))
+
+
+@pytest.mark.parametrize("qam16,trk_shift", [(False, 5), (True, 3)])
+def test_tracker_preset_keeps_the_turn_across_a_training_swap(qam16, trk_shift):
+    kept = preset_mixing({}, qam16, trk_shift)
+    restarted = preset_mixing(None, qam16, trk_shift)
+    print(f"qam16 {qam16} shift {trk_shift}: largest mixing after the swap {kept:.4f} rad with the preset, "
+          f"{restarted:.4f} rad with the tracker restarted at identity")
+    assert kept < PRESET_MIXING_BOUND
+    assert restarted > 10 * PRESET_MIXING_BOUND
