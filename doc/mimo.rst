@@ -260,6 +260,8 @@ Events
 
 The rate is kept at a training-derived swap because the channel goes on turning at the same speed, and the new weights are close to the product of the old weights and the tracker. A firmware swap leaves the tracker alone in both loops, so the rate is kept there too.
 
+A preset of the tracker at the training-derived swap, which keeps the turn that the tracker has followed since the training and turns the QPSK rate with it, has been studied in floating point and is not built (``doc/upd.rst``, "Tracker preset at the swap").
+
 Arithmetic
 """"""""""
 

@@ -399,7 +399,7 @@ Floating-point results of the fit
 
 At Es/N0 40 dB the correlation leaves -11.5 dB, which is the self-noise of the training alone. It confirms the cause of the loss of equalizer lock after the swap in ``hest_acq_swap``, where the correlation raises the error power 2.6 dB above that of the blind weights at 12 dB. The fit of lags -4 to 4 lies 0.41 to 0.64 dB below the blind weights at every Es/N0 of the tests and in every seed. At 40 dB the fit leaves -23 dB, from the payload around the training and the lags it leaves out, so at high Es/N0 the blind weights are better once they have converged. On the channel of the H path unit test (rotation, differential group delay, dispersion and roll-off 0.3) the blind weights have not converged by block ``r + 144`` after 1,944 blocks, and the fit of lags -4 to 4 lies within 0.15 to 0.19 dB of the inverse of the true channel, while lags -2 to 2 lose 0.37 to 1.14 dB against it.
 
-At the top level the fit does not yet reach the aim that the error power after the swap is no higher than before it. In ``hest_acq_swap`` (DP-QPSK, Es/N0 12 dB, 2 GHz) equalizer lock now holds through the swap at block 662, where the correlation lost it 8 blocks later, but the decision error power of the first monitor window after the swap (``MON_NOISE_X`` + ``MON_NOISE_Y``) is 3.1 times that of the last window before it, against 3.5 times with the correlation. The training of that case lies at block 86, four blocks after the timing preset takes effect, while the wide-gear loop still pulls in. Between the training and the swap the NCO of rk_tr in the bit-exact model advances 0.27 interpolants less than the sample clock, so the weights meet a channel delayed by about 0.2 symbols. The fit study reproduces this with ``--delay 0.27``, which samples the blocks up to the end of the training 0.27 interpolants away from the later ones (second run of ``make hest-study``, channel of the top-level cases, seeds 1 to 3). The fit of lags -4 to 4 then lies 3.9 to 4.0 dB above the blind weights in DP-QPSK at 12 dB (-6.59 dB against -10.54 dB on average), 1.8 to 1.9 dB above at 7.33 dB, 3.7 to 3.9 dB above in DP-16QAM at 12 dB and 4.8 to 5.1 dB above at 13.90 dB. The weights of a training therefore hold only if the sampling phase of rk_tr stays where it was at the training.
+At the top level the fit does not yet reach the aim that the error power after the swap is no higher than before it. In ``hest_acq_swap`` (DP-QPSK, Es/N0 12 dB, 2 GHz) equalizer lock now holds through the swap at block 662, where the correlation lost it 8 blocks later, but the decision error power of the first monitor window after the swap (``MON_NOISE_X`` + ``MON_NOISE_Y``) is 3.1 times that of the last window before it, against 3.5 times with the correlation. The training of that case lies at block 86, four blocks after the timing preset takes effect, while the wide-gear loop still pulls in. Between the training and the swap the NCO of rk_tr in the bit-exact model advances 0.27 interpolants less than the sample clock, so the weights meet a channel delayed by about 0.2 symbols. The fit study reproduces this with ``--delay 0.27``, which samples the blocks up to the end of the training 0.27 interpolants away from the later ones (second run of ``make hest-study``, channel of the top-level cases, seeds 1 to 3). The fit of lags -4 to 4 then lies 3.9 to 4.0 dB above the blind weights in DP-QPSK at 12 dB (-6.59 dB against -10.54 dB on average), 1.8 to 1.9 dB above at 7.33 dB, 3.7 to 3.9 dB above in DP-16QAM at 12 dB and 4.8 to 5.1 dB above at 13.90 dB. The weights of a training therefore hold only if the sampling phase of rk_tr stays where it was at the training, or if they are moved by the advance (see "Timing advance at the swap" below).
 
 Derotation of the taps
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -511,6 +511,59 @@ The budget of ``P_H`` at full width, worst training position first, is given in 
 The steps end by block ``r + 502``. The ring read and the time transforms end long before the peak. The reduced build takes about 435 cycles for the same steps, or 44 blocks at the nominal rate, so its weights wait for their write block.
 
 ``P_H`` stays at 576. With ``P_H`` = 464 the top-level case ``freq_edge_p`` ended with both outputs above its polarization BER limit of 0.25, but the effect point was not the cause. Its run of 768 blocks ends before ``r + 576``, so with ``P_H`` = 576 no training-derived swap happens in it at all. When the bit-exact model runs the same channel for 896 blocks with ``P_H`` = 576, both outputs reach a BER of 0.49 to 0.51 in the frame after the swap, with the correlation and with the fit alike. The cause is the polarization rotation of 1 Mrad/s under the target conditions. The channel turns by about 1.1 rad between the training and the swap at ``r + 576`` (0.87 rad at ``r + 464``), the weights undo the channel of the training, and the tracker starts from the identity at the swap. Without the rotation the same run keeps the polarizations apart after the swap, at a BER of 0.026 to 0.054 per 16 blocks and polarization against 0.014 to 0.021 before it, apart from one stretch of 32 blocks on Y that reaches 0.43. Every effect point therefore needs the tracker preset at the swap before it can come down.
+
+Tracker preset at the swap
+""""""""""""""""""""""""""
+
+The tracker preset below has been studied in floating point and is not built. The RTL and both models still set the tracker to identity at the training-derived swap.
+
+The weights of a training undo the channel as it stood at block ``r``. If the fit were perfect they would equal ``M(r) W``, the product of the tracker matrix ``M(r)`` applied to the training block and the weights in use then. Over the 576 blocks to the swap the polarization turns by about 1.1 rad at 1 Mrad/s, and the tracker follows it. With the tracker at identity after the swap, the new weights meet a channel that has turned since the training. The preset keeps the turn that the tracker has followed. At the swap block ``s`` the accumulator becomes
+
+* ``A(s) = (A(s') + U(s - 16)) M(r)^-1``
+
+and the stored updates are discarded. In DP-QPSK the rate ``W`` is a matrix step in the frame of the old weights, so it is multiplied by the same inverse. The 16QAM rate is a skew matrix that acts through the product with ``R`` and is kept as it stands. With perfect weights the equalizer output then goes on across the swap as if the weights had not changed, and what is left is the gain of the fit over the blind weights.
+
+The inverse is taken as ``M^H / (P/2)``, where ``P`` is the sum of the squares of the eight real components of ``M``. This is exact for any multiple of a unitary matrix, which is what the leak of the second-order loop holds the tracker to, and it needs one real reciprocal (rk_recip) but no square root and no complex division. ``M^H / |det M|`` is also exact there, but needs the square root of ``|det M|^2``, and the exact inverse needs a complex division (rk_cdiv). In the study all three give the same error power within 0.01 dB. ``M^H`` alone loses up to 0.06 dB in the first window after the swap and up to 0.11 dB in the next.
+
+To capture ``M(r)``, the tracker must keep the applied matrix of every block until the detection report names the training block, up to 50 blocks later at full width. That is 64 entries of eight 14-bit words, addressed by tag. At full width the accumulator takes a new block every cycle and has no spare cycle for a 2x2 complex product, so the product must be formed from the matrix of an earlier block and the updates since then discarded. In the study, the matrix of the block four tags before the swap, which leaves four cycles for the product at full width, loses at most 0.06 dB in the first window after the swap against ``A(s)``, and that of the block 16 tags before loses up to 0.21 dB (variants ``preset_back4`` and ``preset_back16``).
+
+The study (``make hest-study``, runs three to six) feeds the floating-point rk_mimo and rk_upd with the CD spectra of a stream whose polarization turns at 1 Mrad/s ahead of the channel, with ``cfg_trk_shift`` at 5 (DP-QPSK) or 3 (DP-16QAM). The blind path adapts from the identity, takes no snapshot of blocks ``r + P_H - 127`` to ``r + P_H - 1``, and the weights of the fit (lags -4 to 4, training ``r``) are swapped in at block ``r + P_H`` with the tracker set as the variant asks. The error power against the sent symbols is measured as above over the 64 blocks before the swap, the 64 blocks after it and the 64 blocks after those. The two channels are those of the fit study. The table gives the mean over seeds 1 to 3 in dB, with ``P_H`` = 576.
+
+.. csv-table::
+   :header: Channel, Mode, Es/N0 (dB), Before the swap, "Identity, after", "Identity, later", "Preset, after", "Preset, later"
+
+   Top-level H path cases, DP-QPSK, 12, -10.79, -5.15, -7.31, -11.11, -10.83
+   Top-level H path cases, DP-QPSK, 7.33, -6.16, -3.23, -4.65, -6.64, -6.50
+   Top-level H path cases, DP-16QAM, 13.90, -12.55, -5.01, -5.22, -13.01, -12.96
+   H path unit test, DP-QPSK, 12, -7.36, -5.09, -7.57, -11.03, -10.75
+   H path unit test, DP-QPSK, 7.33, -3.30, -2.99, -4.59, -6.42, -6.31
+   H path unit test, DP-16QAM, 13.90, -8.73, -4.90, -5.05, -12.91, -12.88
+
+With the preset the error power after the swap lies below that before it in every seed, by a factor of 0.88 to 0.94 on the channel of the top-level cases and 0.37 to 0.50 on the channel of the unit test, where the blind weights have not converged. With the tracker at identity it is 1.04 to 5.96 times as high. With the swap at ``r + 150`` (run four) the identity leaves 1.44 to 3.00 times the error power on the channel of the top-level cases, and the preset 0.90 to 0.97 times. With the carrier offset at 4 GHz (run five, DP-QPSK) the identity leaves 1.89 to 3.70 times and the preset 0.87 to 0.95 times.
+
+Two parts of the fix first listed for DR-23 in the design review did not hold up in the study. Keeping the QPSK rate as it stands (with the writes held) leaves the error power of the first window up to 0.48 dB higher on the channel of the unit test, and the output then drifts away, to -7.65 dB in the next window at 12 dB and -4.93 dB at 7.33 dB, because the old rate keeps turning the new matrix in the old frame. Holding the blind writes from the training to the swap changes the error power after the swap by at most 0.03 dB, and on the channel of the unit test it raises the error power before the swap by 0.5 to 1.1 dB, because the blind weights stop converging for 576 blocks. The preset therefore turns the QPSK rate and does not hold the blind writes. Turning the 16 stored updates as well instead of discarding them gains at most 0.19 dB in the later window.
+
+``test_tracker_preset_keeps_the_turn_across_a_training_swap`` in ``dv/model/tests/test_float.py`` (``make model-test``) drives the float tracker alone with clean symbols turning at the rate of the targets and swaps in the tracker matrix of the training block as the weights, 400 blocks after the training. Over the 64 blocks after the swap the largest mixing of the whole equalizer is 0.041 rad (DP-QPSK) and 0.033 rad (DP-16QAM) with the preset, against 0.85 and 0.76 rad with the identity. Most of the 0.041 rad comes from the discarded updates, and with them turned it falls to 0.013 rad.
+
+Timing advance at the swap
+""""""""""""""""""""""""""
+
+The weights of the fit are also tied to the sampling phase of rk_tr at the training. If the interpolants at the swap sit ``d`` interpolants later on the signal than at the training, bin ``k`` of the new weights must be multiplied by
+
+* ``exp(-j 2 pi nu d / 256)``, with ``nu = k`` for ``k`` from 0 to 127 and ``nu = k - 256`` for ``k`` from 128 to 255
+
+so the bins above 127 count as negative frequencies, as the fold does. The sixth run of ``make hest-study`` samples the blocks up to the end of the training 0.27 interpolants later than the blocks from the swap on, and moves the sampling linearly from one to the other in between, so ``d`` = -0.27. The study takes ``d`` as known.
+
+.. csv-table::
+   :header: Mode, Es/N0 (dB), Before the swap, Identity, "Identity, timing term", Preset, "Preset, timing term"
+
+   DP-QPSK, 12, -10.42, -3.14, -5.16, -6.50, -11.20
+   DP-QPSK, 7.33, -6.08, -1.66, -3.24, -4.13, -6.68
+   DP-16QAM, 13.90, -11.91, -3.03, -5.02, -7.12, -13.06
+
+The columns after the swap give its first window. With the preset and the timing term the error power after the swap is 0.75 to 0.88 times that before it in every seed, so the two together remove the loss of the ``--delay 0.27`` fit study. The opposite sign of the term gives -0.58 dB at 12 dB, and the natural bin index without the fold gives +1.55 dB.
+
+rk_tr does not report the advance. Its NCO offsets give the move of the interpolants against the nominal rate, block by block, and the advance against the signal is that move less the drift of the line clock over the same blocks, which the loop knows only through its integrator. In ``hest_acq_swap`` the line runs at the nominal rate, so the moves that the offsets make from tag ``r`` to tag ``r + P_H`` add up to the advance. The timing term is not built.
 
 Schedule for a swap within 150 blocks
 """""""""""""""""""""""""""""""""""""
