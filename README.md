@@ -129,7 +129,9 @@ All figures were measured with the fixed seeds in the tests, in the reduced buil
 | Deliberate test bugs, 35 rows | 26 killed (rows 2 to 5, 7 to 10, 12 to 15, 17 to 19, 23, 27 and 29 to 36 and 38) and 9 proved equivalent (6, 11, 16, 20 to 22, 26, 28 and 37), none waived and none surviving, with every row on its line, in 2,692 CPU-seconds (8-core run of `.ci/run`). Every proof runs at `LANE_SAMPLES` = 16, and row 37 holds only for CD streams in which beat 0 never comes on two cycles in a row (known issue). No row was redrawn. Rows 24 and 25 left when their rk_mimo_sym lines were removed, and rows 33 and 34 carry their faults on the lines that do those jobs now (row 34 inverts the mode term of the lock distance, because the `||` of row 25 no longer exists). Row 1 was dropped as if its line had left rk_demap, although the line had only been realigned, and row 35 brings it back (row 31 had been drawn in its place). Rows 11 and 27 once followed the nearest copy of their text to another line (the reset of `wr_valid_reg`, and `u_e_re_sat`), and rows 37 and 38 carry their drawn faults. Row 19 puts its sign fault on the `d_ri_ext` term since the adders of rk_tr_ted were split, and row 36 carries the drawn fault on the `d_ir_ext` term. Row 18 follows its line through a new shift constant and a move into rk_tr_pi with the same fault | every one killed or proved equivalent, at most two waived | `make test` (mutants step) |
 | CI time | 8 cores (no other work on the machine): 20.7 minutes (1,242 s) and 144 CPU-minutes (test 7,351 s, lint 843 s, elab 441 s) for a clean clone with an empty HOME, with lint (764 s) and elab (477 s) beside the test queue. 2 cores (`taskset -c 0,1`, with Yosys runs and two top-level cases on other cores): 64.9 minutes (3,896 s) and 128 CPU-minutes (test 6,559 s, lint 758 s, elab 383 s), lint (1,574 s) and elab (564 s) beside the queue. Both runs on the same tree: `make test` at 75 passed, 0 failed and 7 listed known issues failing, the mutants step at 35 rows with 26 killed and 9 proved | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
 
-<<TIMING>>
+### Unit timing
+
+`make synth` maps each line of `syn/units.txt` alone to ASAP7 RVT cells and times it at the slow corner before layout. doc/timing.rst holds the table. Every line that finished meets 1.870 ns, the closest being rk_cpr (+5.3 ps) and rk_mimo_trk (+24.2 ps). The lines without a figure are listed under known issues.
 
 Checks that were not run, and why:
 
