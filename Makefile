@@ -103,13 +103,21 @@ tracker-study:
 	$(STUDY) --cases slip_16qam --variants design --loop rate_shift=8 handover=1
 	$(STUDY) --cases slip_16qam slip_qpsk --variants design --static --loop second
 	$(STUDY) --cases slip_qpsk --variants design --static --loop second rate_input=gradient
+	$(STUDY) --cases ber_qpsk_b ber_qpsk_static_b ber_16qam_b ber_16qam_static_b --variants design --firmware-table
+	$(STUDY) --cases ber_16qam_b ber_16qam_static_b --variants design --firmware-table --seed 41
+	$(STUDY) --cases ber_16qam_b ber_16qam_static_b --variants design --seed 41
 
 # Floating-point study of the decision-directed and pilot update error (doc/upd.rst), outside CI
 UPD_STUDY_CASES := ber_qpsk_static_b ber_qpsk_b ber_16qam_static_b ber_16qam_b resp_2g resp_4g
 
+UPD_BER_CASES := ber_qpsk_static_b ber_qpsk_b ber_16qam_static_b ber_16qam_b
+
 upd-study:
 	python3 dv/model/rk_upd_study.py --cases $(UPD_STUDY_CASES) --errors blind decision locked
 	python3 dv/model/rk_upd_study.py --cases ber_qpsk_b ber_16qam_b slip_16qam --errors power corrected
+	python3 dv/model/rk_upd_study.py --cases $(UPD_BER_CASES) --errors decision --effect-point 168
+	python3 dv/model/rk_upd_study.py --cases ber_16qam_static_b ber_16qam_b --errors blind decision --seed 41
+	python3 dv/model/rk_upd_study.py --cases ber_16qam_static_b ber_16qam_b --errors decision --effect-point 168 --seed 41
 
 # Floating-point study of the training fit of the H path (doc/upd.rst), outside CI
 hest-study:

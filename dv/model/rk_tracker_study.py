@@ -85,7 +85,7 @@ class InputMimo(rk_float.Mimo):
         return {"t": (tx, ty), "z": (zx, zy), "r": r, "eq_lock": self.eq_lock}
 
 
-def run_case(case, variant, trk_shift, loop=None, static=False):
+def run_case(case, variant, trk_shift, loop=None, static=False, firmware_table=False, seed=None):
     import check
     import gen
 
@@ -93,8 +93,16 @@ def run_case(case, variant, trk_shift, loop=None, static=False):
     config = gen.case_channel(case)
     if static:
         config = replace(config, rotation_rate=0.0)
+    if seed is not None:
+        config = replace(config, seed=seed)
     tx = channel.generate(config)
-    table = channel.cd_table(config.cd_memory, rolloff=config.rolloff, pulse=config.pulse)
+
+    # The study table holds the matched filter of the channel pulse, while the top-level cases load the
+    # firmware table of the plan, which holds it only where the plan asks for it
+    if firmware_table:
+        table = gen.cd_bank(config, plan)
+    else:
+        table = channel.cd_table(config.cd_memory, rolloff=config.rolloff, pulse=config.pulse)
     cfg = {"mode_qam16": plan["qam16"], "noise_scale_value": plan["noise_scale"]}
     cfg.update(gen.target_registers(plan))
     if trk_shift is not None:
@@ -112,13 +120,14 @@ def run_case(case, variant, trk_shift, loop=None, static=False):
 
     blocks = records["llr"][:plan["blocks"]]
     result = check.hardware_ber(blocks, tx, config)
+    counted = check.hardware_ber(blocks, tx, config, gen.BER_COUNT_BLOCK) if plan["blocks"] > gen.BER_COUNT_BLOCK else None
     own = check.polarization_ber(blocks, tx, config)
     locked = sum(bool(entry["eq_lock"]) for entry in records["status"][:plan["blocks"]])
     outputs = np.array([[entry["x"], entry["y"]] for entry in records["mimo"][:plan["blocks"]]])
     matrices = np.array([entry["r"] for entry in records["mimo"][:plan["blocks"]]]) / 4096.0
     gain = loop_gain(records["mimo"][:plan["blocks"]], bool(cfg["mode_qam16"]), cfg["upd_cfg_trk_shift"])
     return (result, own, locked, plan["blocks"], chain.mimo.powers, output_mixing(outputs, tx, config),
-            tracker_shape(matrices), gain)
+            tracker_shape(matrices), gain, counted)
 
 
 def block_fit(outputs, sent, block, delay):
@@ -276,6 +285,9 @@ def main():
     parser.add_argument("--gradient", action="store_true")
     parser.add_argument("--esn0", type=float, default=13.9)
     parser.add_argument("--static", action="store_true", help="run the channels of the cases without rotation")
+    parser.add_argument("--firmware-table", action="store_true",
+                        help="load the CD table of the case plan, as the top level does, in place of the matched one")
+    parser.add_argument("--seed", type=int, default=None, help="channel seed in place of the case's own")
     parser.add_argument("--loop", nargs="*", default=None,
                         help="tracker loop options of rk_float.Mimo as key=value, first for the first-order loop, "
                         "or second for the loop as built")
@@ -298,13 +310,17 @@ def main():
         return
 
     # Run every case under every variant
+    import gen
+
     for case in args.cases:
         for variant in args.variants:
             loop = parse_loop(args.loop)
             print(f"{case} {variant}: running, tracker loop {'as built' if loop is None else loop or 'first order'}"
-                  + (", without rotation" if args.static else ""), flush=True)
-            result, own, locked, blocks, powers, mixing, shape, step_gain = run_case(
-                case, variant, args.trk_shift, loop, args.static)
+                  + (", without rotation" if args.static else "")
+                  + (", firmware CD table" if args.firmware_table else ", matched CD table")
+                  + ("" if args.seed is None else f", seed {args.seed}"), flush=True)
+            result, own, locked, blocks, powers, mixing, shape, step_gain, counted = run_case(
+                case, variant, args.trk_shift, loop, args.static, args.firmware_table, args.seed)
             if result is None:
                 print(f"{case} {variant}: no frame start in the LLR stream", flush=True)
                 continue
@@ -312,6 +328,9 @@ def main():
             print(f"{case} {variant}: BER {errors / total:.3e} ({int(errors)} of {total}), own polarization "
                   f"{own[0]:.3e} {own[1]:.3e}, equalizer lock in {locked} of {blocks} blocks, "
                   f"last block error power {powers[-1]:.0f}", flush=True)
+            if counted is not None:
+                print(f"  BER from block {gen.BER_COUNT_BLOCK} as the top-level BER points count it: "
+                      f"{counted[0] / counted[1]:.3e} ({int(counted[0])} of {counted[1]})", flush=True)
             for block, gain, angle in mixing:
                 if block % channel.FRAME_BLOCKS == 0:
                     print(f"  block {block}: output gain {gain:.2f}, mixing {angle:.2f} rad", flush=True)

@@ -2,6 +2,7 @@
 """Update error study"""
 import argparse
 import sys
+from dataclasses import replace
 from pathlib import Path
 
 import numpy as np
@@ -14,6 +15,7 @@ import rk_ber  # noqa: E402
 import rk_channel as channel  # noqa: E402
 import rk_float  # noqa: E402
 import rk_tracker_study  # noqa: E402
+from rk_model import upd  # noqa: E402
 
 CASES = ("ber_qpsk_static_b", "ber_qpsk_b", "ber_16qam_static_b", "ber_16qam_b", "resp_2g", "resp_4g")
 
@@ -76,12 +78,14 @@ def output_isi(corrected, tx):
     return 10 * np.log10((power.sum() - power[main]) / power[main])
 
 
-def run_case(case, error, mu_shift, frozen=False):
+def run_case(case, error, mu_shift, frozen=False, seed=None):
     import check
     import gen
 
     plan = gen.case_plan(case)
     config = gen.case_channel(case)
+    if seed is not None:
+        config = replace(config, seed=seed)
     tx = channel.generate(config)
     table = gen.cd_bank(config, plan)
     cfg = {"mode_qam16": plan["qam16"], "noise_scale_value": plan["noise_scale"], "upd_error": error}
@@ -96,6 +100,7 @@ def run_case(case, error, mu_shift, frozen=False):
     # Score the payload, the locks and the output gain and mixing
     blocks = records["llr"][:plan["blocks"]]
     result = {"ber": check.hardware_ber(blocks, tx, config), "blocks": plan["blocks"],
+              "counted": check.hardware_ber(blocks, tx, config, gen.BER_COUNT_BLOCK),
               "eq_lock": sum(bool(entry["eq_lock"]) for entry in records["status"][:plan["blocks"]]),
               "counts": dict(chain.upd.counts), "ratios": chain.upd.update_lock.ratios}
     outputs = np.array([[entry["x"], entry["y"]] for entry in records["mimo"][:plan["blocks"]]])
@@ -174,6 +179,9 @@ def main():
     parser.add_argument("--length", type=int, default=1, help="run length as a multiple of the case's own")
     parser.add_argument("--span", action="store_true", help="print the best response within the span only")
     parser.add_argument("--frozen", action="store_true", help="hold the identity weights and tracker")
+    parser.add_argument("--seed", type=int, default=None, help="channel seed in place of the case's own")
+    parser.add_argument("--effect-point", type=int, default=upd.EP_UPD,
+                        help="block after the snapshot where its update takes effect (RK_EP_UPD)")
     args = parser.parse_args()
 
     # Print the best response that the span allows
@@ -192,10 +200,17 @@ def main():
 
     for case in args.cases:
         gen.CASES[case] = dict(gen.CASES[case], blocks=gen.CASES[case]["blocks"] * args.length)
+
+    # Move the write window and the request with the effect point, as the RTL would
+    shift = args.effect_point - upd.EP_UPD
+    upd.WRITE_AFTER += shift
+    upd.SWAP_REQ_AFTER += shift
+    upd.EP_UPD += shift
     for case in args.cases:
         for error in args.errors:
-            print(f"{case} {error}: running", flush=True)
-            config, result = run_case(case, error, args.mu_shift, args.frozen)
+            print(f"{case} {error}: running" + ("" if args.seed is None else f" on seed {args.seed}")
+                  + f", updates take effect {upd.EP_UPD} blocks after the snapshot", flush=True)
+            config, result = run_case(case, error, args.mu_shift, args.frozen, args.seed)
             line = f"{case} {error}:"
             if result["ber"] is None:
                 line += " no frame start in the LLR stream,"
@@ -204,6 +219,11 @@ def main():
                 rate = errors / total
                 penalty = rk_ber.penalty_db(config.modulation, rate, config.esn0_db)
                 line += f" BER {rate:.3e} ({errors:g} of {total}), penalty {penalty:.2f} dB,"
+            if result["counted"] is not None:
+                errors, total = result["counted"]
+                penalty = rk_ber.penalty_db(config.modulation, errors / total, config.esn0_db)
+                line += (f" from block {gen.BER_COUNT_BLOCK} BER {errors / total:.3e} ({errors:g} of {total}), "
+                         f"penalty {penalty:.2f} dB,")
             error_db, delay, _, count = result["response"]
             line += (f" response {error_db:.1f} dB over {count} bins at a delay of {delay:.2f} symbols "
                      f"({result['isi']:.1f} dB at rk_cpr's output), "
