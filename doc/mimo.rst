@@ -307,7 +307,7 @@ At a row exchange the rate is traded before the update of the exchange block is 
 Study results
 """""""""""""
 
-``make tracker-study`` runs the floating-point model of both loops on the channels of the BER points at the reference Es/N0 and of the long runs. The output mixing is the angle of the least-squares matrix from the sent symbols to the outputs, every 16 blocks from block 256. The penalty is read against theory at the BER of each run, and the tracking penalty is the difference between the rotating and the static channel of the same loop. Each figure rests on one seed.
+``make tracker-study`` runs the floating-point model of both loops on the channels of the BER points at the reference Es/N0 and of the long runs. The output mixing is the angle of the least-squares matrix from the sent symbols to the outputs, every 16 blocks from block 256. The penalty is read against theory at the BER of each run, and the tracking penalty is the difference between the rotating and the static channel of the same loop. Each figure rests on one seed. Note that the study loads a CD table with the matched filter, which the top-level cases under the target conditions do not, so its figures lie below those of the RTL (see "CD table of the study" below).
 
 .. csv-table::
    :header: Case, Blocks, First-order BER, First-order output, Second-order BER, Second-order output
@@ -338,7 +338,26 @@ The rotating BER points and the long runs were run on the RTL with the second-or
    ``slip_16qam``, "1.94e-2 (X), 1.98e-2 (Y), 8.1 slips per 10^6 symbols", 1.53e-2, 0.300
    ``slip_qpsk``, "1.59e-2 (X), 1.59e-2 (Y), 0.7 slips per 10^6 symbols", 1.29e-2, 2.11e-2
 
-The RTL follows the rotation over the long runs in both modes. With the first-order loop the RTL gave 2.72e-2 in ``ber_qpsk_b`` and 2.70e-2 in ``ber_16qam_b`` (``make ber``, before the rk_sync delay line). ``make ber`` has not been run with the second-order loop, so its loss against the floating-point model and theory is not measured. The study runs its own floating-point chain, and the RTL lies above its second-order figures in every case, most in DP-16QAM.
+The RTL follows the rotation over the long runs in both modes. With the first-order loop the RTL gave 2.72e-2 in ``ber_qpsk_b`` and 2.70e-2 in ``ber_16qam_b`` (``make ber``, before the rk_sync delay line).
+
+CD table of the study
+"""""""""""""""""""""
+
+The floating-point columns above do not describe the chain of the top-level cases. The study loads a CD table that holds the matched filter of the channel pulse (``channel.cd_table`` with the pulse of the channel), while the BER cases and the long runs load the table of their plan (``gen.cd_bank``). Under the target conditions that table holds the dispersion and the excess-band taper only (``TARGET_CD_MATCHED`` = 0 in ``dv/top/gen.py``), so the equalizer must form the matched filter. The channel, seed, run length, registers and tracker steps of the two chains are the same. The RTL counts its BER points from block 512 and the study from the first frame start, which moves the figures by less than 1 %.
+
+With ``--firmware-table`` the study loads the table of the plan. The table gives the payload BER of the floating-point model with the second-order loop on seed 31, the seed of the cases, from block 512 as the BER points count it, and the RTL figure above.
+
+.. csv-table::
+   :header: Case, RTL, "Floating point, table of the plan", "Floating point, matched table"
+
+   ``ber_qpsk_b``, 1.60e-2, 1.53e-2, 1.37e-2 (from the first frame start)
+   ``ber_qpsk_static_b``, not run, 1.53e-2, 1.34e-2 (from the first frame start)
+   ``ber_16qam_b``, 2.19e-2, 2.10e-2, 1.59e-2
+   ``ber_16qam_static_b``, not run, 2.09e-2, 1.68e-2 (from the first frame start)
+
+On seed 41 the DP-16QAM points give 2.10e-2 (rotating) and 2.07e-2 (static) with the table of the plan and 1.63e-2 and 1.60e-2 with the matched table, so the difference holds on a second seed.
+
+The gap between the RTL and the study in ``ber_16qam_b`` (2.19e-2 against 1.60e-2) therefore comes from the CD table. The reference for the RTL is the floating-point model with the table of the plan, which ``make ber`` and ``check.float_ber`` also use. Against it the RTL lies 0.09 dB above in DP-16QAM and 0.07 dB above in DP-QPSK at these points. The matched table is worth 0.52 dB in DP-16QAM (0.48 dB on seed 41) and 0.18 dB in DP-QPSK in the floating-point model, which is the part of the matched filter that the blind update does not form. With the table of the plan the tracking penalty of the second-order loop is 0.01 dB in DP-16QAM (1.28 against 1.27 dB from theory) and 0.00 dB in DP-QPSK. The long runs were not rerun with the table of the plan, so the floating-point figures of ``slip_16qam`` and ``slip_qpsk`` above still rest on the matched table.
 
 Pipeline and latency
 --------------------
