@@ -115,6 +115,7 @@ UPD_BER_CASES := ber_qpsk_static_b ber_qpsk_b ber_16qam_static_b ber_16qam_b
 upd-study:
 	python3 dv/model/rk_upd_study.py --cases $(UPD_STUDY_CASES) --errors blind decision locked
 	python3 dv/model/rk_upd_study.py --cases ber_qpsk_b ber_16qam_b slip_16qam --errors power corrected
+	python3 dv/model/rk_upd_study.py --cases slip_16qam --errors blind decision
 	python3 dv/model/rk_upd_study.py --cases $(UPD_BER_CASES) --errors decision --effect-point 168
 	python3 dv/model/rk_upd_study.py --cases ber_16qam_static_b ber_16qam_b --errors blind decision --seed 41
 	python3 dv/model/rk_upd_study.py --cases ber_16qam_static_b ber_16qam_b --errors decision --effect-point 168 --seed 41

@@ -240,48 +240,59 @@ The later arrival changes the queues. A forward set waits until block ``s + 112`
 Floating-point results
 ^^^^^^^^^^^^^^^^^^^^^^
 
-``make upd-study`` (``dv/model/rk_upd_study.py``) runs the floating-point model on channels of ``dv/top/gen.py`` with the blind error and with the error of this section. The model has no H path, so adaptation starts from the identity. It keeps ``RK_EP_UPD`` = 120 and the register default ``mu`` = 10, so the figures show the effect of the error alone. The script prints the payload BER with its penalty against theory at the Es/N0 of the case, the output gain, the windows of the update lock and two measures of the equalizer response:
+``make upd-study`` (``dv/model/rk_upd_study.py``) runs the floating-point model on channels of ``dv/top/gen.py`` with the blind error and with the error of this section. The model runs the second-order tracker of ``doc/mimo.rst`` (its default) and has no H path, so adaptation starts from the identity. It keeps the register default ``mu`` = 10 and, unless ``--effect-point`` says otherwise, ``RK_EP_UPD`` = 120, so that the figures show the effect of the error alone. ``--effect-point 168`` moves the write window and the request of every update by 48 blocks, as the RTL would have to. ``--seed`` runs a case on another channel seed. The script prints the payload BER from the first frame start and from block 512 (where the BER points of the top level start to count), each with its penalty against theory at the Es/N0 of the case, the output gain, the windows of the update lock and two measures of the equalizer response:
 
 * the response of the active weights at the end of the run, ``W Hcd H`` folded, with ``H`` the channel generator's response (the measure of ``dv/top/check.py``)
 * the response at rk_cpr's output, from a symbol-spaced 2 x 2 fit of 13 taps from the sent symbols to the last 512 blocks but 64 that leave rk_cpr, as the power of every tap but the main one against the main tap
 
-.. csv-table::
-   :header: Case, Blind penalty (dB), Decision penalty (dB), Decision snapshots
+The lines of the target were run one at a time, not as one command. The table gives the penalty from block 512. Seed 31 is the seed of the BER cases, and the channel of the response cases has seed 9. The last column counts the snapshots that took the decision-directed error at ``RK_EP_UPD`` = 120.
 
-   ``ber_qpsk_static_b``, 0.63, 0.59, 192 of 272
-   ``ber_qpsk_b``, 1.68, 1.54, 152 of 272
-   ``ber_16qam_static_b``, 1.98, 1.98, 96 of 208
-   ``ber_16qam_b``, 1.77, 2.21, 32 of 208
-   ``resp_2g``, 0.72, 0.71, 224 of 288
-   ``resp_4g``, 0.71, 0.70, 224 of 288
+.. csv-table::
+   :header: Case, Seed, Blind (dB), "Decision, 120 blocks (dB)", "Decision, 168 blocks (dB)", Decision snapshots
+
+   ``ber_qpsk_static_b``, 31, 0.63, 0.58, 0.59, 208 of 272
+   ``ber_qpsk_b``, 31, 0.63, 0.58, 0.59, 208 of 272
+   ``ber_16qam_static_b``, 31, 1.27, 1.28, 1.31, 96 of 208
+   ``ber_16qam_b``, 31, 1.28, 1.25, 1.30, 136 of 208
+   ``ber_16qam_static_b``, 41, 1.26, 1.27, 1.29, 96 of 208
+   ``ber_16qam_b``, 41, 1.28, 1.26, 1.33, 112 of 208
+   ``resp_2g``, 9, 0.70, 0.70, not run, 224 of 288
+   ``resp_4g``, 9, 0.70, 0.70, not run, 224 of 288
+
+Each BER point has 7,900 to 12,900 bit errors, so the counting error of a penalty is about 0.02 dB. The two errors of one row share the channel realization, so their difference is more certain than either figure.
 
 .. csv-table::
    :header: Case, Weights blind (dB), Weights decision (dB), Output blind (dB), Output decision (dB)
 
-   ``ber_qpsk_static_b``, -19.0, -19.2, -28.0, -31.4
+   ``ber_qpsk_static_b``, -19.0, -19.3, -28.0, -31.7
    ``ber_16qam_static_b``, -19.3, -19.5, -26.4, -27.0
-   ``resp_2g``, -19.4, -20.1, -27.5, -31.6
-   ``resp_4g``, -10.6, -10.4, -29.4, -33.0
+   ``resp_2g``, -19.4, -20.1, -27.4, -31.6
+   ``resp_4g``, -10.6, -10.4, -29.3, -33.0
 
-The decision-directed error runs from the first locked window after frame lock (the last column of the first table).
+The decision-directed error runs from the first locked window after frame lock.
 
-The two measures of the response disagree because rk_tr samples the stream at a timing phase of its own, which the response of the weights leaves out. A fractional timing phase turns the two bins of a fold pair against each other, so the measure of the weights counts it as an error that the receiver does not see. In that measure the identity weights hold a delay of -1.90 symbols at 2 GHz and -3.85 symbols at 4 GHz, while the best response within the 13-tap span lies at -1.00 and -3.00 (``--span``), and their error rises from -29.5 dB (2 GHz) and -19.9 dB (4 GHz) at the band centre to -5.0 dB at output bin -96 and +1.1 dB at output bin -94. The adapted weights keep about the same delay (-1.90 and -3.80 symbols). At rk_cpr's output both errors meet the bound of -25 dB in every case, and in DP-QPSK the decision-directed error gains 3.4 to 4.1 dB, which is the matched filter of the roll-off band. In ``ber_16qam_static_b`` it runs in fewer snapshots and gains 0.6 dB. With the identity weights and tracker held (``--frozen``) the response at the output is -24.0 dB at 2 GHz and -26.1 dB at 4 GHz, so the blind error improves it by 3.5 and 3.3 dB and the decision-directed error by 7.6 and 6.9 dB. In the floating-point model the misses of ``resp_2g`` and ``resp_4g`` therefore come from the measure of the weights, and not from the equalizer. The RTL has not been measured at its output.
+The two measures of the response disagree because rk_tr samples the stream at a timing phase of its own, which the response of the weights leaves out. A fractional timing phase turns the two bins of a fold pair against each other, so the measure of the weights counts it as an error that the receiver does not see. In that measure the identity weights hold a delay of -1.90 symbols at 2 GHz and -3.85 symbols at 4 GHz, while the best response within the 13-tap span lies at -1.00 and -3.00 (``--span``), and their error rises from -29.5 dB (2 GHz) and -19.9 dB (4 GHz) at the band centre to -5.0 dB at output bin -96 and +1.1 dB at output bin -94. The adapted weights keep about the same delay (-1.90 and -3.80 symbols). At rk_cpr's output both errors meet the bound of -25 dB in every case, and in DP-QPSK the decision-directed error gains 3.7 to 4.2 dB, which is the matched filter of the roll-off band. In ``ber_16qam_static_b`` it runs in fewer snapshots and gains 0.6 dB. With the identity weights and tracker held (``--frozen``) the response at the output is -24.0 dB at 2 GHz and -26.1 dB at 4 GHz, so the blind error improves it by 3.4 and 3.2 dB and the decision-directed error by 7.6 and 6.9 dB. In the floating-point model the misses of ``resp_2g`` and ``resp_4g`` therefore come from the measure of the weights, and not from the equalizer. The RTL has not been measured at its output.
 
-In ``ber_16qam_b`` the output gain drifts from 1.00 to about 0.89 with both errors. The update lock holds for only four windows, because ahead of the delay line every slip of the rotating channel leaves its pilots in a wrong quadrant until its correction, and the other windows after frame lock count 11 to 93 pilot bit errors. The decision-directed error therefore runs in only 32 snapshots (blocks 640 to 703, 832 to 959 and 1088 to 1151). The last frame, where the updates of blocks 832 to 959 take effect, then has a BER of 1.0e-1 against 3.6e-2 with the blind error, and cycle slips at blocks 987, 1107 and 1147 where the blind run has one at block 1131. Taking the known symbols only under the update lock (variant ``locked``) changes the penalty of each of the four BER cases by 0.03 dB or less.
+With the second-order tracker ``ber_16qam_b`` no longer slips after the first slip decisions (blocks 371 to 403). On seed 31 the update lock holds in 17 of the 19 windows after frame lock, against four with the first-order tracker, and the decision-directed error runs in 136 snapshots instead of 32. The static channel of the same seed slips at blocks 475, 579 and 1011, and the pilot errors that each slip leaves ahead of the delay line release more windows (96 snapshots). The DP-16QAM loss of 0.44 dB under rotation that the first-order tracker showed is gone. Taking the known symbols only under the update lock (variant ``locked``) changes the penalty of each of the four BER cases by 0.01 dB or less.
 
-Two other lock rules were run on the rotating cases. The penalties below are for the whole run, and the last column gives the BER of the last frame of ``ber_16qam_b``.
+Two other lock rules were run on the rotating cases. The last column gives the BER of the long run ``slip_16qam`` (seed 32, 4,608 blocks) from block 512.
 
 .. csv-table::
-   :header: Lock rule, ``ber_qpsk_b`` (dB), ``ber_16qam_b`` (dB), ``slip_16qam`` BER, Last frame of ``ber_16qam_b``
+   :header: Lock rule, ``ber_qpsk_b`` (dB), ``ber_16qam_b`` (dB), ``slip_16qam`` BER
 
-   "Blind error throughout", 1.68, 1.77, 0.295, 3.6e-2
-   "Pilots counted ahead of the line (``decision``)", 1.54, 2.21, 0.300, 1.0e-1
-   "No pilot count (``power``)", 1.35, 1.99, 0.381, 4.2e-2
-   "Pilots counted on the blocks that leave the line (``corrected``)", 1.53, 3.22, 0.322, 4.1e-2
+   "Blind error throughout", 0.63, 1.28, 1.86e-2
+   "Pilots counted ahead of the line (``decision``)", 0.58, 1.25, 1.82e-2
+   "No pilot count (``power``)", 0.58, 1.26, 1.82e-2
+   "Pilots counted on the blocks that leave the line (``corrected``)", 0.58, 1.26, 1.83e-2
 
-The floating-point model shows the collapse of ``slip_16qam`` with the blind error, with the output gain down to 0.59 and the BER of each frame above 0.3 from block 1,280 to block 3,711. Without the pilot count the decision error ratio of every window stays between 8.5 and 13.2 dB during the collapse, so the power condition does not release mixed DP-16QAM outputs, and the decision-directed error then deepens the collapse (output gain down to 0.33, mixing up to 1.38 rad). In DP-16QAM under rotation the decision-directed error is worse than the blind error with every lock rule that was run. In DP-QPSK it gains up to 0.33 dB under rotation and 0.04 dB without.
+Over the long run the decision-directed error gains 0.05 dB in DP-16QAM (1.00 against 1.05 dB from theory), and the response at rk_cpr's output improves from -33.4 to -37.5 dB. The blind error no longer collapses in ``slip_16qam`` as it did with the first-order tracker (BER 0.295), and the other two lock rules come within 0.02 dB of the decision rule. With every error the BER of each frame falls from about 2.1e-2 after frame lock to 1.6e-2 to 1.7e-2 in the last four frames, so the weights are still converging after 4,000 blocks.
 
-The bit-exact model and the RTL therefore keep the blind error. The decision-directed error forms the matched filter, but its gain in BER is small at the Es/N0 of the tests, the response bound is met at rk_cpr's output without it, and under rotation it costs DP-16QAM more than it gains. It would also add 48 blocks of loop delay and the symbol bus from rk_cpr. The DP-16QAM drift is not removed by the error of the frequency-domain update.
+In DP-16QAM the decision-directed error gains little because the update itself converges slowly at ``mu`` = 10. Over the 1,152 blocks of a DP-16QAM point the response of the weights improves by only 0.2 to 0.3 dB over the blind error and the response at rk_cpr's output by 0.6 to 1.3 dB, while a CD table that holds the matched filter gains 0.5 dB at the same point (``doc/mimo.rst``). Every snapshot before the first locked window, and in every window that a slip releases, still takes the blind error (72 to 112 of 208 in the DP-16QAM runs).
+
+Choice of the error
+^^^^^^^^^^^^^^^^^^^
+
+The specification keeps the blind error. With the second-order tracker the decision-directed error no longer costs DP-16QAM under rotation, but at ``RK_EP_UPD`` = 120 it gains between -0.01 and +0.03 dB in DP-16QAM on two seeds (0.05 dB over the long run of ``slip_16qam``) and 0.05 dB in DP-QPSK. That effect point is not available, because the error waits for rk_cpr. At the 168 blocks that the RTL would need, the DP-16QAM penalty rises by 0.02 to 0.07 dB over the same error at 120 blocks, so the decision-directed error loses 0.02 to 0.05 dB against the blind error, and DP-QPSK keeps a gain of 0.04 dB. The change would add 48 blocks of loop delay, the symbol bus from rk_cpr and the store of tracker matrices, for no gain in DP-16QAM. The error of the frequency-domain update is not where the DP-16QAM loss of the blind update (``doc/budget.rst``) can be recovered at this step size.
 
 H estimation from the training
 ------------------------------
