@@ -259,7 +259,7 @@ The lines of the target were run one at a time, not as one command. The table gi
    ``resp_2g``, 9, 0.70, 0.70, not run, 224 of 288
    ``resp_4g``, 9, 0.70, 0.70, not run, 224 of 288
 
-Each BER point has 7,900 to 12,900 bit errors, so the counting error of a penalty is about 0.02 dB. The two errors of one row share the channel realization, so their difference is more certain than either figure.
+The BER cases have 7,900 to 12,900 bit errors from block 512 and the response cases about 1,900, so the counting error of a penalty is about 0.02 dB and 0.03 dB. The two errors of one row share the channel realization, so their difference is more certain than either figure.
 
 .. csv-table::
    :header: Case, Weights blind (dB), Weights decision (dB), Output blind (dB), Output decision (dB)
@@ -273,7 +273,7 @@ The decision-directed error runs from the first locked window after frame lock.
 
 The two measures of the response disagree because rk_tr samples the stream at a timing phase of its own, which the response of the weights leaves out. A fractional timing phase turns the two bins of a fold pair against each other, so the measure of the weights counts it as an error that the receiver does not see. In that measure the identity weights hold a delay of -1.90 symbols at 2 GHz and -3.85 symbols at 4 GHz, while the best response within the 13-tap span lies at -1.00 and -3.00 (``--span``), and their error rises from -29.5 dB (2 GHz) and -19.9 dB (4 GHz) at the band centre to -5.0 dB at output bin -96 and +1.1 dB at output bin -94. The adapted weights keep about the same delay (-1.90 and -3.80 symbols). At rk_cpr's output both errors meet the bound of -25 dB in every case, and in DP-QPSK the decision-directed error gains 3.7 to 4.2 dB, which is the matched filter of the roll-off band. In ``ber_16qam_static_b`` it runs in fewer snapshots and gains 0.6 dB. With the identity weights and tracker held (``--frozen``) the response at the output is -24.0 dB at 2 GHz and -26.1 dB at 4 GHz, so the blind error improves it by 3.4 and 3.2 dB and the decision-directed error by 7.6 and 6.9 dB. In the floating-point model the misses of ``resp_2g`` and ``resp_4g`` therefore come from the measure of the weights, and not from the equalizer. The RTL has not been measured at its output.
 
-With the second-order tracker ``ber_16qam_b`` no longer slips after the first slip decisions (blocks 371 to 403). On seed 31 the update lock holds in 17 of the 19 windows after frame lock, against four with the first-order tracker, and the decision-directed error runs in 136 snapshots instead of 32. The static channel of the same seed slips at blocks 475, 579 and 1011, and the pilot errors that each slip leaves ahead of the delay line release more windows (96 snapshots). The DP-16QAM loss of 0.44 dB under rotation that the first-order tracker showed is gone. Taking the known symbols only under the update lock (variant ``locked``) changes the penalty of each of the four BER cases by 0.01 dB or less.
+With the second-order tracker ``ber_16qam_b`` on seed 31 no longer slips after the first slip decisions (blocks 371 to 403). The update lock holds in 17 of the 19 windows after frame lock, against four with the first-order tracker, and the decision-directed error runs in 136 snapshots instead of 32. The static channel of the same seed slips at blocks 475, 579 and 1011, and the pilot errors that each slip leaves ahead of the delay line release more windows (96 snapshots). The DP-16QAM loss of 0.44 dB under rotation that the first-order tracker showed is gone. Taking the known symbols only under the update lock (variant ``locked``) changes the penalty of each of the four BER cases by 0.01 dB or less.
 
 Two other lock rules were run on the rotating cases. The last column gives the BER of the long run ``slip_16qam`` (seed 32, 4,608 blocks) from block 512.
 
