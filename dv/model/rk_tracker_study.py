@@ -120,7 +120,9 @@ def run_case(case, variant, trk_shift, loop=None, static=False, firmware_table=F
 
     blocks = records["llr"][:plan["blocks"]]
     result = check.hardware_ber(blocks, tx, config)
-    counted = check.hardware_ber(blocks, tx, config, gen.BER_COUNT_BLOCK) if plan["blocks"] > gen.BER_COUNT_BLOCK else None
+    counted = None
+    if plan["blocks"] > gen.BER_COUNT_BLOCK:
+        counted = check.hardware_ber(blocks, tx, config, gen.BER_COUNT_BLOCK)
     own = check.polarization_ber(blocks, tx, config)
     locked = sum(bool(entry["eq_lock"]) for entry in records["status"][:plan["blocks"]])
     outputs = np.array([[entry["x"], entry["y"]] for entry in records["mimo"][:plan["blocks"]]])
