@@ -106,6 +106,9 @@ tracker-study:
 	$(STUDY) --cases ber_qpsk_b ber_qpsk_static_b ber_16qam_b ber_16qam_static_b --variants design --firmware-table
 	$(STUDY) --cases ber_16qam_b ber_16qam_static_b --variants design --firmware-table --seed 41
 	$(STUDY) --cases ber_16qam_b ber_16qam_static_b --variants design --seed 41
+	$(STUDY) --cases ber_16qam_b ber_qpsk_b --variants design --offset-table
+	$(STUDY) --cases ber_16qam_b --variants design --offset-table --seed 41
+	$(STUDY) --cases ber_16qam_static_b --variants design --offset-table
 
 # Floating-point study of the decision-directed and pilot update error (doc/upd.rst), outside CI
 UPD_STUDY_CASES := ber_qpsk_static_b ber_qpsk_b ber_16qam_static_b ber_16qam_b resp_2g resp_4g

@@ -68,7 +68,17 @@ The phase search is the second item, 0.13 dB for DP-QPSK and 0.23 dB for DP-16QA
 
 Counting from the first frame start adds 0.09 dB for DP-QPSK and 0.04 dB for DP-16QAM. The first frames after frame lock carry quadrant errors (below), which the settled rows leave out.
 
-The design lies 0.68 dB (DP-QPSK) and 1.18 dB (DP-16QAM) from the closed form, against the target of 1.0 dB. DP-16QAM must lose 0.18 dB more. The fine phases around the centre winner give 0.13 dB of it and are the only small change that this budget names. No item other than the blind update offers more than 0.2 dB in DP-16QAM. A CD table with the matched filter would recover 0.5 dB of it at the BER point, but the target conditions leave the filter out of the table, because at a 4 GHz offset it removes one band edge and the Godard sum of rk_tr then holds too little signal for the timing preset (``TARGET_CD_MATCHED`` in ``dv/top/gen.py``). A table with the filter centred on the measured carrier offset, swapped in after the timing preset, would avoid that. It was not run. The decision-directed error does not recover the blind update loss at the register default step (``doc/upd.rst``).
+The design lies 0.68 dB (DP-QPSK) and 1.18 dB (DP-16QAM) from the closed form, against the target of 1.0 dB, so DP-16QAM must lose 0.18 dB more. The fine phases around the centre winner give 0.13 dB of it, which is below 0.2 dB. The only item that offers more is the blind update, and a CD table with the matched filter removes much of its loss. The target conditions leave the filter out of the table, because at a 4 GHz offset a filter centred on zero frequency removes one band edge and the Godard sum of rk_tr then holds too little signal for the timing preset (``TARGET_CD_MATCHED`` in ``dv/top/gen.py``). A filter moved to the carrier offset keeps both band edges of the signal. ``make tracker-study`` runs the table of the plan times that filter from block 0 (``--offset-table`` of ``rk_tracker_study.py``). Counted from block 512 as the BER points count, the results are:
+
+.. csv-table::
+   :header: Case, Seed, Table of the plan, Matched filter at zero frequency, Matched filter at the carrier offset
+
+   ``ber_qpsk_b``, 31, 1.53e-2 (0.63 dB), not counted from block 512, 1.21e-2 (0.27 dB)
+   ``ber_16qam_b``, 31, 2.10e-2 (1.28 dB), 1.59e-2 (0.76 dB), 1.43e-2 (0.58 dB)
+   ``ber_16qam_b``, 41, 2.10e-2 (1.28 dB), 1.63e-2 (0.81 dB), 1.42e-2 (0.57 dB)
+   ``ber_16qam_static_b``, 31, 2.09e-2 (1.27 dB), not counted from block 512, 1.52e-2 (0.68 dB)
+
+The moved filter gains 0.59 to 0.71 dB in DP-16QAM and 0.36 dB in DP-QPSK at these points, and it is the one change found that gains more than 0.2 dB in DP-16QAM. It changes only the values that the firmware writes into the CD table, once the carrier offset is known. It was not built, and these runs do not cover a swap of the table after acquisition, the adaptation of the weights after such a swap, or the timing preset at 4 GHz. The decision-directed error does not recover the loss of the blind update at the register default step (``doc/upd.rst``).
 
 Departures from the bit-exact model
 -----------------------------------

@@ -85,7 +85,21 @@ class InputMimo(rk_float.Mimo):
         return {"t": (tx, ty), "z": (zx, zy), "r": r, "eq_lock": self.eq_lock}
 
 
-def run_case(case, variant, trk_shift, loop=None, static=False, firmware_table=False, seed=None):
+def offset_table(config, plan):
+    """Table of the plan times the matched filter moved to the carrier offset, as 14-bit integers."""
+    import gen
+
+    re, im = gen.cd_bank(config, plan)
+    bins = np.fft.fftfreq(256, 1.0 / 256)
+    frequency = bins * (4.0 / 3.0) / 256 - config.freq_offset / config.baud
+    table = (np.asarray(re) + 1j * np.asarray(im)) * channel.rrc_spectrum(frequency, config.rolloff)
+    limit = 2 ** 13 - 1
+    return (np.clip(np.floor(table.real + 0.5), -limit - 1, limit).astype(np.int64),
+            np.clip(np.floor(table.imag + 0.5), -limit - 1, limit).astype(np.int64))
+
+
+def run_case(case, variant, trk_shift, loop=None, static=False, firmware_table=False, seed=None,
+             moved_table=False):
     import check
     import gen
 
@@ -99,7 +113,9 @@ def run_case(case, variant, trk_shift, loop=None, static=False, firmware_table=F
 
     # The study table holds the matched filter of the channel pulse, while the top-level cases load the
     # firmware table of the plan, which holds it only where the plan asks for it
-    if firmware_table:
+    if moved_table:
+        table = offset_table(config, plan)
+    elif firmware_table:
         table = gen.cd_bank(config, plan)
     else:
         table = channel.cd_table(config.cd_memory, rolloff=config.rolloff, pulse=config.pulse)
@@ -290,6 +306,8 @@ def main():
     parser.add_argument("--firmware-table", action="store_true",
                         help="load the CD table of the case plan, as the top level does, in place of the matched one")
     parser.add_argument("--seed", type=int, default=None, help="channel seed in place of the case's own")
+    parser.add_argument("--offset-table", action="store_true",
+                        help="load the table of the plan with the matched filter moved to the carrier offset")
     parser.add_argument("--loop", nargs="*", default=None,
                         help="tracker loop options of rk_float.Mimo as key=value, first for the first-order loop, "
                         "or second for the loop as built")
@@ -319,10 +337,11 @@ def main():
             loop = parse_loop(args.loop)
             print(f"{case} {variant}: running, tracker loop {'as built' if loop is None else loop or 'first order'}"
                   + (", without rotation" if args.static else "")
-                  + (", firmware CD table" if args.firmware_table else ", matched CD table")
+                  + (", matched filter at the carrier offset" if args.offset_table
+                     else ", firmware CD table" if args.firmware_table else ", matched CD table")
                   + ("" if args.seed is None else f", seed {args.seed}"), flush=True)
             result, own, locked, blocks, powers, mixing, shape, step_gain, counted = run_case(
-                case, variant, args.trk_shift, loop, args.static, args.firmware_table, args.seed)
+                case, variant, args.trk_shift, loop, args.static, args.firmware_table, args.seed, args.offset_table)
             if result is None:
                 print(f"{case} {variant}: no frame start in the LLR stream", flush=True)
                 continue
