@@ -357,7 +357,7 @@ With ``--firmware-table`` the study loads the table of the plan. The table gives
 
 On seed 41 the DP-16QAM points give 2.10e-2 (rotating) and 2.07e-2 (static) with the table of the plan and 1.63e-2 and 1.60e-2 with the matched table, so the difference holds on a second seed.
 
-The gap between the RTL and the study in ``ber_16qam_b`` (2.19e-2 against 1.60e-2) therefore comes from the CD table. The reference for the RTL is the floating-point model with the table of the plan, which ``make ber`` and ``check.float_ber`` also use. Against it the RTL lies 0.09 dB above in DP-16QAM and 0.07 dB above in DP-QPSK at these points. The matched table is worth 0.52 dB in DP-16QAM (0.48 dB on seed 41) and 0.18 dB in DP-QPSK in the floating-point model, which is the part of the matched filter that the blind update does not form. With the table of the plan the tracking penalty of the second-order loop is 0.01 dB in DP-16QAM (1.28 against 1.27 dB from theory) and 0.00 dB in DP-QPSK. The long runs were not rerun with the table of the plan, so the floating-point figures of ``slip_16qam`` and ``slip_qpsk`` above still rest on the matched table.
+The gap between the RTL and the study in ``ber_16qam_b`` (2.19e-2 against 1.60e-2) therefore comes from the CD table. The reference for the RTL is the floating-point model with the table of the plan, which ``make ber`` and ``check.float_ber`` also use. Against it the RTL lies 0.09 dB above in DP-16QAM and 0.07 dB above in DP-QPSK at these points. The matched table is worth 0.52 dB in DP-16QAM (0.48 dB on seed 41) and 0.18 dB in DP-QPSK (from the first frame start) in the floating-point model, which is the part of the matched filter that the blind update does not form. ``doc/budget.rst`` gives the same runs with the filter moved to the carrier offset. With the table of the plan the tracking penalty of the second-order loop is 0.01 dB in DP-16QAM (1.28 against 1.27 dB from theory) and 0.00 dB in DP-QPSK. The floating-point figures of the long runs above rest on the matched table. ``make upd-study`` runs ``slip_16qam`` with the table of the plan and gives 1.86e-2 from block 512 (``doc/upd.rst``), and ``slip_qpsk`` was not rerun with it.
 
 Pipeline and latency
 --------------------
