@@ -274,37 +274,78 @@ def report_acquisition(lines, plan, out_dir):
     return ok
 
 
+def turn_tables(modulation):
+    """Symbol codes (bit n of the code is channel bit n) and the code of each symbol turned by k quarter turns."""
+    width = channel.bits_per_symbol(modulation)
+    codes = np.arange(2 ** width)
+    points = channel.map_symbols((codes[:, None] >> np.arange(width)) & 1, modulation)
+    turned = np.stack([np.argmin(np.abs(points[:, None] * 1j ** k - points[None, :]), axis=1) for k in range(4)])
+    ones = np.array([bin(code).count("1") for code in codes])
+    return turned, ones
+
+
 def polarization_ber(blocks, tx, config):
-    """BER of each output against its own polarization, on the alignment that hardware_ber picks."""
-    starts = [index * 120 + block["sof_pos"] for index, block in enumerate(blocks) if block["sof"]]
+    """BER of each output (rows X, Y) against each sent polarization (columns X, Y) and the blocks judged.
+
+    Every block is read at the quarter turn of its decided symbols that fits the polarization best, and the
+    frame alignment is the one that fits either polarization best.
+    """
+    starts = frame_starts(blocks)
     if not starts:
         return None
     width = channel.bits_per_symbol(config.modulation)
+    turned, ones = turn_tables(config.modulation)
     llrs = hardware_llrs(blocks, config.modulation == "16qam")
-    stream = np.arange(llrs.shape[1])
+    decided = np.sum((llrs < 0).astype(np.int64) << np.arange(width), axis=-1)
+    sent_codes = np.sum(tx.bits[..., :width].astype(np.int64) << np.arange(width), axis=-1)
+    count = len(blocks)
+    stream = np.arange(count * channel.BLOCK_SYMBOLS).reshape(count, channel.BLOCK_SYMBOLS)
     best = None
     for frame_start in np.flatnonzero(tx.frame_index == 0):
         index = stream - starts[0] + frame_start
         valid = (stream >= starts[0]) & (index >= 0) & (index < tx.bits.shape[1])
-        valid &= tx.payload[np.clip(index, 0, tx.payload.size - 1)]
-        if not valid.any():
+        index = np.clip(index, 0, tx.bits.shape[1] - 1)
+        valid &= tx.payload[index]
+
+        # Judge blocks with enough payload, as the quadrant check does
+        judged = valid.sum(axis=1) >= channel.BLOCK_SYMBOLS // 4
+        valid &= judged[:, None]
+        if not judged.any():
             continue
-        sent = tx.bits[:, index[valid], :width].astype(bool)
-        wrong = (sent != (llrs[:, valid] < 0)).reshape(2, -1).mean(axis=1)
-        if best is None or wrong.sum() < best.sum():
-            best = wrong
-    return best
+        bits = np.count_nonzero(valid) * width
+
+        # Count the errors of every block at its best quarter turn
+        rates = np.zeros((2, 2))
+        for output in range(2):
+            symbols = decided[output].reshape(count, -1)
+            for pol in range(2):
+                sent = sent_codes[pol][index]
+                errors = [np.sum(np.where(valid, ones[turned[k][symbols] ^ sent], 0), axis=1) for k in range(4)]
+                rates[output, pol] = np.min(errors, axis=0).sum() / bits
+
+        fit = rates.min(axis=1).sum()
+        if best is None or fit < best[0]:
+            best = (fit, rates, int(np.count_nonzero(judged)))
+    return None if best is None else best[1:]
 
 
 def check_polarizations(blocks, out, config):
     tx = load_channel(out, config)
-    rates = polarization_ber(blocks, tx, config)
-    if rates is None:
-        print("polarizations: no frame start in the LLR stream")
+    measured = polarization_ber(blocks, tx, config)
+    if measured is None:
+        print("polarizations: no frame start in the LLR stream, or no block with payload after it")
         return False
-    ok = bool(np.all(rates < POLARIZATION_BER_LIMIT))
-    print(f"polarizations: BER X on X {rates[0]:.3e}, Y on Y {rates[1]:.3e}, limit {POLARIZATION_BER_LIMIT} "
-          + ("met" if ok else "MISSED (an output carries the other polarization)"), flush=True)
+    rates, judged = measured
+    ok = True
+    for output in range(2):
+        own, other = rates[output, output], rates[output, 1 - output]
+        met = bool(own < POLARIZATION_BER_LIMIT and own < other)
+        ok &= met
+        name, other_name = "XY"[output], "YX"[output]
+        verdict = "met" if met else ("MISSED (nearer the other polarization)" if own >= other else "MISSED")
+        print(f"polarizations: output {name}, BER {own:.3e} against {name} and {other:.3e} against {other_name} "
+              f"over {judged} blocks at their best quarter turn, limit {POLARIZATION_BER_LIMIT} " + verdict,
+              flush=True)
     return ok
 
 
