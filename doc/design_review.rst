@@ -106,7 +106,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - A request, loss of signal or freeze raised in one cycle reaches rk_cdc about 15 blocks later at full width and 2 blocks later at reduced width, so 13 blocks get different coefficients in the two builds.
      - Serious
      - Internal events take effect at the triggering block's tag plus a fixed constant. Firmware commands take a tag from rk_ctl, and the model runs on that tag.
-     - Loss of signal and the overflow restart reach rk_tr, rk_mimo, rk_upd and rk_sync as flags of the block they were raised on (the specification, events on block tags). ``dv/unit/tr`` checks the block flag of every block and the ``hold`` case (run at reduced width), ``dv/unit/sync`` the ``hold`` and ``freq_edge`` cases at reduced width, and ``dv/unit/ingest`` the group flag in both builds. ``tr.hold`` also runs at full width in ``make test``. The top-level ``clip_los`` case matches the model in every LLR through the loss of signal and the relock in ``make test``, and fails only its polarization check, which also counts the blocks between the loss of signal and the frame relock, where the outputs carry their own polarizations turned by a quarter or half turn (README known issues). ``CTRL.UPD_FREEZE`` takes effect at its tag (``CMD_TAG.FREEZE``) through the same flag ring, and a firmware weight swap is taken only after 8 frozen blocks (``LIVE.UPD_FROZEN``), both checked in ``make unit-ctl``. The top-level ``freeze_mid`` case (a freeze of 100 blocks in mid-traffic) and the ``mimo_swap`` and ``joint_swap`` cases (a firmware swap under the freeze) match the model in every LLR and pass in ``make test``. The H path still takes a detection report by the firmware freeze of its cycle, and no full-width run against the reduced-build vectors covers the events.
+     - Loss of signal and the overflow restart reach rk_tr, rk_mimo, rk_upd and rk_sync as flags of the block they were raised on (the specification, events on block tags). ``dv/unit/tr`` checks the block flag of every block and the ``hold`` case (run at reduced width), ``dv/unit/sync`` the ``hold`` and ``freq_edge`` cases at reduced width, and ``dv/unit/ingest`` the group flag in both builds. ``tr.hold`` also runs at full width in ``make test``. The top-level ``clip_los`` case matches the model in every LLR through the loss of signal and the relock and passes in ``make test``. Between the loss of signal and the frame relock its outputs carry their own polarizations turned by a quarter or half turn, which the polarization check does not count. ``CTRL.UPD_FREEZE`` takes effect at its tag (``CMD_TAG.FREEZE``) through the same flag ring, and a firmware weight swap is taken only after 8 frozen blocks (``LIVE.UPD_FROZEN``), both checked in ``make unit-ctl``. The top-level ``freeze_mid`` case (a freeze of 100 blocks in mid-traffic) and the ``mimo_swap`` and ``joint_swap`` cases (a firmware swap under the freeze) match the model in every LLR and pass in ``make test``. The H path still takes a detection report by the firmware freeze of its cycle, and no full-width run against the reduced-build vectors covers the events.
    * - DR-20
      - At a BER of 1e-2, 200 bit errors resolve a point to ±0.11 dB and a penalty to ±0.15 dB, so a true loss of 0.15 dB fails the 0.3 dB target one time in six, and a single slip leaves more errors than the whole count.
      - Serious
@@ -121,7 +121,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - A training that starts at symbol 1 of block n ends in block n + 2, and at full width rk_sync reports it 4 to 7 blocks later, when the last three blocks hold only payload. A coarse frequency measured there is random, the H path derotates by it, and the reduced build, whose latency fits in one block, still works.
      - Serious
      - rk_sync keeps both outputs in a delay line addressed by tag (``rk_sync_line`` behind ``rk_ram``, 32 blocks), and on a first detection it replays the three training blocks into a second peak correlator, so the H path gets the coarse frequency of the training it was told about about 50 cycles after the report. The delay line's latency counts in the H path budget of ``doc/upd.rst``.
-     - ``dv/unit/sync`` compares every detection peak, with its tag and both parts, with ``rk_model.sync`` and checks its latency after the report, and ``rk_sync_line_chk`` asserts that every replayed beat carries its own tag. All ten cases pass at reduced width. ``edge0`` and ``edge119`` (training at frame offsets 0 and 119), ``lock``, ``swap``, ``false_det`` and ``hold_fine`` pass at full width with every event equal to the reduced build. The top-level cases ``hest_acq``, ``false_det``, ``acq_qpsk_1``, ``acq_16qam_1`` and ``freq_edge_p`` pass on this RTL with every LLR equal to the model (``acq_qpsk_1`` frame lock 441.7 and equalizer lock 131.8 blocks with the full-width latency added). ``clip_los`` matches the model in every LLR but fails its polarization check (README known issues).
+     - ``dv/unit/sync`` compares every detection peak, with its tag and both parts, with ``rk_model.sync`` and checks its latency after the report, and ``rk_sync_line_chk`` asserts that every replayed beat carries its own tag. All ten cases pass at reduced width. ``edge0`` and ``edge119`` (training at frame offsets 0 and 119), ``lock``, ``swap``, ``false_det`` and ``hold_fine`` pass at full width with every event equal to the reduced build. The top-level cases ``hest_acq``, ``false_det``, ``acq_qpsk_1``, ``acq_16qam_1`` and ``freq_edge_p`` pass on this RTL with every LLR equal to the model (``acq_qpsk_1`` frame lock 441.7 and equalizer lock 131.8 blocks with the full-width latency added). ``clip_los`` matches the model in every LLR and passes.
    * - DR-23
      - DP-16QAM at 1 Mrad/s with the training-derived swap 150 blocks after the training: the channel has turned by 0.28 rad since the training, so crosstalk is -11 dB against noise at -13.9 dB, the tracker set to identity makes its first correction 16 blocks later and settles about 37 blocks after that, and equalizer lock comes near block 540.
      - Serious
