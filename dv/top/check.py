@@ -477,9 +477,9 @@ def check_response(out, config, plan, lines, block_beats):
     begin = int(limit.group(1)) + RESPONSE_SETTLE_BLOCKS
     _, cp = read_unit_blocks(path, block_beats, symbols=True)
     outputs = [block["symbols"] for block in cp[begin:begin + RESPONSE_BLOCKS]]
-    if len(outputs) < RESPONSE_BLOCKS // 2:
+    if len(outputs) < RESPONSE_BLOCKS:
         print(f"response: {len(outputs)} rk_cpr blocks from block {begin} in units.txt, "
-              f"{RESPONSE_BLOCKS // 2} needed")
+              f"{RESPONSE_BLOCKS} needed")
         return False
     sent, _, _, _ = channel.transmit(config, np.random.default_rng(config.seed))
     offsets = align_blocks(outputs, sent, begin * channel.BLOCK_SYMBOLS - gen.LLR_DELAY)
