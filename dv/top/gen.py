@@ -219,10 +219,10 @@ for modulation in ("qpsk", "16qam"):
             entry.update(quadrant=2, training_position=position)
             ADAPTATION[f"acq_{modulation}_p{position}_{seed}"] = entry
 
-# Training at symbol 3, where the locked outputs of seeds 11 and 13 take wrong quarter turns
+# Training at symbol 3, where the locked outputs of seeds 11 and 13 have taken wrong quarter turns
 for seed in (11, 13):
     entry = acquisition("qpsk", seed, 119)
-    entry.update(quadrant=2, training_position=3)
+    entry.update(quadrant=1, training_position=3)
     ADAPTATION[f"acq_qpsk_p3_{seed}"] = entry
 
 # Training-derived swap at the reference Es/N0. The run covers the swap at r + 576 and a noise window after it.
