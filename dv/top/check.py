@@ -1563,7 +1563,7 @@ def main():
         ok &= compare_taps(out, cd_re, cd_im, lines)
 
     # Bit-identical builds
-    if args.case == "full_width":
+    if args.case == "full_width" and args.lane_samples != 16:
         other = out.parent / "16" / "llr.hex"
         if other.exists():
             reduced = read_dump(other, 4)
