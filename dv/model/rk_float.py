@@ -1050,6 +1050,12 @@ def llr(symbols, noise_scale, qam16):
     return out
 
 
+def register_word(word):
+    """Frequency word as the FREQ register holds it, rounded half up and saturated to 21 bits."""
+    limit = 2 ** (sync.FREQ_W - 1)
+    return int(np.clip(np.floor(word + 0.5), -limit, limit - 1))
+
+
 class Chain:
     """Whole receiver in float, block by block, with the schedule of chain.Chain.
 
@@ -1068,10 +1074,14 @@ class Chain:
     from block 0. ``centre_fine`` selects the fine phase search around the coarse winner of the
     centre symbol. The records ``carrier`` (derotated input of the carrier recovery) and ``cpr``
     (corrected symbols) are kept on request.
+
+    ``firmware(chain, tag, status)`` is called after every block and can stand in for firmware. It can
+    read ``freq_register`` (the ``FREQ`` word as the register gives it) and load a CD table for a swap on
+    a later tag with ``swap_cd``. Without it the table of block 0 stays in use, as in the design runs.
     """
 
     def __init__(self, cd_table, cfg=None, loop=None, ideal_timing=None, spectrum_genie=None,
-                 hold_tracker=False, hold_update=False, carrier_word=None, centre_fine=False):
+                 hold_tracker=False, hold_update=False, carrier_word=None, centre_fine=False, firmware=None):
         self.cfg = dict(chain.DEFAULT_CFG)
         if cfg:
             self.cfg.update(cfg)
@@ -1090,6 +1100,13 @@ class Chain:
         self.carrier_word = carrier_word
         if carrier_word is not None:
             self.cpr.word = float(carrier_word)
+        self.firmware = firmware
+        self.cd_swaps = fixed.TagQueue()
+        self.freq_register = 0
+
+    def swap_cd(self, cd_table, tag):
+        """Load a CD table (re, im in LSBs of 4096) into the other bank and swap to it at the block of tag."""
+        self.cd_swaps.add(tag, (np.asarray(cd_table[0]) + 1j * np.asarray(cd_table[1])) / 4096.0)
 
     def _block(self, block, records):
         cfg = self.cfg
@@ -1099,6 +1116,10 @@ class Chain:
         status = {"tag": tag, "stuff_event": block["stuff"], "tr_slip_event": block["slip"], "los": los}
 
         # Overlap-save window, forward transform and CD coefficients
+        swapped = self.cd_swaps.take(tag)
+        if swapped is not None:
+            self.table = swapped
+            status["cd_swap"] = True
         spectra = []
         for pol in ("x", "y"):
             old = np.zeros(cdc.OLD, dtype=complex) if self.previous is None else self.previous[pol]
@@ -1128,6 +1149,8 @@ class Chain:
         found = self.sync.process(tag, zx, zy, restart=False, hold=los, thresh=cfg["sync_cfg_thresh"],
                                   miss_limit=cfg["sync_cfg_miss_limit"])
         status["frame_lock"] = found["frame_lock"]
+        if found["freq"] is not None:
+            self.freq_register = register_word(found["freq"][0])
         if found["freq"] is not None and self.carrier_word is None:
             self.cpr.set_freq(*found["freq"])
         if found["exchange"] is not None:
@@ -1136,6 +1159,8 @@ class Chain:
         if "carrier" in records:
             records["carrier"].append({"x": self.cpr.derotated["x"], "y": self.cpr.derotated["y"]})
         records["status"].append(status)
+        if self.firmware is not None:
+            self.firmware(self, tag, status)
         core = self.cpr.core
         self.upd.carrier(core, corrected)
         if core is not None:

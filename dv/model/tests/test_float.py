@@ -207,3 +207,30 @@ def test_bit_exact_second_order_tracker_follows_the_float_one(qam16, trk_shift):
     assert differences.max() < SECOND_ORDER_MATRIX_BOUND
     assert abs(lag_exact - lag_float) < SECOND_ORDER_LAG_BOUND
     assert lag_exact < tracker_lag(rk_float.FIRST_ORDER_LOOP, qam16, trk_shift) / 2
+
+
+def test_register_word_rounds_and_saturates():
+    assert rk_float.register_word(10.5) == 11
+    assert rk_float.register_word(-10.5) == -10
+    assert rk_float.register_word(2.0 ** 21) == 2 ** 20 - 1
+    assert rk_float.register_word(-2.0 ** 21) == -2 ** 20
+
+
+def test_cd_swap_takes_effect_at_its_tag():
+    config = channel.ChannelConfig(symbols=40 * 120, cd_memory=MEMORY, pulse="rrc", seed=7)
+    out = channel.generate(config)
+    table = channel.cd_table(MEMORY, rolloff=config.rolloff, pulse=config.pulse)
+    zeros = np.zeros(256, dtype=np.int64)
+    swap_tag = 20
+
+    # Load a table of zeros for tag 20 from the firmware call of block 5
+    def firmware(chain, tag, status):
+        if tag == 5:
+            chain.swap_cd((zeros, zeros), swap_tag)
+
+    records = rk_float.Chain(table, firmware=firmware).run(*out.adc, record=("mimo", "status"))
+    swapped = [index for index, entry in enumerate(records["status"]) if entry.get("cd_swap")]
+    assert [records["status"][index]["tag"] for index in swapped] == [swap_tag]
+    levels = [np.max(np.abs(entry["t"][0])) for entry in records["mimo"]]
+    assert min(levels[:swapped[0]]) > 0
+    assert max(levels[swapped[0]:]) == 0
