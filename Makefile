@@ -16,7 +16,7 @@ VL_JOBS ?= 2
 VL_TOP_JOBS ?= $(shell echo $$(( $(CORES) > 4 ? $(CORES) - 2 : $(CORES) )))
 export JOBS VL_JOBS VL_TOP_JOBS
 
-.PHONY: all lint test elab elab-full model-test full ber budget tracker-study upd-study hest-study eqlock-study synth pnr mutants regs clean
+.PHONY: all lint test elab elab-full model-test full ber budget tracker-study offset-study upd-study hest-study eqlock-study synth pnr mutants regs clean
 
 all: lint test elab
 
@@ -109,6 +109,16 @@ tracker-study:
 	$(STUDY) --cases ber_16qam_b ber_qpsk_b --variants design --offset-table
 	$(STUDY) --cases ber_16qam_b --variants design --offset-table --seed 41
 	$(STUDY) --cases ber_16qam_static_b --variants design --offset-table
+
+# Floating-point study of a CD swap to the matched filter at the measured carrier offset (doc/budget.rst),
+# outside CI
+OFFSET_STUDY := python3 dv/model/rk_offset_study.py
+
+offset-study:
+	$(OFFSET_STUDY) --cases ber_16qam_b ber_16qam_static_b ber_qpsk_b --reference
+	$(OFFSET_STUDY) --cases ber_16qam_b ber_16qam_static_b --seed 41 --reference
+	$(OFFSET_STUDY) --cases ber_16qam_b ber_16qam_static_b ber_qpsk_b --after-lock 256 --reference
+	$(OFFSET_STUDY) --cases freq_edge_p --offsets 0 4 -4 --after-lock 64 --blocks 1536 --reference
 
 # Floating-point study of the decision-directed and pilot update error (doc/upd.rst), outside CI
 UPD_STUDY_CASES := ber_qpsk_static_b ber_qpsk_b ber_16qam_static_b ber_16qam_b resp_2g resp_4g

@@ -78,7 +78,55 @@ The design lies 0.68 dB (DP-QPSK) and 1.18 dB (DP-16QAM) from the closed form, a
    ``ber_16qam_b``, 41, 2.10e-2 (1.28 dB), 1.63e-2 (0.81 dB), 1.42e-2 (0.57 dB)
    ``ber_16qam_static_b``, 31, 2.09e-2 (1.27 dB), not counted from block 512, 1.52e-2 (0.68 dB)
 
-The moved filter gains 0.59 to 0.71 dB in DP-16QAM and 0.36 dB in DP-QPSK at these points, and it is the one change found that gains more than 0.2 dB in DP-16QAM. It changes only the values that the firmware writes into the CD table, once the carrier offset is known. It was not built, and these runs do not cover a swap of the table after acquisition, the adaptation of the weights after such a swap, or the timing preset at 4 GHz. The decision-directed error does not recover the loss of the blind update at the register default step (``doc/upd.rst``).
+The moved filter gains 0.59 to 0.71 dB in DP-16QAM and 0.36 dB in DP-QPSK at these points, and it is the one change found that gains more than 0.2 dB in DP-16QAM. It changes only the values that the firmware writes into the CD table, once the carrier offset is known. It was not built. These runs load the moved table from block 0 with the true offset, and the timing preset at 4 GHz was not run with it. The next section swaps the table in after frame lock at the offset that the receiver measures. The decision-directed error does not recover the loss of the blind update at the register default step (``doc/upd.rst``).
+
+Matched filter swapped in at the measured offset
+------------------------------------------------
+
+Firmware can learn the carrier offset from the receiver itself and then move the matched filter into the CD table while traffic runs. You start with the table of the plan (dispersion and taper only) and wait for frame lock. You then read ``FREQ.WORD`` (21 bits signed, 2^-23 cycles per symbol), compute the table of the plan times the root-raised-cosine spectrum centred on that offset, round it to 14 bits, write it into the bank that is not in use, and request ``CMD.CD_SWAP`` on a tag. The weights, the tracker and the timing loop run on through the swap without a reset.
+
+``make offset-study`` runs this procedure in the floating-point model (``dv/model/rk_offset_study.py``, outside CI). ``rk_float.Chain`` takes a ``firmware`` call after every block, which reads ``freq_register`` (the word rounded half up and saturated as the register holds it) and loads the new table with ``swap_cd``, and it applies the table at the block of the swap tag. The study swaps 16 blocks after the read. Each point is also run with the same read and no swap, on the same realization, and the table gives both. The read at block 400 takes the coarse word of the confirming detection, and the read 256 blocks after frame lock takes the fine word of the first whole frame under lock. Frame lock comes at block 359 in every run. The BER points are counted from block 512, as ``make ber`` counts them, and from 128 blocks after the swap.
+
+.. csv-table::
+   :header: Case, Seed, Read, FREQ (true 262144), Swap block, "No swap, from block 512", "Swap, from block 512", "No swap, from the swap plus 128", "Swap, from the swap plus 128"
+
+   ``ber_16qam_b``, 31, block 400, 261493, 416, 2.10e-2 (1.28 dB), 1.48e-2 (0.64 dB), 2.10e-2 (1.28 dB), 1.48e-2 (0.64 dB)
+   ``ber_16qam_b``, 41, block 400, 261444, 416, 2.10e-2 (1.28 dB), 1.46e-2 (0.61 dB), 2.10e-2 (1.28 dB), 1.46e-2 (0.61 dB)
+   ``ber_16qam_static_b``, 31, block 400, 262090, 416, 2.09e-2 (1.27 dB), 1.51e-2 (0.67 dB), 2.09e-2 (1.27 dB), 1.51e-2 (0.67 dB)
+   ``ber_16qam_static_b``, 41, block 400, 260543, 416, 2.07e-2 (1.26 dB), 1.44e-2 (0.59 dB), 2.07e-2 (1.26 dB), 1.44e-2 (0.59 dB)
+   ``ber_qpsk_b``, 31, block 400, 257423, 416, 1.53e-2 (0.63 dB), 1.19e-2 (0.25 dB), 1.53e-2 (0.63 dB), 1.19e-2 (0.25 dB)
+   ``ber_16qam_b``, 31, lock plus 256, 262062, 631, 2.10e-2 (1.28 dB), 1.66e-2 (0.84 dB), 2.03e-2 (1.22 dB), 1.49e-2 (0.65 dB)
+   ``ber_16qam_static_b``, 31, lock plus 256, 262103, 631, 2.09e-2 (1.27 dB), 1.66e-2 (0.84 dB), 2.02e-2 (1.21 dB), 1.50e-2 (0.65 dB)
+   ``ber_qpsk_b``, 31, lock plus 256, 262179, 631, 1.53e-2 (0.63 dB), 1.22e-2 (0.29 dB), 1.53e-2 (0.63 dB), 1.19e-2 (0.24 dB)
+
+A swap at block 416 gains 0.60 to 0.67 dB in DP-16QAM and 0.38 dB in DP-QPSK from block 512, and it lies within 0.06 dB of the table that holds the moved filter from block 0 (above). The coarse word lies up to 4721 (36 MHz) from the true offset in DP-QPSK and up to 1601 (12 MHz) in DP-16QAM, and the fine word within 82. The filter therefore does not need to wait for the fine word. A swap at block 631 gains 0.56 to 0.57 dB in DP-16QAM and 0.39 dB in DP-QPSK from 128 blocks after it, but the blocks before it count at the loss of the plan's table.
+
+No run lost frame lock or equalizer lock between the later of frame lock and 64 blocks before the swap and the end of the run. The table below gives the decision error power of the corrected symbols over the symbol energy. It shows no transient at the swap. With the swap it lies 0.1 to 0.25 dB lower than without it in the first 64 blocks after the swap and 0.28 to 0.40 dB lower in the next 64.
+
+.. csv-table::
+   :header: Case, Seed, Read, 64 blocks before, "64 after, no swap", "64 after, swap", "64 to 127 after, no swap", "64 to 127 after, swap"
+
+   ``ber_16qam_b``, 31, block 400, -11.77 dB, -13.19 dB, -13.43 dB, -13.42 dB, -13.82 dB
+   ``ber_16qam_b``, 41, block 400, -11.82 dB, -13.17 dB, -13.37 dB, -13.54 dB, -13.93 dB
+   ``ber_16qam_static_b``, 31, block 400, -11.83 dB, -13.24 dB, -13.45 dB, -13.45 dB, -13.85 dB
+   ``ber_16qam_static_b``, 41, block 400, -11.88 dB, -13.27 dB, -13.46 dB, -13.51 dB, -13.88 dB
+   ``ber_qpsk_b``, 31, block 400, -6.58 dB, -7.64 dB, -7.75 dB, -7.82 dB, -8.13 dB
+   ``ber_16qam_b``, 31, lock plus 256, -13.44 dB, -13.58 dB, -13.79 dB, -13.49 dB, -13.87 dB
+   ``ber_16qam_static_b``, 31, lock plus 256, -13.49 dB, -13.58 dB, -13.81 dB, -13.54 dB, -13.87 dB
+   ``ber_qpsk_b``, 31, lock plus 256, -7.87 dB, -7.84 dB, -7.97 dB, -7.92 dB, -8.20 dB
+
+The range edges were run on the DP-QPSK channel of ``freq_edge_p`` and ``freq_edge_m`` (seed 4, 7.33 dB, the settings of the impaired channel) at 0 and ±4 GHz, lengthened to 1536 blocks, with the read 64 blocks after frame lock and the swap at block 439. The H path is not modelled in ``rk_float``, so these runs adapt blindly, unlike the top-level cases.
+
+.. csv-table::
+   :header: Offset, FREQ, "No swap, from block 512", "Swap, from block 512", "No swap, from the swap plus 128", "Swap, from the swap plus 128"
+
+   0, -2146, 1.57e-2 (0.68 dB), 1.20e-2 (0.26 dB), 1.57e-2 (0.67 dB), 1.20e-2 (0.26 dB)
+   +4 GHz, 524093, 1.72e-2 (0.82 dB), 1.29e-2 (0.37 dB), 1.71e-2 (0.81 dB), 1.28e-2 (0.36 dB)
+   -4 GHz, -523492, 2.31e-2 (1.34 dB), 1.68e-2 (0.79 dB), 2.29e-2 (1.32 dB), 1.66e-2 (0.76 dB)
+
+The swap does no harm at the edges. Frame and equalizer lock hold from frame lock to the end of every run, and the gain from block 512 is 0.42 to 0.55 dB. The -4 GHz channel lies 0.4 to 0.5 dB above the +4 GHz channel with either table. The swap does not explain that difference, and it was not studied further.
+
+The procedure is not part of the specification's bring-up yet, which keeps the table without the matched filter for the whole run. To adopt it, firmware needs a read of ``FREQ`` after frame lock, the computation of 256 complex coefficients of 14 bits (the plan's table times the root-raised-cosine spectrum at the read offset), a write of the other bank, and one ``CMD.CD_SWAP`` on a ``CMD_TAG`` ahead of the current tag. At full width a block lasts one clock cycle, so the write takes thousands of blocks and the swap comes later than in these runs. The RTL, the bit-exact model and the top-level testbench were not run with the procedure. If the carrier offset moves after the swap (for example after a loss of signal and a relock to another laser), the moved filter removes a band edge as the filter at zero frequency does, and the timing preset of the reacquisition can fail. Firmware should therefore load the plan's table again before a reacquisition. That case was not run.
 
 Departures from the bit-exact model
 -----------------------------------

@@ -85,13 +85,18 @@ class InputMimo(rk_float.Mimo):
         return {"t": (tx, ty), "z": (zx, zy), "r": r, "eq_lock": self.eq_lock}
 
 
-def offset_table(config, plan):
-    """Table of the plan times the matched filter moved to the carrier offset, as 14-bit integers."""
+def offset_table(config, plan, offset=None):
+    """Table of the plan times the matched filter moved to the carrier offset, as 14-bit integers.
+
+    The offset is in cycles per symbol, and the channel's own offset when none is given.
+    """
     import gen
 
+    if offset is None:
+        offset = config.freq_offset / config.baud
     re, im = gen.cd_bank(config, plan)
     bins = np.fft.fftfreq(256, 1.0 / 256)
-    frequency = bins * (4.0 / 3.0) / 256 - config.freq_offset / config.baud
+    frequency = bins * (4.0 / 3.0) / 256 - offset
     table = (np.asarray(re) + 1j * np.asarray(im)) * channel.rrc_spectrum(frequency, config.rolloff)
     limit = 2 ** 13 - 1
     return (np.clip(np.floor(table.real + 0.5), -limit - 1, limit).astype(np.int64),
