@@ -85,7 +85,7 @@ Matched filter swapped in at the measured offset
 
 Firmware can learn the carrier offset from the receiver itself and then move the matched filter into the CD table while traffic runs. You start with the table of the plan (dispersion and taper only) and wait for frame lock. You then read ``FREQ.WORD`` (21 bits signed, 2^-23 cycles per symbol), compute the table of the plan times the root-raised-cosine spectrum centred on that offset, round it to 14 bits, write it into the bank that is not in use, and request ``CMD.CD_SWAP`` on a tag. The weights, the tracker and the timing loop run on through the swap without a reset.
 
-``make offset-study`` runs this procedure in the floating-point model (``dv/model/rk_offset_study.py``, outside CI). ``rk_float.Chain`` takes a ``firmware`` call after every block, which reads ``freq_register`` (the word rounded half up and saturated as the register holds it) and loads the new table with ``swap_cd``, and it applies the table at the block of the swap tag. The study swaps 16 blocks after the read. Each point is also run with the same read and no swap, on the same realization, and the table gives both. The read at block 400 takes the coarse word of the confirming detection, and the read 256 blocks after frame lock takes the fine word of the first whole frame under lock. Frame lock comes at block 359 in every run. The BER is counted from block 512, as ``make ber`` counts it, and from 128 blocks after the swap, which nearly coincide for a swap at block 416. The penalty against the closed form at the reference Es/N0 is given in parentheses.
+``make offset-study`` runs this procedure in the floating-point model (``dv/model/rk_offset_study.py``, outside CI). ``rk_float.Chain`` takes a ``firmware`` call after every block, which reads ``freq_register`` (the word rounded half up and saturated as the register holds it) and loads the new table with ``swap_cd``, and it applies the table at the block of the swap tag. The study swaps 16 blocks after the read. Each point is also run with the same read and no swap, on the same realization, and the table gives both. The read at block 400 takes the coarse word of the confirming detection, and the read 256 blocks after frame lock takes the fine word of the first whole frame under lock. Frame lock comes at block 359 in every run. The BER is counted from block 512, as ``make ber`` counts it, and from 128 blocks after the swap, which nearly coincide for a swap at block 416. The penalty against the closed form at the reference Es/N0 is given in parentheses. The tables below were taken from one run of ``make offset-study``, which took about 8 minutes on one process.
 
 .. csv-table::
    :header: Case, Seed, Read, FREQ (true 262144), Swap block, "No swap, from block 512", "Swap, from block 512", "No swap, from the swap plus 128", "Swap, from the swap plus 128"
