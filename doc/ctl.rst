@@ -31,7 +31,7 @@ Structure
      - Tap readout index, swap generation and tracker capture
    * - ``rk_ctl_mon``
      - ``u_mon``
-     - Performance monitor, with the error power of each beat (``rk_ctl_mon_err``), the normalization of each window sum (``rk_ctl_mon_norm``), two ``rk_recip`` and the noise scale and SNR (``rk_ctl_mon_scale``), one of each per polarization
+     - Performance monitor, with the error power of each beat (``rk_ctl_mon_err``), the normalization of each window sum (``rk_ctl_mon_norm``), two ``rk_recip`` and the noise scale and SNR (``rk_ctl_mon_scale``), one of each per polarization, and the DP-16QAM equalizer lock (``rk_ctl_eqlock``)
    * - ``rk_ctl_cd_store``
      - ``u_cd_store``
      - CD coefficient banks
@@ -104,7 +104,7 @@ The ports shared with other units are listed in ``doc/units.rst``. Every field o
    * - ``ev_eq_lock``
      - 1
      - rk_mimo
-     - ``LIVE.EQ_LOCK``, ``st_eq_lock``, ``STATUS.EQ_LOCK`` on the rising edge
+     - Equalizer lock in DP-QPSK (``LIVE.EQ_LOCK``, ``st_eq_lock``, ``STATUS.EQ_LOCK`` on the rising edge)
    * - ``ev_cycle_slip``
      - 2
      - rk_cpr
@@ -142,7 +142,7 @@ The ports shared with other units are listed in ``doc/units.rst``. Every field o
      - rk_rx
      - Firmware freeze of the block on ``cdc_*``, for ``LIVE.UPD_FROZEN``
 
-``cd_swap_done`` and ``mimo_swap_done`` also count in ``CNT_CD_SWAP`` and ``CNT_MIMO_SWAP``. ``CNT_FRAME_LOSS`` counts ``ev_frame_loss`` and ``CNT_EQ_LOSS`` the falling edges of ``ev_eq_lock``. ``CNT_SINGULAR`` counts the flagged bins of every inversion job, which rk_upd passes on from rk_cdiv's ``m_singular``. A weight swap whose request included ``upd_swap_req`` counts in ``CNT_SWAP_TRAIN`` when ``upd_swap_train`` was high with it and in ``CNT_SWAP_BLIND`` otherwise, in the cycle of its ``mimo_swap_done``. A firmware swap alone counts in neither. ``FRAME_POS.BLOCK`` is ``(t - ev_frame_ref_tag) mod 128`` for the tag ``t`` of the last block seen on the ``cdc_*`` stream.
+``cd_swap_done`` and ``mimo_swap_done`` also count in ``CNT_CD_SWAP`` and ``CNT_MIMO_SWAP``. ``CNT_FRAME_LOSS`` counts ``ev_frame_loss`` and ``CNT_EQ_LOSS`` the falling edges of the equalizer lock of the status (see the performance monitor). ``CNT_SINGULAR`` counts the flagged bins of every inversion job, which rk_upd passes on from rk_cdiv's ``m_singular``. A weight swap whose request included ``upd_swap_req`` counts in ``CNT_SWAP_TRAIN`` when ``upd_swap_train`` was high with it and in ``CNT_SWAP_BLIND`` otherwise, in the cycle of its ``mimo_swap_done``. A firmware swap alone counts in neither. ``FRAME_POS.BLOCK`` is ``(t - ev_frame_ref_tag) mod 128`` for the tag ``t`` of the last block seen on the ``cdc_*`` stream.
 
 AXI4-Lite timing
 ----------------
@@ -279,18 +279,40 @@ The windows, the CPR lock and the estimate on its way to rk_demap are reset by e
 Equalizer lock from the decision error
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-``ev_eq_lock`` comes from rk_mimo in both modes. In DP-16QAM rk_mimo judges it on the distance to the nearest 16QAM ring, which does not see an output at half gain or a mixed output. The rule below judges DP-16QAM equalizer lock on this monitor instead. It was chosen in the floating-point model and is not yet in the bit-exact model or the RTL, so you will still see the ring-distance lock on ``st_eq_lock``.
+In DP-16QAM the equalizer lock of the status is judged on this monitor, because rk_mimo's ring distance does not see an output at half gain or a mixed output. In DP-QPSK the status takes ``ev_eq_lock`` from rk_mimo, so ``UPD_CFG.EQ_LOCK_THRESH`` acts on the status in DP-QPSK only.
 
-For each polarization the monitor would sum two values over windows of 16 tags (tags ``16 k`` to ``16 k + 15``). The first is the decision error power ``E`` of the noise window above. The second is the decision energy ``D``, the sum of the squared decision levels of both dimensions of every symbol (65,536 and 589,824 for the inner and outer 16QAM levels, 327,184 for the QPSK level of training and pilots). At the end of each window:
+For each polarization the monitor sums two values over windows of 16 tags (tags ``16 k`` to ``16 k + 15``). The first is the decision error power ``E``, the same sum of squared errors as the noise window above. The second is the decision energy ``D``, the sum of the squared decision levels of both dimensions of every symbol (65,536 and 589,824 for the inner and outer 16QAM levels, 327,184 for the QPSK level of training and pilots). When the last beat of tag ``16 k + 15`` has been summed:
 
 .. csv-table::
-   :header: Condition, Equalizer lock
+   :header: Condition, Decision lock
 
    "``D >= 16 E`` for both polarizations (12.0 dB)", 1
    "``D < 14 E`` for either polarization (11.5 dB)", 0
    Otherwise, unchanged
 
-The decision energy is used in place of the signal power because it needs no squares of the symbols and it separates the mixed outputs better (table below). QPSK keeps the lock of rk_mimo.
+``E`` of a window fits in 34 bits and ``D`` in 33 bits. ``rk_ctl_eqlock`` counts the dimensions at each level per beat instead of squaring them, sums the counts of the window (12 bits each) and forms ``D`` from them after the window closes, with ``572^2 = 2^18 + 2^16 - 2^9 + 2^4``. The two levels are ``16 E`` and ``16 E - 2 E``, so no divide or multiplier is needed. The decision lock is judged in both modes, from the blocks as they arrive, whatever their frame lock.
+
+.. csv-table::
+   :header: Mode of the block on ``mon_*``, "``LIVE.EQ_LOCK``, ``st_eq_lock``, ``STATUS.EQ_LOCK``, ``CNT_EQ_LOSS``"
+
+   DP-16QAM (``mon_qam16`` = 1), Decision lock
+   DP-QPSK, ``ev_eq_lock`` of rk_mimo
+
+The source is picked by the mode of the last block seen at the monitor input (beat 0), which is the mode that rk_demap applies to it. While the datapath is in reset the active ``MODE.QAM16`` picks it. No unit of the datapath takes the equalizer lock. rk_upd's update lock and rk_sync's frame lock are their own.
+
+.. csv-table::
+   :header: Event, Decision lock, Status
+
+   "``rst_n`` or the datapath reset", "0, and the windows restart with tag 0", "0 in DP-16QAM, ``ev_eq_lock`` in DP-QPSK (rk_mimo clears it as well)"
+   Commit that changes ``MODE.QAM16``, "Kept, the windows run on", "Changes source with the first block of the new mode at the monitor"
+   Loss of signal, "Judged on the blocks that pass, so it falls when a window of noise closes", Follows the source
+   Firmware freeze, Judged as in normal operation, Follows the source
+
+Because the decision lock runs in both modes, a change to DP-16QAM hands over the lock of the last window before the change, and the first window that holds DP-16QAM blocks judges it again. A change to DP-QPSK hands over rk_mimo's lock at once, even though rk_mimo already works on blocks of the new mode.
+
+At full width the decision lock of a window takes effect on ``st_eq_lock`` 86 cycles, and so 86 blocks, after the last block of the window leaves rk_mimo: 68 blocks through rk_cpr (its delay line of 28 blocks, one beat and a pipeline of 39 cycles) and 18 cycles from the monitor input to ``st_eq_lock``. The windows are aligned on tags, so a lock can wait up to 15 more blocks for the next window to start. The acquisition budget of the specification includes both.
+
+The decision energy is used in place of the signal power because it needs no squares of the symbols and it separates the mixed outputs better (table below). The bit-exact model (``rk_model.ctl.Monitor``) and the floating-point model (``rk_float.DecisionLock``) judge the same rule, the latter without the saturation of the errors to 12 bits. Both give a block of the chain the lock that the status holds once the block has passed the monitor.
 
 Study
 """""
@@ -312,8 +334,6 @@ Study
 At the reference the right output lies 1.9 dB above the release level, and every fault lies at least 0.56 dB below it. At 11.9 dB the right output keeps a lock that it holds, with 0.62 dB to spare, but its lowest window lies only 0.04 dB above the lock level, so lock can take more than one window to come. With channel seed 41 every range moves by 0.16 dB or less, the highest fault window reads 10.93 dB and the lowest right window 12.24 dB at 11.9 dB. At 11.9 dB the gap between the lowest right window and the highest fault window is 1.26 dB with ``D`` and 0.85 dB with the signal power. Against the nominal symbol energy the half-gain output reads 10.6 to 12.7 dB, which overlaps the right output at 11.9 dB (12.2 to 13.0 dB).
 
 Note that the decision error cannot grow much past the size of a decision region, so ``D / E`` of a badly mixed output stays near 10 dB whatever the noise. The rule therefore separates the faults only while a right output lies well above 11.5 dB, which holds at the reference Es/N0 and above. A slightly mixed output at a higher Es/N0 can read like a right output at the reference. On ``slip_16qam`` (13.9 dB, 1 Mrad/s, 4,608 blocks), whose outputs drift in gain and mix after about block 1,100, the rule holds lock in every window that closes before block 1,536 (counted at the equalizer). It releases lock in 27 of the 32 windows that close in blocks 1,536 to 2,047 and in every window up to block 3,583, takes it again from block 3,584 and releases it in 29 of the 32 windows after block 4,608.
-
-The lock would also come later. rk_cpr's output runs about 68 blocks behind its input at full width (the delay line and its pipeline), so DP-16QAM equalizer lock would follow the rk_mimo output by that delay and one window of 16 blocks. The acquisition budget of the specification would grow by the same amount.
 
 Tap readout
 -----------
@@ -380,15 +400,27 @@ The unit test in ``dv/unit/ctl`` drives the AXI port with random delays and a mo
 * the swap counters for a firmware swap, a blind swap and a training-derived swap
 * freeze requests: the tag in ``CMD_TAG.FREEZE``, ``upd_freeze`` changing exactly at the block with that tag on ``tr_*`` (with the stream held, so the tag is still ahead when it is read), an unfreeze that shares its tag with ``upd_swap_req``, a freeze written during the datapath reset that applies from block 0, and ``CMD.MIMO_SWAP`` refused until 8 frozen blocks have passed on ``cdc_*``. A monitor in the testbench compares ``LIVE.UPD_FROZEN`` with its own count of frozen blocks in every cycle
 
+* the equalizer lock, with 12 windows of 16 blocks from ``gen.py`` whose ``D / E`` is drawn below 11.5 dB, between the levels or above 12.0 dB for each polarization, against ``rk_model.ctl.Monitor``. They lock, hold between the levels, release on one polarization alone and hold a release, and two DP-QPSK windows in between show ``ev_eq_lock`` while the decision lock runs on. ``st_eq_lock`` is compared after every window, and ``CNT_EQ_LOSS`` and ``STATUS.EQ_LOCK`` after the last. A datapath reset then clears the lock in DP-16QAM, and a commit of DP-QPSK during the reset hands the status to ``ev_eq_lock``
+
 The bound checker ``rk_ctl_chk`` also asserts that no weight or tracker tap read is performed during the datapath reset and that an estimate is a single pulse outside it.
 
 .. csv-table::
    :header: Build, Command, Result
 
-   Reduced width, ``scripts/run_test.sh dv/unit/ctl 16 4``, "Pass (6,314 checks)"
-   Full width, ``scripts/run_test.sh dv/unit/ctl 160 1``, "Pass (3,177 checks)"
+   Reduced width, ``scripts/run_test.sh dv/unit/ctl 16 4``, "Pass (6,344 checks)"
+   Full width, ``scripts/run_test.sh dv/unit/ctl 160 1``, "Pass (3,208 checks)"
 
-The monitor alone (``rk_ctl_mon`` in ``syn/units.txt``, reduced build) has a setup slack of +240 ps before layout in ``make synth``, with 97,310 cells. Its worst path is the seed multiply of rk_recip.
+The monitor alone (``rk_ctl_mon`` in ``syn/units.txt``, reduced build, with ``rk_ctl_eqlock``) has a setup slack of +244 ps before layout in ``make synth`` (``SYN_UNITS=rk_ctl_mon``), with 101,243 cells. Its worst path runs from the block tag through the window sum into the normalization of rk_ctl_mon_norm.
+
+The top-level cases ``eq_relock_16qam`` and ``eq_mix_16qam`` (``make full``, DP-16QAM at Es/N0 16 dB) freeze adaptation at block 512, write every weight through ``W_DATA``, swap them in and unfreeze. The weights are 0.5 I in the first case and the 45 degree mixing ``[[1, 1], [-1, 1]] / sqrt(2)`` in the second. ``check.py`` requires that the model's equalizer lock is held before the swap, falls after it and is regained and held to the end of the run, and it compares ``CNT_EQ_LOSS`` and ``STATUS.EQ_LOCK`` with the model as in every case. The figures below come from ``scripts/run_test.sh dv/top 16 4 CASE``, with every LLR equal to the model.
+
+.. csv-table::
+   :header: Case, Result, Lock lost, Lock regained, "BER X and Y, last 64 blocks"
+
+   ``eq_relock_16qam``, Pass, "block 1119 (swap at 1107)", "block 1999", "0.236 and 0.192"
+   ``eq_mix_16qam``, Pass, "block 1119 (swap at 1107)", "block 1711", "0.034 and 0.033"
+
+The BER of the last 64 blocks is counted on the alignment of the first frame start. In ``eq_relock_16qam`` the model's ``D / E`` has risen to 15 dB and the output power to 0.5 dB below nominal by the end of the run, so the high BER there is not an output at half gain. rk_cpr counts 159 cycle slips in that run (66 in ``eq_mix_16qam`` and 1 in ``awgn_16qam``), and each slip that is not undone turns the later bits against that alignment. The slips were not studied further.
 
 The top-level cases ``mon_snr9`` and ``mon_snr12`` run DP-QPSK at Es/N0 9 dB and 12 dB with ``MODE.NOISE_OVR`` at 0, so every LLR also checks the estimate path into rk_demap against the model. ``check.py`` compares every ``MON_*`` register read after the run with the model, the pilot error counters with the model over the blocks seen, and ``MON_SNR_X`` and ``MON_SNR_Y`` with the channel's Es/N0, which they must match within 1.5 dB. The case ``tap_read`` reads every tap under traffic from block 384 and compares the CD banks with the loaded tables, the tracker matrix with the model's matrix of the captured tag, and each weight with the model's bank of a generation seen around its batch of 16 reads, and it requires that the readout meets a swap with ``TAP_STAT.MET`` set.
 

@@ -249,6 +249,8 @@ module rk_ctl #(
 
   // Monitor and tap readout
   wire mon_cpr_lock;
+  wire mon_eq_lock_qam16;
+  wire mon_eq_lock;
   wire [31:0] mon_snr_x;
   wire [31:0] mon_snr_y;
   wire [31:0] mon_noise_x;
@@ -520,6 +522,7 @@ module rk_ctl #(
       .clk            (clk),
       .rst_n          (rst_n),
       .dp_rst_n       (dp_rst_n),
+      .cfg_qam16      (cfg_mode_qam16),
       .s_valid        (mon_valid),
       .s_beat         (mon_beat),
       .s_tag          (mon_tag),
@@ -539,6 +542,8 @@ module rk_ctl #(
       .scale_y        (mon_scale_y),
       .pilot_errors_x (pilot_errors_x),
       .pilot_errors_y (pilot_errors_y),
+      .eq_lock_qam16  (mon_eq_lock_qam16),
+      .eq_lock        (mon_eq_lock),
       .cpr_lock       (mon_cpr_lock),
       .snr_x          (mon_snr_x),
       .snr_y          (mon_snr_y),
@@ -572,6 +577,9 @@ module rk_ctl #(
       .coef1_im(cd_coef1_im)
   );
 
+  // Take the decision lock in DP-16QAM and rk_mimo's lock in DP-QPSK
+  wire eq_lock = mon_eq_lock_qam16 ? mon_eq_lock : ev_eq_lock;
+
   // Collect status and counts
   rk_ctl_status u_status (
       .clk           (clk),
@@ -594,7 +602,7 @@ module rk_ctl #(
       .ev_frame_miss (ev_frame_miss),
       .ev_frame_loss (ev_frame_loss),
       .ev_frame_lock (ev_frame_lock),
-      .ev_eq_lock    (ev_eq_lock),
+      .ev_eq_lock    (eq_lock),
       .ev_cycle_slip (ev_cycle_slip),
       .ev_singular   (ev_singular),
       .ev_update     (ev_update),

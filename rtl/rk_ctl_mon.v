@@ -10,6 +10,7 @@ module rk_ctl_mon #(
     input wire clk,
     input wire rst_n,
     input wire dp_rst_n,
+    input wire cfg_qam16,
 
     // Corrected symbols and decisions from rk_cpr
     input wire                                               s_valid,
@@ -38,6 +39,10 @@ module rk_ctl_mon #(
     // Pilot bit errors of this cycle
     output reg [1:0] pilot_errors_x,
     output reg [1:0] pilot_errors_y,
+
+    // Equalizer lock from the decision error and the mode it applies to
+    output wire eq_lock_qam16,
+    output wire eq_lock,
 
     // Report registers
     output reg        cpr_lock,
@@ -176,16 +181,39 @@ module rk_ctl_mon #(
       .out_data(err_ctl)
   );
 
-  wire               err_valid = err_ctl[CTL_W-1];
-  wire               err_first = err_ctl[CTL_W-2];
-  wire               err_last = err_ctl[CTL_W-3];
-  wire [  TAG_W-1:0] err_tag = err_ctl[TAG_W-1:0];
+  wire             err_valid = err_ctl[CTL_W-1];
+  wire             err_first = err_ctl[CTL_W-2];
+  wire             err_last = err_ctl[CTL_W-3];
+  wire [TAG_W-1:0] err_tag = err_ctl[TAG_W-1:0];
+
+  // Judge the equalizer lock over 16 tags
+  rk_ctl_eqlock #(
+      .SYMBOLS(SY)
+  ) u_eqlock (
+      .clk       (clk),
+      .dp_rst_n  (dp_rst_n),
+      .cfg_qam16 (cfg_qam16),
+      .in_valid  (in_valid_reg),
+      .in_first  (in_beat_reg == {BEAT_W{1'b0}}),
+      .in_qam16  (in_qam16_reg),
+      .known     (known),
+      .dec_x     (in_dec_x_reg),
+      .dec_y     (in_dec_y_reg),
+      .err_valid (err_valid),
+      .err_first (err_first),
+      .err_last  (err_last),
+      .err_tag   (err_tag[3:0]),
+      .power_x   (beat_power_x),
+      .power_y   (beat_power_y),
+      .lock_qam16(eq_lock_qam16),
+      .lock      (eq_lock)
+  );
 
   // Sum the beats of a block
-  reg                block_done_reg;
-  reg  [  TAG_W-1:0] block_tag_reg;
-  reg  [BLOCK_W-1:0] block_x_reg;
-  reg  [BLOCK_W-1:0] block_y_reg;
+  reg               block_done_reg;
+  reg [  TAG_W-1:0] block_tag_reg;
+  reg [BLOCK_W-1:0] block_x_reg;
+  reg [BLOCK_W-1:0] block_y_reg;
 
   always @(posedge clk) begin
     if (!dp_rst_n) begin

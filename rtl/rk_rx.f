@@ -24,6 +24,7 @@ rtl/rk_ctl_cfg.v
 rtl/rk_ctl_cd_store.v
 rtl/rk_ctl_counter.v
 rtl/rk_ctl_mon.v
+rtl/rk_ctl_eqlock.v
 rtl/rk_ctl_mon_err.v
 rtl/rk_ctl_mon_norm.v
 rtl/rk_ctl_mon_scale.v

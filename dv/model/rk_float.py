@@ -1,8 +1,10 @@
 """Rockford-DSP floating-point model"""
+from collections import deque
+
 import numpy as np
 
 import rk_ideal
-from rk_model import cdc, chain, cpr, demap, fixed, frame, ingest, mimo, sync, tr, upd
+from rk_model import cdc, chain, cpr, ctl, demap, fixed, frame, ingest, mimo, sync, tr, upd
 
 # Values are kept in the LSB units of the bit-exact datapath, so that every threshold,
 # ring radius and loop gain of the register file applies unchanged. Rounding and word
@@ -1036,6 +1038,28 @@ class Cpr:
         return slip
 
 
+class DecisionLock:
+    """Equalizer lock from the decision error and energy over windows of 16 tags at rk_cpr's output."""
+
+    def __init__(self):
+        self.sums = np.zeros((2, 2))
+        self.lock = False
+
+    def block(self, block, qam16):
+        tag = int(block["tag"])
+        known = cpr.known_symbols(tag, block["frame_lock"], block["frame_sym"], block["frame_ref_tag"])
+        if tag % ctl.EQ_WINDOW_BLOCKS == 0:
+            self.sums[:] = 0.0
+        for index, pol in enumerate(("x", "y")):
+            c = block[pol]
+            reference = np.where(known, decide(c, False), decide(c, qam16))
+            self.sums[0, index] += np.sum(np.abs(reference) ** 2)
+            self.sums[1, index] += np.sum(np.abs(c - reference) ** 2)
+        if tag % ctl.EQ_WINDOW_BLOCKS == ctl.EQ_WINDOW_BLOCKS - 1:
+            self.lock = ctl.eq_lock_step(self.lock, self.sums[0], self.sums[1])
+        return self.lock
+
+
 def llr(symbols, noise_scale, qam16):
     """Max-log LLRs (..., 4) without rounding or saturation, in the units of demap.llr."""
     scale = noise_scale if qam16 else 572 * noise_scale / 256.0
@@ -1084,6 +1108,8 @@ class Chain:
         self.sync = Sync(cfg["sync_cfg_thresh"], cfg["sync_cfg_miss_limit"])
         self.cpr = Cpr(cfg["mode_qam16"], cfg["cpr_cfg_slip_blocks_log2"], centre_fine)
         self.previous = None
+        self.decision = DecisionLock()
+        self.waiting_status = deque()
         self.spectrum_genie = spectrum_genie
         self.hold_tracker = hold_tracker
         self.hold_update = hold_update
@@ -1113,7 +1139,8 @@ class Chain:
         freeze = bool(cfg["ctrl_upd_freeze"]) or los
         eq = self.mimo.process(tag, x, y, freeze or self.hold_tracker, cfg["upd_cfg_trk_shift"],
                                cfg["upd_cfg_eq_lock_thresh"])
-        status["eq_lock"] = eq["eq_lock"]
+        status["mimo_eq_lock"] = eq["eq_lock"]
+        status["eq_lock"] = ctl.select_eq_lock(qam16, self.decision.lock, eq["eq_lock"])
         zx, zy = eq["z"]
         if "mimo" in records:
             records["mimo"].append({"x": zx, "y": zy, "r": eq["r"], "t": eq["t"]})
@@ -1136,6 +1163,7 @@ class Chain:
         if "carrier" in records:
             records["carrier"].append({"x": self.cpr.derotated["x"], "y": self.cpr.derotated["y"]})
         records["status"].append(status)
+        self.waiting_status.append(status)
         core = self.cpr.core
         self.upd.carrier(core, corrected)
         if core is not None:
@@ -1144,6 +1172,13 @@ class Chain:
             return
         if "cpr" in records:
             records["cpr"].append({"x": corrected["x"], "y": corrected["y"]})
+
+        # Judge the equalizer lock on the corrected block, as rk_ctl's monitor does
+        decision_lock = self.decision.block(corrected, qam16)
+        judged = self.waiting_status.popleft()
+        judged["eq_lock"] = ctl.select_eq_lock(qam16, decision_lock, judged["mimo_eq_lock"])
+        for waiting in self.waiting_status:
+            waiting["eq_lock"] = ctl.select_eq_lock(qam16, decision_lock, waiting["mimo_eq_lock"])
         sof, position = demap.block_sof(corrected["tag"], corrected["frame_lock"], corrected["frame_sym"],
                                         corrected["frame_ref_tag"])
         records["llr"].append({"tag": corrected["tag"], "sof": sof, "sof_pos": position, "qam16": qam16,

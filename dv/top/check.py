@@ -32,6 +32,10 @@ LOS = re.compile(r"los segment (\d+) start (cycle \d+|never) end (cycle \d+|neve
 # reduced-build count as margin when the full figure is added.
 ACQUISITION_BLOCKS = 4 * channel.FRAME_BLOCKS
 FULL_WIDTH_LATENCY_BLOCKS = 74
+# DP-16QAM equalizer lock is judged at rk_cpr's output, which adds its pipeline of 39 cycles and one beat
+# and the 18 cycles from the monitor input to the status port. The reduced build already holds the 28-block
+# delay line of rk_cpr, and its own share of both pipelines stays in the count as margin.
+FULL_WIDTH_DECISION_LOCK_BLOCKS = 58
 FULL_WIDTH_LANES = 160
 
 # Bound on the intersymbol interference of the end-to-end response, dB under the main tap
@@ -193,8 +197,10 @@ def command_events(match, plan, cd_re, cd_im):
     weight_re = np.full(256, plan.get("swap_weight_re", gen.SWAP_WEIGHT[0]))
     weight_im = np.full(256, plan.get("swap_weight_im", gen.SWAP_WEIGHT[1]))
     zeros = np.zeros(256, dtype=np.int64)
+    cross = np.full(256, plan.get("swap_cross", 0))
     weights = [dict(at=at, kind="w_write", entry=entry, bins=bins,
-                    re=weight_re if entry in (0, 3) else zeros, im=weight_im if entry in (0, 3) else zeros)
+                    re=weight_re if entry in (0, 3) else (cross if entry == 1 else -cross),
+                    im=weight_im if entry in (0, 3) else zeros)
                for entry in range(4)]
     cd_load = dict(at=at, kind="cd_load", bank=0, re=alt_re, im=alt_im)
     if name == "cd_swap":
@@ -221,7 +227,7 @@ def to_blocks(field, lanes):
     return int(field.split()[1]) * lanes / 160.0
 
 
-def lock_line(name, blocks, since, lanes):
+def lock_line(name, blocks, since, lanes, extra=0):
     if blocks is None:
         print(f"{name}: not reached {since}, target {ACQUISITION_BLOCKS} blocks")
         return False
@@ -230,10 +236,11 @@ def lock_line(name, blocks, since, lanes):
         print(f"{name}: {blocks:.1f} blocks ({blocks / channel.FRAME_BLOCKS:.2f} frames) {since}, "
               f"target {ACQUISITION_BLOCKS} " + ("met" if met else "MISSED"), flush=True)
         return met
-    total = blocks + FULL_WIDTH_LATENCY_BLOCKS
+    latency = FULL_WIDTH_LATENCY_BLOCKS + extra
+    total = blocks + latency
     met = total <= ACQUISITION_BLOCKS
     print(f"{name}: {blocks:.1f} blocks {since}, {total:.1f} blocks ({total / channel.FRAME_BLOCKS:.2f} frames) "
-          f"with the full-width latency of {FULL_WIDTH_LATENCY_BLOCKS} added, target {ACQUISITION_BLOCKS} "
+          f"with the full-width latency of {latency} added, target {ACQUISITION_BLOCKS} "
           + ("met" if met else "MISSED"), flush=True)
     return met
 
@@ -254,7 +261,8 @@ def report_acquisition(lines, plan, out_dir):
             line.replace("_", " ") for line in model.read_text().split("\n") if line.strip()) + " (blocks)")
     since = f"from the datapath enable of segment {segment}"
     ok &= lock_line("frame lock", to_blocks(frame_lock, lanes), since, lanes)
-    ok &= lock_line("equalizer lock", to_blocks(eq_lock, lanes), since, lanes)
+    extra = FULL_WIDTH_DECISION_LOCK_BLOCKS if plan.get("qam16", 1) else 0
+    ok &= lock_line("equalizer lock", to_blocks(eq_lock, lanes), since, lanes, extra)
     config = gen.case_channel(plan["case"])
     if config.los:
         found = LOS.findall(text)
@@ -268,9 +276,9 @@ def report_acquisition(lines, plan, out_dir):
             print("loss of signal: st_los never fell")
             return False
         since = "after st_los fell"
-        for name, field in (("frame relock", frame_relock), ("equalizer relock", eq_relock)):
+        for name, field, added in (("frame relock", frame_relock, 0), ("equalizer relock", eq_relock, extra)):
             blocks = to_blocks(field, lanes)
-            ok &= lock_line(name, None if blocks is None else blocks - end_blocks, since, lanes)
+            ok &= lock_line(name, None if blocks is None else blocks - end_blocks, since, lanes, added)
     return ok
 
 

@@ -1,5 +1,7 @@
 """Receiver chain model (rk_rx)"""
 
+from collections import deque
+
 import numpy as np
 
 from . import cdc, cpr, ctl, demap, fixed, ingest, mimo, sync, tr, upd
@@ -132,6 +134,7 @@ class Chain:
         self.cpr = cpr.Cpr(bool(cfg["mode_qam16"]), cfg["cpr_cfg_slip_blocks_log2"])
         self.demap = demap.Demap(bool(cfg["mode_qam16"]), bool(cfg["mode_noise_ovr"]), cfg["noise_scale_value"])
         self.monitor.dp_reset()
+        self.waiting_status = deque()
         self.swaps_done = 0
         self.block_cfg = dict(cfg)
         self.early_cfg = dict(cfg)
@@ -210,7 +213,9 @@ class Chain:
                 records["weights"].append(mimo.identity_weights())
             if eq["swap_done"]:
                 records["weights"].append(self.mimo.read_active())
-        status["eq_lock"] = eq["eq_lock"]
+        status["mimo_eq_lock"] = eq["eq_lock"]
+        status["qam16"] = bool(cfg["mode_qam16"])
+        status["eq_lock"] = ctl.select_eq_lock(status["qam16"], self.monitor.eq_lock, eq["eq_lock"])
         if "mimo" in self.record:
             records["mimo"].append(eq)
         if "trk" in self.record:
@@ -250,6 +255,7 @@ class Chain:
         corrected = self.cpr.process(tag, eq["x_re"], eq["x_im"], eq["y_re"], eq["y_im"], *position,
                                      slip_blocks_log2=cfg["cpr_cfg_slip_blocks_log2"])
         records["status"].append(status)
+        self.waiting_status.append(status)
         core = self.cpr.core
         if core is not None:
             records["status"][-2]["cycle_slip"] = int(core["slip_x"] != 0) + int(core["slip_y"] != 0)
@@ -275,8 +281,21 @@ class Chain:
                                       corrected["frame_lock"], corrected["frame_sym"], corrected["frame_ref_tag"])
         if measured["estimate"] is not None:
             self.demap.estimate(*measured["estimate"])
+
+        # Give the block the equalizer lock that the status takes after it
+        judged = self.waiting_status.popleft()
+        if judged["tag"] != corrected["tag"]:
+            raise RuntimeError(f"monitor block tag {corrected['tag']} meets status of tag {judged['tag']}")
+        judged["qam16"] = bool(llrs["qam16"])
+        judged["eq_lock"] = ctl.select_eq_lock(judged["qam16"], measured["eq_lock"], judged["mimo_eq_lock"])
+        self._hold_waiting_lock()
         records["mon"].append(dict(tag=measured["tag"], pilot_errors=measured["pilot_errors"],
                                    cpr_lock=measured["cpr_lock"], registers=self.monitor.registers()))
+
+    def _hold_waiting_lock(self):
+        # Blocks still ahead of the monitor take its lock as it stands, which changes only on blocks that pass it
+        for status in self.waiting_status:
+            status["eq_lock"] = ctl.select_eq_lock(status["qam16"], self.monitor.eq_lock, status["mimo_eq_lock"])
 
     def _elastic_cycle(self, group, records):
         # The backlog is taken before this cycle's write, so a block never uses the beat written with it
@@ -313,6 +332,7 @@ class Chain:
                     break
                 self._apply_exact(event)
             if restart is not None:
+                self._hold_waiting_lock()
                 self._reset_units()
                 early = exact
                 position = restart
@@ -341,6 +361,7 @@ class Chain:
                         break
                     self._block(block, records)
             position = group_end
+        self._hold_waiting_lock()
         return records
 
 

@@ -355,6 +355,12 @@ PILOT_WINDOW_BLOCKS = 256
 NOISE_EFFECT = 48
 LOCK_PILOT_ERRORS = 8
 LEVELS_16QAM = np.array([-768, -256, 256, 768], dtype=np.int64)
+EQ_WINDOW_BLOCKS = 16
+EQ_LOCK_RATIO = 16
+EQ_RELEASE_RATIO = 14
+ENERGY_INNER = 256 * 256
+ENERGY_OUTER = 768 * 768
+ENERGY_QPSK = 572 * 572
 
 
 def decision_error_power(re, im, dec, known, qam16):
@@ -367,6 +373,31 @@ def decision_error_power(re, im, dec, known, qam16):
         error = np.clip(fixed.as_int(value) - level, -2048, 2047)
         total += int(np.sum(error * error))
     return total
+
+
+def decision_energy(dec, known, qam16):
+    """Sum over a block of the squared decision levels of both dimensions."""
+    total = 0
+    for shift in (0, 2):
+        code = (fixed.as_int(dec) >> shift) & 3
+        outer = (code == 0) | (code == 3)
+        energy = np.where(known | (not qam16), ENERGY_QPSK, np.where(outer, ENERGY_OUTER, ENERGY_INNER))
+        total += int(np.sum(energy))
+    return total
+
+
+def eq_lock_step(lock, energy, error):
+    """Equalizer lock after a window of 16 tags, from (D, E) of both polarizations."""
+    if all(d >= EQ_LOCK_RATIO * e for d, e in zip(energy, error)):
+        return True
+    if any(d < EQ_RELEASE_RATIO * e for d, e in zip(energy, error)):
+        return False
+    return lock
+
+
+def select_eq_lock(qam16, decision_lock, mimo_lock):
+    """Equalizer lock of the status: the decision lock in DP-16QAM, rk_mimo's lock in DP-QPSK."""
+    return bool(decision_lock) if qam16 else bool(mimo_lock)
 
 
 def _shift_round(value, exponent):
@@ -406,8 +437,10 @@ class Monitor:
     :meth:`block` takes each block that leaves rk_cpr with the mode rk_demap
     applies to it. It returns the pilot bit errors of the block and, when a
     noise window closes, the estimate for rk_demap as (tag, scale_x,
-    scale_y). ``reports`` holds the MON_* register fields and ``cpr_lock``
-    the live lock. :meth:`dp_reset` restarts the windows and keeps the reports.
+    scale_y). ``reports`` holds the MON_* register fields, ``cpr_lock``
+    the live CPR lock and ``eq_lock`` the equalizer lock judged on the
+    decision error, in both modes. :meth:`dp_reset` restarts the windows and
+    keeps the reports.
     """
 
     def __init__(self):
@@ -421,6 +454,8 @@ class Monitor:
         self.lock_errors = [0, 0]
         self.lock_held = False
         self.cpr_lock = False
+        self.eq_sums = [[0, 0], [0, 0]]
+        self.eq_lock = False
 
     def block(self, tag, x_re, x_im, y_re, y_im, dec_x, dec_y, qam16, frame_lock, frame_sym, frame_ref_tag):
         from . import cpr
@@ -462,6 +497,17 @@ class Monitor:
         if tag % SNR_WINDOW_BLOCKS == SNR_WINDOW_BLOCKS - 1:
             self.cpr_lock = self.lock_held and max(self.lock_errors) <= LOCK_PILOT_ERRORS
         out["cpr_lock"] = self.cpr_lock
+
+        # Judge the equalizer lock over 16 tags
+        energy = [decision_energy(dec_x, known, qam16), decision_energy(dec_y, known, qam16)]
+        if tag % EQ_WINDOW_BLOCKS == 0:
+            self.eq_sums = [[0, 0], [0, 0]]
+        self.eq_sums = [[self.eq_sums[0][i] + energy[i] for i in range(2)],
+                        [self.eq_sums[1][i] + power[i] for i in range(2)]]
+        if tag % EQ_WINDOW_BLOCKS == EQ_WINDOW_BLOCKS - 1:
+            self.eq_lock = eq_lock_step(self.eq_lock, *self.eq_sums)
+            out["eq_window"] = tuple(tuple(pair) for pair in self.eq_sums)
+        out["eq_lock"] = self.eq_lock
         return out
 
     def registers(self):

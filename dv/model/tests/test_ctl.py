@@ -148,3 +148,44 @@ def test_monitor_windows_and_pilots():
     assert registers["MON_WIN"] == 4 | (1 << 16)
     assert registers["MON_PILOT_X"] & 0x3FF >= 16
     assert registers["MON_PILOT_X"] >> 16 == 2 * 252
+
+
+def test_equalizer_lock_levels():
+    lock, release = ctl.EQ_LOCK_RATIO, ctl.EQ_RELEASE_RATIO
+    assert ctl.eq_lock_step(False, (lock * 100, lock * 100), (100, 100))
+    assert not ctl.eq_lock_step(False, (lock * 100 - 1, lock * 100), (100, 100))
+    assert ctl.eq_lock_step(True, (release * 100, release * 100), (100, 100))
+    assert not ctl.eq_lock_step(True, (release * 100 - 1, lock * 100), (100, 100))
+    assert not ctl.eq_lock_step(False, (release * 100, release * 100), (100, 100))
+    assert ctl.select_eq_lock(True, True, False) and not ctl.select_eq_lock(False, True, False)
+
+
+def test_monitor_equalizer_lock_windows():
+    import numpy as np
+
+    rng = np.random.default_rng(3)
+    monitor = ctl.Monitor()
+    no_known = np.zeros(120, dtype=bool)
+    changes = []
+    expected = [0, 0]
+    for tag in range(48):
+        # Clean symbols for two windows, then symbols halfway between the levels
+        levels = rng.choice([-768, -256, 256, 768], (4, 120))
+        values = levels + (rng.normal(0, 40, (4, 120)) if tag < 32 else np.sign(levels) * 512 - levels)
+        values = np.round(values).astype(np.int64)
+        codes = [ctl.fixed.as_int(np.digitize(v, [-512, 0, 512])) for v in values]
+        dec_x, dec_y = codes[0] | (codes[1] << 2), codes[2] | (codes[3] << 2)
+        out = monitor.block(tag, values[0], values[1], values[2], values[3], dec_x, dec_y, True, False, 0, 0)
+        if tag % ctl.EQ_WINDOW_BLOCKS == 0:
+            expected = [0, 0]
+        expected[0] += ctl.decision_energy(dec_x, no_known, True)
+        expected[1] += ctl.decision_error_power(values[0], values[1], dec_x, no_known, True)
+        if tag % ctl.EQ_WINDOW_BLOCKS == ctl.EQ_WINDOW_BLOCKS - 1:
+            energy, error = out["eq_window"]
+            assert (energy[0], error[0]) == tuple(expected)
+            changes.append(out["eq_lock"])
+        else:
+            assert "eq_window" not in out
+    assert changes == [True, True, False]
+    monitor.dp_reset()
+    assert not monitor.eq_lock

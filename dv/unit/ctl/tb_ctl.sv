@@ -20,6 +20,8 @@ module tb_ctl #(
   localparam HISTORY = 4096;
   localparam SY = 120 / BLOCK_BEATS;
   localparam MON_WORDS = 5 + 6 * 120;
+  localparam EQ_WORDS = MON_WORDS + 1;
+  localparam EQ_WINDOW = 16;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -1430,6 +1432,127 @@ module tb_ctl #(
     write_ok(`RK_REG_CTRL, 32'h1);
   endtask
 
+  // Send one block on mon_*, from words laid out as in mon_stim.txt
+  task automatic send_block(input int words[EQ_WORDS]);
+    for (int beat = 0; beat < BLOCK_BEATS; beat++) begin
+      @(negedge clk);
+      mon_valid <= 1'b1;
+      mon_beat <= 2'(beat);
+      mon_tag <= TAG_W'(words[0]);
+      mon_frame_lock <= words[1][0];
+      mon_frame_sym <= 7'(words[2]);
+      mon_frame_ref_tag <= TAG_W'(words[3]);
+      mon_qam16 <= words[4][0];
+      for (int sym = 0; sym < SY; sym++) begin
+        mon_x_re[sym*12+:12] = 12'(words[6+0*120+beat*SY+sym]);
+        mon_x_im[sym*12+:12] = 12'(words[6+1*120+beat*SY+sym]);
+        mon_y_re[sym*12+:12] = 12'(words[6+2*120+beat*SY+sym]);
+        mon_y_im[sym*12+:12] = 12'(words[6+3*120+beat*SY+sym]);
+        mon_dec_x[sym*4+:4] = 4'(words[6+4*120+beat*SY+sym]);
+        mon_dec_y[sym*4+:4] = 4'(words[6+5*120+beat*SY+sym]);
+      end
+      if ($urandom_range(0, 3) == 0) begin
+        @(negedge clk);
+        mon_valid <= 1'b0;
+      end
+    end
+    @(negedge clk);
+    mon_valid <= 1'b0;
+  endtask
+
+  // Test: equalizer lock from the decision error, against the model
+  task automatic test_eq_lock();
+    int fd;
+    int code;
+    int blocks;
+    int words[EQ_WORDS];
+    int expected[$];
+    int losses;
+    int sticky;
+    int window;
+    int value;
+    string kind;
+    $display("tb_ctl: equalizer lock from the decision error");
+
+    // Read the expected lock of each window
+    fd = $fopen({out_dir, "/eqlock_expect.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/eqlock_expect.txt", out_dir);
+    losses = -1;
+    sticky = -1;
+    while ($fscanf(
+        fd, "%s", kind
+    ) == 1) begin
+      if (kind == "window") begin
+        code = $fscanf(fd, "%d %d", window, value);
+        expected.push_back(value);
+      end else if (kind == "count") begin
+        code = $fscanf(fd, "%s %d", kind, losses);
+      end else if (kind == "sticky") begin
+        code = $fscanf(fd, "%d", sticky);
+      end else begin
+        $fatal(1, "eqlock_expect.txt: unknown line %s", kind);
+      end
+    end
+    $fclose(fd);
+    if (losses < 0 || sticky < 0) $fatal(1, "eqlock_expect.txt lacks the loss count or the sticky bit");
+
+    // Restart the windows at tag 0 with clear counters and status
+    write_ok(`RK_REG_CTRL, 32'h0);
+    write_ok(`RK_REG_CTRL, 32'h1);
+    write_ok(`RK_REG_CMD, 32'h8);
+    write_ok(`RK_REG_STATUS, 32'h1FF);
+
+    // Send the windows and compare the live lock after each
+    fd = $fopen({out_dir, "/eqlock_stim.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/eqlock_stim.txt", out_dir);
+    code = $fscanf(fd, "%d", blocks);
+    check(blocks == expected.size() * EQ_WINDOW, $sformatf(
+          "%0d equalizer lock blocks for %0d windows", blocks, expected.size()));
+    for (int block = 0; block < blocks; block++) begin
+      foreach (words[i]) begin
+        code = $fscanf(fd, "%d", words[i]);
+        if (code != 1) $fatal(1, "eqlock_stim.txt block %0d word %0d unreadable", block, i);
+      end
+
+      // Change rk_mimo's lock only between windows, while the block mode hides it
+      if (block % EQ_WINDOW == 0) begin
+        @(negedge clk);
+        ev_eq_lock <= words[5][0];
+      end
+      send_block(words);
+      if (block % EQ_WINDOW == EQ_WINDOW - 1) begin
+        wait_cycles(32);
+        window = block / EQ_WINDOW;
+        check(st_eq_lock == expected[window][0], $sformatf(
+              "equalizer lock after window %0d: %0d, model %0d", window, st_eq_lock, expected[window]));
+      end
+    end
+    $fclose(fd);
+    read_expect(`RK_REG_CNT_EQ_LOSS, losses);
+    read_expect(`RK_REG_STATUS, 32'(sticky) << `RK_STATUS_EQ_LOCK_LSB, 32'h1 << `RK_STATUS_EQ_LOCK_LSB);
+    read_expect(`RK_REG_LIVE, 32'(expected[$]) << `RK_LIVE_EQ_LOCK_LSB, 32'h1 << `RK_LIVE_EQ_LOCK_LSB);
+
+    // A datapath reset clears the decision lock, and the active mode picks the source meanwhile
+    check(ev_eq_lock && st_eq_lock, "equalizer lock held before the datapath reset");
+    write_ok(`RK_REG_MODE, 32'h1 << `RK_MODE_QAM16_LSB);
+    write_ok(`RK_REG_CMD, 32'h1);
+    write_ok(`RK_REG_CTRL, 32'h0);
+    wait_cycles(4);
+    check(!st_eq_lock, "no equalizer lock in DP-16QAM during the datapath reset");
+    read_expect(`RK_REG_CNT_EQ_LOSS, losses + 1);
+    write_ok(`RK_REG_MODE, 32'h0);
+    write_ok(`RK_REG_CMD, 32'h1);
+    wait_cycles(4);
+    check(st_eq_lock, "rk_mimo's equalizer lock in DP-QPSK during the datapath reset");
+    @(negedge clk);
+    ev_eq_lock <= 1'b0;
+    write_ok(`RK_REG_CTRL, 32'h1);
+    write_ok(`RK_REG_CTRL, 32'h0);
+    write_ok(`RK_REG_CTRL, 32'h1);
+    wait_cycles(4);
+    check(!st_eq_lock, "no equalizer lock after the datapath reset");
+  endtask
+
   // Test: tap readout of the CD banks, weights and tracker, and refusal during the datapath reset
   task automatic test_tap();
     logic [31:0] data;
@@ -1697,6 +1820,7 @@ module tb_ctl #(
     test_status();
     test_counters();
     test_monitor();
+    test_eq_lock();
     test_tap();
     test_soft_reset();
     test_soft_restart();
