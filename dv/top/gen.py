@@ -257,6 +257,10 @@ entry.update(swap_cd=1, quadrant=1)
 ADAPTATION["joint_swap_live"] = entry
 ADAPTATION["eq_relock_16qam"] = dict(channel={}, blocks=16 * FRAME, event_block=4 * FRAME, flow=3,
                                      swap_weight=(2048, 0), relock=1)
+
+# The same flow with both outputs mixed by 45 degrees, [[1, 1], [-1, 1]] / sqrt(2) at unit gain
+MIX_WEIGHT = 2896
+ADAPTATION["eq_mix_16qam"] = dict(ADAPTATION["eq_relock_16qam"], swap_weight=(MIX_WEIGHT, 0), swap_cross=MIX_WEIGHT)
 CASES.update(ADAPTATION)
 
 # Print the BER of the range-edge cases, for which the specification gives no bound
@@ -272,7 +276,7 @@ PLAN_KEYS = ("blocks", "qam16", "noise_scale", "lock", "freeze", "event_block", 
              "tap_read", "acq_log2", "trk_shift", "eq_lock_thresh", "freeze_blocks", "unit_dump")
 
 # Plan entries of the firmware swap flow
-PLAN_KEYS += ("swap_cd", "swap_weight_re", "swap_weight_im")
+PLAN_KEYS += ("swap_cd", "swap_weight_re", "swap_weight_im", "swap_cross")
 
 # Blocks that the weight read runs past the compared stream
 WEIGHT_READ_BLOCKS = 1024
@@ -303,7 +307,8 @@ def case_plan(name):
                 freeze_blocks=entry.get("freeze_blocks", 0), unit_dump=entry.get("unit_dump", 0))
     if entry.get("flow") == 3:
         weight = entry.get("swap_weight", SWAP_WEIGHT)
-        plan.update(swap_cd=entry.get("swap_cd", 0), swap_weight_re=weight[0], swap_weight_im=weight[1])
+        plan.update(swap_cd=entry.get("swap_cd", 0), swap_weight_re=weight[0], swap_weight_im=weight[1],
+                    swap_cross=entry.get("swap_cross", 0))
     return plan
 
 

@@ -176,6 +176,7 @@ module tb_rk_rx #(
   int plan_swap_cd = 0;
   int plan_swap_weight_re = 0;
   int plan_swap_weight_im = 4096;
+  int plan_swap_cross = 0;
   int plan_unit_dump = 0;
   int slips = 0;
   int slip_segment = -1;
@@ -463,6 +464,7 @@ module tb_rk_rx #(
         "swap_cd": plan_swap_cd = int'(value);
         "swap_weight_re": plan_swap_weight_re = int'(value);
         "swap_weight_im": plan_swap_weight_im = int'(value);
+        "swap_cross": plan_swap_cross = int'(value);
         "unit_dump": plan_unit_dump = int'(value);
         default: $fatal(1, "plan.txt: unknown key %s", key);
       endcase
@@ -522,13 +524,18 @@ module tb_rk_rx #(
   endtask
 
   // Load j*I into the shadow weights, which needs adaptation frozen
-  task automatic load_weights(logic [13:0] scale_re, logic [13:0] scale_im);
+  task automatic load_weights(logic [13:0] scale_re, logic [13:0] scale_im, logic [13:0] cross_weight = '0);
     int saved;
     saved = axi.max_delay;
     axi.max_delay = 1;
     for (int entry = 0; entry < 4; entry++) begin
       logic [31:0] word;
-      word = (entry == 0 || entry == 3) ? {2'b00, scale_im, 2'b00, scale_re} : 32'h0;
+      // Put the real cross weight on xy and its negative on yx
+      case (entry)
+        1: word = {18'd0, cross_weight};
+        2: word = {18'd0, 14'(-cross_weight)};
+        default: word = {2'b00, scale_im, 2'b00, scale_re};
+      endcase
       axi.write(`RK_REG_W_ADDR, 32'(entry) << 8);
       for (int bin = 0; bin < 256; bin++) axi.write(`RK_REG_W_DATA, word);
     end
@@ -1111,7 +1118,7 @@ module tb_rk_rx #(
             // Replace the weights under the firmware freeze, then let adaptation resume
             tagged_freeze("freeze", 1'b1);
             wait_live_set(32'h1 << `RK_LIVE_UPD_FROZEN_LSB, "upd frozen");
-            load_weights(14'(plan_swap_weight_re), 14'(plan_swap_weight_im));
+            load_weights(14'(plan_swap_weight_re), 14'(plan_swap_weight_im), 14'(plan_swap_cross));
             if (plan_swap_cd != 0)
               tagged_command("joint_swap",
                              32'h1 << `RK_CMD_CD_SWAP_LSB | 32'h1 << `RK_CMD_MIMO_SWAP_LSB, 0);
