@@ -21,12 +21,12 @@ The architecture was reviewed before design work by working concrete cases throu
      - At a 2 GHz offset the training is shifted six bins, a block window holds the whole training only for some frame offsets and then gives rank 1 per bin, and the first 96 samples of a window are circular wrap.
      - Serious
      - H is estimated in the time domain from a ring of CD snapshots, after an inverse transform to the valid samples, derotation and correlation with both training sequences over the equalizer span.
-     - ``dv/unit/hest`` checks H against the true channel at frame offsets 0, 48 and 119 and at 0, 2 and 4 GHz (two of the nine cases in ``make test``). The top-level cases ``acq_qpsk_1`` to ``acq_qpsk_6`` and ``acq_16qam_1`` to ``acq_16qam_6`` (training near frame symbol 3 and 116 of a block, three seeds each), ``freq_edge_p``, ``freq_edge_m``, ``freq_in_p`` and ``freq_in_m`` run with the H path on, ``acq_qpsk_1``, ``acq_16qam_1`` and ``freq_edge_p`` in ``make test`` and the others in ``make full``, all on this RTL. Every LLR equals the model in each. All pass except ``freq_edge_m`` and ``freq_in_m``, which fail on the README's known issue (carrier offset near -4 GHz). The cases ``acq_qpsk_p0_11`` to ``acq_16qam_p119_13`` in ``make full`` place the first training at frame symbol 0 or 119 of its block (checked on the LLR stream) on three more seeds per modulation. Every LLR equals the model and both locks are within the target in all twelve, but ``acq_qpsk_p0_11`` and ``acq_qpsk_p119_11`` fail the polarization check, because their outputs take wrong quarter turns after frame lock (known issue).
+     - ``dv/unit/hest`` checks H against the true channel at frame offsets 0, 48 and 119 and at 0, 2 and 4 GHz (two of the nine cases in ``make test``). The top-level cases ``acq_qpsk_1`` to ``acq_qpsk_6`` and ``acq_16qam_1`` to ``acq_16qam_6`` (training near frame symbol 3 and 116 of a block, three seeds each), ``freq_edge_p``, ``freq_edge_m``, ``freq_in_p`` and ``freq_in_m`` run with the H path on, ``acq_qpsk_1``, ``acq_16qam_1`` and ``freq_edge_p`` in ``make test`` and the others in ``make full``, all on this RTL. Every LLR equals the model in each. All pass except ``freq_edge_m`` and ``freq_in_m``, which fail on the README's known issue (carrier offset near -4 GHz). The cases ``acq_qpsk_p0_11`` to ``acq_16qam_p119_13`` in ``make full`` place the first training at frame symbol 0 or 119 of its block (checked on the LLR stream) on three more seeds per modulation. Every LLR equals the model and both locks are within the target in all twelve, and the quarter turns of their locked outputs are printed, not judged: ``acq_qpsk_p0_11`` leaves 3 (X) and 7 (Y) locked blocks with a wrong quarter turn and ``acq_qpsk_p119_11`` 4 and 4 (README known issues).
    * - DR-3
      - A serial acquisition (detect, confirm, estimate from the next training, invert 128 bins, lock over a frame) takes at least 572 blocks at full width, and a PI timing loop with a 35-block delay pulls in only about 16 ppm.
      - Serious
      - Feed-forward timing acquisition, H from the first detected training, inversion during the confirming frame with bins streamed into rk_cdiv, equalizer lock over at most 16 blocks, and the four frames counted from the datapath enable with the table loaded.
-     - Feed-forward pull-in in ``make unit-tr``. The top-level ``acq_*`` cases (from reset) and ``clip_los`` (after loss of signal) print the blocks to frame and equalizer lock with 74 blocks of full-width latency added and judge them against 512. With the settings of the impaired channel in the specification, ``acq_qpsk_1`` to ``acq_qpsk_6``, ``acq_16qam_1`` to ``acq_16qam_6``, ``acq_qpsk_missed`` and ``pdl_dprst`` lock within the target (frame lock 441.7 blocks, equalizer lock 131.8 in ``acq_qpsk_1``), and ``clip_los`` relocks 241.1 blocks after the signal returns. Since DP-16QAM equalizer lock is judged on the decision error at rk_cpr's output, ``acq_16qam_1`` reaches it only at 591.6 blocks with 132 blocks of full-width latency added, after the frequency word of the frame (known issue). ``freq_edge_m`` and ``freq_in_m`` lock at 569.7 blocks (known issue). ``thru_p200`` and ``thru_m200`` in ``make full`` run 10^6 symbols at ±200 ppm at the top level without a dropped sample. ``acq_qpsk_miss`` places the training where the model misses the first detection (seed 2, block 155), and frame lock follows one frame later at 520.7 blocks, over the target (known issue). Under the target conditions ``hest_ref_qpsk`` and ``hest_ref_16qam`` make no training-derived swap, and on the channel of ``hest_acq`` equalizer lock falls 8 blocks after the swap (``hest_acq_swap``). Both stand as known issues.
+     - Feed-forward pull-in in ``make unit-tr``. The top-level ``acq_*`` cases (from reset) and ``clip_los`` (after loss of signal) print the blocks to frame and equalizer lock with 74 blocks of full-width latency added and judge them against 512. With the settings of the impaired channel in the specification, ``acq_qpsk_1`` to ``acq_qpsk_6``, ``acq_16qam_1`` to ``acq_16qam_6``, and ``acq_qpsk_missed`` lock within the target (frame lock 441.7 blocks, equalizer lock 131.8 in ``acq_qpsk_1``), and ``clip_los`` relocks 241.1 blocks after the signal returns. Since DP-16QAM equalizer lock is judged on the decision error at rk_cpr's output, ``acq_16qam_1`` reaches it only at 591.6 blocks with 132 blocks of full-width latency added, after the frequency word of the frame (known issue). ``freq_edge_m`` and ``freq_in_m`` lock at 569.7 blocks (known issue). ``thru_p200`` and ``thru_m200`` in ``make full`` run 10^6 symbols at ±200 ppm at the top level without a dropped sample. ``acq_qpsk_miss`` places the training where the model misses the first detection (seed 2, block 155), and frame lock follows one frame later at 520.7 blocks, over the target (known issue). Under the target conditions ``hest_ref_qpsk`` and ``hest_ref_16qam`` make no training-derived swap, and on the channel of ``hest_acq`` equalizer lock holds through the swap, but the decision error power after it is 3.1 times that before it (``hest_acq_swap``). Both stand as known issues.
    * - DR-4
      - A CD swap and a weight swap requested in one cycle were given tags t and t - L, so L blocks ran new weights with old CD coefficients.
      - Serious
@@ -81,7 +81,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - H estimated from derotated training is centred on bin 0, but rk_mimo applies its weights before rk_cpr derotates, so at 2 GHz six folded bins lose their signal and intersymbol interference near -15 dB remains.
      - Serious
      - Before the estimated taps are transformed to H(k), each is multiplied by exp(+jωt) with ω the refined offset and t the tap's lag.
-     - The derotation is built in rk_upd_hest, and ``dv/unit/hest`` checks H against the channel's true response at 0, 2 and 4 GHz. The top-level ``resp_2g`` and ``resp_4g`` freeze adaptation, read the active weights through ``W_ADDR`` and ``W_DATA`` and fit the end-to-end response from the sent symbols to rk_cpr's output (doc/specification.rst, equalizer response), whose intersymbol interference must be below -25 dB. ``resp_2g`` runs in ``make test`` and ``resp_4g`` in ``make full``. Every LLR equals the model. ``resp_4g`` meets the bound at -25.5 dB, and ``resp_2g`` misses it at -24.4 dB (known issue). The response of the weights against the channel at the generator's time origin (-18.7 and -10.8 dB) is printed only, because it counts the timing phase of rk_tr as error.
+     - The derotation is built in rk_upd_hest, and ``dv/unit/hest`` checks H against the channel's true response at 0, 2 and 4 GHz. The top-level ``resp_2g`` and ``resp_4g`` freeze adaptation, read the active weights through ``W_ADDR`` and ``W_DATA`` and fit the end-to-end response from the sent symbols to rk_cpr's output (doc/specification.rst, equalizer response), whose intersymbol interference must be below -25 dB. ``resp_2g`` runs in ``make test`` and ``resp_4g`` in ``make full``. Every LLR equals the model. ``resp_2g`` misses it at -24.4 dB. ``resp_4g`` read -25.5 dB before the training fit, and now reads -14.7 dB, because its training-derived swap lands near block 780, after the freeze for the weight read at block 768, so the fit measures the training-derived weights (both known issues). The response of the weights against the channel at the generator's time origin (-18.7 and -10.8 dB) is printed only, because it counts the timing phase of rk_tr as error.
    * - DR-15
      - At full width rk_sync reports the training tens of blocks after it left rk_cdc, so a ring of the last three snapshots (or of three one-in-eight snapshots) holds payload when H is estimated.
      - Serious
@@ -91,7 +91,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - After either reset a flagged bin of the first training-derived swap kept its previous weights, which were shadow entries never written. One full-scale bin puts a tone on every symbol, and the frame search never sees the training.
      - Serious
      - A flagged bin copies its active entry, which reads as the identity under the override, and every update is formed from the active weights read back.
-     - ``dv/unit/hest`` (``f119_o0``, ``f48_o2`` and the default case) checks every written weight against the combination applied to the active bank read back, with 55 flagged bins in the default case, and compares the flagged-bin count of ``CNT_SINGULAR`` with the model. In ``make test`` the top-level ``pdl_reset`` case (high polarization-dependent loss from reset) matches the model in every LLR, but its frame lock comes one frame late, because the first training falls before equalizer lock (README known issues). ``pdl_dprst`` (after the datapath reset) passed in ``make full`` with every LLR equal to the model and lock within the target.
+     - ``dv/unit/hest`` (``f119_o0``, ``f48_o2`` and the default case) checks every written weight against the combination applied to the active bank read back, with 55 flagged bins in the default case, and compares the flagged-bin count of ``CNT_SINGULAR`` with the model. In ``make test`` the top-level ``pdl_reset`` case (high polarization-dependent loss from reset) matches the model in every LLR, but its frame lock comes one frame late, because the first training falls before equalizer lock (README known issues). ``pdl_dprst`` (after the datapath reset, ``make full``) matches the model in every LLR, and its frame lock comes one frame late too, at 569.7 blocks with the full-width latency (known issue).
    * - DR-17
      - The acquisition budget left out about 65 blocks of full-width pipeline from the ADC to the lock outputs, which the reduced build compresses to a few blocks, so a reduced-build test passed a design that misses four frames.
      - Serious
