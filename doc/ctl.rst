@@ -116,7 +116,7 @@ The ports shared with other units are listed in ``doc/units.rst``. Every field o
    * - ``ev_singular``
      - 2
      - rk_upd
-     - One pulse per flagged bin and engine of an inversion job, ``CNT_SINGULAR`` adds both bits, ``STATUS.SINGULAR``
+     - Flagged bins of a written training estimate, up to two per cycle, ``CNT_SINGULAR`` adds both bits, ``STATUS.SINGULAR``
    * - ``ev_update``
      - 1
      - rk_upd
@@ -142,7 +142,7 @@ The ports shared with other units are listed in ``doc/units.rst``. Every field o
      - rk_rx
      - Firmware freeze of the block on ``cdc_*``, for ``LIVE.UPD_FROZEN``
 
-``cd_swap_done`` and ``mimo_swap_done`` also count in ``CNT_CD_SWAP`` and ``CNT_MIMO_SWAP``. ``CNT_FRAME_LOSS`` counts ``ev_frame_loss`` and ``CNT_EQ_LOSS`` the falling edges of ``ev_eq_lock``. ``CNT_SINGULAR`` counts the flagged bins of every inversion job, which rk_upd passes on from rk_cdiv's ``m_singular``. A weight swap whose request included ``upd_swap_req`` counts in ``CNT_SWAP_TRAIN`` when ``upd_swap_train`` was high with it and in ``CNT_SWAP_BLIND`` otherwise, in the cycle of its ``mimo_swap_done``. A firmware swap alone counts in neither. ``FRAME_POS.BLOCK`` is ``(t - ev_frame_ref_tag) mod 128`` for the tag ``t`` of the last block seen on the ``cdc_*`` stream.
+``cd_swap_done`` and ``mimo_swap_done`` also count in ``CNT_CD_SWAP`` and ``CNT_MIMO_SWAP``. ``CNT_FRAME_LOSS`` counts ``ev_frame_loss`` and ``CNT_EQ_LOSS`` the falling edges of ``ev_eq_lock``. ``CNT_SINGULAR`` counts the flagged bins of every training estimate that rk_upd writes, from rk_cdiv's ``m_singular``. A weight swap whose request included ``upd_swap_req`` counts in ``CNT_SWAP_TRAIN`` when ``upd_swap_train`` was high with it and in ``CNT_SWAP_BLIND`` otherwise, in the cycle of its ``mimo_swap_done``. A firmware swap alone counts in neither. ``FRAME_POS.BLOCK`` is ``(t - ev_frame_ref_tag) mod 128`` for the tag ``t`` of the last block seen on the ``cdc_*`` stream.
 
 AXI4-Lite timing
 ----------------

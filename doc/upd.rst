@@ -307,12 +307,14 @@ The H path adds these ports to the list in ``doc/units.rst``. The ``det_*`` port
    ``det_peak``, in, 26, "Normalized peak ``P`` of rk_sync's coarse estimate, real part in bits 25 to 13"
    ``swap_train``, out, 1, "With ``swap_req``, the swap carries training-derived weights, so rk_mimo resets its tracker at the swap tag"
    ``hest_drop``, out, 1, Pulse when an estimate is abandoned
-   ``singular``, out, 2, "Flag of each engine's result during the inversion, one cycle after ``hi_valid``"
+   ``singular``, out, 2, "Flagged bins of an estimate, passed on two per cycle from its write block"
 
 Report and blocks read back
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The H path searches after a reset. A report is a ``det_valid`` pulse that arrives while the path is searching and idle, with ``cfg_hest_en`` = 1 and ``report_freeze`` low in that cycle. That input carries the firmware freeze of the block on ``tr_*`` alone (``upd_freeze`` of rk_ctl). The loss-of-signal flag is left out, because in the cycle of a report ``freeze`` carries the flag of a later block on ``cd_*`` (a different block in each build), while the detected block itself is never flagged. A report ends the search. The search starts again when rk_sync pulses ``det_drop``, when ``frame_lock`` falls on the ``p_*`` stream (sampled with beat 0 of every block), or when an estimate ends without a swap. A successful swap therefore holds the training weights until frame lock is lost.
+
+A ``det_drop`` pulse also frees the path in its own cycle (see the abort below), so a ``det_valid`` in the same cycle is a report. rk_sync asserts both together when a new first detection replaces a pending one.
 
 With ``r = det_tag`` and ``f = det_sym`` of the report, the training fills symbols ``f`` to ``f + 239`` counted from symbol 0 of block ``r``, so it lies in blocks ``r``, ``r + 1`` and ``r + 2``. These three CD spectra are read back from the H ring.
 
@@ -465,7 +467,7 @@ Because ``c + c' = 4096``, the folded sum ``W(k) H(k) + W(k') H(k')`` is the ide
 
 The previous weights are the active weights read back through ``w_rd_*`` in the cycle before each shadow write, as in the blind update.
 
-Every flagged result of the inversion is passed on through ``singular``, one bit per engine, to rk_ctl, so ``CNT_SINGULAR`` grows by the number of flagged bins of each inversion job. ``swap_train`` goes to rk_ctl with ``swap_req``, and the swap counts in ``CNT_SWAP_TRAIN``.
+The flagged bins of an inversion are counted, and the count is passed on through ``singular`` to rk_ctl when the estimate writes its weights, so ``CNT_SINGULAR`` grows by the number of flagged bins of every estimate that is written. ``swap_train`` goes to rk_ctl with ``swap_req``, and the swap counts in ``CNT_SWAP_TRAIN``.
 
 Shadow write, swap and tracker reset
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -476,9 +478,29 @@ The training-derived update takes effect at block ``r + P_H``, with ``P_H`` = 57
 #. ``swap_req`` and ``swap_train`` are high for the one cycle that carries beat 0 of block ``r + P_H - 1`` on ``cd_*``, so rk_ctl gives the swap the tag ``r + P_H``.
 #. rk_mimo sets its tracker to identity at the block with that tag, without folding the old tracker into the weights, and drops the tracker updates of earlier blocks that are still in its pipeline. This keeps the training weights from inheriting a tracker rotation that could settle with X and Y exchanged.
 #. The blind path takes no snapshot of a block ``r + P_H - 127`` to ``r + P_H - 1``. Its last update is then swapped in at block ``r + P_H - 8`` at the latest, before the training weights are written, and its first update after the swap is measured on the training weights.
-#. If ``freeze`` is high at the start of a block, a block read back from the H ring is missing, ``det_drop`` pulses, or the weights are not ready when block ``r + P_H - 8`` arrives (which includes a peak that never came), the estimate is dropped and ``hest_drop`` pulses. The path then writes nothing and requests no swap, the blind snapshots are no longer stopped, and the path stays busy until block ``r + P_H - 1`` so that the next report is taken at the same block in both builds.
+#. If ``freeze`` is high at the start of a block, a block read back from the H ring is missing, or the weights are not ready when block ``r + P_H - 8`` arrives (which includes a peak that never came), the estimate is dropped and ``hest_drop`` pulses. The path then writes nothing and requests no swap, the blind snapshots are no longer stopped, and the path stays busy until block ``r + P_H - 1`` so that the next report is taken at the same block in both builds.
+#. If ``det_drop`` pulses, the estimate is abandoned at once (see the abort below).
 
 A false first detection is therefore withdrawn before its weights go live. Its ``det_drop`` arrives one frame after the detection plus the report latency (at most block ``r + 188`` at full width), well ahead of the write at ``r + P_H - 8``.
+
+Abort on a drop
+"""""""""""""""
+
+A ``det_drop`` pulse while an estimate is in flight stops every step of it, whatever step it has reached, and ``hest_drop`` pulses unless the estimate had already been dropped. The path is idle in the next cycle, and a ``det_valid`` in the cycle of the drop is already taken as the next report. The abandoned estimate writes no weight, requests no swap and no longer stops the blind snapshots.
+
+.. csv-table::
+   :header: Step in flight, What the abort does
+
+   Ring read, "The read stops, and beats still leaving the RAM are kept out of the transform"
+   Time and forward transforms, "No further input. Results still in the 256-point module carry the estimate bit (tag bit 7) of the old estimate and are ignored"
+   Peak and its angle, "A peak of the old report is no longer awaited, and an angle still in the CORDIC is discarded"
+   "Correlation and its set-up, fit, forward step, combination", "Each stops in the next cycle. Results that drain from a stage after the abort start no later step, because a step starts only while the estimate is in the state that waits for it"
+   Inversion, "Requests stop. Results that return later are not counted"
+   Shadow writes, "The remaining writes are not issued"
+
+The flags of an inversion are counted in ``CNT_SINGULAR`` only when the estimate writes its weights. From block ``r + P_H - 8`` the path passes the count of its job on through ``singular``, two flags per cycle, so an estimate that is abandoned during its inversion counts nothing in either build.
+
+Stale results leave their stages within the latency of one step (at most the 256-point latency plus 31 cycles). A new estimate reaches each step later than that, because it must first read the ring, transform the blocks and wait for its peak, which comes at least 40 cycles after its report.
 
 Pipeline and latency of the H path
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -603,5 +625,6 @@ The unit test in ``dv/unit/hest`` runs the H path (``rk_upd_hest``) with its own
    Pairs with one flagged bin, "At least one such pair, and its folded sum within 2^-9 of the identity with the whole weight on the partner"
    Flagged bins and training swaps, "Pulses on ``singular`` equal to the flags of ``rk_model.hest``, and one swap with ``swap_train``"
    Withdrawal (case ``drop``), "``det_drop`` at block ``r + 180`` drops the estimate once, with no shadow write and no swap"
+   Drop and a new training (cases ``retrain`` and ``retrain_mid``), "One ``hest_drop`` for a false detection, then every check above for the training reported in the cycle of the drop, and no flag of the false estimate counted"
 
-The case ``ring`` checks the H ring alone. Blocks arrive with random gaps, reads at distances up to the worst report latency must return the stored spectra in time order, and reads beyond the ring must miss. The cases ``f0_o0`` to ``f119_o4`` set ``frame_sym`` to 0, 48, 100 or 119 and the offset to 0, 2 or 4 GHz, so the three tables of the fit are all used, and the default case is ``frame_sym`` 48 at 2 GHz. You run a case with ``scripts/run_test.sh dv/unit/hest 16 4 [CASE]`` or ``160 1``. ``make test`` runs ``f119_o0``, ``f48_o2``, ``f100_o4`` and ``drop`` in the reduced build, and ``make full`` runs the four at full width and ``ring`` in both builds.
+The case ``ring`` checks the H ring alone. Blocks arrive with random gaps, reads at distances up to the worst report latency must return the stored spectra in time order, and reads beyond the ring must miss. The cases ``f0_o0`` to ``f119_o4`` set ``frame_sym`` to 0, 48, 100 or 119 and the offset to 0, 2 or 4 GHz, so the three tables of the fit are all used, and the default case is ``frame_sym`` 48 at 2 GHz. In ``retrain`` and ``retrain_mid`` the training lies at block 168 or 100, and a false detection of block 40 over blocks without a training is reported at block 90 with its own peak at block 142. rk_sync drops it at block 218 or 150 and reports the training in the same cycle. The drop meets the false estimate in its correlation (``retrain`` at full width and ``retrain_mid`` at reduced width), in its angle (``retrain_mid`` at full width) and while its weights wait for their write block (``retrain`` at reduced width). Without the abort the path would stay busy until block 615 and refuse the training. You run a case with ``scripts/run_test.sh dv/unit/hest 16 4 [CASE]`` or ``160 1``. ``make test`` runs ``f119_o0``, ``f48_o2``, ``f100_o4``, ``drop``, ``retrain`` and ``retrain_mid`` in the reduced build, and ``make full`` runs the six at full width and ``ring`` in both builds.

@@ -37,7 +37,7 @@ module rk_upd_hest #(
     output reg  [256/BLOCK_BEATS*14-1:0] fft_s_im,
     input  wire                          fft_m_valid,
     input  wire [                   1:0] fft_m_beat,
-    // Tag bits 7, 5 and 4 are always zero
+    // Tag bits 5 and 4 are always zero
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [                   7:0] fft_m_tag,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -112,6 +112,13 @@ module rk_upd_hest #(
   reg                  dropped_reg;
   reg                  time_done_reg;
   reg                  cordic_start_reg;
+  reg                  angle_live_reg;
+  reg                  job_reg;
+  reg  [          8:0] flag_count_reg;
+  reg  [          8:0] flag_drain_reg;
+  wire                 abort;
+  wire                 free;
+  wire                 searching;
   wire                 report;
   wire                 block_start;
   wire                 peak_take;
@@ -136,10 +143,17 @@ module rk_upd_hest #(
   wire [BF*WORD_W-1:0] ring_im;
   wire [BF*WORD_W-1:0] ring_conj_im;
   wire                 time_last;
+  wire                 time_live;
+  wire                 fwd_live;
+  wire                 own_result;
 
   // Correlation, transforms and combination
   wire                 corr_ready;
   wire                 corr_done;
+  wire                 fit_start;
+  wire                 fwd_start;
+  wire                 comb_start;
+  wire                 angle_done;
   wire [ 12*13*14-1:0] corr_re;
   wire [ 12*13*14-1:0] corr_im;
   wire                 fit_done;
@@ -152,7 +166,10 @@ module rk_upd_hest #(
   wire                 fwd_done;
   wire                 fwd_valid;
   wire [          1:0] fwd_beat;
+  // Bit 7 is replaced by the estimate bit
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [          7:0] fwd_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [BF*WORD_W-1:0] fwd_re;
   wire [BF*WORD_W-1:0] fwd_im;
   wire [          6:0] inv_index;
@@ -193,8 +210,13 @@ module rk_upd_hest #(
   end
 
   // Take a detection while searching
+  // A drop frees the path in its own cycle, because rk_sync can report the detection that
+  // replaces the dropped one in the same cycle.
   assign lock_lost = p_valid && (p_beat == 2'd0) && !frame_lock && lock_seen_reg;
-  assign report = det_valid && search_reg && cfg_hest_en && !report_freeze && (state_reg == IDLE);
+  assign abort = det_drop && (state_reg != IDLE);
+  assign free = (state_reg == IDLE) || det_drop;
+  assign searching = search_reg || det_drop;
+  assign report = det_valid && searching && cfg_hest_en && !report_freeze && free;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -213,6 +235,15 @@ module rk_upd_hest #(
     end
   end
 
+  // Mark the transforms of each estimate
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_reg <= 1'b0;
+    end else if (report) begin
+      job_reg <= !job_reg;
+    end
+  end
+
   // Wait for the peak of the reported detection
   // rk_sync measures the peak at the confirming position one frame later, so it arrives
   // about 130 blocks after the report. Peaks of other detections are ignored.
@@ -223,7 +254,7 @@ module rk_upd_hest #(
       peak_wait_reg <= 1'b0;
     end else if (report) begin
       peak_wait_reg <= 1'b1;
-    end else if (peak_take || (state_reg == IDLE)) begin
+    end else if (peak_take || abort || (state_reg == IDLE)) begin
       peak_wait_reg <= 1'b0;
     end
   end
@@ -239,9 +270,22 @@ module rk_upd_hest #(
     if (!rst_n) begin
       cordic_start_reg <= 1'b0;
     end else begin
-      cordic_start_reg <= peak_take;
+      cordic_start_reg <= peak_take && !abort;
     end
   end
+
+  // Ignore an angle whose estimate was abandoned
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      angle_live_reg <= 1'b0;
+    end else if (report || abort) begin
+      angle_live_reg <= 1'b0;
+    end else if (cordic_start_reg) begin
+      angle_live_reg <= 1'b1;
+    end
+  end
+
+  assign angle_done = cordic_done && angle_live_reg;
 
   rk_sync_cordic #(
       .IN_W(26)
@@ -259,7 +303,7 @@ module rk_upd_hest #(
   assign word_next = {cordic_angle, 3'd0};
 
   always @(posedge clk) begin
-    if (cordic_done) begin
+    if (angle_done) begin
       word_reg <= word_next;
     end
   end
@@ -269,7 +313,7 @@ module rk_upd_hest #(
       prepared_reg <= 1'b0;
     end else if (report) begin
       prepared_reg <= 1'b0;
-    end else if (cordic_done) begin
+    end else if (angle_done) begin
       prepared_reg <= 1'b1;
     end
   end
@@ -299,21 +343,22 @@ module rk_upd_hest #(
     end else begin
       drop <= 1'b0;
       if ((state_reg != IDLE) && !dropped_reg && ((block_start && freeze) || late || det_drop ||
-                                                  (ring_valid && !ring_hit))) begin
+                                                  (time_live && !ring_hit))) begin
         dropped_reg <= 1'b1;
         drop        <= 1'b1;
       end
-      if (request_block) begin
+      if (report) begin
+        state_reg       <= GRANT;
+        grant_count_reg <= 3'd0;
+        dropped_reg     <= 1'b0;
+        time_done_reg   <= 1'b0;
+      end else if (request_block || abort) begin
         state_reg <= IDLE;
       end else begin
         case (state_reg)
           IDLE: begin
             dropped_reg   <= 1'b0;
             time_done_reg <= 1'b0;
-            if (report) begin
-              state_reg       <= GRANT;
-              grant_count_reg <= 3'd0;
-            end
           end
           GRANT: begin
             grant_count_reg <= fft_grant ? (grant_count_reg + 3'd1) : 3'd0;
@@ -366,7 +411,8 @@ module rk_upd_hest #(
 
   // Stop blind snapshots whose update would meet the training swap
   assign hold = (state_reg != IDLE) && !dropped_reg && (block_distance >= STOP_DISTANCE);
-  assign ring_start = (state_reg == GRANT) && fft_grant && (grant_count_reg == GRANT_CYCLES - 3'd1);
+  assign ring_start = (state_reg == GRANT) && fft_grant && (grant_count_reg == GRANT_CYCLES - 3'd1) &&
+      !abort;
 
   // Ring of CD spectra
   rk_upd_ring #(
@@ -374,6 +420,7 @@ module rk_upd_hest #(
   ) u_ring (
       .clk     (clk),
       .rst_n   (rst_n),
+      .abort   (abort),
       .cd_valid(cd_valid),
       .cd_beat (cd_beat),
       .cd_tag  (cd_tag),
@@ -403,6 +450,12 @@ module rk_upd_hest #(
   endgenerate
 
   // Feed the shared transform, time transforms first, then the forward sets
+  // Beats still leaving the ring or the forward step after an abort are kept out of the
+  // transform, and results of an earlier estimate are told apart by tag bit 7.
+  assign time_live  = ring_valid && (state_reg == TIME);
+  assign fwd_live   = fwd_valid && (state_reg == FORWARD);
+  assign own_result = fft_m_valid && (fft_m_tag[7] == job_reg);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       fft_s_valid <= 1'b0;
@@ -410,16 +463,16 @@ module rk_upd_hest #(
       fft_s_tag   <= 8'd0;
       fft_s_scale <= SCALE_TIME;
     end else begin
-      fft_s_valid <= ring_valid || fwd_valid;
-      fft_s_beat  <= ring_valid ? ring_beat : fwd_beat;
-      fft_s_tag   <= ring_valid ? {5'd0, ring_block, ring_pol} : fwd_tag;
-      fft_s_scale <= ring_valid ? SCALE_TIME : SCALE_FORWARD;
+      fft_s_valid <= time_live || fwd_live;
+      fft_s_beat  <= time_live ? ring_beat : fwd_beat;
+      fft_s_tag   <= time_live ? {job_reg, 4'd0, ring_block, ring_pol} : {job_reg, fwd_tag[6:0]};
+      fft_s_scale <= time_live ? SCALE_TIME : SCALE_FORWARD;
     end
   end
 
   always @(posedge clk) begin
-    fft_s_re <= ring_valid ? ring_re : fwd_re;
-    fft_s_im <= ring_valid ? ring_conj_im : fwd_im;
+    fft_s_re <= time_live ? ring_re : fwd_re;
+    fft_s_im <= time_live ? ring_conj_im : fwd_im;
   end
 
   // Start the correlation only with the word in hand, because the peak can come after the
@@ -427,18 +480,24 @@ module rk_upd_hest #(
   assign corr_start = (state_reg == TIME) && (time_done_reg || time_last) && prepared_reg &&
       corr_ready;
 
-  assign time_last = fft_m_valid && !fft_m_tag[6] && (fft_m_tag[2:0] == 3'b101) &&
+  assign time_last = own_result && !fft_m_tag[6] && (fft_m_tag[2:0] == 3'b101) &&
       (fft_m_beat == LAST_BEAT);
+
+  // Start each step only from the step before it in the same estimate
+  assign fit_start = corr_done && (state_reg == CORR);
+  assign fwd_start = fit_done && (state_reg == CORR);
+  assign comb_start = fwd_done && (state_reg == FORWARD);
 
   rk_upd_hest_corr #(
       .BLOCK_BEATS(BLOCK_BEATS)
   ) u_corr (
       .clk      (clk),
       .rst_n    (rst_n),
-      .prepare  (cordic_done),
+      .abort    (abort),
+      .prepare  (angle_done),
       .frame_sym(sym_reg),
-      .word     (cordic_done ? word_next : word_reg),
-      .cap_valid(fft_m_valid && !fft_m_tag[6]),
+      .word     (angle_done ? word_next : word_reg),
+      .cap_valid(own_result && !fft_m_tag[6]),
       .cap_beat (fft_m_beat),
       .cap_block(fft_m_tag[2:1]),
       .cap_pol  (fft_m_tag[0]),
@@ -455,8 +514,9 @@ module rk_upd_hest #(
   rk_upd_hest_fit u_fit (
       .clk      (clk),
       .rst_n    (rst_n),
+      .abort    (abort),
       .frame_sym(sym_reg),
-      .start    (corr_done),
+      .start    (fit_start),
       .done     (fit_done),
       .corr_re  (corr_re),
       .corr_im  (corr_im),
@@ -472,7 +532,8 @@ module rk_upd_hest #(
   ) u_fwd (
       .clk      (clk),
       .rst_n    (rst_n),
-      .start    (fit_done),
+      .abort    (abort),
+      .start    (fwd_start),
       .done     (fwd_done),
       .feeding  (),
       .tap_index(tap_index),
@@ -486,7 +547,7 @@ module rk_upd_hest #(
       .fft_tag  (fwd_tag),
       .fft_re   (fwd_re),
       .fft_im   (fwd_im),
-      .res_valid(fft_m_valid && fft_m_tag[6]),
+      .res_valid(own_result && fft_m_tag[6]),
       .res_beat (fft_m_beat),
       .res_tag  (fft_m_tag[3:0]),
       .res_re   (fft_m_re),
@@ -501,7 +562,8 @@ module rk_upd_hest #(
   ) u_comb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .start      (fwd_done),
+      .abort      (abort),
+      .start      (comb_start),
       .done       (comb_done),
       .rd_index   (inv_index),
       .rd_re      (inv_h_re),
@@ -575,12 +637,32 @@ module rk_upd_hest #(
     end
   endgenerate
 
-  // Pass on the flags of the inversion job
+  // Count the flags of the inversion job
+  always @(posedge clk) begin
+    if (!rst_n || report) begin
+      flag_count_reg <= 9'd0;
+    end else if ((state_reg == INVERT) && !abort) begin
+      flag_count_reg <= flag_count_reg + {8'd0, hi_valid[0] && hi_singular[0]} +
+          {8'd0, hi_valid[1] && hi_singular[1]};
+    end
+  end
+
+  // Pass the count on from the write block, two flags per cycle
+  // The count of an estimate is released only when its weights are written, so an
+  // estimate abandoned during its inversion counts the same in both builds.
   always @(posedge clk) begin
     if (!rst_n) begin
-      singular <= 2'b00;
+      flag_drain_reg <= 9'd0;
+      singular       <= 2'b00;
+    end else if ((state_reg == WAIT) && window_block && !dropped_reg && !abort) begin
+      flag_drain_reg <= flag_count_reg;
+      singular       <= 2'b00;
+    end else if (flag_drain_reg >= 9'd2) begin
+      flag_drain_reg <= flag_drain_reg - 9'd2;
+      singular       <= 2'b11;
     end else begin
-      singular <= (state_reg == INVERT) ? (hi_valid & hi_singular) : 2'b00;
+      flag_drain_reg <= 9'd0;
+      singular       <= {1'b0, flag_drain_reg[0]};
     end
   end
 

@@ -5,6 +5,7 @@ module rk_upd_hest_comb #(
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
+    input  wire                          abort,
     input  wire                          start,
     output reg                           done,
     output wire [                   6:0] rd_index,
@@ -110,6 +111,8 @@ module rk_upd_hest_comb #(
     if (!rst_n) begin
       run_reg   <= 1'b0;
       index_reg <= 7'd0;
+    end else if (abort) begin
+      run_reg <= 1'b0;
     end else if (start && !run_reg) begin
       run_reg   <= 1'b1;
       index_reg <= 7'd0;

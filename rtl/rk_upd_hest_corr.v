@@ -8,6 +8,7 @@ module rk_upd_hest_corr #(
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
+    input  wire                          abort,
     input  wire                          prepare,
     input  wire [                   6:0] frame_sym,
     input  wire [                  20:0] word,
@@ -194,6 +195,8 @@ module rk_upd_hest_corr #(
     if (!rst_n) begin
       prep_run_reg   <= 1'b0;
       prep_count_reg <= 6'd0;
+    end else if (abort) begin
+      prep_run_reg <= 1'b0;
     end else if (prepare) begin
       prep_run_reg   <= 1'b1;
       prep_count_reg <= 6'd0;
@@ -278,6 +281,8 @@ module rk_upd_hest_corr #(
       pol_reg   <= 1'b0;
       phase_reg <= 2'd0;
       chunk_reg <= 4'd0;
+    end else if (abort) begin
+      run_reg <= 1'b0;
     end else if (start && !run_reg) begin
       run_reg   <= 1'b1;
       pol_reg   <= 1'b0;

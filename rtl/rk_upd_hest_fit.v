@@ -4,6 +4,7 @@ module rk_upd_hest_fit (
     input  wire                clk,
     input  wire                rst_n,
     input  wire [         6:0] frame_sym,
+    input  wire                abort,
     input  wire                start,
     output reg                 done,
     // Lags -6, -5, 5 and 6 of the correlation are not fitted
@@ -66,6 +67,8 @@ module rk_upd_hest_fit (
       run_reg  <= 1'b0;
       row_reg  <= 6'd0;
       rest_reg <= 2'd0;
+    end else if (abort) begin
+      run_reg <= 1'b0;
     end else if (start && !run_reg) begin
       run_reg  <= 1'b1;
       row_reg  <= 6'd0;

@@ -5,6 +5,7 @@ module rk_upd_hest_fwd #(
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
+    input  wire                          abort,
     input  wire                          start,
     output reg                           done,
     output wire                          feeding,
@@ -96,6 +97,8 @@ module rk_upd_hest_fwd #(
       entry_reg <= 2'd0;
       phase_reg <= 2'd0;
       beat_reg  <= 2'd0;
+    end else if (abort) begin
+      run_reg <= 1'b0;
     end else if (start && !run_reg) begin
       run_reg   <= 1'b1;
       entry_reg <= 2'd0;

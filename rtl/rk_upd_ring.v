@@ -14,6 +14,7 @@ module rk_upd_ring #(
     input  wire [256/BLOCK_BEATS*14-1:0] cd_x_im,
     input  wire [256/BLOCK_BEATS*14-1:0] cd_y_re,
     input  wire [256/BLOCK_BEATS*14-1:0] cd_y_im,
+    input  wire                          abort,
     input  wire                          rd_start,
     input  wire [                   7:0] rd_tag,
     output wire                          rd_busy,
@@ -100,6 +101,8 @@ module rk_upd_ring #(
       block_reg <= 2'd0;
       pol_reg   <= 1'b0;
       beat_reg  <= 2'd0;
+    end else if (abort) begin
+      run_reg <= 1'b0;
     end else if (rd_start && !run_reg) begin
       run_reg   <= 1'b1;
       block_reg <= 2'd0;

@@ -139,8 +139,10 @@ class Upd:
     and peak. While searching, a detection starts an H estimate from the CD
     spectra of blocks r to r + 2. The estimate is formed when the peak with
     tag r arrives, written at block r + P - 8 and swapped in at block r + P
-    (``hest.EP_HEST``). Without that peak by block r + P - 8 it is dropped. :meth:`lock` takes ``frame_lock`` of each p_*
-    block, and a falling lock restarts the search.
+    (``hest.EP_HEST``). Without that peak by block r + P - 8 it is dropped.
+    A drop report abandons the estimate at once, and the same result can start
+    the next one. :meth:`lock` takes ``frame_lock`` of each p_* block, and a
+    falling lock restarts the search.
     """
 
     def __init__(self):
@@ -152,6 +154,7 @@ class Upd:
         self.last_lock = False
         self.search = True
         self.estimate = None
+        self.drop_event = False
 
     def lock(self, frame_lock):
         """Look at ``frame_lock`` of one p_* block."""
@@ -161,13 +164,15 @@ class Upd:
 
     def detection(self, found, hest_en=False, freeze=False):
         """Take one rk_sync result; returns True when it starts an estimate."""
-        start = found["det_valid"] and self.search and hest_en and not freeze and self.estimate is None
+
+        # Abandon the estimate in flight at once on a drop
         if found["det_drop"]:
-            if self.estimate is not None and not self.estimate["drop"]:
-                self.estimate["drop"] = True
-                self.estimate["drop_event"] = True
-            if not start:
-                self.search = True
+            if self.estimate is not None:
+                if not self.estimate["drop"]:
+                    self.drop_event = True
+                self.estimate = None
+            self.search = True
+        start = found["det_valid"] and self.search and hest_en and not freeze and self.estimate is None
         if start:
             self.search = False
             ref = int(found["det_tag"]) & 0xFF
@@ -234,6 +239,9 @@ class Upd:
         self.ring.pop((tag - RING_SLOTS) & 0xFF, None)
 
         # Run the training path while an estimate is in flight
+        if self.drop_event:
+            out["hest_drop"] = True
+            self.drop_event = False
         hold = False
         if self.estimate is not None:
             hold = self._hest_step(tag, freeze, active, out)

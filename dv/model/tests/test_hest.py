@@ -4,7 +4,7 @@ import numpy as np
 import pytest
 
 import rk_channel
-from rk_model import chain, cpr, frame, hest
+from rk_model import chain, cpr, frame, hest, upd
 
 ROTATION = 0.3
 
@@ -96,3 +96,23 @@ def test_training_swap_resets_tracker(hest_run):
     # Check that no blind update is written next to the training swap
     assert not any(entry["update_event"] for entry in status[swap - 15:swap + 112])
     assert not any(entry.get("hest_drop") for entry in status)
+
+
+def test_drop_frees_the_path():
+    spectra = synthetic_spectra(37, blocks=6)
+    path = upd.Upd()
+    zeros = np.zeros((4, 256), dtype=np.int64)
+    quiet = {"det_valid": False, "det_sym": 0, "det_tag": 0, "det_drop": False, "det_peak": None}
+
+    # Fill the ring with blocks 0 to 5, then report a training at block 2
+    for tag, spectrum in enumerate(spectra):
+        path.process(tag, spectrum["x_re"], spectrum["x_im"], spectrum["y_re"], spectrum["y_im"],
+                     *([np.zeros(120, dtype=np.int64)] * 4), [4096, 0, 0, 4096], [0] * 4,
+                     freeze=True, active=lambda: (zeros, zeros))
+    assert path.detection(dict(quiet, det_valid=True, det_sym=37, det_tag=0), hest_en=True)
+    assert not path.detection(dict(quiet, det_valid=True, det_sym=37, det_tag=2), hest_en=True)
+
+    # A drop with a new detection in the same result starts the new estimate at once
+    assert path.detection(dict(quiet, det_valid=True, det_sym=37, det_tag=2, det_drop=True), hest_en=True)
+    assert path.estimate["ref"] == 2 and not path.estimate["drop"]
+    assert path.drop_event

@@ -73,7 +73,7 @@ def main():
     if params["mode"] == 0:
         print("check: ring case, checked in the testbench")
         return
-    if params["drop_distance"]:
+    if params["drop_distance"] and not params.get("false_back"):
         print("check: drop case, checked in the testbench")
         return
     failures = []

@@ -17,16 +17,22 @@ REPORT_DISTANCE = 50
 DROP_DISTANCE = 180
 PEAK_DISTANCE = 102
 PEAK_MAGNITUDE = 3000
-FIRST_BLOCK = REF_TAG - 2
 STORED_BLOCKS = 7
+FALSE_SYM = 10
+
+# Frame symbol, offset, drop distance and the distance of a false detection ahead of the training.
+# With a false detection the drop is counted from it, and rk_sync reports the real training in the
+# cycle of the drop, as when a new first detection replaces a pending one.
 CASES = {
-    "": (48, 2e9, 0),
+    "": (48, 2e9, 0, 0),
     "ring": None,
-    "drop": (48, 2e9, DROP_DISTANCE),
+    "drop": (48, 2e9, DROP_DISTANCE, 0),
+    "retrain": (48, 2e9, 128 + REPORT_DISTANCE, 128),
+    "retrain_mid": (48, 2e9, 60 + REPORT_DISTANCE, 60),
 }
 for sym in (0, 48, 100, 119):
     for ghz in (0, 2, 4):
-        CASES[f"f{sym}_o{ghz}"] = (sym, ghz * 1e9, 0)
+        CASES[f"f{sym}_o{ghz}"] = (sym, ghz * 1e9, 0, 0)
 
 
 def main():
@@ -42,7 +48,8 @@ def main():
     setup = CASES[args.case]
     params = {"mode": 0}
     if setup is not None:
-        frame_sym, offset, drop_distance = setup
+        frame_sym, offset, drop_distance, false_back = setup
+        ref_tag = REF_TAG + false_back
 
         # Report a correlation peak whose angle gives the offset, and use the word it yields
         step = 2 * np.pi * offset / hest_ref.SYMBOL_RATE * sync.PEAK_LAG
@@ -65,17 +72,21 @@ def main():
                         value |= (int(item) & 0x3FFF) << (14 * index)
                     handle.write(f"{value:014x}\n")
         params = {"mode": 1, "frame_sym": frame_sym, "word": word, "offset": offset,
-                  "ref_tag": REF_TAG, "first_block": FIRST_BLOCK,
+                  "ref_tag": ref_tag, "first_block": ref_tag - 2,
                   "report_distance": REPORT_DISTANCE, "drop_distance": drop_distance,
-                  "peak": peak, "peak_distance": PEAK_DISTANCE}
-        print(f"gen: wrote {STORED_BLOCKS} blocks from tag {FIRST_BLOCK}")
+                  "peak": peak, "peak_distance": PEAK_DISTANCE, "false_back": false_back}
+        print(f"gen: wrote {STORED_BLOCKS} blocks from tag {ref_tag - 2}")
+        if false_back:
+            print(f"gen: false detection at block {ref_tag - false_back}, dropped at block "
+                  f"{ref_tag - false_back + drop_distance}")
     with open(os.path.join(args.out, "params.json"), "w") as handle:
         json.dump(params, handle)
     with open(os.path.join(args.out, "params.txt"), "w") as handle:
         handle.write(f"{params['mode']} {params.get('frame_sym', 0)} {params.get('word', 0)} "
-                     f"{REF_TAG} {FIRST_BLOCK} {REPORT_DISTANCE} {params.get('drop_distance', 0)} "
+                     f"{params.get('ref_tag', REF_TAG)} {params.get('first_block', REF_TAG - 2)} "
+                     f"{REPORT_DISTANCE} {params.get('drop_distance', 0)} "
                      f"{params.get('peak', (0, 0))[0]} {params.get('peak', (0, 0))[1]} "
-                     f"{params.get('peak_distance', 0)}\n")
+                     f"{params.get('peak_distance', 0)} {params.get('false_back', 0)} {FALSE_SYM}\n")
 
 
 if __name__ == "__main__":

@@ -42,6 +42,7 @@ module tb_hest #(
   ) u_ring (
       .clk     (clk),
       .rst_n   (rst_n),
+      .abort   (1'b0),
       .cd_valid(cd_valid),
       .cd_beat (cd_beat),
       .cd_tag  (cd_tag),
@@ -229,6 +230,11 @@ module tb_hest #(
   integer peak_re;
   integer peak_im;
   integer ready_block;
+  integer false_back;
+  integer false_sym;
+  integer false_tag;
+  integer drop_base;
+  reg recording;
   integer h_file;
   integer w_file;
   integer h_count;
@@ -250,7 +256,7 @@ module tb_hest #(
     reg signed [W-1:0] word_im;
     if (rst_n && mode == 1) begin
       for (engine = 0; engine < 2; engine = engine + 1) begin
-        if (h_valid[engine]) begin
+        if (h_valid[engine] && recording) begin
           $fwrite(h_file, "%0d", h_id[engine*8+:8]);
           for (entry = 0; entry < 4; entry = entry + 1) begin
             word_re = h_re[(engine*4+entry)*W+:W];
@@ -448,9 +454,16 @@ module tb_hest #(
       h_file = $fopen({out_dir, "/h.txt"}, "w");
       w_file = $fopen({out_dir, "/w.txt"}, "w");
       last_block = ref_tag + EST_BLOCKS;
+      false_tag = ref_tag - false_back;
+      drop_base = (false_back > 0) ? false_tag : ref_tag;
+      recording = false_back == 0;
       $display("tb_hest: estimate case, frame_sym %0d, word %0d, training block %0d, report at %0d",
                est_sym, est_word, ref_tag, ref_tag + report_distance);
       $display("tb_hest: peak at block %0d", ref_tag + peak_distance);
+      if (false_back > 0) begin
+        $display("tb_hest: false detection at block %0d, its peak at %0d, dropped at %0d", false_tag,
+                 false_tag + peak_distance, drop_base + drop_distance);
+      end
       hest_en = 1'b1;
 
       // Blocks every cycle at full width with a gap every 37, every 10 cycles at reduced width
@@ -463,10 +476,23 @@ module tb_hest #(
           p_valid = 1'b1;
           p_beat  = beat[1:0];
           det_valid = beat == 0 && block_count == ref_tag + report_distance;
-          det_drop = beat == 0 && drop_distance > 0 && block_count == ref_tag + drop_distance;
+          det_drop = beat == 0 && drop_distance > 0 && block_count == drop_base + drop_distance;
           if (det_valid) begin
             det_sym = est_sym[6:0];
             det_tag = ref_tag[7:0];
+            recording = 1'b1;
+          end
+
+          // Report a false detection over blocks without a training, and its own peak
+          if (false_back > 0 && beat == 0 && block_count == false_tag + report_distance) begin
+            det_valid = 1'b1;
+            det_sym = false_sym[6:0];
+            det_tag = false_tag[7:0];
+          end
+          if (false_back > 0 && beat == 0 && block_count == false_tag + peak_distance) begin
+            det_peak_valid = 1'b1;
+            det_peak_tag = false_tag[7:0];
+            det_peak = {peak_re[12:0], peak_im[12:0]};
           end
 
           // Send the peak late, just after a stray peak of another detection
@@ -505,7 +531,7 @@ module tb_hest #(
       $display("tb_hest: %0d flagged bins, %0d training swaps", flag_count, train_count);
 
       // A dropped estimate writes nothing and requests no swap
-      if (drop_distance > 0) begin
+      if (drop_distance > 0 && false_back == 0) begin
         if (drop_count != 1) $fatal(1, "tb_hest: %0d drops, expected 1", drop_count);
         if (swap_count != 0 || w_count != 0) begin
           $fatal(1, "tb_hest: dropped estimate made %0d swaps and %0d writes", swap_count, w_count);
@@ -515,7 +541,9 @@ module tb_hest #(
       end else begin
 
       // One swap on block r + P - 1, all bins sent and all writes done
-      if (drop_count != 0) $fatal(1, "tb_hest: the estimate was dropped");
+      if (drop_count != (false_back > 0 ? 1 : 0)) begin
+        $fatal(1, "tb_hest: %0d drops, expected %0d", drop_count, false_back > 0 ? 1 : 0);
+      end
       if (swap_count != 1) $fatal(1, "tb_hest: %0d swap requests, expected 1", swap_count);
       if (swap_tag != (ref_tag + EFFECT - 1) % 256) begin
         $fatal(1, "tb_hest: swap requested on block %0d, expected %0d", swap_tag,
@@ -552,9 +580,10 @@ module tb_hest #(
     if (!$value$plusargs("out=%s", out_dir)) out_dir = ".";
     params = $fopen({out_dir, "/params.txt"}, "r");
     if (params == 0) $fatal(1, "tb_hest: no params.txt in %s", out_dir);
-    status = $fscanf(params, "%d %d %d %d %d %d %d %d %d %d", mode, est_sym, est_word, ref_tag,
-                     first_block, report_distance, drop_distance, peak_re, peak_im, peak_distance);
-    if (status != 10) $fatal(1, "tb_hest: params.txt has %0d fields", status);
+    status = $fscanf(params, "%d %d %d %d %d %d %d %d %d %d %d %d", mode, est_sym, est_word, ref_tag,
+                     first_block, report_distance, drop_distance, peak_re, peak_im, peak_distance,
+                     false_back, false_sym);
+    if (status != 12) $fatal(1, "tb_hest: params.txt has %0d fields", status);
     $fclose(params);
 
     cd_valid = 1'b0;
@@ -573,6 +602,7 @@ module tb_hest #(
     det_peak_tag = 8'd0;
     det_peak = 26'd0;
     ready_block = -1;
+    recording = 1'b0;
     hest_en = 1'b0;
     freeze = 1'b0;
     swap_pend = 1'b0;
