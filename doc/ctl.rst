@@ -252,7 +252,7 @@ rk_ctl counts the blocks on ``cdc_*`` (beat 0) whose ``cdc_freeze`` is 1, up to 
 Weight access
 -------------
 
-A ``W_DATA`` write drives ``w_one_valid`` for one cycle, in the cycle after the write is performed (the first cycle of ``bvalid``), with the bin and entry of ``W_ADDR`` and the written RE and IM. It is performed only while ``freeze`` is high, ``upd_busy`` is low and no weight swap is pending. Otherwise it returns SLVERR and does nothing. During a soft reset the write waits and is performed when the reset ends. While ``CTRL.DP_EN`` is 0 it returns SLVERR instead of waiting, because the write channel would otherwise stay blocked until software enabled the datapath with a write that could not be performed.
+A ``W_DATA`` write drives ``w_one_valid`` for one cycle, in the cycle after the write is performed (the first cycle of ``bvalid``), with the bin and entry of ``W_ADDR`` and the written RE and IM. It is performed only while ``LIVE.UPD_FROZEN`` is 1, ``upd_busy`` is low and no weight swap is pending. Otherwise it returns SLVERR and does nothing. In rk_rx ``upd_busy`` is always low while ``LIVE.UPD_FROZEN`` is 1, because no update window of rk_upd opens on a frozen block, so the permission follows the count of frozen blocks on ``cdc_*``. During a soft reset the write waits, and it then returns SLVERR, because the datapath reset restarts the count of frozen blocks. While ``CTRL.DP_EN`` is 0 it returns SLVERR instead of waiting, because the write channel would otherwise stay blocked until software enabled the datapath with a write that could not be performed.
 
 A ``W_DATA`` read presents ``W_ADDR`` on ``tap_rd_bin`` and ``tap_rd_entry`` and returns the active weight that rk_mimo returns two cycles later. Every ``W_DATA`` read and every ``W_DATA`` write that returns OKAY increments ``W_ADDR.BIN`` by one, wrapping from 255 to 0, and leaves ``W_ADDR.ENTRY`` unchanged.
 
@@ -327,7 +327,7 @@ A weight read presents the bin and entry on ``tap_rd_*`` in the cycle the read i
 Status, interrupt and counters
 ------------------------------
 
-A ``STATUS`` bit is set by its event and stays set until software clears it. ``freeze`` is ``CTRL.UPD_FREEZE`` or ``ev_los_status``. rk_rx feeds rk_mimo and rk_upd with the firmware freeze or the loss-of-signal flag of their block (see the specification), so ``freeze`` only gates ``W_DATA`` writes. ``irq``, ``st_frame_lock``, ``st_eq_lock``, ``st_clip`` and ``st_los`` are registered, one cycle after the value they follow. ``st_slip`` gives one single-cycle pulse per counted cycle slip, so two slips in one cycle give pulses in two consecutive cycles. Every counter saturates at 0xFFFFFFFF.
+A ``STATUS`` bit is set by its event and stays set until software clears it. ``freeze`` is ``CTRL.UPD_FREEZE`` or ``ev_los_status``. rk_rx feeds rk_mimo and rk_upd with the firmware freeze or the loss-of-signal flag of their block (see the specification), so ``freeze`` only drives ``LIVE.FREEZE``. ``irq``, ``st_frame_lock``, ``st_eq_lock``, ``st_clip`` and ``st_los`` are registered, one cycle after the value they follow. ``st_slip`` gives one single-cycle pulse per counted cycle slip, so two slips in one cycle give pulses in two consecutive cycles. Every counter saturates at 0xFFFFFFFF.
 
 Collisions
 ----------

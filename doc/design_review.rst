@@ -106,7 +106,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - A request, loss of signal or freeze raised in one cycle reaches rk_cdc about 15 blocks later at full width and 2 blocks later at reduced width, so 13 blocks get different coefficients in the two builds.
      - Serious
      - Internal events take effect at the triggering block's tag plus a fixed constant. Firmware commands take a tag from rk_ctl, and the model runs on that tag.
-     - Loss of signal and the overflow restart reach rk_tr, rk_mimo, rk_upd and rk_sync as flags of the block they were raised on (the specification, events on block tags). ``dv/unit/tr`` checks the block flag of every block and the ``hold`` case (run at reduced width), ``dv/unit/sync`` the ``hold`` and ``freq_edge`` cases at reduced width, and ``dv/unit/ingest`` the group flag in both builds. ``tr.hold`` also runs at full width in ``make test``. The top-level ``clip_los`` case matches the model in every LLR through the loss of signal and the relock, and passes in ``make test``. ``CTRL.UPD_FREEZE`` takes effect at its tag (``CMD_TAG.FREEZE``) through the same flag ring, and a firmware weight swap is taken only after 8 frozen blocks (``LIVE.UPD_FROZEN``), both checked in ``make unit-ctl``. The top-level ``freeze_mid`` case (a freeze of 100 blocks in mid-traffic) and the ``mimo_swap`` and ``joint_swap`` cases (a firmware swap under the freeze) match the model in every LLR and pass in ``make test``. The H path still takes a detection report by the firmware freeze of its cycle, and no full-width run against the reduced-build vectors covers the events.
+     - Loss of signal and the overflow restart reach rk_tr, rk_mimo, rk_upd and rk_sync as flags of the block they were raised on (the specification, events on block tags). ``dv/unit/tr`` checks the block flag of every block and the ``hold`` case (run at reduced width), ``dv/unit/sync`` the ``hold`` and ``freq_edge`` cases at reduced width, and ``dv/unit/ingest`` the group flag in both builds. ``tr.hold`` also runs at full width in ``make test``. The top-level ``clip_los`` case matches the model in every LLR through the loss of signal and the relock, and passes in ``make test``. ``CTRL.UPD_FREEZE`` takes effect at its tag (``CMD_TAG.FREEZE``) through the same flag ring, and a firmware weight swap is taken only after 8 frozen blocks (``LIVE.UPD_FROZEN``), both checked in ``make unit-ctl``. The top-level ``freeze_mid`` case (a freeze of 100 blocks in mid-traffic) and the ``mimo_swap`` and ``joint_swap`` cases (a firmware swap under the freeze) match the model in every LLR and pass in ``make test``. The H path takes or refuses a detection report by the firmware freeze of the reported training block, which rk_rx looks up by tag in a ring of 128 blocks (``u_report_flags``), and ``rk_rx_chk`` asserts in every top-level run that each report finds the entry of its own block. No test drives a freeze across a report. A ``W_DATA`` write needs ``LIVE.UPD_FROZEN`` and no pending weight swap, checked in ``make unit-ctl`` (refused before 8 frozen blocks, under a loss of signal alone and after a soft reset). A drop report frees the H path in its own cycle, checked in ``make unit-hest`` (``retrain`` and ``retrain_mid`` in both builds). No full-width run against the reduced-build vectors covers the events.
    * - DR-20
      - At a BER of 1e-2, 200 bit errors resolve a point to ±0.11 dB and a penalty to ±0.15 dB, so a true loss of 0.15 dB fails the 0.3 dB target one time in six, and a single slip leaves more errors than the whole count.
      - Serious

@@ -193,7 +193,7 @@ You can load the CD bank and write ``CMD.CD_SWAP`` while the datapath is in rese
 Weights
 -------
 
-``W_DATA`` reads return the active equalizer weight at ``W_ADDR`` (bin and entry 0 xx, 1 xy, 2 yx, 3 yy). ``W_DATA`` writes go to the shadow weight bank, which becomes active on the next weight swap. A write is only performed while adaptation is frozen (``CTRL.UPD_FREEZE`` or loss of signal) and no weight update or weight swap is in progress. To replace the weights, set ``CTRL.UPD_FREEZE``, wait for ``LIVE.UPD_FROZEN``, write the weights and then write ``CMD.MIMO_SWAP``. A ``CMD.MIMO_SWAP`` is refused with SLVERR while ``LIVE.UPD_FROZEN`` is 0, because a swap from firmware must not meet an update of the adaptation. ``W_ADDR.BIN`` increments after every ``W_DATA`` read and every accepted ``W_DATA`` write. After either reset the equalizer uses the identity until the first weight swap.
+``W_DATA`` reads return the active equalizer weight at ``W_ADDR`` (bin and entry 0 xx, 1 xy, 2 yx, 3 yy). ``W_DATA`` writes go to the shadow weight bank, which becomes active on the next weight swap. A write is only performed while ``LIVE.UPD_FROZEN`` is 1 and no weight swap is pending. To replace the weights, set ``CTRL.UPD_FREEZE``, wait for ``LIVE.UPD_FROZEN``, write the weights and then write ``CMD.MIMO_SWAP``. A ``CMD.MIMO_SWAP`` is refused with SLVERR while ``LIVE.UPD_FROZEN`` is 0, because a swap from firmware must not meet an update of the adaptation. ``W_ADDR.BIN`` increments after every ``W_DATA`` read and every accepted ``W_DATA`` write. After either reset the equalizer uses the identity until the first weight swap.
 
 Performance monitor
 -------------------
@@ -277,12 +277,12 @@ Errors
      - SLVERR, no bit of the write takes effect
    * - ``CD_DATA`` write while a CD swap is pending
      - SLVERR
-   * - ``W_DATA`` write while adaptation is not frozen, an update is running or a weight swap is pending
+   * - ``W_DATA`` write while ``LIVE.UPD_FROZEN`` is 0 or a weight swap is pending
      - SLVERR
    * - ``W_DATA`` write while ``CTRL.DP_EN`` is 0
      - SLVERR
    * - ``W_DATA`` write during a soft reset
-     - Waits, then is performed when the soft reset ends
+     - Waits, then SLVERR, because the datapath reset clears ``LIVE.UPD_FROZEN``
    * - ``TAP_DATA`` read of the weights or the tracker while the datapath is in reset
      - SLVERR, reads 0, and ``TAP_ADDR`` does not step
 

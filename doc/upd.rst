@@ -312,7 +312,7 @@ The H path adds these ports to the list in ``doc/units.rst``. The ``det_*`` port
 Report and blocks read back
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The H path searches after a reset. A report is a ``det_valid`` pulse that arrives while the path is searching and idle, with ``cfg_hest_en`` = 1 and ``report_freeze`` low in that cycle. That input carries the firmware freeze of the block on ``tr_*`` alone (``upd_freeze`` of rk_ctl). The loss-of-signal flag is left out, because in the cycle of a report ``freeze`` carries the flag of a later block on ``cd_*`` (a different block in each build), while the detected block itself is never flagged. A report ends the search. The search starts again when rk_sync pulses ``det_drop``, when ``frame_lock`` falls on the ``p_*`` stream (sampled with beat 0 of every block), or when an estimate ends without a swap. A successful swap therefore holds the training weights until frame lock is lost.
+The H path searches after a reset. A report is a ``det_valid`` pulse that arrives while the path is searching and idle, with ``cfg_hest_en`` = 1 and ``report_freeze`` low in that cycle. rk_rx drives ``report_freeze`` with the firmware freeze of block ``det_tag``, looked up by tag (``doc/specification.rst``), so a report is taken or refused by the freeze of its own training block in both builds. The loss-of-signal flag is left out, because the detected block itself is never flagged. A report ends the search. The search starts again when rk_sync pulses ``det_drop``, when ``frame_lock`` falls on the ``p_*`` stream (sampled with beat 0 of every block), or when an estimate ends without a swap. A successful swap therefore holds the training weights until frame lock is lost.
 
 A ``det_drop`` pulse also frees the path in its own cycle (see the abort below), so a ``det_valid`` in the same cycle is a report. rk_sync asserts both together when a new first detection replaces a pending one.
 

@@ -153,7 +153,8 @@ module rk_ctl_regs #(
   assign cd_data_write = write_fire & (write_addr == `RK_REG_CD_DATA);
   assign cd_data_ok = cd_data_write & full_strobe & ~cd_swap_pend;
   assign w_data_write = write_fire & (write_addr == `RK_REG_W_DATA);
-  assign w_data_ok = w_data_write & full_strobe & freeze & ~upd_busy & ~mimo_swap_pend & ctrl_dp_en;
+  assign w_data_ok = w_data_write & full_strobe & upd_frozen & ~upd_busy & ~mimo_swap_pend &
+      ctrl_dp_en;
   assign status_clear = (write_fire && write_addr == `RK_REG_STATUS) ?
       write_data[STATUS_W-1:0] & byte_mask[STATUS_W-1:0] : {STATUS_W{1'b0}};
   assign tap_addr_write = write_fire & (write_addr == `RK_REG_TAP_ADDR);
@@ -228,7 +229,7 @@ module rk_ctl_regs #(
       `RK_REG_CMD: write_resp = cmd_refused ? RESP_SLVERR : RESP_OKAY;
       `RK_REG_CD_DATA: write_resp = (full_strobe && !cd_swap_pend) ? RESP_OKAY : RESP_SLVERR;
       `RK_REG_W_DATA:
-      write_resp = (full_strobe && freeze && !upd_busy && !mimo_swap_pend &&
+      write_resp = (full_strobe && upd_frozen && !upd_busy && !mimo_swap_pend &&
                     ctrl_dp_en) ? RESP_OKAY : RESP_SLVERR;
       default: write_resp = RESP_SLVERR;
     endcase

@@ -61,6 +61,7 @@ module rk_rx #(
   localparam COEF_W = `RK_COEF_W;
   localparam H_W = 4 * COEF_W;
   localparam FLAG_RING_LOG2 = 6;
+  localparam REPORT_RING_LOG2 = 7;
 
   // Reject any build but the two shipped ones
   generate
@@ -72,6 +73,7 @@ module rk_rx #(
   // Control outputs
   wire                              dp_rst_n;
   wire                              upd_freeze;
+  wire                              report_freeze;
   wire                              cfg_mode_qam16;
   wire [                       7:0] cfg_fft_scale_cd_fwd;
   wire [                       7:0] cfg_fft_scale_mimo_inv;
@@ -526,6 +528,23 @@ module rk_rx #(
       .rd_flags({eq_flags, trk_flags, cd_flags})
   );
 
+  // Look up the firmware freeze of each reported training block
+  // A report names a block about 72 blocks behind tr_* at full width, beyond the 64 blocks of the
+  // flag ring, so the freeze bit has a deeper ring of its own.
+  rk_tag_flags #(
+      .WIDTH     (1),
+      .DEPTH_LOG2(REPORT_RING_LOG2),
+      .READS     (1)
+  ) u_report_flags (
+      .clk     (clk),
+      .rst_n   (dp_rst_n),
+      .wr_valid(tr_valid && tr_beat == {BEAT_W{1'b0}}),
+      .wr_tag  (tr_tag),
+      .wr_flags(upd_freeze),
+      .rd_tag  (sync_det_tag),
+      .rd_flags(report_freeze)
+  );
+
   // Freeze adaptation on the blocks of a firmware freeze or a loss of signal
   assign cd_freeze  = cd_flags[2] | cd_flags[0];
   assign trk_freeze = trk_flags[2] | trk_flags[0];
@@ -810,7 +829,7 @@ module rk_rx #(
       .cfg_qam16     (upd_qam16),
       .cfg_mu_shift  (upd_mu_shift),
       .freeze        (cd_freeze),
-      .report_freeze (upd_freeze),
+      .report_freeze (report_freeze),
       .w_wr_valid    (upd_w_wr_valid),
       .w_wr_entry    (upd_w_wr_entry),
       .w_wr_beat     (upd_w_wr_beat),

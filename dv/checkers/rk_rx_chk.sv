@@ -6,7 +6,8 @@ module rk_rx_chk #(
     parameter int LANE_SAMPLES = 16,
     // verilator lint_on UNUSEDPARAM
     parameter int BLOCK_BEATS    = 4,
-    parameter int FLAG_RING_LOG2 = 6
+    parameter int FLAG_RING_LOG2 = 6,
+    parameter int REPORT_RING_LOG2 = 7
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -38,6 +39,8 @@ module rk_rx_chk #(
     input logic [ 7:0] tr_tag,
     input logic        cdc_valid,
     input logic [ 7:0] cdc_tag,
+    input logic        sync_det_valid,
+    input logic [ 7:0] sync_det_tag,
     input logic        trk_in_valid,
     input logic [ 7:0] trk_in_tag,
     input logic        eq_valid,
@@ -246,6 +249,41 @@ module rk_rx_chk #(
   final
     $display("rk_rx_chk: flag ring of %0d blocks, largest read lag %0d", RING_DEPTH, read_lag_max);
 
+  // Report ring shadow
+  localparam int REPORT_DEPTH = 1 << REPORT_RING_LOG2;
+
+  logic [           7:0] report_tag    [0:REPORT_DEPTH-1];
+  logic [REPORT_DEPTH-1:0] report_written;
+  // verilator lint_off PROCASSINIT
+  int unsigned           report_lag_max = 0;
+  // verilator lint_on PROCASSINIT
+
+  always @(posedge clk) begin
+    if (!dp_rst_n) begin
+      report_written <= '0;
+    end else if (tr_valid && tr_beat == 2'd0) begin
+      report_tag[tr_tag[REPORT_RING_LOG2-1:0]] <= tr_tag;
+      report_written[tr_tag[REPORT_RING_LOG2-1:0]] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dp_rst_n && armed && sync_det_valid && read_lag(sync_det_tag) > report_lag_max) begin
+      report_lag_max <= read_lag(sync_det_tag);
+    end
+  end
+
+  final
+    $display("rk_rx_chk: report ring of %0d blocks, largest report lag %0d", REPORT_DEPTH,
+             report_lag_max);
+
+  // Every report finds the freeze of its own training block
+  report_freeze_current :
+  assert property (@(posedge clk) disable iff (!dp_rst_n || !armed)
+      sync_det_valid |-> report_written[sync_det_tag[REPORT_RING_LOG2-1:0]] &&
+      report_tag[sync_det_tag[REPORT_RING_LOG2-1:0]] == sync_det_tag)
+  else $error("report ring entry of block %0d stale at the detection report", sync_det_tag);
+
   // Every flag read sees the entry of its own block
   property flags_current(valid, tag);
     @(posedge clk) disable iff (!dp_rst_n || !armed) valid |-> ring_current(
@@ -271,5 +309,6 @@ endmodule
 bind rk_rx rk_rx_chk #(
     .LANE_SAMPLES  (LANE_SAMPLES),
     .BLOCK_BEATS   (BLOCK_BEATS),
-    .FLAG_RING_LOG2(FLAG_RING_LOG2)
+    .FLAG_RING_LOG2(FLAG_RING_LOG2),
+    .REPORT_RING_LOG2(REPORT_RING_LOG2)
 ) rk_rx_chk_inst (.*);

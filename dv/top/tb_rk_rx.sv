@@ -521,9 +521,10 @@ module tb_rk_rx #(
     note($sformatf("cd bank loaded from %s cycle %0d", name, cycle));
   endtask
 
-  // Load j*I into the shadow weights, which needs adaptation frozen
+  // Load j*I into the shadow weights once the freeze has covered the last 8 blocks
   task automatic load_weights(logic [13:0] scale_re, logic [13:0] scale_im);
     int saved;
+    wait_live_set(32'h1 << `RK_LIVE_UPD_FROZEN_LSB, "upd frozen for W_DATA");
     saved = axi.max_delay;
     axi.max_delay = 1;
     for (int entry = 0; entry < 4; entry++) begin

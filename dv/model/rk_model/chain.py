@@ -137,6 +137,7 @@ class Chain:
         self.early_cfg = dict(cfg)
         self.block_commits = fixed.TagQueue()
         self.block_freezes = fixed.TagQueue()
+        self.freeze_by_tag = {}
 
     # Control events
 
@@ -186,6 +187,7 @@ class Chain:
             self.freeze_reg = frozen
         los = block["los"]
         freeze = self.freeze_reg or los
+        self.freeze_by_tag[tag] = self.freeze_reg
         status = {"tag": tag, "block_event": True, "stuff_event": block["stuff"],
                   "tr_slip_event": block["slip"], "ovf_event": block["restart"],
                   "restart": block["restart"], "los": los, "nco_step": block["delta"]}
@@ -245,7 +247,8 @@ class Chain:
         report = {"det_valid": det is not None, "det_sym": det["sym"] if det else 0,
                   "det_tag": det["tag"] if det else 0, "det_drop": found["det_drop"],
                   "det_peak": found["det_peak"]}
-        self.upd.detection(report, hest_en=bool(cfg["upd_cfg_hest_en"]), freeze=freeze)
+        report_freeze = self.freeze_by_tag.get(report["det_tag"], False)
+        self.upd.detection(report, hest_en=bool(cfg["upd_cfg_hest_en"]), freeze=report_freeze)
         position = (found["frame_lock"], found["frame_sym"], found["frame_ref_tag"])
         corrected = self.cpr.process(tag, eq["x_re"], eq["x_im"], eq["y_re"], eq["y_im"], *position,
                                      slip_blocks_log2=cfg["cpr_cfg_slip_blocks_log2"])

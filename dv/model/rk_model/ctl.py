@@ -298,7 +298,7 @@ class Ctl:
     def _weight_write(self, data):
         if not field(self.value["CTRL"], "DP_EN", "CTRL"):
             return SLVERR
-        if not self.freeze() or self.upd_busy or self.pending["mimo_swap"]:
+        if not self.upd_frozen() or self.upd_busy or self.pending["mimo_swap"]:
             return SLVERR
         address = self.value["W_ADDR"]
         bin_index, entry = address & 0xFF, (address >> 8) & 3

@@ -90,10 +90,14 @@ def test_weight_port_and_resets():
     unit = ctl.Ctl()
     assert unit.write(W_DATA, 5) == ctl.SLVERR
     unit.write(CTRL, 0x5)
+
+    # Weights wait for 8 frozen blocks on cdc_*
+    for _ in range(7):
+        unit.cdc_block(True)
+    assert unit.write(W_DATA, 5) == ctl.SLVERR
+    unit.cdc_block(True)
     assert unit.write(W_DATA, 5) == ctl.OKAY
     assert unit.weight_writes == [(0, 0, 5, 0)]
-    for _ in range(8):
-        unit.cdc_block(True)
     assert unit.write(CMD, 0x4) == ctl.OKAY
     assert unit.write(W_DATA, 5) == ctl.SLVERR
 

@@ -1088,6 +1088,13 @@ module tb_ctl #(
     write_err(`RK_REG_W_DATA, 32'h1234_5678, 4'hF);
     write_ok(`RK_REG_CTRL, 32'h5);
     check(freeze, "freeze from UPD_FREEZE");
+
+    // Refuse weights until the freeze has covered 8 blocks on cdc_*
+    count = w_one_count;
+    write_err(`RK_REG_W_DATA, 32'h0, 4'hF);
+    check(w_one_count == count, "no weight pulse before UPD_FROZEN");
+    read_expect(`RK_REG_W_ADDR, 32'h2FA);
+    wait_frozen();
     count = w_one_count;
     for (int step = 0; step < 8; step++) begin
       data = {2'b00, 14'($urandom()), 2'b00, 14'($urandom())};
@@ -1117,7 +1124,7 @@ module tb_ctl #(
     wait_cycles(3);
     check(freeze, "freeze from loss of signal");
     read_expect(`RK_REG_LIVE, 32'h208, 32'h208);
-    write_ok(`RK_REG_W_DATA, 32'h0);
+    write_err(`RK_REG_W_DATA, 32'h0, 4'hF);
     ev_los_status <= 1'b0;
     wait_cycles(3);
     write_err(`RK_REG_W_DATA, 32'h0, 4'hF);
@@ -1539,12 +1546,14 @@ module tb_ctl #(
     int unsigned start;
     int unsigned low_cycles;
     int unsigned w_done;
+    int unsigned w_pulses;
     logic bank;
     $display("tb_ctl: soft reset");
     write_ok(`RK_REG_CTRL, 32'h5);
     units_enable = 1'b0;
     write_ok(`RK_REG_CMD, 32'h2);
     check(cd_swap_pend, "swap pending previous the soft reset");
+    w_pulses = w_one_count;
     low_cycles = 0;
     fork
       begin
@@ -1575,8 +1584,9 @@ module tb_ctl #(
     join
     check(resp == OKAY, "soft reset write");
     check(low_cycles == `RK_SOFT_RST_LEN, $sformatf("dp_rst_n low for %0d cycles", low_cycles));
-    check(w_resp == OKAY, "weight write across the soft reset");
-    check(w_one_last_cycle > start + `RK_SOFT_RST_LEN, "weight write after the soft reset");
+    check(w_resp == SLVERR, "weight write across the soft reset refused without 8 frozen blocks");
+    check(w_one_count == w_pulses, "no weight pulse after the soft reset");
+    check(w_done > start + `RK_SOFT_RST_LEN, "weight write answered after the soft reset");
     check(!cd_swap_pend, "pending swap cancelled by the datapath reset");
 
     // Check that a late swap done after the cancel leaves the bank alone
