@@ -513,17 +513,27 @@ def capture_estimates():
     return kept
 
 
-def save_estimate(path, records, kept):
-    """The last estimate with the block of the swap that carried its weights (-1 if none did)."""
+def save_estimate(path, records, kept, last_block):
+    """The last estimate swapped in before ``last_block``, with the block of its swap.
+
+    The model runs the whole ADC stream, which goes on beyond the hardware run, so a later
+    estimate of the model would not be the one the hardware holds. Without such a swap the
+    last estimate is kept with block -1.
+    """
     if not kept:
         np.savez_compressed(path, swap_block=-1)
         return -1
-    h_re, h_im, (w_re, w_im, flags) = kept[-1]
     swaps = [index for index, entry in enumerate(records["status"]) if entry["mimo_swap_done"]]
+    chosen = kept[-1]
     block = -1
-    for index, (bank_re, bank_im) in zip(swaps, records["weights"][1:]):
-        if np.array_equal(np.asarray(bank_re), w_re) and np.array_equal(np.asarray(bank_im), w_im):
-            block = index
+    for estimate in kept:
+        w_re, w_im = estimate[2][0], estimate[2][1]
+        for index, (bank_re, bank_im) in zip(swaps, records["weights"][1:]):
+            if index >= last_block:
+                continue
+            if np.array_equal(np.asarray(bank_re), w_re) and np.array_equal(np.asarray(bank_im), w_im):
+                chosen, block = estimate, index
+    h_re, h_im, (w_re, w_im, flags) = chosen
     np.savez_compressed(path, swap_block=block, h_re=h_re, h_im=h_im, w_re=w_re, w_im=w_im, flags=flags)
     return block
 
@@ -542,6 +552,10 @@ def model_key(config, controls, plan, args):
     digest.update(repr(asdict(config)).encode())
     digest.update(repr({name: np.asarray(value).tolist() for name, value in sorted(controls.items())}).encode())
     digest.update(repr((plan["tap_read"], plan["stuff_on_training"], args.lane_samples, args.block_beats)).encode())
+
+    # The estimate kept for the checks depends on the length of the run
+    if CASES[args.case].get("hest_swap") or CASES[args.case].get("fold_check"):
+        digest.update(repr(plan["blocks"] + plan["event_block"]).encode())
     sources = sorted((ROOT / "dv" / "model").rglob("*.py")) + [Path(__file__).resolve()]
     for path in sources:
         if "tests" not in path.parts:
@@ -623,8 +637,10 @@ def main():
             record += ("weights",)
         blocks = model_blocks(tx.adc, controls, [], record=record)
         if estimates:
-            swap = save_estimate(out / "model_hest.npz", model_blocks.records, kept)
-            print(f"model: {len(kept)} training-derived estimates, the last swapped in at block {swap}", flush=True)
+            swap = save_estimate(out / "model_hest.npz", model_blocks.records, kept,
+                                 plan["blocks"] + plan["event_block"])
+            print(f"model: {len(kept)} training-derived estimates, the last one swapped in during the run at "
+                  f"block {swap}", flush=True)
         status = model_blocks.status
     print(f"channel: {tx.adc.shape[1]} samples per lane, {tx.clipped} clipped, frame offset "
           f"{config.frame_offset}", flush=True)
