@@ -16,7 +16,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - With an identity channel and a roll-off of 0.1, inverting every bin alone doubles the signal after the 4/3 fold in about 19 of 192 bins (a signal-to-error ratio near 10 dB), and noise-only bins get huge weights.
      - Serious
      - Unfolded bins take H^-1. A fold pair takes c H^-1 and (1 - c) H^-1 with c = P/(P + P'), so the folded sum is exactly I. A flagged bin with an unflagged partner gets zero weight.
-     - The combination is built in rk_upd_hest_comb, and ``dv/unit/hest`` checks W·H within 2^-9 of identity on unfolded bins and folded sums (cases ``f119_o0`` and ``f48_o2`` in ``make test``). rk_upd runs the H path when ``UPD_CFG.HEST_EN`` is set. The per-bin bound of rk_cdiv is covered by ``make unit-cdiv``. The top-level ``pdl_fold`` (10 dB of polarization-dependent loss, ``make test``) reads the weights after the training-derived swap. With the training fit alone all 1,024 equal the model, 61 fold pairs have exactly one flagged bin, their folded sums with the model's H lie within 1.55 x 2^-12 of the identity, and ``CNT_SINGULAR`` and ``CNT_SWAP_TRAIN`` equal the model. With the second-order tracker and the slip decision merged, the case fails with every compared LLR equal to the model: 800 weights read differ from the model's training-derived bank and ``CNT_SINGULAR`` reads 57 against 56 (README known issues).
+     - The combination is built in rk_upd_hest_comb, and ``dv/unit/hest`` checks W·H within 2^-9 of identity on unfolded bins and folded sums (cases ``f119_o0`` and ``f48_o2`` in ``make test``). rk_upd runs the H path when ``UPD_CFG.HEST_EN`` is set. The per-bin bound of rk_cdiv is covered by ``make unit-cdiv``. The top-level ``pdl_fold`` (10 dB of polarization-dependent loss, ``make test``) reads the weights after the training-derived swap. With the training fit alone all 1,024 equal the model, 61 fold pairs have exactly one flagged bin, their folded sums with the model's H lie within 1.55 x 2^-12 of the identity, and ``CNT_SINGULAR`` and ``CNT_SWAP_TRAIN`` equal the model. With the second-order tracker and the slip decision merged, the case failed with every compared LLR equal to the model, because the check took the model's second training-derived bank, swapped in at block 1932, long after the hardware run ends at block 820. With the check on the bank swapped in during the run and the abort on a drop, all 1,024 weights equal the model, 57 fold pairs have exactly one flagged bin, their folded sums lie within 1.43 x 2^-12 of the identity, and ``CNT_SINGULAR`` reads 57 and ``CNT_SWAP_TRAIN`` 1, equal to the model.
    * - DR-2
      - At a 2 GHz offset the training is shifted six bins, a block window holds the whole training only for some frame offsets and then gives rank 1 per bin, and the first 96 samples of a window are circular wrap.
      - Serious
