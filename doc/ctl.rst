@@ -116,7 +116,7 @@ The ports shared with other units are listed in ``doc/units.rst``. Every field o
    * - ``ev_singular``
      - 2
      - rk_upd
-     - One pulse per flagged bin and engine of an inversion job, ``CNT_SINGULAR`` adds both bits, ``STATUS.SINGULAR``
+     - Flagged bins of a written training estimate, up to two per cycle, ``CNT_SINGULAR`` adds both bits, ``STATUS.SINGULAR``
    * - ``ev_update``
      - 1
      - rk_upd
@@ -142,7 +142,7 @@ The ports shared with other units are listed in ``doc/units.rst``. Every field o
      - rk_rx
      - Firmware freeze of the block on ``cdc_*``, for ``LIVE.UPD_FROZEN``
 
-``cd_swap_done`` and ``mimo_swap_done`` also count in ``CNT_CD_SWAP`` and ``CNT_MIMO_SWAP``. ``CNT_FRAME_LOSS`` counts ``ev_frame_loss`` and ``CNT_EQ_LOSS`` the falling edges of the equalizer lock of the status (see the performance monitor). ``CNT_SINGULAR`` counts the flagged bins of every inversion job, which rk_upd passes on from rk_cdiv's ``m_singular``. A weight swap whose request included ``upd_swap_req`` counts in ``CNT_SWAP_TRAIN`` when ``upd_swap_train`` was high with it and in ``CNT_SWAP_BLIND`` otherwise, in the cycle of its ``mimo_swap_done``. A firmware swap alone counts in neither. ``FRAME_POS.BLOCK`` is ``(t - ev_frame_ref_tag) mod 128`` for the tag ``t`` of the last block seen on the ``cdc_*`` stream.
+``cd_swap_done`` and ``mimo_swap_done`` also count in ``CNT_CD_SWAP`` and ``CNT_MIMO_SWAP``. ``CNT_FRAME_LOSS`` counts ``ev_frame_loss`` and ``CNT_EQ_LOSS`` the falling edges of the equalizer lock of the status (see the performance monitor). ``CNT_SINGULAR`` counts the flagged bins of every training estimate that rk_upd writes, from rk_cdiv's ``m_singular``. A weight swap whose request included ``upd_swap_req`` counts in ``CNT_SWAP_TRAIN`` when ``upd_swap_train`` was high with it and in ``CNT_SWAP_BLIND`` otherwise, in the cycle of its ``mimo_swap_done``. A firmware swap alone counts in neither. ``FRAME_POS.BLOCK`` is ``(t - ev_frame_ref_tag) mod 128`` for the tag ``t`` of the last block seen on the ``cdc_*`` stream.
 
 AXI4-Lite timing
 ----------------
@@ -252,7 +252,7 @@ rk_ctl counts the blocks on ``cdc_*`` (beat 0) whose ``cdc_freeze`` is 1, up to 
 Weight access
 -------------
 
-A ``W_DATA`` write drives ``w_one_valid`` for one cycle, in the cycle after the write is performed (the first cycle of ``bvalid``), with the bin and entry of ``W_ADDR`` and the written RE and IM. It is performed only while ``freeze`` is high, ``upd_busy`` is low and no weight swap is pending. Otherwise it returns SLVERR and does nothing. During a soft reset the write waits and is performed when the reset ends. While ``CTRL.DP_EN`` is 0 it returns SLVERR instead of waiting, because the write channel would otherwise stay blocked until software enabled the datapath with a write that could not be performed.
+A ``W_DATA`` write drives ``w_one_valid`` for one cycle, in the cycle after the write is performed (the first cycle of ``bvalid``), with the bin and entry of ``W_ADDR`` and the written RE and IM. It is performed only while ``LIVE.UPD_FROZEN`` is 1, ``upd_busy`` is low and no weight swap is pending. Otherwise it returns SLVERR and does nothing. In rk_rx ``upd_busy`` is always low while ``LIVE.UPD_FROZEN`` is 1, because no update window of rk_upd opens on a frozen block, so the permission follows the count of frozen blocks on ``cdc_*``. During a soft reset the write waits, and it then returns SLVERR, because the datapath reset restarts the count of frozen blocks. While ``CTRL.DP_EN`` is 0 it returns SLVERR instead of waiting, because the write channel would otherwise stay blocked until software enabled the datapath with a write that could not be performed.
 
 A ``W_DATA`` read presents ``W_ADDR`` on ``tap_rd_bin`` and ``tap_rd_entry`` and returns the active weight that rk_mimo returns two cycles later. Every ``W_DATA`` read and every ``W_DATA`` write that returns OKAY increments ``W_ADDR.BIN`` by one, wrapping from 255 to 0, and leaves ``W_ADDR.ENTRY`` unchanged.
 
@@ -347,7 +347,7 @@ A weight read presents the bin and entry on ``tap_rd_*`` in the cycle the read i
 Status, interrupt and counters
 ------------------------------
 
-A ``STATUS`` bit is set by its event and stays set until software clears it. ``freeze`` is ``CTRL.UPD_FREEZE`` or ``ev_los_status``. rk_rx feeds rk_mimo and rk_upd with the firmware freeze or the loss-of-signal flag of their block (see the specification), so ``freeze`` only gates ``W_DATA`` writes. ``irq``, ``st_frame_lock``, ``st_eq_lock``, ``st_clip`` and ``st_los`` are registered, one cycle after the value they follow. ``st_slip`` gives one single-cycle pulse per counted cycle slip, so two slips in one cycle give pulses in two consecutive cycles. Every counter saturates at 0xFFFFFFFF.
+A ``STATUS`` bit is set by its event and stays set until software clears it. ``freeze`` is ``CTRL.UPD_FREEZE`` or ``ev_los_status``. rk_rx feeds rk_mimo and rk_upd with the firmware freeze or the loss-of-signal flag of their block (see the specification), so ``freeze`` only drives ``LIVE.FREEZE``. ``irq``, ``st_frame_lock``, ``st_eq_lock``, ``st_clip`` and ``st_los`` are registered, one cycle after the value they follow. ``st_slip`` gives one single-cycle pulse per counted cycle slip, so two slips in one cycle give pulses in two consecutive cycles. Every counter saturates at 0xFFFFFFFF.
 
 Collisions
 ----------

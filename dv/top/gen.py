@@ -575,6 +575,10 @@ def model_key(config, controls, plan, args):
     digest.update(repr(asdict(config)).encode())
     digest.update(repr({name: np.asarray(value).tolist() for name, value in sorted(controls.items())}).encode())
     digest.update(repr((plan["tap_read"], plan["stuff_on_training"], args.lane_samples, args.block_beats)).encode())
+
+    # The estimate kept for the checks depends on the length of the run
+    if CASES[args.case].get("hest_swap") or CASES[args.case].get("fold_check"):
+        digest.update(repr(plan["blocks"] + plan["event_block"]).encode())
     sources = sorted((ROOT / "dv" / "model").rglob("*.py")) + [Path(__file__).resolve()]
     for path in sources:
         if "tests" not in path.parts:
