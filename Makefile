@@ -16,7 +16,7 @@ VL_JOBS ?= 2
 VL_TOP_JOBS ?= $(shell echo $$(( $(CORES) > 4 ? $(CORES) - 2 : $(CORES) )))
 export JOBS VL_JOBS VL_TOP_JOBS
 
-.PHONY: all lint test elab elab-full model-test full ber budget tracker-study upd-study hest-study eqlock-study synth pnr mutants regs clean
+.PHONY: all lint test elab elab-full model-test full ber budget tracker-study upd-study hest-study eqlock-study tr-study synth pnr mutants regs clean
 
 all: lint test elab
 
@@ -123,6 +123,16 @@ eqlock-study:
 	python3 dv/model/rk_eqlock_study.py --esn0 13.9 11.9 --seed 41
 	python3 dv/model/rk_eqlock_study.py --case slip_16qam --esn0 13.9 --faults right --blocks 4608 \
 	  --fault-block 100000 --windows
+
+# Timing pull-in study on the top-level channels (doc/tr.rst), outside CI
+TR_STUDY_JOBS ?= 2
+TR_EXACT_CASES := tap_read freq_edge_m freq_in_m acq_qpsk_p3_11 freq_edge_p freq_in_p acq_qpsk_1 acq_16qam_1 awgn_qpsk awgn_16qam
+
+tr-study:
+	@mkdir -p $(BUILD)
+	set -o pipefail; python3 dv/model/rk_tr_study.py --jobs $(TR_STUDY_JOBS) | tee $(BUILD)/tr_study.txt
+	set -o pipefail; python3 dv/model/rk_tr_study.py --exact --variants design half --cases $(TR_EXACT_CASES) \
+	  --jobs $(TR_STUDY_JOBS) | tee $(BUILD)/tr_study_exact.txt
 
 # One unit or top-level test in both builds, for example make unit-fft
 unit-%:

@@ -1,0 +1,276 @@
+#!/usr/bin/env python3
+"""Timing pull-in study"""
+import argparse
+import sys
+import time
+from concurrent.futures import ProcessPoolExecutor
+from pathlib import Path
+
+import numpy as np
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE))
+sys.path.insert(0, str(HERE.parents[0] / "top"))
+
+import rk_channel as channel  # noqa: E402
+import rk_float  # noqa: E402
+from rk_model import chain as exact_chain  # noqa: E402
+from rk_model import tr  # noqa: E402
+
+CASES = ("tap_read", "freq_edge_m", "freq_in_m", "freq_edge_p", "freq_in_p", "acq_qpsk_p3_11", "acq_qpsk_1",
+         "acq_16qam_1", "awgn_qpsk", "awgn_16qam")
+
+# Each variant changes the design in one respect, or two where the name joins them
+VARIANTS = {
+    "design": {},
+    "acq6": {"reset_acq_log2": 6},
+    "acq7": {"reset_acq_log2": 7},
+    "wide7": {"gear_blocks": 128, "kp_wide": 7},
+    "wide7_256": {"gear_blocks": 256, "kp_wide": 7},
+    "fold": {"fold": True},
+    "fold_acq7": {"fold": True, "reset_acq_log2": 7},
+    "half": {"half_step": True},
+    "half_acq7": {"half_step": True, "reset_acq_log2": 7},
+}
+
+# Lock of the timing phase: the angle of G, averaged over 16 blocks, within 45 degrees for the rest of the run
+LOCK_ANGLE = np.pi / 4
+LOCK_WINDOW = 16
+
+# Half-symbol step: the mean real part of G over this many tracked blocks below zero steps the phase,
+# and the next decision waits for the step to reach the detector
+HALF_WINDOW = 16
+HALF_WAIT = tr.EP_TR
+HALF_SYMBOL = 2.0 / 3.0
+HALF_SYMBOL_EXACT = round(HALF_SYMBOL * 2 ** tr.FRAC_BITS)
+EXACT_VARIANTS = ("design", "half")
+
+
+class StudyTr(rk_float.Tr):
+    """rk_float.Tr with the candidate changes, which records G and the loop state of every CD block."""
+
+    def __init__(self, cfg, options):
+        super().__init__(cfg)
+        self.options = options
+        self.trace = []
+        self.preset = None
+        self.steps = 0
+        self.real_sum = []
+        self.wait = 0
+        self.jumps = {}
+
+    def next_block(self):
+        # Take a pending half-symbol step at the block of its tag, as a loop result would
+        tag = self.block & 0xFF
+        jump = self.jumps.get(tag)
+        if jump is None:
+            return super().next_block()
+        saved = (self.base, self.phase)
+        total = self.phase + jump
+        self.base += int(np.floor(total))
+        self.phase = total - np.floor(total)
+        out = super().next_block()
+        if out is None:
+            self.base, self.phase = saved
+        else:
+            del self.jumps[tag]
+        return out
+
+    def feedback(self, tag, x, y, hold=False):
+        bins = tr.TED_BINS
+        gn = rk_float.normalize(np.sum(x[bins] * np.conj(x[bins - 64])) + np.sum(y[bins] * np.conj(y[bins - 64])))
+        state = self.state
+        if self.state == tr.TRACK and self.options.get("fold") and gn.real < 0 and not hold and not self.held:
+            self._fold_update(tag, gn)
+        else:
+            super().feedback(tag, x, y, hold)
+        if state == tr.ACQUIRE and self.state == tr.SETTLE:
+            self.preset = self.integ / 2.0 ** 16
+        self.trace.append((state, gn))
+        if self.state == tr.TRACK and self.options.get("half_step"):
+            self._half_step(tag, gn)
+
+    def _fold_update(self, tag, gn):
+        # Beyond 90 degrees the error keeps growing to the unstable point instead of falling back to zero
+        cfg = self.cfg
+        self.tracked += 1
+        wide = self.tracked <= int(cfg["gear_blocks"])
+        kp = int(cfg["kp_wide"] if wide else cfg["kp_narrow"])
+        ki = int(cfg["ki_wide"] if wide else cfg["ki_narrow"])
+        error = gn.imag + np.copysign(abs(gn.real), gn.imag)
+        error = float(np.clip(error, -2.0 ** 13, 2.0 ** 13 - 1))
+        limit = tr.DELTA_MAX * 2.0 ** 16
+        self.integ = float(np.clip(self.integ + error * 2.0 ** (16 - ki), -limit, limit))
+        proportional = error * 2.0 ** (19 - kp)
+        self._queue(tag, float(np.clip((self.integ + proportional) / 2.0 ** 16, -tr.DELTA_MAX, tr.DELTA_MAX)))
+        self.history = (self.history + [gn])[-tr.ACQ_LAG:]
+
+    def _half_step(self, tag, gn):
+        if self.wait:
+            self.wait -= 1
+            return
+        self.real_sum = (self.real_sum + [gn.real])[-HALF_WINDOW:]
+        if len(self.real_sum) == HALF_WINDOW and sum(self.real_sum) < 0:
+            # Move the interpolants by half a symbol at the effect point, which turns G by half a turn
+            self.jumps[(tag + tr.EP_TR) & 0xFF] = HALF_SYMBOL
+            self.steps += 1
+            self.real_sum = []
+            self.wait = HALF_WAIT
+
+
+class ExactTr(tr.Tr):
+    """Bit-exact rk_tr with the half-symbol step."""
+
+    latest = None
+
+    def reset(self):
+        super().reset()
+        self.jumps = {}
+        self.real_sum = []
+        self.wait = 0
+        self.steps = 0
+        ExactTr.latest = self
+
+    def next_block(self):
+        tag = self.block & 0xFF
+        jump = self.jumps.get(tag)
+        if jump is None:
+            return super().next_block()
+        saved = (self.base, self.phase)
+        total = (self.base << tr.FRAC_BITS) + self.phase + jump
+        self.base, self.phase = total >> tr.FRAC_BITS, total & ((1 << tr.FRAC_BITS) - 1)
+        out = super().next_block()
+        if out is None:
+            self.base, self.phase = saved
+        else:
+            del self.jumps[tag]
+        return out
+
+    def feedback(self, tag, x_re, x_im, y_re, y_im, hold=False, cfg=None):
+        result = super().feedback(tag, x_re, x_im, y_re, y_im, hold, cfg)
+        if self.state != tr.TRACK or hold:
+            return result
+        if self.wait:
+            self.wait -= 1
+            return result
+        self.real_sum.append(tr.normalize(*tr.godard(x_re, x_im, y_re, y_im))[0])
+        if len(self.real_sum) == HALF_WINDOW:
+            if sum(self.real_sum) < 0:
+                # Step with the sign of delta, so that a block never both stuffs and slips
+                self.jumps[(int(tag) + tr.EP_TR) & 0xFF] = HALF_SYMBOL_EXACT if self.delta >= 0 else -HALF_SYMBOL_EXACT
+                self.steps += 1
+                self.wait = tr.EP_TR
+            self.real_sum = []
+        return result
+
+
+def run_exact(case, variant):
+    import check
+    import gen
+
+    plan = gen.case_plan(case)
+    config = gen.case_channel(case)
+    tx = channel.generate(config)
+    cd_re, cd_im = gen.cd_bank(config, plan)
+    controls = gen.bring_up_controls(plan, cd_re, cd_im)
+
+    # Swap the timing unit of the bit-exact chain for this run only
+    start = time.time()
+    design = exact_chain.tr.Tr
+    if variant == "half":
+        exact_chain.tr.Tr = ExactTr
+    try:
+        blocks = gen.model_blocks(tx.adc, controls, [])
+    finally:
+        exact_chain.tr.Tr = design
+    status = gen.model_blocks.status
+    frame_lock = next((index for index, entry in enumerate(status) if entry["frame_lock"]), None)
+    blocks = blocks[:plan["blocks"]]
+    measured = check.hardware_ber(blocks, tx, config)
+    own = check.polarization_ber(blocks, tx, config)
+    return dict(case=case, variant=variant, preset=None, start_angle=None, pull_in=None, frame_lock=frame_lock,
+                ber=measured[0] / measured[1] if measured else None,
+                own=None if own is None else tuple(float(v) for v in own),
+                slips=sum(int(entry.get("cycle_slip", 0)) for entry in status),
+                steps=ExactTr.latest.steps if variant == "half" else 0, seconds=time.time() - start)
+
+
+def run_case(case, variant):
+    import check
+    import gen
+
+    options = VARIANTS[variant]
+    plan = gen.case_plan(case)
+    config = gen.case_channel(case)
+    tx = channel.generate(config)
+    table = gen.cd_bank(config, plan)
+    cfg = {"mode_qam16": plan["qam16"], "noise_scale_value": plan["noise_scale"]}
+    if "reset_acq_log2" in options and not plan["acq_log2"]:
+        cfg["tr_cfg_acq_log2"] = options["reset_acq_log2"]
+    for name in ("gear_blocks", "kp_wide"):
+        if name in options:
+            cfg["tr_cfg_" + name] = options[name]
+    cfg.update(gen.target_registers(plan))
+
+    start = time.time()
+    chain = rk_float.Chain(table, cfg)
+    chain.tr = StudyTr(rk_float.chain.tr_cfg(chain.cfg), options)
+    records = chain.run(*tx.adc)
+    blocks = records["llr"][:plan["blocks"]]
+
+    # Timing phase from the first tracked block on
+    states = [state for state, _ in chain.tr.trace]
+    values = np.array([gn for _, gn in chain.tr.trace])
+    angles = np.angle(np.convolve(values, np.ones(LOCK_WINDOW), mode="full")[LOCK_WINDOW - 1:values.size])
+    first = states.index(tr.TRACK) if tr.TRACK in states else None
+    start_angle = pull_in = None
+    if first is not None:
+        start_angle = float(np.degrees(angles[first]))
+        outside = np.flatnonzero(np.abs(angles[first:plan["blocks"] - LOCK_WINDOW]) > LOCK_ANGLE)
+        pull_in = 0 if outside.size == 0 else int(outside[-1]) + 1
+        if first + pull_in >= plan["blocks"]:
+            pull_in = None
+
+    status = records["status"][:plan["blocks"]]
+    frame_lock = next((index for index, entry in enumerate(status) if entry["frame_lock"]), None)
+    measured = check.hardware_ber(blocks, tx, config)
+    ber = measured[0] / measured[1] if measured else None
+    own = check.polarization_ber(blocks, tx, config)
+    slips = sum(int(entry.get("cycle_slip", 0)) for entry in status)
+    return dict(case=case, variant=variant, preset=chain.tr.preset, start_angle=start_angle, pull_in=pull_in,
+                frame_lock=frame_lock, ber=ber, own=None if own is None else tuple(float(v) for v in own),
+                slips=slips, steps=chain.tr.steps, seconds=time.time() - start)
+
+
+def text(value, form):
+    return "-" if value is None else format(value, form)
+
+
+def row(result):
+    own = result["own"]
+    return (f"{result['case']:15s} {result['variant']:10s} {text(result['preset'], '8.1f')} "
+            f"{text(result['start_angle'], '7.1f')} {text(result['pull_in'], '7d')} "
+            f"{text(result['frame_lock'], '6d')} {text(result['ber'], '9.2e')} "
+            f"{'-' if own is None else f'{own[0]:.3f}/{own[1]:.3f}':>11s} {result['slips']:6d} {result['steps']:5d}")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--cases", nargs="+", default=list(CASES))
+    parser.add_argument("--variants", nargs="+", default=list(VARIANTS), choices=list(VARIANTS))
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--exact", action="store_true", help="run the bit-exact model (design and half only)")
+    args = parser.parse_args()
+    if args.exact and not set(args.variants) <= set(EXACT_VARIANTS):
+        parser.error("--exact runs only " + " and ".join(EXACT_VARIANTS))
+
+    print("case            variant      preset  angle0 pull-in  frame       BER   X/Y own BER  slips steps",
+          flush=True)
+    jobs = [(case, variant) for case in args.cases for variant in args.variants]
+    with ProcessPoolExecutor(max_workers=args.jobs) as pool:
+        for result in pool.map(run_exact if args.exact else run_case, *zip(*jobs)):
+            print(row(result) + f"   ({result['seconds']:.0f} s)", flush=True)
+
+
+if __name__ == "__main__":
+    main()
