@@ -131,7 +131,7 @@ TR_EXACT_CASES := tap_read freq_edge_m freq_in_m acq_qpsk_p3_11 freq_edge_p freq
 tr-study:
 	@mkdir -p $(BUILD)
 	set -o pipefail; python3 dv/model/rk_tr_study.py --jobs $(TR_STUDY_JOBS) | tee $(BUILD)/tr_study.txt
-	set -o pipefail; python3 dv/model/rk_tr_study.py --exact --variants design half --cases $(TR_EXACT_CASES) \
+	set -o pipefail; python3 dv/model/rk_tr_study.py --exact --variants no_step design --cases $(TR_EXACT_CASES) \
 	  --jobs $(TR_STUDY_JOBS) | tee $(BUILD)/tr_study_exact.txt
 
 # One unit or top-level test in both builds, for example make unit-fft

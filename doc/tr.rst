@@ -12,9 +12,9 @@ The NCO step offset ``delta`` is a signed integer in units of 2^-24 samples per 
 
 ``t = 160*m + j + theta[m] + j*delta[m]*2^-24``
 
-where ``theta[0] = 0`` and ``theta[m+1] = theta[m] + 160*delta[m]*2^-24``, all exact. The unit keeps ``theta`` as the integer ``S[m] = floor(theta[m])`` and the 24-bit fraction ``phi[m]``. For interpolant ``j`` let ``q = phi[m] + j*delta[m]`` (exact, in units of 2^-24). The base sample is ``p = 160*m + S[m] + j + floor(q/2^24)`` and the fractional position is ``mu = floor((q mod 2^24) / 2^14)``, a 10-bit unsigned value.
+where ``theta[0] = 0`` and ``theta[m+1] = theta[m] + (160*delta[m] + h[m])*2^-24``, all exact. ``h[m]`` is 0 unless block ``m`` carries a half-symbol step of the loop (see Half-symbol step). The unit keeps ``theta`` as the integer ``S[m] = floor(theta[m])`` and the 24-bit fraction ``phi[m]``. For interpolant ``j`` let ``q = phi[m] + j*delta[m]`` (exact, in units of 2^-24). The base sample is ``p = 160*m + S[m] + j + floor(q/2^24)`` and the fractional position is ``mu = floor((q mod 2^24) / 2^14)``, a 10-bit unsigned value.
 
-``floor(q/2^24)`` is -1, 0 or +1 because ``|159*delta| < 2^24``. The NCO moves the read base by ``S[m+1] - S[m]``, which is also -1, 0 or +1. A block with ``S[m+1] - S[m] = +1`` is a stuff (one input sample is skipped) and a block with -1 is a slip (one input sample is used twice).
+``floor(q/2^24)`` is -1, 0 or +1 because ``|159*delta| < 2^24``. The NCO moves the read base by ``S[m+1] - S[m]``, which is also -1, 0 or +1, also with a half-symbol step. A block with ``S[m+1] - S[m] = +1`` is a stuff (one input sample is skipped) and a block with -1 is a slip (one input sample is used twice).
 
 Farrow interpolator
 -------------------
@@ -133,6 +133,19 @@ and the proportional gain per block is ``K*c*2^(3 - kp)``. Each step of ``kp`` b
 
 The proportional path alone holds lock against a frequency error of up to about ``K/32`` units (128 to 256), which is why the preset has to be close. The wide gear at its reset gains tracks out a preset error faster than the narrow gear but does not pull in sooner, because the phase pull-in is limited by the proportional gain, which both gears share. ``GEAR_BLOCKS`` therefore resets to 0. With ``kp`` of 6 the loop has no phase margin at either end of the ``K`` range, and it overshoots by several hundred units and rings for several frames.
 
+Half-symbol step
+^^^^^^^^^^^^^^^^
+
+The Godard detector has a stable point at the phase 0 of ``G`` and an unstable point at 180°, where ``err`` and the detector gain are near zero. The phase of ``G`` turns by 360° for one symbol of timing, so half a symbol moves it from one point to the other. On some lines the timing phase at the start of Track lies near the unstable point (the dispersion of the CD table at a large carrier offset can set it there), and the PI loop then takes several hundred blocks to pull in, because the phase moves at no more than about ``K/32`` units of ``delta``. A lock check in Track moves the interpolants by half a symbol instead.
+
+The check sums ``Re(Gn)`` over windows of 16 tracked blocks (exact, 18 bits). The first window starts with the first block of Track, and held blocks are not counted. When the sum of a window is negative at its 16th block ``t``, the result of block ``t`` (entry ``t + 50``) carries a half-symbol step, and the check ignores the blocks up to and including ``t + 50``, so the next window starts with block ``t + 51``, the first block measured after the step. Otherwise the next window starts with block ``t + 1``. The step does not change ``delta`` or the integrator.
+
+A block ``m`` that takes a queue entry carrying the step adds
+
+``h[m] = +11184811`` if ``delta[m] >= 0``, and ``h[m] = -11184811`` otherwise
+
+to the NCO advance after its last interpolant. 11184811 is ``round(2^25/3)``, two thirds of a sample, which is half a symbol at 4/3 samples per symbol. Because the step takes the sign of ``delta``, ``S[m+1] - S[m]`` is 0 or +1 for ``delta[m] >= 0`` and 0 or -1 otherwise, so a block never both stuffs and slips, and the events of both builds agree. A block that takes no entry, or starts after an overflow, has ``h[m] = 0``.
+
 Detector RTL
 ^^^^^^^^^^^^
 
@@ -144,6 +157,8 @@ Detector RTL
    ``rk_tr_godard``, "Godard products, the three eight-to-one sum stages (``rk_tr_sum8``) and, in the reduced build, the sum over the beats of a block"
    ``rk_tr_acq``, "Four-block history, phase step products, the accumulator ``A`` with its normalization, the CORDIC and the limited preset"
    ``rk_tr_pi``, "Gear selection, the integrator with its clamp and the clamped ``delta`` of Track"
+
+The lock check sits in ``rk_tr_ted`` itself, on the stage that feeds the PI loop, and its flag travels with the result through the queue. ``rk_tr`` adds the signed half-symbol step to the NCO step of an entry when the entry is loaded into the queue head, so the phase adder of the NCO stays a two-input add and only picks the step of the last beat through one more multiplexer.
 
 Output and events
 -----------------
@@ -181,11 +196,45 @@ The testbench in ``dv/unit/tr`` drives samples from ``gen.py`` (raised-cosine QP
    ``nominal``, both, "Open loop at ``delta = 0``, interpolants bit for bit"
    ``preset``, both, "A synthetic CD spectrum rotating at a chosen rate, acquisition preset, first stuff in block 154, interpolants and moves bit for bit over 600 blocks"
    ``presetn``, both, "A synthetic CD spectrum rotating at 300 ppm with noise of standard deviation 1000 on each part against an amplitude of 3000, which makes the preset depend on the four-block lag, interpolants and moves bit for bit over 300 blocks"
-   ``hold``, both, "A CD spectrum that turns by a 300 ppm line less the loop's own step, with the noise of ``presetn`` and ``hold`` on the CD blocks 10 to 19 (in Acquire) and 220 to 269 (in Track). Acquisition restarts at block 70 from the held integrator, and Track resumes at block 270. Interpolants and moves bit for bit over 450 blocks"
+   ``hold``, both, "A CD spectrum that turns by a 300 ppm line less the loop's own step, with the noise of ``presetn`` and ``hold`` on the CD blocks 10 to 19 (in Acquire) and 220 to 269 (in Track). Acquisition restarts at block 70 from the held integrator, block 217 ends with a half-symbol step, and Track resumes at block 270. Interpolants and moves bit for bit over 450 blocks"
    ``long0``, both, "10^6 symbols at 0 ppm, exact accounting"
    ``long400``, both, "10^6 symbols with the symbol clock 400 ppm slow and a matching preset, exact accounting and moves"
    ``overflow``, full width, "A held step of -500 ppm (a line beyond the clock contract), one overflow with ``ovf_event`` and ``restart``, exact accounting"
    ``pull400n`` ``pullm400n``, reduced width, "Closed loop through ``rk_cdc`` with identity coefficients from ±400 ppm at the reset values of ``TR_CFG`` (narrow gear only), mean step error over 64 blocks within 450 (27 ppm) in the first window after one frame and within 150 (9 ppm) in the last window of 1250 blocks"
    ``pull400`` ``pullm400``, reduced width, "The same with ``GEAR_BLOCKS`` at 128, so the wide gear at its reset gains serves the first 128 tracked blocks and the gear switch is covered"
 
-The synthetic CD stream arrives 22 cycles (full width) or 27 cycles (reduced width) after each output block, the rk_cdc latency, so the full-width cases also check that every loop result is in time. The closed loop runs only in the reduced build because the full-width transforms take too long to build for every case. Every case drives ``s_los`` from a fixed pattern of input groups (runs of 37 groups, every third run flagged) and checks ``m_los`` of every block against the group of its first base sample. Mid-run changes of the cfg inputs are not covered.
+The synthetic CD stream arrives 22 cycles (full width) or 27 cycles (reduced width) after each output block, the rk_cdc latency, so the full-width cases also check that every loop result is in time. The closed loop runs only in the reduced build because the full-width transforms take too long to build for every case. The model test ``test_half_step`` checks the window, the wait after a step and the sign rule of the NCO advance. Every case drives ``s_los`` from a fixed pattern of input groups (runs of 37 groups, every third run flagged) and checks ``m_los`` of every block against the group of its first base sample. Mid-run changes of the cfg inputs are not covered.
+
+Pull-in study
+-------------
+
+``make tr-study`` runs the floating-point model on the channels of ten top-level cases, first with the design and then with candidate changes to acquisition and to the loop, and then the bit-exact model with and without the half-symbol step on the same channels. The candidates without the step were a longer preset average at reset (``acq7``: ``ACQ_LOG2`` of 7 where the case leaves the reset value of 5, which changes only ``tap_read``, ``awgn_qpsk`` and ``awgn_16qam``), a wide gear of ``kp`` 7 for the first 128 tracked blocks (``wide7``), and an error that keeps growing beyond 90° (``fold``, ``err = Im(Gn) + sign(Im(Gn))*|Re(Gn)|`` while ``Re(Gn) < 0``). The payload BER is counted as in the top-level check, from the first frame start to the end of the case.
+
+.. csv-table:: Floating-point model, payload BER
+   :header: Case, Without the step, ``acq7``, ``wide7``, ``fold``, Design, Steps
+
+   ``tap_read``, 0.472, 2.95e-3, 6.63e-2, 0.118, 3.39e-2, 6
+   ``freq_edge_m``, 2.12e-2, 2.12e-2, 1.90e-2, 1.76e-2, 1.64e-2, 1
+   ``freq_in_m``, 1.90e-2, 1.90e-2, 2.01e-2, 1.95e-2, 1.62e-2, 1
+   ``freq_edge_p``, 2.16e-2, 2.16e-2, 2.12e-2, 2.13e-2, 2.16e-2, 0
+   ``freq_in_p``, 1.66e-2, 1.66e-2, 1.60e-2, 1.67e-2, 1.66e-2, 0
+   ``acq_qpsk_p3_11``, 0.323, 0.323, 3.33e-2, 0.157, 5.01e-2, 4
+   ``acq_qpsk_1``, 1.61e-2, 1.61e-2, 1.61e-2, 1.62e-2, 1.61e-2, 0
+   ``acq_16qam_1``, 2.22e-2, 2.22e-2, 2.17e-2, 2.22e-2, 2.22e-2, 0
+   ``awgn_qpsk``, 3.94e-3, 3.61e-3, 3.37e-3, 3.94e-3, 3.94e-3, 0
+   ``awgn_16qam``, 5.40e-3, 3.76e-3, 5.54e-3, 5.40e-3, 5.40e-3, 0
+
+On the -4 GHz channels the timing phase at the start of Track lies 161° from lock, and without the step the phase of ``G`` (averaged over 16 blocks) comes within 45° of lock and stays there only 344 (``freq_edge_m``) and 379 (``freq_in_m``) blocks later. With the step it does so after 133 and 60 blocks. The step does not bring frame lock earlier, though. In the bit-exact model both cases reach frame lock at block 487 with and without the step, one frame after the training that the other acquisition cases find, and in the floating-point model ``freq_in_m`` does the same while ``freq_edge_m`` locks at block 359 either way. The late frame lock of these cases therefore has a further cause, which this study did not find.
+
+``acq7`` locks ``tap_read`` but puts frame lock of both AWGN cases one frame later (block 369 against 241), so the reset value stays 5. ``wide7`` settles ``acq_qpsk_p3_11`` a little better than the step and also helps ``tap_read``, but it changes the reset gains that every case runs, and ``kp`` of 7 leaves about 22° of phase margin at the top of the ``K`` range (see PI loop). ``fold`` helps less than the step in every failing case.
+
+The bit-exact runs of the failing acquisition cases give the following figures.
+
+.. csv-table:: Bit-exact model
+   :header: Case, "Frame lock, without the step", "BER, without the step", "Frame lock, design", "BER, design", Steps
+
+   ``freq_edge_m``, 487, 1.70e-2, 487, 1.66e-2, 1
+   ``freq_in_m``, 487, 1.92e-2, 487, 1.67e-2, 1
+   ``acq_qpsk_p3_11``, 360, 0.262, 360, 4.41e-2, 4
+
+Frame lock is given as the first block of the model's status with frame lock. In ``acq_qpsk_p3_11`` the polarization BER falls from 0.283 and 0.241 to 0.046 and 0.042. On the RTL (``make top-acq_qpsk_p3_11``) the case now passes with the same polarization BER and 5 (X) and 3 (Y) of 301 frame-locked blocks with a wrong quarter turn, against 147 and 132 without the step. ``freq_edge_m`` and ``freq_in_m`` still reach frame lock at 569.7 blocks with the full-width latency, with a payload BER of 1.66e-2 and 1.67e-2 at Es/N0 7.33 dB.

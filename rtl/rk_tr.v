@@ -70,6 +70,8 @@ module rk_tr #(
   localparam MU_W = 10;
   localparam QUEUE_DEPTH = 64;
   localparam QUEUE_W = 6;
+  localparam ENTRY_W = TAG_W + DELTA_W + STEP_W + 1;
+  localparam signed [Q_W-1:0] HALF_STEP = 26'sd11184811;
   localparam OUT_DELAY = 10;
 
   localparam [BACKLOG_W-1:0] NEEDED = `RK_BLOCK_SAMPLES + 2 * REACH;
@@ -133,31 +135,39 @@ module rk_tr #(
   // ---------------------------------------------------------------------
   // Result queue with a registered head
 
-  wire                            result_valid;
-  wire [               TAG_W-1:0] result_tag;
-  wire [             DELTA_W-1:0] result_delta;
-  wire [              STEP_W-1:0] result_step;
+  wire result_valid;
+  wire [TAG_W-1:0] result_tag;
+  wire [DELTA_W-1:0] result_delta;
+  wire [STEP_W-1:0] result_step;
+  wire result_half;
 
-  reg  [TAG_W+DELTA_W+STEP_W-1:0] queue_reg                                       [0:QUEUE_DEPTH-1];
-  reg  [               QUEUE_W:0] queue_write_reg;
-  reg  [               QUEUE_W:0] queue_read_reg;
-  reg                             head_valid_reg;
-  reg  [               TAG_W-1:0] head_tag_reg;
-  reg  [             DELTA_W-1:0] head_delta_reg;
-  reg  [              STEP_W-1:0] head_step_reg;
+  reg [ENTRY_W-1:0] queue_reg[0:QUEUE_DEPTH-1];
+  reg [QUEUE_W:0] queue_write_reg;
+  reg [QUEUE_W:0] queue_read_reg;
+  reg head_valid_reg;
+  reg [TAG_W-1:0] head_tag_reg;
+  reg [DELTA_W-1:0] head_delta_reg;
+  reg [STEP_W-1:0] head_step_reg;
+  reg head_half_reg;
+  reg [Q_W-1:0] head_last_reg;
 
-  wire                            queue_empty = queue_write_reg == queue_read_reg;
-  wire [               TAG_W-1:0] head_age;
-  wire                            head_match;
-  wire                            head_late;
-  wire                            head_pop;
-  wire                            head_load;
-  wire                            head_bypass;
-  wire                            overflow_now;
-  wire                            issue;
-  wire                            issue_first;
+  wire [ENTRY_W-1:0] result_entry = {result_tag, result_delta, result_step, result_half};
+  wire [ENTRY_W-1:0] head_source;
+  wire [DELTA_W-1:0] source_delta;
+  wire [STEP_W-1:0] source_step;
 
-  reg  [               TAG_W-1:0] block_reg;
+  wire queue_empty = queue_write_reg == queue_read_reg;
+  wire [TAG_W-1:0] head_age;
+  wire head_match;
+  wire head_late;
+  wire head_pop;
+  wire head_load;
+  wire head_bypass;
+  wire overflow_now;
+  wire issue;
+  wire issue_first;
+
+  reg [TAG_W-1:0] block_reg;
 
   assign head_match = head_valid_reg && head_tag_reg == block_reg;
   assign head_age = block_reg - head_tag_reg;
@@ -186,16 +196,24 @@ module rk_tr #(
     end
   end
 
+  assign head_source  = queue_empty ? result_entry : queue_reg[queue_read_reg[QUEUE_W-1:0]];
+  assign source_delta = head_source[STEP_W+1+:DELTA_W];
+  assign source_step  = head_source[1+:STEP_W];
+
   always @(posedge clk) begin
     if (result_valid && !head_bypass) begin
-      queue_reg[queue_write_reg[QUEUE_W-1:0]] <= {result_tag, result_delta, result_step};
+      queue_reg[queue_write_reg[QUEUE_W-1:0]] <= result_entry;
     end
     if (head_load) begin
-      if (queue_empty) begin
-        {head_tag_reg, head_delta_reg, head_step_reg} <= {result_tag, result_delta, result_step};
-      end else begin
-        {head_tag_reg, head_delta_reg, head_step_reg} <= queue_reg[queue_read_reg[QUEUE_W-1:0]];
-      end
+      {head_tag_reg, head_delta_reg, head_step_reg, head_half_reg} <= head_source;
+    end
+  end
+
+  // Add the half-symbol step to the last beat's step, with the sign of delta
+  always @(posedge clk) begin
+    if (head_load) begin
+      head_last_reg <= $signed({{(Q_W - STEP_W) {source_step[STEP_W-1]}}, source_step}) +
+          (source_delta[DELTA_W-1] ? -HALF_STEP : HALF_STEP);
     end
   end
 
@@ -208,12 +226,18 @@ module rk_tr #(
   reg         [   BEAT_W-1:0] beat_reg;
   reg         [  DELTA_W-1:0] delta_reg;
   reg         [   STEP_W-1:0] step_reg;
+  reg                         half_reg;
+  reg         [      Q_W-1:0] last_step_reg;
   reg                         restart_pending_reg;
   reg                         overflow_pending_reg;
   reg                         first_block_reg;
 
   wire        [  DELTA_W-1:0] delta_use;
   wire        [   STEP_W-1:0] step_use;
+  wire                        half_head;
+  wire                        half_use;
+  wire        [      Q_W-1:0] last_use;
+  wire        [      Q_W-1:0] phase_step;
   wire signed [      Q_W-1:0] phi_sum;
   wire signed [          1:0] carry;
   wire        [BACKLOG_W-1:0] consumed;
@@ -236,12 +260,15 @@ module rk_tr #(
   assign step_use = (beat_reg != {BEAT_W{1'b0}}) ? step_reg :
       restart_pending_reg ? {STEP_W{1'b0}} : head_match ? head_step_reg : step_reg;
 
+  // Take the half-symbol step on the last beat of its block
+  assign half_head = !restart_pending_reg && head_match && head_half_reg;
+  assign half_use = (beat_reg != {BEAT_W{1'b0}}) ? half_reg : half_head;
+  assign last_use = (beat_reg != {BEAT_W{1'b0}}) ? last_step_reg : head_last_reg;
+  assign phase_step = (half_use && beat_reg == LAST_BEAT) ? last_use :
+      {{(Q_W - STEP_W) {step_use[STEP_W-1]}}, step_use};
+
   // Advance the phase by one beat of interpolants
-  assign phi_sum = $signed(
-      {2'b00, phi_reg}
-  ) + $signed(
-      {{(Q_W - STEP_W) {step_use[STEP_W-1]}}, step_use}
-  );
+  assign phi_sum = $signed({2'b00, phi_reg}) + $signed(phase_step);
   assign carry = phi_sum[Q_W-1:PHI_W];
   assign consumed = BEAT_SAMPLES + {{(BACKLOG_W - 2) {carry[1]}}, carry};
 
@@ -261,6 +288,8 @@ module rk_tr #(
       block_reg            <= {TAG_W{1'b0}};
       delta_reg            <= {DELTA_W{1'b0}};
       step_reg             <= {STEP_W{1'b0}};
+      half_reg             <= 1'b0;
+      last_step_reg        <= {Q_W{1'b0}};
       restart_pending_reg  <= 1'b0;
       overflow_pending_reg <= 1'b0;
       first_block_reg      <= 1'b1;
@@ -272,11 +301,13 @@ module rk_tr #(
       restart_pending_reg  <= 1'b1;
       overflow_pending_reg <= 1'b1;
     end else if (issue) begin
-      position_reg <= position_wrap[POS_W-1:0];
-      phi_reg      <= phi_sum[PHI_W-1:0];
-      backlog_reg  <= backlog_reg + backlog_in - consumed;
-      delta_reg    <= delta_use;
-      step_reg     <= step_use;
+      position_reg  <= position_wrap[POS_W-1:0];
+      phi_reg       <= phi_sum[PHI_W-1:0];
+      backlog_reg   <= backlog_reg + backlog_in - consumed;
+      delta_reg     <= delta_use;
+      step_reg      <= step_use;
+      half_reg      <= half_use;
+      last_step_reg <= last_use;
       if (beat_reg == LAST_BEAT) begin
         beat_reg  <= {BEAT_W{1'b0}};
         block_reg <= block_reg + 1'b1;
@@ -564,7 +595,8 @@ module rk_tr #(
       .res_valid      (result_valid),
       .res_tag        (result_tag),
       .res_delta      (result_delta),
-      .res_step       (result_step)
+      .res_step       (result_step),
+      .res_half       (result_half)
   );
 
 endmodule

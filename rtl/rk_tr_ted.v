@@ -26,7 +26,8 @@ module rk_tr_ted #(
     output wire                                               res_valid,
     output wire [                              `RK_TAG_W-1:0] res_tag,
     output wire [                                       14:0] res_delta,
-    output wire [                                       21:0] res_step
+    output wire [                                       21:0] res_step,
+    output wire                                               res_half
 );
 
   localparam IP = `RK_BLOCK_SAMPLES / BLOCK_BEATS;
@@ -43,6 +44,9 @@ module rk_tr_ted #(
   localparam LAG = 4;
   localparam [15:0] LAG_COUNT = LAG;
   localparam RES = 9;
+  localparam CHECK_W = 18;
+  localparam [3:0] CHECK_LAST = 4'd15;
+  localparam [TAG_W-1:0] CHECK_RESUME = EFFECT + 1'b1;
 
   // Loop states
   localparam [1:0] ST_WAIT = 2'd0;
@@ -60,6 +64,7 @@ module rk_tr_ted #(
 
   integer             action_stage;
   integer             tag_stage;
+  integer             half_stage;
 
   // ---------------------------------------------------------------------
   // Godard sum of the block
@@ -108,6 +113,7 @@ module rk_tr_ted #(
   reg  [      3:0] acq_log2_next;
   reg  [      8:0] track_count_next;
   reg  [      2:0] action;
+  reg              track_first;
   reg              accumulate;
   reg              wide_gear;
 
@@ -121,6 +127,7 @@ module rk_tr_ted #(
     acq_log2_next    = acq_log2_reg;
     track_count_next = track_count_reg;
     action           = ACT_NONE;
+    track_first      = 1'b0;
     accumulate       = 1'b0;
     wide_gear        = 1'b0;
 
@@ -157,6 +164,7 @@ module rk_tr_ted #(
           end
           ST_SETTLE: begin
             if (g_tag == start_tag_reg) begin
+              track_first      = 1'b1;
               action           = ACT_TRACK;
               state_next       = ST_TRACK;
               track_count_next = 9'd1;
@@ -204,6 +212,7 @@ module rk_tr_ted #(
   // Action pipeline, killed by an overflow restart
 
   reg [2:0] action_reg[1:PIPE-1];
+  reg track_first_reg;
   reg accumulate_reg;
   reg [TAG_W-1:0] tag_reg[1:PIPE-1];
 
@@ -212,10 +221,12 @@ module rk_tr_ted #(
       for (action_stage = 1; action_stage < PIPE; action_stage = action_stage + 1) begin
         action_reg[action_stage] <= ACT_NONE;
       end
-      accumulate_reg <= 1'b0;
+      accumulate_reg  <= 1'b0;
+      track_first_reg <= 1'b0;
     end else begin
-      action_reg[1]  <= action;
-      accumulate_reg <= accumulate;
+      action_reg[1]   <= action;
+      accumulate_reg  <= accumulate;
+      track_first_reg <= track_first;
       for (action_stage = 2; action_stage < PIPE; action_stage = action_stage + 1) begin
         action_reg[action_stage] <= action_reg[action_stage-1];
       end
@@ -304,6 +315,47 @@ module rk_tr_ted #(
   );
 
   // ---------------------------------------------------------------------
+  // Lock check
+
+  reg [3:0] check_count_reg;
+  reg signed [CHECK_W-1:0] check_sum_reg;
+  reg check_wait_reg;
+  reg [TAG_W-1:0] check_tag_reg;
+  reg half_reg[2:RES];
+
+  wire check_block = action_reg[1] == ACT_TRACK;
+  wire [3:0] check_count = track_first_reg ? 4'd0 : check_count_reg;
+  wire signed [CHECK_W-1:0] check_base = track_first_reg ? {CHECK_W{1'b0}} : check_sum_reg;
+  wire check_skip = check_wait_reg && !track_first_reg && tag_reg[1] != check_tag_reg;
+  wire signed [CHECK_W-1:0] check_real = {{(CHECK_W - GN_W) {gn_re_reg[GN_W-1]}}, gn_re_reg};
+  wire signed [CHECK_W-1:0] check_sum = check_base + check_real;
+  wire check_end = check_block && !check_skip && check_count == CHECK_LAST;
+  wire check_half = check_end && check_sum[CHECK_W-1];
+
+  // Sum the real part over each window of tracked blocks
+  always @(posedge clk) begin
+    if (!rst_n || restart_req) begin
+      check_count_reg <= 4'd0;
+      check_sum_reg   <= {CHECK_W{1'b0}};
+      check_wait_reg  <= 1'b0;
+      check_tag_reg   <= {TAG_W{1'b0}};
+    end else if (check_block && !check_skip) begin
+      check_count_reg <= check_end ? 4'd0 : check_count + 4'd1;
+      check_sum_reg   <= check_end ? {CHECK_W{1'b0}} : check_sum;
+      check_wait_reg  <= check_half;
+      check_tag_reg   <= tag_reg[1] + CHECK_RESUME;
+    end
+  end
+
+  // Carry the step along with the result
+  always @(posedge clk) begin
+    half_reg[2] <= check_half;
+    for (half_stage = 3; half_stage <= RES; half_stage = half_stage + 1) begin
+      half_reg[half_stage] <= half_reg[half_stage-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // Result and its NCO step
 
   reg result_valid_reg;
@@ -314,6 +366,8 @@ module rk_tr_ted #(
     {(STEP_W - DELTA_W) {result_delta_reg[DELTA_W-1]}}, result_delta_reg
   };
 
+  reg result_half_reg;
+  reg out_half_reg;
   reg out_valid_reg;
   reg [TAG_W-1:0] out_tag_reg;
   reg signed [DELTA_W-1:0] out_delta_reg;
@@ -328,7 +382,8 @@ module rk_tr_ted #(
   end
 
   always @(posedge clk) begin
-    result_tag_reg <= tag_reg[RES];
+    result_tag_reg  <= tag_reg[RES];
+    result_half_reg <= (action_reg[RES] == ACT_TRACK) && half_reg[RES];
     case (action_reg[RES])
       ACT_ACQ_LAST: result_delta_reg <= preset;
       ACT_TRACK: result_delta_reg <= track_delta;
@@ -347,6 +402,7 @@ module rk_tr_ted #(
 
   always @(posedge clk) begin
     out_tag_reg     <= result_tag_reg;
+    out_half_reg    <= result_half_reg;
     out_delta_reg   <= result_delta_reg;
     result_step_reg <= result_delta_ext * IP_STEP;
   end
@@ -355,5 +411,6 @@ module rk_tr_ted #(
   assign res_tag   = out_tag_reg;
   assign res_delta = out_delta_reg;
   assign res_step  = result_step_reg;
+  assign res_half  = out_half_reg;
 
 endmodule

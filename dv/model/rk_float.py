@@ -153,7 +153,7 @@ IDEAL_REACH = 32
 
 
 class Tr:
-    """rk_tr in float: Farrow interpolator, NCO, feed-forward preset and PI loop."""
+    """rk_tr in float: Farrow interpolator, NCO, feed-forward preset, PI loop and half-symbol step."""
 
     def __init__(self, cfg, ideal=None):
         self.cfg = dict(tr.DEFAULT_CFG)
@@ -166,6 +166,8 @@ class Tr:
         self.phase = 0.0
         self.delta = 0.0
         self.queue = {}
+        self.half_queue = {}
+        self.half = False
         self.held = False
         self.group_los = []
         self._loop_reset(0)
@@ -178,6 +180,12 @@ class Tr:
         if not keep_integ:
             self.integ = 0.0
         self.tracked = 0
+        self._check_reset()
+
+    def _check_reset(self):
+        self.check_sum = 0.0
+        self.check_count = 0
+        self.check_wait = None
 
     def push(self, x, y, los=False):
         self.samples = [np.concatenate([self.samples[0], x]), np.concatenate([self.samples[1], y])]
@@ -189,6 +197,7 @@ class Tr:
         tag = self.block & 0xFF
         if tag in self.queue:
             self.delta = self.queue.pop(tag)
+            self.half = self.half_queue.pop(tag, False)
 
         # Place the 160 interpolants of the block
         q = self.phase + np.arange(tr.BLOCK) * self.delta / 2.0 ** tr.FRAC_BITS
@@ -206,6 +215,9 @@ class Tr:
 
         # Advance the NCO
         total = self.base + self.phase + tr.BLOCK * self.delta / 2.0 ** tr.FRAC_BITS
+        if self.half:
+            total += (tr.HALF_STEP if self.delta >= 0 else -tr.HALF_STEP) / 2.0 ** tr.FRAC_BITS
+            self.half = False
         new_base = int(np.floor(total))
         move = new_base - self.base
         self.base, self.phase = new_base, total - new_base
@@ -280,6 +292,7 @@ class Tr:
                 self._queue(tag, preset)
         elif self.state == tr.SETTLE and tag == self.track_tag:
             self.state = tr.TRACK
+            self._check_reset()
         if self.state == tr.TRACK:
             self.tracked += 1
             wide = self.tracked <= int(cfg["gear_blocks"])
@@ -290,7 +303,24 @@ class Tr:
             self.integ = float(np.clip(self.integ + error * 2.0 ** (16 - ki), -limit, limit))
             proportional = error * 2.0 ** (19 - kp)
             self._queue(tag, float(np.clip((self.integ + proportional) / 2.0 ** 16, -tr.DELTA_MAX, tr.DELTA_MAX)))
+            self._check(tag, gn.real)
         self.history = (self.history + [gn])[-tr.ACQ_LAG:]
+
+    def _check(self, tag, real):
+        # Step by half a symbol when a window of blocks sits nearer the unstable point
+        if self.check_wait is not None:
+            if tag != self.check_wait:
+                return
+            self.check_wait = None
+        self.check_sum += real
+        self.check_count += 1
+        if self.check_count < tr.CHECK_BLOCKS:
+            return
+        if self.check_sum < 0:
+            self.half_queue[(tag + tr.EP_TR) & 0xFF] = True
+            self.check_wait = (tag + tr.EP_TR + 1) & 0xFF
+        self.check_sum = 0.0
+        self.check_count = 0
 
     def _queue(self, tag, delta):
         self.queue[(tag + tr.EP_TR) & 0xFF] = delta

@@ -20,30 +20,24 @@ from rk_model import tr  # noqa: E402
 CASES = ("tap_read", "freq_edge_m", "freq_in_m", "freq_edge_p", "freq_in_p", "acq_qpsk_p3_11", "acq_qpsk_1",
          "acq_16qam_1", "awgn_qpsk", "awgn_16qam")
 
-# Each variant changes the design in one respect, or two where the name joins them
+# The design steps the timing phase by half a symbol. Every other variant leaves the step out and changes the
+# design before it in one respect, or two where the name joins them.
 VARIANTS = {
-    "design": {},
+    "no_step": {},
     "acq6": {"reset_acq_log2": 6},
     "acq7": {"reset_acq_log2": 7},
     "wide7": {"gear_blocks": 128, "kp_wide": 7},
     "wide7_256": {"gear_blocks": 256, "kp_wide": 7},
     "fold": {"fold": True},
     "fold_acq7": {"fold": True, "reset_acq_log2": 7},
-    "half": {"half_step": True},
-    "half_acq7": {"half_step": True, "reset_acq_log2": 7},
+    "design": {"half_step": True},
+    "design_acq7": {"half_step": True, "reset_acq_log2": 7},
 }
+EXACT_VARIANTS = ("no_step", "design")
 
 # Lock of the timing phase: the angle of G, averaged over 16 blocks, within 45 degrees for the rest of the run
 LOCK_ANGLE = np.pi / 4
 LOCK_WINDOW = 16
-
-# Half-symbol step: the mean real part of G over this many tracked blocks below zero steps the phase,
-# and the next decision waits for the step to reach the detector
-HALF_WINDOW = 16
-HALF_WAIT = tr.EP_TR
-HALF_SYMBOL = 2.0 / 3.0
-HALF_SYMBOL_EXACT = round(HALF_SYMBOL * 2 ** tr.FRAC_BITS)
-EXACT_VARIANTS = ("design", "half")
 
 
 class StudyTr(rk_float.Tr):
@@ -55,26 +49,6 @@ class StudyTr(rk_float.Tr):
         self.trace = []
         self.preset = None
         self.steps = 0
-        self.real_sum = []
-        self.wait = 0
-        self.jumps = {}
-
-    def next_block(self):
-        # Take a pending half-symbol step at the block of its tag, as a loop result would
-        tag = self.block & 0xFF
-        jump = self.jumps.get(tag)
-        if jump is None:
-            return super().next_block()
-        saved = (self.base, self.phase)
-        total = self.phase + jump
-        self.base += int(np.floor(total))
-        self.phase = total - np.floor(total)
-        out = super().next_block()
-        if out is None:
-            self.base, self.phase = saved
-        else:
-            del self.jumps[tag]
-        return out
 
     def feedback(self, tag, x, y, hold=False):
         bins = tr.TED_BINS
@@ -87,8 +61,13 @@ class StudyTr(rk_float.Tr):
         if state == tr.ACQUIRE and self.state == tr.SETTLE:
             self.preset = self.integ / 2.0 ** 16
         self.trace.append((state, gn))
-        if self.state == tr.TRACK and self.options.get("half_step"):
-            self._half_step(tag, gn)
+
+    def _check(self, tag, real):
+        if not self.options.get("half_step"):
+            return
+        queued = len(self.half_queue)
+        super()._check(tag, real)
+        self.steps += len(self.half_queue) > queued
 
     def _fold_update(self, tag, gn):
         # Beyond 90 degrees the error keeps growing to the unstable point instead of falling back to zero
@@ -105,63 +84,24 @@ class StudyTr(rk_float.Tr):
         self._queue(tag, float(np.clip((self.integ + proportional) / 2.0 ** 16, -tr.DELTA_MAX, tr.DELTA_MAX)))
         self.history = (self.history + [gn])[-tr.ACQ_LAG:]
 
-    def _half_step(self, tag, gn):
-        if self.wait:
-            self.wait -= 1
-            return
-        self.real_sum = (self.real_sum + [gn.real])[-HALF_WINDOW:]
-        if len(self.real_sum) == HALF_WINDOW and sum(self.real_sum) < 0:
-            # Move the interpolants by half a symbol at the effect point, which turns G by half a turn
-            self.jumps[(tag + tr.EP_TR) & 0xFF] = HALF_SYMBOL
-            self.steps += 1
-            self.real_sum = []
-            self.wait = HALF_WAIT
-
 
 class ExactTr(tr.Tr):
-    """Bit-exact rk_tr with the half-symbol step."""
+    """Bit-exact rk_tr without the half-symbol step, or with it and a count of the steps."""
 
     latest = None
+    half_step = True
 
     def reset(self):
         super().reset()
-        self.jumps = {}
-        self.real_sum = []
-        self.wait = 0
         self.steps = 0
         ExactTr.latest = self
 
-    def next_block(self):
-        tag = self.block & 0xFF
-        jump = self.jumps.get(tag)
-        if jump is None:
-            return super().next_block()
-        saved = (self.base, self.phase)
-        total = (self.base << tr.FRAC_BITS) + self.phase + jump
-        self.base, self.phase = total >> tr.FRAC_BITS, total & ((1 << tr.FRAC_BITS) - 1)
-        out = super().next_block()
-        if out is None:
-            self.base, self.phase = saved
-        else:
-            del self.jumps[tag]
-        return out
-
-    def feedback(self, tag, x_re, x_im, y_re, y_im, hold=False, cfg=None):
-        result = super().feedback(tag, x_re, x_im, y_re, y_im, hold, cfg)
-        if self.state != tr.TRACK or hold:
-            return result
-        if self.wait:
-            self.wait -= 1
-            return result
-        self.real_sum.append(tr.normalize(*tr.godard(x_re, x_im, y_re, y_im))[0])
-        if len(self.real_sum) == HALF_WINDOW:
-            if sum(self.real_sum) < 0:
-                # Step with the sign of delta, so that a block never both stuffs and slips
-                self.jumps[(int(tag) + tr.EP_TR) & 0xFF] = HALF_SYMBOL_EXACT if self.delta >= 0 else -HALF_SYMBOL_EXACT
-                self.steps += 1
-                self.wait = tr.EP_TR
-            self.real_sum = []
-        return result
+    def _check(self, tag, real):
+        if not self.half_step:
+            return
+        queued = len(self.half_queue)
+        super()._check(tag, real)
+        self.steps += len(self.half_queue) > queued
 
 
 def run_exact(case, variant):
@@ -177,8 +117,8 @@ def run_exact(case, variant):
     # Swap the timing unit of the bit-exact chain for this run only
     start = time.time()
     design = exact_chain.tr.Tr
-    if variant == "half":
-        exact_chain.tr.Tr = ExactTr
+    ExactTr.half_step = variant == "design"
+    exact_chain.tr.Tr = ExactTr
     try:
         blocks = gen.model_blocks(tx.adc, controls, [])
     finally:
@@ -192,7 +132,7 @@ def run_exact(case, variant):
                 ber=measured[0] / measured[1] if measured else None,
                 own=None if own is None else tuple(float(v) for v in own),
                 slips=sum(int(entry.get("cycle_slip", 0)) for entry in status),
-                steps=ExactTr.latest.steps if variant == "half" else 0, seconds=time.time() - start)
+                steps=ExactTr.latest.steps, seconds=time.time() - start)
 
 
 def run_case(case, variant):
@@ -259,7 +199,7 @@ def main():
     parser.add_argument("--cases", nargs="+", default=list(CASES))
     parser.add_argument("--variants", nargs="+", default=list(VARIANTS), choices=list(VARIANTS))
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--exact", action="store_true", help="run the bit-exact model (design and half only)")
+    parser.add_argument("--exact", action="store_true", help="run the bit-exact model (no_step and design only)")
     args = parser.parse_args()
     if args.exact and not set(args.variants) <= set(EXACT_VARIANTS):
         parser.error("--exact runs only " + " and ".join(EXACT_VARIANTS))

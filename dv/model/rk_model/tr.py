@@ -14,6 +14,8 @@ EP_TR = 50
 QUEUE = 64
 CORDIC_T = np.array([4369, 2579, 1363, 692, 347, 174, 87, 43, 22, 11], dtype=np.int64)
 ACQ_LAG = 4
+CHECK_BLOCKS = 16
+HALF_STEP = 11184811
 WAIT, ACQUIRE, SETTLE, TRACK = "WAIT", "ACQUIRE", "SETTLE", "TRACK"
 TED_BINS = np.arange(128, 192)
 LATENCY = 11
@@ -155,6 +157,8 @@ class Tr:
         self.phase = 0
         self.delta = 0
         self.queue = {}
+        self.half_queue = {}
+        self.half = False
         self.restart_next = False
         self._loop_reset(0)
         self.held = False
@@ -168,6 +172,12 @@ class Tr:
         if not keep_integ:
             self.integ = 0
         self.tracked = 0
+        self._check_reset()
+
+    def _check_reset(self):
+        self.check_sum = 0
+        self.check_count = 0
+        self.check_wait = None
 
     def push(self, x_re, x_im, y_re, y_im):
         for index, values in enumerate((x_re, x_im, y_re, y_im)):
@@ -188,9 +198,10 @@ class Tr:
     def next_block(self):
         tag = self.block & 0xFF
 
-        # Take this block's delta from the queue
+        # Take this block's delta and half-symbol step from the queue
         if tag in self.queue:
             self.delta = self.queue.pop(tag)
+            self.half = self.half_queue.pop(tag, False)
         p, mu = positions(self.base, self.phase, self.delta, self.block)
         if p.max() + REACH >= self.available():
             return None
@@ -202,6 +213,9 @@ class Tr:
 
         # Advance the NCO
         total = (self.base << FRAC_BITS) + self.phase + BLOCK * self.delta
+        if self.half:
+            total += HALF_STEP if self.delta >= 0 else -HALF_STEP
+            self.half = False
         new_base = total >> FRAC_BITS
         move = new_base - self.base
         self.base, self.phase = new_base, total & ((1 << FRAC_BITS) - 1)
@@ -225,6 +239,8 @@ class Tr:
         """Elastic overflow: skip ``drop`` samples, delta 0 from the next block, restart acquisition there."""
         self.base += drop
         self.queue = {}
+        self.half_queue = {}
+        self.half = False
         self.delta = 0
         self.restart_next = True
         self._loop_reset(self.block)
@@ -273,6 +289,7 @@ class Tr:
                 result = self._queue(tag, preset)
         elif self.state == SETTLE and tag == self.track_tag:
             self.state = TRACK
+            self._check_reset()
         if self.state == TRACK:
             self.tracked += 1
             wide = self.tracked <= int(cfg["gear_blocks"])
@@ -282,8 +299,27 @@ class Tr:
             self.integ = clamp(self.integ + (err << (16 - ki)), DELTA_MAX << 16)
             prop = err << (19 - kp)
             result = self._queue(tag, clamp((self.integ + prop) >> 16, DELTA_MAX))
+            self._check(tag, gn[0])
         self.history = (self.history + [gn])[-ACQ_LAG:]
         return result
+
+    def _check(self, tag, real):
+        # Wait for the first block measured after a step
+        if self.check_wait is not None:
+            if tag != self.check_wait:
+                return
+            self.check_wait = None
+
+        # Step by half a symbol when the window sits nearer the unstable point
+        self.check_sum += int(real)
+        self.check_count += 1
+        if self.check_count < CHECK_BLOCKS:
+            return
+        if self.check_sum < 0:
+            self.half_queue[(tag + EP_TR) & 0xFF] = True
+            self.check_wait = (tag + EP_TR + 1) & 0xFF
+        self.check_sum = 0
+        self.check_count = 0
 
     def _queue(self, tag, delta):
         target = (tag + EP_TR) & 0xFF

@@ -184,6 +184,37 @@ def test_loop_resumes_after_hold():
     assert abs(results[58] - line) < 22 + 11 + 4
 
 
+def test_half_step():
+    # Track from block 54 with G at its unstable point until the step takes effect, so one window steps
+    unit = tr.Tr(cfg={"acq_log2": 2})
+    first = 4 + tr.EP_TR
+    step_block = first + tr.CHECK_BLOCKS - 1
+    steps = {}
+    for block in range(step_block + 3 * tr.CHECK_BLOCKS + tr.EP_TR):
+        angle = np.pi if block <= step_block + tr.EP_TR else 0.2
+        spectrum = np.zeros((4, 256), dtype=np.int64)
+        spectrum[0, 128:192] = np.round(800 * np.cos(angle))
+        spectrum[1, 128:192] = np.round(800 * np.sin(angle))
+        spectrum[0, 64:128] = 800
+        queued = dict(unit.half_queue)
+        unit.feedback(block, *spectrum)
+        if unit.half_queue != queued:
+            steps[block] = set(unit.half_queue) - set(queued)
+    print(f"tr: Track from block {first}, half-symbol steps queued at blocks {sorted(steps)}")
+    assert steps == {step_block: {(step_block + tr.EP_TR) & 0xFF}}
+
+    # Check the NCO advance of a stepped block against the sign of delta
+    for delta in (300, -300, 0):
+        unit = tr.Tr()
+        unit.push(*(np.zeros(160 * 4, dtype=np.int64) for _ in range(4)))
+        unit.queue[0] = delta
+        unit.half_queue[0] = True
+        block = unit.next_block()
+        total = 160 * delta + (tr.HALF_STEP if delta >= 0 else -tr.HALF_STEP)
+        assert (unit.base, unit.phase) == (total >> 24, total & ((1 << 24) - 1))
+        assert block["stuff"] == (total >> 24 == 1) and block["slip"] == (total >> 24 == -1)
+
+
 def test_loop_margins():
     c = 240 * np.pi * 2.0 ** -24
     w = np.linspace(1e-5, np.pi, 400001)

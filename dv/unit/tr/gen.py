@@ -88,6 +88,7 @@ def following_cd_blocks(count, rotation_rad, holds, noise, rng):
     noise_im = rng.normal(0.0, noise, count)
     loop = tr_ref.Loop()
     table = {}
+    halves = set()
     delta = 0
     phase = 0.0
     re = np.zeros(count, np.int64)
@@ -99,7 +100,13 @@ def following_cd_blocks(count, rotation_rad, holds, noise, rng):
         result = loop.block(t, re[t] * amp, im[t] * amp, holds[t])
         if result is not None:
             table[result[0]] = result[1]
+            if len(result) > 2 and result[2]:
+                halves.add(result[0])
         phase += rotation_rad - 240 * np.pi * delta * 2.0 ** -24
+
+        # A half-symbol step turns the spectrum by half a turn from the next block on
+        if t in halves:
+            phase += np.pi
     return re, im, np.full(count, amp, np.int64)
 
 
@@ -181,7 +188,8 @@ def main():
                 cd = cd_blocks(blocks + 1, trial)
                 res = run_loop(cd, np.r_[np.zeros(33, bool), np.ones(blocks - 32, bool)], blocks + 1)
                 deltas = tr_ref.apply_results(res, STUFF_BLOCK + 1)
-                _, moves = tr_ref.interpolate(samples[:, :160 * (STUFF_BLOCK + 4)], deltas)
+                _, moves = tr_ref.interpolate(samples[:, :160 * (STUFF_BLOCK + 4)], deltas,
+                                              halves=tr_ref.half_blocks(res))
                 if len(moves) > STUFF_BLOCK and 1 in moves and moves.index(1) == STUFF_BLOCK:
                     rotation = trial
                     break
@@ -210,7 +218,8 @@ def main():
     if expect_overflow or closed:
         out, moves = np.zeros((0, 4, 160), np.int64), []
     else:
-        out, moves = tr_ref.interpolate(samples, deltas)
+        out, moves = tr_ref.interpolate(samples, deltas, halves=tr_ref.half_blocks(results))
+    print(f'gen: {len(tr_ref.half_blocks(results))} half-symbol steps')
     print(f'gen: model gives {len(moves)} blocks, {moves.count(1)} stuffs, {moves.count(-1)} slips')
     groups = group_flags(usable // 160 + 1)
     flags = block_flags(moves, groups)

@@ -6,6 +6,8 @@ PHI_BITS = 24
 DELTA_MAX = 8389
 EFFECT = 50
 LAG = 4
+WINDOW = 16
+HALF = 11184811
 ATAN = [4369, 2579, 1363, 692, 347, 174, 87, 43, 22, 11]
 # Kernel table C[order][pair] of the page
 KERNEL = [[2536, -671, 239], [5038, -421, 79], [-1982, 2744, -994], [-3800, 1704, -322]]
@@ -33,11 +35,12 @@ def farrow(x, mu):
     return rsat(branch[0] * 1024 + w * h1, 10, 12)
 
 
-def interpolate(samples, deltas, drops=None):
+def interpolate(samples, deltas, drops=None, halves=()):
     """Interpolant blocks for a delta per block.
 
     samples: int64 array (streams, n); deltas: one delta per block.
     drops: block index -> samples skipped before that block (overflow).
+    halves: blocks that end with a half-symbol step.
     Returns (blocks (count, streams, 160), moves per block).
     """
     drops = drops or {}
@@ -59,6 +62,8 @@ def interpolate(samples, deltas, drops=None):
         x = [padded[:, p + k] for k in range(6)]
         blocks.append(farrow(x, mu[None, :]))
         q_end = phi + 160 * delta
+        if m in halves:
+            q_end += HALF if delta >= 0 else -HALF
         move = q_end >> PHI_BITS
         base += move
         phi = q_end & ((1 << PHI_BITS) - 1)
@@ -108,6 +113,8 @@ class Loop:
         self.integ = 0
         self.count = 0
         self.track = 0
+        self.window = []
+        self.resume = None
 
     def block(self, block, g_re, g_im, hold):
         """Return (effect block, delta) or None."""
@@ -148,6 +155,8 @@ class Loop:
                 return None
             self.state = 'track'
             self.track = 0
+            self.window = []
+            self.resume = None
         self.track = min(self.track + 1, 511)
         kp_w, ki_w, kp_n, ki_n = self.cfg
         wide = self.gear_blocks >= self.track
@@ -157,12 +166,32 @@ class Loop:
         self.integ = max(-limit, min(limit, self.integ + (err << (16 - ki))))
         prop = err << (19 - kp)
         delta = max(-DELTA_MAX, min(DELTA_MAX, (self.integ + prop) >> 16))
-        return (block + EFFECT, delta)
+        return (block + EFFECT, delta, self.check(block, gn[0]))
+
+    def check(self, block, real):
+        """Lock check of the page: True when this block's result carries a half-symbol step."""
+        if self.resume is not None:
+            if block != self.resume:
+                return False
+            self.resume = None
+        self.window.append(real)
+        if len(self.window) < WINDOW:
+            return False
+        step = sum(self.window) < 0
+        self.window = []
+        if step:
+            self.resume = block + EFFECT + 1
+        return step
+
+
+def half_blocks(results):
+    """Blocks that end with a half-symbol step, from the results."""
+    return {result[0] for result in results if len(result) > 2 and result[2]}
 
 
 def apply_results(results, count):
     """Delta per block from (effect block, delta) results."""
-    table = dict(results)
+    table = {result[0]: result[1] for result in results}
     deltas, delta = [], 0
     for m in range(count):
         delta = table.get(m, delta)
