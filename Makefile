@@ -113,7 +113,7 @@ upd-study:
 
 # Floating-point study of the training fit of the H path and of the tracker at its swap (doc/upd.rst), outside CI
 HEST_SWAP_VARIANTS := identity preset_kept preset_held preset preset_exact preset_scaled preset_herm preset_slots \
-  preset_back4 preset_back16
+  preset_back4 preset_back16 preset_built
 HEST_TIMING_VARIANTS := identity preset identity_timing preset_timing preset_timing_sign preset_timing_natural
 
 hest-study:

@@ -156,7 +156,7 @@ rk_sync asks for a row exchange with ``exchange_valid`` and ``exchange_tag`` whe
 * ``A'(xx) = A(yx)``, ``A'(xy) = A(yy)``, ``A'(yx) = A(xx)`` and ``A'(yy) = A(xy)``, and the same for every stored ``U``
 * ``A(b) = sat_20(A'(b') + U'(b - 16))``, or ``A(b) = A'(b')`` while ``freeze`` is high
 
-An update of a block before the exchange block that is still in the pipeline when the exchange is applied is written in the new row order. A training-derived swap on the same block wins, so the tracker is set to identity and the exchange is dropped.
+An update of a block before the exchange block that is still in the pipeline when the exchange is applied is written in the new row order. A training-derived swap on the same block wins, so the tracker is preset or set to identity (see "Preset at a training-derived swap") and the exchange is dropped.
 
 Equalizer lock
 ^^^^^^^^^^^^^^
@@ -253,14 +253,12 @@ Events
 
    ``freeze`` (from the register or a loss of signal), As in the first-order loop, "Held. Updates formed while frozen still add ``W`` but do not change it"
    Row exchange (``RK_EP_EXCHANGE``), As in the first-order loop, "QPSK trades rows like ``A``. 16QAM trades ``p`` with ``q`` and negates ``a``, which is the same exchange of the output rows"
-   Training-derived swap, Identity and discarded, Kept
+   Training-derived swap, "Preset, or identity without a capture, and discarded", "QPSK turned by the preset, otherwise kept"
    Firmware weight swap, Unchanged, Kept
    Commit that changes the mode, Unchanged, "Kept, and the components that the new mode does not use hold"
    ``rst_n`` or the datapath reset, Identity and cleared, Zero
 
-The rate is kept at a training-derived swap because the channel goes on turning at the same speed, and the new weights are close to the product of the old weights and the tracker. A firmware swap leaves the tracker alone in both loops, so the rate is kept there too.
-
-A preset of the tracker at the training-derived swap, which keeps the turn that the tracker has followed since the training and turns the QPSK rate with it, has been studied in floating point and is not built (``doc/upd.rst``, "Tracker preset at the swap").
+The channel goes on turning at the same speed across a training-derived swap, so the rate is not cleared there. The QPSK rate is a matrix step in the frame of the old weights and is turned with the preset below, while the 16QAM rate acts through the product with ``R`` and is kept. A firmware swap leaves the tracker and its rate alone in both loops.
 
 Arithmetic
 """"""""""
@@ -302,9 +300,56 @@ In 16QAM the rate holds the four skew values ``Wp``, ``Wq``, ``Wa`` and ``Wb`` i
    ``P'`` ``Q'`` ``Ar'`` ``Br'``, 25, 18, exact
    ``U``, 20, 18, saturated
 
-At a row exchange the rate is traded before the update of the exchange block is formed. The QPSK rate trades rows like ``A``. The 16QAM rate trades ``Wp`` with ``Wq`` and replaces ``Wa`` by ``sat_24(-Wa)``, and its other components hold. A training-derived swap keeps ``W``, and a commit that changes the mode leaves it as it stands.
+At a row exchange the rate is traded before the update of the exchange block is formed. The QPSK rate trades rows like ``A``. The 16QAM rate trades ``Wp`` with ``Wq`` and replaces ``Wa`` by ``sat_24(-Wa)``, and its other components hold. A training-derived swap turns the QPSK rate as given below and keeps the 16QAM rate, and a commit that changes the mode leaves it as it stands.
 
 ``test_bit_exact_second_order_tracker_follows_the_float_one`` in ``dv/model/tests/test_float.py`` (``make model-test``) feeds the same clean symbols, turning at the rate of the targets, to the tracker of both models for 1200 blocks, with row exchanges at blocks 100 and 500 and a freeze of blocks 700 to 739. The bit-exact matrix stays within 0.00041 of the float one per component in DP-QPSK at shift 5 and within 0.00062 in DP-16QAM at shift 3. The mixing left over the last 200 blocks is 0.0125 rad in DP-QPSK in both models, and 0.0197 rad (float) and 0.0195 rad (bit-exact) in DP-16QAM, against 0.098 rad and 0.048 rad for the first-order loop.
+
+Preset at a training-derived swap
+"""""""""""""""""""""""""""""""""
+
+The weights of a training undo the channel as it stood at the training block ``r``, while the tracker follows the polarization over the 576 blocks to the swap at ``s = r + 576`` (tag ``r + 64`` modulo 256). The tracker is therefore preset at the swap to the turn that it has followed since the training:
+
+* ``A(s) = R(s - 4) M^-1``, where ``M = R(r)`` is the applied matrix of the training block
+
+The floating-point study of this preset is given in ``doc/upd.rst`` ("Tracker preset at the swap").
+
+The training block is known only from the detection report of rk_sync, up to 50 blocks later at full width. The tracker therefore writes the applied matrix ``R`` of every block, with its tag, into a store of 64 entries behind ``rk_ram``, at the entry given by the low six bits of the tag. Every first detection (``det_valid`` high and ``det_confirm`` low) reads the entry of ``det_tag``. If that entry has been written since reset by a block of the same tag and the power below lies in range, the inverse ``N`` is formed and held with the tag as the capture. Otherwise the held capture is dropped. rk_mimo does not see whether rk_upd starts an estimate on the detection, so every first detection is captured.
+
+With ``P`` the exact sum of the squares of the eight components of ``M`` (24 fraction bits) and ``y = recip(x)`` from rk_recip (``doc/cdiv.rst``), the inverse is
+
+.. csv-table::
+   :header: Range of P, Operand x, Inverse component
+
+   "2^25 <= P < 2^26", ``P >> 12``, ``sat_14(rnd_14(c * y))``
+   "2^24 <= P < 2^25", ``P >> 11``, ``sat_14(rnd_13(c * y))``
+   Otherwise, none, The capture fails
+
+where ``c`` runs over the components of ``M^H``, so ``N_xx = conj(M_xx)``, ``N_xy = conj(M_yx)``, ``N_yx = conj(M_xy)`` and ``N_yy = conj(M_yy)``, with the imaginary part negated before the product. ``N`` has 12 fraction bits and equals ``M^H / (P/2)``, which is exact for any multiple of a unitary matrix. The leak of the second-order loop holds the tracker near one, and half the power must lie between 0.5 and 2.
+
+While a capture with tag ``r`` is held, every block with tag ``r + 60`` forms the product of its own applied matrix with ``N``, and every block with tag ``r + 44`` forms the turned rate from the rate that its own update leaves:
+
+* ``Q = sat_20(rnd_6(R N))``
+* ``V = sat_24(rnd_12(W N))``
+
+Both are 2x2 complex matrix products with every product summed exactly before the rounding. They are formed again every 256 blocks, so the swap uses those of blocks ``s - 4`` and ``s - 20``.
+
+A training-derived swap on block ``s`` takes the preset when the held capture has the tag ``s - 64`` and ``Q`` has been formed since that capture. Then:
+
+* ``A(s) = Q``, with no update added, also while ``freeze`` is high
+* the 16 stored updates and the updates of earlier blocks still in the pipeline are discarded
+* in QPSK, if ``V`` has been formed since the capture, the update of block ``s`` uses ``V`` in place of ``W(s')``, so ``U(s) = sat_20(-(D + rnd_8(V)))`` and ``W(s) = sat_24(V + D)``, or ``W(s) = V`` while ``freeze`` is high
+
+Otherwise the tracker is set to identity, the updates are discarded and the rate is kept. Every training-derived swap drops the capture. A firmware swap leaves the tracker, the rate and the capture alone, and ``rst_n`` clears the store and the capture.
+
+The matrix four tags back and the rate 20 tags back give the full-width pipeline its time, because a block can reach the tracker every cycle there. The updates of blocks ``s - 3`` to ``s - 1`` and the rate steps of blocks ``s - 19`` to ``s - 1`` are lost. The tags are the same in both builds. Note that a row exchange on blocks ``s - 19`` to ``s - 1`` is not applied to ``V``, so the QPSK rate then keeps the old row order after the swap.
+
+.. csv-table::
+   :header: Word, Width, Fraction bits, Range
+
+   ``P``, 30, 24, exact
+   ``N``, 14, 12, saturated
+   ``Q``, 20, 18, saturated
+   ``V``, 24, 26, saturated
 
 Study results
 """""""""""""
@@ -372,13 +417,16 @@ Inside the tracker the steps of a beat follow the cycle in which it arrives on `
    "Rate ``W`` updated, QPSK update and 16QAM product rows registered", 14
    "Update ``U`` registered", 15
    "Update written into its slot", "end of 15"
+   "Applied matrix written to the store", 1
+   "Preset product ``Q`` summed in carry-save form and resolved", "2 and 3"
+   "Turned rate ``V`` summed and resolved, after the update of the block", "12 and 13 of the last beat"
 
 At full width a block can arrive every cycle, so the block 16 tags later reads the slot in cycle 16, right after the write. This leaves no spare cycle in the loop. The variable shift and the 40-bit add of the 16QAM product each have a cycle of their own, and the rate is used in the same cycle as it is updated, because the update of block ``b`` adds ``W(b')``.
 
 Resets
 ------
 
-``rst_n`` clears the valid pipelines, the tracker accumulator, its update slots and its rate, the lock window and ``eq_lock``. It sets the identity override, and the applied configuration follows the inputs while it is low. The weight banks and the data registers are not reset. ``m_*`` and ``t_*`` data are undefined while their valid is low.
+``rst_n`` clears the valid pipelines, the tracker accumulator, its update slots and its rate, the store of applied matrices and the preset capture, the lock window and ``eq_lock``. It sets the identity override, and the applied configuration follows the inputs while it is low. The weight banks and the data registers are not reset. ``m_*`` and ``t_*`` data are undefined while their valid is low.
 
 Verification
 ------------
@@ -395,7 +443,9 @@ Shadow writes (wide and single, one pair on the same word, one write during the 
 
 The ``qam16`` case runs the same stream in 16QAM mode from reset. Its first 200 blocks carry DP-16QAM (levels ±256 and ±768) under the same rotation, with ``cfg_trk_shift`` at 5 and ``cfg_eq_lock_thresh`` at 0x1800, so they exercise the constant-modulus error of 16QAM, the rotation update and the 16QAM block power. Its row exchanges trade and negate the 16QAM rate, and the freeze holds it.
 
-Both cases run the second-order loop of the model. The rate is not visible at the ports, so it is checked through ``m_trk_*`` of every later block. The saturation of ``W`` and the most negative ``Wa`` at an exchange are not reached by these streams.
+The ``preset`` case runs the stream of the first case with detection reports and training-derived swaps. The first detection of block 100 is reported after block 110, a confirmation after block 130 and a first detection of block 120 after block 190, when its store entry has been overwritten. The first swap, at block 164, is training-derived and brings in the applied matrix of block 100 on every bin, so the tracker is preset. The swap at block 254, on the block of the third row exchange, is training-derived without a capture and sets the tracker to identity. The tone check passes the tones through the weights in use.
+
+All cases run the second-order loop of the model. The rate is not visible at the ports, so it is checked through ``m_trk_*`` of every later block. The saturation of ``W`` and the most negative ``Wa`` at an exchange are not reached by these streams.
 
 .. csv-table::
    :header: Check, Reference, Bound
@@ -422,3 +472,5 @@ Results
    Full width, ``scripts/run_test.sh dv/unit/mimo 160 1``, "Pass (same figures, ``t_*`` and ``m_*`` identical to the reduced build)"
    "Reduced width, ``qam16``", ``scripts/run_test.sh dv/unit/mimo 16 4 qam16``, "Pass (284 blocks exact, dispersion from 0.253 to 0.087)"
    "Full width, ``qam16``", ``scripts/run_test.sh dv/unit/mimo 160 1 qam16``, "Pass (same figures, ``t_*`` and ``m_*`` identical to the reduced build)"
+   "Reduced width, ``preset``", ``scripts/run_test.sh dv/unit/mimo 16 4 preset``, "Pass (284 blocks exact, tracker preset at block 164 and set to identity at block 254, dispersion 0.066 over the 8 blocks before the preset swap and 0.120 over the 8 from it on)"
+   "Full width, ``preset``", ``scripts/run_test.sh dv/unit/mimo 160 1 preset``, "Pass (same figures, ``t_*`` and ``m_*`` identical to the reduced build)"

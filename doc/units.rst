@@ -113,6 +113,7 @@ rk_mimo
    ``commit_pend`` ``commit_tag``, in, 1/TAG, Commit from rk_ctl
    ``freeze``, in, 1, Freeze the tracker
    ``exchange_valid`` ``exchange_tag``, in, 1/TAG, Row exchange of the tracker from rk_sync
+   ``det_valid`` ``det_confirm`` ``det_tag``, in, 1/1/TAG, "Detection report from rk_sync, whose first detections capture the tracker matrix of the training block"
    ``w_wr_valid`` ``w_wr_entry`` ``w_wr_beat``, in, 1/2/2, Wide shadow write from rk_upd
    ``w_wr_re`` ``w_wr_im``, in, BF*COEF, Shadow weights of one entry for the bins of one beat
    ``w_one_valid`` ``w_one_bin`` ``w_one_entry``, in, 1/8/2, Single shadow write from rk_ctl
@@ -122,7 +123,7 @@ rk_mimo
    ``tap_rd_bin`` ``tap_rd_entry``, in, 8/2, Single read of the active bank for rk_ctl
    ``tap_rd_re`` ``tap_rd_im``, out, COEF, Active weight two cycles later
    ``swap_pend`` ``swap_tag``, in, 1/TAG, Pending weight swap from rk_ctl
-   ``swap_train``, in, 1, "The pending swap carries training-derived weights, so the tracker is set to identity at the swap tag (``swap_train`` of rk_upd, held in rk_rx until ``swap_done``)"
+   ``swap_train``, in, 1, "The pending swap carries training-derived weights, so the tracker is preset or set to identity at the swap tag (``swap_train`` of rk_upd, held in rk_rx until ``swap_done``)"
    ``swap_done``, out, 1, Pulse when the block with the swap tag enters the butterfly
    ``t_valid`` ``t_beat`` ``t_tag``, out, 1/2/TAG, Tracker input stream
    ``t_x_re`` ``t_x_im`` ``t_y_re`` ``t_y_im``, out, SY*SYM, Tracker input symbols

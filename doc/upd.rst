@@ -515,7 +515,7 @@ The steps end by block ``r + 502``. The ring read and the time transforms end lo
 Tracker preset at the swap
 """"""""""""""""""""""""""
 
-The tracker preset below has been studied in floating point and is not built. The RTL and both models still set the tracker to identity at the training-derived swap.
+The RTL and both models preset the tracker at the training-derived swap as ``doc/mimo.rst`` specifies ("Preset at a training-derived swap"). The built form takes the matrix of the block four tags before the swap and the rate of the block 20 tags before it (variant ``preset_built``). The other variants of the study below take the matrix and rate of the swap block itself unless their name says otherwise.
 
 The weights of a training undo the channel as it stood at block ``r``. If the fit were perfect they would equal ``M(r) W``, the product of the tracker matrix ``M(r)`` applied to the training block and the weights in use then. Over the 576 blocks to the swap the polarization turns by about 1.1 rad at 1 Mrad/s, and the tracker follows it. With the tracker at identity after the swap, the new weights meet a channel that has turned since the training. The preset keeps the turn that the tracker has followed. At the swap block ``s`` the accumulator becomes
 
@@ -539,11 +539,11 @@ The study (``make hest-study``, runs three to six) feeds the floating-point rk_m
    H path unit test, DP-QPSK, 7.33, -3.30, -2.99, -4.59, -6.42, -6.31
    H path unit test, DP-16QAM, 13.90, -8.73, -4.90, -5.05, -12.91, -12.88
 
-With the preset the error power after the swap lies below that before it in every seed, by a factor of 0.88 to 0.94 on the channel of the top-level cases and 0.37 to 0.50 on the channel of the unit test, where the blind weights have not converged. With the tracker at identity it is 1.04 to 5.96 times as high. With the swap at ``r + 150`` (run four) the identity leaves 1.44 to 3.00 times the error power on the channel of the top-level cases, and the preset 0.90 to 0.97 times. With the carrier offset at 4 GHz (run five, DP-QPSK) the identity leaves 1.89 to 3.70 times and the preset 0.87 to 0.95 times.
+The built form (``preset_built``, run with the channel of the top-level cases) gives -11.07 dB after the swap and -10.75 dB later in DP-QPSK at 12 dB, -6.62 and -6.46 dB at 7.33 dB, and -12.99 and -12.94 dB in DP-16QAM, that is 0.88 to 0.95 times the error power before the swap in every seed. With the preset the error power after the swap lies below that before it in every seed, by a factor of 0.88 to 0.94 on the channel of the top-level cases and 0.37 to 0.50 on the channel of the unit test, where the blind weights have not converged. With the tracker at identity it is 1.04 to 5.96 times as high. With the swap at ``r + 150`` (run four) the identity leaves 1.44 to 3.00 times the error power on the channel of the top-level cases, and the preset 0.90 to 0.97 times. With the carrier offset at 4 GHz (run five, DP-QPSK) the identity leaves 1.89 to 3.70 times and the preset 0.87 to 0.95 times.
 
 Two parts of the fix first listed for DR-23 in the design review did not hold up in the study. Keeping the QPSK rate as it stands (with the writes held) leaves the error power of the first window up to 0.48 dB higher on the channel of the unit test, and the output then drifts away, to -7.65 dB in the next window at 12 dB and -4.93 dB at 7.33 dB, because the old rate keeps turning the new matrix in the old frame. Holding the blind writes from the training to the swap changes the error power after the swap by at most 0.03 dB, and on the channel of the unit test it raises the error power before the swap by 0.5 to 1.1 dB, because the blind weights stop converging for 576 blocks. The preset therefore turns the QPSK rate and does not hold the blind writes. Turning the 16 stored updates as well instead of discarding them gains at most 0.19 dB in the later window.
 
-``test_tracker_preset_keeps_the_turn_across_a_training_swap`` in ``dv/model/tests/test_float.py`` (``make model-test``) drives the float tracker alone with clean symbols turning at the rate of the targets and swaps in the tracker matrix of the training block as the weights, 400 blocks after the training. Over the 64 blocks after the swap the largest mixing of the whole equalizer is 0.041 rad (DP-QPSK) and 0.033 rad (DP-16QAM) with the preset, against 0.85 and 0.76 rad with the identity. Most of the 0.041 rad comes from the discarded updates, and with them turned it falls to 0.013 rad.
+``test_tracker_preset_keeps_the_turn_across_a_training_swap`` in ``dv/model/tests/test_float.py`` (``make model-test``) drives the float tracker alone with clean symbols turning at the rate of the targets and swaps in the tracker matrix of the training block as the weights, 400 blocks after the training. Over the 64 blocks after the swap the largest mixing of the whole equalizer is 0.041 rad (DP-QPSK) and 0.033 rad (DP-16QAM) with the preset, against 0.85 and 0.76 rad with the identity, and 0.049 and 0.033 rad with the built preset, which takes the matrix four tags and the rate 20 tags before the swap. Most of the 0.041 rad comes from the discarded updates, and with them turned it falls to 0.013 rad.
 
 Timing advance at the swap
 """"""""""""""""""""""""""

@@ -20,6 +20,9 @@ module rk_mimo_trk #(
     input  wire                                               freeze,
     input  wire                                               train_swap,
     input  wire [                              `RK_TAG_W-1:0] train_tag,
+    input  wire                                               det_valid,
+    input  wire                                               det_confirm,
+    input  wire [                              `RK_TAG_W-1:0] det_tag,
     input  wire                                               exchange_valid,
     input  wire [                              `RK_TAG_W-1:0] exchange_tag,
     output wire                                               m_valid,
@@ -87,7 +90,10 @@ module rk_mimo_trk #(
   reg step_freeze_reg;
   reg exchange_reg;
   reg step_exchange_reg;
+  reg preset_rate_reg;
+  reg step_preset_rate_reg;
   reg block_start_reg;
+  reg [`RK_TAG_W-1:0] block_tag_reg;
 
   wire block_start = s_valid && (s_beat == {BEAT_W{1'b0}});
   wire [3:0] slot_index = s_tag[3:0];
@@ -165,23 +171,34 @@ module rk_mimo_trk #(
     end
   end
 
+  // Preset of a training restart
+  wire                         preset;
+  wire                         preset_rate_valid;
+  wire [ COMPONENTS*ACC_W-1:0] preset_acc;
+  wire [COMPONENTS*STEP_W-1:0] preset_rate;
+  wire [COMPONENTS*STEP_W-1:0] rate;
+
   // Step the matrix once per block
   // A training restart on the exchange block wins, because the new weights are already aligned.
   always @(posedge clk) begin
     if (!rst_n) begin
       acc_reg         <= ACC_IDENTITY;
       block_start_reg <= 1'b0;
+      block_tag_reg   <= {TAG_W{1'b0}};
       shift_reg       <= 4'd0;
       freeze_reg      <= 1'b0;
       exchange_reg    <= 1'b0;
+      preset_rate_reg <= 1'b0;
     end else begin
       block_start_reg <= block_start;
       if (block_start) begin
-        shift_reg    <= cfg_trk_shift;
-        freeze_reg   <= freeze;
-        exchange_reg <= exchange;
+        block_tag_reg   <= s_tag;
+        shift_reg       <= cfg_trk_shift;
+        freeze_reg      <= freeze;
+        exchange_reg    <= exchange;
+        preset_rate_reg <= restart && preset && preset_rate_valid;
         if (restart) begin
-          acc_reg <= ACC_IDENTITY;
+          acc_reg <= preset ? preset_acc : ACC_IDENTITY;
         end else if (exchange) begin
           acc_reg <= exchange_rows(freeze ? acc_reg : acc_next);
         end else if (!freeze) begin
@@ -209,13 +226,15 @@ module rk_mimo_trk #(
   // change them early
   always @(posedge clk) begin
     if (!rst_n) begin
-      step_shift_reg    <= 4'd0;
-      step_freeze_reg   <= 1'b0;
-      step_exchange_reg <= 1'b0;
+      step_shift_reg       <= 4'd0;
+      step_freeze_reg      <= 1'b0;
+      step_exchange_reg    <= 1'b0;
+      step_preset_rate_reg <= 1'b0;
     end else if (block_start_reg) begin
-      step_shift_reg    <= shift_reg;
-      step_freeze_reg   <= freeze_reg;
-      step_exchange_reg <= exchange_reg;
+      step_shift_reg       <= shift_reg;
+      step_freeze_reg      <= freeze_reg;
+      step_exchange_reg    <= exchange_reg;
+      step_preset_rate_reg <= preset_rate_reg;
     end
   end
 
@@ -229,7 +248,7 @@ module rk_mimo_trk #(
   end
 
   // Control of each beat from the operand stage on
-  localparam CTL_W = 1 + BEAT_W + TAG_W + 1 + 4 + 2;
+  localparam CTL_W = 1 + BEAT_W + TAG_W + 1 + 4 + 3;
 
   wire [CTL_W-1:0] ctl_entry;
   wire [CTL_W-1:0] ctl_pipe[0:DEPTH];
@@ -245,7 +264,9 @@ module rk_mimo_trk #(
       .out_data(beat_d2)
   );
 
-  assign ctl_entry   = {beat_d2, step_shift_reg, step_freeze_reg, step_exchange_reg};
+  assign ctl_entry = {
+    beat_d2, step_shift_reg, step_freeze_reg, step_exchange_reg, step_preset_rate_reg
+  };
   assign ctl_pipe[0] = ctl_entry;
 
   genvar stage;
@@ -273,9 +294,10 @@ module rk_mimo_trk #(
   `define RK_TRK_TAG(k) ctl_pipe[k][TAG_LSB+:TAG_W]
   `define RK_TRK_SLOT(k) ctl_pipe[k][TAG_LSB+:4]
   `define RK_TRK_QAM16(k) ctl_pipe[k][TAG_LSB-1]
-  `define RK_TRK_SHIFT(k) ctl_pipe[k][2+:4]
-  `define RK_TRK_FREEZE(k) ctl_pipe[k][1]
-  `define RK_TRK_EXCHANGE(k) ctl_pipe[k][0]
+  `define RK_TRK_SHIFT(k) ctl_pipe[k][3+:4]
+  `define RK_TRK_FREEZE(k) ctl_pipe[k][2]
+  `define RK_TRK_EXCHANGE(k) ctl_pipe[k][1]
+  `define RK_TRK_PRESET_RATE(k) ctl_pipe[k][0]
 
   // Symbol slices
   wire [SY*2*POWER_W-1:0] power;
@@ -379,18 +401,44 @@ module rk_mimo_trk #(
   wire [COMPONENTS*ACC_W-1:0] update_next;
 
   rk_mimo_trk_rate u_rate (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .last      (`RK_TRK_VALID(11) && (`RK_TRK_BEAT(11) == LAST_BEAT)),
-      .qam16     (`RK_TRK_QAM16(11)),
-      .freeze    (`RK_TRK_FREEZE(11)),
-      .exchange  (`RK_TRK_EXCHANGE(11)),
-      .qam16_late(`RK_TRK_QAM16(12)),
-      .step      (step),
-      .leak      (leak_late),
-      .r_re      (r_late_re),
-      .r_im      (r_late_im),
-      .update    (update_next)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .last        (`RK_TRK_VALID(11) && (`RK_TRK_BEAT(11) == LAST_BEAT)),
+      .qam16       (`RK_TRK_QAM16(11)),
+      .freeze      (`RK_TRK_FREEZE(11)),
+      .exchange    (`RK_TRK_EXCHANGE(11)),
+      .preset      (`RK_TRK_PRESET_RATE(11)),
+      .preset_rate (preset_rate),
+      .current_rate(rate),
+      .qam16_late  (`RK_TRK_QAM16(12)),
+      .step        (step),
+      .leak        (leak_late),
+      .r_re        (r_late_re),
+      .r_im        (r_late_im),
+      .update      (update_next)
+  );
+
+  // Capture, inverse and products of the preset
+  rk_mimo_trk_preset u_preset (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .det_valid        (det_valid),
+      .det_confirm      (det_confirm),
+      .det_tag          (det_tag),
+      .store_valid      (block_start_reg),
+      .store_tag        (block_tag_reg),
+      .store_matrix     (r_next),
+      .r_re             (r_re_reg),
+      .r_im             (r_im_reg),
+      .rate_last        (`RK_TRK_VALID(11) && (`RK_TRK_BEAT(11) == LAST_BEAT)),
+      .rate_tag         (`RK_TRK_TAG(11)),
+      .rate             (rate),
+      .restart          (restart),
+      .restart_tag      (s_tag),
+      .preset           (preset),
+      .preset_rate_valid(preset_rate_valid),
+      .preset_acc       (preset_acc),
+      .preset_rate      (preset_rate)
   );
 
   // Write the update into the slot of its tag, one cycle before block tag + 16 can read it.
@@ -560,5 +608,6 @@ module rk_mimo_trk #(
   `undef RK_TRK_SHIFT
   `undef RK_TRK_FREEZE
   `undef RK_TRK_EXCHANGE
+  `undef RK_TRK_PRESET_RATE
 
 endmodule

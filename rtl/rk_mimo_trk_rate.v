@@ -9,11 +9,14 @@ module rk_mimo_trk_rate (
     input  wire                    qam16,
     input  wire                    freeze,
     input  wire                    exchange,
+    input  wire                    preset,
+    input  wire [        8*24-1:0] preset_rate,
     input  wire                    qam16_late,
     input  wire [        8*24-1:0] step,
     input  wire [        8*12-1:0] leak,
     input  wire [4*`RK_COEF_W-1:0] r_re,
     input  wire [4*`RK_COEF_W-1:0] r_im,
+    output wire [        8*24-1:0] current_rate,
     output wire [        8*20-1:0] update
 );
 
@@ -83,7 +86,8 @@ module rk_mimo_trk_rate (
 
       wire signed [STEP_W-1:0] step_value = step[component*STEP_W+:STEP_W];
       wire signed [LEAK_W-1:0] leak_value = leak[component*LEAK_W+:LEAK_W];
-      wire [RATE_W-1:0] qpsk_rate = exchange ? rate[component^4] : rate[component];
+      wire [RATE_W-1:0] qpsk_rate = preset ? preset_rate[component*RATE_W+:RATE_W] :
+          (exchange ? rate[component^4] : rate[component]);
       wire [RATE_W-1:0] skew_rate = (component == STEP_P) ? rate_p :
           ((component == STEP_Q) ? rate_q : rate[component]);
       wire negate = (component == STEP_A) && negate_a;
@@ -302,5 +306,6 @@ module rk_mimo_trk_rate (
   end
 
   assign update = update_reg;
+  assign current_rate = rate_reg;
 
 endmodule

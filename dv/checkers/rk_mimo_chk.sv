@@ -30,6 +30,7 @@ module rk_mimo_chk #(
     input logic         rate_last,
     input logic         rate_freeze,
     input logic         rate_exchange,
+    input logic         rate_preset,
     input logic [191:0] rate
 );
 
@@ -86,10 +87,10 @@ module rk_mimo_chk #(
     exchange_valid |-> !exchange_pend && !exchange_open);
 
   // The rate moves only on the last beat of a block, and a frozen block moves it only by an
-  // exchange
+  // exchange or a preset
   a_trk_rate_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(rate_last && (!rate_freeze || rate_exchange)) |=> $stable(
+    !(rate_last && (!rate_freeze || rate_exchange || rate_preset)) |=> $stable(
       rate
   ));
 
@@ -123,5 +124,6 @@ bind rk_mimo rk_mimo_chk #(
     .rate_last     (u_trk.u_rate.last),
     .rate_freeze   (u_trk.u_rate.freeze),
     .rate_exchange (u_trk.u_rate.exchange),
+    .rate_preset   (u_trk.u_rate.preset),
     .rate          (u_trk.u_rate.rate_reg)
 );

@@ -351,7 +351,8 @@ FIRST_ORDER_LOOP = {}
 
 # Tracker preset at a training-derived swap: inverse of the training matrix, rate and stored updates
 PRESET_INVERSES = ("exact", "scaled", "power", "hermitian")
-PRESET_DEFAULT = {"inverse": "power", "rate": "turned", "slots": "dropped", "back": 0}
+PRESET_DEFAULT = {"inverse": "power", "rate": "turned", "slots": "dropped", "back": 0, "rate_back": 0}
+PRESET_BUILT = dict(PRESET_DEFAULT, back=mimo.PRESET_BACK, rate_back=mimo.PRESET_RATE_BACK)
 
 
 def preset_inverse(matrix, kind):
@@ -380,19 +381,24 @@ class Mimo:
     toward the nearest unitary matrix, by (A A^H - I) A / 2, instead of identity, and ``handover`` folds the
     tracker matrix into the weights at every swap.
 
-    ``preset`` selects the tracker at a training-derived swap for studies. None sets it to identity, as
-    built. Otherwise ``capture`` keeps the matrix M of the training block, and the swap sets the matrix
+    ``preset`` selects the tracker at a training-derived swap. None sets it to identity. Otherwise
+    ``capture`` keeps the matrix M of the training block, and the swap sets the matrix
     to A(swap) M(training)^-1, with the inverse taken as ``inverse`` names it (PRESET_INVERSES). ``rate`` "kept"
     leaves the rate as it stands and "turned" multiplies a QPSK rate by the same inverse. ``slots``
     "dropped" discards the stored updates and "turned" multiplies them by the inverse. ``back`` takes the
-    matrix that was applied that many blocks before the swap in place of A(swap).
+    matrix that was applied that many blocks before the swap in place of A(swap), and ``rate_back`` the
+    rate after the update of the block that many blocks before. The default is the built preset
+    (PRESET_BUILT), and a dict names the changes to the study base PRESET_DEFAULT.
     """
 
-    def __init__(self, qam16, scale, loop=None, preset=None):
+    def __init__(self, qam16, scale, loop=None, preset="built"):
         self.shadow = np.zeros((4, mimo.BINS), dtype=complex)
         self.active = np.zeros((4, mimo.BINS), dtype=complex)
         self.loop = dict(SECOND_ORDER_LOOP if loop is None else loop)
-        self.preset = None if preset is None else dict(PRESET_DEFAULT, **preset)
+        if preset == "built":
+            self.preset = dict(PRESET_BUILT)
+        else:
+            self.preset = None if preset is None else dict(PRESET_DEFAULT, **preset)
         self.reset(qam16, scale)
 
     def reset(self, qam16, scale):
@@ -405,6 +411,7 @@ class Mimo:
         self.slots = np.zeros((mimo.EP_TRK, 4), dtype=complex)
         self.rate = np.zeros(4, dtype=complex)
         self.history = np.zeros((256, 4), dtype=complex)
+        self.rate_history = np.zeros((256, 4), dtype=complex)
         self.captured = None
         self.powers = []
         self.blocks = 0
@@ -441,7 +448,10 @@ class Mimo:
         else:
             self.slots[...] = 0
         if self.preset["rate"] == "turned" and not self.qam16:
-            self.rate = (self.rate.reshape(2, 2) @ inverse).ravel()
+            rate = self.rate
+            if self.preset["rate_back"]:
+                rate = self.rate_history[(tag - self.preset["rate_back"]) & 0xFF]
+            self.rate = (rate.reshape(2, 2) @ inverse).ravel()
 
     def fold(self):
         """Move the tracker matrix into the active weights and divide it out of the tracker."""
@@ -515,6 +525,7 @@ class Mimo:
             taken = step if self.loop.get("rate_input") == "gradient" else step + leak
             self.rate = self.rate + rate_step * taken
             self.slots[slot] = step + leak + self.rate
+        self.rate_history[tag] = self.rate
 
         # Judge the lock window
         d = np.concatenate([lock_error(zx, self.qam16), lock_error(zy, self.qam16)])

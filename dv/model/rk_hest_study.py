@@ -300,6 +300,7 @@ SWAP_VARIANTS = {
     "preset_slots": dict(preset={"slots": "turned"}, hold=False, timing=None),
     "preset_back4": dict(preset={"back": 4}, hold=False, timing=None),
     "preset_back16": dict(preset={"back": 16}, hold=False, timing=None),
+    "preset_built": dict(preset={"back": 4, "rate_back": 20}, hold=False, timing=None),
     "identity_timing": dict(preset=None, hold=False, timing="folded"),
     "preset_timing": dict(preset={}, hold=False, timing="folded"),
     "preset_timing_sign": dict(preset={}, hold=False, timing="opposite"),

@@ -242,6 +242,8 @@ class Chain:
 
         # Pass the detection report and peak to the H path
         det = found["det"]
+        if det is not None and not det["confirm"]:
+            self.mimo.capture(det["tag"])
         report = {"det_valid": det is not None, "det_sym": det["sym"] if det else 0,
                   "det_tag": det["tag"] if det else 0, "det_drop": found["det_drop"],
                   "det_peak": found["det_peak"]}

@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from . import fft, fixed
+from . import cdiv, fft, fixed
 
 BINS = 256
 INV_BINS = 192
@@ -21,6 +21,14 @@ GRAM_SHIFT = 10
 GRAM_W = 14
 LEAK_SHIFT = 17
 LOOPS = ("first", "second")
+PRESET_STORE = 64
+PRESET_AHEAD = 64
+PRESET_BACK = 4
+PRESET_RATE_BACK = 20
+PRESET_POWER_LOW = 1 << 24
+PRESET_POWER_HIGH = 1 << 26
+PRESET_SHIFT = 6
+PRESET_RATE_SHIFT = 12
 LOCK_BLOCKS = 16
 LATENCY = {"fft_in": {1: 6, 4: 6}, "t": {1: 26, 4: 32}, "m": {1: 31, 4: 37}}
 
@@ -281,6 +289,56 @@ def qam16_second_order(sums, r_re, r_im, w_re, w_im, freeze, trk_shift):
     return u_re, u_im, w_re, w_im
 
 
+def matrix_product(a_re, a_im, b_re, b_im):
+    """Exact 2x2 complex product A B, (re, im) of shape (4,) in the order xx xy yx yy."""
+    a_re = [int(v) for v in fixed.as_int(a_re)]
+    a_im = [int(v) for v in fixed.as_int(a_im)]
+    b_re = [int(v) for v in fixed.as_int(b_re)]
+    b_im = [int(v) for v in fixed.as_int(b_im)]
+    out_re = np.zeros(ENTRIES, dtype=np.int64)
+    out_im = np.zeros(ENTRIES, dtype=np.int64)
+    for row in range(2):
+        for column in range(2):
+            entry = 2 * row + column
+            for k in range(2):
+                left, right = 2 * row + k, 2 * k + column
+                out_re[entry] += a_re[left] * b_re[right] - a_im[left] * b_im[right]
+                out_im[entry] += a_re[left] * b_im[right] + a_im[left] * b_re[right]
+    return out_re, out_im
+
+
+def preset_inverse(m_re, m_im):
+    """Inverse N = M^H / (P/2) of a captured tracker matrix, 14-bit with 12 fraction bits, or None.
+
+    P is the sum of squares of the eight components. Outside 2^24 <= P < 2^26 the capture fails.
+    """
+    m_re = [int(v) for v in fixed.as_int(m_re)]
+    m_im = [int(v) for v in fixed.as_int(m_im)]
+    power = sum(v * v for v in m_re + m_im)
+    if power < PRESET_POWER_LOW or power >= PRESET_POWER_HIGH:
+        return None
+    high = power >= PRESET_POWER_LOW << 1
+    operand = power >> 12 if high else power >> 11
+    y = int(cdiv.recip(np.array([operand]))[0])
+    shift = 14 if high else 13
+    source = (XX, YX, XY, YY)
+    n_re = np.array([fixed.rsat(m_re[source[e]] * y, shift, 14) for e in range(ENTRIES)], dtype=np.int64)
+    n_im = np.array([fixed.rsat(-m_im[source[e]] * y, shift, 14) for e in range(ENTRIES)], dtype=np.int64)
+    return n_re, n_im
+
+
+def preset_matrix(r_re, r_im, n_re, n_im):
+    """Preset accumulator sat_20(rnd_6(R N)) from an applied matrix R and the inverse N."""
+    full_re, full_im = matrix_product(r_re, r_im, n_re, n_im)
+    return fixed.rsat(full_re, PRESET_SHIFT, TRK_W), fixed.rsat(full_im, PRESET_SHIFT, TRK_W)
+
+
+def preset_rate(w_re, w_im, n_re, n_im):
+    """Turned rate sat_24(rnd_12(W N))."""
+    full_re, full_im = matrix_product(w_re, w_im, n_re, n_im)
+    return fixed.rsat(full_re, PRESET_RATE_SHIFT, RATE_W), fixed.rsat(full_im, PRESET_RATE_SHIFT, RATE_W)
+
+
 def trk_update(g_re, g_im, a_re, a_im, trk_shift):
     """QPSK update U = sat_20(-(rnd_s(G) + rnd_12(A - I))) with s = trk_shift + 10."""
     shift = int(trk_shift) + 10
@@ -315,12 +373,16 @@ class Mimo:
     ``eq_lock``, ``swap_done``, ``qam16`` and ``scale`` (applied values).
     ``loop`` is "second" for the second-order tracker loop with its rate
     ``rate_re``/``rate_im``, as built, or "first" for the first-order loop of the studies.
+    :meth:`capture` takes the tag of each first detection, and a training-derived swap then
+    presets the tracker. ``preset`` False sets the tracker to identity at every such swap instead.
     """
 
-    def __init__(self, qam16=False, scale=fft.DEFAULT_SCALE, trk_shift=8, eq_lock_thresh=0x800, loop="second"):
+    def __init__(self, qam16=False, scale=fft.DEFAULT_SCALE, trk_shift=8, eq_lock_thresh=0x800, loop="second",
+                 preset=True):
         if loop not in LOOPS:
             raise ValueError(f"tracker loop {loop!r} is not one of {LOOPS}")
         self.loop = loop
+        self.preset = bool(preset)
         self.shadow_re = np.zeros((ENTRIES, BINS), dtype=np.int64)
         self.shadow_im = np.zeros((ENTRIES, BINS), dtype=np.int64)
         self.active_re = np.zeros((ENTRIES, BINS), dtype=np.int64)
@@ -341,6 +403,10 @@ class Mimo:
         self.slots_re = np.zeros((EP_TRK, ENTRIES), dtype=np.int64)
         self.slots_im = np.zeros((EP_TRK, ENTRIES), dtype=np.int64)
         self.rate_re, self.rate_im = rate_zero()
+        self.store = [None] * PRESET_STORE
+        self.captured = None
+        self.preset_acc = None
+        self.preset_rate = None
         self.powers = []
         self.blocks = 0
         self.eq_lock = False
@@ -380,6 +446,17 @@ class Mimo:
         """Exchange the tracker rows at ``tag``, so that the outputs trade polarizations."""
         self.exchanges.add(tag)
 
+    def capture(self, tag):
+        """Take a first detection of training block ``tag``: keep the inverse of its applied matrix."""
+        tag = int(tag) & 0xFF
+        entry = self.store[tag % PRESET_STORE]
+        inverse = None
+        if entry is not None and entry[0] == tag:
+            inverse = preset_inverse(entry[1], entry[2])
+        self.captured = None if inverse is None else (tag, inverse)
+        self.preset_acc = None
+        self.preset_rate = None
+
     def commit(self, tag, qam16, scale):
         self.commits.add(tag, (bool(qam16), scale))
 
@@ -406,10 +483,22 @@ class Mimo:
 
         # Restart the tracker under training-derived weights, which also cancels an exchange
         exchange = self.exchanges.take(tag) is not None
+        preset = False
+        turned_rate = None
         if swap_value == "train":
-            self.acc_re, self.acc_im = trk_identity()
+            captured = self.captured
+            if (self.preset and captured is not None and (tag - captured[0]) % 256 == PRESET_AHEAD
+                    and self.preset_acc is not None):
+                self.acc_re, self.acc_im = self.preset_acc
+                turned_rate = self.preset_rate
+                preset = True
+            else:
+                self.acc_re, self.acc_im = trk_identity()
             self.slots_re[...] = 0
             self.slots_im[...] = 0
+            self.captured = None
+            self.preset_acc = None
+            self.preset_rate = None
             exchange = False
 
         # Exchange the tracker rows with their pending updates
@@ -430,10 +519,17 @@ class Mimo:
 
         # Add the update due at this block
         slot = tag % EP_TRK
-        if not freeze:
+        if not freeze and not preset:
             self.acc_re = fixed.sat(self.acc_re + self.slots_re[slot], TRK_W)
             self.acc_im = fixed.sat(self.acc_im + self.slots_im[slot], TRK_W)
         r_re, r_im = trk_matrix(self.acc_re, self.acc_im)
+
+        # Store the applied matrix and form the preset of a held capture
+        self.store[tag % PRESET_STORE] = (tag, r_re.copy(), r_im.copy())
+        if self.captured is not None and (self.captured[0] + PRESET_AHEAD - PRESET_BACK - tag) % 256 == 0:
+            self.preset_acc = preset_matrix(r_re, r_im, *self.captured[1])
+        if turned_rate is not None and not self.qam16:
+            self.rate_re, self.rate_im = turned_rate
         zx_re, zx_im, zy_re, zy_im = trk_apply(r_re, r_im, tx_re, tx_im, ty_re, ty_im)
 
         # Store the update for block + 16
@@ -456,6 +552,8 @@ class Mimo:
                 u_re, u_im = trk_update(g_re, g_im, self.acc_re, self.acc_im, self.trk_shift)
         self.slots_re[slot] = u_re
         self.slots_im[slot] = u_im
+        if self.captured is not None and (self.captured[0] + PRESET_AHEAD - PRESET_RATE_BACK - tag) % 256 == 0:
+            self.preset_rate = preset_rate(self.rate_re, self.rate_im, *self.captured[1])
 
         # Evaluate the lock window
         lock_x = lock_error(zx_re, zx_im, self.qam16)

@@ -249,8 +249,10 @@ def preset_mixing(preset, qam16, trk_shift, training=300, swap=700, after=64, se
 @pytest.mark.parametrize("qam16,trk_shift", [(False, 5), (True, 3)])
 def test_tracker_preset_keeps_the_turn_across_a_training_swap(qam16, trk_shift):
     kept = preset_mixing({}, qam16, trk_shift)
+    built = preset_mixing("built", qam16, trk_shift)
     restarted = preset_mixing(None, qam16, trk_shift)
     print(f"qam16 {qam16} shift {trk_shift}: largest mixing after the swap {kept:.4f} rad with the preset, "
-          f"{restarted:.4f} rad with the tracker restarted at identity")
+          f"{built:.4f} rad with the built preset, {restarted:.4f} rad with the tracker restarted at identity")
     assert kept < PRESET_MIXING_BOUND
+    assert built < PRESET_MIXING_BOUND
     assert restarted > 10 * PRESET_MIXING_BOUND

@@ -4,7 +4,7 @@ import numpy as np
 import pytest
 
 import rk_channel
-from rk_model import chain, cpr, frame, hest
+from rk_model import chain, cpr, frame, hest, mimo
 
 ROTATION = 0.3
 
@@ -80,7 +80,7 @@ def test_estimate_of_a_rotation():
     assert folded[~both].max() < 8
 
 
-def test_training_swap_resets_tracker(hest_run):
+def test_training_swap_presets_tracker(hest_run):
     status = hest_run["status"]
     first = next(index for index, entry in enumerate(status) if entry["frame_lock"])
 
@@ -90,8 +90,17 @@ def test_training_swap_resets_tracker(hest_run):
     swap = start + hest.EP_HEST
     print(f"hest: training block at index {start}, lock at {first}, swap at {swap}")
     assert status[swap]["mimo_swap_done"] and status[swap]["tag"] == (ref + hest.EP_HEST) & 0xFF
-    assert hest_run["mimo"][swap]["trk_re"].tolist() == [4096, 0, 0, 4096]
-    assert not np.any(hest_run["mimo"][swap]["trk_im"])
+
+    # Expect the matrix of the block four tags back, turned by the inverse of the training matrix
+    blocks = hest_run["mimo"]
+    inverse = mimo.preset_inverse(blocks[start]["trk_re"], blocks[start]["trk_im"])
+    assert inverse is not None
+    back = blocks[swap - mimo.PRESET_BACK]
+    expected = mimo.trk_matrix(*mimo.preset_matrix(back["trk_re"], back["trk_im"], *inverse))
+    print(f"hest: tracker at the swap {blocks[swap]['trk_re'].tolist()} {blocks[swap]['trk_im'].tolist()}")
+    assert blocks[swap]["trk_re"].tolist() == expected[0].tolist()
+    assert blocks[swap]["trk_im"].tolist() == expected[1].tolist()
+    assert blocks[swap]["trk_re"].tolist() != [4096, 0, 0, 4096]
 
     # Check that no blind update is written next to the training swap
     assert not any(entry["update_event"] for entry in status[swap - 15:swap + 112])

@@ -116,7 +116,21 @@ def main():
     if not any(locks):
         bad.fail(f"eq_lock never rose on the rotated {'16QAM' if qam16 else 'QPSK'} stream")
 
-    # Swap pulses
+    # Preset at the first training swap, identity at the one without a capture
+    train_swaps = [int(b) for b in exp["train_swaps"]] if "train_swaps" in exp else []
+    identity = [4096, 0, 0, 4096, 0, 0, 0, 0]
+    if train_swaps and len(m_blocks) > max(train_swaps):
+        preset_block, bare_block = train_swaps
+        trk = m_blocks[preset_block][3].tolist()
+        print(f"check: m_trk at the preset swap (block {preset_block}) {trk}")
+        if trk == identity:
+            bad.fail(f"block {preset_block}: the training swap left the tracker at identity")
+        if m_blocks[bare_block][3].tolist() != identity:
+            bad.fail(f"block {bare_block}: a training swap without a capture did not set identity")
+        around = [dispersion[b] for b in range(preset_block - 8, min(preset_block + 8, len(dispersion)))]
+        print(f"check: dispersion {np.mean(around[:8]):.3f} in the 8 blocks before the preset swap, "
+              f"{np.mean(around[8:]):.3f} from it on")
+
     swaps = [row[0] for row in rec["S"]]
     if swaps != list(exp["swap_cycles"]):
         bad.fail(f"swap_done at {swaps}, expected {list(exp['swap_cycles'])}")
@@ -178,7 +192,12 @@ def main():
         gain = 2.0 ** -sum((int(exp["scale"][tone]) >> (2 * s)) & 3 for s in range(4))
         phase = np.exp(2j * np.pi * j * n / 192)
         t = t_blocks[tone][2]
-        for part, factor in ((0, 1.0), (1, 0.5 - 0.25j)):
+
+        # Pass the tone through the weights in use, identity in every case but the preset one
+        weights = (exp["weights_re"][tone][:, k] + 1j * exp["weights_im"][tone][:, k]) / 4096.0
+        y_tone = 0.5 - 0.25j
+        factors = (weights[0] + weights[1] * y_tone, weights[2] + weights[3] * y_tone)
+        for part, factor in enumerate(factors):
             ref = amplitude * factor * gain * phase
             got = t[2 * part] + 1j * t[2 * part + 1]
             err = np.max(np.abs(got - ref))

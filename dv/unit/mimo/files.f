@@ -18,7 +18,11 @@ rtl/rk_mimo_sym.v
 rtl/rk_mimo_trk.v
 rtl/rk_mimo_trk_grad.v
 rtl/rk_mimo_trk_leak.v
+rtl/rk_mimo_trk_preset.v
+rtl/rk_recip.v
+rtl/rk_ram.v
 rtl/rk_mimo_trk_rate.v
 rtl/rk_mimo_trk_rows.v
+rtl/rk_mimo_trk_turn.v
 rtl/rk_mimo.v
 dv/checkers/rk_mimo_chk.sv

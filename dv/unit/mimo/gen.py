@@ -19,7 +19,7 @@ HEAD = ["valid", "beat", "tag", "swap_pend", "swap_tag", "commit_pend", "commit_
         "cfg_qam16", "cfg_scale", "freeze", "trk_shift", "thresh", "wr_valid", "wr_entry",
         "wr_beat", "one_valid", "one_bin", "one_entry", "one_re", "one_im", "rd_valid",
         "rd_entry", "rd_beat", "tap_valid", "tap_bin", "tap_entry", "rst_n", "exchange_valid",
-        "exchange_tag"]
+        "exchange_tag", "swap_train", "det_valid", "det_confirm", "det_tag"]
 COL = {name: i for i, name in enumerate(HEAD)}
 
 TRACK_BLOCKS = 200
@@ -31,6 +31,14 @@ QAM16_THRESH = 0x1800
 TONE_BINS = (20, 100, 140, 230)
 TONE_AMPLITUDE = 8000
 RESET_CYCLES = 8
+
+# The preset case reports the training at block 100, swaps in the tracker matrix of that block as the
+# weights on its training swap at block 164, and later makes a training swap with no capture held.
+PRESET_TRAINING = 100
+PRESET_REPORT = 110
+PRESET_CONFIRM = 130
+PRESET_STALE = 120
+PRESET_STALE_REPORT = 190
 
 
 def near_identity(rng):
@@ -55,6 +63,17 @@ def exchange(rng):
     return w_re, w_im
 
 
+def training_weights(plan, tags, training, trk_shift, thresh):
+    """Weights equal to the tracker matrix of the training block on every bin."""
+    model = mimo.Mimo(qam16=False, scale=0x55, trk_shift=trk_shift, eq_lock_thresh=thresh)
+    for index in range(training + 1):
+        result = model.process(tags[index], *plan[index][1])
+    w_re = np.repeat(result["trk_re"][:, None], 256, axis=1)
+    w_im = np.repeat(result["trk_im"][:, None], 256, axis=1)
+    print(f"gen: weights of the training swap set to the tracker matrix of block {training}")
+    return w_re, w_im
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -66,7 +85,8 @@ def main():
     beats = args.block_beats
     bf = 256 // beats
     qam16 = args.case == "qam16"
-    if args.case not in ("", "qam16"):
+    preset = args.case == "preset"
+    if args.case not in ("", "qam16", "preset"):
         raise SystemExit(f"gen: unknown case {args.case}")
     trk_shift = QAM16_TRK_SHIFT if qam16 else 4
     thresh = QAM16_THRESH if qam16 else 0x800
@@ -143,6 +163,8 @@ def main():
     # Weight sets and writes
     set_a = near_identity(weight_rng)
     set_b = exchange(weight_rng)
+    if preset:
+        set_a = training_weights(plan, tags, PRESET_TRAINING, trk_shift, thresh)
     writes = []
 
     def schedule_wide(start, weights):
@@ -197,9 +219,26 @@ def main():
 
     # Swap and commit requests, held until the tagged block arrives
     swaps = [swap_first, swap_second, second_start + 5]
+    train_swaps = []
+    if preset:
+        train_swaps = [PRESET_TRAINING + mimo.PRESET_AHEAD, swap_second]
+        swaps = sorted(swaps + train_swaps[:1])
     for block in swaps:
         stim[in_cycle[block - 4]:in_cycle[block] + 1, COL["swap_pend"]] = 1
         stim[in_cycle[block - 4]:in_cycle[block] + 1, COL["swap_tag"]] = tags[block]
+        stim[in_cycle[block - 4]:in_cycle[block] + 1, COL["swap_train"]] = int(block in train_swaps)
+
+    # Detection reports after their blocks have left the tracker: the training, its confirmation
+    # and a first detection too old for the store
+    reports = []
+    if preset:
+        reports = [(PRESET_REPORT, PRESET_TRAINING, 0), (PRESET_CONFIRM, PRESET_REPORT, 1),
+                   (PRESET_STALE_REPORT, PRESET_STALE, 0)]
+    for block, training, confirm in reports:
+        row = stim[in_cycle[block] + lat_t + 2]
+        row[COL["det_valid"]] = 1
+        row[COL["det_confirm"]] = confirm
+        row[COL["det_tag"]] = tags[training]
     stim[in_cycle[commit_block - 4]:in_cycle[commit_block] + 1, COL["commit_pend"]] = 1
     stim[in_cycle[commit_block - 4]:in_cycle[commit_block] + 1, COL["commit_tag"]] = tags[
         commit_block]
@@ -286,7 +325,10 @@ def main():
                 model.write_shadow(entry, np.array([where]), re, im)
             write_index += 1
         if index in swaps:
-            model.swap(tags[index])
+            model.swap(tags[index], train=index in train_swaps)
+        for block, training, confirm in reports:
+            if index == block + 1 and not confirm:
+                model.capture(tags[training])
         if index == commit_block:
             model.commit(tags[index], True, 0x56)
         if index in exchanges:
@@ -323,6 +365,7 @@ def main():
         tone_amplitude=TONE_AMPLITUDE,
         track_blocks=TRACK_BLOCKS,
         qam16=int(qam16),
+        train_swaps=np.array(train_swaps, dtype=np.int64),
         **{key: np.array(value) for key, value in expect.items()})
     print(f"gen: stimulus and expected values written to {args.out}")
 

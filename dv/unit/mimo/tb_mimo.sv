@@ -12,7 +12,7 @@ module tb_mimo #(
   localparam SY = 120 / BLOCK_BEATS;
   localparam LATENCY_T = (BLOCK_BEATS == 1) ? 26 : 32;
   localparam LATENCY_M = LATENCY_T + 5;
-  localparam HEAD = 29;
+  localparam HEAD = 33;
   localparam COLS = HEAD + 6 * BF;
   localparam MAX_CYCLES = 2400;
   localparam WATCHDOG = 20000;
@@ -47,6 +47,10 @@ module tb_mimo #(
   localparam C_RST_N = 26;
   localparam C_EXCHANGE_VALID = 27;
   localparam C_EXCHANGE_TAG = 28;
+  localparam C_SWAP_TRAIN = 29;
+  localparam C_DET_VALID = 30;
+  localparam C_DET_CONFIRM = 31;
+  localparam C_DET_TAG = 32;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -66,6 +70,10 @@ module tb_mimo #(
   logic freeze = 1'b0;
   logic exchange_valid = 1'b0;
   logic [7:0] exchange_tag = '0;
+  logic swap_train = 1'b0;
+  logic det_valid = 1'b0;
+  logic det_confirm = 1'b0;
+  logic [7:0] det_tag = '0;
   logic w_wr_valid = 1'b0;
   logic [1:0] w_wr_entry = '0;
   logic [1:0] w_wr_beat = '0;
@@ -127,6 +135,9 @@ module tb_mimo #(
       .freeze            (freeze),
       .exchange_valid    (exchange_valid),
       .exchange_tag      (exchange_tag),
+      .det_valid         (det_valid),
+      .det_confirm       (det_confirm),
+      .det_tag           (det_tag),
       .w_wr_valid        (w_wr_valid),
       .w_wr_entry        (w_wr_entry),
       .w_wr_beat         (w_wr_beat),
@@ -147,7 +158,7 @@ module tb_mimo #(
       .tap_rd_im         (tap_rd_im),
       .swap_pend         (swap_pend),
       .swap_tag          (swap_tag),
-      .swap_train        (1'b0),
+      .swap_train        (swap_train),
       .swap_done         (swap_done),
       .t_valid           (t_valid),
       .t_beat            (t_beat),
@@ -214,6 +225,13 @@ module tb_mimo #(
     exchange_valid = stim[row][C_EXCHANGE_VALID][0];
     exchange_tag = stim[row][C_EXCHANGE_TAG][7:0];
     if (exchange_valid) $display("tb_mimo: row exchange requested for tag %0d", exchange_tag);
+    swap_train = stim[row][C_SWAP_TRAIN][0];
+    det_valid = stim[row][C_DET_VALID][0];
+    det_confirm = stim[row][C_DET_CONFIRM][0];
+    det_tag = stim[row][C_DET_TAG][7:0];
+    if (det_valid) begin
+      $display("tb_mimo: detection of tag %0d reported, confirm %0d", det_tag, det_confirm);
+    end
     cfg_trk_shift = stim[row][C_SHIFT][3:0];
     cfg_eq_lock_thresh = stim[row][C_THRESH][15:0];
     w_wr_valid = stim[row][C_WR_VALID][0];
