@@ -126,7 +126,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - DP-16QAM at 1 Mrad/s with the training-derived swap 150 blocks after the training: the channel has turned by 0.28 rad since the training, so crosstalk is -11 dB against noise at -13.9 dB, the tracker set to identity makes its first correction 16 blocks later and settles about 37 blocks after that, and equalizer lock comes near block 540.
      - Serious
      - On the swap tag the tracker is preset to the turn it followed since the training, A(swap)·M(training)^-1 with M^-1 taken as M^H over half the power of M, the stored updates are discarded and the QPSK rate is turned by the same inverse. The new weights are moved by the sampling advance of rk_tr between the two tags, a linear phase across the bins. The budget counts the settling and the CPR latency.
-     - Built. The tracker keeps the applied matrix of the last 64 tags (``rk_mimo_trk_preset`` behind ``rk_ram``), captures the inverse ``M^H / (P/2)`` of the training block's matrix on a first detection, and on the swap tag takes the matrix of the block four tags back times that inverse, with the QPSK rate of the block 20 tags back turned by the same inverse (``doc/mimo.rst``). The blind writes are not held, because the study found that holding them gains at most 0.03 dB and keeping the QPSK rate lets the output drift away in the next window. ``dv/unit/mimo`` case ``preset`` passes in both builds with every block equal to the model. In floating point the built form puts the error power of the first 64 blocks after a swap at ``r + 576`` under 1 Mrad/s at 0.88 to 0.95 times that before it, against 1.8 to 6.0 times with the identity, on the channel of the top-level H path cases in DP-QPSK at 12 and 7.33 dB and DP-16QAM at 13.90 dB (``make hest-study``, variant ``preset_built``). The timing advance is not built. With the sampling moving by 0.27 interpolants the preset alone leaves 1.47 to 3.10 times the error power, and the preset with the advance known 0.75 to 0.88 times. In the reduced build every LLR equals the model in all 25 top-level cases of the ``ci`` group (``make test``), including ``hest_acq``, whose training-derived swap is now preset, and the four that failed before (``clip_los``, ``pdl_reset``, ``resp_2g``, ``tap_read``) still fail as listed. ``hest_acq_swap`` and ``joint_swap_live`` (``make full``) stay listed as known issues.
+     - Built. The tracker keeps the applied matrix of the last 64 tags (``rk_mimo_trk_preset`` behind ``rk_ram``), captures the inverse ``M^H / (P/2)`` of the training block's matrix on a first detection, and on the swap tag takes the matrix of the block four tags back times that inverse, with the QPSK rate of the block 20 tags back turned by the same inverse (``doc/mimo.rst``). The blind writes are not held, because the study found that holding them gains at most 0.03 dB and keeping the QPSK rate lets the output drift away in the next window. ``dv/unit/mimo`` case ``preset`` passes in both builds with every block equal to the model. In floating point the built form puts the error power of the first 64 blocks after a swap at ``r + 576`` under 1 Mrad/s at 0.88 to 0.95 times that before it, against 1.8 to 6.0 times with the identity, on the channel of the top-level H path cases in DP-QPSK at 12 and 7.33 dB and DP-16QAM at 13.90 dB (``make hest-study``, variant ``preset_built``). The timing advance is not built. With the sampling moving by 0.27 interpolants the preset alone leaves 1.47 to 3.10 times the error power, and the preset with the advance known 0.75 to 0.88 times. In the reduced build every LLR equals the model in all 25 top-level cases of the ``ci`` group (``make test``), including ``hest_acq``, whose training-derived swap is now preset, and the four that failed before (``clip_los``, ``pdl_reset``, ``resp_2g``, ``tap_read``) still fail as listed. ``hest_acq_swap`` and ``joint_swap_live`` (``make full``) stay listed as known issues, and both got worse with the preset. In ``hest_acq_swap`` the decision error power of the first window after the swap is 3.2 times that before it (3.1 with the identity) and equalizer lock falls 9 blocks after the swap, where it held before, which fits the study's 1.47 to 3.10 times for the preset without the timing advance. In ``joint_swap_live`` the outputs with a wrong quarter turn rose from X 242 and Y 231 to X 288 and Y 270 of 1066 locked blocks, and after the joint swap from X 13 and Y 6 to X 105 and Y 80 of 424. The cause has not been traced.
    * - DR-24
      - A weight of P/(P + s) per bin does not cure the lock loss after the training-derived swap. For a near-unitary channel the pair weights are already the matched-filter weights of the root-raised-cosine pulse, so the change is a uniform scale of about 0.94 at Es/N0 12 dB. The estimation noise of the training fit, about 2L/240 of the signal (-10.8 dB for 10 lags), lies above the -12 dB noise and fits the measurement.
      - Serious
