@@ -561,6 +561,8 @@ Storage
    H ring, 128 / 64, "Both CD spectra and the tag of one block, 256 bins", tag bits 6 to 0 (full) or 5 to 0 (reduced)
    Combination store, 1, "New weights of four entries, 256 bins", none
 
+The store of ``H(k)`` in ``rk_upd_hest_fwd`` stays in flip-flops, because each read takes 16 bins of every entry at once. Each read selects among the eight constant groups of 16 bins with ``rd_index[6:4]``, and then among 16 bins with the low index bits, so no index is computed into the 14,336 bits of the store.
+
 Ports not yet in use
 --------------------
 

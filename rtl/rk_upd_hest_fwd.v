@@ -46,6 +46,7 @@ module rk_upd_hest_fwd #(
   genvar lane;
   genvar bin;
   genvar entry;
+  genvar group;
 
   // Feed sequence: entries xx xy yx yy, phases 0 to 2, beats
   reg                      run_reg;
@@ -357,27 +358,50 @@ module rk_upd_hest_fwd #(
     end
   end
 
-  // Read bins (i + 64) mod 128 and 128 + i: a group of 16 first, then the bin
+  // Read bins (i + 64) mod 128 and 128 + i: a group of 16 first, then the bin.
+  // Every select is a constant slice of the store picked by a small index,
+  // because an index computed into the whole store maps to a shifter across it.
   generate
     for (entry = 0; entry < 4; entry = entry + 1) begin : g_read
+      wire [16*WORD_W-1:0] first_re;
+      wire [16*WORD_W-1:0] first_im;
+      wire [16*WORD_W-1:0] second_re;
+      wire [16*WORD_W-1:0] second_im;
+
       for (lane = 0; lane < 16; lane = lane + 1) begin : g_group
-        always @(posedge clk) begin
-          group_re_reg[((entry*16+lane)*2)*WORD_W+:WORD_W] <=
-              h_re_reg[(entry*256+{1'b0, rd_index[6:4] + 3'd4, 4'd0}+lane)*WORD_W+:WORD_W];
-          group_im_reg[((entry*16+lane)*2)*WORD_W+:WORD_W] <=
-              h_im_reg[(entry*256+{1'b0, rd_index[6:4] + 3'd4, 4'd0}+lane)*WORD_W+:WORD_W];
-          group_re_reg[((entry*16+lane)*2+1)*WORD_W+:WORD_W] <=
-              h_re_reg[(entry*256+128+{1'b0, rd_index[6:4], 4'd0}+lane)*WORD_W+:WORD_W];
-          group_im_reg[((entry*16+lane)*2+1)*WORD_W+:WORD_W] <=
-              h_im_reg[(entry*256+128+{1'b0, rd_index[6:4], 4'd0}+lane)*WORD_W+:WORD_W];
+        wire [8*WORD_W-1:0] low_re;
+        wire [8*WORD_W-1:0] low_im;
+        wire [8*WORD_W-1:0] high_re;
+        wire [8*WORD_W-1:0] high_im;
+
+        // List the candidates of each group index
+        for (group = 0; group < 8; group = group + 1) begin : g_candidate
+          localparam integer LOW_BIN = entry * 256 + ((group + 4) % 8) * 16 + lane;
+          localparam integer HIGH_BIN = entry * 256 + 128 + group * 16 + lane;
+          assign low_re[group*WORD_W+:WORD_W]  = h_re_reg[LOW_BIN*WORD_W+:WORD_W];
+          assign low_im[group*WORD_W+:WORD_W]  = h_im_reg[LOW_BIN*WORD_W+:WORD_W];
+          assign high_re[group*WORD_W+:WORD_W] = h_re_reg[HIGH_BIN*WORD_W+:WORD_W];
+          assign high_im[group*WORD_W+:WORD_W] = h_im_reg[HIGH_BIN*WORD_W+:WORD_W];
         end
+
+        always @(posedge clk) begin
+          group_re_reg[((entry*16+lane)*2)*WORD_W+:WORD_W] <= low_re[rd_index[6:4]*WORD_W+:WORD_W];
+          group_im_reg[((entry*16+lane)*2)*WORD_W+:WORD_W] <= low_im[rd_index[6:4]*WORD_W+:WORD_W];
+          group_re_reg[((entry*16+lane)*2+1)*WORD_W+:WORD_W] <= high_re[rd_index[6:4]*WORD_W+:WORD_W];
+          group_im_reg[((entry*16+lane)*2+1)*WORD_W+:WORD_W] <= high_im[rd_index[6:4]*WORD_W+:WORD_W];
+        end
+
+        assign first_re[lane*WORD_W+:WORD_W]  = group_re_reg[((entry*16+lane)*2)*WORD_W+:WORD_W];
+        assign first_im[lane*WORD_W+:WORD_W]  = group_im_reg[((entry*16+lane)*2)*WORD_W+:WORD_W];
+        assign second_re[lane*WORD_W+:WORD_W] = group_re_reg[((entry*16+lane)*2+1)*WORD_W+:WORD_W];
+        assign second_im[lane*WORD_W+:WORD_W] = group_im_reg[((entry*16+lane)*2+1)*WORD_W+:WORD_W];
       end
 
       always @(posedge clk) begin
-        rd_re[entry*WORD_W+:WORD_W] <= group_re_reg[((entry*16+low_index_reg)*2)*WORD_W+:WORD_W];
-        rd_im[entry*WORD_W+:WORD_W] <= group_im_reg[((entry*16+low_index_reg)*2)*WORD_W+:WORD_W];
-        rd_re[(4+entry)*WORD_W+:WORD_W] <= group_re_reg[((entry*16+low_index_reg)*2+1)*WORD_W+:WORD_W];
-        rd_im[(4+entry)*WORD_W+:WORD_W] <= group_im_reg[((entry*16+low_index_reg)*2+1)*WORD_W+:WORD_W];
+        rd_re[entry*WORD_W+:WORD_W]     <= first_re[low_index_reg*WORD_W+:WORD_W];
+        rd_im[entry*WORD_W+:WORD_W]     <= first_im[low_index_reg*WORD_W+:WORD_W];
+        rd_re[(4+entry)*WORD_W+:WORD_W] <= second_re[low_index_reg*WORD_W+:WORD_W];
+        rd_im[(4+entry)*WORD_W+:WORD_W] <= second_im[low_index_reg*WORD_W+:WORD_W];
       end
     end
   endgenerate
