@@ -12,6 +12,7 @@ dv/checkers/rk_sync_chk.sv
 dv/checkers/rk_sync_lock_chk.sv
 dv/checkers/rk_sync_line_chk.sv
 dv/checkers/rk_cpr_chk.sv
+dv/checkers/rk_cpr_line_fix_chk.sv
 dv/checkers/rk_demap_chk.sv
 dv/checkers/rk_ctl_chk.sv
 dv/checkers/rk_cdiv_chk.sv
