@@ -140,6 +140,8 @@ A unit that is too large to map whole keeps its submodules as black boxes. Each 
 
 A RAM behind ``rk_ram`` is timed as a black box through the model of a four-word copy with the same ports (``DEPTH=4``). The flip-flop array of the wrapper is not timed, because a read-first memory macro replaces it in the product. Note that the model holds the clock-to-output time of a flip-flop, not the access time of a macro.
 
+A unit whose only registers sit behind ``rk_ram`` has no register-to-register path of its own, so its line has no ``model`` and is judged through its ports with the standard delays (``rk_upd_gstore``). Its parent then names the model of the RAM instead.
+
 A part-select whose index is computed into a wide vector (``h_re_reg[(entry*256+{group, 4'd0}+lane)*14+:14]``) is mapped by Yosys as a shifter across the whole vector, and a store of 14,336 bits then does not map within the memory cap. You write such a select as a list of constant slices and pick one of them with the small index alone (``low_re[rd_index[6:4]*14+:14]``), as ``rk_upd_hest_fwd`` and ``rk_fft_outer`` do.
 
 A register marked ``(* keep *)`` in the RTL keeps its own flip-flops. Yosys keeps only the wire of such a register and would still merge its flip-flops with equal ones, so ``syn/synth.tcl`` sets ``keep`` on the flip-flops as well. rk_fft_cmul uses this for its twiddle registers, which would otherwise be merged across every element of the transform.

@@ -27,21 +27,18 @@ module rk_upd_gstore #(
   localparam WORDS = SLOTS * 4 * BLOCK_BEATS;
   localparam STEP_W = WORD_W + 1;
 
-  genvar word;
   genvar index;
-
-  // Gradient beats, index [(slot*4 + entry)*B + beat]
-  reg [BF*WORD_W-1:0] grad_re[0:WORDS-1];
-  reg [BF*WORD_W-1:0] grad_im[0:WORDS-1];
 
   localparam SLOT_W = $clog2(SLOTS);
   localparam SELECT_W = SLOT_W + 2 + ((BLOCK_BEATS == 1) ? 0 : 2);
 
-  wire [SELECT_W-1:0] write_select;
-  wire [SELECT_W-1:0] read_select;
-  wire [BF*WORD_W-1:0] read_re;
-  wire [BF*WORD_W-1:0] read_im;
-  wire [   STEP_W-1:0] half;
+  wire [   SELECT_W-1:0] write_select;
+  wire [   SELECT_W-1:0] read_select;
+  wire [2*BF*WORD_W-1:0] read_word;
+  wire [  BF*WORD_W-1:0] read_re;
+  wire [  BF*WORD_W-1:0] read_im;
+  reg  [            3:0] mu_shift_reg;
+  wire [     STEP_W-1:0] half;
 
   generate
     if (BLOCK_BEATS == 1) begin : g_select_full
@@ -53,24 +50,35 @@ module rk_upd_gstore #(
     end
   endgenerate
 
-  // Store a beat as it leaves the transform
-  generate
-    for (word = 0; word < WORDS; word = word + 1) begin : g_word
-      localparam [SELECT_W-1:0] WORD = word;
-      always @(posedge clk) begin
-        if (in_valid && (write_select == WORD)) begin
-          grad_re[word] <= in_re;
-          grad_im[word] <= in_im;
-        end
-      end
-    end
-  endgenerate
+  // Store a beat as it leaves the transform, index (slot*4 + entry)*B + beat.
+  // The store must be read-first, because a beat written in the cycle of its
+  // read returns the old word, as the flip-flop array did before.
+  rk_ram #(
+      .WIDTH (2 * BF * WORD_W),
+      .ADDR_W(SELECT_W),
+      .DEPTH (WORDS)
+  ) u_store (
+      .clk    (clk),
+      .wr_en  (in_valid),
+      .wr_addr(write_select),
+      .wr_data({in_im, in_re}),
+      .rd_en  (1'b1),
+      .rd_addr(read_select),
+      .rd_data(read_word)
+  );
 
-  assign read_re = grad_re[read_select];
-  assign read_im = grad_im[read_select];
-  assign half = (mu_shift == 4'd0) ? {STEP_W{1'b0}} : ({{(STEP_W - 1) {1'b0}}, 1'b1} << (mu_shift - 4'd1));
+  // Take mu with its read address
+  always @(posedge clk) begin
+    mu_shift_reg <= mu_shift;
+  end
 
-  // Round half up after the shift by mu
+  assign read_re = read_word[0+:BF*WORD_W];
+  assign read_im = read_word[BF*WORD_W+:BF*WORD_W];
+  assign half = (mu_shift_reg == 4'd0) ? {STEP_W{1'b0}} :
+      ({{(STEP_W - 1) {1'b0}}, 1'b1} << (mu_shift_reg - 4'd1));
+
+  // Round half up after the shift by mu. The output register of the store
+  // stands in the place of the old step register, so the step keeps its cycle.
   generate
     for (index = 0; index < BF; index = index + 1) begin : g_step
       wire signed [STEP_W-1:0] grad_re_ext;
@@ -82,23 +90,16 @@ module rk_upd_gstore #(
       wire signed [STEP_W-1:0] shifted_re;
       wire signed [STEP_W-1:0] shifted_im;
       /* verilator lint_on UNUSEDSIGNAL */
-      reg         [WORD_W-1:0] step_re_reg;
-      reg         [WORD_W-1:0] step_im_reg;
 
       assign grad_re_ext = {read_re[index*WORD_W+WORD_W-1], read_re[index*WORD_W+:WORD_W]};
       assign grad_im_ext = {read_im[index*WORD_W+WORD_W-1], read_im[index*WORD_W+:WORD_W]};
       assign sum_re = grad_re_ext + half;
       assign sum_im = grad_im_ext + half;
-      assign shifted_re = sum_re >>> mu_shift;
-      assign shifted_im = sum_im >>> mu_shift;
+      assign shifted_re = sum_re >>> mu_shift_reg;
+      assign shifted_im = sum_im >>> mu_shift_reg;
 
-      always @(posedge clk) begin
-        step_re_reg <= shifted_re[WORD_W-1:0];
-        step_im_reg <= shifted_im[WORD_W-1:0];
-      end
-
-      assign step_re[index*WORD_W+:WORD_W] = step_re_reg;
-      assign step_im[index*WORD_W+:WORD_W] = step_im_reg;
+      assign step_re[index*WORD_W+:WORD_W] = shifted_re[WORD_W-1:0];
+      assign step_im[index*WORD_W+:WORD_W] = shifted_im[WORD_W-1:0];
     end
   endgenerate
 
