@@ -69,6 +69,10 @@ module rk_upd_hest_fwd #(
   // Ramp and sum
   wire [    BF*PROD_W-1:0] prod_re;
   wire [    BF*PROD_W-1:0] prod_im;
+  wire                     ramp_valid;
+  wire [              1:0] ramp_beat;
+  wire [              1:0] ramp_entry;
+  wire [              1:0] ramp_phase;
   wire                     sum_valid;
   wire [              1:0] sum_beat;
   wire [              1:0] sum_entry;
@@ -277,11 +281,21 @@ module rk_upd_hest_fwd #(
 
   rk_delay_ctl #(
       .WIDTH(7),
-      .DEPTH(RAMP_DELAY)
+      .DEPTH(RAMP_DELAY - 1)
   ) u_ramp_ctl (
       .clk     (clk),
       .rst_n   (rst_n),
       .in_data ({res_valid, res_beat, res_tag[3:2], res_tag[1:0]}),
+      .out_data({ramp_valid, ramp_beat, ramp_entry, ramp_phase})
+  );
+
+  rk_delay_ctl #(
+      .WIDTH(7),
+      .DEPTH(1)
+  ) u_sum_ctl (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_data ({ramp_valid, ramp_beat, ramp_entry, ramp_phase}),
       .out_data({sum_valid, sum_beat, sum_entry, sum_phase})
   );
 
@@ -301,11 +315,29 @@ module rk_upd_hest_fwd #(
       assign p_re = prod_re[LANE*PROD_W+:PROD_W];
       assign p_im = prod_im[LANE*PROD_W+:PROD_W];
 
+      // Keep a copy of the add and clear controls in every bin. Shared, one
+      // register drove all 512 accumulators through a chain of 32 buffers and
+      // missed 1.870 ns by 37 ps.
+      (* keep *)
+      reg add_reg;
+      (* keep *)
+      reg clear_reg;
+
       always @(posedge clk) begin
-        if (sum_valid && (sum_beat == BEAT)) begin
-          acc_re_reg <= ((sum_phase == 2'd0) ? {ACC_W{1'b0}} : acc_re_reg) +
+        if (!rst_n) begin
+          add_reg   <= 1'b0;
+          clear_reg <= 1'b1;
+        end else begin
+          add_reg   <= ramp_valid && (ramp_beat == BEAT);
+          clear_reg <= ramp_phase == 2'd0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (add_reg) begin
+          acc_re_reg <= (clear_reg ? {ACC_W{1'b0}} : acc_re_reg) +
               {{(ACC_W - PROD_W) {p_re[PROD_W-1]}}, p_re};
-          acc_im_reg <= ((sum_phase == 2'd0) ? {ACC_W{1'b0}} : acc_im_reg) +
+          acc_im_reg <= (clear_reg ? {ACC_W{1'b0}} : acc_im_reg) +
               {{(ACC_W - PROD_W) {p_im[PROD_W-1]}}, p_im};
         end
       end
