@@ -38,10 +38,14 @@ def run_verdict(build, case, lanes):
 
 def float_point(build, case, lanes, begin, end):
     """Errors and bits of the floating-point model over the same output blocks as the hardware point."""
+    out = build / f"top.{case}" / str(lanes)
     plan = gen.case_plan(case)
     config = gen.case_channel(case)
-    tx = check.load_channel(build / f"top.{case}" / str(lanes), config)
-    return check.float_ber(tx, plan, config, blocks=end, begin=begin)
+    tx = check.load_channel(out, config)
+
+    # Take the firmware swap at the block where the hardware made it
+    _, commands = check.read_events(out / "events.txt")
+    return check.float_ber(tx, plan, config, blocks=end, begin=begin, swapped=check.swap_block(commands))
 
 
 def crossing(points, ber=REFERENCE):

@@ -183,12 +183,12 @@ def compare(seen, expected, label):
     return bad_blocks == 0 and count > 0
 
 
-def command_events(match, plan, cd_re, cd_im):
+def command_events(match, plan, cd_re, cd_im, alternate=None):
     """Chain events for one logged command, with the tag that the hardware gave."""
     name = match.group(1)
     tags = int(match.group(3), 16)
     at = int(match.group(6))
-    alt_re, alt_im = gen.rotate_j(cd_re, cd_im)
+    alt_re, alt_im = gen.rotate_j(cd_re, cd_im) if alternate is None else alternate
     bins = np.arange(256)
     weight_re = np.full(256, plan.get("swap_weight_re", gen.SWAP_WEIGHT[0]))
     weight_im = np.full(256, plan.get("swap_weight_im", gen.SWAP_WEIGHT[1]))
@@ -554,12 +554,55 @@ def load_channel(out, config):
                                  payload=data["payload"], frame_index=data["frame_index"], scale=1.0, clipped=0)
 
 
-def float_ber(tx, plan, config, blocks=None, begin=0):
-    """Payload BER of the floating-point model on the same ADC codes, counted as for the hardware."""
+class MatchedSwap:
+    """Firmware step of the BER points in the floating-point chain.
+
+    FREQ is read on the first block with frame lock, and the moved table is swapped in on the tag of the
+    block where the hardware swapped.
+    """
+
+    def __init__(self, config, plan, swap_block):
+        self.config = config
+        self.plan = plan
+        self.swap_block = swap_block
+        self.block = 0
+        self.read_block = None
+        self.word = None
+
+    def __call__(self, chain, tag, status):
+        if self.word is None and status["frame_lock"]:
+            if self.block >= self.swap_block:
+                raise SystemExit(f"float model: frame lock at block {self.block}, after the swap at block "
+                                 f"{self.swap_block}")
+            self.read_block = self.block
+            self.word = chain.freq_register
+            chain.swap_cd(gen.matched_table(self.config, self.plan, self.word), tag + self.swap_block - self.block)
+        self.block += 1
+
+
+def swap_block(commands):
+    """Block of the last CD swap that the testbench logged, or None."""
+    blocks = [int(match.group(4)) for match in commands if match.group(1) == "cd_swap"]
+    return blocks[-1] if blocks else None
+
+
+def float_ber(tx, plan, config, blocks=None, begin=0, swapped=None):
+    """Payload BER of the floating-point model on the same ADC codes, counted as for the hardware.
+
+    With the matched-filter swap in the plan, swapped is the block of the hardware's swap.
+    """
     table = gen.cd_bank(config, plan)
     cfg = {"mode_qam16": plan["qam16"], "noise_scale_value": plan["noise_scale"]}
     cfg.update(gen.target_registers(plan))
-    records = rk_float.Chain(table, cfg).run(*tx.adc)
+    firmware = None
+    if plan["flow"] == gen.FLOW_MATCHED_SWAP:
+        if swapped is None:
+            raise SystemExit("float model: the plan holds the matched-filter swap but the run logged no CD swap")
+        firmware = MatchedSwap(config, plan, swapped)
+    records = rk_float.Chain(table, cfg, firmware=firmware).run(*tx.adc)
+    if firmware is not None:
+        print(f"float model: FREQ read at block {firmware.read_block} gives {firmware.word}, swap at block "
+              f"{swapped}", flush=True)
     return hardware_ber(records["llr"][:blocks], tx, config, begin)
 
 
@@ -1455,6 +1498,25 @@ def main():
     data = np.load(out / "channel.npz")
     cd_re, cd_im = gen.cd_bank(config, plan)
     controls = gen.bring_up_controls(plan, cd_re, cd_im)
+    alternate = None
+    if plan["flow"] == gen.FLOW_MATCHED_SWAP:
+        path = out / "model_plan.txt"
+        if not path.exists():
+            print(f"missing model_plan.txt in {out}")
+            return 1
+        plan.update({key: int(value) for key, value in (line.split() for line in path.read_text().split("\n")
+                                                          if line)})
+        alternate = gen.matched_table(config, plan, plan["mf_freq_word"])
+        logged = swap_block(commands)
+        print(f"matched-filter swap: FREQ {plan['mf_freq_word']} planned at block {plan['mf_read_block']}, swap "
+              f"at block {logged}, planned at block {plan['mf_swap_block']}", flush=True)
+        if logged is None:
+            print("matched-filter swap: events.txt holds no CD swap")
+            ok = False
+        elif logged >= gen.BER_COUNT_BLOCK:
+            print(f"matched-filter swap: block {logged} lies at or after block {gen.BER_COUNT_BLOCK}, where the "
+                  f"BER count starts")
+            ok = False
     limits = {int(segment): int(block) for segment, block in LIMIT.findall("\n".join(lines))}
     for segment in range(count):
         seen = beats.get(segment, [])
@@ -1468,7 +1530,7 @@ def main():
         status = model_tr
         model_events = generated_events
         if matches:
-            events = [event for match in matches for event in command_events(match, plan, cd_re, cd_im)]
+            events = [event for match in matches for event in command_events(match, plan, cd_re, cd_im, alternate)]
             names = " and ".join(f"{match.group(1)} at block {match.group(4)}" for match in matches)
             print(f"model rerun of segment {segment} with {names}", flush=True)
             blocks = gen.model_blocks(data["adc"], controls, events, record=("llr", "groups"))

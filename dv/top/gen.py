@@ -99,6 +99,17 @@ BER_POINTS_DB = {"b": 0.0, "c": 0.5, "d": 1.0, "e": 1.5}
 # Output block where the bit errors of a BER point start to count, four frames after the datapath starts
 BER_COUNT_BLOCK = 4 * FRAME
 
+# Firmware step of the BER points: read FREQ after frame lock, write the plan's table times the matched filter
+# moved to that offset into the idle bank and swap it in. The word must hold for this many blocks from frame
+# lock, so that the read cannot meet an update of the register.
+FLOW_MATCHED_SWAP = 4
+MF_WORD_UNIT = 2.0 ** -23
+MF_HOLD_BLOCKS = 192
+
+# Blocks from the read of FREQ to the block of the swap tag in the reduced build: 256 CD_DATA writes, the
+# CMD write and the lead of the tag over the LLR output
+MF_SWAP_BLOCKS = 180
+
 
 def frame_offset_at(block, position):
     """Frame offset that puts a training start at LLR symbol position of the given block."""
@@ -136,7 +147,8 @@ def ber_case(modulation, step, rotation=True):
                               **conditions),
                  blocks=BER_COUNT_BLOCK + blocks, acquire=1, lock=0, ber=1, acq_log2=TARGET_ACQ_LOG2,
                  cd_matched=TARGET_CD_MATCHED,
-                 trk_shift=TARGET_TRK_SHIFT[modulation], eq_lock_thresh=TARGET_EQ_LOCK_THRESH[modulation])
+                 trk_shift=TARGET_TRK_SHIFT[modulation], eq_lock_thresh=TARGET_EQ_LOCK_THRESH[modulation],
+                 flow=FLOW_MATCHED_SWAP)
     if modulation == "qpsk":
         entry["qam16"] = 0
     return entry
@@ -186,6 +198,7 @@ for modulation in ("qpsk", "16qam"):
     entry["reference_blocks"] = entry["blocks"]
     entry["blocks"] *= SLIP_LENGTH
     del entry["ber"]
+    del entry["flow"]
     entry.update(acquire=2, slips=1, unit_dump=1)
     IMPAIRED[f"slip_{modulation}"] = entry
 
@@ -274,6 +287,9 @@ PLAN_KEYS = ("blocks", "qam16", "noise_scale", "lock", "freeze", "event_block", 
 # Plan entries of the firmware swap flow
 PLAN_KEYS += ("swap_cd", "swap_weight_re", "swap_weight_im")
 
+# Plan entries of the matched-filter swap that the testbench reads, filled in from the model run
+PLAN_KEYS += ("mf_read_block", "mf_freq_word")
+
 # Blocks that the weight read runs past the compared stream
 WEIGHT_READ_BLOCKS = 1024
 
@@ -341,6 +357,47 @@ def cd_bank(config, plan):
     """CD coefficients that the firmware loads, with the matched filter when the plan asks for it."""
     pulse = config.pulse if plan.get("cd_matched", 1) else "rc"
     return channel.cd_table(config.cd_memory, rolloff=config.rolloff, pulse=pulse)
+
+
+def matched_table(config, plan, word):
+    """The plan's table times the root-raised-cosine filter moved to the offset of a FREQ word."""
+    from rk_tracker_study import offset_table
+
+    return offset_table(config, plan, word * MF_WORD_UNIT)
+
+
+def plan_matched_swap(status, llr_count):
+    """(read block, FREQ word, swap block) of the firmware step, from a model run without it.
+
+    The read is planned at the LLR block that leaves as the model declares frame lock, and the word is the one
+    that the register holds from then on.
+    """
+    lock = next((index for index, entry in enumerate(status) if entry["frame_lock"]), None)
+    if lock is None:
+        raise SystemExit("matched-filter swap: the model never reaches frame lock")
+    lag = len(status) - llr_count
+    word = None
+    for entry in status[:lock + 1]:
+        if entry["freq"] is not None:
+            word = int(entry["freq"][0])
+    updates = [index for index, entry in enumerate(status[lock + 1:lock + MF_HOLD_BLOCKS], lock + 1)
+               if entry["freq"] is not None and int(entry["freq"][0]) != word]
+    if word is None or updates:
+        raise SystemExit(f"matched-filter swap: FREQ does not hold one word over blocks {lock} to "
+                         f"{lock + MF_HOLD_BLOCKS - 1} (updates at {updates})")
+    unlocked = [index for index, entry in enumerate(status[lock:lock + MF_HOLD_BLOCKS], lock)
+                if not entry["frame_lock"]]
+    if unlocked:
+        raise SystemExit(f"matched-filter swap: frame lock drops at blocks {unlocked[:4]} after the read")
+    read = lock - lag
+    return read, word, read + MF_SWAP_BLOCKS
+
+
+def matched_swap_events(plan, table):
+    """Chain events of the planned swap: the idle bank written at the read, the swap on the tag of its block."""
+    at = plan["mf_read_block"] * channel.BLOCK_SYMBOLS * 4 // 3
+    return [dict(at=at, kind="cd_load", bank=0, re=table[0], im=table[1]),
+            dict(at=at, kind="cd_swap", tag=plan["mf_swap_block"] & 0xFF)]
 
 
 def rotate_j(re, im):
@@ -605,6 +662,9 @@ def main():
         lock = open(cache.with_name(cache.name + ".lock"), "w")
         fcntl.flock(lock, fcntl.LOCK_EX)
         if reuse_vectors(out, cache, args.case):
+            if (out / "model_plan.txt").exists():
+                plan.update({key: int(value) for key, value in
+                             (line.split() for line in (out / "model_plan.txt").read_text().split("\n") if line)})
             write_lines(out / "plan.txt", [f"{key} {value}" for key, value in plan.items() if key in PLAN_KEYS])
             print(f"plan: {plan}", flush=True)
             print(f"gen done in {time.time() - started:.0f} s", flush=True)
@@ -622,6 +682,13 @@ def main():
             kept = capture_estimates()
             record += ("weights",)
         blocks = model_blocks(tx.adc, controls, [], record=record)
+        if plan["flow"] == FLOW_MATCHED_SWAP:
+            read, word, swap = plan_matched_swap(model_blocks.status, len(blocks))
+            plan.update(mf_read_block=read, mf_freq_word=word, mf_swap_block=swap)
+            matched = matched_table(config, plan, word)
+            print(f"matched-filter swap: FREQ read at block {read} gives {word} "
+                  f"({word * MF_WORD_UNIT * config.baud / 1e9:.4f} GHz), swap planned at block {swap}", flush=True)
+            blocks = model_blocks(tx.adc, controls, matched_swap_events(plan, matched), record=record)
         if estimates:
             swap = save_estimate(out / "model_hest.npz", model_blocks.records, kept)
             print(f"model: {len(kept)} training-derived estimates, the last swapped in at block {swap}", flush=True)
@@ -634,12 +701,18 @@ def main():
                         frame_index=tx.frame_index, config=np.array(repr(asdict(config))))
     (out / "frame_offset.txt").write_text(f"{config.frame_offset}\n")
     write_lines(out / "cd_table.hex", cd_words(cd_re, cd_im))
-    write_lines(out / "cd_table_alt.hex", cd_words(*rotate_j(cd_re, cd_im)))
+    if plan["flow"] == FLOW_MATCHED_SWAP:
+        write_lines(out / "cd_table_alt.hex", cd_words(*matched))
+    else:
+        write_lines(out / "cd_table_alt.hex", cd_words(*rotate_j(cd_re, cd_im)))
 
     write_lines(out / "plan.txt", [f"{key} {value}" for key, value in plan.items() if key in PLAN_KEYS])
     print(f"plan: {plan}", flush=True)
+    if plan["flow"] == FLOW_MATCHED_SWAP:
+        write_lines(out / "model_plan.txt", [f"{key} {plan[key]}" for key in
+                                             ("mf_read_block", "mf_freq_word", "mf_swap_block")])
 
-    # Expected LLRs without run-time commands, and the timing-recovery events per block for the counters
+    # Expected LLRs with the planned swap only, and the timing-recovery events per block for the counters
     write_lines(out / "expect.hex", expect_lines(blocks, args.block_beats))
     write_lines(out / "model_tr.txt", [f"{int(s['stuff_event'])} {int(s['tr_slip_event'])} "
                                        f"{int(s.get('cycle_slip', 0))} {int(s['ovf_event'])}" for s in status])
@@ -673,6 +746,7 @@ def main():
         names += ["model_taps.npz"] if plan["tap_read"] else []
         names += ["model_cpr.npz"] if CASES[args.case].get("slips") else []
         names += ["model_hest.npz"] if estimates else []
+        names += ["model_plan.txt"] if plan["flow"] == FLOW_MATCHED_SWAP else []
         keep_vectors(out, cache, args.case, names)
     print(f"gen done in {time.time() - started:.0f} s", flush=True)
     return 0

@@ -177,6 +177,8 @@ module tb_rk_rx #(
   int plan_swap_weight_re = 0;
   int plan_swap_weight_im = 4096;
   int plan_unit_dump = 0;
+  longint unsigned plan_mf_read_block = 0;
+  int plan_mf_freq_word = 0;
   int slips = 0;
   int slip_segment = -1;
   bit clip_seen = 1'b0;
@@ -235,6 +237,7 @@ module tb_rk_rx #(
   localparam int FLOW_SOFT_RESET = 1;
   localparam int FLOW_JOINT_SWAP = 2;
   localparam int FLOW_LIVE_SWAP = 3;
+  localparam int FLOW_MATCHED_SWAP = 4;
   longint unsigned watch_from = 1;
   longint unsigned frame_lock_at = 0;
   longint unsigned eq_lock_at = 0;
@@ -464,6 +467,8 @@ module tb_rk_rx #(
         "swap_weight_re": plan_swap_weight_re = int'(value);
         "swap_weight_im": plan_swap_weight_im = int'(value);
         "unit_dump": plan_unit_dump = int'(value);
+        "mf_read_block": plan_mf_read_block = value;
+        "mf_freq_word": plan_mf_freq_word = int'(value);
         default: $fatal(1, "plan.txt: unknown key %s", key);
       endcase
     end
@@ -708,6 +713,28 @@ module tb_rk_rx #(
          seen,
          (first_bvalid_cycle - segment_start_cycle) * LANE_SAMPLES
          ));
+  endtask
+
+  // Read the carrier offset after frame lock and swap in the matched filter moved to it
+  task automatic matched_filter_swap();
+    logic [31:0] value;
+    logic [20:0] planned;
+
+    wait_blocks(plan_mf_read_block);
+    wait_live_set(32'h1 << `RK_LIVE_FRAME_LOCK_LSB, "frame lock");
+    axi.read(`RK_REG_FREQ, value);
+    planned = 21'(plan_mf_freq_word);
+    note($sformatf("FREQ read block %0d word %0d planned %0d cycle %0d", sink.blocks,
+                   $signed(value[`RK_FREQ_WORD_MSB:`RK_FREQ_WORD_LSB]), $signed(planned), cycle));
+    if (value[`RK_FREQ_WORD_MSB:`RK_FREQ_WORD_LSB] !== planned)
+      $fatal(1, "FREQ.WORD %0d differs from the word %0d that the table was built from",
+             $signed(value[`RK_FREQ_WORD_MSB:`RK_FREQ_WORD_LSB]), $signed(planned));
+
+    // Write the idle bank, then request the swap on the next tag
+    wait_live_clear(32'h1 << `RK_LIVE_CD_SWAP_PEND_LSB, "bring-up cd swap");
+    load_cd_bank("cd_table_alt.hex");
+    note($sformatf("cd bank written by block %0d", sink.blocks));
+    tagged_command("cd_swap", 32'h1 << `RK_CMD_CD_SWAP_LSB, 0);
   endtask
 
   // Hold the datapath in reset so that the counters stand still while they are read
@@ -1117,6 +1144,10 @@ module tb_rk_rx #(
                              32'h1 << `RK_CMD_CD_SWAP_LSB | 32'h1 << `RK_CMD_MIMO_SWAP_LSB, 0);
             else tagged_command("mimo_swap", 32'h1 << `RK_CMD_MIMO_SWAP_LSB, 8);
             tagged_freeze("unfreeze", 1'b0);
+            run_segment(plan_blocks);
+          end
+          FLOW_MATCHED_SWAP: begin
+            matched_filter_swap();
             run_segment(plan_blocks);
           end
           default:  $fatal(1, "case %s: unknown flow %0d", case_name, plan_flow);
