@@ -126,14 +126,15 @@ The range edges were run on the DP-QPSK channel of ``freq_edge_p`` and ``freq_ed
 
 The swap does no harm at the edges. Frame and equalizer lock hold from frame lock to the end of every run, and the gain from block 512 is 0.42 to 0.55 dB. The -4 GHz channel lies 0.4 to 0.5 dB above the +4 GHz channel with either table. The swap does not explain that difference, and it was not studied further.
 
-The procedure is now part of the configuration under the target conditions (``doc/specification.rst``), and every BER point of ``make ber`` runs it. The testbench reads ``FREQ`` over AXI once ``LIVE.FRAME_LOCK`` is set, fails when the word differs from the one that ``dv/top/gen.py`` took from the bit-exact model, writes the moved table into the inactive bank and requests ``CMD.CD_SWAP``. The bit-exact model is run with the same table on the tag that the hardware gave, and the floating-point model of ``dv/top/ber.py`` reads its own word at its first block with frame lock and swaps on the same tag. In the reduced build the read of ``ber_16qam_b`` comes at block 331, the 256 writes end at block 469 (about 5.4 cycles per write), and the tag of the ``CMD`` write lies 41 blocks ahead of the LLR output, so the swap lands at block 510. That is 94 blocks later than in the study and two blocks before the BER count starts. At full width a block lasts one clock cycle, so the write takes thousands of blocks and the swap comes later still.
+The procedure is now part of the configuration under the target conditions (``doc/specification.rst``), and every BER point of ``make ber`` runs it. The testbench reads ``FREQ`` over AXI once ``LIVE.FRAME_LOCK`` is set, fails when the word differs from the one that ``dv/top/gen.py`` took from the bit-exact model, writes the moved table into the inactive bank and requests ``CMD.CD_SWAP``. The bit-exact model is run with the same table on the tag that the hardware gave, and the floating-point model of ``dv/top/ber.py`` reads its own word at its first block with frame lock and swaps on the same tag. In the reduced build the read of ``ber_16qam_b`` comes at block 331, and the 256 writes, made without AXI delays, end at block 436 (about 4.1 cycles per write). The tag of the ``CMD`` write lies 41 blocks ahead of the LLR output, so the swap lands at block 477. That is 61 blocks later than in the study and 35 blocks before the BER count starts. With one cycle of random delay per AXI channel the writes took 5.4 cycles each and the swap landed at block 510. At full width a block lasts one clock cycle, so the write takes thousands of blocks and the swap comes later still.
 
 .. csv-table::
-   :header: Case, "Hardware without the swap, ``make ber``", "Hardware with the swap at block 510", "Float model with the swap at block 510"
+   :header: Case, "Hardware without the swap, ``make ber``", "Hardware with the swap at block 477", "Float model with the swap at block 477"
 
-   ``ber_16qam_b``, 2.19e-2 (1.37 dB), "1.565e-2 (0.73 dB), 9,384 errors", "1.507e-2 (0.67 dB), 9,038 errors"
+   ``ber_16qam_b``, 2.19e-2 (1.37 dB), "1.555e-2 (0.72 dB), 9,327 errors", "1.503e-2 (0.66 dB), 9,017 errors"
+   ``ber_16qam_static_b``, not taken, "1.509e-2 (0.67 dB), 9,050 errors", "1.524e-2 (0.69 dB), 9,143 errors"
 
-The point with the swap was run alone in the reduced build (``scripts/run_test.sh dv/top 16 4 ber_16qam_b``), with all 1,152 LLR blocks equal to the bit-exact model. The floating-point figure is ``check.float_ber`` of ``dv/top`` on the ADC codes of that run, counted over blocks 512 to 1,151 as ``dv/top/ber.py`` counts it. The whole of ``make ber`` has not been run with the swap.
+Each point with the swap was run alone in the reduced build (``scripts/run_test.sh dv/top 16 4 CASE``), with all 1,152 LLR blocks equal to the bit-exact model. The floating-point figures are ``float_ber`` of ``dv/top/check.py`` on the ADC codes of those runs, counted over blocks 512 to 1,151 as ``dv/top/ber.py`` counts them. The whole of ``make ber`` has not been run with the swap, so the crossings at BER 1e-2 are not yet measured.
 
 If the carrier offset moves after the swap (for example after a loss of signal and a relock to another laser), the moved filter removes a band edge as the filter at zero frequency does, and the timing preset of the reacquisition can fail. Firmware should therefore load the plan's table again before a reacquisition. That case was not run.
 

@@ -108,7 +108,7 @@ MF_HOLD_BLOCKS = 192
 
 # Blocks from the read of FREQ to the block of the swap tag in the reduced build: 256 CD_DATA writes, the
 # CMD write and the lead of the tag over the LLR output
-MF_SWAP_BLOCKS = 180
+MF_SWAP_BLOCKS = 147
 
 
 def frame_offset_at(block, position):

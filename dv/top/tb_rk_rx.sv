@@ -501,7 +501,7 @@ module tb_rk_rx #(
     blocks_at_counter_reset = sink.total_blocks;
   endtask
 
-  task automatic load_cd_bank(string name);
+  task automatic load_cd_bank(string name, int delay = 1);
     int file;
     logic [31:0] word;
     int count;
@@ -510,7 +510,7 @@ module tb_rk_rx #(
     file = $fopen(path(name), "r");
     if (file == 0) $fatal(1, "cannot open %s", path(name));
     saved = axi.max_delay;
-    axi.max_delay = 1;
+    axi.max_delay = delay;
     axi.write(`RK_REG_CD_ADDR, 32'h0);
     count = 0;
     while ($fscanf(
@@ -730,9 +730,9 @@ module tb_rk_rx #(
       $fatal(1, "FREQ.WORD %0d differs from the word %0d that the table was built from",
              $signed(value[`RK_FREQ_WORD_MSB:`RK_FREQ_WORD_LSB]), $signed(planned));
 
-    // Write the idle bank, then request the swap on the next tag
+    // Write the idle bank without AXI delays, so that the swap lands well before block 512
     wait_live_clear(32'h1 << `RK_LIVE_CD_SWAP_PEND_LSB, "bring-up cd swap");
-    load_cd_bank("cd_table_alt.hex");
+    load_cd_bank("cd_table_alt.hex", 0);
     note($sformatf("cd bank written by block %0d", sink.blocks));
     tagged_command("cd_swap", 32'h1 << `RK_CMD_CD_SWAP_LSB, 0);
   endtask
