@@ -126,7 +126,18 @@ The range edges were run on the DP-QPSK channel of ``freq_edge_p`` and ``freq_ed
 
 The swap does no harm at the edges. Frame and equalizer lock hold from frame lock to the end of every run, and the gain from block 512 is 0.42 to 0.55 dB. The -4 GHz channel lies 0.4 to 0.5 dB above the +4 GHz channel with either table. The swap does not explain that difference, and it was not studied further.
 
-The procedure is not part of the specification's bring-up yet, which keeps the table without the matched filter for the whole run. To adopt it, firmware needs a read of ``FREQ`` after frame lock, the computation of 256 complex coefficients of 14 bits (the plan's table times the root-raised-cosine spectrum at the read offset), a write of the other bank, and one ``CMD.CD_SWAP`` on a ``CMD_TAG`` ahead of the current tag. At full width a block lasts one clock cycle, so the write takes thousands of blocks and the swap comes later than in these runs. The RTL, the bit-exact model and the top-level testbench were not run with the procedure. If the carrier offset moves after the swap (for example after a loss of signal and a relock to another laser), the moved filter removes a band edge as the filter at zero frequency does, and the timing preset of the reacquisition can fail. Firmware should therefore load the plan's table again before a reacquisition. That case was not run.
+The procedure is now part of the configuration under the target conditions (``doc/specification.rst``), and every BER point of ``make ber`` runs it. The testbench reads ``FREQ`` over AXI once ``LIVE.FRAME_LOCK`` is set, fails when the word differs from the one that ``dv/top/gen.py`` took from the bit-exact model, writes the moved table into the inactive bank and requests ``CMD.CD_SWAP``. The bit-exact model is run with the same table on the tag that the hardware gave, and the floating-point model of ``dv/top/ber.py`` reads its own word at its first block with frame lock and swaps on the same tag. In the reduced build the read of ``ber_16qam_b`` comes at block 331, and the 256 writes, made without AXI delays, end at block 436 (about 4.1 cycles per write). The tag of the ``CMD`` write lies 41 blocks ahead of the LLR output, so the swap lands at block 477. That is 61 blocks later than in the study and 35 blocks before the BER count starts. With one cycle of random delay per AXI channel the writes took 5.4 cycles each and the swap landed at block 510. At full width a block lasts one clock cycle, so the write takes thousands of blocks and the swap comes later still.
+
+.. csv-table::
+   :header: Case, "Hardware without the swap, ``make ber``", "Hardware with the swap at block 477", "Float model with the swap at block 477"
+
+   ``ber_16qam_b``, 2.19e-2 (1.37 dB), "1.555e-2 (0.72 dB), 9,327 errors", "1.503e-2 (0.66 dB), 9,017 errors"
+   ``ber_16qam_static_b``, not taken, "1.509e-2 (0.67 dB), 9,050 errors", "1.524e-2 (0.69 dB), 9,143 errors"
+   ``ber_qpsk_b``, not taken, "1.235e-2 (0.30 dB), 6,665 errors", "1.191e-2 (0.25 dB), 6,427 errors"
+
+Each point with the swap was run alone in the reduced build (``scripts/run_test.sh dv/top 16 4 CASE``), with every LLR block equal to the bit-exact model (1,152 blocks in DP-16QAM, 1,664 in DP-QPSK). The floating-point figures are ``float_ber`` of ``dv/top/check.py`` on the ADC codes of those runs, counted from block 512 to the end of the run as ``dv/top/ber.py`` counts them. The whole of ``make ber`` has not been run with the swap, so the crossings at BER 1e-2 are not yet measured.
+
+If the carrier offset moves after the swap (for example after a loss of signal and a relock to another laser), the moved filter removes a band edge as the filter at zero frequency does, and the timing preset of the reacquisition can fail. Firmware should therefore load the plan's table again before a reacquisition. That case was not run.
 
 Departures from the bit-exact model
 -----------------------------------
