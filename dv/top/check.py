@@ -260,9 +260,19 @@ def report_acquisition(lines, plan, out_dir):
         print("model, from ADC sample 0 of the first segment: " + ", ".join(
             line.replace("_", " ") for line in model.read_text().split("\n") if line.strip()) + " (blocks)")
     since = f"from the datapath enable of segment {segment}"
-    ok &= lock_line("frame lock", to_blocks(frame_lock, lanes), since, lanes)
     extra = FULL_WIDTH_DECISION_LOCK_BLOCKS if plan.get("qam16", 1) else 0
-    ok &= lock_line("equalizer lock", to_blocks(eq_lock, lanes), since, lanes, extra)
+    if gen.CASES[plan["case"]].get("ber"):
+        # Judge a BER point on locks reached before its count starts, and print the acquisition figures only
+        for name, cycle, added in (("frame lock", frame_lock, 0), ("equalizer lock", eq_lock, extra)):
+            blocks = to_blocks(cycle, lanes)
+            met = blocks is not None and blocks <= gen.BER_COUNT_BLOCK
+            lock_line(name, blocks, since, lanes, added)
+            print(f"{name}: reached before the count starts at block {gen.BER_COUNT_BLOCK} "
+                  + ("met" if met else "MISSED"), flush=True)
+            ok &= met
+    else:
+        ok &= lock_line("frame lock", to_blocks(frame_lock, lanes), since, lanes)
+        ok &= lock_line("equalizer lock", to_blocks(eq_lock, lanes), since, lanes, extra)
     config = gen.case_channel(plan["case"])
     if config.los:
         found = LOS.findall(text)
