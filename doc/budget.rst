@@ -135,7 +135,7 @@ The procedure is now part of the configuration under the target conditions (``do
    ``ber_16qam_static_b``, not taken, "1.509e-2 (0.67 dB), 9,050 errors", "1.524e-2 (0.69 dB), 9,143 errors"
    ``ber_qpsk_b``, not taken, "1.235e-2 (0.30 dB), 6,665 errors", "1.191e-2 (0.25 dB), 6,427 errors"
 
-Each point with the swap was run alone in the reduced build (``scripts/run_test.sh dv/top 16 4 CASE``), with every LLR block equal to the bit-exact model (1,152 blocks in DP-16QAM, 1,664 in DP-QPSK). The floating-point figures are ``float_ber`` of ``dv/top/check.py`` on the ADC codes of those runs, counted from block 512 to the end of the run as ``dv/top/ber.py`` counts them. The whole of ``make ber`` has not been run with the swap, so the crossings at BER 1e-2 are not yet measured.
+Each point with the swap was run alone in the reduced build (``scripts/run_test.sh dv/top 16 4 CASE``), with every LLR block equal to the bit-exact model (1,152 blocks in DP-16QAM, 1,664 in DP-QPSK). The floating-point figures are ``float_ber`` of ``dv/top/check.py`` on the ADC codes of those runs, counted from block 512 to the end of the run as ``dv/top/ber.py`` counts them. ``make ber`` with the swap in every point puts the crossings at BER 1e-2 at 0.32 dB (DP-QPSK) and 0.67 dB (DP-16QAM) from theory, within 0.05 and 0.03 dB of the floating-point model, against 0.78 and 1.26 dB without the swap (README results).
 
 If the carrier offset moves after the swap (for example after a loss of signal and a relock to another laser), the moved filter removes a band edge as the filter at zero frequency does, and the timing preset of the reacquisition can fail. Firmware should therefore load the plan's table again before a reacquisition. That case was not run.
 

@@ -88,7 +88,7 @@ make lint test elab
 
 ## Results
 
-All figures were measured with the fixed seeds of the tests, in the reduced build unless the row says otherwise. The targets are the requirements' figures. BER figures count a zero LLR as half an error. "This RTL" is the RTL of this tree. The rows of `make test` and the `make full` top-level cases that a row names with this RTL were run on it. `make ber`, the long runs and the throughput runs ran on the RTL before the DP-16QAM lock rule, the half-symbol timing step, the abort of the H path, the tracker preset and the rk_upd store changes, and a row says so.
+All figures were measured with the fixed seeds of the tests, in the reduced build unless the row says otherwise. The targets are the requirements' figures. BER figures count a zero LLR as half an error. "This RTL" is the RTL of this tree. The rows of `make test` and the `make full` top-level cases that a row names with this RTL were run on it. The long runs, the throughput runs and the full-width top level ran on the RTL before the DP-16QAM lock rule, the half-symbol timing step, the abort of the H path, the tracker preset and the rk_upd store changes, and their rows say so.
 
 | Measurement | Result | Target | Make target |
 | --- | --- | --- | --- |
@@ -97,11 +97,11 @@ All figures were measured with the fixed seeds of the tests, in the reduced buil
 | Resets, tagged swaps and commands: hardware and datapath reset in mid-traffic (also in the wide timing gear), CD swap, weight swap, both in one block, commit, QPSK to 16QAM change, a timing stuff on a training sequence, a freeze of 100 blocks | every LLR equal to the model, frame lock regained after each reset, counters equal to the model | every LLR equal to the model | `make test` (`top.rst_mid`, `dprst_mid`, `dprst_wide`, `cd_swap`, `mimo_swap`, `joint_swap`, `commit`, `mode_change`, `stuff_train`, `freeze_mid`) |
 | Performance monitor and tap readout | every LLR, `MON_*` register and pilot error counter equal to the model. `MON_SNR` reads 9.41 and 9.40 dB on a 9 dB channel and 12.13 and 12.12 dB on a 12 dB channel. In `tap_read` every CD coefficient, the tracker matrix and all 1,024 weights equal the model, but `MON_SNR` reads 6.92 and 6.86 dB (known issue) | SNR within 1.5 dB (doc/ctl.rst), taps equal to the model | `make test` (`top.mon_snr9`, `mon_snr12`, `tap_read`) |
 | DP-16QAM equalizer lock from the decision error (lock at D >= 16E, release at D < 14E over 16 tags) | the rk_ctl unit test passes 6,344 checks in the reduced build and 3,208 at full width. After a weight write under freeze leaves both outputs at half gain (`eq_relock_16qam`) or mixed by 45 degrees (`eq_mix_16qam`), lock falls 13 blocks after the swap and is regained 893 and 605 blocks after it, `CNT_EQ_LOSS` equal to the model, on this RTL | lock released for an output at half gain or mixed | `make test` (`ctl`), `make full` (`top.eq_relock_16qam`, `eq_mix_16qam`) |
-| Acquisition under the target conditions (80 samples of dispersion, 200 kHz, 2 GHz, 1 Mrad/s, Es/N0 at BER 1e-2), full-width latency added | every LLR equal to the model in every case. Frame lock at 440.7 to 441.7 blocks. DP-QPSK equalizer lock at 131.8 blocks (`acq_qpsk_1`). DP-16QAM equalizer lock at 575.6 to 591.6 blocks, after the frequency word of the frame (known issue). `false_det`, `rot40`, `freq_edge_p`, `clip_los` (relock 241.1 blocks after the signal returns), `acq_qpsk_p3_11`, `acq_qpsk_p3_13`, `acq_qpsk_p119_11` and the other DP-QPSK cases below pass on this RTL. `pdl_reset`, `pdl_dprst`, `freq_edge_m`, `freq_in_m`, `acq_qpsk_miss` and `acq_qpsk_p0_11` fail (known issues) | frame and equalizer lock within 512 blocks | `make test` (`top.acq_qpsk_1`, `acq_16qam_1`, `false_det`, `rot40`, `freq_edge_p`, `clip_los`, `pdl_reset`), `make full` (the others) |
+| Acquisition under the target conditions (80 samples of dispersion, 200 kHz, 2 GHz, 1 Mrad/s, Es/N0 at BER 1e-2), full-width latency added | every LLR equal to the model in every case. Frame lock at 440.7 to 441.7 blocks. DP-QPSK equalizer lock at 131.8 blocks (`acq_qpsk_1`). DP-16QAM equalizer lock at 575.6 to 591.6 blocks, after the frequency word of the frame (known issue). `false_det`, `rot40`, `freq_edge_p`, `clip_los` (relock 241.1 blocks after the signal returns), `acq_qpsk_2`, `acq_qpsk_missed`, `freq_in_p`, `acq_qpsk_p3_11`, `acq_qpsk_p3_13` and `acq_qpsk_p119_11` to `acq_qpsk_p119_13` pass on this RTL, and `acq_qpsk_3` to `acq_qpsk_6` passed on the RTL before this round. `pdl_reset`, `pdl_dprst`, `freq_edge_m`, `freq_in_m`, `acq_qpsk_miss` and `acq_qpsk_p0_11` to `acq_qpsk_p0_13` fail (known issues) | frame and equalizer lock within 512 blocks | `make test` (`top.acq_qpsk_1`, `acq_16qam_1`, `false_det`, `rot40`, `freq_edge_p`, `clip_los`, `pdl_reset`), `make full` (the others) |
 | Polarization on each output, every block at its best quarter turn (doc/specification.rst) | own polarization 0.016 to 0.055, the other one 0.41 to 0.48 in the acquisition cases. A self-test shows that exchanged outputs fail and quarter turns on half the blocks pass, in DP-QPSK and DP-16QAM | own below 0.25 and below the other | `make test` (model test `test_polcheck.py` and every acquisition case) |
 | Near-singular H under 10 dB of polarization-dependent loss, weights read after the training-derived swap | all 1,024 weights equal to the model's estimate swapped in before the read, 57 fold pairs with exactly one flagged bin, their folded sums within 1.43 x 2^-12 of identity, `CNT_SINGULAR` 57 and `CNT_SWAP_TRAIN` 1 equal to the model | W·H within 2^-9 of identity | `make test` (`top.pdl_fold`) |
 | H path from the training, QPSK at Es/N0 12 dB, 2 GHz | «HEST» | every LLR equal to the model | `make test` (`top.hest_acq`) |
-| Implementation loss and tracking penalty at BER 1e-2, four points per curve from 0 to +1.5 dB above the closed form, 7,995 to 13,179 bit errors per point from block 512, every LLR equal to the model, one seed per point, on the RTL before this round | DP-QPSK: 0.07 dB from the floating-point model, 0.78 dB from theory, tracking penalty 0.08 dB. DP-16QAM: 0.02 dB from the floating-point model, 1.26 dB from theory (missed, known issue), tracking penalty 0.02 dB | 0.3 dB from the floating-point model, 1.0 dB from theory, 0.5 dB tracking | `make ber` |
+| Implementation loss and tracking penalty at BER 1e-2, four points per curve from 0 to +1.5 dB above the closed form, 5,936 to 9,327 bit errors per point from block 512, every LLR equal to the model, one seed per point, with the firmware swap to the matched filter at the measured offset (doc/specification.rst) at block 477, on this RTL | DP-QPSK crosses 1e-2 at 7.65 dB with the 1 Mrad/s rotation (floating-point model 7.60 dB) and 7.61 dB without it: 0.05 dB from the floating-point model, 0.32 dB from theory, tracking penalty 0.05 dB. DP-16QAM crosses at 14.57 dB (floating-point model 14.54 dB) and 14.59 dB: 0.03 dB from the floating-point model, 0.67 dB from theory, tracking penalty -0.01 dB. Without the swap, on the RTL before this round, DP-16QAM was 1.26 dB from theory | 0.3 dB from the floating-point model, 1.0 dB from theory, 0.5 dB tracking | `make ber` |
 | Long runs at the reference Es/N0 with the 1 Mrad/s rotation, 256-block windows from block 512, on the RTL before this round | DP-QPSK (6,656 blocks): windows 1.45e-2 to 2.08e-2 against 1.76e-2, 0.7 slips per 10^6 symbols. DP-16QAM (4,608 blocks): windows 1.66e-2 to 2.17e-2 against 2.13e-2, 8.1 slips per 10^6. Locks held in every window, every LLR equal to the model | every window within twice the BER of the point (doc/specification.rst) | `make full` (`top.slip_qpsk`, `slip_16qam`) |
 | Throughput, 10^6 symbols per polarization with the line at +200 and -200 ppm, on the RTL before this round | no dropped sample, 17 stuffs and 18 timing slips at +200 ppm and 530 and 0 at -200 ppm, equal to the model, every LLR equal to the model, line symbols against those made +0.8 (bound 2.0) and +4.6 (bound 5.9) | zero dropped samples, exact count | `make full` (`top.thru_p200`, `thru_m200`) |
 | Full-width top level (160 lanes, one beat per block), on the RTL before this round | 262 LLR blocks equal to the model and 256 equal to the reduced run, counters and status equal to the model, largest flag-ring read lag 52 of 64 blocks. A flat Verilator build of 3,272 s on the shared machine | both builds bit-identical | `make full` (`top.full_width` at 16 and 160) |
@@ -114,7 +114,7 @@ All figures were measured with the fixed seeds of the tests, in the reduced buil
 | rk_ingest, loss of signal and restart on block tags | group flags equal to the model on every beat in both builds, rk_tr flags of 499 blocks equal to the model, the loop resuming on its held state after a hold | equal to the model in both builds | `make test` (`ingest.*`, `tr.hold`, `cpr.step_unlock`) |
 | rk_ctl and rk_demap, both builds | every register, counter, monitor field and tap readout equal to the unit model, `W_DATA` refused before 8 frozen blocks, under a loss of signal alone and after a soft reset | equal to the model | `make test` (`ctl`, `demap`) |
 | Loss budget, floating point, second-order tracker, from block 1024 | DP-QPSK 0.68 dB from theory: timing +0.04, CD filter +0.09, blind update +0.38, phase search +0.13. DP-16QAM 1.18 dB: timing +0.20, blind update +0.69, phase search +0.23, tracker +0.03 (doc/budget.rst) | 1.0 dB from theory | `make budget` |
-| Matched filter at the measured offset, floating point | a CD table with the matched filter moved to the `FREQ.WORD` read after frame lock, swapped in at block 416, gives DP-16QAM 1.44e-2 to 1.51e-2 against 2.07e-2 to 2.10e-2 (0.60 to 0.67 dB) and DP-QPSK 1.19e-2 against 1.53e-2 (0.38 dB), without loss of lock and without harm at 0 and ±4 GHz. Not part of the specified procedure (known issue) | reported | `make offset-study` |
+| Matched filter at the measured offset, floating point | a CD table with the matched filter moved to the `FREQ.WORD` read after frame lock, swapped in at block 416, gives DP-16QAM 1.44e-2 to 1.51e-2 against 2.07e-2 to 2.10e-2 (0.60 to 0.67 dB) and DP-QPSK 1.19e-2 against 1.53e-2 (0.38 dB), without loss of lock and without harm at 0 and ±4 GHz. This study led to the firmware step of the specification | reported | `make offset-study` |
 | Update error with the second-order tracker, floating point, seeds 31 and 41 | decision-directed error against blind: DP-QPSK 0.58 against 0.63 dB, DP-16QAM 1.25 to 1.28 against 1.26 to 1.28 dB, and 1.29 to 1.33 dB with the longer loop it needs. The specification keeps the blind error (doc/upd.rst) | reported | `make upd-study` |
 | Tracker, training fit and preset, floating point | second-order tracker: tracking penalty 0.01 and 0.00 dB at `ber_16qam_b` and `ber_qpsk_b` with the plan's CD table. Training fit: error power after the swap 0.41 to 0.64 dB below the converged blind weights with ideal timing. Preset at a swap at r + 576 under 1 Mrad/s: error power after the swap 0.88 to 0.94 times that before it, 1.8 to 6.0 times with the tracker at identity, and 1.47 to 3.10 times with the sampling moved by 0.27 interpolants | after the swap no higher than before | `make tracker-study`, `make hest-study` |
 | Timing pull-in, floating point, ten top-level channels | with the half-symbol step the timing phase comes within 45 degrees of lock 133 and 60 blocks into tracking at -4 and -3.88 GHz (344 and 379 without it). BER 0.32 to 5.0e-2 on `acq_qpsk_p3_11` and 0.47 to 3.4e-2 on `tap_read`, unchanged on the passing channels | reported | `make tr-study` |
@@ -123,13 +123,12 @@ All figures were measured with the fixed seeds of the tests, in the reduced buil
 
 ### Unit timing
 
-`make synth` maps each line of `syn/units.txt` alone to ASAP7 RVT cells and times it at the slow corner before layout. doc/timing.rst holds the table. Every line that finished meets 1.870 ns, the closest being rk_cpr (+5.3 ps) and rk_mimo_trk (+24.2 ps). The lines without a figure are listed under known issues.
+`make synth` maps each line of `syn/units.txt` alone to ASAP7 RVT cells and times it at the slow corner before layout. doc/timing.rst holds the table. Every line that finished meets 1.870 ns, the closest being rk_cpr (+5.3 ps) and rk_tr_godard (+15.0 ps). The lines without a figure are listed under known issues.
 
 Checks that were not run, and why:
 
 - Verilator lint and Yosys elaboration of the whole full-width design do not fit the machine (Verilator needed more than 10 GB). `make lint` reads the full-width build unit by unit, `make elab-full` does the same in Yosys outside CI, and slang reads both builds whole.
 - `make full` was not run as a whole on this RTL. Its reduced top-level cases that cover acquisition, the H path, the lock rule and the range edge ran on this RTL (the rows above name them). `acq_qpsk_3` to `acq_qpsk_6`, the long runs, the throughput runs, the BER points and the full-width top level last ran on the RTL before this round. The full-width unit lines of rk_tr, rk_mimo, rk_ctl and the H path ran on the branch of their own change. `make elab-full` was not run.
-- `make ber` was not rerun on this RTL. The DP-16QAM lock rule acts on the status only, the half-symbol step fired on none of the passing channels of its study (`make tr-study`), and the H path is off in the BER cases, but no run shows that the LLRs are unchanged.
 - `make synth` has not finished every line of `syn/units.txt` (see unit timing), and its timing is before layout with an ideal clock. `make pnr` was not run with this RTL.
 - Coverage and formal proofs are not set up yet.
 - `make budget`, `make upd-study`, `make tr-study` and `make offset-study` ran step by step or per modulation rather than as whole targets.
@@ -139,19 +138,19 @@ Checks that were not run, and why:
 | Issue | Reason or best figure |
 | --- | --- |
 | Acquisition target missed | Counted block by block at the full-width status port for the worst training position (doc/specification.rst), frame lock comes at block 564 (660 with the settings of the impaired channel) against 512. Equalizer lock from the training-derived weights comes no earlier than block 1018 in DP-QPSK and 1119 in DP-16QAM. The training-derived swap lands 576 blocks after its training (`RK_EP_HEST`) against 150. doc/upd.rst counts the schedule with every H path step side by side and sixteen rk_cdiv engines, and the swap would still come at r + 267, so that schedule was not built. |
-| DP-16QAM equalizer lock late | Equalizer lock is now judged on the decision error at rk_cpr's output, so it waits for the frequency word of the frame: 591.6 blocks with the full-width latency in `acq_16qam_1` (`make test`) and 575.6 to 591.6 in `acq_16qam_2` to `acq_16qam_6` and the six edge cases (`make full`), against 512. In the model D / E stays at 11.5 to 11.9 dB until rk_cpr takes the frequency word 56 blocks after frame lock, and then steps to 13.4 dB. |
-| Acquisition cases that fail | `pdl_reset` (`make test`) and `pdl_dprst` (`make full`) reach frame lock at 569.7 blocks with the full-width latency. Under 10 dB PDL the first training comes before equalizer lock while the outputs are still mixed (correlation 222 and 224 where 256 is needed), and the floating-point model misses it with either tracker loop. `freq_edge_m` and `freq_in_m` (-4 and -3.88 GHz, `make full`) lock at 569.7 blocks with BER 1.66e-2 and 1.67e-2. The half-symbol timing step brings the timing phase within 45 degrees of lock about 130 blocks sooner in floating point, and frame lock is still late, so timing recovery is not the whole cause. `acq_qpsk_miss` misses its first training as planned and locks at 520.7 blocks. `acq_qpsk_p0_11` (`make full`) has every LLR equal to the model, but `CNT_CYCLE_SLIP` and `st_slip` read 22 at the end of the run against 20 in the model, with slips counted after the last compared block. Not traced. |
+| DP-16QAM equalizer lock late | Equalizer lock is now judged on the decision error at rk_cpr's output, so it waits for the frequency word of the frame: 591.6 blocks with the full-width latency in `acq_16qam_1` (`make test`) and 575.6 to 591.6 in `acq_16qam_2` to `acq_16qam_6` and the six edge cases (`make full`), against 512. In the model D / E stays at 11.5 to 11.9 dB until rk_cpr takes the frequency word 56 blocks after frame lock, and then steps to 13.4 dB. The BER points are therefore judged on locks reached before their count starts at block 512 (doc/specification.rst), and the acquisition target on the acquisition cases. |
+| Acquisition cases that fail | `pdl_reset` (`make test`) and `pdl_dprst` (`make full`) reach frame lock at 569.7 blocks with the full-width latency. Under 10 dB PDL the first training comes before equalizer lock while the outputs are still mixed (correlation 222 and 224 where 256 is needed), and the floating-point model misses it with either tracker loop. `freq_edge_m` and `freq_in_m` (-4 and -3.88 GHz, `make full`) lock at 569.7 blocks with BER 1.66e-2 and 1.67e-2. The half-symbol timing step brings the timing phase within 45 degrees of lock about 130 blocks sooner in floating point, and frame lock is still late, so timing recovery is not the whole cause. `acq_qpsk_miss` misses its first training as planned and locks at 520.7 blocks. `acq_qpsk_p0_11` to `acq_qpsk_p0_13` (`make full`) have every LLR equal to the model, but `CNT_CYCLE_SLIP` and `st_slip` read two more slips at the end of the run than the model (22, 9 and 11 against 20, 7 and 9), counted after the last compared block. They passed before this round's merge. Not traced. |
 | Training-derived weights worse than the blind ones | On this RTL the drop report frees the H path, so `hest_ref_qpsk`, `hest_ref_16qam`, `resp_2g` and `resp_4g` now make their training-derived swap. After it the decision error power is 1.18 to 1.22 times that before it in `hest_ref_*` (3.2 times in `hest_acq_swap`), equalizer lock falls 9 blocks after the swap in `hest_ref_qpsk` and `hest_acq_swap`, and the intersymbol interference reads -16.9 dB (`resp_2g`, `make test`) and -14.7 dB (`resp_4g`) against -25 dB (`make full`). The tracker preset (DR-23) is built, but rk_tr's sampling phase moves by about 0.27 interpolants between the training and the swap, and the linear phase across the bins that would take it out is not built. In floating point the preset with that phase brings the error power to 0.75 to 0.88 times that before the swap (`make hest-study`). |
-| Implementation loss, DP-16QAM | `make ber` puts DP-16QAM 1.26 dB from theory against 1.0 dB, after a first attempt at 1.81 dB. The floating-point model of the same algorithms is at 1.23 dB, and the loss budget with the second-order tracker (`make budget`) puts the blind update (+0.69 dB), the phase search (+0.23 dB) and timing recovery (+0.20 dB) ahead of the rest. The decision-directed error does not take back the blind loss (`make upd-study`). A CD table with the matched filter moved to the measured carrier offset, swapped in by firmware after frame lock, takes back 0.60 to 0.67 dB in floating point (`make offset-study`), but it is not part of the specified procedure and was not run on the RTL. |
-| Wrong quarter turns after lock | `joint_swap_live` (`make full`) leaves X 288 and Y 270 of 1,066 frame-locked blocks with a wrong quarter turn, mostly while the 1,024 `W_DATA` writes of the reduced build keep the tracker frozen on the rotating channel, and X 105 and Y 80 of the 424 locked blocks after the joint swap. `joint_swap_rot` prints a polarization BER of 0.50. In the acquisition cases the quarter turns of the locked outputs are printed, not judged: 0 to 5 of about 300 locked blocks per output. |
+| Matched-filter swap | The implementation-loss targets are met with the firmware swap to the matched filter at the measured offset, which the specification now makes part of the configuration under the target conditions. Without it DP-16QAM was 1.26 dB from theory. The long runs (`slip_qpsk`, `slip_16qam`) and the acquisition cases do not run the swap, the reload of the bring-up table before a reacquisition has not been run, and at full width the 256 writes take thousands of blocks, so the swap comes much later than the block 477 of the reduced build. |
+| Wrong quarter turns after lock | `joint_swap_live` (`make full`) leaves X 288 and Y 270 of 1,066 frame-locked blocks with a wrong quarter turn, mostly while the 1,024 `W_DATA` writes of the reduced build keep the tracker frozen on the rotating channel, and X 105 and Y 80 of the 424 locked blocks after the joint swap. `joint_swap_rot` (adaptation frozen from the start, figures printed only) reads its outputs nearer the other polarization (0.37 against 0.15). In the acquisition cases the quarter turns of the locked outputs are printed, not judged: 0 to 5 of about 300 locked blocks per output. |
 | `top.tap_read` fails | Every LLR, monitor register and tap read equals the model, but `MON_SNR` reads 6.92 and 6.86 dB on the 9 dB channel. The timing preset of this realization lands about 300 units off the line with the reset `ACQ_LOG2`, and the half-symbol step cannot remove a frequency error. `ACQ_LOG2` = 7 at reset locks it in floating point but puts frame lock of the AWGN cases one frame later (`make tr-study`). |
 | `cpr.step`, `cpr.noslip` fail | With the 33-symbol window of the requirements the phase search slips a quadrant about once every five frames per polarization at the QPSK threshold SNR, also in floating point. Every slip is counted once and corrected from its own block with at most one damaged block, but the count is not zero. |
 | Tracker preset | A first detection that comes while an H estimate is in flight, without a drop, replaces the captured matrix, and a row exchange in the 19 blocks before the swap leaves the turned rate in the old row order (doc/mimo.rst). A swap whose training block never reached the store restarts the tracker at identity. None of these has a test. |
 | DP-16QAM lock at a mode change | After a change to DP-16QAM the status shows rk_mimo's lock on the new-mode blocks until the first of them reaches the monitor, where the model shows the lock of the old-mode blocks. A change of lock in that gap would make `CNT_EQ_LOSS` differ from the model. Found by reasoning, `mode_change` passes. |
 | Tag rules without a test | No test drives a freeze across a detection report. A drop that reaches an estimate already writing its weights (about 449 blocks after its training) still acts by cycle. |
 | Mutant row 37 | It is proved equivalent only at `LANE_SAMPLES` = 16 and only for CD streams in which beat 0 never comes on two cycles in a row. Every proof of the table runs at `LANE_SAMPLES` = 16. |
-| Unit timing incomplete | rk_upd_transform, rk_upd_hest and rk_upd whole have no figure, so rk_upd_hest_fit's port paths (-11.2 ps with the standard input delay) and the step path from the gradient store RAM through rk_upd_write are not judged in a parent. That path holds a 15-bit rounding add and a 15-bit subtraction in one stage, against the house rule of one add of that width per stage. At full width rk_sync_corr stopped at its 10 GB cap in an earlier run and rk_cpr_window_bank has not been run. rk_tr at full width was not rerun after the half-symbol step. «TRK» |
-| Timing margins before layout | None of the lines that finished misses 1.870 ns. rk_cpr meets it by 5.3 ps, rk_tr_godard by 15.0 ps and rk_mimo_trk by 24.2 ps. The models of the RAMs behind rk_ram are four-word flip-flop copies without a macro's access time. Hold slack before clock-tree synthesis reaches -47.4 ps and is reported only. `make pnr` has not been run with this RTL. |
+| Unit timing incomplete | rk_upd_transform, rk_upd_hest and rk_upd whole have no figure, so rk_upd_hest_fit's port paths (-11.2 ps with the standard input delay) and the step path from the gradient store RAM through rk_upd_write are not judged in a parent. That path holds a 15-bit rounding add and a 15-bit subtraction in one stage, against the house rule of one add of that width per stage. At full width rk_sync_corr stopped at its 10 GB cap in an earlier run and rk_cpr_window_bank has not been run. rk_tr at full width was not rerun after the half-symbol step. |
+| Timing margins before layout | None of the lines that finished misses 1.870 ns. rk_cpr meets it by 5.3 ps, rk_tr_godard by 15.0 ps and rk_mimo_trk by 41.2 ps. The models of the RAMs behind rk_ram are four-word flip-flop copies without a macro's access time. Hold slack before clock-tree synthesis reaches -64.0 ps and is reported only. `make pnr` has not been run with this RTL. |
 | Area | rk_sync_peak has about 119,000 cells in either build and rk_sync_freq holds two. The 28-block slip delay line of rk_cpr is a RAM of about 330,000 bits behind `rk_ram`, and the slip start queue (160 bits, at most 15 entries, asserted by `rk_cpr_line_fix_chk`) sits in flip-flops. |
 | Frequency-domain update step | The update acts on weights 15 updates old, so it is stable only for `UPD_CFG.MU_SHIFT` of 8 or more (reset value 10). |
 | Timing after a loss of signal | The timing loop resumes on its held state after a loss of signal, so a line clock that moved by more than the pull-in of the loop during the loss needs a datapath reset. |
