@@ -97,10 +97,10 @@ All figures were measured with the fixed seeds of the tests, in the reduced buil
 | Resets, tagged swaps and commands: hardware and datapath reset in mid-traffic (also in the wide timing gear), CD swap, weight swap, both in one block, commit, QPSK to 16QAM change, a timing stuff on a training sequence, a freeze of 100 blocks | every LLR equal to the model, frame lock regained after each reset, counters equal to the model | every LLR equal to the model | `make test` (`top.rst_mid`, `dprst_mid`, `dprst_wide`, `cd_swap`, `mimo_swap`, `joint_swap`, `commit`, `mode_change`, `stuff_train`, `freeze_mid`) |
 | Performance monitor and tap readout | every LLR, `MON_*` register and pilot error counter equal to the model. `MON_SNR` reads 9.41 and 9.40 dB on a 9 dB channel and 12.13 and 12.12 dB on a 12 dB channel. In `tap_read` every CD coefficient, the tracker matrix and all 1,024 weights equal the model, but `MON_SNR` reads 6.92 and 6.86 dB (known issue) | SNR within 1.5 dB (doc/ctl.rst), taps equal to the model | `make test` (`top.mon_snr9`, `mon_snr12`, `tap_read`) |
 | DP-16QAM equalizer lock from the decision error (lock at D >= 16E, release at D < 14E over 16 tags) | the rk_ctl unit test passes 6,344 checks in the reduced build and 3,208 at full width. After a weight write under freeze leaves both outputs at half gain (`eq_relock_16qam`) or mixed by 45 degrees (`eq_mix_16qam`), lock falls 13 blocks after the swap and is regained 893 and 605 blocks after it, `CNT_EQ_LOSS` equal to the model, on this RTL | lock released for an output at half gain or mixed | `make test` (`ctl`), `make full` (`top.eq_relock_16qam`, `eq_mix_16qam`) |
-| Acquisition under the target conditions (80 samples of dispersion, 200 kHz, 2 GHz, 1 Mrad/s, Es/N0 at BER 1e-2), full-width latency added | every LLR equal to the model in every case. Frame lock at 440.7 to 441.7 blocks. DP-QPSK equalizer lock at 131.8 blocks (`acq_qpsk_1`). DP-16QAM equalizer lock at 575.6 to 591.6 blocks, after the frequency word of the frame (known issue). `false_det`, `rot40`, `freq_edge_p`, `clip_los` (relock 241.1 blocks after the signal returns), `acq_qpsk_2`, `acq_qpsk_missed`, `freq_in_p`, `acq_qpsk_p3_11`, `acq_qpsk_p3_13` and `acq_qpsk_p119_11` to `acq_qpsk_p119_13` pass on this RTL, and `acq_qpsk_3` to `acq_qpsk_6` passed on the RTL before this round. `pdl_reset`, `pdl_dprst`, `freq_edge_m`, `freq_in_m`, `acq_qpsk_miss` and `acq_qpsk_p0_11` to `acq_qpsk_p0_13` fail (known issues) | frame and equalizer lock within 512 blocks | `make test` (`top.acq_qpsk_1`, `acq_16qam_1`, `false_det`, `rot40`, `freq_edge_p`, `clip_los`, `pdl_reset`), `make full` (the others) |
+| Acquisition under the target conditions (80 samples of dispersion, 200 kHz, 2 GHz, 1 Mrad/s, Es/N0 at BER 1e-2), full-width latency added | every LLR equal to the model in every case. Frame lock at 440.7 to 441.7 blocks. DP-QPSK equalizer lock at 131.8 blocks (`acq_qpsk_1`). DP-16QAM equalizer lock at 575.6 to 591.6 blocks, after the frequency word of the frame (known issue). `false_det`, `rot40`, `freq_edge_p`, `clip_los` (relock 241.1 blocks after the signal returns), `acq_qpsk_2`, `acq_qpsk_3`, `acq_qpsk_missed`, `freq_in_p`, `acq_qpsk_p3_11`, `acq_qpsk_p3_13` and `acq_qpsk_p119_11` to `acq_qpsk_p119_13` pass on this RTL. `pdl_reset`, `pdl_dprst`, `freq_edge_m`, `freq_in_m`, `acq_qpsk_miss`, `acq_qpsk_4` to `acq_qpsk_6` and `acq_qpsk_p0_11` to `acq_qpsk_p0_13` fail (known issues) | frame and equalizer lock within 512 blocks | `make test` (`top.acq_qpsk_1`, `acq_16qam_1`, `false_det`, `rot40`, `freq_edge_p`, `clip_los`, `pdl_reset`), `make full` (the others) |
 | Polarization on each output, every block at its best quarter turn (doc/specification.rst) | own polarization 0.016 to 0.055, the other one 0.41 to 0.48 in the acquisition cases. A self-test shows that exchanged outputs fail and quarter turns on half the blocks pass, in DP-QPSK and DP-16QAM | own below 0.25 and below the other | `make test` (model test `test_polcheck.py` and every acquisition case) |
 | Near-singular H under 10 dB of polarization-dependent loss, weights read after the training-derived swap | all 1,024 weights equal to the model's estimate swapped in before the read, 57 fold pairs with exactly one flagged bin, their folded sums within 1.43 x 2^-12 of identity, `CNT_SINGULAR` 57 and `CNT_SWAP_TRAIN` 1 equal to the model | W·H within 2^-9 of identity | `make test` (`top.pdl_fold`) |
-| H path from the training, QPSK at Es/N0 12 dB, 2 GHz | «HEST» | every LLR equal to the model | `make test` (`top.hest_acq`) |
+| H path from the training, QPSK at Es/N0 12 dB, 2 GHz | 1,024 LLR blocks equal to the model, frame lock at 441.7 blocks and equalizer lock at 132.8 with the full-width latency, both held to the end | every LLR equal to the model | `make test` (`top.hest_acq`) |
 | Implementation loss and tracking penalty at BER 1e-2, four points per curve from 0 to +1.5 dB above the closed form, 5,936 to 9,327 bit errors per point from block 512, every LLR equal to the model, one seed per point, with the firmware swap to the matched filter at the measured offset (doc/specification.rst) at block 477, on this RTL | DP-QPSK crosses 1e-2 at 7.65 dB with the 1 Mrad/s rotation (floating-point model 7.60 dB) and 7.61 dB without it: 0.05 dB from the floating-point model, 0.32 dB from theory, tracking penalty 0.05 dB. DP-16QAM crosses at 14.57 dB (floating-point model 14.54 dB) and 14.59 dB: 0.03 dB from the floating-point model, 0.67 dB from theory, tracking penalty -0.01 dB. Without the swap, on the RTL before this round, DP-16QAM was 1.26 dB from theory | 0.3 dB from the floating-point model, 1.0 dB from theory, 0.5 dB tracking | `make ber` |
 | Long runs at the reference Es/N0 with the 1 Mrad/s rotation, 256-block windows from block 512, on the RTL before this round | DP-QPSK (6,656 blocks): windows 1.45e-2 to 2.08e-2 against 1.76e-2, 0.7 slips per 10^6 symbols. DP-16QAM (4,608 blocks): windows 1.66e-2 to 2.17e-2 against 2.13e-2, 8.1 slips per 10^6. Locks held in every window, every LLR equal to the model | every window within twice the BER of the point (doc/specification.rst) | `make full` (`top.slip_qpsk`, `slip_16qam`) |
 | Throughput, 10^6 symbols per polarization with the line at +200 and -200 ppm, on the RTL before this round | no dropped sample, 17 stuffs and 18 timing slips at +200 ppm and 530 and 0 at -200 ppm, equal to the model, every LLR equal to the model, line symbols against those made +0.8 (bound 2.0) and +4.6 (bound 5.9) | zero dropped samples, exact count | `make full` (`top.thru_p200`, `thru_m200`) |
@@ -128,7 +128,7 @@ All figures were measured with the fixed seeds of the tests, in the reduced buil
 Checks that were not run, and why:
 
 - Verilator lint and Yosys elaboration of the whole full-width design do not fit the machine (Verilator needed more than 10 GB). `make lint` reads the full-width build unit by unit, `make elab-full` does the same in Yosys outside CI, and slang reads both builds whole.
-- `make full` was not run as a whole on this RTL. Its reduced top-level cases that cover acquisition, the H path, the lock rule and the range edge ran on this RTL (the rows above name them). `acq_qpsk_3` to `acq_qpsk_6`, the long runs, the throughput runs, the BER points and the full-width top level last ran on the RTL before this round. The full-width unit lines of rk_tr, rk_mimo, rk_ctl and the H path ran on the branch of their own change. `make elab-full` was not run.
+- `make full` was not run as a whole on this RTL. Its reduced top-level cases that cover acquisition, the H path, the lock rule and the range edge and the BER points ran on this RTL (the rows above name them). The long runs, the throughput runs, the BER points and the full-width top level last ran on the RTL before this round. The full-width unit lines of rk_tr, rk_mimo, rk_ctl and the H path ran on the branch of their own change. `make elab-full` was not run.
 - `make synth` has not finished every line of `syn/units.txt` (see unit timing), and its timing is before layout with an ideal clock. `make pnr` was not run with this RTL.
 - Coverage and formal proofs are not set up yet.
 - `make budget`, `make upd-study`, `make tr-study` and `make offset-study` ran step by step or per modulation rather than as whole targets.
@@ -139,7 +139,7 @@ Checks that were not run, and why:
 | --- | --- |
 | Acquisition target missed | Counted block by block at the full-width status port for the worst training position (doc/specification.rst), frame lock comes at block 564 (660 with the settings of the impaired channel) against 512. Equalizer lock from the training-derived weights comes no earlier than block 1018 in DP-QPSK and 1119 in DP-16QAM. The training-derived swap lands 576 blocks after its training (`RK_EP_HEST`) against 150. doc/upd.rst counts the schedule with every H path step side by side and sixteen rk_cdiv engines, and the swap would still come at r + 267, so that schedule was not built. |
 | DP-16QAM equalizer lock late | Equalizer lock is now judged on the decision error at rk_cpr's output, so it waits for the frequency word of the frame: 591.6 blocks with the full-width latency in `acq_16qam_1` (`make test`) and 575.6 to 591.6 in `acq_16qam_2` to `acq_16qam_6` and the six edge cases (`make full`), against 512. In the model D / E stays at 11.5 to 11.9 dB until rk_cpr takes the frequency word 56 blocks after frame lock, and then steps to 13.4 dB. The BER points are therefore judged on locks reached before their count starts at block 512 (doc/specification.rst), and the acquisition target on the acquisition cases. |
-| Acquisition cases that fail | `pdl_reset` (`make test`) and `pdl_dprst` (`make full`) reach frame lock at 569.7 blocks with the full-width latency. Under 10 dB PDL the first training comes before equalizer lock while the outputs are still mixed (correlation 222 and 224 where 256 is needed), and the floating-point model misses it with either tracker loop. `freq_edge_m` and `freq_in_m` (-4 and -3.88 GHz, `make full`) lock at 569.7 blocks with BER 1.66e-2 and 1.67e-2. The half-symbol timing step brings the timing phase within 45 degrees of lock about 130 blocks sooner in floating point, and frame lock is still late, so timing recovery is not the whole cause. `acq_qpsk_miss` misses its first training as planned and locks at 520.7 blocks. `acq_qpsk_p0_11` to `acq_qpsk_p0_13` (`make full`) have every LLR equal to the model, but `CNT_CYCLE_SLIP` and `st_slip` read two more slips at the end of the run than the model (22, 9 and 11 against 20, 7 and 9), counted after the last compared block. They passed before this round's merge. Not traced. |
+| Acquisition cases that fail | `pdl_reset` (`make test`) and `pdl_dprst` (`make full`) reach frame lock at 569.7 blocks with the full-width latency. Under 10 dB PDL the first training comes before equalizer lock while the outputs are still mixed (correlation 222 and 224 where 256 is needed), and the floating-point model misses it with either tracker loop. `freq_edge_m` and `freq_in_m` (-4 and -3.88 GHz, `make full`) lock at 569.7 blocks with BER 1.66e-2 and 1.67e-2. The half-symbol timing step brings the timing phase within 45 degrees of lock about 130 blocks sooner in floating point, and frame lock is still late, so timing recovery is not the whole cause. `acq_qpsk_miss` misses its first training as planned and locks at 520.7 blocks. `acq_qpsk_p0_11` to `acq_qpsk_p0_13` and `acq_qpsk_4` to `acq_qpsk_6` (`make full`) have every LLR equal to the model, but `CNT_CYCLE_SLIP` and `st_slip` read two or three more slips at the end of the run than the model, counted after the last compared block. They passed before this round's merge. Not traced. |
 | Training-derived weights worse than the blind ones | On this RTL the drop report frees the H path, so `hest_ref_qpsk`, `hest_ref_16qam`, `resp_2g` and `resp_4g` now make their training-derived swap. After it the decision error power is 1.18 to 1.22 times that before it in `hest_ref_*` (3.2 times in `hest_acq_swap`), equalizer lock falls 9 blocks after the swap in `hest_ref_qpsk` and `hest_acq_swap`, and the intersymbol interference reads -16.9 dB (`resp_2g`, `make test`) and -14.7 dB (`resp_4g`) against -25 dB (`make full`). The tracker preset (DR-23) is built, but rk_tr's sampling phase moves by about 0.27 interpolants between the training and the swap, and the linear phase across the bins that would take it out is not built. In floating point the preset with that phase brings the error power to 0.75 to 0.88 times that before the swap (`make hest-study`). |
 | Matched-filter swap | The implementation-loss targets are met with the firmware swap to the matched filter at the measured offset, which the specification now makes part of the configuration under the target conditions. Without it DP-16QAM was 1.26 dB from theory. The long runs (`slip_qpsk`, `slip_16qam`) and the acquisition cases do not run the swap, the reload of the bring-up table before a reacquisition has not been run, and at full width the 256 writes take thousands of blocks, so the swap comes much later than the block 477 of the reduced build. |
 | Wrong quarter turns after lock | `joint_swap_live` (`make full`) leaves X 288 and Y 270 of 1,066 frame-locked blocks with a wrong quarter turn, mostly while the 1,024 `W_DATA` writes of the reduced build keep the tracker frozen on the rotating channel, and X 105 and Y 80 of the 424 locked blocks after the joint swap. `joint_swap_rot` (adaptation frozen from the start, figures printed only) reads its outputs nearer the other polarization (0.37 against 0.15). In the acquisition cases the quarter turns of the locked outputs are printed, not judged: 0 to 5 of about 300 locked blocks per output. |
