@@ -128,7 +128,7 @@ All figures were measured with the fixed seeds of the tests, in the reduced buil
 Checks that were not run, and why:
 
 - Verilator lint and Yosys elaboration of the whole full-width design do not fit the machine (Verilator needed more than 10 GB). `make lint` reads the full-width build unit by unit, `make elab-full` does the same in Yosys outside CI, and slang reads both builds whole.
-- `make full` was not run as a whole on this RTL. Its reduced top-level cases that cover acquisition, the H path, the lock rule and the range edge and the BER points ran on this RTL (the rows above name them). The long runs, the throughput runs, the BER points and the full-width top level last ran on the RTL before this round. The full-width unit lines of rk_tr, rk_mimo, rk_ctl and the H path ran on the branch of their own change. `make elab-full` was not run.
+- `make full` was not run as a whole on this RTL. Its reduced top-level cases that cover acquisition, the H path, the lock rule, the range edge and the BER points ran on this RTL (the rows above name them). The long runs, the throughput runs and the full-width top level last ran on the RTL before this round. The full-width unit lines of rk_tr, rk_mimo, rk_ctl and the H path ran on the branch of their own change. `make elab-full` was not run.
 - `make synth` has not finished every line of `syn/units.txt` (see unit timing), and its timing is before layout with an ideal clock. `make pnr` was not run with this RTL.
 - Coverage and formal proofs are not set up yet.
 - `make budget`, `make upd-study`, `make tr-study` and `make offset-study` ran step by step or per modulation rather than as whole targets.
