@@ -97,7 +97,7 @@ All figures were measured with the fixed seeds of the tests, in the reduced buil
 | Resets, tagged swaps and commands: hardware and datapath reset in mid-traffic (also in the wide timing gear), CD swap, weight swap, both in one block, commit, QPSK to 16QAM change, a timing stuff on a training sequence, a freeze of 100 blocks | every LLR equal to the model, frame lock regained after each reset, counters equal to the model | every LLR equal to the model | `make test` (`top.rst_mid`, `dprst_mid`, `dprst_wide`, `cd_swap`, `mimo_swap`, `joint_swap`, `commit`, `mode_change`, `stuff_train`, `freeze_mid`) |
 | Performance monitor and tap readout | every LLR, `MON_*` register and pilot error counter equal to the model. `MON_SNR` reads 9.41 and 9.40 dB on a 9 dB channel and 12.13 and 12.12 dB on a 12 dB channel. In `tap_read` every CD coefficient, the tracker matrix and all 1,024 weights equal the model, but `MON_SNR` reads 6.92 and 6.86 dB (known issue) | SNR within 1.5 dB (doc/ctl.rst), taps equal to the model | `make test` (`top.mon_snr9`, `mon_snr12`, `tap_read`) |
 | DP-16QAM equalizer lock from the decision error (lock at D >= 16E, release at D < 14E over 16 tags) | the rk_ctl unit test passes 6,344 checks in the reduced build and 3,208 at full width. After a weight write under freeze leaves both outputs at half gain (`eq_relock_16qam`) or mixed by 45 degrees (`eq_mix_16qam`), lock falls 13 blocks after the swap and is regained 893 and 605 blocks after it, `CNT_EQ_LOSS` equal to the model, on this RTL | lock released for an output at half gain or mixed | `make test` (`ctl`), `make full` (`top.eq_relock_16qam`, `eq_mix_16qam`) |
-| Acquisition under the target conditions (80 samples of dispersion, 200 kHz, 2 GHz, 1 Mrad/s, Es/N0 at BER 1e-2), full-width latency added | every LLR equal to the model in every case. Frame lock at 440.7 to 441.7 blocks. DP-QPSK equalizer lock at 131.8 blocks (`acq_qpsk_1`). DP-16QAM equalizer lock at 575.6 to 591.6 blocks, after the frequency word of the frame (known issue). `false_det`, `rot40`, `freq_edge_p`, `clip_los` (relock 241.1 blocks after the signal returns), `acq_qpsk_2`, `acq_qpsk_3`, `acq_qpsk_missed`, `freq_in_p`, `acq_qpsk_p3_11`, `acq_qpsk_p3_13` and `acq_qpsk_p119_11` to `acq_qpsk_p119_13` pass on this RTL. `pdl_reset`, `pdl_dprst`, `freq_edge_m`, `freq_in_m`, `acq_qpsk_miss`, `acq_qpsk_4` to `acq_qpsk_6` and `acq_qpsk_p0_11` to `acq_qpsk_p0_13` fail (known issues) | frame and equalizer lock within 512 blocks | `make test` (`top.acq_qpsk_1`, `acq_16qam_1`, `false_det`, `rot40`, `freq_edge_p`, `clip_los`, `pdl_reset`), `make full` (the others) |
+| Acquisition under the target conditions (80 samples of dispersion, 200 kHz, 2 GHz, 1 Mrad/s, Es/N0 at BER 1e-2), full-width latency added | every LLR equal to the model in every case. Frame lock at 440.7 to 442.7 blocks where it meets the target. DP-QPSK equalizer lock at 131.8 blocks (`acq_qpsk_1`). DP-16QAM equalizer lock at 575.6 to 591.6 blocks, after the frequency word of the frame (known issue). `false_det`, `rot40`, `freq_edge_p`, `clip_los` (relock 241.1 blocks after the signal returns), `acq_qpsk_2`, `acq_qpsk_3`, `acq_qpsk_missed`, `freq_in_p`, `acq_qpsk_p3_11`, `acq_qpsk_p3_13` and `acq_qpsk_p119_11` to `acq_qpsk_p119_13` pass on this RTL. `pdl_reset`, `pdl_dprst`, `freq_edge_m`, `freq_in_m`, `acq_qpsk_miss`, `acq_qpsk_4` to `acq_qpsk_6` and `acq_qpsk_p0_11` to `acq_qpsk_p0_13` fail (known issues) | frame and equalizer lock within 512 blocks | `make test` (`top.acq_qpsk_1`, `acq_16qam_1`, `false_det`, `rot40`, `freq_edge_p`, `clip_los`, `pdl_reset`), `make full` (the others) |
 | Polarization on each output, every block at its best quarter turn (doc/specification.rst) | own polarization 0.016 to 0.055, the other one 0.41 to 0.48 in the acquisition cases. A self-test shows that exchanged outputs fail and quarter turns on half the blocks pass, in DP-QPSK and DP-16QAM | own below 0.25 and below the other | `make test` (model test `test_polcheck.py` and every acquisition case) |
 | Near-singular H under 10 dB of polarization-dependent loss, weights read after the training-derived swap | all 1,024 weights equal to the model's estimate swapped in before the read, 57 fold pairs with exactly one flagged bin, their folded sums within 1.43 x 2^-12 of identity, `CNT_SINGULAR` 57 and `CNT_SWAP_TRAIN` 1 equal to the model | W·H within 2^-9 of identity | `make test` (`top.pdl_fold`) |
 | H path from the training, QPSK at Es/N0 12 dB, 2 GHz | 1,024 LLR blocks equal to the model, frame lock at 441.7 blocks and equalizer lock at 132.8 with the full-width latency, both held to the end | every LLR equal to the model | `make test` (`top.hest_acq`) |
