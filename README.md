@@ -96,7 +96,7 @@ All figures were measured with the fixed seeds of the tests, in the reduced buil
 | Top level, DP-16QAM at Es/N0 16 dB | 768 blocks equal to the model, BER 6.03e-3: 1.38 dB from theory and 0.44 dB from the floating-point model at this point | as above | `make test` (`top.awgn_16qam`) |
 | Resets, tagged swaps and commands: hardware and datapath reset in mid-traffic (also in the wide timing gear), CD swap, weight swap, both in one block, commit, QPSK to 16QAM change, a timing stuff on a training sequence, a freeze of 100 blocks | every LLR equal to the model, frame lock regained after each reset, counters equal to the model | every LLR equal to the model | `make test` (`top.rst_mid`, `dprst_mid`, `dprst_wide`, `cd_swap`, `mimo_swap`, `joint_swap`, `commit`, `mode_change`, `stuff_train`, `freeze_mid`) |
 | Performance monitor and tap readout | every LLR, `MON_*` register and pilot error counter equal to the model. `MON_SNR` reads 9.41 and 9.40 dB on a 9 dB channel and 12.13 and 12.12 dB on a 12 dB channel. In `tap_read` every CD coefficient, the tracker matrix and all 1,024 weights equal the model, but `MON_SNR` reads 6.92 and 6.86 dB (known issue) | SNR within 1.5 dB (doc/ctl.rst), taps equal to the model | `make test` (`top.mon_snr9`, `mon_snr12`, `tap_read`) |
-| DP-16QAM equalizer lock from the decision error (lock at D >= 16E, release at D < 14E over 16 tags) | the rk_ctl unit test passes 6,344 checks in the reduced build and 3,208 at full width. After a weight write under freeze leaves both outputs at half gain (`eq_relock_16qam`) or mixed by 45 degrees (`eq_mix_16qam`), lock falls 13 blocks after the swap and is regained 893 and 605 blocks after it, `CNT_EQ_LOSS` equal to the model, on this RTL | lock released for an output at half gain or mixed | `make test` (`ctl`), `make full` (`top.eq_relock_16qam`, `eq_mix_16qam`) |
+| DP-16QAM equalizer lock from the decision error (lock at D >= 16E, release at D < 14E over 16 tags) | the rk_ctl unit test passes 6,356 checks in the reduced build and 3,212 at full width. After a weight write under freeze leaves both outputs at half gain (`eq_relock_16qam`) or mixed by 45 degrees (`eq_mix_16qam`), lock falls 13 blocks after the swap and is regained 893 and 605 blocks after it, `CNT_EQ_LOSS` equal to the model, on this RTL | lock released for an output at half gain or mixed | `make test` (`ctl`), `make full` (`top.eq_relock_16qam`, `eq_mix_16qam`) |
 | Acquisition under the target conditions (80 samples of dispersion, 200 kHz, 2 GHz, 1 Mrad/s, Es/N0 at BER 1e-2), full-width latency added | every LLR equal to the model in every case. Frame lock at 440.7 to 442.7 blocks where it meets the target. DP-QPSK equalizer lock at 131.8 blocks (`acq_qpsk_1`). DP-16QAM equalizer lock at 575.6 to 591.6 blocks, after the frequency word of the frame (known issue). `false_det`, `rot40`, `freq_edge_p`, `clip_los` (relock 241.1 blocks after the signal returns), `acq_qpsk_2`, `acq_qpsk_3`, `acq_qpsk_missed`, `freq_in_p`, `acq_qpsk_p3_11`, `acq_qpsk_p3_13` and `acq_qpsk_p119_11` to `acq_qpsk_p119_13` pass on this RTL. `pdl_reset`, `pdl_dprst`, `freq_edge_m`, `freq_in_m`, `acq_qpsk_miss`, `acq_qpsk_4` to `acq_qpsk_6` and `acq_qpsk_p0_11` to `acq_qpsk_p0_13` fail (known issues) | frame and equalizer lock within 512 blocks | `make test` (`top.acq_qpsk_1`, `acq_16qam_1`, `false_det`, `rot40`, `freq_edge_p`, `clip_los`, `pdl_reset`), `make full` (the others) |
 | Polarization on each output, every block at its best quarter turn (doc/specification.rst) | own polarization 0.016 to 0.055, the other one 0.41 to 0.48 in the acquisition cases. A self-test shows that exchanged outputs fail and quarter turns on half the blocks pass, in DP-QPSK and DP-16QAM | own below 0.25 and below the other | `make test` (model test `test_polcheck.py` and every acquisition case) |
 | Near-singular H under 10 dB of polarization-dependent loss, weights read after the training-derived swap | all 1,024 weights equal to the model's estimate swapped in before the read, 57 fold pairs with exactly one flagged bin, their folded sums within 1.43 x 2^-12 of identity, `CNT_SINGULAR` 57 and `CNT_SWAP_TRAIN` 1 equal to the model | W·H within 2^-9 of identity | `make test` (`top.pdl_fold`) |
@@ -118,8 +118,8 @@ All figures were measured with the fixed seeds of the tests, in the reduced buil
 | Update error with the second-order tracker, floating point, seeds 31 and 41 | decision-directed error against blind: DP-QPSK 0.58 against 0.63 dB, DP-16QAM 1.25 to 1.28 against 1.26 to 1.28 dB, and 1.29 to 1.33 dB with the longer loop it needs. The specification keeps the blind error (doc/upd.rst) | reported | `make upd-study` |
 | Tracker, training fit and preset, floating point | second-order tracker: tracking penalty 0.01 and 0.00 dB at `ber_16qam_b` and `ber_qpsk_b` with the plan's CD table. Training fit: error power after the swap 0.41 to 0.64 dB below the converged blind weights with ideal timing. Preset at a swap at r + 576 under 1 Mrad/s: error power after the swap 0.88 to 0.94 times that before it, 1.8 to 6.0 times with the tracker at identity, and 1.47 to 3.10 times with the sampling moved by 0.27 interpolants | after the swap no higher than before | `make tracker-study`, `make hest-study` |
 | Timing pull-in, floating point, ten top-level channels | with the half-symbol step the timing phase comes within 45 degrees of lock 133 and 60 blocks into tracking at -4 and -3.88 GHz (344 and 379 without it). BER 0.32 to 5.0e-2 on `acq_qpsk_p3_11` and 0.47 to 3.4e-2 on `tap_read`, unchanged on the passing channels | reported | `make tr-study` |
-| Deliberate test bugs, 35 rows | «MUT» | every one killed or proved equivalent, at most two waived | `make test` (mutants step) |
-| CI time | «CI» | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
+| Deliberate test bugs, 35 rows | 26 killed and 9 proved equivalent, none waived and none surviving, every row on its line. Every proof runs at `LANE_SAMPLES` = 16, and row 37 holds only under its input rule (known issue) | every one killed or proved equivalent, at most two waived | `make test` (mutants step) |
+| CI time | 2 cores (`taskset -c 0,1`, with `make ber` and six top-level cases on the other cores for its first 45 minutes): 72.7 minutes (4,360 s) and 143 CPU-minutes for a clean clone with an empty HOME, lint (1,834 s) and elab (649 s) beside the test queue, `make test` at 79 passed, 0 failed and 6 listed known issues failing. «CI8» | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
 
 ### Unit timing
 
@@ -154,4 +154,4 @@ Checks that were not run, and why:
 | Area | rk_sync_peak has about 119,000 cells in either build and rk_sync_freq holds two. The 28-block slip delay line of rk_cpr is a RAM of about 330,000 bits behind `rk_ram`, and the slip start queue (160 bits, at most 15 entries, asserted by `rk_cpr_line_fix_chk`) sits in flip-flops. |
 | Frequency-domain update step | The update acts on weights 15 updates old, so it is stable only for `UPD_CFG.MU_SHIFT` of 8 or more (reset value 10). |
 | Timing after a loss of signal | The timing loop resumes on its held state after a loss of signal, so a line clock that moved by more than the pull-in of the loop during the loss needs a datapath reset. |
-| CI time | «CITIME» |
+| CI time | The 2-core run took 72.7 minutes, 27 minutes inside the aim of 100 and 47 inside the limit of 120. Its longest single step is the top-level build (1,451 s on 2 cores), and mutant row 32 rebuilds the whole top level again. `make elab` peaked at 11.2 GB in an earlier measurement and was not measured on this RTL. |
