@@ -119,7 +119,7 @@ All figures were measured with the fixed seeds of the tests, in the reduced buil
 | Tracker, training fit and preset, floating point | second-order tracker: tracking penalty 0.01 and 0.00 dB at `ber_16qam_b` and `ber_qpsk_b` with the plan's CD table. Training fit: error power after the swap 0.41 to 0.64 dB below the converged blind weights with ideal timing. Preset at a swap at r + 576 under 1 Mrad/s: error power after the swap 0.88 to 0.94 times that before it, 1.8 to 6.0 times with the tracker at identity, and 1.47 to 3.10 times with the sampling moved by 0.27 interpolants | after the swap no higher than before | `make tracker-study`, `make hest-study` |
 | Timing pull-in, floating point, ten top-level channels | with the half-symbol step the timing phase comes within 45 degrees of lock 133 and 60 blocks into tracking at -4 and -3.88 GHz (344 and 379 without it). BER 0.32 to 5.0e-2 on `acq_qpsk_p3_11` and 0.47 to 3.4e-2 on `tap_read`, unchanged on the passing channels | reported | `make tr-study` |
 | Deliberate test bugs, 35 rows | 26 killed and 9 proved equivalent, none waived and none surviving, every row on its line. Every proof runs at `LANE_SAMPLES` = 16, and row 37 holds only under its input rule (known issue) | every one killed or proved equivalent, at most two waived | `make test` (mutants step) |
-| CI time | 2 cores (`taskset -c 0,1`, with `make ber` and six top-level cases on the other cores for its first 45 minutes): 72.7 minutes (4,360 s) and 143 CPU-minutes for a clean clone with an empty HOME, lint (1,834 s) and elab (649 s) beside the test queue, `make test` at 79 passed, 0 failed and 6 listed known issues failing. «CI8» | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
+| CI time | 2 cores (`taskset -c 0,1`, with `make ber` and six top-level cases on the other cores for its first 45 minutes): 72.7 minutes (4,360 s) and 143 CPU-minutes for a clean clone with an empty HOME, lint (1,834 s) and elab (649 s) beside the test queue, `make test` at 79 passed, 0 failed and 6 listed known issues failing. 8 cores, nothing else running: 24.2 minutes (1,450 s) and 182 CPU-minutes, with the same counts | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
 
 ### Unit timing
 
@@ -154,4 +154,4 @@ Checks that were not run, and why:
 | Area | rk_sync_peak has about 119,000 cells in either build and rk_sync_freq holds two. The 28-block slip delay line of rk_cpr is a RAM of about 330,000 bits behind `rk_ram`, and the slip start queue (160 bits, at most 15 entries, asserted by `rk_cpr_line_fix_chk`) sits in flip-flops. |
 | Frequency-domain update step | The update acts on weights 15 updates old, so it is stable only for `UPD_CFG.MU_SHIFT` of 8 or more (reset value 10). |
 | Timing after a loss of signal | The timing loop resumes on its held state after a loss of signal, so a line clock that moved by more than the pull-in of the loop during the loss needs a datapath reset. |
-| CI time | The 2-core run took 72.7 minutes, 27 minutes inside the aim of 100 and 47 inside the limit of 120. Its longest single step is the top-level build (1,451 s on 2 cores), and mutant row 32 rebuilds the whole top level again. `make elab` peaked at 11.2 GB in an earlier measurement and was not measured on this RTL. |
+| CI time | The 8-core run took 24.2 minutes and the 2-core run 72.7 minutes, 27 minutes inside the aim of 100 and 47 inside the limit of 120. Its longest single step is the top-level build (1,451 s on 2 cores), and mutant row 32 rebuilds the whole top level again. `make elab` peaked at 11.2 GB in an earlier measurement and was not measured on this RTL. |
