@@ -155,6 +155,7 @@ class Upd:
         self.search = True
         self.estimate = None
         self.drop_event = False
+        self.last_tag = None
 
     def lock(self, frame_lock):
         """Look at ``frame_lock`` of one p_* block."""
@@ -176,10 +177,14 @@ class Upd:
         if start:
             self.search = False
             ref = int(found["det_tag"]) & 0xFF
-            spectra = [self.ring.get((ref + q) & 0xFF) for q in range(3)]
+
+            # A training block that has not reached cd_* in the model's block order is taken when it comes,
+            # because the hardware writes it into the ring before rk_sync can report the training
+            ahead = [self.last_tag is not None and 0 < ((ref + q - self.last_tag) & 0xFF) <= 2 for q in range(3)]
+            spectra = [None if later else self.ring.get((ref + q) & 0xFF) for q, later in enumerate(ahead)]
             self.estimate = {"ref": ref, "count": None, "h": None, "drop": False, "drop_event": False,
                              "sym": found["det_sym"], "spectra": spectra, "wait": True}
-            if any(spectrum is None for spectrum in spectra):
+            if any(spectrum is None and not later for spectrum, later in zip(spectra, ahead)):
                 self.estimate["drop"] = True
                 self.estimate["drop_event"] = True
                 self.estimate["spectra"] = None
@@ -190,10 +195,14 @@ class Upd:
         if peak is not None and state is not None and state["wait"] and (int(peak["tag"]) & 0xFF) == state["ref"]:
             state["wait"] = False
             if state["spectra"] is not None:
-                word = sync_word(peak["peak"])
-                state["h"] = hest.estimate(state["spectra"], state["sym"], word)
-                state["word"] = word
+                state["word"] = sync_word(peak["peak"])
+                self._form_estimate()
         return start
+
+    def _form_estimate(self):
+        state = self.estimate
+        if all(spectrum is not None for spectrum in state["spectra"]):
+            state["h"] = hest.estimate(state["spectra"], state["sym"], state["word"])
 
     def _hest_step(self, tag, freeze, active, out):
         """Advance the estimate by one block; returns True while blind snapshots must wait."""
@@ -237,6 +246,16 @@ class Upd:
         self.ring[tag] = {"x_re": np.array(x_re), "x_im": np.array(x_im),
                           "y_re": np.array(y_re), "y_im": np.array(y_im)}
         self.ring.pop((tag - RING_SLOTS) & 0xFF, None)
+        self.last_tag = tag
+
+        # Fill in training blocks that came after the report
+        state = self.estimate
+        if state is not None and state["spectra"] is not None and state["h"] is None:
+            for q in range(3):
+                if state["spectra"][q] is None and ((state["ref"] + q) & 0xFF) == tag:
+                    state["spectra"][q] = self.ring[tag]
+            if "word" in state:
+                self._form_estimate()
 
         # Run the training path while an estimate is in flight
         if self.drop_event:
