@@ -341,7 +341,7 @@ A training-derived swap on block ``s`` takes the preset when the held capture ha
 
 Otherwise the tracker is set to identity, the updates are discarded and the rate is kept. Every training-derived swap drops the capture. A firmware swap leaves the tracker, the rate and the capture alone, and ``rst_n`` clears the store and the capture.
 
-The matrix four tags back and the rate 20 tags back give the full-width pipeline its time, because a block can reach the tracker every cycle there. The updates of blocks ``s - 3`` to ``s - 1`` and the rate steps of blocks ``s - 19`` to ``s - 1`` are lost. The tags are the same in both builds. Note that a row exchange on blocks ``s - 19`` to ``s - 1`` is not applied to ``V``, so the QPSK rate then keeps the old row order after the swap.
+The matrix four tags back and the rate 20 tags back give the full-width pipeline its time, because a block can reach the tracker every cycle there. The updates of blocks ``s - 3`` to ``s - 1`` and the rate steps of blocks ``s - 19`` to ``s - 1`` are lost. The tags are the same in both builds. Note that a row exchange on blocks ``s - 19`` to ``s - 1`` is not applied to ``V``, so the QPSK rate then keeps the old row order after the swap. At the top level such an exchange cannot arise while the trainings keep one frame grid. An exchange lands 32 blocks after the block that ends a crossed training, and the swap 576 blocks after a training block, so modulo a frame of 128 blocks the exchange comes 30 or 31 blocks before the swap. Only a unit test can place it closer.
 
 .. csv-table::
    :header: Word, Width, Fraction bits, Range

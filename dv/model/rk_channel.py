@@ -48,6 +48,7 @@ class ChannelConfig:
     clip_bursts: tuple = ()
     los: tuple = ()
     false_training: int = None
+    blank_trainings: tuple = ()
     rms: float = 35.75
     quantize: bool = True
     seed: int = 1
@@ -121,9 +122,14 @@ def transmit(config, rng):
     kind, index = frame_layout()
     frame_index = (config.frame_offset + np.arange(count)) % FRAME_SYMBOLS
     payload = kind[frame_index] == 0
+    # Leave the payload in place of the trainings numbered in blank_trainings, counted from the first whole one
+    blank = np.zeros(count, dtype=bool)
+    starts = np.flatnonzero(frame_index == 0)
+    for number in config.blank_trainings:
+        blank[starts[number]:starts[number] + TRAIN_SYMBOLS] = True
     for pol in range(2):
         training, pilots = frame_reference(pol)
-        train = kind[frame_index] == 1
+        train = (kind[frame_index] == 1) & ~blank
         pilot = kind[frame_index] == 2
         symbols[pol, train] = training[index[frame_index[train]]]
         symbols[pol, pilot] = pilots[index[frame_index[pilot]]]

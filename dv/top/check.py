@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Check an rk_rx top-level run against the model and report BER"""
 import argparse
+import json
 import re
 import sys
 import time
@@ -48,6 +49,14 @@ RESPONSE_BLOCKS = 512
 RESPONSE_SETTLE_BLOCKS = 192
 # A polarization that leaves on the other output has a BER near one half
 POLARIZATION_BER_LIMIT = 0.25
+
+# Quarter turns after frame lock: rk_cpr's slip delay line, the blocks from a confirming detection to the
+# frame outputs (24 and margin), the blocks that one counted slip may leave in a wrong quarter turn
+# (doc/cpr.rst) and the reach of a located start ahead of its decision
+SLIP_LINE_BLOCKS = 28
+LOCK_APPLY_BLOCKS = 32
+DAMAGE_PER_SLIP = 2
+SLIP_REACH_BLOCKS = 16
 
 
 def read_dump(path, block_beats):
@@ -696,7 +705,7 @@ def report_ber(out, blocks, plan, config):
 
 
 # Segments of each case: a reset in the run starts a second one
-SEGMENTS = {"rst_mid": 2, "dprst_mid": 2, "dprst_wide": 2, "pdl_dprst": 2}
+SEGMENTS = {"rst_mid": 2, "dprst_mid": 2, "dprst_wide": 2, "pdl_dprst": 2, "dprst_detect": 2}
 
 
 def run_time(out):
@@ -1478,6 +1487,229 @@ def check_quadrants(blocks, out, config, events, after=None):
     return ok
 
 
+def judged_spans(events, count):
+    """(first, end) of every stretch of output blocks judged for its quarter turn.
+
+    A stretch starts SLIP_LINE_BLOCKS after the later of the rise of frame lock and the first confirmation that
+    belongs to it, so that the slip delay line holds only blocks under confirmed lock, and it ends where frame
+    lock falls. Blocks flagged for loss of signal are left out later.
+    """
+    lock = np.zeros(count, dtype=bool)
+    held = np.asarray(events["block"]["frame_lock"][:count], dtype=bool)
+    lock[:held.size] = held
+    confirms = np.flatnonzero(events["block"]["frame_event"])
+    edges = np.flatnonzero(np.diff(np.concatenate([[0], lock.astype(int), [0]])))
+    spans = []
+    for rise, fall in zip(edges[::2], edges[1::2]):
+        confirmed = confirms[confirms >= rise - LOCK_APPLY_BLOCKS]
+        if not confirmed.size:
+            continue
+        first = max(int(rise), int(confirmed[0])) + SLIP_LINE_BLOCKS
+        if first < fall:
+            spans.append((first, int(fall)))
+    return spans
+
+
+def check_quarter_turns(blocks, out, config, events, limit=None):
+    """Wrong quarter turns of the blocks under confirmed frame lock against the slips counted on each output.
+
+    Every judged block is compared with the sent symbols at the quarter turn that fits it best, and each output
+    may leave at most DAMAGE_PER_SLIP blocks with a wrong quarter turn per slip that the model counts on it,
+    from decisions inside a judged stretch up to SLIP_REACH_BLOCKS after its end (doc/specification.rst).
+    """
+    blocks = blocks[:limit]
+    count = len(blocks)
+    spans = judged_spans(events, count)
+    starts = frame_starts(blocks)
+    if not spans or not starts:
+        print("quarter turns: not judged, because the compared blocks hold no confirmed frame lock "
+              f"{SLIP_LINE_BLOCKS} blocks before their end", flush=True)
+        return True
+    tx = load_channel(out, config)
+    llrs = hardware_llrs(blocks, config.modulation == "16qam")
+    first = frame_alignment(llrs, starts[0], tx)
+    stream = np.arange(count * channel.BLOCK_SYMBOLS).reshape(count, channel.BLOCK_SYMBOLS)
+    index = stream - starts[0] + first
+    valid = (stream >= starts[0]) & (index >= 0) & (index < tx.bits.shape[1])
+    index = np.clip(index, 0, tx.bits.shape[1] - 1)
+    valid &= tx.payload[index]
+    judged = np.zeros(count, dtype=bool)
+    for begin, end in spans:
+        judged[begin:end] = True
+    if "los" in events["block"]:
+        judged &= ~np.asarray(events["block"]["los"][:count], dtype=bool)
+    combined = "slip_x" not in events["block"]
+    decided = np.zeros(len(events["block"]["cycle_slip"]), dtype=bool)
+    for begin, end in spans:
+        decided[begin:end + SLIP_REACH_BLOCKS] = True
+    ok = True
+    wrong_total, slips_total = 0, 0
+    for pol in range(2):
+        sent = channel.map_symbols(tx.bits[pol][index, :2], "qpsk")
+        signs = channel.map_symbols((llrs[pol, :, :2] < 0).astype(np.int64).reshape(count, -1, 2), "qpsk")
+        turns = quadrants(signs, sent, valid)
+        counted = judged & (turns >= 0)
+        wrong = np.flatnonzero(counted & (turns > 0))
+        slips = int(np.sum(events["block"]["cycle_slip" if combined else f"slip_{'xy'[pol]}"][decided]))
+        wrong_total += wrong.size
+        slips_total += slips
+        if combined:
+            continue
+        met = wrong.size <= DAMAGE_PER_SLIP * slips
+        ok &= met
+        print(f"quarter turns: output {'XY'[pol]}, {int(np.count_nonzero(counted))} blocks under confirmed lock "
+              f"judged, {wrong.size} with a wrong quarter turn" + (f" (blocks {block_runs(wrong)})" if wrong.size
+                                                                      else "")
+              + f", {slips} slips counted, at most {DAMAGE_PER_SLIP * slips} allowed " + ("met" if met else "MISSED"),
+              flush=True)
+    if combined:
+        # Model runs without the slips of each output give the sum over both
+        ok = wrong_total <= DAMAGE_PER_SLIP * slips_total
+        print(f"quarter turns: both outputs, {wrong_total} blocks with a wrong quarter turn, {slips_total} slips "
+              f"counted, at most {DAMAGE_PER_SLIP * slips_total} allowed " + ("met" if ok else "MISSED"), flush=True)
+    print(f"quarter turns: judged stretches {', '.join(f'{begin}-{end - 1}' for begin, end in spans)}", flush=True)
+    return ok
+
+
+def first_detections(events):
+    """(detection block, training block, estimate started) of every first detection in a model run."""
+    block = events["block"]
+    found = []
+    for index in np.flatnonzero(block["det_first"]):
+        found.append((int(index), int(index - (index - block["det_tag"][index]) % 256), bool(block["hest_start"][index])))
+    return found
+
+
+def confirmed_detection(events):
+    """Index into first_detections of the detection that the first confirmation confirms, None without one."""
+    confirms = np.flatnonzero(events["block"]["frame_event"])
+    detections = first_detections(events)
+    if not confirms.size:
+        return None
+    before = [number for number, (block, _, _) in enumerate(detections) if block < confirms[0]]
+    return before[-1] if before else None
+
+
+def check_reset_placement(lines, events, plan):
+    """Datapath reset after the first detection of the model and before its confirmation."""
+    text = "\n".join(lines)
+    reached = re.search(r"segment 0 reached block (\d+)", text)
+    flight = re.search(r"blocks in flight (-?\d+)", text)
+    detections = first_detections(events)
+    confirms = np.flatnonzero(events["block"]["frame_event"])
+    if reached is None or flight is None or not detections or not confirms.size:
+        print("reset placement: events.txt lacks the reset block or the blocks in flight, or the model has no "
+              "detection and confirmation")
+        return False
+    seen, ahead = int(reached.group(1)), int(flight.group(1))
+    number = confirmed_detection(events)
+    if number is None:
+        print("reset placement: no first detection before the first confirmation of the model")
+        return False
+    detection, training = detections[number][:2]
+    confirm = int(confirms[0])
+    met = detection < seen and seen + ahead < confirm
+    print(f"reset placement: first detection of training block {training} at block {detection}, confirmation at "
+          f"block {confirm} (model), datapath reset after LLR block {seen} with at most {ahead} blocks in flight, "
+          "so between them" + (" met" if met else " MISSED"), flush=True)
+    return met
+
+
+def check_freeze_report(commands, events, kind):
+    """Detection report taken or refused by the freeze of its own training block, on the tag the hardware gave."""
+    freezes = [int(match.group(4)) for match in commands if match.group(1) == "freeze"]
+    resumes = [int(match.group(4)) for match in commands if match.group(1) == "unfreeze"]
+    detections = first_detections(events)
+    if not freezes or not resumes or not detections:
+        print("freeze report: events.txt lacks the freeze or the resume, or the model has no first detection")
+        return False
+    frozen, resumed = freezes[0], resumes[0]
+    number = confirmed_detection(events)
+    if number is None:
+        print("freeze report: no first detection before the first confirmation of the model")
+        return False
+    detection, training, started = detections[number]
+    covered = frozen <= detection < resumed
+    wanted = frozen > training if kind == "freeze_take" else frozen <= training
+    rule = started == (frozen > training)
+    print(f"freeze report: freeze from block {frozen} to {resumed - 1}, first detection at block {detection} of "
+          f"training block {training}, report {'taken' if started else 'refused'} in the model"
+          + ("" if rule else " AGAINST the rule of its training block")
+          + (", the freeze covers the report" if covered else ", the freeze does NOT cover the report")
+          + ("" if wanted else f", the freeze tag lies on the wrong side of the training block for {kind}"),
+          flush=True)
+    return covered and wanted and rule
+
+
+def check_second_detection(events, compared):
+    """A second first detection while the estimate of the first is in flight, without a drop between them."""
+    detections = first_detections(events)
+    drops = np.flatnonzero(events["block"]["det_drop"])
+    losses = np.flatnonzero(events["block"]["frame_loss_event"])
+    swaps = np.flatnonzero(events["block"]["mimo_swap_done"])
+    print(f"second detection: first detections (block, training block, estimate started) {detections[:4]}, drops "
+          f"at {drops[:4].tolist()}, frame losses at {losses[:4].tolist()} (model)", flush=True)
+    number = confirmed_detection(events)
+    if number is None or number + 1 >= len(detections):
+        print("second detection: the model makes no first detection after the confirmed one")
+        return False
+    (first, training, started), (second, _, restarted) = detections[number:number + 2]
+    swap = training + 576
+    between = drops[(drops > first) & (drops <= second)]
+    met = started and not restarted and not between.size and second < swap
+    print(f"second detection: estimate of training block {training} started, second first detection at block "
+          f"{second} " + ("refused" if not restarted else "STARTED") + f", training-derived swap due at block {swap} "
+          + ("with a weight swap there" if swap in swaps else "WITHOUT a weight swap there")
+          + (f", compared up to block {compared}" if compared > swap else f", after the last compared block {compared}")
+          + (" met" if met else " MISSED"), flush=True)
+    return met and compared > swap
+
+
+def check_los_placement(events, config):
+    """Loss of signal inside the first frame after the first frame lock of the model."""
+    lock = np.flatnonzero(events["block"]["frame_lock"])
+    los = np.flatnonzero(events["block"]["los"])
+    if not lock.size or not los.size:
+        print("loss of signal placement: the model has no frame lock or no block flagged for loss of signal")
+        return False
+    after = int(los[0] - lock[0])
+    met = 0 <= after < channel.FRAME_BLOCKS
+    print(f"loss of signal placement: blocks {los[0]} to {los[-1]} flagged, {after} blocks after the first frame "
+          f"lock at block {lock[0]} (model)" + (" met" if met else " MISSED"), flush=True)
+    return met
+
+
+def check_identity(events):
+    """First training of the channel before the first weight swap of the model, and the training first detected."""
+    detections = first_detections(events)
+    swaps = np.flatnonzero(events["block"]["mimo_swap_done"])
+    if not swaps.size:
+        print("identity: the model makes no weight swap")
+        return False
+    met = gen.IDENTITY_BLOCK < swaps[0]
+    found = ", ".join(f"block {block} (training block {training})" for block, training, _ in detections[:3])
+    print(f"identity: first training at block {gen.IDENTITY_BLOCK}, first weight swap at block {swaps[0]}, first "
+          f"detections at {found or 'none'} (model)" + (" met" if met else " MISSED"), flush=True)
+    return bool(met)
+
+
+def check_lock_gap(commands, events):
+    """rk_mimo's lock against the status lock of the model on the DP-16QAM blocks ahead of the monitor."""
+    commits = [int(match.group(4)) for match in commands if match.group(1) == "commit"]
+    if not commits:
+        print("lock gap: events.txt holds no commit")
+        return False
+    block = events["block"]
+    change = commits[0]
+    span = np.arange(change, min(change + gen.SYNC_LEAD_BLOCKS, len(block["eq_lock"])))
+    differ = span[block["eq_lock"][span] != block["mimo_eq_lock"][span]]
+    print(f"lock gap: mode change at block {change}, over blocks {span[0]} to {span[-1]} the model's status lock "
+          f"reads {block['eq_lock'][span].tolist()} and rk_mimo's lock {block['mimo_eq_lock'][span].tolist()}, "
+          f"{differ.size} blocks differ" + (" met" if differ.size else " MISSED, the case does not open the gap"),
+          flush=True)
+    return bool(differ.size)
+
+
 def span_ber(blocks, tx, config, begin, end):
     """Payload BER of output blocks begin to end - 1 per polarization, on the alignment of the first frame start."""
     starts = frame_starts(blocks)
@@ -1560,6 +1792,18 @@ def main():
     config = gen.case_channel(args.case)
     if (out / "frame_offset.txt").exists():
         config = replace(config, frame_offset=int((out / "frame_offset.txt").read_text()))
+
+    # Take the events that gen.py placed on the model's acquisition
+    if gen.CASES[args.case].get("place"):
+        for name in ("model_plan.txt", "model_channel.txt"):
+            if not (out / name).exists():
+                print(f"missing {name} in {out}")
+                return 1
+        plan.update({key: int(value) for key, value in (line.split() for line in
+                                                          (out / "model_plan.txt").read_text().split("\n") if line)})
+        placed = json.loads((out / "model_channel.txt").read_text())
+        config = replace(config, los=tuple(tuple(item) for item in placed["los"]),
+                         blank_trainings=tuple(placed["blank_trainings"]))
     for name in ("llr.hex", "expect.hex", "events.txt", "channel.npz", "cd_table.hex", "model_tr.txt",
                  "model_events.txt"):
         if not (out / name).exists():
@@ -1669,6 +1913,23 @@ def main():
             ok &= locked and separate
     if entry.get("weights") and not entry.get("fold_check"):
         ok &= check_response(out, config, plan, lines, args.block_beats)
+
+    # Quarter turns under confirmed frame lock against the counted slips, in every case
+    ok &= check_quarter_turns(segments[last], out, config, model_events, limits.get(last))
+
+    # Placed events, read back from the model
+    if entry.get("place") == "reset":
+        ok &= check_reset_placement(lines, generated_events, plan)
+    if entry.get("place") in ("freeze_take", "freeze_refuse"):
+        ok &= check_freeze_report(commands, model_events, entry["place"])
+    if entry.get("place") == "blank":
+        ok &= check_second_detection(model_events, len(segments[last]))
+    if entry.get("place") == "los":
+        ok &= check_los_placement(model_events, config)
+    if entry.get("identity_check"):
+        ok &= check_identity(model_events)
+    if entry.get("lock_gap"):
+        ok &= check_lock_gap(commands, model_events)
 
     # Training-derived swap, missed detection, fold pairs, quadrants and relock
     if entry.get("hest_swap"):

@@ -3,6 +3,7 @@
 import argparse
 import fcntl
 import hashlib
+import json
 import os
 import shutil
 import sys
@@ -276,6 +277,57 @@ MIX_WEIGHT = 2896
 ADAPTATION["eq_mix_16qam"] = dict(ADAPTATION["eq_relock_16qam"], swap_weight=(MIX_WEIGHT, 0), swap_cross=MIX_WEIGHT)
 CASES.update(ADAPTATION)
 
+# Cases placed on the model's acquisition of their plain channel (place_events): a datapath reset between the
+# first detection and its confirmation, a loss of signal in the first frame after lock, a freeze whose tag
+# lands just after or just before the training block of the first detection, and a missed training after
+# lock with SYNC_CFG.MISS_LIMIT 1, so that a second first detection comes while the estimate of the first is
+# in flight. The model run that places them also gives every expected value.
+PLACED = {
+    "dprst_detect": acquisition("qpsk", 1, 3, flow=1, event_block=3 * FRAME),
+    "los_lock": acquisition("qpsk", 7, 60, blocks=8 * FRAME),
+    "freeze_take": acquisition("qpsk", 1, 3, flow=5, event_block=FRAME),
+    "freeze_refuse": acquisition("qpsk", 1, 3, flow=5, event_block=FRAME),
+    "det_in_flight": acquisition("qpsk", 1, 3, blocks=7 * FRAME),
+}
+PLACED["dprst_detect"]["place"] = "reset"
+PLACED["los_lock"]["place"] = "los"
+PLACED["freeze_take"].update(place="freeze_take", freeze_blocks=FRAME // 2)
+PLACED["freeze_refuse"].update(place="freeze_refuse", freeze_blocks=FRAME // 2)
+PLACED["det_in_flight"].update(place="blank", miss_limit=1)
+CASES.update(PLACED)
+
+# Blocks from the rk_sync input to the LLR output in the reduced build: the slip delay line of rk_cpr and the
+# pipelines of rk_cpr and rk_demap
+SYNC_LEAD_BLOCKS = 32
+
+# Blocks from the LLR block seen at a CTRL write to the block of its CMD_TAG.FREEZE tag in the reduced build
+FREEZE_LEAD_BLOCKS = 40
+
+# Freeze tag against the training block: one block after it (report taken) or this many before it (refused)
+FREEZE_EARLY_BLOCKS = 4
+
+# Loss of signal placed this many blocks after the first frame lock of the model, and its length
+LOS_AFTER_LOCK = 40
+LOS_BLOCKS = 48
+
+# Worst training position of the acquisition budget with the settings of the impaired channel: the wide-gear
+# timing loop ends by block 306, so a training that starts two blocks before it is the last one it can miss
+WORST_BLOCK = 304
+for modulation in ("qpsk", "16qam"):
+    CASES[f"acq_{modulation}_worst"] = acquisition(modulation, 1, 3, frame_offset=frame_offset_at(WORST_BLOCK, 3))
+
+# Polarization at 45 degrees on a clean channel with the reset settings, the first training early enough to come
+# before the first weight swap (block 120), while the equalizer is still at the identity
+IDENTITY_BLOCK = 100
+CASES["pol45_identity"] = dict(channel=dict(modulation="qpsk", esn0_db=12.0, rotation=np.pi / 4,
+                                            frame_offset=frame_offset_at(IDENTITY_BLOCK, 60)),
+                               blocks=6 * FRAME, qam16=0, hest=1, acquire=1, lock=0, identity_check=1)
+
+# DP-QPSK to DP-16QAM with a lock threshold under which rk_mimo's DP-16QAM lock stays clear, so the lock of the
+# new-mode blocks ahead of the monitor differs from the monitor's own
+GAP_LOCK_THRESH = 0x0800
+CASES["mode_lock_gap"] = dict(CASES["mode_change"], flow=6, eq_lock_thresh=GAP_LOCK_THRESH, lock_gap=1)
+
 # Print the BER of the range-edge cases, for which the specification gives no bound
 for name in ("freq_edge_p", "freq_edge_m", "freq_in_p", "freq_in_m"):
     CASES[name]["ber_print"] = 1
@@ -286,7 +338,7 @@ CASES["joint_swap_rot"]["quadrant"] = 2
 # Plan entries that the testbench reads
 PLAN_KEYS = ("blocks", "qam16", "noise_scale", "lock", "freeze", "event_block", "fft_scale", "fft_scale_new",
              "reset_cycles", "max_cycles", "progress", "hest", "flow", "weights", "gear_blocks", "noise_ovr",
-             "tap_read", "acq_log2", "trk_shift", "eq_lock_thresh", "freeze_blocks", "unit_dump")
+             "tap_read", "acq_log2", "trk_shift", "eq_lock_thresh", "freeze_blocks", "unit_dump", "miss_limit")
 
 # Plan entries of the firmware swap flow
 PLAN_KEYS += ("swap_cd", "swap_weight_re", "swap_weight_im", "swap_cross")
@@ -320,7 +372,8 @@ def case_plan(name):
                 noise_ovr=entry.get("noise_ovr", 1), tap_read=entry.get("tap_read", 0),
                 acq_log2=entry.get("acq_log2", 0), trk_shift=entry.get("trk_shift", 0),
                 eq_lock_thresh=entry.get("eq_lock_thresh", 0), cd_matched=entry.get("cd_matched", 1),
-                freeze_blocks=entry.get("freeze_blocks", 0), unit_dump=entry.get("unit_dump", 0))
+                freeze_blocks=entry.get("freeze_blocks", 0), unit_dump=entry.get("unit_dump", 0),
+                miss_limit=entry.get("miss_limit", 0))
     if entry.get("flow") == 3:
         weight = entry.get("swap_weight", SWAP_WEIGHT)
         plan.update(swap_cd=entry.get("swap_cd", 0), swap_weight_re=weight[0], swap_weight_im=weight[1],
@@ -419,6 +472,8 @@ def target_registers(plan):
         fields["upd_cfg_trk_shift"] = plan["trk_shift"]
     if plan.get("eq_lock_thresh", 0):
         fields["upd_cfg_eq_lock_thresh"] = plan["eq_lock_thresh"]
+    if plan.get("miss_limit", 0):
+        fields["sync_cfg_miss_limit"] = plan["miss_limit"]
     return fields
 
 
@@ -428,7 +483,7 @@ def bring_up_controls(plan, cd_re, cd_im):
                 freeze=plan["freeze"], cd_bank=(cd_re, cd_im), hest=plan.get("hest", 0),
                 gear_blocks=plan.get("gear_blocks", 0), noise_ovr=plan["noise_ovr"],
                 acq_log2=plan.get("acq_log2", 0), trk_shift=plan.get("trk_shift", 0),
-                eq_lock_thresh=plan.get("eq_lock_thresh", 0))
+                eq_lock_thresh=plan.get("eq_lock_thresh", 0), miss_limit=plan.get("miss_limit", 0))
 
 
 def model_blocks(adc, controls, commands, record=("llr",)):
@@ -537,7 +592,8 @@ def expect_lines(blocks, block_beats):
 
 # Per-block and per-group model events behind the CNT_* and STATUS bits that check.py compares
 BLOCK_EVENTS = ("cycle_slip", "cd_swap_done", "mimo_swap_done", "frame_event", "frame_miss_event", "update_event",
-                "frame_loss_event", "eq_lock", "frame_lock", "ovf_event")
+                "frame_loss_event", "eq_lock", "frame_lock", "ovf_event", "slip_x", "slip_y", "det_first", "det_tag",
+                "det_drop", "hest_start", "mimo_eq_lock", "qam16", "los")
 GROUP_EVENTS = ("clip_xi", "clip_xq", "clip_yi", "clip_yq", "clip_status", "los_event")
 
 
@@ -616,6 +672,52 @@ def save_estimate(path, records, kept):
                         model_swaps=np.array(swaps, dtype=np.int64),
                         llr_delay=len(records["status"]) - len(records["llr"]))
     return blocks[-1]
+
+
+def first_events(status):
+    """First confirmation, the first detection that it confirms with its training block, and the first frame lock.
+
+    An earlier first detection that was dropped is passed over.
+    """
+    def first(name):
+        return next((index for index, entry in enumerate(status) if entry.get(name)), None)
+
+    confirm = first("frame_event")
+    detections = [index for index, entry in enumerate(status[:confirm]) if entry.get("det_first")]
+    detection = detections[-1] if detections else None
+    training = None if detection is None else detection - (detection - status[detection]["det_tag"]) % 256
+    return dict(detection=detection, training=training, confirm=confirm, lock=first("frame_lock"))
+
+
+def place_events(name, config, controls):
+    """Channel and plan changes that put the event of a placed case where the model acquires the plain channel."""
+    kind = CASES[name]["place"]
+    tx = channel.generate(config)
+    blocks = model_blocks(tx.adc, controls, [], record=("llr",))
+    found = first_events(model_blocks.status)
+    print(f"{name}: plain channel, model first detection at block {found['detection']} (training block "
+          f"{found['training']}), confirmation at {found['confirm']}, frame lock at {found['lock']}", flush=True)
+    if None in found.values():
+        raise SystemExit(f"{name}: the model does not acquire the plain channel, so the event cannot be placed")
+    if kind == "reset":
+        event = (found["detection"] + found["confirm"]) // 2 - SYNC_LEAD_BLOCKS
+        return config, dict(event_block=event)
+    if kind == "los":
+        start = found["lock"] + LOS_AFTER_LOCK
+        return replace(config, los=((start * 160, LOS_BLOCKS * 160, 0.0),)), {}
+    if kind in ("freeze_take", "freeze_refuse"):
+        target = found["training"] + (1 if kind == "freeze_take" else -FREEZE_EARLY_BLOCKS)
+        return config, dict(event_block=target - FREEZE_LEAD_BLOCKS)
+    if kind == "blank":
+        # Blank the training that the first check after the confirmation expects, one frame after it
+        expected = (found["confirm"] - 2 + FRAME) * channel.BLOCK_SYMBOLS
+        seen = [index * channel.BLOCK_SYMBOLS + int(block["sof_pos"]) for index, block in enumerate(blocks)
+                if block["sof"]]
+        symbol = min(seen, key=lambda value: abs(value - expected)) - LLR_DELAY
+        starts = np.flatnonzero(tx.frame_index == 0)
+        number = int(np.argmin(np.abs(starts - symbol)))
+        return replace(config, blank_trainings=(number,)), {}
+    raise SystemExit(f"{name}: unknown placement {kind}")
 
 
 def write_lines(path, lines):
@@ -707,6 +809,13 @@ def main():
             print(f"gen done in {time.time() - started:.0f} s", flush=True)
             return 0
 
+    placed = {}
+    if CASES[args.case].get("place"):
+        config, placed = place_events(args.case, config, controls)
+        plan.update(placed)
+        print(f"placed: {placed}, channel {CASES[args.case]['place']} {config.los or config.blank_trainings or ''}",
+              flush=True)
+
     estimates = CASES[args.case].get("hest_swap") or CASES[args.case].get("fold_check")
     if plan["stuff_on_training"]:
         config, tx, blocks, status = steer_stuff(config, plan, controls)
@@ -751,6 +860,10 @@ def main():
     if plan["flow"] == FLOW_MATCHED_SWAP:
         write_lines(out / "model_plan.txt", [f"{key} {plan[key]}" for key in
                                              ("mf_read_block", "mf_freq_word", "mf_swap_block")])
+    if CASES[args.case].get("place"):
+        write_lines(out / "model_plan.txt", [f"{key} {value}" for key, value in placed.items()])
+        (out / "model_channel.txt").write_text(json.dumps(dict(los=[list(item) for item in config.los],
+                                                               blank_trainings=list(config.blank_trainings))) + "\n")
 
     # Expected LLRs with the planned swap only, and the timing-recovery events per block for the counters
     write_lines(out / "expect.hex", expect_lines(blocks, args.block_beats))
@@ -786,7 +899,8 @@ def main():
         names += ["model_taps.npz"] if plan["tap_read"] else []
         names += ["model_cpr.npz"] if CASES[args.case].get("slips") else []
         names += ["model_hest.npz"] if estimates else []
-        names += ["model_plan.txt"] if plan["flow"] == FLOW_MATCHED_SWAP else []
+        names += ["model_plan.txt"] if plan["flow"] == FLOW_MATCHED_SWAP or placed else []
+        names += ["model_channel.txt"] if CASES[args.case].get("place") else []
         keep_vectors(out, cache, args.case, names)
     print(f"gen done in {time.time() - started:.0f} s", flush=True)
     return 0

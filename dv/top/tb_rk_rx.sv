@@ -179,6 +179,7 @@ module tb_rk_rx #(
   int plan_swap_cross = 0;
   int plan_unit_dump = 0;
   longint unsigned plan_mf_read_block = 0;
+  int plan_miss_limit = 0;
   int plan_mf_freq_word = 0;
   int slips = 0;
   int slip_segment = -1;
@@ -239,6 +240,8 @@ module tb_rk_rx #(
   localparam int FLOW_JOINT_SWAP = 2;
   localparam int FLOW_LIVE_SWAP = 3;
   localparam int FLOW_MATCHED_SWAP = 4;
+  localparam int FLOW_FREEZE = 5;
+  localparam int FLOW_MODE_CHANGE = 6;
   longint unsigned watch_from = 1;
   longint unsigned frame_lock_at = 0;
   longint unsigned eq_lock_at = 0;
@@ -398,6 +401,7 @@ module tb_rk_rx #(
       if (dut.upd_swap_req === 1'b1) $fdisplay(unit_dump, "sr %0d %0d", cycle, dut.upd_swap_train);
       if (dut.mimo_swap_done === 1'b1) $fdisplay(unit_dump, "sd %0d %0d", cycle, dut.mimo_swap_tag);
       if (dut.upd_update_event === 1'b1) $fdisplay(unit_dump, "ue %0d", cycle);
+      if (dut.cpr_slip_event !== '0) $fdisplay(unit_dump, "sl %0d %0d", cycle, dut.cpr_slip_event);
     end
   end
 
@@ -471,6 +475,7 @@ module tb_rk_rx #(
         "unit_dump": plan_unit_dump = int'(value);
         "mf_read_block": plan_mf_read_block = value;
         "mf_freq_word": plan_mf_freq_word = int'(value);
+        "miss_limit": plan_miss_limit = int'(value);
         default: $fatal(1, "plan.txt: unknown key %s", key);
       endcase
     end
@@ -587,6 +592,9 @@ module tb_rk_rx #(
     axi.write(`RK_REG_IRQ_EN, 32'h1 << `RK_STATUS_FRAME_LOCK_LSB);
     axi.write(`RK_REG_UPD_CFG, upd_cfg_word());
     if (plan_gear_blocks != 0 || plan_acq_log2 != 0) axi.write(`RK_REG_TR_CFG, tr_cfg_word());
+    if (plan_miss_limit != 0)
+      axi.write(`RK_REG_SYNC_CFG, (`RK_REG_SYNC_CFG_RESET & ~(32'hF << `RK_SYNC_CFG_MISS_LIMIT_LSB)) |
+                (32'(plan_miss_limit) << `RK_SYNC_CFG_MISS_LIMIT_LSB));
     axi.check(`RK_REG_MODE, (32'(qam16) << `RK_MODE_QAM16_LSB) |
               (32'(plan_noise_ovr) << `RK_MODE_NOISE_OVR_LSB), 32'h3);
   endtask
@@ -1156,6 +1164,20 @@ module tb_rk_rx #(
           end
           FLOW_MATCHED_SWAP: begin
             matched_filter_swap();
+            run_segment(plan_blocks);
+          end
+          FLOW_FREEZE: begin
+            run_segment(plan_event_block);
+            tagged_freeze("freeze", 1'b1);
+            wait_blocks(plan_event_block + plan_freeze_blocks);
+            tagged_freeze("unfreeze", 1'b0);
+            run_segment(plan_blocks);
+          end
+          FLOW_MODE_CHANGE: begin
+            run_segment(plan_event_block);
+            axi.write(`RK_REG_MODE, (32'h1 << `RK_MODE_QAM16_LSB) |
+                      (32'(plan_noise_ovr) << `RK_MODE_NOISE_OVR_LSB));
+            tagged_command("commit", 32'h1 << `RK_CMD_COMMIT_LSB, 16);
             run_segment(plan_blocks);
           end
           default:  $fatal(1, "case %s: unknown flow %0d", case_name, plan_flow);

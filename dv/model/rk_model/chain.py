@@ -249,13 +249,16 @@ class Chain:
 
         # Pass the detection report and peak to the H path
         det = found["det"]
-        if det is not None and not det["confirm"]:
+        status["det_first"] = det is not None and not det["confirm"]
+        status["det_tag"] = det["tag"] if det else 0
+        status["det_drop"] = bool(found["det_drop"])
+        if status["det_first"]:
             self.mimo.capture(det["tag"])
         report = {"det_valid": det is not None, "det_sym": det["sym"] if det else 0,
                   "det_tag": det["tag"] if det else 0, "det_drop": found["det_drop"],
                   "det_peak": found["det_peak"]}
         report_freeze = self.freeze_by_tag.get(report["det_tag"], False)
-        self.upd.detection(report, hest_en=bool(cfg["upd_cfg_hest_en"]), freeze=report_freeze)
+        status["hest_start"] = self.upd.detection(report, hest_en=bool(cfg["upd_cfg_hest_en"]), freeze=report_freeze)
         position = (found["frame_lock"], found["frame_sym"], found["frame_ref_tag"])
         corrected = self.cpr.process(tag, eq["x_re"], eq["x_im"], eq["y_re"], eq["y_im"], *position,
                                      slip_blocks_log2=cfg["cpr_cfg_slip_blocks_log2"])
@@ -264,6 +267,8 @@ class Chain:
         core = self.cpr.core
         if core is not None:
             records["status"][-2]["cycle_slip"] = int(core["slip_x"] != 0) + int(core["slip_y"] != 0)
+            records["status"][-2]["slip_x"] = int(core["slip_x"] != 0)
+            records["status"][-2]["slip_y"] = int(core["slip_y"] != 0)
             records["status"][-2]["phase_mon"] = core["phase_mon"]
         if corrected is None:
             return
