@@ -1538,6 +1538,13 @@ def check_quarter_turns(blocks, out, config, events, limit=None):
         judged[begin:end] = True
     if "los" in events["block"]:
         judged &= ~np.asarray(events["block"]["los"][:count], dtype=bool)
+
+    # Leave out blocks demapped in another mode than the one sent, around a mode change
+    if config.switch_symbol is not None:
+        sent_qam16 = (index >= config.switch_symbol).any(axis=1)
+        mixed = (index >= config.switch_symbol).any(axis=1) != (index >= config.switch_symbol).all(axis=1)
+        mode = np.array([bool(block["qam16"]) for block in blocks])
+        judged &= (mode == sent_qam16) & ~mixed
     combined = "slip_x" not in events["block"]
     decided = np.zeros(len(events["block"]["cycle_slip"]), dtype=bool)
     for begin, end in spans:

@@ -735,6 +735,9 @@ def model_key(config, controls, plan, args):
     digest.update(repr({name: np.asarray(value).tolist() for name, value in sorted(controls.items())}).encode())
     digest.update(repr((plan["tap_read"], plan["stuff_on_training"], args.lane_samples, args.block_beats)).encode())
 
+    # Placed cases keep their placement with the vectors
+    digest.update(repr(CASES[args.case].get("place")).encode())
+
     # The estimate kept for the checks depends on the length of the run
     if CASES[args.case].get("hest_swap") or CASES[args.case].get("fold_check"):
         digest.update(repr(plan["blocks"] + plan["event_block"]).encode())
