@@ -254,7 +254,7 @@ def lock_line(name, blocks, since, lanes, extra=0):
     return met
 
 
-def report_acquisition(lines, plan, out_dir):
+def report_acquisition(lines, plan, out_dir, config):
     """Blocks from the datapath enable (or the end of loss of signal) to frame and equalizer lock."""
     text = "\n".join(lines)
     matches = ACQUISITION.findall(text)
@@ -282,7 +282,6 @@ def report_acquisition(lines, plan, out_dir):
     else:
         ok &= lock_line("frame lock", to_blocks(frame_lock, lanes), since, lanes)
         ok &= lock_line("equalizer lock", to_blocks(eq_lock, lanes), since, lanes, extra)
-    config = gen.case_channel(plan["case"])
     if config.los:
         found = LOS.findall(text)
         if not found:
@@ -1913,7 +1912,7 @@ def main():
         ok &= check_slips(lines, segments[last], out, config, model_tr)
         ok &= check_long_run(segments[last], out, config, entry, args.block_beats)
     if entry.get("acquire"):
-        locked = report_acquisition(lines, plan, out)
+        locked = report_acquisition(lines, plan, out, config)
         # Blocks after a compare limit run under the freeze of the weight read, which a rotating channel mixes
         separate = check_polarizations(segments[last][:limits.get(last)], out, config)
         if entry["acquire"] == 1:
