@@ -83,6 +83,7 @@ module rk_ctl #(
     // Mode and step applied to the block on cdc_*
     output wire       upd_qam16,
     output wire [3:0] upd_mu_shift,
+    output wire [2:0] upd_err_mode,
 
     // Streams watched for tag allocation
     input wire                  tr_valid,
@@ -216,6 +217,7 @@ module rk_ctl #(
   wire [SHADOWS*32-1:0] shadow_words;
   wire [SHADOWS*32-1:0] active_words;
   wire [31:0] active_word[0:SHADOWS-1];
+  wire [2:0] cfg_upd_cfg_err_mode;
   wire ctrl_dp_en;
   wire ctrl_upd_freeze;
   wire soft_busy;
@@ -456,8 +458,10 @@ module rk_ctl #(
       .upd_freeze          (upd_freeze),
       .cfg_mode_qam16      (cfg_mode_qam16),
       .cfg_upd_cfg_mu_shift(cfg_upd_cfg_mu_shift),
+      .cfg_upd_cfg_err_mode(cfg_upd_cfg_err_mode),
       .upd_qam16           (upd_qam16),
-      .upd_mu_shift        (upd_mu_shift)
+      .upd_mu_shift        (upd_mu_shift),
+      .upd_err_mode        (upd_err_mode)
   );
 
   // Keep the configuration and drive the datapath reset
@@ -668,5 +672,6 @@ module rk_ctl #(
   assign cfg_upd_cfg_eq_lock_thresh =
       active_word[13][`RK_UPD_CFG_EQ_LOCK_THRESH_MSB:`RK_UPD_CFG_EQ_LOCK_THRESH_LSB];
   assign cfg_upd_cfg_hest_en = active_word[13][`RK_UPD_CFG_HEST_EN_LSB];
+  assign cfg_upd_cfg_err_mode = active_word[13][`RK_UPD_CFG_ERR_MODE_MSB:`RK_UPD_CFG_ERR_MODE_LSB];
 
 endmodule

@@ -132,7 +132,8 @@ module rk_ctl_cfg #(
         shadow_mask = field(`RK_UPD_CFG_MU_SHIFT_MSB, `RK_UPD_CFG_MU_SHIFT_LSB) |
             field(`RK_UPD_CFG_TRK_SHIFT_MSB, `RK_UPD_CFG_TRK_SHIFT_LSB) |
             field(`RK_UPD_CFG_EQ_LOCK_THRESH_MSB, `RK_UPD_CFG_EQ_LOCK_THRESH_LSB) |
-            field(`RK_UPD_CFG_HEST_EN_MSB, `RK_UPD_CFG_HEST_EN_LSB);
+            field(`RK_UPD_CFG_HEST_EN_MSB, `RK_UPD_CFG_HEST_EN_LSB) |
+            field(`RK_UPD_CFG_ERR_MODE_MSB, `RK_UPD_CFG_ERR_MODE_LSB);
       endcase
     end
   endfunction

@@ -57,8 +57,10 @@ module rk_ctl_tags (
     // Mode and step applied to the block on cdc_*
     input  wire       cfg_mode_qam16,
     input  wire [3:0] cfg_upd_cfg_mu_shift,
+    input  wire [2:0] cfg_upd_cfg_err_mode,
     output wire       upd_qam16,
-    output wire [3:0] upd_mu_shift
+    output wire [3:0] upd_mu_shift,
+    output wire [2:0] upd_err_mode
 );
 
   localparam TAG_W = `RK_TAG_W;
@@ -79,6 +81,7 @@ module rk_ctl_tags (
   reg swap_train_reg;
   reg upd_qam16_reg;
   reg [3:0] upd_mu_shift_reg;
+  reg [2:0] upd_err_mode_reg;
   reg freeze_pend_reg;
   reg [TAG_W-1:0] freeze_tag_reg;
   reg upd_freeze_reg;
@@ -209,14 +212,17 @@ module rk_ctl_tags (
     if (!dp_rst_n) begin
       upd_qam16_reg    <= cfg_mode_qam16;
       upd_mu_shift_reg <= cfg_upd_cfg_mu_shift;
+      upd_err_mode_reg <= cfg_upd_cfg_err_mode;
     end else if (cdc_commit) begin
       upd_qam16_reg    <= cfg_mode_qam16;
       upd_mu_shift_reg <= cfg_upd_cfg_mu_shift;
+      upd_err_mode_reg <= cfg_upd_cfg_err_mode;
     end
   end
 
   assign upd_qam16 = cdc_commit ? cfg_mode_qam16 : upd_qam16_reg;
   assign upd_mu_shift = cdc_commit ? cfg_upd_cfg_mu_shift : upd_mu_shift_reg;
+  assign upd_err_mode = cdc_commit ? cfg_upd_cfg_err_mode : upd_err_mode_reg;
 
   // Apply the firmware freeze at its tag on tr_*. The register already holds the value of the
   // request, because a later request before that block gets the same tag.

@@ -139,6 +139,7 @@ REGISTERS = [
         ("TRK_SHIFT", 7, 4, 6, "Tracker step, 2^-n"),
         ("EQ_LOCK_THRESH", 23, 8, 0x1800, "Mean error power below which the equalizer is locked"),
         ("HEST_EN", 24, 24, 0, "Estimate H from the first detected training and swap in its inverse"),
+        ("ERR_MODE", 27, 25, 0, "Update error: 0 constant-modulus, 1 radius-directed, 2 decision-directed, others as 0"),
     ]),
     ("CD_ADDR", 0x090, "RW", "CD coefficient index", [
         ("BIN", 7, 0, 0, "Bin of the next CD_DATA access, incremented after each"),
