@@ -50,4 +50,9 @@
 `define RK_W_YX 2'd2
 `define RK_W_YY 2'd3
 
+// Codes of UPD_CFG.ERR_MODE
+`define RK_ERR_MODE_CONST 3'd0
+`define RK_ERR_MODE_RADIUS 3'd1
+`define RK_ERR_MODE_DECISION 3'd2
+
 `endif

@@ -112,6 +112,7 @@ module rk_rx #(
   wire                              commit_done;
   wire                              upd_qam16;
   wire [                       3:0] upd_mu_shift;
+  wire [                       2:0] upd_err_mode;
   wire [            256*COEF_W-1:0] cd_coef0_re;
   wire [            256*COEF_W-1:0] cd_coef0_im;
   wire [            256*COEF_W-1:0] cd_coef1_re;
@@ -345,6 +346,7 @@ module rk_rx #(
       .commit_done                 (commit_done),
       .upd_qam16                   (upd_qam16),
       .upd_mu_shift                (upd_mu_shift),
+      .upd_err_mode                (upd_err_mode),
       .tr_valid                    (tr_valid),
       .tr_beat                     (tr_beat),
       .tr_tag                      (tr_tag),
@@ -831,6 +833,7 @@ module rk_rx #(
       .cfg_hest_en   (cfg_upd_cfg_hest_en),
       .cfg_qam16     (upd_qam16),
       .cfg_mu_shift  (upd_mu_shift),
+      .cfg_err_mode  (upd_err_mode),
       .freeze        (cd_freeze),
       .report_freeze (report_freeze),
       .w_wr_valid    (upd_w_wr_valid),

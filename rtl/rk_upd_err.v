@@ -6,6 +6,7 @@ module rk_upd_err #(
     input  wire                  clk,
     input  wire                  load,
     input  wire                  qam16,
+    input  wire                  radius,
     input  wire [SYMBOLS*12-1:0] z_x_re,
     input  wire [SYMBOLS*12-1:0] z_x_im,
     input  wire [SYMBOLS*12-1:0] z_y_re,
@@ -30,6 +31,10 @@ module rk_upd_err #(
   // Radii, each with the rounding half of the shift by 8 folded in
   localparam signed [V_W-1:0] K_QPSK = 654368 - 128;
   localparam signed [V_W-1:0] K_16QAM = 865075 - 128;
+  localparam signed [V_W-1:0] K_RING = 655360 - 128;
+  localparam signed [V_W-1:0] INNER_EDGE = 393216;
+  localparam signed [V_W-1:0] OUTER_EDGE = 917504;
+  localparam signed [V_W-9:0] RING_STEP = 2048;
   localparam signed [PAIR_W-1:0] HALF_12 = 2048;
 
   genvar sym;
@@ -41,11 +46,14 @@ module rk_upd_err #(
   reg signed [WORD_W-1:0] trk_re_reg     [0:3];
   reg signed [WORD_W-1:0] trk_im_reg     [0:3];
   reg                     qam16_pipe_reg;
+  reg                     radius_reg;
+  reg                     radius_pipe_reg;
 
   // Hold them for the later stages, which lag the input by up to seven cycles
   always @(posedge clk) begin
     if (load) begin
       qam16_reg     <= qam16;
+      radius_reg    <= radius;
       trk_re_reg[0] <= trk_re[0*WORD_W+:WORD_W];
       trk_re_reg[1] <= trk_re[1*WORD_W+:WORD_W];
       trk_re_reg[2] <= trk_re[2*WORD_W+:WORD_W];
@@ -59,6 +67,7 @@ module rk_upd_err #(
 
   always @(posedge clk) begin
     qam16_pipe_reg <= qam16_reg;
+    radius_pipe_reg <= radius_reg;
   end
 
 
@@ -71,6 +80,8 @@ module rk_upd_err #(
       reg signed [  SQ_W-1:0] sq_re_reg [0:1];
       reg signed [  SQ_W-1:0] sq_im_reg [0:1];
       reg signed [   V_W-1:0] v_reg     [0:1];
+      reg                     inner_reg [0:1];
+      reg                     outer_reg [0:1];
       reg signed [WORD_W-1:0] d_reg     [0:1];
       reg signed [  ZD_W-1:0] zd_re_reg [0:1];
       reg signed [  ZD_W-1:0] zd_im_reg [0:1];
@@ -92,6 +103,7 @@ module rk_upd_err #(
         // The low bits go in the shift
         /* verilator lint_off UNUSEDSIGNAL */
         wire signed [V_W-1:0] v_value = v_reg[pol];
+        wire signed [V_W-9:0] ring_value;
         wire [WORD_W-1:0] d_sat;
         wire [WORD_W-1:0] e_re_round;
         wire [WORD_W-1:0] e_im_round;
@@ -128,18 +140,28 @@ module rk_upd_err #(
             {{(V_W - SQ_W) {1'b0}}, sq_im_reg[pol]};
 
         always @(posedge clk) begin
-          v_reg[pol]        <= power - (qam16_pipe_reg ? K_16QAM : K_QPSK);
+          if (radius_pipe_reg) begin
+            v_reg[pol] <= power - K_RING;
+          end else begin
+            v_reg[pol] <= power - (qam16_pipe_reg ? K_16QAM : K_QPSK);
+          end
+          inner_reg[pol]    <= radius_pipe_reg && (power < INNER_EDGE);
+          outer_reg[pol]    <= radius_pipe_reg && (power >= OUTER_EDGE);
           z_re_pipe[pol][1] <= z_re_pipe[pol][0];
           z_im_pipe[pol][1] <= z_im_pipe[pol][0];
         end
 
-        // Shift by 8 and saturate
+        // Move to the nearest ring, shift by 8 and saturate. The rings lie 2^19 apart in power, so the
+        // step only touches the bits above the shift.
+        assign ring_value = v_value[V_W-1:8] + (inner_reg[pol] ? RING_STEP : {(V_W - 8) {1'b0}}) -
+            (outer_reg[pol] ? RING_STEP : {(V_W - 8) {1'b0}});
+
         rk_rsat #(
             .IN_W (V_W - 8),
             .OUT_W(WORD_W),
             .SHIFT(0)
         ) u_d_sat (
-            .in_value (v_value[V_W-1:8]),
+            .in_value (ring_value),
             .out_value(d_sat),
             .overflow ()
         );

@@ -21,6 +21,7 @@ module rk_upd_intake #(
     input  wire [              4*14-1:0] y_trk_im,
     input  wire                          cfg_qam16,
     input  wire [                   3:0] cfg_mu_shift,
+    input  wire [                   2:0] cfg_err_mode,
     input  wire                          freeze,
     input  wire                          hest_hold,
     input  wire [                   4:0] mu_job,
@@ -49,6 +50,7 @@ module rk_upd_intake #(
   reg              snap_run_reg;
   reg  [      3:0] job_mu         [0:(1<<JOB_W)-1];
   reg              job_qam16      [0:(1<<JOB_W)-1];
+  reg              job_radius     [0:(1<<JOB_W)-1];
   wire [JOB_W-1:0] wait_head;
   wire             wait_not_empty;
   wire             err_start;
@@ -86,11 +88,15 @@ module rk_upd_intake #(
   // The 16QAM error is halved, so its step takes one shift less
   wire [3:0] snap_mu = (cfg_qam16 && (cfg_mu_shift != 4'd0)) ? cfg_mu_shift - 4'd1 : cfg_mu_shift;
 
+  // Take the rings of 16QAM only for the radius-directed code, every other code is constant-modulus
+  wire snap_radius = cfg_qam16 && (cfg_err_mode == `RK_ERR_MODE_RADIUS);
+
   // Keep the step and mode of each job
   always @(posedge clk) begin
     if (snap_start) begin
-      job_mu[cd_tag[TAG_W-1:3]]    <= snap_mu;
-      job_qam16[cd_tag[TAG_W-1:3]] <= cfg_qam16;
+      job_mu[cd_tag[TAG_W-1:3]]     <= snap_mu;
+      job_qam16[cd_tag[TAG_W-1:3]]  <= cfg_qam16;
+      job_radius[cd_tag[TAG_W-1:3]] <= snap_radius;
     end
   end
 
@@ -135,6 +141,7 @@ module rk_upd_intake #(
       .clk   (clk),
       .load  (err_load),
       .qam16 (job_qam16[err_job]),
+      .radius(job_radius[err_job]),
       .z_x_re(y_x_re),
       .z_x_im(y_x_im),
       .z_y_re(y_y_re),

@@ -32,7 +32,7 @@ DEFAULT_CFG = {
     "sync_cfg_thresh": 0x400, "sync_cfg_miss_limit": 3,
     "cpr_cfg_slip_blocks_log2": 3,
     "upd_cfg_mu_shift": 10, "upd_cfg_trk_shift": 6, "upd_cfg_eq_lock_thresh": 0x1800,
-    "upd_cfg_hest_en": 0,
+    "upd_cfg_hest_en": 0, "upd_cfg_err_mode": 0,
 }
 
 
@@ -225,7 +225,8 @@ class Chain:
         adapt = self.upd.process(tag, spectrum["x_re"], spectrum["x_im"], spectrum["y_re"], spectrum["y_im"],
                                  eq["x_re"], eq["x_im"], eq["y_re"], eq["y_im"], eq["trk_re"], eq["trk_im"],
                                  freeze=freeze, qam16=bool(cfg["mode_qam16"]),
-                                 mu_shift=cfg["upd_cfg_mu_shift"], active=self.mimo.read_active)
+                                 mu_shift=cfg["upd_cfg_mu_shift"], active=self.mimo.read_active,
+                                 err_mode=cfg["upd_cfg_err_mode"])
         if adapt["write"] is not None:
             self.mimo.load_shadow(*adapt["write"])
         status["update_event"] = adapt["update_event"]

@@ -9,12 +9,21 @@ KEEP_FIRST = mimo.KEEP_FIRST
 WRITE_AFTER = 112
 SWAP_REQ_AFTER = 119
 EP_UPD = 120
+WRITE_AFTER_CARRIER = 160
+SWAP_REQ_AFTER_CARRIER = 167
+EP_UPD_CARRIER = 168
+ROUTE_GAP = EP_UPD_CARRIER - EP_UPD
 ERROR_SCALE = 0x44
 TAP_SCALE = 0x5A
 SPAN_SCALE = 0x00
 SPAN_LAGS = np.r_[0:7, 250:256]
 RING_SLOTS = 64
 ENTRY_ROWS = ((0, 0), (0, 1), (1, 0), (1, 1))
+
+# Codes of UPD_CFG.ERR_MODE, every other code acts as constant-modulus
+ERR_CONST = 0
+ERR_RADIUS = 1
+ERR_DECISION = 2
 
 
 def sync_word(peak):
@@ -39,9 +48,22 @@ def back_error(ex_re, ex_im, ey_re, ey_im, r_re, r_im):
     return a_x, b_x, a_y, b_y
 
 
-def blind_error(z_re, z_im, qam16):
-    """Blind error (e_re, e_im) of rk_upd: the tracker's in QPSK, rounded one bit further in 16QAM."""
-    d, _, _ = mimo.blind_error(z_re, z_im, qam16)
+def radius_mode(err_mode, qam16):
+    """True when a snapshot takes the radius-directed error, which differs from constant-modulus in 16QAM only."""
+    return bool(qam16) and int(err_mode) == ERR_RADIUS
+
+
+def blind_error(z_re, z_im, qam16, radius=False):
+    """Blind error (e_re, e_im) of rk_upd: the tracker's in QPSK, rounded one bit further in 16QAM.
+
+    With ``radius`` (16QAM only) the radius is that of the nearest ring.
+    """
+    if radius and qam16:
+        z_re = fixed.as_int(z_re)
+        z_im = fixed.as_int(z_im)
+        d = mimo.lock_error(z_re, z_im, True)
+    else:
+        d, _, _ = mimo.blind_error(z_re, z_im, qam16)
     shift = 11 if qam16 else 10
     return (fixed.rsat(fixed.as_int(z_re) * d, shift, 14), fixed.rsat(fixed.as_int(z_im) * d, shift, 14))
 
@@ -52,10 +74,10 @@ def step_shift(mu_shift, qam16):
     return mu_shift - 1 if qam16 and mu_shift > 0 else mu_shift
 
 
-def error_frames(zx_re, zx_im, zy_re, zy_im, r_re, r_im, qam16):
+def error_frames(zx_re, zx_im, zy_re, zy_im, r_re, r_im, qam16, radius=False):
     """192-point error frames c_x and c_y, each (re, im), from the tracker outputs of a block."""
-    ex_re, ex_im = blind_error(zx_re, zx_im, qam16)
-    ey_re, ey_im = blind_error(zy_re, zy_im, qam16)
+    ex_re, ex_im = blind_error(zx_re, zx_im, qam16, radius)
+    ey_re, ey_im = blind_error(zy_re, zy_im, qam16, radius)
     a_x, b_x, a_y, b_y = back_error(ex_re, ex_im, ey_re, ey_im, r_re, r_im)
     frames = []
     for a, b in ((a_x, b_x), (a_y, b_y)):
@@ -100,14 +122,14 @@ def constrain(h_re, h_im):
     return p_re, p_im
 
 
-def snapshot_gradient(x_re, x_im, y_re, y_im, zx_re, zx_im, zy_re, zy_im, r_re, r_im, qam16):
+def snapshot_gradient(x_re, x_im, y_re, y_im, zx_re, zx_im, zy_re, zy_im, r_re, r_im, qam16, radius=False):
     """Projected gradient P (re, im), (4, 256), of one snapshot block.
 
     ``x_*``/``y_*``: CD spectrum of the block (256 bins, natural order).
     ``z*``: tracker output symbols (120 each). ``r_re``/``r_im``: tracker
     matrix of the block (4 entries).
     """
-    frames = error_frames(zx_re, zx_im, zy_re, zy_im, r_re, r_im, qam16)
+    frames = error_frames(zx_re, zx_im, zy_re, zy_im, r_re, r_im, qam16, radius)
     spectra = []
     for re, im in frames:
         o_re, o_im, _ = fft.inv192(re, im, ERROR_SCALE)
@@ -228,7 +250,7 @@ class Upd:
         return state["drop"] is False and count >= hest.EP_HEST - 127
 
     def process(self, tag, x_re, x_im, y_re, y_im, zx_re, zx_im, zy_re, zy_im, r_re, r_im,
-                freeze=False, qam16=False, mu_shift=10, active=None):
+                freeze=False, qam16=False, mu_shift=10, active=None, err_mode=ERR_CONST):
         tag = int(tag) & 0xFF
         out = {"tag": tag, "snapshot": False, "write": None, "update_event": False, "swap_req": False,
                "swap_train": False, "hest_drop": False}
@@ -264,7 +286,7 @@ class Upd:
         # Take a snapshot of this block
         if tag % SNAPSHOT_EVERY == 0 and not freeze and not hold:
             p_re, p_im = snapshot_gradient(x_re, x_im, y_re, y_im, zx_re, zx_im, zy_re, zy_im,
-                                           r_re, r_im, qam16)
+                                           r_re, r_im, qam16, radius_mode(err_mode, qam16))
             self.pending.append({"tag": tag, "p_re": p_re, "p_im": p_im, "mu": step_shift(mu_shift, qam16)})
             out["snapshot"] = True
         return out

@@ -80,3 +80,31 @@ def test_timing_and_freeze():
     assert 152 + 112 not in writes
     # Snapshot 40 reaches its write window at 152 while frozen, so it is dropped
     assert 40 + 112 not in writes and 40 + 119 not in requests
+
+
+def test_radius_error():
+    rng = np.random.default_rng(5)
+    levels = np.array([-768, -256, 256, 768])
+    z_re = rng.choice(levels, 2000) + rng.integers(-200, 201, 2000)
+    z_im = rng.choice(levels, 2000) + rng.integers(-200, 201, 2000)
+    z_re[:2] = (0, 0)
+    z_im[:2] = (627, 958)
+    z_re[2:4] = (0, 0)
+    z_im[2:4] = (626, 957)
+
+    # Check the ring against the nearest squared radius, with the edges taken by the outer ring
+    power = z_re * z_re + z_im * z_im
+    rings = np.array(mimo.RING_16QAM)
+    nearest = rings[np.argmin(np.abs(power[:, None] - rings) * 2 - (rings > power[:, None]), axis=1)]
+    expected = np.clip((power - nearest + 128) >> 8, -8192, 8191)
+    e_re, e_im = upd.blind_error(z_re, z_im, True, radius=True)
+    assert np.array_equal(e_re, np.clip((z_re * expected + 1024) >> 11, -8192, 8191))
+    assert np.array_equal(e_im, np.clip((z_im * expected + 1024) >> 11, -8192, 8191))
+    print(f"upd: radius-directed error on {z_re.size} symbols, rings used {np.unique(nearest).tolist()}")
+
+    # Take the constant-modulus error in QPSK and for every code but 1
+    for code in range(8):
+        assert upd.radius_mode(code, True) == (code == 1)
+        assert not upd.radius_mode(code, False)
+    qpsk = upd.blind_error(z_re, z_im, False)
+    assert all(np.array_equal(a, b) for a, b in zip(qpsk, upd.blind_error(z_re, z_im, False, radius=True)))

@@ -31,6 +31,7 @@ def main():
     trk = vectors["trk"]
     mu = int(vectors["mu_shift"])
     qam16 = bool(vectors["qam16"])
+    radius = int(vectors["err_mode"]) == 1
     written = np.loadtxt(os.path.join(args.out, "first_update.txt"), dtype=np.int64).reshape(4, 256, 2)
     symbols = np.loadtxt(os.path.join(args.out, "first_symbols.txt"), dtype=np.int64).reshape(2, 120, 2)
     z = symbols[..., 0] + 1j * symbols[..., 1]
@@ -40,7 +41,7 @@ def main():
     failed = False
 
     # Float reference
-    projected = upd_ref.gradient(spec_x, spec_y, z, trk, qam16)
+    projected = upd_ref.gradient(spec_x, spec_y, z, trk, qam16, radius)
     expected = upd_ref.update(identity, projected, mu - 1 if qam16 and mu > 0 else mu)
     got = written[..., 0] + 1j * written[..., 1]
     error = np.maximum(np.abs(got.real - expected.real), np.abs(got.imag - expected.imag))
@@ -55,7 +56,7 @@ def main():
     from rk_model import upd  # noqa: E402
     p_re, p_im = upd.snapshot_gradient(spec_x.real, spec_x.imag, spec_y.real, spec_y.imag,
                                        z[0].real, z[0].imag, z[1].real, z[1].imag,
-                                       trk.real, trk.imag, qam16)
+                                       trk.real, trk.imag, qam16, upd.radius_mode(vectors["err_mode"], qam16))
     w_re, w_im = upd.new_weights(identity, np.zeros((4, 256)), p_re, p_im, upd.step_shift(mu, qam16))
     mismatch = int(np.sum((w_re != written[..., 0]) | (w_im != written[..., 1])))
     print(f"check: rk_model.upd, {mismatch} of 1024 weights differ")
@@ -65,6 +66,18 @@ def main():
             print(f"check:   entry {entry} bin {k}: model {w_re[entry, k]} {w_im[entry, k]}, "
                   f"rtl {written[entry, k, 0]} {written[entry, k, 1]}")
         failed = True
+
+    # Make sure the radius-directed case is not the constant-modulus one
+    if upd.radius_mode(vectors["err_mode"], qam16):
+        c_re, c_im = upd.snapshot_gradient(spec_x.real, spec_x.imag, spec_y.real, spec_y.imag,
+                                           z[0].real, z[0].imag, z[1].real, z[1].imag,
+                                           trk.real, trk.imag, qam16)
+        c_re, c_im = upd.new_weights(identity, np.zeros((4, 256)), c_re, c_im, upd.step_shift(mu, qam16))
+        apart = int(np.sum((c_re != w_re) | (c_im != w_im)))
+        print(f"check: the constant-modulus update differs in {apart} of 1024 weights")
+        if not apart:
+            print("check: FAIL the radius-directed update equals the constant-modulus one")
+            failed = True
 
     if failed:
         sys.exit(1)

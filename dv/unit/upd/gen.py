@@ -22,6 +22,9 @@ PHASE = 0.7
 DGD = 0.5
 SEED = 7
 
+# Case name: 16QAM and the code of UPD_CFG.ERR_MODE
+CASES = {"": (False, 0), "qam16": (True, 0), "radius": (True, 1), "radius_qpsk": (False, 1)}
+
 
 def tracker_matrix():
     """A fixed, slightly rotating tracker matrix in 12 fraction bits."""
@@ -44,11 +47,12 @@ def main():
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
 
-    qam16 = args.case == "qam16"
-    if args.case not in ("", "qam16"):
+    if args.case not in CASES:
         parser.error(f"unknown case {args.case}")
+    qam16, err_mode = CASES[args.case]
     mode = "16QAM" if qam16 else "QPSK"
-    print(f"gen: {mode} on a static channel, {BLOCKS} blocks, angle {ANGLE} rad, DGD {DGD} samples")
+    print(f"gen: {mode}, error mode {err_mode}, on a static channel, {BLOCKS} blocks, angle {ANGLE} rad, "
+          f"DGD {DGD} samples")
     spec_x, spec_y = upd_ref.make_channel(BLOCKS, SEED, ANGLE, PHASE, DGD, qam16)
     trk = tracker_matrix()
 
@@ -72,6 +76,7 @@ def main():
         "cost_last_lo": COST_LAST[0],
         "cost_last_hi": COST_LAST[1],
         "qam16": int(qam16),
+        "err_mode": err_mode,
     }
     with open(os.path.join(args.out, "plan.txt"), "w") as handle:
         for key, value in plan.items():
@@ -79,7 +84,7 @@ def main():
         for entry in trk:
             handle.write(f"{int(entry.real)} {int(entry.imag)}\n")
     np.savez(os.path.join(args.out, "vectors.npz"), spec_x=spec_x[:8], spec_y=spec_y[:8],
-             trk=trk, mu_shift=MU_SHIFT, qam16=qam16)
+             trk=trk, mu_shift=MU_SHIFT, qam16=qam16, err_mode=err_mode)
     print(f"gen: wrote {args.out}/cd.hex and plan.txt")
 
 

@@ -34,6 +34,7 @@ module tb_upd #(
   integer cost_last_lo;
   integer cost_last_hi;
   integer qam16;
+  integer err_mode;
   integer trk_re[0:3];
   integer trk_im[0:3];
   string out_dir;
@@ -117,6 +118,7 @@ module tb_upd #(
       .cfg_hest_en  (1'b0),
       .cfg_qam16    (qam16[0]),
       .cfg_mu_shift (mu_shift[3:0]),
+      .cfg_err_mode (err_mode[2:0]),
       .freeze       (freeze),
       .report_freeze(freeze),
       .w_wr_valid   (w_wr_valid),
@@ -333,6 +335,7 @@ module tb_upd #(
     void'($fscanf(fd, "%d", cost_last_lo));
     void'($fscanf(fd, "%d", cost_last_hi));
     void'($fscanf(fd, "%d", qam16));
+    void'($fscanf(fd, "%d", err_mode));
     for (i = 0; i < 4; i++) void'($fscanf(fd, "%d %d", trk_re[i], trk_im[i]));
     $fclose(fd);
     if (plan_blocks > MAX_BLOCKS) $fatal(1, "plan has too many blocks");
@@ -344,8 +347,8 @@ module tb_upd #(
       cos_tab[i] = $cos(2.0 * 3.14159265358979 * i / 192.0);
       sin_tab[i] = $sin(2.0 * 3.14159265358979 * i / 192.0);
     end
-    $display("tb_upd: L=%0d B=%0d, %0s, %0d blocks, mu %0d, freeze %0d..%0d", LANE_SAMPLES, B,
-             qam16 ? "16QAM" : "QPSK", plan_blocks, mu_shift, freeze_first, freeze_last);
+    $display("tb_upd: L=%0d B=%0d, %0s, error mode %0d, %0d blocks, mu %0d, freeze %0d..%0d", LANE_SAMPLES, B,
+             qam16 ? "16QAM" : "QPSK", err_mode, plan_blocks, mu_shift, freeze_first, freeze_last);
   end
 
   // Stimulus and behavioural rk_mimo and rk_ctl

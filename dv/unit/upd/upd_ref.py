@@ -81,7 +81,10 @@ def equalize(weights, spec_x, spec_y):
     return np.array(out)
 
 
-def ring_constant(power, qam16):
+def ring_constant(power, qam16, radius=False):
+    if qam16 and radius:
+        rings = np.array([131072.0, 655360.0, 1179648.0])
+        return rings[np.argmin(np.abs(power[..., None] - rings), axis=-1)]
     return np.full_like(power, QAM_RADIUS if qam16 else CMA_RADIUS)
 
 
@@ -90,14 +93,14 @@ def clip14(value):
     return np.clip(value.real, -8192, 8191) + 1j * np.clip(value.imag, -8192, 8191)
 
 
-def gradient(spec_x, spec_y, z, trk, qam16):
+def gradient(spec_x, spec_y, z, trk, qam16, radius=False):
     """Projected gradient P of the four entries, float, shape (4, 256).
 
     z: tracker output (2, 120) complex integers; trk: (4,) complex tracker
     matrix in units of 4096 (xx xy yx yy).
     """
     power = z.real ** 2 + z.imag ** 2
-    d = np.clip((power - ring_constant(power, qam16)) / 256, -8192, 8191)
+    d = np.clip((power - ring_constant(power, qam16, radius)) / 256, -8192, 8191)
     # The 16QAM error is halved against the tracker's, and the step shift is one less
     e = z * d / (2048 if qam16 else 1024)
     e = clip14(e)
