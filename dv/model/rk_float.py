@@ -349,9 +349,11 @@ def equalize(x, y, weights, scale):
     return out
 
 
-def blind_error(z, qam16):
-    radius = mimo.RADIUS_16QAM if qam16 else mimo.RADIUS_QPSK
-    d = (np.abs(z) ** 2 - radius) / 256.0
+def blind_error(z, qam16, radius=False):
+    if radius and qam16:
+        d = lock_error(z, qam16)
+    else:
+        d = (np.abs(z) ** 2 - (mimo.RADIUS_16QAM if qam16 else mimo.RADIUS_QPSK)) / 256.0
     return d, z * d / 1024.0
 
 
@@ -585,7 +587,7 @@ UPDATE_LOCK_BLOCKS = 64
 UPDATE_LOCK_ERRORS = 8
 UPDATE_LOCK_RATIO = {False: 2, True: 8}
 UPDATE_LOCK_ENERGY = {False: 2 * frame.LEVEL ** 2, True: 655360}
-ERRORS = ("blind", "decision", "locked", "power", "corrected", "normalized")
+ERRORS = ("blind", "route", "decision", "locked", "power", "corrected", "normalized")
 
 # Step normalization of the study: the bin power is averaged over 16 snapshots, and the
 # scale of a bin is limited to 8 times that of the mean power
@@ -628,7 +630,7 @@ def decision_error(z, c, reference):
     return DECISION_GAIN * (c - reference) * turn
 
 
-def snapshot_gradient(x, y, zx, zy, r, qam16, errors=None, bin_scale=None):
+def snapshot_gradient(x, y, zx, zy, r, qam16, errors=None, bin_scale=None, radius=False):
     """Projected gradient (4, 256) of one snapshot, as upd.snapshot_gradient in float.
 
     ``errors`` replaces the blind error at the tracker output when given, as (ex, ey), and
@@ -637,7 +639,7 @@ def snapshot_gradient(x, y, zx, zy, r, qam16, errors=None, bin_scale=None):
     # Halve the 16QAM error as rk_upd does, with the step shift one less to match
     halve = 2.0 if qam16 else 1.0
     if errors is None:
-        errors = (blind_error(zx, qam16)[1], blind_error(zy, qam16)[1])
+        errors = (blind_error(zx, qam16, radius)[1], blind_error(zy, qam16, radius)[1])
     ex = errors[0] / halve
     ey = errors[1] / halve
     xx, xy, yx, yy = mimo.XX, mimo.XY, mimo.YX, mimo.YY
@@ -715,25 +717,65 @@ class UpdateLock:
 class Upd:
     """rk_upd in float: one snapshot in eight, shadow write and swap request.
 
-    With ``error`` = "blind" every symbol takes the blind error. With "decision" a snapshot waits for
-    rk_cpr's block of the same tag: known symbols take the error against the training or pilot while
-    frame lock is held, and the other symbols take the decision error while the last complete window
-    of ``UpdateLock`` before the snapshot was locked, the blind error otherwise. "locked" takes the known
-    symbols only under that lock as well, "power" judges the lock without the pilot bit errors,
-    "corrected" judges it on the blocks that leave the delay line, and "normalized" adds to "decision" a
-    step that every bin divides by its own input power.
+    ``err_mode`` is the code of ``UPD_CFG.ERR_MODE``. Code 1 takes the radius of the nearest 16QAM
+    ring in place of the constant modulus, code 2 the decision-directed error, and every other code
+    the constant-modulus error.
+
+    With ``error`` = "blind" every snapshot takes the blind error of its mode at the tracker output,
+    as the RTL builds it. "route" is the rule of the specification: a snapshot whose block holds
+    frame lock waits for rk_cpr's block of the same tag and takes effect ``upd.EP_UPD_CARRIER`` blocks
+    after it. Its known symbols take the error against the training or pilot, and the other symbols
+    take the decision error in mode 2 while the last complete window of ``UpdateLock`` before the
+    snapshot was locked, and the blind error of the mode otherwise. A snapshot without frame lock
+    takes the blind error at the tracker output, and none is taken within ``upd.ROUTE_GAP`` blocks
+    after a snapshot that waited for rk_cpr.
+
+    The other errors are study variants in which every snapshot waits for rk_cpr at the effect point
+    of ``upd.WRITE_AFTER``. With "decision" known symbols take the error against the training or
+    pilot while frame lock is held, and the other symbols take the decision error under the update
+    lock. "locked" takes the known symbols only under that lock as well, "power" judges the lock
+    without the pilot bit errors, "corrected" judges it on the blocks that leave the delay line, and
+    "normalized" adds to "decision" a step that every bin divides by its own input power.
     """
 
-    def __init__(self, error="blind"):
+    def __init__(self, error="blind", err_mode=0):
         if error not in ERRORS:
             raise ValueError(f"unknown update error {error}")
         self.error = error
+        self.err_mode = int(err_mode)
         self.pending = []
         self.waiting = {}
         self.update_lock = UpdateLock(pilots=error != "power")
-        self.counts = {"blind": 0, "decision": 0, "known": 0}
+        self.counts = {"blind": 0, "decision": 0, "known": 0, "carrier": 0, "skipped": 0}
         self.power = None
         self.qam16 = False
+        self.last_carrier = None
+
+    def radius(self, qam16):
+        return bool(qam16) and self.err_mode == upd.ERR_RADIUS
+
+    def frame(self, tag, frame_lock):
+        """Give the route rule the frame lock that rk_cpr takes with beat 0 of the block of ``tag``."""
+        if self.error != "route":
+            return
+        snapshot = self.waiting.get(tag)
+        if snapshot is None:
+            return
+        if frame_lock:
+            snapshot["update"]["write_after"] = upd.WRITE_AFTER_CARRIER
+            snapshot["update"]["swap_after"] = upd.SWAP_REQ_AFTER_CARRIER
+            self.last_carrier = tag
+            self.counts["carrier"] += 1
+            return
+        del self.waiting[tag]
+        if self.last_carrier is not None and (tag - self.last_carrier) % 256 <= upd.ROUTE_GAP:
+            self.pending.remove(snapshot["update"])
+            self.counts["skipped"] += 1
+            return
+        self.last_carrier = None
+        snapshot["update"]["p"] = snapshot_gradient(snapshot["x"], snapshot["y"], snapshot["zx"], snapshot["zy"],
+                                                    snapshot["r"], snapshot["qam16"],
+                                                    radius=self.radius(snapshot["qam16"]))
 
     def carrier(self, core, corrected=None):
         """Take rk_cpr's block ahead of its delay line and finish the snapshot of the same tag.
@@ -745,19 +787,25 @@ class Upd:
             self.update_lock.block(corrected, self.qam16)
         if core is None or self.error == "blind":
             return
-        snapshot = self.waiting.pop(core["tag"], None)
+        snapshot = self.waiting.get(core["tag"])
+        if snapshot is not None and "write_after" not in snapshot["update"] and self.error == "route":
+            snapshot = None
+        if snapshot is not None:
+            del self.waiting[core["tag"]]
         decided = self.update_lock.lock
         if self.error != "corrected":
             self.update_lock.block(core, self.qam16)
         if snapshot is None:
             return
+        if self.error == "route":
+            decided = decided and self.err_mode == upd.ERR_DECISION
         frame_info = (core["frame_lock"], core["frame_sym"], core["frame_ref_tag"])
         errors = []
         for pol, z in (("x", snapshot["zx"]), ("y", snapshot["zy"])):
             reference, known = reference_symbols(core[pol], pol, core["tag"], frame_info, snapshot["qam16"])
             error = decision_error(z, core[pol], reference)
             use = (known & (decided or self.error != "locked")) | decided
-            errors.append(np.where(use, error, blind_error(z, snapshot["qam16"])[1]))
+            errors.append(np.where(use, error, blind_error(z, snapshot["qam16"], self.radius(snapshot["qam16"]))[1]))
         self.counts["decision" if decided else "blind"] += 1
         self.counts["known"] += int(bool(frame_info[0]))
         snapshot["update"]["p"] = snapshot_gradient(snapshot["x"], snapshot["y"], snapshot["zx"], snapshot["zy"],
@@ -777,20 +825,20 @@ class Upd:
         out = {"write": None, "swap_req": False}
         self.qam16 = bool(qam16)
         for update in list(self.pending):
-            if tag == (update["tag"] + upd.WRITE_AFTER) & 0xFF:
+            if tag == (update["tag"] + update.get("write_after", upd.WRITE_AFTER)) & 0xFF:
                 if freeze or hold or update["p"] is None:
                     self.pending.remove(update)
                     continue
                 out["write"] = active() - update["p"] / 2.0 ** update["mu"]
                 update["written"] = True
-            elif tag == (update["tag"] + upd.SWAP_REQ_AFTER) & 0xFF:
+            elif tag == (update["tag"] + update.get("swap_after", upd.SWAP_REQ_AFTER)) & 0xFF:
                 self.pending.remove(update)
                 if update.get("written") and not freeze:
                     out["swap_req"] = True
         if tag % upd.SNAPSHOT_EVERY == 0 and not freeze and snapshot:
             update = {"tag": tag, "p": None, "mu": upd.step_shift(mu_shift, qam16)}
             if self.error == "blind":
-                update["p"] = snapshot_gradient(x, y, zx, zy, r, qam16)
+                update["p"] = snapshot_gradient(x, y, zx, zy, r, qam16, radius=self.radius(qam16))
             else:
                 self.waiting[tag] = {"x": x, "y": y, "zx": zx, "zy": zy, "r": r, "qam16": qam16,
                                      "update": update, "scale": self._scale(x, y)}
@@ -1214,7 +1262,7 @@ class Chain:
         self.ingest = Ingest(chain.ingest_cfg(cfg))
         self.tr = Tr(chain.tr_cfg(cfg), ideal=ideal_timing)
         self.mimo = Mimo(cfg["mode_qam16"], cfg["fft_scale_mimo_inv"], loop)
-        self.upd = Upd(self.cfg.get("upd_error", "blind"))
+        self.upd = Upd(self.cfg.get("upd_error", "blind"), self.cfg["upd_cfg_err_mode"])
         self.sync = Sync(cfg["sync_cfg_thresh"], cfg["sync_cfg_miss_limit"])
         self.cpr = Cpr(cfg["mode_qam16"], cfg["cpr_cfg_slip_blocks_log2"], centre_fine)
         self.previous = None
@@ -1276,6 +1324,7 @@ class Chain:
         found = self.sync.process(tag, zx, zy, restart=False, hold=los, thresh=cfg["sync_cfg_thresh"],
                                   miss_limit=cfg["sync_cfg_miss_limit"])
         status["frame_lock"] = found["frame_lock"]
+        self.upd.frame(tag, found["frame_lock"])
         if found["freq"] is not None:
             self.freq_register = register_word(found["freq"][0])
         if found["freq"] is not None and self.carrier_word is None:

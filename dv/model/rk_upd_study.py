@@ -78,7 +78,7 @@ def output_isi(corrected, tx):
     return 10 * np.log10((power.sum() - power[main]) / power[main])
 
 
-def run_case(case, error, mu_shift, frozen=False, seed=None):
+def run_case(case, error, mu_shift, frozen=False, seed=None, err_mode=0):
     import check
     import gen
 
@@ -92,6 +92,7 @@ def run_case(case, error, mu_shift, frozen=False, seed=None):
     cfg.update(gen.target_registers(plan))
     if mu_shift is not None:
         cfg["upd_cfg_mu_shift"] = mu_shift
+    cfg["upd_cfg_err_mode"] = err_mode
     if frozen:
         cfg["ctrl_upd_freeze"] = 1
     chain = TracedChain(table, cfg)
@@ -176,6 +177,7 @@ def main():
     parser.add_argument("--cases", nargs="*", default=list(CASES))
     parser.add_argument("--errors", nargs="*", default=["blind", "decision"], choices=rk_float.ERRORS)
     parser.add_argument("--mu-shift", type=int, default=None)
+    parser.add_argument("--err-mode", type=int, default=0, help="code of UPD_CFG.ERR_MODE")
     parser.add_argument("--length", type=int, default=1, help="run length as a multiple of the case's own")
     parser.add_argument("--span", action="store_true", help="print the best response within the span only")
     parser.add_argument("--frozen", action="store_true", help="hold the identity weights and tracker")
@@ -209,8 +211,9 @@ def main():
     for case in args.cases:
         for error in args.errors:
             print(f"{case} {error}: running" + ("" if args.seed is None else f" on seed {args.seed}")
-                  + f", updates take effect {upd.EP_UPD} blocks after the snapshot", flush=True)
-            config, result = run_case(case, error, args.mu_shift, args.frozen, args.seed)
+                  + f", error mode {args.err_mode}, updates take effect {upd.EP_UPD} blocks after the snapshot",
+                  flush=True)
+            config, result = run_case(case, error, args.mu_shift, args.frozen, args.seed, args.err_mode)
             line = f"{case} {error}:"
             if result["ber"] is None:
                 line += " no frame start in the LLR stream,"
