@@ -183,7 +183,7 @@ Shadow copies and commit
 
 A write to a register with access RWS changes only its shadow copy. When a ``CMD`` write with ``COMMIT`` is performed, every shadow copy is copied to the active copy (the ``cfg_*`` outputs) at the end of that cycle, and ``commit_pend`` is set with ``commit_tag`` from the tag allocator. ``commit_pend`` is cleared by ``commit_done``. ``noise_scale`` is the active ``NOISE_SCALE.VALUE`` and ``cfg_mode_noise_ovr`` the active ``MODE.NOISE_OVR``, and rk_demap applies both at the commit tag.
 
-rk_upd takes its mode and step from ``upd_qam16`` and ``upd_mu_shift`` rather than from the active copy, because it samples them in the cycle of each snapshot block on ``cdc_*`` and a block already past rk_cdc's input must keep the old values. Both follow the active ``MODE.QAM16`` and ``UPD_CFG.MU_SHIFT`` while the datapath is in reset. After that they change in the cycle that carries beat 0 of the block with tag ``commit_tag`` on ``cdc_*`` while ``commit_pend`` is high, and hold until the next such block. A commit therefore reaches the update from its own snapshot block in both builds.
+rk_upd takes its modulation, step and error mode from ``upd_qam16``, ``upd_mu_shift`` and ``upd_err_mode`` rather than from the active copy, because it samples them in the cycle of each snapshot block on ``cdc_*`` and a block already past rk_cdc's input must keep the old values. They follow the active ``MODE.QAM16``, ``UPD_CFG.MU_SHIFT`` and ``UPD_CFG.ERR_MODE`` while the datapath is in reset. After that they change in the cycle that carries beat 0 of the block with tag ``commit_tag`` on ``cdc_*`` while ``commit_pend`` is high, and hold until the next such block. A commit therefore reaches the update from its own snapshot block in both builds.
 
 Tag allocation
 --------------

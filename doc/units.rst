@@ -174,6 +174,7 @@ rk_upd
    ``frame_lock`` ``frame_sym`` ``frame_ref_tag``, in, 1/7/TAG, Frame values of the ``p_*`` block (``m_frame_*`` of rk_cpr)
    ``cfg_qam16``, in, 1, "Modulation of the block on ``cd_*`` (``upd_qam16`` of rk_ctl)"
    ``cfg_mu_shift``, in, 4, "Step size of the block on ``cd_*`` (``upd_mu_shift`` of rk_ctl)"
+   ``cfg_err_mode``, in, 3, "Error mode of the block on ``cd_*`` (``upd_err_mode`` of rk_ctl)"
    ``freeze``, in, 1, Freeze adaptation
    ``report_freeze``, in, 1, "Firmware freeze of the block on ``tr_*`` (``upd_freeze`` of rk_ctl), which gates a detection report of the H path"
    ``w_wr_*``, out, , Wide shadow write to rk_mimo
@@ -291,7 +292,7 @@ rk_ctl takes ``clk``, the hardware ``rst_n`` and the AXI4-Lite slave of the top.
    ``upd_freeze``, out, 1, "Firmware freeze of the block on ``tr_*``, applied from the tag of each freeze request"
    ``commit_pend`` ``commit_tag``, out, 1/TAG, Pending commit
    ``commit_done``, in, 1, From rk_demap
-   ``upd_qam16`` ``upd_mu_shift``, out, 1/4, "``MODE.QAM16`` and ``UPD_CFG.MU_SHIFT`` applied at the commit tag on ``cdc_*``, to rk_upd"
+   ``upd_qam16`` ``upd_mu_shift`` ``upd_err_mode``, out, 1/4/3, "``MODE.QAM16``, ``UPD_CFG.MU_SHIFT`` and ``UPD_CFG.ERR_MODE`` applied at the commit tag on ``cdc_*``, to rk_upd"
    ``tr_valid`` ``tr_beat`` ``tr_tag``, in, 1/2/TAG, rk_tr output stream, for tag allocation
    ``cdc_valid`` ``cdc_beat`` ``cdc_tag``, in, 1/2/TAG, rk_cdc output stream, for tag allocation
    ``cdc_freeze``, in, 1, "Firmware freeze of the block on ``cdc_*``, read back from the flag ring of rk_rx"

@@ -1,7 +1,7 @@
 Adaptation engine (rk_upd)
 ==========================
 
-``rk_upd`` adapts the frequency-domain weights of rk_mimo. It takes one block in eight, forms the blind error of every symbol at the tracker output, carries the error back through the tracker, transforms it, forms the gradient of the four weight entries of every bin, constrains the gradient to the equalizer span and writes ``W_active - 2^-mu * G`` into the shadow bank. The new weights are swapped in 120 blocks after the block they were measured on, in both builds.
+``rk_upd`` adapts the frequency-domain weights of rk_mimo. It takes one block in eight, forms the error of every symbol in the mode that ``UPD_CFG.ERR_MODE`` selects, carries the error back through the tracker, transforms it, forms the gradient of the four weight entries of every bin, constrains the gradient to the equalizer span and writes ``W_active - 2^-mu * G`` into the shadow bank. The new weights are swapped in 120 blocks after the block they were measured on, in both builds.
 
 The ports are listed in ``doc/units.rst``.
 
@@ -20,9 +20,9 @@ A block is a snapshot when its tag is a multiple of 8 and ``freeze`` is low in t
 * the CD spectrum ``X(k)`` and ``Y(k)`` of block ``s`` (``cd_*``, bins 0 to 255 in natural order)
 * the tracker output symbols ``z_x(i)`` and ``z_y(i)`` of block ``s`` (``y_*``, ``i`` from 0 to 119)
 * the tracker matrix ``R`` of block ``s`` (``y_trk_*``, taken with beat 0 of the block)
-* ``cfg_qam16`` and ``cfg_mu_shift`` as they stand in the cycle that carries beat 0 of block ``s`` on ``cd_*``
+* ``cfg_qam16``, ``cfg_mu_shift`` and ``cfg_err_mode`` as they stand in the cycle that carries beat 0 of block ``s`` on ``cd_*``
 
-The tracker input ``t_*`` is not needed by the blind error, and the ports are kept for the decision-directed error. The CPR phase and decisions (``p_*``), ``freq_word`` and the frame position are likewise unused until the decision-directed and pilot errors are added.
+rk_ctl applies a commit of ``UPD_CFG`` to these inputs at the commit tag on ``cd_*``, so the snapshot of the commit block is the first to take the new values. The tracker input ``t_*``, ``freq_word`` and the CPR stream ``p_*`` are not used by the errors that are built.
 
 Error at the tracker output
 ---------------------------
@@ -33,6 +33,17 @@ The error of every symbol ``z`` is the constant-modulus error that rk_mimo's tra
 * ``e_re = sat_14(rnd_n(z_re*d))`` and ``e_im = sat_14(rnd_n(z_im*d))``
 
 The constant-modulus error of 16QAM stays large on a separated output, because the rings of 16QAM lie well inside and outside its radius. At the scale of QPSK the error frames of a separated 16QAM output at the reference Es/N0 often saturate the inverse 192-point transform, which the extra bit avoids. The step shift of 16QAM is one less to make up for it (below).
+
+In the radius-directed mode (``cfg_err_mode`` = 1) a 16QAM symbol takes the squared radius of the nearest ring at the nominal gain in place of ``K``, with the same edges as the lock window of rk_mimo:
+
+.. csv-table::
+   :header: Power ``p``, Radius used
+
+   below 393216, 131072
+   393216 to 917503, 655360
+   917504 and above, 1179648
+
+Neither edge is a sum of two squares, so no symbol lies on an edge. The radius-directed error has the same loop gain on a common gain error as the constant-modulus error, so the step shift is the same for both. In QPSK the mode gives the constant-modulus error bit for bit. The ring is chosen in the stage that subtracts the radius, and the step between rings (2^19) is added after the shift by 8, so the error path keeps its latency.
 
 Back through the tracker
 ------------------------
@@ -165,12 +176,57 @@ The gradient therefore reaches the store 4 cycles ahead of its window, and ``RK_
 
 Note that the write window has no spare cycle in steady state. The last write falls in the cycle of the request block, so any cycle added between rk_mimo's swap and the fall of ``swap_pend`` (for example a register on ``mimo_swap_pend`` in rk_rx) will drop every blind update at full width. A stage added between ``y_*`` and the gradient store can take at most the 4 cycles of margin. Beyond that ``RK_EP_UPD`` must be raised, which moves the window and the request block by the same number of blocks.
 
-Decision-directed and pilot error
----------------------------------
+Error modes
+-----------
 
-The blind error forms the matched filter only in part, because it constrains the modulus of each symbol and not its position. Under the target conditions the CD table carries no matched filter (``doc/specification.rst``), so the equalizer must form it, shifted with the carrier offset. The decision-directed and pilot errors compare each symbol with the symbol that was sent, or with rk_cpr's decision, so the weights converge to the minimum mean-square response, which contains that filter. The error is formed on the carrier-corrected symbol and turned back by the carrier phase of the same symbol before it enters the tracker step above. Every later step of the update is unchanged.
+``UPD_CFG.ERR_MODE`` selects the error that firmware wants for its channel:
 
-The RTL and ``rk_model.upd`` still form the blind error of every symbol, with the timing of the sections above. The floating-point model runs the error of this section when its configuration sets ``upd_error`` to ``"decision"`` (``rk_float.Upd``), and its default stays the blind error. The results are given at the end of this section.
+.. csv-table::
+   :header: Code, Error of the symbols that are not known
+
+   0, "Constant-modulus, the reset value"
+   1, Radius-directed
+   2, "Decision-directed, under the update lock"
+   3 to 7, "Reserved, acts as 0"
+
+The field reads back as written. A change takes effect through ``COMMIT`` at the commit tag, as described under the snapshot.
+
+The blind errors form the matched filter only in part, because they constrain the modulus of each symbol and not its position. Under the target conditions the CD table carries no matched filter (``doc/specification.rst``), so the equalizer must form it, shifted with the carrier offset. The decision-directed and pilot errors compare each symbol with the symbol that was sent, or with rk_cpr's decision, so the weights converge to the minimum mean-square response, which contains that filter. These errors are formed on the carrier-corrected symbol and turned back by the carrier phase of the same symbol before they enter the tracker step above. Every later step of the update is unchanged.
+
+Routes
+^^^^^^
+
+Each snapshot takes one of two routes, chosen by the frame lock of its own block. The frame lock of block ``s`` is the ``frame_lock`` that rk_sync presents with beat 0 of block ``s`` on ``eq_*``, which rk_cpr takes with the block and carries ahead of and behind its slip delay line. Because the rule names only this signal, the route follows any later change to the way rk_sync declares frame lock.
+
+.. csv-table::
+   :header: Route, Taken when, Error from, Write window, ``swap_req``, Effect point (``RK_EP_UPD``)
+
+   Tracker, block ``s`` without frame lock, "Tracker output ``y_*``", ``s + 112``, ``s + 119``, ``s + 120``
+   Carrier, block ``s`` with frame lock, "rk_cpr's block ``s`` ahead of the line", ``s + 160``, ``s + 167``, ``s + 168``
+
+The errors of each route are:
+
+.. csv-table::
+   :header: Route, Symbol, Error
+
+   Tracker, every symbol, "Blind error of the mode at the tracker output, constant-modulus for code 2"
+   Carrier, training and pilot symbols, "Known-symbol error, in every mode"
+   Carrier, "other symbols, code 2 and ``U(s)`` = 1", Decision-directed error
+   Carrier, other symbols otherwise, "Blind error of the mode on the corrected symbol, turned back"
+
+Training and pilot symbols therefore take the error from the known symbol whenever frame lock holds. ``U(s)`` is the update lock of ``doc/specification.rst``, which holds only after frame lock, equalizer lock and CPR lock, so in code 2 the snapshots switch to the decision-directed error at the first snapshot after a locked window and back at the first snapshot after a window that is not locked. A switch between the errors of one route and a commit of ``ERR_MODE`` keep the effect point, so every update in flight lands in snapshot order and none is dropped.
+
+A change of route changes the effect point, and the rule below keeps the updates in snapshot order:
+
+* Tracker to carrier, first carrier snapshot ``t``: the last tracker update (``t - 8``) takes effect at block ``t + 112`` and the first carrier update at ``t + 168``. No update is dropped, and the weights are held between the two.
+* Carrier to tracker: a tracker snapshot is not taken when a carrier snapshot was taken within the 48 blocks before it (up to six snapshots). The last carrier update, of snapshot ``t - 8``, takes effect at ``t + 160``, and the first tracker update that is taken, at ``t + 48`` or later, takes effect 8 blocks after it. These skipped snapshots are the only updates lost at a switch.
+
+The freeze acts on each update at its own write window and request block, as in the update timing above. The RTL can keep one write queue for both routes by entering a carrier job with the tag ``s + 48``, because the skip rule leaves that tag free.
+
+What is built
+^^^^^^^^^^^^^
+
+The RTL and ``rk_model.upd`` build codes 0 and 1 on the tracker route. The carrier route, the known-symbol error, the update lock and the decision-directed error are specified here and run only in the floating-point model. Until they are built, every snapshot takes the tracker route and code 2 acts as code 0. ``rk_float.Upd`` runs the built rule with ``upd_error`` = ``"blind"`` (its default) and the rule of this section with ``"route"``, both with ``upd_cfg_err_mode``. The study variants that put every snapshot on the carrier route (``"decision"`` and the others below) are kept for the results at the end of this section.
 
 Inputs from rk_cpr
 ^^^^^^^^^^^^^^^^^^
@@ -198,13 +254,13 @@ A symbol is known when its block holds frame lock and the symbol is a training o
    QPSK, -572, , , 572
    16QAM, -768, -256, 256, 768
 
-The error ``u`` in the corrected frame depends on the update lock ``U(s)`` of the snapshot (``doc/specification.rst``, adaptation error), with ``g`` = 4 for QPSK and 2 for 16QAM:
+The error ``u`` in the corrected frame depends on the mode and on the update lock ``U(s)`` of the snapshot (``doc/specification.rst``, adaptation error), with ``g`` = 4 for QPSK and 2 for 16QAM:
 
 .. csv-table::
    :header: Symbol, Error ``u`` per real component
 
-   "Known, or not known with ``U(s)`` = 1", ``sat_14(g*(c - r))``
-   "Not known, with ``U(s)`` = 0", "Blind error of ``c``, the formula of the error at the tracker output with ``z`` replaced by ``c``"
+   "Known, or not known with code 2 and ``U(s)`` = 1", ``sat_14(g*(c - r))``
+   "Not known, otherwise", "Blind error of the mode on ``c``, the formula of the error at the tracker output with ``z`` replaced by ``c``"
 
 The gain ``g`` makes the loop gain on a common gain error 4/5 of that of the blind error in QPSK, and in 16QAM it keeps the extra bit of the blind error, so the step shift of each mode is the same for both errors.
 
@@ -218,10 +274,10 @@ The error is turned back by ``phi`` with the rotation table of rk_cpr (``C(j) = 
 
 Note that a known symbol seen in a quadrant other than the true one gives an error as large as the symbol. Ahead of the delay line the blocks between a slip and its correction at block ``t + 32`` are in such a quadrant, and so is the stream from frame lock to the first slip decision. The floating-point model measures at most 0.03 dB from it at the step of the register default (variant ``locked`` below, which takes the known symbols only under the update lock).
 
-Effect point
-^^^^^^^^^^^^
+Effect point of the carrier route
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-With the error formed on rk_cpr's stream the update takes effect at block ``s + 168`` (``RK_EP_UPD``). The write window opens with block ``s + 160``, and ``swap_req`` is raised with block ``s + 167``. The rules of the update timing above apply with 112, 119 and 120 replaced by 160, 167 and 168. The full-width budget, counted in cycles from beat 0 of block ``s`` on ``cd_*``, is:
+A carrier update takes effect at block ``s + 168``. The rules of the update timing above apply with 112, 119 and 120 replaced by 160, 167 and 168. The full-width budget, counted in cycles from beat 0 of block ``s`` on ``cd_*``, is:
 
 .. csv-table::
    :header: Step, Cycles, Ends by cycle
@@ -235,7 +291,7 @@ With the error formed on rk_cpr's stream the update takes effect at block ``s + 
 
 The four cycles of the turn are a budget, and the margin also covers a later change to them. The loop is then a gradient step delayed by 20 updates instead of 15. A step delayed by ``D`` updates is stable for a gain below about ``pi / (2 D + 1)``, 0.077 at ``D`` = 20. The decision error has a loop gain of about ``9.4 * 2^-mu`` on a common gain error in QPSK, so you should use ``mu`` = 9 or more. The register default of 10 is unchanged.
 
-The later arrival changes the queues. A forward set waits until block ``s + 112`` has been seen in both builds, the gradient store has 8 slots in both builds (tag bits 5 to 3), and the tap ring keeps its 16 slots because the forward set of snapshot ``s`` reads its taps before snapshot ``s + 128`` writes them. The rk_cpr ports toward rk_upd carry the corrected symbols as well as the phase and the decisions, and they are taken where the blocks enter the line. rk_cpr's output toward rk_demap keeps the line.
+The later arrival changes the queues. A forward set of the carrier route waits until block ``s + 112`` has been seen in both builds, the gradient store has 8 slots in both builds (tag bits 5 to 3), and the tap ring keeps its 16 slots because the forward set of snapshot ``s`` reads its taps before snapshot ``s + 128`` writes them. The rk_cpr ports toward rk_upd carry the corrected symbols as well as the phase and the decisions, and they are taken where the blocks enter the line. rk_cpr's output toward rk_demap keeps the line.
 
 Floating-point results
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -289,10 +345,10 @@ Over the long run the decision-directed error gains 0.05 dB in DP-16QAM (1.00 ag
 
 In DP-16QAM the decision-directed error gains little because the update itself converges slowly at ``mu`` = 10. Over the 1,152 blocks of a DP-16QAM point the response of the weights improves by only 0.2 to 0.3 dB over the blind error and the response at rk_cpr's output by 0.6 to 1.3 dB, while a CD table that holds the matched filter gains 0.5 dB at the same point (``doc/mimo.rst``). Every snapshot before the first locked window, and in every window that a slip releases, still takes the blind error (72 to 112 of 208 in the DP-16QAM runs).
 
-Choice of the error
-^^^^^^^^^^^^^^^^^^^
+Reset mode
+^^^^^^^^^^
 
-The specification keeps the blind error. With the second-order tracker the decision-directed error no longer costs DP-16QAM under rotation, but at ``RK_EP_UPD`` = 120 it gains between -0.01 and +0.03 dB in DP-16QAM on two seeds (0.05 dB over the long run of ``slip_16qam``) and 0.05 dB in DP-QPSK. That effect point is not available, because the error waits for rk_cpr. At the 168 blocks that the RTL would need, the DP-16QAM penalty rises by 0.02 to 0.07 dB over the same error at 120 blocks, so the decision-directed error loses 0.02 to 0.05 dB against the blind error, and DP-QPSK keeps a gain of 0.04 dB. The change would add 48 blocks of loop delay, the symbol bus from rk_cpr and the store of tracker matrices, for no gain in DP-16QAM. The error of the frequency-domain update is not where the DP-16QAM loss of the blind update (``doc/budget.rst``) can be recovered at this step size.
+Code 0 is the reset value. The loss budget (``doc/budget.rst``) and the results above show no mode better than the blind error at the register default step. At the carrier effect point of 168 blocks the decision-directed error loses 0.02 to 0.05 dB against the blind error in DP-16QAM and gains 0.04 dB in DP-QPSK, and at 120 blocks, which the carrier route cannot reach, it would gain between -0.01 and +0.03 dB in DP-16QAM. The error of the frequency-domain update is not where the DP-16QAM loss of the blind update can be recovered at this step size. The other codes remain for channels where firmware finds them better.
 
 H estimation from the training
 ------------------------------
