@@ -226,7 +226,7 @@ The freeze acts on each update at its own write window and request block, as in 
 What is built
 ^^^^^^^^^^^^^
 
-The RTL and ``rk_model.upd`` build codes 0 and 1 on the tracker route. The carrier route, the known-symbol error, the update lock and the decision-directed error are specified here and run only in the floating-point model. Until they are built, every snapshot takes the tracker route and code 2 acts as code 0. ``rk_float.Upd`` runs the built rule with ``upd_error`` = ``"blind"`` (its default) and the rule of this section with ``"route"``, both with ``upd_cfg_err_mode``. The study variants that put every snapshot on the carrier route (``"decision"`` and the others below) are kept for the results at the end of this section.
+The RTL and ``rk_model.chain`` build codes 0 and 1 on the tracker route. The carrier route, the known-symbol error, the update lock and the decision-directed error are specified here and run in the floating-point model. ``rk_model.upd`` holds their reference, error, turn and update lock to the bit (``carrier_reference``, ``carrier_error`` and ``UpdateLock``), and the chain does not call them yet. Until the route is built, every snapshot takes the tracker route and code 2 acts as code 0. ``rk_float.Upd`` runs the built rule with ``upd_error`` = ``"blind"`` (its default) and the rule of this section with ``"route"``, both with ``upd_cfg_err_mode``. The study variants that put every snapshot on the carrier route (``"decision"`` and the others below) are kept for the results at the end of this section.
 
 Inputs from rk_cpr
 ^^^^^^^^^^^^^^^^^^

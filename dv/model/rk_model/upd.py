@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from . import fft, fixed, hest, mimo, sync
+from . import cpr, fft, fixed, frame, hest, mimo, sync
 
 SNAPSHOT_EVERY = 8
 KEEP_FIRST = mimo.KEEP_FIRST
@@ -66,6 +66,102 @@ def blind_error(z_re, z_im, qam16, radius=False):
         d, _, _ = mimo.blind_error(z_re, z_im, qam16)
     shift = 11 if qam16 else 10
     return (fixed.rsat(fixed.as_int(z_re) * d, shift, 14), fixed.rsat(fixed.as_int(z_im) * d, shift, 14))
+
+
+# Levels of the decision codes, and the gain of the error against the corrected symbol
+LEVELS = {False: np.array([-frame.LEVEL, 0, 0, frame.LEVEL]), True: np.array([-768, -256, 256, 768])}
+CARRIER_GAIN = {False: 4, True: 2}
+KNOWN = {pol: frame.frame_symbols(pol)[:2] for pol in ("x", "y")}
+
+
+def carrier_reference(c_re, c_im, pol, tag, frame_lock, frame_sym, frame_ref_tag, qam16):
+    """Reference (r_re, r_im) and known mask of one polarization of rk_cpr's block ahead of the line.
+
+    Known symbols take the training or pilot symbol, and every other symbol the level of its decision.
+    """
+    r_re = LEVELS[bool(qam16)][cpr.decide(c_re, qam16)]
+    r_im = LEVELS[bool(qam16)][cpr.decide(c_im, qam16)]
+    known = cpr.known_symbols(tag, frame_lock, frame_sym, frame_ref_tag)
+    if frame_lock:
+        _, index = frame.frame_position(tag, frame_ref_tag, frame_sym)
+        r_re = np.where(known, KNOWN[pol][0][index], r_re)
+        r_im = np.where(known, KNOWN[pol][1][index], r_im)
+    return r_re, r_im, known
+
+
+def turn_back(u_re, u_im, phi):
+    """Turn the error by the phase ``phi`` (2^-16 cycles) that rk_cpr removed from the symbol."""
+    a = ((fixed.as_int(phi) + 32) >> 6) & 1023
+    quarter = a >> 8
+    c = cpr.ROT_C[a & 255]
+    s = cpr.ROT_S[a & 255]
+    v_re = fixed.as_int(u_re)
+    v_im = fixed.as_int(u_im)
+    for turn in range(1, 4):
+        turned = quarter >= turn
+        v_re, v_im = np.where(turned, neg14(v_im), v_re), np.where(turned, v_re, v_im)
+    return fixed.rsat(v_re * c - v_im * s, 12, 14), fixed.rsat(v_re * s + v_im * c, 12, 14)
+
+
+def carrier_error(c_re, c_im, phi, r_re, r_im, use_reference, qam16, radius=False):
+    """Error (e_re, e_im) at the tracker output of a carrier-route snapshot.
+
+    Symbols with ``use_reference`` take g (c - r), the others the blind error of the mode on c, and both
+    are turned back by ``phi``.
+    """
+    gain = CARRIER_GAIN[bool(qam16)]
+    b_re, b_im = blind_error(c_re, c_im, qam16, radius)
+    u_re = np.where(use_reference, fixed.sat(gain * (fixed.as_int(c_re) - r_re), 14), b_re)
+    u_im = np.where(use_reference, fixed.sat(gain * (fixed.as_int(c_im) - r_im), 14), b_im)
+    return turn_back(u_re, u_im, phi)
+
+
+class UpdateLock:
+    """Update lock, judged on rk_cpr's blocks ahead of the line over windows of 64 tags.
+
+    :meth:`block` takes each block with its corrected symbols (re, im per polarization), decision codes
+    and frame values, and returns the lock of the last complete window. A window locks when every block
+    holds frame lock, each polarization has at most 8 pilot bit errors and the decision error power of
+    both polarizations times 2 (QPSK) or 8 (16QAM) lies below the symbol energy of every symbol.
+    """
+
+    WINDOW = 64
+    PILOT_ERRORS = 8
+    RATIO = {False: 2, True: 8}
+    ENERGY = {False: 2 * frame.LEVEL ** 2, True: 655360}
+
+    def __init__(self):
+        self.lock = False
+        self.held = False
+        self.errors = [0, 0]
+        self.power = 0
+        self.count = 0
+
+    def block(self, tag, symbols, codes, frame_lock, frame_sym, frame_ref_tag, qam16):
+        from . import ctl
+
+        tag = int(tag) & 0xFF
+        if tag % self.WINDOW == 0:
+            self.held = bool(frame_lock)
+            self.errors = [0, 0]
+            self.power = 0
+            self.count = 0
+        else:
+            self.held = self.held and bool(frame_lock)
+
+        # Count pilot bit errors and the decision error power
+        for number, pol in enumerate(("x", "y")):
+            c_re, c_im = (fixed.as_int(part) for part in symbols[number])
+            r_re, r_im, _ = carrier_reference(c_re, c_im, pol, tag, frame_lock, frame_sym, frame_ref_tag, qam16)
+            self.power += int(np.sum((c_re - r_re) ** 2 + (c_im - r_im) ** 2))
+            self.count += c_re.size
+            self.errors[number] += ctl.pilot_errors(codes[number], pol, tag, frame_lock, frame_sym, frame_ref_tag)[0]
+
+        # Decide at the end of the window
+        if tag % self.WINDOW == self.WINDOW - 1:
+            quiet = self.power * self.RATIO[bool(qam16)] < self.ENERGY[bool(qam16)] * self.count
+            self.lock = self.held and max(self.errors) <= self.PILOT_ERRORS and quiet
+        return self.lock
 
 
 def step_shift(mu_shift, qam16):

@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from rk_model import mimo, upd
+from rk_model import frame, mimo, upd
 
 
 def float_projection(x, y, zx, zy, r, qam16):
@@ -108,3 +108,80 @@ def test_radius_error():
         assert not upd.radius_mode(code, False)
     qpsk = upd.blind_error(z_re, z_im, False)
     assert all(np.array_equal(a, b) for a, b in zip(qpsk, upd.blind_error(z_re, z_im, False, radius=True)))
+
+
+def test_carrier_error_against_float():
+    rng = np.random.default_rng(17)
+    for qam16 in (False, True):
+        levels = upd.LEVELS[qam16][[0, 3]] if not qam16 else upd.LEVELS[qam16]
+        c = rng.choice(levels, 120) + 1j * rng.choice(levels, 120) + rng.normal(0, 60, 120) + 1j * rng.normal(0, 60, 120)
+        c_re = np.round(c.real).astype(np.int64)
+        c_im = np.round(c.imag).astype(np.int64)
+        phi = rng.integers(0, 65536, 120)
+
+        # Compare the decision error with g (c - r) turned back in float
+        r_re, r_im, known = upd.carrier_reference(c_re, c_im, "x", 0, False, 0, 0, qam16)
+        assert not known.any()
+        e_re, e_im = upd.carrier_error(c_re, c_im, phi, r_re, r_im, np.ones(120, dtype=bool), qam16)
+        gain = upd.CARRIER_GAIN[qam16]
+        expected = gain * ((c_re - r_re) + 1j * (c_im - r_im)) * np.exp(2j * np.pi * phi / 65536)
+        worst = np.max(np.abs((e_re + 1j * e_im) - expected))
+        print(f"upd: {'16QAM' if qam16 else 'QPSK'} decision error turned back, worst {worst:.2f} LSB")
+        assert worst < 0.02 * np.max(np.abs(expected)) + 2
+
+        # Turn the blind error of c back to the blind error at the tracker output, up to the rounding
+        z = (c_re + 1j * c_im) * np.exp(2j * np.pi * phi / 65536)
+        b_re, b_im = upd.carrier_error(c_re, c_im, phi, r_re, r_im, np.zeros(120, dtype=bool), qam16)
+        z_re = np.round(z.real).astype(np.int64)
+        z_im = np.round(z.imag).astype(np.int64)
+        t_re, t_im = upd.blind_error(z_re, z_im, qam16)
+        scale = np.max(np.abs(t_re + 1j * t_im))
+        worst = np.max(np.abs((b_re + 1j * b_im) - (t_re + 1j * t_im)))
+        print(f"upd: blind error of c turned back, worst {worst:.1f} LSB of {scale:.0f}")
+        assert worst < 0.05 * scale + 4
+
+
+def test_carrier_reference_takes_the_known_symbols():
+    c_re = np.full(120, 500, dtype=np.int64)
+    c_im = np.full(120, -500, dtype=np.int64)
+    r_re, r_im, known = upd.carrier_reference(c_re, c_im, "y", 5, True, 20, 5, False)
+    assert known[20] and known.sum() == 100
+    train_re, train_im, _ = frame.frame_symbols("y")
+    assert np.array_equal(r_re[known], train_re[:100]) and np.array_equal(r_im[known], train_im[:100])
+    assert np.all(r_re[~known] == 572) and np.all(r_im[~known] == -572)
+
+
+def test_update_lock_windows():
+    rng = np.random.default_rng(3)
+    lock = upd.UpdateLock()
+
+    def block(tag, noise, locked=True, level=572):
+        symbols = []
+        codes = []
+        for pol in ("x", "y"):
+            c_re = rng.choice([-level, level], 120) + rng.normal(0, noise, 120).round().astype(np.int64)
+            c_im = rng.choice([-level, level], 120) + rng.normal(0, noise, 120).round().astype(np.int64)
+            r_re, r_im, known = upd.carrier_reference(c_re, c_im, pol, tag, locked, 0, 0, False)
+            c_re = np.where(known, r_re, c_re)
+            c_im = np.where(known, r_im, c_im)
+            symbols.append((c_re, c_im))
+            codes.append(cpr_codes(c_re, c_im))
+        return lock.block(tag, symbols, codes, locked, 0, 0, False)
+
+    def cpr_codes(c_re, c_im):
+        from rk_model import cpr
+        return cpr.decide(c_re, False) | (cpr.decide(c_im, False) << 2)
+
+    # Lock on a quiet window, hold it through the next, and release on a window that loses frame lock
+    states = [block(tag, 100) for tag in range(64)]
+    assert not any(states[:63]) and states[63]
+    states = [block(64 + tag, 100, locked=tag != 10) for tag in range(64)]
+    assert all(states[:63]) and not states[63]
+
+    # Release on a window at a tenth of the gain, whose decision error power is too high
+    [block(128 + tag, 100) for tag in range(64)]
+    assert lock.lock
+    states = [block(192 + tag, 100, level=57) for tag in range(64)]
+    print(f"upd: update lock after a window at a tenth of the gain {states[-1]}, power {lock.power} over "
+          f"{lock.count} symbols")
+    assert not states[-1]
