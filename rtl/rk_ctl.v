@@ -74,6 +74,7 @@ module rk_ctl #(
     output wire [ 3:0] cfg_upd_cfg_trk_shift,
     output wire [15:0] cfg_upd_cfg_eq_lock_thresh,
     output wire        cfg_upd_cfg_hest_en,
+    output wire [ 2:0] cfg_upd_cfg_err_mode,
 
     // Commit
     output wire                 commit_pend,
@@ -217,7 +218,6 @@ module rk_ctl #(
   wire [SHADOWS*32-1:0] shadow_words;
   wire [SHADOWS*32-1:0] active_words;
   wire [31:0] active_word[0:SHADOWS-1];
-  wire [2:0] cfg_upd_cfg_err_mode;
   wire ctrl_dp_en;
   wire ctrl_upd_freeze;
   wire soft_busy;

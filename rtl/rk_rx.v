@@ -341,6 +341,7 @@ module rk_rx #(
       .cfg_upd_cfg_trk_shift       (cfg_upd_cfg_trk_shift),
       .cfg_upd_cfg_eq_lock_thresh  (cfg_upd_cfg_eq_lock_thresh),
       .cfg_upd_cfg_hest_en         (cfg_upd_cfg_hest_en),
+      .cfg_upd_cfg_err_mode        (),
       .commit_pend                 (commit_pend),
       .commit_tag                  (commit_tag),
       .commit_done                 (commit_done),

@@ -179,6 +179,7 @@ module tb_ctl #(
   wire  [           3:0] cfg_upd_cfg_trk_shift;
   wire  [          15:0] cfg_upd_cfg_eq_lock_thresh;
   wire                   cfg_upd_cfg_hest_en;
+  wire  [           2:0] cfg_upd_cfg_err_mode;
 
   rk_ctl #(
       .LANE_SAMPLES(LANE_SAMPLES),
@@ -245,6 +246,7 @@ module tb_ctl #(
       .cfg_upd_cfg_trk_shift(cfg_upd_cfg_trk_shift),
       .cfg_upd_cfg_eq_lock_thresh(cfg_upd_cfg_eq_lock_thresh),
       .cfg_upd_cfg_hest_en(cfg_upd_cfg_hest_en),
+      .cfg_upd_cfg_err_mode(cfg_upd_cfg_err_mode),
       .commit_pend(commit_pend),
       .commit_tag(commit_tag),
       .commit_done(commit_done),
@@ -370,7 +372,8 @@ module tb_ctl #(
       12: value = {28'd0, cfg_cpr_cfg_slip_blocks_log2};
       default:
       value = {
-        7'd0,
+        4'd0,
+        cfg_upd_cfg_err_mode,
         cfg_upd_cfg_hest_en,
         cfg_upd_cfg_eq_lock_thresh,
         cfg_upd_cfg_trk_shift,
@@ -427,7 +430,7 @@ module tb_ctl #(
       32'hFF0FFFFF,
       32'h000FFFFF,
       32'h0000000F,
-      32'h01FFFFFF
+      32'h0FFFFFFF
   };
   logic [31:0] shadow_model[14];
 
