@@ -104,6 +104,8 @@ module rk_upd_err #(
         /* verilator lint_off UNUSEDSIGNAL */
         wire signed [V_W-1:0] v_value = v_reg[pol];
         wire signed [V_W-9:0] ring_value;
+        wire signed [V_W-1:0] inner_diff;
+        wire signed [V_W-1:0] outer_diff;
         wire [WORD_W-1:0] d_sat;
         wire [WORD_W-1:0] e_re_round;
         wire [WORD_W-1:0] e_im_round;
@@ -139,14 +141,18 @@ module rk_upd_err #(
         assign power = {{(V_W - SQ_W) {1'b0}}, sq_re_reg[pol]} +
             {{(V_W - SQ_W) {1'b0}}, sq_im_reg[pol]};
 
+        // Compare with the ring edges by the sign of a three-term sum, so the stage keeps one carry chain
+        assign inner_diff = power - INNER_EDGE;
+        assign outer_diff = power - OUTER_EDGE;
+
         always @(posedge clk) begin
           if (radius_pipe_reg) begin
             v_reg[pol] <= power - K_RING;
           end else begin
             v_reg[pol] <= power - (qam16_pipe_reg ? K_16QAM : K_QPSK);
           end
-          inner_reg[pol]    <= radius_pipe_reg && (power < INNER_EDGE);
-          outer_reg[pol]    <= radius_pipe_reg && (power >= OUTER_EDGE);
+          inner_reg[pol]    <= radius_pipe_reg && inner_diff[V_W-1];
+          outer_reg[pol]    <= radius_pipe_reg && !outer_diff[V_W-1];
           z_re_pipe[pol][1] <= z_re_pipe[pol][0];
           z_im_pipe[pol][1] <= z_im_pipe[pol][0];
         end
