@@ -199,7 +199,7 @@ Routes
 Each snapshot takes one of two routes, chosen by the frame lock of its own block. The frame lock of block ``s`` is the ``frame_lock`` that rk_sync presents with beat 0 of block ``s`` on ``eq_*``, which rk_cpr takes with the block and carries ahead of and behind its slip delay line. Because the rule names only this signal, the route follows any later change to the way rk_sync declares frame lock.
 
 .. csv-table::
-   :header: Route, Taken when, Error from, Write window, ``swap_req``, Effect point (``RK_EP_UPD``)
+   :header: Route, Taken when, Error from, Write window, ``swap_req``, Effect point
 
    Tracker, block ``s`` without frame lock, "Tracker output ``y_*``", ``s + 112``, ``s + 119``, ``s + 120``
    Carrier, block ``s`` with frame lock, "rk_cpr's block ``s`` ahead of the line", ``s + 160``, ``s + 167``, ``s + 168``
@@ -219,9 +219,9 @@ Training and pilot symbols therefore take the error from the known symbol whenev
 A change of route changes the effect point, and the rule below keeps the updates in snapshot order:
 
 * Tracker to carrier, first carrier snapshot ``t``: the last tracker update (``t - 8``) takes effect at block ``t + 112`` and the first carrier update at ``t + 168``. No update is dropped, and the weights are held between the two.
-* Carrier to tracker: a tracker snapshot is not taken when a carrier snapshot was taken within the 48 blocks before it (up to six snapshots). The last carrier update, of snapshot ``t - 8``, takes effect at ``t + 160``, and the first tracker update that is taken, at ``t + 48`` or later, takes effect 8 blocks after it. These skipped snapshots are the only updates lost at a switch.
+* Carrier to tracker, last carrier snapshot ``t - 8``: a tracker snapshot is not taken when a carrier snapshot was taken within the 48 blocks before it, so snapshots ``t`` to ``t + 40`` are skipped. The last carrier update takes effect at ``t + 160`` and the update of snapshot ``t + 48`` at ``t + 168``. These skipped snapshots are the only updates lost at a switch.
 
-The freeze acts on each update at its own write window and request block, as in the update timing above. The RTL can keep one write queue for both routes by entering a carrier job with the tag ``s + 48``, because the skip rule leaves that tag free.
+The effect point of the tracker route is ``RK_EP_UPD``, and the carrier route adds 48 blocks to it. The freeze acts on each update at its own write window and request block, as in the update timing above. The RTL can keep one write queue for both routes by entering a carrier job with the tag ``s + 48``, because the skip rule leaves that tag free.
 
 What is built
 ^^^^^^^^^^^^^
@@ -345,10 +345,20 @@ Over the long run the decision-directed error gains 0.05 dB in DP-16QAM (1.00 ag
 
 In DP-16QAM the decision-directed error gains little because the update itself converges slowly at ``mu`` = 10. Over the 1,152 blocks of a DP-16QAM point the response of the weights improves by only 0.2 to 0.3 dB over the blind error and the response at rk_cpr's output by 0.6 to 1.3 dB, while a CD table that holds the matched filter gains 0.5 dB at the same point (``doc/mimo.rst``). Every snapshot before the first locked window, and in every window that a slip releases, still takes the blind error (72 to 112 of 208 in the DP-16QAM runs).
 
+The route rule of this page was run with ``--errors route`` and ``--err-mode``, one line at a time, on seed 31 with the register default step. The built rule (``blind``) gives the tracker route to every snapshot. The table gives the penalty from block 512 and the BER behind it.
+
+.. csv-table::
+   :header: Case, "Built, code 0", "Built, code 1", "Route, code 0", "Route, code 2"
+
+   ``ber_qpsk_b``, "0.63 dB (table above)", same as code 0, "0.64 dB, 1.540e-2", "0.59 dB, 1.488e-2"
+   ``ber_16qam_b``, "1.28 dB, 2.096e-2", "1.46 dB, 2.289e-2", "1.29 dB, 2.110e-2", "1.27 dB, 2.084e-2"
+
+With the route rule the decision-directed error gains 0.05 dB in DP-QPSK and 0.02 dB in DP-16QAM over code 0 on the same route, and the known-symbol error with the longer loop of the carrier route (route, code 0) lies within 0.01 dB of the built rule. The radius-directed error loses 0.18 dB in DP-16QAM against the constant-modulus error. The cause was not traced. In the runs of code 2 the decision-directed error took 208 of 227 carrier snapshots in DP-QPSK and 144 of 163 in DP-16QAM, and no snapshot was skipped, because frame lock held to the end of every run.
+
 Reset mode
 ^^^^^^^^^^
 
-Code 0 is the reset value. The loss budget (``doc/budget.rst``) and the results above show no mode better than the blind error at the register default step. At the carrier effect point of 168 blocks the decision-directed error loses 0.02 to 0.05 dB against the blind error in DP-16QAM and gains 0.04 dB in DP-QPSK, and at 120 blocks, which the carrier route cannot reach, it would gain between -0.01 and +0.03 dB in DP-16QAM. The error of the frequency-domain update is not where the DP-16QAM loss of the blind update can be recovered at this step size. The other codes remain for channels where firmware finds them better.
+Code 0 is the reset value. The loss budget (``doc/budget.rst``) and the results above show no mode clearly better than the constant-modulus error at the register default step, and the radius-directed error is worse. At the carrier effect point of 168 blocks the decision-directed error loses 0.02 to 0.05 dB against the blind error in DP-16QAM and gains 0.04 dB in DP-QPSK, and at 120 blocks, which the carrier route cannot reach, it would gain between -0.01 and +0.03 dB in DP-16QAM. The error of the frequency-domain update is not where the DP-16QAM loss of the blind update can be recovered at this step size. The other codes remain for channels where firmware finds them better.
 
 H estimation from the training
 ------------------------------
