@@ -216,6 +216,8 @@ def command_events(match, plan, cd_re, cd_im, alternate=None):
         values = {"fft_scale_cd_fwd": plan["fft_scale_new"] & 0xFF, "fft_scale_mimo_inv": plan["fft_scale_new"] >> 8}
         if config_switches(plan):
             values["mode_qam16"] = 1
+        if plan.get("err_mode_new", 0) != plan.get("err_mode", 0):
+            values["upd_cfg_err_mode"] = plan["err_mode_new"]
         return [dict(at=at, kind="commit", tag=(tags >> 16) & 0xFF, values=values)]
     raise SystemExit(f"unknown command {name} in events.txt")
 

@@ -43,6 +43,8 @@ CASES = {
     "mimo_swap": dict(channel={}, blocks=6 * FRAME, event_block=5 * FRAME, freeze=1),
     "joint_swap": dict(channel={}, blocks=6 * FRAME, event_block=5 * FRAME, freeze=1),
     "commit": dict(channel={}, blocks=6 * FRAME, event_block=5 * FRAME, fft_scale_new=0x5455),
+    "awgn_16qam_radius": dict(channel={}, blocks=6 * FRAME, err_mode=1),
+    "err_commit": dict(channel={}, blocks=6 * FRAME, event_block=3 * FRAME, err_mode_new=1),
     "mode_change": dict(channel=dict(modulation="qpsk", switch_symbol=5 * FRAME * 120), blocks=6 * FRAME,
                         event_block=5 * FRAME, qam16=0),
     "mon_snr9": dict(channel=dict(modulation="qpsk", esn0_db=9.0), blocks=6 * FRAME, qam16=0, noise_ovr=0),
@@ -286,7 +288,8 @@ CASES["joint_swap_rot"]["quadrant"] = 2
 # Plan entries that the testbench reads
 PLAN_KEYS = ("blocks", "qam16", "noise_scale", "lock", "freeze", "event_block", "fft_scale", "fft_scale_new",
              "reset_cycles", "max_cycles", "progress", "hest", "flow", "weights", "gear_blocks", "noise_ovr",
-             "tap_read", "acq_log2", "trk_shift", "eq_lock_thresh", "freeze_blocks", "unit_dump")
+             "tap_read", "acq_log2", "trk_shift", "eq_lock_thresh", "freeze_blocks", "unit_dump", "err_mode",
+             "err_mode_new")
 
 # Plan entries of the firmware swap flow
 PLAN_KEYS += ("swap_cd", "swap_weight_re", "swap_weight_im", "swap_cross")
@@ -320,7 +323,8 @@ def case_plan(name):
                 noise_ovr=entry.get("noise_ovr", 1), tap_read=entry.get("tap_read", 0),
                 acq_log2=entry.get("acq_log2", 0), trk_shift=entry.get("trk_shift", 0),
                 eq_lock_thresh=entry.get("eq_lock_thresh", 0), cd_matched=entry.get("cd_matched", 1),
-                freeze_blocks=entry.get("freeze_blocks", 0), unit_dump=entry.get("unit_dump", 0))
+                freeze_blocks=entry.get("freeze_blocks", 0), unit_dump=entry.get("unit_dump", 0),
+                err_mode=entry.get("err_mode", 0), err_mode_new=entry.get("err_mode_new", entry.get("err_mode", 0)))
     if entry.get("flow") == 3:
         weight = entry.get("swap_weight", SWAP_WEIGHT)
         plan.update(swap_cd=entry.get("swap_cd", 0), swap_weight_re=weight[0], swap_weight_im=weight[1],
@@ -419,6 +423,8 @@ def target_registers(plan):
         fields["upd_cfg_trk_shift"] = plan["trk_shift"]
     if plan.get("eq_lock_thresh", 0):
         fields["upd_cfg_eq_lock_thresh"] = plan["eq_lock_thresh"]
+    if plan.get("err_mode", 0):
+        fields["upd_cfg_err_mode"] = plan["err_mode"]
     return fields
 
 
@@ -428,7 +434,7 @@ def bring_up_controls(plan, cd_re, cd_im):
                 freeze=plan["freeze"], cd_bank=(cd_re, cd_im), hest=plan.get("hest", 0),
                 gear_blocks=plan.get("gear_blocks", 0), noise_ovr=plan["noise_ovr"],
                 acq_log2=plan.get("acq_log2", 0), trk_shift=plan.get("trk_shift", 0),
-                eq_lock_thresh=plan.get("eq_lock_thresh", 0))
+                eq_lock_thresh=plan.get("eq_lock_thresh", 0), err_mode=plan.get("err_mode", 0))
 
 
 def model_blocks(adc, controls, commands, record=("llr",)):

@@ -169,6 +169,8 @@ module tb_rk_rx #(
   int plan_gear_blocks = 0;
   int plan_acq_log2 = 0;
   int plan_trk_shift = 0;
+  int plan_err_mode = 0;
+  int plan_err_mode_new = 0;
   int plan_eq_lock_thresh = 0;
   int plan_noise_ovr = 1;
   int plan_tap_read = 0;
@@ -460,6 +462,8 @@ module tb_rk_rx #(
         "gear_blocks": plan_gear_blocks = int'(value);
         "acq_log2": plan_acq_log2 = int'(value);
         "trk_shift": plan_trk_shift = int'(value);
+        "err_mode": plan_err_mode = int'(value);
+        "err_mode_new": plan_err_mode_new = int'(value);
         "eq_lock_thresh": plan_eq_lock_thresh = int'(value);
         "noise_ovr": plan_noise_ovr = int'(value);
         "tap_read": plan_tap_read = int'(value);
@@ -555,8 +559,9 @@ module tb_rk_rx #(
   endfunction
 
   // Put the fields that the plan sets over the reset values
-  function automatic logic [31:0] upd_cfg_word();
-    logic [31:0] word = `RK_REG_UPD_CFG_RESET | (32'(plan_hest) << `RK_UPD_CFG_HEST_EN_LSB);
+  function automatic logic [31:0] upd_cfg_word(int err_mode);
+    logic [31:0] word = `RK_REG_UPD_CFG_RESET | (32'(plan_hest) << `RK_UPD_CFG_HEST_EN_LSB) |
+        (32'(err_mode) << `RK_UPD_CFG_ERR_MODE_LSB);
     if (plan_trk_shift != 0)
       word = (word & ~(32'hF << `RK_UPD_CFG_TRK_SHIFT_LSB)) |
           (32'(plan_trk_shift) << `RK_UPD_CFG_TRK_SHIFT_LSB);
@@ -585,7 +590,7 @@ module tb_rk_rx #(
     axi.write(`RK_REG_NOISE_SCALE, 32'(plan_noise_scale));
     axi.write(`RK_REG_FFT_SCALE, 32'(plan_fft_scale));
     axi.write(`RK_REG_IRQ_EN, 32'h1 << `RK_STATUS_FRAME_LOCK_LSB);
-    axi.write(`RK_REG_UPD_CFG, upd_cfg_word());
+    axi.write(`RK_REG_UPD_CFG, upd_cfg_word(plan_err_mode));
     if (plan_gear_blocks != 0 || plan_acq_log2 != 0) axi.write(`RK_REG_TR_CFG, tr_cfg_word());
     axi.check(`RK_REG_MODE, (32'(qam16) << `RK_MODE_QAM16_LSB) |
               (32'(plan_noise_ovr) << `RK_MODE_NOISE_OVR_LSB), 32'h3);
@@ -1108,6 +1113,13 @@ module tb_rk_rx #(
         tagged_freeze("freeze", 1'b1);
         wait_blocks(plan_event_block + plan_freeze_blocks);
         tagged_freeze("unfreeze", 1'b0);
+        run_segment(plan_blocks);
+      end
+
+      "err_commit": begin
+        run_segment(plan_event_block);
+        axi.write(`RK_REG_UPD_CFG, upd_cfg_word(plan_err_mode_new));
+        tagged_command("commit", 32'h1 << `RK_CMD_COMMIT_LSB, 16);
         run_segment(plan_blocks);
       end
 
