@@ -147,12 +147,17 @@ hest-study:
 	set -o pipefail; python3 dv/model/rk_hest_study.py --swap --channels acq --modes qpsk --offset 4e9 --seeds 1 2 3 --variants identity preset | tee $(BUILD)/hest_study_swap4g.txt
 	set -o pipefail; python3 dv/model/rk_hest_study.py --swap --channels acq --seeds 1 2 3 --delay 0.27 --variants $(HEST_TIMING_VARIANTS) | tee $(BUILD)/hest_study_timing.txt
 
-# Floating-point study of DP-16QAM equalizer lock from the decision error (doc/ctl.rst), outside CI
+# Floating-point study of DP-16QAM equalizer lock from the output power (doc/ctl.rst), outside CI
+EQLOCK_ACQ_CASES := acq_16qam_1 acq_16qam_2 acq_16qam_3 acq_16qam_4 acq_16qam_5 acq_16qam_6 \
+  acq_16qam_p0_11 acq_16qam_p0_12 acq_16qam_p0_13 acq_16qam_p119_11 acq_16qam_p119_12 acq_16qam_p119_13
+
 eqlock-study:
 	python3 dv/model/rk_eqlock_study.py --esn0 13.9 11.9
 	python3 dv/model/rk_eqlock_study.py --esn0 13.9 11.9 --seed 41
 	python3 dv/model/rk_eqlock_study.py --case slip_16qam --esn0 13.9 --faults right --blocks 4608 \
 	  --fault-block 100000 --windows
+	python3 dv/model/rk_eqlock_study.py --case ber_16qam_a --esn0 13.4 --faults right --fault-block 100000 --windows
+	python3 dv/model/rk_eqlock_study.py --acquisition $(EQLOCK_ACQ_CASES)
 
 # Timing pull-in study on the top-level channels (doc/tr.rst), outside CI
 TR_STUDY_JOBS ?= 2

@@ -13,12 +13,25 @@ sys.path.insert(0, str(HERE.parents[0] / "top"))
 
 import rk_channel as channel  # noqa: E402
 import rk_float  # noqa: E402
-from rk_model import cpr  # noqa: E402
+from rk_model import cpr, ctl  # noqa: E402
 
 NOMINAL_ENERGY = 655360.0
 LOCK_RATIO = 16
 RELEASE_RATIO = 14
 STRETCH_BLOCKS = 512
+
+# Output power of the three 16QAM rings at the nominal gain, and the bounds between them
+RINGS = np.array([131072.0, 655360.0, 1179648.0])
+RING_BOUNDS = np.array([393216.0, 917504.0])
+RING_SPAN = 262144.0
+
+# Levels of the ring rule, the sum of the squared ring powers against the ring spread, as (lock, release)
+RING_LEVELS = (8, 6)
+
+# Blocks from the close of a window at rk_cpr's output in this chain to st_eq_lock of the reduced build, as
+# acq_16qam_1 reads them under the decision rule, and the full-width pipelines that dv/top/check.py adds
+REDUCED_OFFSET_BLOCKS = 15.6
+FULL_WIDTH_BLOCKS = 74 + 58
 
 # Output faults, as the matrix that the output takes from the block of the fault on
 FAULTS = {
@@ -33,7 +46,7 @@ class FaultChain(rk_float.Chain):
     """Chain whose equalizer output takes a fault matrix on its way to rk_sync and rk_cpr.
 
     The equalizer and its update keep the true output, so the fault stays in place for the whole run.
-    The decision error and signal power are summed over windows of 64 tags on rk_cpr's output.
+    The candidate sums are taken over windows of tags on rk_cpr's output.
     """
 
     def __init__(self, table, cfg, fault, fault_block, window_blocks):
@@ -46,6 +59,10 @@ class FaultChain(rk_float.Chain):
         self.error = np.zeros(2)
         self.power = np.zeros(2)
         self.decided = np.zeros(2)
+        self.ring = np.zeros(2)
+        self.spread = np.zeros(2)
+        self.fourth = np.zeros(2)
+        self.godard = np.zeros(2)
         self.held = True
         sync_process = self.sync.process
         cpr_process = self.cpr.process
@@ -82,6 +99,10 @@ class FaultChain(rk_float.Chain):
             self.error[:] = 0.0
             self.power[:] = 0.0
             self.decided[:] = 0.0
+            self.ring[:] = 0.0
+            self.spread[:] = 0.0
+            self.fourth[:] = 0.0
+            self.godard[:] = 0.0
             self.held = True
         self.held = self.held and bool(frame_info[0])
 
@@ -93,18 +114,35 @@ class FaultChain(rk_float.Chain):
             self.error[index] += np.sum(np.abs(c - reference) ** 2)
             self.power[index] += np.sum(np.abs(c) ** 2)
             self.decided[index] += np.sum(np.abs(reference) ** 2)
+            ring, spread = ring_terms(c)
+            self.ring[index] += np.sum(ring ** 2)
+            self.spread[index] += np.sum(spread ** 2)
+            self.fourth[index] += np.sum(np.abs(c) ** 4)
+            self.godard[index] += rk_float.output_spread(c)
 
         # Close the window
         if tag % self.window_blocks == self.window_blocks - 1:
             self.windows.append({"block": self.count, "error": self.error.copy(), "power": self.power.copy(),
-                                 "decided": self.decided.copy(), "frame_lock": self.held})
+                                 "decided": self.decided.copy(), "ring": self.ring.copy(),
+                                 "spread": self.spread.copy(), "fourth": self.fourth.copy(),
+                                 "godard": self.godard.copy(),
+                                 "frame_lock": self.held})
+
+
+def ring_terms(c):
+    """Nearest ring and the saturated distance of the output power from it, per symbol."""
+    power = np.abs(c) ** 2
+    ring = RINGS[np.searchsorted(RING_BOUNDS, power)]
+    return ring, np.clip(power - ring, -RING_SPAN, RING_SPAN)
 
 
 def run(case, esn0_db, fault, fault_block, window_blocks, seed=None):
     import gen
 
     plan = gen.case_plan(case)
-    config = dataclasses.replace(gen.case_channel(case), esn0_db=esn0_db)
+    config = gen.case_channel(case)
+    if esn0_db is not None:
+        config = dataclasses.replace(config, esn0_db=esn0_db)
     if seed is not None:
         config = dataclasses.replace(config, seed=seed)
     tx = channel.generate(config)
@@ -117,12 +155,62 @@ def run(case, esn0_db, fault, fault_block, window_blocks, seed=None):
 
 
 def ratios_db(window, window_blocks):
-    """Signal, decision and nominal energy against the decision error, per polarization, in dB."""
+    """Measures of a window per polarization in dB, the Godard spread as G / S of doc/ctl.rst."""
     error = np.maximum(window["error"], 1e-9)
     nominal = NOMINAL_ENERGY * window_blocks * channel.BLOCK_SYMBOLS
+    symbols = window_blocks * channel.BLOCK_SYMBOLS
+    kurtosis = symbols * window["fourth"] / np.maximum(window["power"], 1e-9) ** 2
     return {"signal": 10 * np.log10(window["power"] / error),
             "decided": 10 * np.log10(window["decided"] / error),
-            "nominal": 10 * np.log10(nominal / error)}
+            "nominal": 10 * np.log10(nominal / error),
+            "ring": 10 * np.log10(window["ring"] / np.maximum(window["spread"], 1e-9)),
+            "godard": 10 * np.log10(symbols * ctl.EQ_RADIUS ** 2 / np.maximum(window["godard"], 1e-9)),
+            "gain": 10 * np.log10(window["power"] / (NOMINAL_ENERGY * symbols)),
+            "kurtosis": 10 * np.log10(kurtosis)}
+
+
+def lock_trace(windows, window_blocks, name, levels):
+    """Lock after each window by a ratio in dB, locking at or above the first level and releasing below the second.
+
+    The Godard rule takes the levels of the model on the window sums instead.
+    """
+    lock = False
+    trace = []
+    for window in windows:
+        if name == "godard":
+            lock = ctl.eq_lock_step(lock, window["godard"])
+            trace.append(lock)
+            continue
+        value = ratios_db(window, window_blocks)[name]
+        if np.all(value >= 10 * np.log10(levels[0])):
+            lock = True
+        elif np.any(value < 10 * np.log10(levels[1])):
+            lock = False
+        trace.append(lock)
+    return trace
+
+
+def acquisition(cases, window_blocks, seed, verbose):
+    """First window that locks by each rule in the acquisition cases."""
+    for case in cases:
+        print(f"{case}: running", flush=True)
+        windows = run(case, None, "right", 1 << 30, window_blocks, seed)
+        for name, levels in (("decided", (LOCK_RATIO, RELEASE_RATIO)), ("ring", RING_LEVELS), ("godard", None)):
+            trace = lock_trace(windows, window_blocks, name, levels)
+            first = next((w["block"] for w, lock in zip(windows, trace) if lock), None)
+            falls = sum(1 for a, b in zip(trace, trace[1:]) if a and not b)
+            if first is None:
+                print(f"  {name} rule: never locks", flush=True)
+                continue
+            full = first + REDUCED_OFFSET_BLOCKS + FULL_WIDTH_BLOCKS
+            print(f"  {name} rule: first lock with the window closing at block {first}, {full:.1f} blocks with "
+                  f"the full-width latency, {falls} releases after it", flush=True)
+        for window in windows if verbose else []:
+            ratio = ratios_db(window, window_blocks)
+            if window["block"] < 4 * channel.FRAME_BLOCKS:
+                print(f"    window ending at block {window['block']:4d}, frame lock {int(window['frame_lock'])}: "
+                      f"decided {ratio['decided'].min():6.2f} ring {ratio['ring'].min():6.2f} "
+                      f"godard {ratio['godard'].min():6.2f} dB", flush=True)
 
 
 def main():
@@ -132,12 +220,17 @@ def main():
     parser.add_argument("--faults", nargs="*", default=list(FAULTS), choices=list(FAULTS))
     parser.add_argument("--fault-block", type=int, default=1024)
     parser.add_argument("--blocks", type=int, default=1536)
-    parser.add_argument("--window-blocks", type=int, default=16)
+    parser.add_argument("--window-blocks", type=int, default=ctl.EQ_WINDOW_BLOCKS)
     parser.add_argument("--seed", type=int, default=None, help="channel seed in place of the case's own")
     parser.add_argument("--windows", action="store_true", help="print every window")
+    parser.add_argument("--acquisition", nargs="*", default=None, help="acquisition cases to run without a fault")
     args = parser.parse_args()
 
     import gen
+
+    if args.acquisition is not None:
+        acquisition(args.acquisition, args.window_blocks, args.seed, args.windows)
+        return
 
     gen.CASES[args.case] = dict(gen.CASES[args.case], blocks=args.blocks)
     for esn0_db in args.esn0:
@@ -155,9 +248,8 @@ def main():
             # Count the windows below the release level in each stretch of the run
             for start in range(0, windows[-1]["block"] + 1, STRETCH_BLOCKS) if args.windows else []:
                 chosen = [w for w in windows if start <= w["block"] < start + STRETCH_BLOCKS]
-                worst = [ratios_db(w, args.window_blocks)["decided"].min() for w in chosen]
-                below = sum(value < 10 * np.log10(RELEASE_RATIO) for value in worst)
-                above = sum(value >= 10 * np.log10(LOCK_RATIO) for value in worst)
+                below = sum(max(w["godard"]) > ctl.EQ_RELEASE_LEVEL for w in chosen)
+                above = sum(max(w["godard"]) <= ctl.EQ_LOCK_LEVEL for w in chosen)
                 print(f"  windows closing in blocks {start} to {start + STRETCH_BLOCKS - 1}: {len(chosen)}, "
                       f"{below} below the release level, {above} at or above the lock level", flush=True)
 

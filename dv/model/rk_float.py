@@ -1138,26 +1138,31 @@ class Cpr:
         return slip
 
 
-class DecisionLock:
-    """Equalizer lock from the decision error and energy over windows of 16 tags at rk_cpr's output."""
+class GodardLock:
+    """Equalizer lock from the spread of the output power about the Godard radius, over windows of 32 tags at
+    rk_cpr's output."""
 
     def __init__(self):
-        self.sums = np.zeros((2, 2))
+        self.sums = np.zeros(2)
         self.lock = False
 
-    def block(self, block, qam16):
+    def block(self, block):
         tag = int(block["tag"])
-        known = cpr.known_symbols(tag, block["frame_lock"], block["frame_sym"], block["frame_ref_tag"])
         if tag % ctl.EQ_WINDOW_BLOCKS == 0:
             self.sums[:] = 0.0
         for index, pol in enumerate(("x", "y")):
-            c = block[pol]
-            reference = np.where(known, decide(c, False), decide(c, qam16))
-            self.sums[0, index] += np.sum(np.abs(reference) ** 2)
-            self.sums[1, index] += np.sum(np.abs(c - reference) ** 2)
+            self.sums[index] += output_spread(block[pol])
         if tag % ctl.EQ_WINDOW_BLOCKS == ctl.EQ_WINDOW_BLOCKS - 1:
-            self.lock = ctl.eq_lock_step(self.lock, self.sums[0], self.sums[1])
+            self.lock = ctl.eq_lock_step(self.lock, self.sums)
         return self.lock
+
+
+def output_spread(symbols):
+    """Sum of the squared distances of the output power from the Godard radius, saturated as the monitor does,
+    in the units of ctl.output_spread."""
+    unit = float(1 << (2 * ctl.EQ_SHIFT))
+    distance = np.clip(np.abs(symbols) ** 2 / unit - ctl.EQ_RADIUS, ctl.EQ_DISTANCE_MIN, ctl.EQ_DISTANCE_MAX)
+    return float(np.sum(distance ** 2))
 
 
 def llr(symbols, noise_scale, qam16):
@@ -1218,7 +1223,7 @@ class Chain:
         self.sync = Sync(cfg["sync_cfg_thresh"], cfg["sync_cfg_miss_limit"])
         self.cpr = Cpr(cfg["mode_qam16"], cfg["cpr_cfg_slip_blocks_log2"], centre_fine)
         self.previous = None
-        self.decision = DecisionLock()
+        self.decision = GodardLock()
         self.waiting_status = deque()
         self.spectrum_genie = spectrum_genie
         self.hold_tracker = hold_tracker
@@ -1299,7 +1304,7 @@ class Chain:
             records["cpr"].append({"x": corrected["x"], "y": corrected["y"]})
 
         # Judge the equalizer lock on the corrected block, as rk_ctl's monitor does
-        decision_lock = self.decision.block(corrected, qam16)
+        decision_lock = self.decision.block(corrected)
         judged = self.waiting_status.popleft()
         judged["eq_lock"] = ctl.select_eq_lock(qam16, decision_lock, judged["mimo_eq_lock"])
         for waiting in self.waiting_status:

@@ -355,12 +355,14 @@ PILOT_WINDOW_BLOCKS = 256
 NOISE_EFFECT = 48
 LOCK_PILOT_ERRORS = 8
 LEVELS_16QAM = np.array([-768, -256, 256, 768], dtype=np.int64)
-EQ_WINDOW_BLOCKS = 16
-EQ_LOCK_RATIO = 16
-EQ_RELEASE_RATIO = 14
-ENERGY_INNER = 256 * 256
-ENERGY_OUTER = 768 * 768
-ENERGY_QPSK = 572 * 572
+EQ_WINDOW_BLOCKS = 32
+EQ_SHIFT = 4
+EQ_RADIUS = 3379
+EQ_DISTANCE_MIN = -4096
+EQ_DISTANCE_MAX = 4095
+EQ_WINDOW_SYMBOLS = EQ_WINDOW_BLOCKS * 120
+EQ_LOCK_LEVEL = EQ_WINDOW_SYMBOLS * EQ_RADIUS ** 2 // 3
+EQ_RELEASE_LEVEL = 3 * EQ_WINDOW_SYMBOLS * EQ_RADIUS ** 2 // 8
 
 
 def decision_error_power(re, im, dec, known, qam16):
@@ -375,22 +377,23 @@ def decision_error_power(re, im, dec, known, qam16):
     return total
 
 
-def decision_energy(dec, known, qam16):
-    """Sum over a block of the squared decision levels of both dimensions."""
-    total = 0
-    for shift in (0, 2):
-        code = (fixed.as_int(dec) >> shift) & 3
-        outer = (code == 0) | (code == 3)
-        energy = np.where(known | (not qam16), ENERGY_QPSK, np.where(outer, ENERGY_OUTER, ENERGY_INNER))
-        total += int(np.sum(energy))
-    return total
+def output_spread(re, im):
+    """Sum over a block of the squared distances of the output power from the Godard radius.
+
+    The power is taken from the top 8 bits of both parts, in units of 2^8 squared LSBs, and each distance
+    is saturated to 13 bits.
+    """
+    a = fixed.as_int(re) >> EQ_SHIFT
+    b = fixed.as_int(im) >> EQ_SHIFT
+    distance = np.clip(a * a + b * b - EQ_RADIUS, EQ_DISTANCE_MIN, EQ_DISTANCE_MAX)
+    return int(np.sum(distance * distance))
 
 
-def eq_lock_step(lock, energy, error):
-    """Equalizer lock after a window of 16 tags, from (D, E) of both polarizations."""
-    if all(d >= EQ_LOCK_RATIO * e for d, e in zip(energy, error)):
+def eq_lock_step(lock, spread):
+    """Equalizer lock after a window of 32 tags, from the spread of both polarizations."""
+    if all(value <= EQ_LOCK_LEVEL for value in spread):
         return True
-    if any(d < EQ_RELEASE_RATIO * e for d, e in zip(energy, error)):
+    if any(value > EQ_RELEASE_LEVEL for value in spread):
         return False
     return lock
 
@@ -439,7 +442,7 @@ class Monitor:
     noise window closes, the estimate for rk_demap as (tag, scale_x,
     scale_y). ``reports`` holds the MON_* register fields, ``cpr_lock``
     the live CPR lock and ``eq_lock`` the equalizer lock judged on the
-    decision error, in both modes. :meth:`dp_reset` restarts the windows and
+    spread of the output power, in both modes. :meth:`dp_reset` restarts the windows and
     keeps the reports.
     """
 
@@ -454,7 +457,7 @@ class Monitor:
         self.lock_errors = [0, 0]
         self.lock_held = False
         self.cpr_lock = False
-        self.eq_sums = [[0, 0], [0, 0]]
+        self.eq_sums = [0, 0]
         self.eq_lock = False
 
     def block(self, tag, x_re, x_im, y_re, y_im, dec_x, dec_y, qam16, frame_lock, frame_sym, frame_ref_tag):
@@ -498,15 +501,14 @@ class Monitor:
             self.cpr_lock = self.lock_held and max(self.lock_errors) <= LOCK_PILOT_ERRORS
         out["cpr_lock"] = self.cpr_lock
 
-        # Judge the equalizer lock over 16 tags
-        energy = [decision_energy(dec_x, known, qam16), decision_energy(dec_y, known, qam16)]
+        # Judge the equalizer lock over 32 tags
+        spread = [output_spread(x_re, x_im), output_spread(y_re, y_im)]
         if tag % EQ_WINDOW_BLOCKS == 0:
-            self.eq_sums = [[0, 0], [0, 0]]
-        self.eq_sums = [[self.eq_sums[0][i] + energy[i] for i in range(2)],
-                        [self.eq_sums[1][i] + power[i] for i in range(2)]]
+            self.eq_sums = [0, 0]
+        self.eq_sums = [self.eq_sums[i] + spread[i] for i in range(2)]
         if tag % EQ_WINDOW_BLOCKS == EQ_WINDOW_BLOCKS - 1:
-            self.eq_lock = eq_lock_step(self.eq_lock, *self.eq_sums)
-            out["eq_window"] = tuple(tuple(pair) for pair in self.eq_sums)
+            self.eq_lock = eq_lock_step(self.eq_lock, self.eq_sums)
+            out["eq_window"] = tuple(self.eq_sums)
         out["eq_lock"] = self.eq_lock
         return out
 

@@ -155,13 +155,30 @@ def test_monitor_windows_and_pilots():
 
 
 def test_equalizer_lock_levels():
-    lock, release = ctl.EQ_LOCK_RATIO, ctl.EQ_RELEASE_RATIO
-    assert ctl.eq_lock_step(False, (lock * 100, lock * 100), (100, 100))
-    assert not ctl.eq_lock_step(False, (lock * 100 - 1, lock * 100), (100, 100))
-    assert ctl.eq_lock_step(True, (release * 100, release * 100), (100, 100))
-    assert not ctl.eq_lock_step(True, (release * 100 - 1, lock * 100), (100, 100))
-    assert not ctl.eq_lock_step(False, (release * 100, release * 100), (100, 100))
+    lock, release = ctl.EQ_LOCK_LEVEL, ctl.EQ_RELEASE_LEVEL
+    assert ctl.eq_lock_step(False, (lock, lock))
+    assert not ctl.eq_lock_step(False, (lock + 1, lock))
+    assert ctl.eq_lock_step(True, (release, release))
+    assert not ctl.eq_lock_step(True, (release + 1, lock))
+    assert not ctl.eq_lock_step(False, (release, release))
     assert ctl.select_eq_lock(True, True, False) and not ctl.select_eq_lock(False, True, False)
+
+
+def test_output_spread():
+    import numpy as np
+
+    # Power 2560 from the top 8 bits, so the distance is 2560 - 3379, and -2048 gives the saturated 4095
+    re = np.array([768, 256, -2048, 15, -1])
+    im = np.array([256, -768, -2048, 0, -1])
+    distance = np.array([2560 - 3379, 2560 - 3379, 4095, -3379, 2 - 3379])
+    assert ctl.output_spread(re, im) == int(np.sum(distance * distance))
+
+    # Every symbol on a ring of the nominal 16QAM constellation
+    levels = np.array([-768, -256, 256, 768])
+    re, im = np.meshgrid(levels, levels)
+    rings = np.array([512, 2560, 4608])
+    expected = 4 * (rings[0] - 3379) ** 2 + 8 * (rings[1] - 3379) ** 2 + 4 * (rings[2] - 3379) ** 2
+    assert ctl.output_spread(re.ravel(), im.ravel()) == expected
 
 
 def test_monitor_equalizer_lock_windows():
@@ -169,27 +186,29 @@ def test_monitor_equalizer_lock_windows():
 
     rng = np.random.default_rng(3)
     monitor = ctl.Monitor()
-    no_known = np.zeros(120, dtype=bool)
     changes = []
     expected = [0, 0]
-    for tag in range(48):
-        # Clean symbols for two windows, then symbols halfway between the levels
-        levels = rng.choice([-768, -256, 256, 768], (4, 120))
-        values = levels + (rng.normal(0, 40, (4, 120)) if tag < 32 else np.sign(levels) * 512 - levels)
+    for tag in range(4 * ctl.EQ_WINDOW_BLOCKS):
+        # Clean symbols for two windows, then half gain, then mixed outputs
+        levels = rng.choice([-768, -256, 256, 768], (4, 120)).astype(float)
+        values = levels + rng.normal(0, 40, (4, 120))
+        if tag >= 3 * ctl.EQ_WINDOW_BLOCKS:
+            values = np.concatenate([values[:2] + values[2:], values[:2] - values[2:]]) / np.sqrt(2.0)
+        elif tag >= 2 * ctl.EQ_WINDOW_BLOCKS:
+            values = values / 2
         values = np.round(values).astype(np.int64)
         codes = [ctl.fixed.as_int(np.digitize(v, [-512, 0, 512])) for v in values]
         dec_x, dec_y = codes[0] | (codes[1] << 2), codes[2] | (codes[3] << 2)
         out = monitor.block(tag, values[0], values[1], values[2], values[3], dec_x, dec_y, True, False, 0, 0)
         if tag % ctl.EQ_WINDOW_BLOCKS == 0:
             expected = [0, 0]
-        expected[0] += ctl.decision_energy(dec_x, no_known, True)
-        expected[1] += ctl.decision_error_power(values[0], values[1], dec_x, no_known, True)
+        expected[0] += ctl.output_spread(values[0], values[1])
+        expected[1] += ctl.output_spread(values[2], values[3])
         if tag % ctl.EQ_WINDOW_BLOCKS == ctl.EQ_WINDOW_BLOCKS - 1:
-            energy, error = out["eq_window"]
-            assert (energy[0], error[0]) == tuple(expected)
+            assert out["eq_window"] == tuple(expected)
             changes.append(out["eq_lock"])
         else:
             assert "eq_window" not in out
-    assert changes == [True, True, False]
+    assert changes == [True, True, False, False]
     monitor.dp_reset()
     assert not monitor.eq_lock
