@@ -1,4 +1,4 @@
-// Equalizer lock from the decision error
+// Equalizer lock from the output power
 
 `include "rk_defs.vh"
 
@@ -10,37 +10,40 @@ module rk_ctl_eqlock #(
     input wire cfg_qam16,
 
     // Beat at the monitor input stage
-    input wire                 in_valid,
-    input wire                 in_first,
-    input wire                 in_qam16,
-    input wire [  SYMBOLS-1:0] known,
-    input wire [SYMBOLS*4-1:0] dec_x,
-    input wire [SYMBOLS*4-1:0] dec_y,
-
-    // Error power of the same beat, 2 + LEVELS cycles later, with tag bits 3:0
-    input wire        err_valid,
-    input wire        err_first,
-    input wire        err_last,
-    input wire [ 3:0] err_tag,
-    input wire [29:0] power_x,
-    input wire [29:0] power_y,
+    input wire                         in_valid,
+    input wire                         in_first,
+    input wire                         in_last,
+    input wire [                  4:0] in_tag,
+    input wire                         in_qam16,
+    input wire [SYMBOLS*`RK_SYM_W-1:0] x_re,
+    input wire [SYMBOLS*`RK_SYM_W-1:0] x_im,
+    input wire [SYMBOLS*`RK_SYM_W-1:0] y_re,
+    input wire [SYMBOLS*`RK_SYM_W-1:0] y_im,
 
     output reg lock_qam16,
     output reg lock
 );
 
-  localparam TERMS = 2 * SYMBOLS;
-  localparam LEVELS = (TERMS > 128) ? 8 : ((TERMS > 64) ? 7 : 6);
-  localparam COUNT_W = LEVELS + 1;
-  localparam WINDOW_COUNT_W = 12;
-  localparam ERROR_W = 34;
-  localparam ENERGY_W = 33;
-  localparam RATIO_W = ERROR_W + 4;
-  localparam [COUNT_W-1:0] TERM_COUNT = TERMS[COUNT_W-1:0];
-  localparam [3:0] WINDOW_LAST = 4'd15;
+  localparam SYM_W = `RK_SYM_W;
+  localparam PART_W = 8;
+  localparam SQUARE_W = 15;
+  localparam POWER_W = 16;
+  localparam DISTANCE_W = 13;
+  localparam SPREAD_W = 25;
+  localparam LEVELS = (SYMBOLS > 64) ? 7 : ((SYMBOLS > 32) ? 6 : 5);
+  localparam BEAT_W = SPREAD_W + LEVELS;
+  localparam WINDOW_W = 36;
+  localparam HALF_W = WINDOW_W / 2;
+  localparam LATENCY = 5 + LEVELS;
+  localparam [POWER_W:0] RADIUS = 17'd3379;
+  localparam signed [POWER_W:0] DISTANCE_MAX = 4095;
+  localparam signed [POWER_W:0] DISTANCE_MIN = -4096;
+  localparam [4:0] WINDOW_LAST = 5'd31;
+  localparam [WINDOW_W-1:0] LOCK_LEVEL = 36'd14614580480;
+  localparam [WINDOW_W-1:0] RELEASE_LEVEL = 36'd16441403040;
 
   genvar pol;
-  genvar term;
+  genvar symbol;
   genvar level;
   genvar node;
 
@@ -53,162 +56,174 @@ module rk_ctl_eqlock #(
     end
   end
 
-  wire [1:0] above;
-  wire [1:0] below;
-  wire       judged;
+  // Delay the beat control to the beat sums
+  wire       beat_valid;
+  wire       beat_first;
+  wire       beat_last;
+  wire [4:0] beat_tag;
+
+  rk_delay_ctl #(
+      .WIDTH(8),
+      .DEPTH(LATENCY)
+  ) u_beat_ctl (
+      .clk     (clk),
+      .rst_n   (dp_rst_n),
+      .in_data ({in_valid, in_first, in_last, in_tag}),
+      .out_data({beat_valid, beat_first, beat_last, beat_tag})
+  );
+
+  wire start = beat_first & (beat_tag == 5'd0);
+  wire close = beat_valid & beat_last & (beat_tag == WINDOW_LAST);
+
+  wire [1:0] under_lock;
+  wire [1:0] over_release;
 
   generate
     for (pol = 0; pol < 2; pol = pol + 1) begin : g_pol
-      wire [SYMBOLS*4-1:0] dec = (pol == 1) ? dec_y : dec_x;
-      wire [29:0] power = (pol == 1) ? power_y : power_x;
+      // The power takes only the top 8 bits of each part
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [SYMBOLS*SYM_W-1:0] re = (pol == 1) ? y_re : x_re;
+      wire [SYMBOLS*SYM_W-1:0] im = (pol == 1) ? y_im : x_im;
+      /* verilator lint_on UNUSEDSIGNAL */
 
-      // Mark the QPSK and outer levels of each dimension
-      reg [TERMS-1:0] qpsk_reg;
-      reg [TERMS-1:0] outer_reg;
+      for (symbol = 0; symbol < SYMBOLS; symbol = symbol + 1) begin : g_symbol
+        // Keep the top 8 bits of each part
+        wire signed [PART_W-1:0] part_re = re[symbol*SYM_W+SYM_W-PART_W+:PART_W];
+        wire signed [PART_W-1:0] part_im = im[symbol*SYM_W+SYM_W-PART_W+:PART_W];
 
-      for (term = 0; term < TERMS; term = term + 1) begin : g_term
-        localparam SYMBOL = term / 2;
-        localparam PART = term % 2;
+        // Square the parts on registered operands
+        // Only -128 squared sets bit 14, so the sign bit of each product is dropped
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire signed [2*PART_W-1:0] product_re = part_re * part_re;
+        wire signed [2*PART_W-1:0] product_im = part_im * part_im;
+        /* verilator lint_on UNUSEDSIGNAL */
 
-        wire [1:0] code = dec[SYMBOL*4+2*PART+:2];
+        reg [SQUARE_W-1:0] square_re_reg;
+        reg [SQUARE_W-1:0] square_im_reg;
 
         always @(posedge clk) begin
-          qpsk_reg[term]  <= ~in_qam16 | known[SYMBOL];
-          outer_reg[term] <= in_qam16 & ~known[SYMBOL] & (code[1] ~^ code[0]);
+          square_re_reg <= product_re[SQUARE_W-1:0];
+          square_im_reg <= product_im[SQUARE_W-1:0];
+        end
+
+        // Add the parts
+        reg [POWER_W-1:0] power_reg;
+
+        always @(posedge clk) begin
+          power_reg <= {1'b0, square_re_reg} + {1'b0, square_im_reg};
+        end
+
+        // Subtract the Godard radius and saturate
+        wire signed [POWER_W:0] offset = {1'b0, power_reg} - RADIUS;
+        reg signed [DISTANCE_W-1:0] distance_reg;
+
+        always @(posedge clk) begin
+          if (offset > DISTANCE_MAX) begin
+            distance_reg <= DISTANCE_MAX[DISTANCE_W-1:0];
+          end else if (offset < DISTANCE_MIN) begin
+            distance_reg <= DISTANCE_MIN[DISTANCE_W-1:0];
+          end else begin
+            distance_reg <= offset[DISTANCE_W-1:0];
+          end
+        end
+
+        // Square the distance
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire signed [2*DISTANCE_W-1:0] product = distance_reg * distance_reg;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        reg [SPREAD_W-1:0] spread_reg;
+
+        always @(posedge clk) begin
+          spread_reg <= product[SPREAD_W-1:0];
         end
       end
 
-      // Count the marks, one adder level per stage
+      // Sum the beat, one adder level per stage
       for (level = 0; level <= LEVELS; level = level + 1) begin : g_level
-        localparam COUNT = (TERMS + (1 << level) - 1) >> level;
-        localparam LW = level + 1;
+        localparam COUNT = (SYMBOLS + (1 << level) - 1) >> level;
+        localparam LW = SPREAD_W + level;
 
-        wire [COUNT*LW-1:0] qpsk_sums;
-        wire [COUNT*LW-1:0] outer_sums;
+        wire [COUNT*LW-1:0] sums;
 
         if (level == 0) begin : g_leaf
-          assign qpsk_sums  = qpsk_reg;
-          assign outer_sums = outer_reg;
+          for (node = 0; node < COUNT; node = node + 1) begin : g_node
+            assign sums[node*LW+:LW] = g_symbol[node].spread_reg;
+          end
         end else begin : g_add
-          localparam IN_COUNT = (TERMS + (1 << (level - 1)) - 1) >> (level - 1);
+          localparam IN_COUNT = (SYMBOLS + (1 << (level - 1)) - 1) >> (level - 1);
           localparam IW = LW - 1;
 
-          reg [COUNT*LW-1:0] qpsk_reg_sum;
-          reg [COUNT*LW-1:0] outer_reg_sum;
+          reg [COUNT*LW-1:0] sum_reg;
 
           for (node = 0; node < COUNT; node = node + 1) begin : g_node
             if (2 * node + 1 < IN_COUNT) begin : g_pair
               always @(posedge clk) begin
-                qpsk_reg_sum[node*LW+:LW] <= {1'b0, g_level[level-1].qpsk_sums[2*node*IW+:IW]} +
-                    {1'b0, g_level[level-1].qpsk_sums[(2*node+1)*IW+:IW]};
-                outer_reg_sum[node*LW+:LW] <= {1'b0, g_level[level-1].outer_sums[2*node*IW+:IW]} +
-                    {1'b0, g_level[level-1].outer_sums[(2*node+1)*IW+:IW]};
+                sum_reg[node*LW+:LW] <= {1'b0, g_level[level-1].sums[2*node*IW+:IW]} +
+                    {1'b0, g_level[level-1].sums[(2*node+1)*IW+:IW]};
               end
             end else begin : g_pass
               always @(posedge clk) begin
-                qpsk_reg_sum[node*LW+:LW]  <= {1'b0, g_level[level-1].qpsk_sums[2*node*IW+:IW]};
-                outer_reg_sum[node*LW+:LW] <= {1'b0, g_level[level-1].outer_sums[2*node*IW+:IW]};
+                sum_reg[node*LW+:LW] <= {1'b0, g_level[level-1].sums[2*node*IW+:IW]};
               end
             end
           end
 
-          assign qpsk_sums  = qpsk_reg_sum;
-          assign outer_sums = outer_reg_sum;
+          assign sums = sum_reg;
         end
       end
 
-      // Split the beat into QPSK, outer and inner dimensions
-      wire [COUNT_W-1:0] qpsk_count = g_level[LEVELS].qpsk_sums;
-      wire [COUNT_W-1:0] outer_count = g_level[LEVELS].outer_sums;
-
-      reg  [COUNT_W-1:0] beat_qpsk_reg;
-      reg  [COUNT_W-1:0] beat_outer_reg;
-      reg  [COUNT_W-1:0] beat_inner_reg;
+      reg [BEAT_W-1:0] beat_spread_reg;
 
       always @(posedge clk) begin
-        beat_qpsk_reg  <= qpsk_count;
-        beat_outer_reg <= outer_count;
-        beat_inner_reg <= TERM_COUNT - qpsk_count - outer_count;
+        beat_spread_reg <= g_level[LEVELS].sums;
       end
 
-      // Sum the window of 16 tags
-      wire start = err_first & (err_tag == 4'd0);
-
-      reg [WINDOW_COUNT_W-1:0] window_qpsk_reg;
-      reg [WINDOW_COUNT_W-1:0] window_outer_reg;
-      reg [WINDOW_COUNT_W-1:0] window_inner_reg;
-      reg [ERROR_W-1:0] window_error_reg;
+      // Sum the window of 32 tags
+      reg [WINDOW_W-1:0] window_reg;
 
       always @(posedge clk) begin
-        if (err_valid) begin
-          window_qpsk_reg <= (start ? {WINDOW_COUNT_W{1'b0}} : window_qpsk_reg) +
-              {{(WINDOW_COUNT_W - COUNT_W) {1'b0}}, beat_qpsk_reg};
-          window_outer_reg <= (start ? {WINDOW_COUNT_W{1'b0}} : window_outer_reg) +
-              {{(WINDOW_COUNT_W - COUNT_W) {1'b0}}, beat_outer_reg};
-          window_inner_reg <= (start ? {WINDOW_COUNT_W{1'b0}} : window_inner_reg) +
-              {{(WINDOW_COUNT_W - COUNT_W) {1'b0}}, beat_inner_reg};
-          window_error_reg <= (start ? {ERROR_W{1'b0}} : window_error_reg) +
-              {{(ERROR_W - 30) {1'b0}}, power};
+        if (beat_valid) begin
+          window_reg <= (start ? {WINDOW_W{1'b0}} : window_reg) + {{(WINDOW_W - BEAT_W) {1'b0}}, beat_spread_reg};
         end
       end
 
-      // Scale the counts by the squared levels, 9 * 2^16, 2^16 and 572^2 = 2^18 + 2^16 - 2^9 + 2^4
-      reg [15:0] outer_nine_reg;
-      reg [WINDOW_COUNT_W-1:0] inner_reg;
-      reg [30:0] qpsk_high_reg;
-      reg [20:0] qpsk_low_reg;
-      reg [ERROR_W-1:0] error_reg;
+      // Compare both halves with both levels, then join the halves
+      reg low_over_lock_reg;
+      reg low_over_release_reg;
+      reg high_over_lock_reg;
+      reg high_over_release_reg;
+      reg high_at_lock_reg;
+      reg high_at_release_reg;
 
       always @(posedge clk) begin
-        outer_nine_reg <= {1'b0, window_outer_reg, 3'd0} + {4'd0, window_outer_reg};
-        inner_reg      <= window_inner_reg;
-        qpsk_high_reg  <= {1'b0, window_qpsk_reg, 18'd0} + {3'd0, window_qpsk_reg, 16'd0};
-        qpsk_low_reg   <= {window_qpsk_reg, 9'd0} - {5'd0, window_qpsk_reg, 4'd0};
-        error_reg      <= window_error_reg;
+        low_over_lock_reg     <= window_reg[HALF_W-1:0] > LOCK_LEVEL[HALF_W-1:0];
+        low_over_release_reg  <= window_reg[HALF_W-1:0] > RELEASE_LEVEL[HALF_W-1:0];
+        high_over_lock_reg    <= window_reg[WINDOW_W-1:HALF_W] > LOCK_LEVEL[WINDOW_W-1:HALF_W];
+        high_over_release_reg <= window_reg[WINDOW_W-1:HALF_W] > RELEASE_LEVEL[WINDOW_W-1:HALF_W];
+        high_at_lock_reg      <= window_reg[WINDOW_W-1:HALF_W] == LOCK_LEVEL[WINDOW_W-1:HALF_W];
+        high_at_release_reg   <= window_reg[WINDOW_W-1:HALF_W] == RELEASE_LEVEL[WINDOW_W-1:HALF_W];
       end
 
-      reg [16:0] level_units_reg;
-      reg [30:0] qpsk_energy_reg;
-      reg [RATIO_W-1:0] error_16_reg;
-      reg [RATIO_W-1:0] error_14_reg;
+      reg under_lock_reg;
+      reg over_release_reg;
 
       always @(posedge clk) begin
-        level_units_reg <= {1'b0, outer_nine_reg} + {5'd0, inner_reg};
-        qpsk_energy_reg <= qpsk_high_reg - {10'd0, qpsk_low_reg};
-        error_16_reg    <= {error_reg, 4'd0};
-        error_14_reg    <= {error_reg, 4'd0} - {3'd0, error_reg, 1'b0};
+        under_lock_reg   <= ~(high_over_lock_reg | (high_at_lock_reg & low_over_lock_reg));
+        over_release_reg <= high_over_release_reg | (high_at_release_reg & low_over_release_reg);
       end
 
-      reg [ENERGY_W-1:0] energy_reg;
-      reg [ RATIO_W-1:0] lock_level_reg;
-      reg [ RATIO_W-1:0] release_level_reg;
-
-      always @(posedge clk) begin
-        energy_reg        <= {level_units_reg, 16'd0} + {2'd0, qpsk_energy_reg};
-        lock_level_reg    <= error_16_reg;
-        release_level_reg <= error_14_reg;
-      end
-
-      // Compare D with 16 E and 14 E
-      reg above_reg;
-      reg below_reg;
-
-      always @(posedge clk) begin
-        above_reg <= {{(RATIO_W - ENERGY_W) {1'b0}}, energy_reg} >= lock_level_reg;
-        below_reg <= {{(RATIO_W - ENERGY_W) {1'b0}}, energy_reg} < release_level_reg;
-      end
-
-      assign above[pol] = above_reg;
-      assign below[pol] = below_reg;
+      assign under_lock[pol] = under_lock_reg;
+      assign over_release[pol] = over_release_reg;
     end
   endgenerate
 
   // Time the judgement of a closed window
-  wire close = err_valid & err_last & (err_tag == WINDOW_LAST);
+  wire judged;
 
   rk_delay_ctl #(
       .WIDTH(1),
-      .DEPTH(5)
+      .DEPTH(3)
   ) u_judge (
       .clk     (clk),
       .rst_n   (dp_rst_n),
@@ -216,14 +231,14 @@ module rk_ctl_eqlock #(
       .out_data(judged)
   );
 
-  // Lock at D >= 16 E on both, release at D < 14 E on either
+  // Lock when both spreads are within the lock level, release when either passes the release level
   always @(posedge clk) begin
     if (!dp_rst_n) begin
       lock <= 1'b0;
     end else if (judged) begin
-      if (&above) begin
+      if (&under_lock) begin
         lock <= 1'b1;
-      end else if (|below) begin
+      end else if (|over_release) begin
         lock <= 1'b0;
       end
     end

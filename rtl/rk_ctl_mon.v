@@ -186,7 +186,7 @@ module rk_ctl_mon #(
   wire             err_last = err_ctl[CTL_W-3];
   wire [TAG_W-1:0] err_tag = err_ctl[TAG_W-1:0];
 
-  // Judge the equalizer lock over 16 tags
+  // Judge the equalizer lock over 32 tags
   rk_ctl_eqlock #(
       .SYMBOLS(SY)
   ) u_eqlock (
@@ -195,16 +195,13 @@ module rk_ctl_mon #(
       .cfg_qam16 (cfg_qam16),
       .in_valid  (in_valid_reg),
       .in_first  (in_beat_reg == {BEAT_W{1'b0}}),
+      .in_last   (in_beat_reg == LAST_BEAT),
+      .in_tag    (in_tag_reg[4:0]),
       .in_qam16  (in_qam16_reg),
-      .known     (known),
-      .dec_x     (in_dec_x_reg),
-      .dec_y     (in_dec_y_reg),
-      .err_valid (err_valid),
-      .err_first (err_first),
-      .err_last  (err_last),
-      .err_tag   (err_tag[3:0]),
-      .power_x   (beat_power_x),
-      .power_y   (beat_power_y),
+      .x_re      (in_x_re_reg),
+      .x_im      (in_x_im_reg),
+      .y_re      (in_y_re_reg),
+      .y_im      (in_y_im_reg),
       .lock_qam16(eq_lock_qam16),
       .lock      (eq_lock)
   );

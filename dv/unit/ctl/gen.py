@@ -17,7 +17,9 @@ UNLOCKED = (0, 1, 70)
 QAM16_FROM = 128
 NOISE = (90.0, 160.0)
 
-# Equalizer lock windows: mode, band of D / E for X and Y, rk_mimo's lock on ev_eq_lock
+# Equalizer lock windows: mode, kind of output for X and Y, rk_mimo's lock on ev_eq_lock. The kinds "low",
+# "mid" and "high" put the spread above the release level, between the levels and at or below the lock level.
+# "half" and "mixed" take clean outputs at half gain and mixed by 45 degrees, which must read "low".
 EQ_WINDOWS = (
     (1, "low", "low", 1),
     (1, "high", "high", 1),
@@ -26,14 +28,19 @@ EQ_WINDOWS = (
     (1, "mid", "mid", 1),
     (1, "high", "mid", 1),
     (1, "high", "high", 1),
+    (1, "half", "half", 1),
+    (1, "high", "high", 1),
+    (1, "mixed", "mixed", 1),
+    (1, "high", "high", 1),
     (0, "high", "high", 0),
     (0, "high", "high", 0),
     (1, "mid", "mid", 0),
     (1, "low", "low", 0),
     (1, "high", "high", 1),
 )
-EQ_SIGMA = {"low": 230.0, "mid": 172.0, "high": 130.0}
-EQ_DRAWS = 50
+EQ_SIGMA = {"low": (280.0, 340.0), "mid": (195.0, 245.0), "high": (60.0, 140.0), "half": (40.0, 60.0),
+            "mixed": (40.0, 60.0)}
+EQ_DRAWS = 200
 
 
 def block_symbols(rng, tag, qam16, lock, sigma):
@@ -59,33 +66,44 @@ def block_symbols(rng, tag, qam16, lock, sigma):
     return out
 
 
-def band(energy, error):
+def band(spread):
     """Band of a window sum against the lock and release levels."""
-    if energy >= ctl.EQ_LOCK_RATIO * error:
+    if spread <= ctl.EQ_LOCK_LEVEL:
         return "high"
-    return "low" if energy < ctl.EQ_RELEASE_RATIO * error else "mid"
+    return "low" if spread > ctl.EQ_RELEASE_LEVEL else "mid"
 
 
-def eq_window(rng, first_tag, qam16, bands):
-    """16 blocks whose window sums fall in the wanted band for each polarization, redrawn until they do."""
+def eq_outputs(rng, kind, qam16):
+    """Both parts of one polarization for one block of the given kind."""
     levels = np.array([-768, -256, 256, 768]) if qam16 else np.array([-572, 572])
-    known = np.zeros(120, dtype=bool)
+    sigma = rng.uniform(*EQ_SIGMA[kind])
+    ideal = rng.choice(levels, (2, 120)).astype(float)
+    if kind == "half":
+        ideal *= 0.5
+    elif kind == "mixed":
+        other = rng.choice(levels, (2, 120)).astype(float)
+        ideal = (ideal + other) / np.sqrt(2.0)
+    parts = np.clip(np.round(ideal + rng.normal(0, sigma, (2, 120))), -2048, 2047).astype(np.int64)
+    return parts[0], parts[1]
+
+
+def eq_window(rng, first_tag, qam16, kinds):
+    """Blocks of one window whose sums fall in the wanted band for each polarization, redrawn until they do."""
     for _ in range(EQ_DRAWS):
         blocks = []
-        sums = [[0, 0], [0, 0]]
+        sums = [0, 0]
         for offset in range(ctl.EQ_WINDOW_BLOCKS):
             pols = []
-            for index, name in enumerate(bands):
-                parts = [np.clip(np.round(rng.choice(levels, 120) + rng.normal(0, EQ_SIGMA[name], 120)),
-                                 -2048, 2047).astype(np.int64) for _ in range(2)]
-                dec = cpr.decide(parts[0], qam16) | (cpr.decide(parts[1], qam16) << 2)
-                sums[0][index] += ctl.decision_energy(dec, known, qam16)
-                sums[1][index] += ctl.decision_error_power(parts[0], parts[1], dec, known, qam16)
-                pols.append((parts[0], parts[1], dec))
+            for index, kind in enumerate(kinds):
+                re, im = eq_outputs(rng, kind, qam16)
+                dec = cpr.decide(re, qam16) | (cpr.decide(im, qam16) << 2)
+                sums[index] += ctl.output_spread(re, im)
+                pols.append((re, im, dec))
             blocks.append((first_tag + offset, pols))
-        if all(band(sums[0][i], sums[1][i]) == bands[i] for i in range(2)):
+        wanted = ["low" if kind in ("half", "mixed") else kind for kind in kinds]
+        if all(band(sums[i]) == wanted[i] for i in range(2)):
             return blocks
-    raise SystemExit(f"gen: no draw of {EQ_DRAWS} puts the window at tag {first_tag} in bands {bands}")
+    raise SystemExit(f"gen: no draw of {EQ_DRAWS} puts the window at tag {first_tag} in bands {kinds}")
 
 
 def eq_lock_stimulus(out):
@@ -97,9 +115,9 @@ def eq_lock_stimulus(out):
     live = False
     sticky = False
     losses = 0
-    for window, (qam16, band_x, band_y, mimo_lock) in enumerate(EQ_WINDOWS):
-        for tag, ((x_re, x_im, dec_x), (y_re, y_im, dec_y)) in eq_window(rng, window * ctl.EQ_WINDOW_BLOCKS,
-                                                                          qam16, (band_x, band_y)):
+    for window, (qam16, kind_x, kind_y, mimo_lock) in enumerate(EQ_WINDOWS):
+        first_tag = (window * ctl.EQ_WINDOW_BLOCKS) & 0xFF
+        for tag, ((x_re, x_im, dec_x), (y_re, y_im, dec_y)) in eq_window(rng, first_tag, qam16, (kind_x, kind_y)):
             result = monitor.block(tag, x_re, x_im, y_re, y_im, dec_x, dec_y, bool(qam16), False, 0, 0)
             now = ctl.select_eq_lock(qam16, result["eq_lock"], mimo_lock)
             losses += live and not now
@@ -109,9 +127,8 @@ def eq_lock_stimulus(out):
             for values in (x_re, x_im, y_re, y_im, dec_x, dec_y):
                 words += [int(v) for v in values]
             stim.append(" ".join(str(w) for w in words))
-        energy, error = result["eq_window"]
-        ratios = ", ".join(f"{10 * np.log10(energy[i] / error[i]):.2f}" for i in range(2))
-        print(f"gen: equalizer lock window {window}: D / E {ratios} dB, decision lock {int(monitor.eq_lock)}, "
+        spread = result["eq_window"]
+        print(f"gen: equalizer lock window {window}: spread {spread[0]} {spread[1]}, lock {int(monitor.eq_lock)}, "
               f"status {int(live)}", flush=True)
         expect.append(f"window {window} {int(live)}")
     expect.append(f"count CNT_EQ_LOSS {losses}")

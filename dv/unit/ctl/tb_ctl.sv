@@ -21,7 +21,7 @@ module tb_ctl #(
   localparam SY = 120 / BLOCK_BEATS;
   localparam MON_WORDS = 5 + 6 * 120;
   localparam EQ_WORDS = MON_WORDS + 1;
-  localparam EQ_WINDOW = 16;
+  localparam EQ_WINDOW = 32;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -1467,7 +1467,7 @@ module tb_ctl #(
     mon_valid <= 1'b0;
   endtask
 
-  // Test: equalizer lock from the decision error, against the model
+  // Test: equalizer lock from the output power, against the model
   task automatic test_eq_lock();
     int fd;
     int code;
@@ -1479,7 +1479,7 @@ module tb_ctl #(
     int window;
     int value;
     string kind;
-    $display("tb_ctl: equalizer lock from the decision error");
+    $display("tb_ctl: equalizer lock from the output power");
 
     // Read the expected lock of each window
     fd = $fopen({out_dir, "/eqlock_expect.txt"}, "r");
