@@ -276,64 +276,79 @@ CPR lock is decided for each noise window. It is 1 when every block of the windo
 
 The windows, the CPR lock and the estimate on its way to rk_demap are reset by either reset. The ``MON_*`` registers are reset only by ``rst_n``, so they keep the last windows through a datapath reset. ``MON_WIN`` counts windows since ``rst_n`` and wraps.
 
-Equalizer lock from the decision error
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Equalizer lock from the output power
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-In DP-16QAM the equalizer lock of the status is judged on this monitor, because rk_mimo's ring distance does not see an output at half gain or a mixed output. In DP-QPSK the status takes ``ev_eq_lock`` from rk_mimo, so ``UPD_CFG.EQ_LOCK_THRESH`` acts on the status in DP-QPSK only.
+In DP-16QAM the equalizer lock of the status is judged on this monitor from the power of rk_cpr's output symbols. The power does not depend on the carrier phase, so the lock does not wait for rk_cpr to take the frequency word of the frame, and it can come before frame lock. rk_mimo's ring distance does not see an output at half gain or a mixed output, which this measure releases. In DP-QPSK the status takes ``ev_eq_lock`` from rk_mimo, so ``UPD_CFG.EQ_LOCK_THRESH`` acts on the status in DP-QPSK only.
 
-For each polarization the monitor sums two values over windows of 16 tags (tags ``16 k`` to ``16 k + 15``). The first is the decision error power ``E``, the same sum of squared errors as the noise window above. The second is the decision energy ``D``, the sum of the squared decision levels of both dimensions of every symbol (65,536 and 589,824 for the inner and outer 16QAM levels, 327,184 for the QPSK level of training and pilots). When the last beat of tag ``16 k + 15`` has been summed:
+For every symbol the monitor keeps the top 8 bits of each part (``a = floor(re / 16)`` and ``b = floor(im / 16)``) and forms the power ``P = a^2 + b^2`` in units of 256 squared LSBs. The distance ``d = P - 3379`` from the Godard radius of the nominal 16QAM constellation (``E|s|^4 / E|s|^2``, 865,075 squared LSBs) is saturated to -4096 to 4095 and squared. For each polarization the spread ``S`` sums ``d^2`` over the 120 symbols of every block of a window of 32 tags (tags ``32 k`` to ``32 k + 31``), 3,840 symbols in all. Training and pilot symbols count like the others. No decision, frame position or mode is used.
+
+When the last beat of tag ``32 k + 31`` has been summed, the lock is judged against two fixed levels. ``G = 3840 * 3379^2 = 43,843,741,440`` is the spread of a window of zeros, and the ratio ``Q = G / S`` is given in dB for reference.
 
 .. csv-table::
-   :header: Condition, Decision lock
+   :header: Condition, Value, Power lock
 
-   "``D >= 16 E`` for both polarizations (12.0 dB)", 1
-   "``D < 14 E`` for either polarization (11.5 dB)", 0
-   Otherwise, unchanged
+   "``S <= G / 3`` for both polarizations", "14,614,580,480 (``Q`` >= 4.77 dB)", 1
+   "``S > 3 G / 8`` for either polarization", "16,441,403,040 (``Q`` < 4.26 dB)", 0
+   Otherwise, , unchanged
 
-``E`` of a window fits in 34 bits and ``D`` in 33 bits. ``rk_ctl_eqlock`` counts the dimensions at each level per beat instead of squaring them, sums the counts of the window (12 bits each) and forms ``D`` from them after the window closes, with ``572^2 = 2^18 + 2^16 - 2^9 + 2^4``. The two levels are ``16 E`` and ``16 E - 2 E``, so no divide or multiplier is needed. The decision lock is judged in both modes, from the blocks as they arrive, whatever their frame lock.
+``rk_ctl_eqlock`` squares the parts, adds them, subtracts and saturates the distance and squares it in four stages, so both multipliers (8 by 8 and 13 by 13 bits) are registered on both sides. It sums the beat in an adder tree with one level per stage, and the 36-bit window sum is compared with each level in two 18-bit halves that are joined in the next stage. The power lock is judged in both modes, from the blocks as they arrive, whatever their frame lock.
 
 .. csv-table::
    :header: Mode of the block on ``mon_*``, "``LIVE.EQ_LOCK``, ``st_eq_lock``, ``STATUS.EQ_LOCK``, ``CNT_EQ_LOSS``"
 
-   DP-16QAM (``mon_qam16`` = 1), Decision lock
+   DP-16QAM (``mon_qam16`` = 1), Power lock
    DP-QPSK, ``ev_eq_lock`` of rk_mimo
 
 The source is picked by the mode of the last block seen at the monitor input (beat 0), which is the mode that rk_demap applies to it. While the datapath is in reset the active ``MODE.QAM16`` picks it. No unit of the datapath takes the equalizer lock. rk_upd's update lock and rk_sync's frame lock are their own.
 
 .. csv-table::
-   :header: Event, Decision lock, Status
+   :header: Event, Power lock, Status
 
    "``rst_n`` or the datapath reset", "0, and the windows restart with tag 0", "0 in DP-16QAM, ``ev_eq_lock`` in DP-QPSK (rk_mimo clears it as well)"
    Commit that changes ``MODE.QAM16``, "Kept, the windows run on", "Changes source with the first block of the new mode at the monitor"
-   Loss of signal, "Judged on the blocks that pass, so it falls when a window of noise closes", Follows the source
+   Loss of signal, "Judged on the blocks that pass, so it falls when a window of noise or zeros closes", Follows the source
    Firmware freeze, Judged as in normal operation, Follows the source
 
-Because the decision lock runs in both modes, a change to DP-16QAM hands over the lock of the last window before the change, and the first window that holds DP-16QAM blocks judges it again. A change to DP-QPSK hands over rk_mimo's lock at once, even though rk_mimo already works on blocks of the new mode.
+Because the power lock runs in both modes, a change to DP-16QAM hands over the lock of the last window before the change, and the first window that holds DP-16QAM blocks judges it again. A DP-QPSK output lies at the middle ring, 823 units below the radius, and reads as locked above an Es/N0 of about 7 dB. A change to DP-QPSK hands over rk_mimo's lock at once, even though rk_mimo already works on blocks of the new mode.
 
-At full width the decision lock of a window takes effect on ``st_eq_lock`` 86 cycles, and so 86 blocks, after the last block of the window leaves rk_mimo: 68 blocks through rk_cpr (its delay line of 28 blocks, one beat and a pipeline of 39 cycles) and 18 cycles from the monitor input to ``st_eq_lock``. The windows are aligned on tags, so a lock can wait up to 15 more blocks for the next window to start. The acquisition budget of the specification includes both.
+At full width the power lock of a window takes effect on ``st_eq_lock`` 86 cycles, and so 86 blocks, after the last block of the window leaves rk_mimo: 68 blocks through rk_cpr (its delay line of 28 blocks, one beat and a pipeline of 39 cycles) and 18 cycles from the monitor input to ``st_eq_lock``. The windows are aligned on tags, so a lock can wait up to 31 more blocks for the next window to start. The acquisition budget of the specification includes both.
 
-The decision energy is used in place of the signal power because it needs no squares of the symbols and it separates the mixed outputs better (table below). The bit-exact model (``rk_model.ctl.Monitor``) and the floating-point model (``rk_float.DecisionLock``) judge the same rule, the latter without the saturation of the errors to 12 bits. Both give a block of the chain the lock that the status holds once the block has passed the monitor.
+The bit-exact model (``rk_model.ctl.Monitor``) and the floating-point model (``rk_float.GodardLock``) judge the same rule, the latter on the full power of each symbol instead of the top 8 bits of its parts. Both give a block of the chain the lock that the status holds once the block has passed the monitor.
 
 Study
 """""
 
-``make eqlock-study`` (``dv/model/rk_eqlock_study.py``) runs the floating-point model on the channel of ``ber_16qam_static_b`` (seed 31, and 41 as a check) at the DP-16QAM reference Es/N0 of 13.9 dB and at 11.9 dB. From block 1024 the equalizer outputs take a fault matrix on their way to rk_sync and rk_cpr, while the equalizer and its update keep the true outputs, so the fault stays for the rest of the run. The sums are taken on rk_cpr's output with the decision levels of the monitor. The table gives the range on seed 31 over the 16-tag windows of both polarizations, for the right output over 32 locked windows before block 1024 and 60 windows after it, and for the faults over the 60 windows that start 72 blocks after the fault.
+``make eqlock-study`` (``dv/model/rk_eqlock_study.py``) runs the floating-point model on the channel of ``ber_16qam_static_b`` (seed 31, and 41 as a check) at the DP-16QAM reference Es/N0 of 13.9 dB and at 11.9 dB. From block 1024 the equalizer outputs take a fault matrix on their way to rk_sync and rk_cpr, while the equalizer and its update keep the true outputs, so the fault stays for the rest of the run. The measures are taken on rk_cpr's output. The table gives the range on seed 31 over the windows of 32 tags of both polarizations, for the right output over the 16 locked windows before block 1024 and the 30 windows after it, and for the faults over the 30 windows that start 72 blocks after the fault. Three measures were compared:
+
+* the decision rule that this one replaces, the squared decision levels ``D`` against the decision error ``E`` over 16 tags, with lock at 12.0 dB and release at 11.5 dB
+* the ring spread, the sum of the squared ring powers against the squared distance of each power from the nearest of the three rings at the nominal gain, saturated at the bounds of the middle ring
+* the Godard spread ``Q`` above
 
 .. csv-table::
-   :header: Output, Matrix, "Es/N0 (dB)", "D / E (dB)", "Signal / E (dB)", Lock by the rule
+   :header: Output, Matrix, "Es/N0 (dB)", "Ring spread (dB)", "``Q`` (dB)", Lock by the rule
 
-   Right, identity, 13.9, 13.37 to 14.05, 13.30 to 13.98, held
-   Right, identity, 11.9, 12.08 to 12.86, 12.05 to 12.82, held
-   Half gain, 0.5 I, 13.9, 5.81 to 6.42, 4.45 to 6.50, released
-   Half gain, 0.5 I, 11.9, 5.78 to 6.61, 4.23 to 6.42, released
-   "Mixed, 45 degrees", "[[1, 1], [-1, 1]] / sqrt(2)", 13.9, 8.56 to 10.39, 9.09 to 10.95, released
-   "Mixed, 45 degrees", "[[1, 1], [-1, 1]] / sqrt(2)", 11.9, 8.56 to 10.47, 9.07 to 10.97, released
-   "Crosstalk, -7 dB", "[[1, 0.5], [-0.5, 1]] / sqrt(1.25)", 13.9, 9.34 to 10.90, 9.73 to 11.27, released
-   "Crosstalk, -7 dB", "[[1, 0.5], [-0.5, 1]] / sqrt(1.25)", 11.9, 9.26 to 10.82, 9.61 to 11.20, released
+   Right, identity, 13.9, 14.08 to 14.60, 5.46 to 5.97, held
+   Right, identity, 11.9, 13.58 to 13.98, 5.24 to 5.72, held
+   Half gain, 0.5 I, 13.9, 3.22 to 3.95, 1.61 to 1.71, released
+   Half gain, 0.5 I, 11.9, 3.58 to 4.35, 1.57 to 1.66, released
+   "Mixed, 45 degrees", "[[1, 1], [-1, 1]] / sqrt(2)", 13.9, 13.30 to 13.68, 3.68 to 3.97, released
+   "Mixed, 45 degrees", "[[1, 1], [-1, 1]] / sqrt(2)", 11.9, 13.12 to 13.52, 3.66 to 3.95, released
+   "Crosstalk, -7 dB", "[[1, 0.5], [-0.5, 1]] / sqrt(1.25)", 13.9, 13.23 to 13.59, 4.20 to 4.54, "never locked, released by some windows"
+   "Crosstalk, -7 dB", "[[1, 0.5], [-0.5, 1]] / sqrt(1.25)", 11.9, 13.12 to 13.50, 4.14 to 4.47, "never locked, released by some windows"
 
-At the reference the right output lies 1.9 dB above the release level, and every fault lies at least 0.56 dB below it. At 11.9 dB the right output keeps a lock that it holds, with 0.62 dB to spare, but its lowest window lies only 0.04 dB above the lock level, so lock can take more than one window to come. With channel seed 41 every range moves by 0.16 dB or less, the highest fault window reads 10.93 dB and the lowest right window 12.24 dB at 11.9 dB. At 11.9 dB the gap between the lowest right window and the highest fault window is 1.26 dB with ``D`` and 0.85 dB with the signal power. Against the nominal symbol energy the half-gain output reads 10.6 to 12.7 dB, which overlaps the right output at 11.9 dB (12.2 to 13.0 dB).
+The ring spread does not release a mixed output, because at the reference Es/N0 the noise already spreads the power across the whole width between two rings. The Godard spread holds the fourth moment of the output as well as its gain, so it separates both faults. The fourth moment alone (``N sum |y|^4 / (sum |y|^2)^2``) reads 1.27 to 1.45 dB for the right output and 2.18 to 2.36 dB for the mixed one, but it needs a square of a wide window sum and does not see a gain error.
 
-Note that the decision error cannot grow much past the size of a decision region, so ``D / E`` of a badly mixed output stays near 10 dB whatever the noise. The rule therefore separates the faults only while a right output lies well above 11.5 dB, which holds at the reference Es/N0 and above. A slightly mixed output at a higher Es/N0 can read like a right output at the reference. On ``slip_16qam`` (13.9 dB, 1 Mrad/s, 4,608 blocks), whose outputs drift in gain and mix after about block 1,100, the rule holds lock in every window that closes before block 1,536 (counted at the equalizer). It releases lock in 27 of the 32 windows that close in blocks 1,536 to 2,047 and in every window up to block 3,583, takes it again from block 3,584 and releases it in 29 of the 32 windows after block 4,608.
+At the reference the lowest window of the right output lies 0.69 dB above the lock level and 1.20 dB above the release level. At 11.9 dB it lies 0.47 dB above the lock level, so lock comes in the first window after the equalizer has converged. The highest window of the mixed output lies 0.29 dB below the release level at the reference and 0.31 dB at 11.9 dB, and the half-gain output lies at least 2.55 dB below it. With channel seed 41 every range moves by 0.07 dB or less, the lowest right window reads 5.45 dB at the reference and 5.23 dB at 11.9 dB, and the highest mixed window 3.98 dB. The decision rule read 8.6 to 10.5 dB for the mixed output against 13.3 to 14.1 dB for the right one over windows of 16 tags, but it needs the carrier phase.
+
+Note that the output of a DP-16QAM receiver without noise already reads ``Q`` = 6.15 dB, because its three rings lie apart from the Godard radius, so the levels leave little room below the right output. A window of 16 tags widens every range by about 0.2 dB on each side, which would bring the mixed output to within 0.2 dB of the release level and makes an early lock during acquisition fall again, so the window holds 32 tags. On ``slip_16qam`` (13.9 dB, 1 Mrad/s, 4,608 blocks) the 144 windows that close from block 512 on read 5.43 to 5.86 dB, and on ``ber_16qam_a`` (13.4 dB, the lowest BER point) the 48 windows from block 512 on read 5.34 to 5.75 dB. In both runs the first lock comes with the window that closes at block 220, and one window before it lies above the release level.
+
+Acquisition
+"""""""""""
+
+``make eqlock-study`` also runs the acquisition cases in floating point and gives the first window that locks. The blocks with the full-width latency add 15.6 blocks from the close of the window at rk_cpr's output to the status port of the reduced build (the offset of ``acq_16qam_1`` under the decision rule) and the 132 blocks of the full-width pipelines that ``dv/top/check.py`` adds.
+
+In every one of the twelve cases (``acq_16qam_1`` to ``acq_16qam_6``, ``acq_16qam_p0_*`` and ``acq_16qam_p119_*``) the output power locks with the window that closes at block 220 of the chain, 367.6 blocks with the full-width latency, and no later window releases it. That window reads 4.96 to 5.14 dB, and the windows before it read 4.06 to 4.76 dB while timing recovery pulls in. The first window whose blocks all hold frame lock closes at block 444. On the same windows the decision rule locks at block 444 (591.6 blocks), because ``D / E`` stays below 12 dB until rk_cpr takes the frequency word of the frame.
 
 Tap readout
 -----------
@@ -400,27 +415,45 @@ The unit test in ``dv/unit/ctl`` drives the AXI port with random delays and a mo
 * the swap counters for a firmware swap, a blind swap and a training-derived swap
 * freeze requests: the tag in ``CMD_TAG.FREEZE``, ``upd_freeze`` changing exactly at the block with that tag on ``tr_*`` (with the stream held, so the tag is still ahead when it is read), an unfreeze that shares its tag with ``upd_swap_req``, a freeze written during the datapath reset that applies from block 0, and ``CMD.MIMO_SWAP`` refused until 8 frozen blocks have passed on ``cdc_*``. A monitor in the testbench compares ``LIVE.UPD_FROZEN`` with its own count of frozen blocks in every cycle
 
-* the equalizer lock, with 12 windows of 16 blocks from ``gen.py`` whose ``D / E`` is drawn below 11.5 dB, between the levels or above 12.0 dB for each polarization, against ``rk_model.ctl.Monitor``. They lock, hold between the levels, release on one polarization alone and hold a release, and two DP-QPSK windows in between show ``ev_eq_lock`` while the decision lock runs on. ``st_eq_lock`` is compared after every window, and ``CNT_EQ_LOSS`` and ``STATUS.EQ_LOCK`` after the last. A datapath reset then clears the lock in DP-16QAM, and a commit of DP-QPSK during the reset hands the status to ``ev_eq_lock``
+* the equalizer lock, with 16 windows of 32 blocks from ``gen.py`` against ``rk_model.ctl.Monitor``. For each polarization the spread of a window is drawn above the release level, between the levels or within the lock level, and two windows hold clean outputs at half gain and mixed by 45 degrees, which must read above the release level. The windows lock, hold between the levels, release on one polarization alone, hold a release and release both faults, and two DP-QPSK windows in between show ``ev_eq_lock`` while the power lock runs on. ``st_eq_lock`` is compared after every window, and ``CNT_EQ_LOSS`` and ``STATUS.EQ_LOCK`` after the last. A datapath reset then clears the lock in DP-16QAM, and a commit of DP-QPSK during the reset hands the status to ``ev_eq_lock``
 
 The bound checker ``rk_ctl_chk`` also asserts that no weight or tracker tap read is performed during the datapath reset and that an estimate is a single pulse outside it.
 
 .. csv-table::
    :header: Build, Command, Result
 
-   Reduced width, ``scripts/run_test.sh dv/unit/ctl 16 4``, "Pass (6,344 checks)"
-   Full width, ``scripts/run_test.sh dv/unit/ctl 160 1``, "Pass (3,208 checks)"
+   Reduced width, ``scripts/run_test.sh dv/unit/ctl 16 4``, "Pass (6,359 checks)"
+   Full width, ``scripts/run_test.sh dv/unit/ctl 160 1``, "Pass (3,215 checks)"
 
-The monitor alone (``rk_ctl_mon`` in ``syn/units.txt``, reduced build, with ``rk_ctl_eqlock``) has a setup slack of +244 ps before layout in ``make synth`` (``SYN_UNITS=rk_ctl_mon``), with 101,243 cells. Its worst path runs from the block tag through the window sum into the normalization of rk_ctl_mon_norm.
+The monitor alone (``rk_ctl_mon`` in ``syn/units.txt``, reduced build) had a setup slack of +244 ps before layout in ``make synth`` (``SYN_UNITS=rk_ctl_mon``), with 101,243 cells, while ``rk_ctl_eqlock`` still judged the decision error. Its worst path ran from the block tag through the window sum into the normalization of rk_ctl_mon_norm. The lock from the output power adds three multipliers per symbol and has not been synthesized.
 
 The top-level cases ``eq_relock_16qam`` and ``eq_mix_16qam`` (``make full``, DP-16QAM at Es/N0 16 dB) freeze adaptation at block 512, write every weight through ``W_DATA``, swap them in and unfreeze. The weights are 0.5 I in the first case and the 45 degree mixing ``[[1, 1], [-1, 1]] / sqrt(2)`` in the second. ``check.py`` requires that the model's equalizer lock is held before the swap, falls after it and is regained and held to the end of the run, and it compares ``CNT_EQ_LOSS`` and ``STATUS.EQ_LOCK`` with the model as in every case. The figures below come from ``scripts/run_test.sh dv/top 16 4 CASE``, with every LLR equal to the model.
 
 .. csv-table::
    :header: Case, Result, Lock lost, Lock regained, "BER X and Y, last 64 blocks"
 
-   ``eq_relock_16qam``, Pass, "block 1119 (swap at 1107)", "block 1999", "0.236 and 0.192"
-   ``eq_mix_16qam``, Pass, "block 1119 (swap at 1107)", "block 1711", "0.034 and 0.033"
+   ``eq_relock_16qam``, Pass, "block 1119 (swap at 1106)", "block 2047", "0.190 and 0.173"
+   ``eq_mix_16qam``, Pass, "block 1151 (swap at 1106)", "block 1663", "0.038 and 0.036"
 
-The BER of the last 64 blocks is counted on the alignment of the first frame start. In ``eq_relock_16qam`` the model's ``D / E`` has risen to 15 dB and the output power to 0.5 dB below nominal by the end of the run, so the high BER there is not an output at half gain. rk_cpr counts 159 cycle slips in that run (66 in ``eq_mix_16qam`` and 1 in ``awgn_16qam``), and each slip that is not undone turns the later bits against that alignment. The slips were not studied further.
+The BER of the last 64 blocks is counted on the alignment of the first frame start. After the half-gain swap the blind update brings the gain back slowly, and the model's ``Q`` rises from 1.7 dB to the lock level by about 0.1 dB a window, so lock comes back with the window that closes at the last compared block. The status takes that lock after the stop of the run, and ``check.py`` therefore accepts ``CNT_EQ_LOSS`` with or without the edge that the lock of the last LLR block brings. rk_cpr counts 164 cycle slips in ``eq_relock_16qam`` (72 in ``eq_mix_16qam`` and 1 in ``awgn_16qam``), and each slip that is not undone turns the later bits against that alignment, so the high BER there is not an output at half gain. The slips were not studied further.
+
+The DP-16QAM acquisition cases (``acq_16qam_1`` in ``make test``, the others in ``make full``) were run with ``scripts/run_test.sh dv/top 16 4 CASE``. Every LLR equals the model in all twelve, and every case reaches equalizer lock at 235.6 blocks in the reduced build, 367.6 blocks with the full-width latency of 132 blocks, against the target of 512. The six that fail read two more cycle slips in ``CNT_CYCLE_SLIP`` and ``st_slip`` at the end of the run than the highest count the model allows, as the DP-QPSK cases listed in ``dv/known_issues.txt`` do.
+
+.. csv-table::
+   :header: Case, Result, "Frame lock, full width (blocks)", "Equalizer lock, full width (blocks)", "``CNT_CYCLE_SLIP`` (model)"
+
+   ``acq_16qam_1``, Pass, 441.7, 367.6, 9 (7 to 9)
+   ``acq_16qam_2``, Pass, 441.7, 367.6, 10 (8 to 10)
+   ``acq_16qam_3``, Pass, 441.7, 367.6, 10 (7 to 10)
+   ``acq_16qam_4``, Fail, 441.7, 367.6, 8 (6)
+   ``acq_16qam_5``, Fail, 441.7, 367.6, 11 (8 to 9)
+   ``acq_16qam_6``, Fail, 441.7, 367.6, 10 (8)
+   ``acq_16qam_p0_11``, Fail, 440.7, 367.6, 10 (8)
+   ``acq_16qam_p0_12``, Fail, 440.7, 367.6, 8 (6)
+   ``acq_16qam_p0_13``, Fail, 440.7, 367.6, 10 (8)
+   ``acq_16qam_p119_11``, Pass, 441.7, 367.6, 9 (7 to 9)
+   ``acq_16qam_p119_12``, Pass, 441.7, 367.6, 11 (9 to 11)
+   ``acq_16qam_p119_13``, Pass, 441.7, 367.6, 8 (6 to 8)
 
 The top-level cases ``mon_snr9`` and ``mon_snr12`` run DP-QPSK at Es/N0 9 dB and 12 dB with ``MODE.NOISE_OVR`` at 0, so every LLR also checks the estimate path into rk_demap against the model. ``check.py`` compares every ``MON_*`` register read after the run with the model, the pilot error counters with the model over the blocks seen, and ``MON_SNR_X`` and ``MON_SNR_Y`` with the channel's Es/N0, which they must match within 1.5 dB. The case ``tap_read`` reads every tap under traffic from block 384 and compares the CD banks with the loaded tables, the tracker matrix with the model's matrix of the captured tag, and each weight with the model's bank of a generation seen around its batch of 16 reads, and it requires that the readout meets a swap with ``TAP_STAT.MET`` set.
 

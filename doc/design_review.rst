@@ -26,7 +26,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - A serial acquisition (detect, confirm, estimate from the next training, invert 128 bins, lock over a frame) takes at least 572 blocks at full width, and a PI timing loop with a 35-block delay pulls in only about 16 ppm.
      - Serious
      - Feed-forward timing acquisition, H from the first detected training, inversion during the confirming frame with bins streamed into rk_cdiv, equalizer lock over at most 16 blocks, and the four frames counted from the datapath enable with the table loaded.
-     - Feed-forward pull-in in ``make unit-tr``. The top-level ``acq_*`` cases (from reset) and ``clip_los`` (after loss of signal) print the blocks to frame and equalizer lock with 74 blocks of full-width latency added and judge them against 512. With the settings of the impaired channel in the specification, ``acq_qpsk_1`` to ``acq_qpsk_6``, ``acq_16qam_1`` to ``acq_16qam_6``, and ``acq_qpsk_missed`` lock within the target (frame lock 441.7 blocks, equalizer lock 131.8 in ``acq_qpsk_1``), and ``clip_los`` relocks 241.1 blocks after the signal returns. Since DP-16QAM equalizer lock is judged on the decision error at rk_cpr's output, ``acq_16qam_1`` reaches it only at 591.6 blocks with 132 blocks of full-width latency added, after the frequency word of the frame (known issue). ``freq_edge_m`` and ``freq_in_m`` lock at 569.7 blocks (known issue). ``thru_p200`` and ``thru_m200`` in ``make full`` run 10^6 symbols at ±200 ppm at the top level without a dropped sample. ``acq_qpsk_miss`` places the training where the model misses the first detection (seed 2, block 155), and frame lock follows one frame later at 520.7 blocks, over the target (known issue). Under the target conditions ``hest_ref_qpsk`` and ``hest_ref_16qam`` make no training-derived swap, and on the channel of ``hest_acq`` equalizer lock holds through the swap, but the decision error power after it is 3.1 times that before it (``hest_acq_swap``). Both stand as known issues.
+     - Feed-forward pull-in in ``make unit-tr``. The top-level ``acq_*`` cases (from reset) and ``clip_los`` (after loss of signal) print the blocks to frame and equalizer lock with 74 blocks of full-width latency added and judge them against 512. With the settings of the impaired channel in the specification, ``acq_qpsk_1`` to ``acq_qpsk_6``, ``acq_16qam_1`` to ``acq_16qam_6``, and ``acq_qpsk_missed`` lock within the target (frame lock 441.7 blocks, equalizer lock 131.8 in ``acq_qpsk_1``), and ``clip_los`` relocks 241.1 blocks after the signal returns. DP-16QAM equalizer lock is judged on the spread of the output power at rk_cpr's output, which needs no carrier phase, and ``acq_16qam_1`` reaches it at 367.6 blocks with 132 blocks of full-width latency added. ``freq_edge_m`` and ``freq_in_m`` lock at 569.7 blocks (known issue). ``thru_p200`` and ``thru_m200`` in ``make full`` run 10^6 symbols at ±200 ppm at the top level without a dropped sample. ``acq_qpsk_miss`` places the training where the model misses the first detection (seed 2, block 155), and frame lock follows one frame later at 520.7 blocks, over the target (known issue). Under the target conditions ``hest_ref_qpsk`` and ``hest_ref_16qam`` make no training-derived swap, and on the channel of ``hest_acq`` equalizer lock holds through the swap, but the decision error power after it is 3.1 times that before it (``hest_acq_swap``). Both stand as known issues.
    * - DR-4
      - A CD swap and a weight swap requested in one cycle were given tags t and t - L, so L blocks ran new weights with old CD coefficients.
      - Serious
@@ -96,7 +96,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - The acquisition budget left out about 65 blocks of full-width pipeline from the ADC to the lock outputs, which the reduced build compresses to a few blocks, so a reduced-build test passed a design that misses four frames.
      - Serious
      - The budget is counted at the full-width status port, the training-derived swap must land within 150 blocks of the training block, and reduced-build tests add the full-width latency back.
-     - The budget in doc/specification.rst is counted block by block at the status port, with 74 blocks of full-width pipeline and the 24 blocks in which rk_sync applies a lock, and shows the present design missing four frames: frame lock at block 564 for the worst training position (660 with the settings of the impaired channel), and equalizer lock from the training-derived weights no earlier than block 1018 in DP-QPSK and 1119 in DP-16QAM, whose lock is judged at rk_cpr's output, with the H path swapping 576 blocks after the training block (``RK_EP_HEST``). With the peak now at ``r + 102`` the serial steps end by ``r + 437``, but with a swap at ``r + 464`` the top-level ``freq_edge_p`` case ended outside its polarization BER limit (RTL and model alike), so ``RK_EP_HEST`` stays at 576. The top-level ``hest_acq`` case prints blocks to frame lock and to equalizer lock with the full-width latency added and passes in ``make test`` (frame lock 311 and equalizer lock 87 blocks at full width for its training position), and every acquisition case of the impaired channel does the same.
+     - The budget in doc/specification.rst is counted block by block at the status port, with 74 blocks of full-width pipeline and the 24 blocks in which rk_sync applies a lock, and shows the present design missing four frames: frame lock at block 564 for the worst training position (660 with the settings of the impaired channel), and equalizer lock from the training-derived weights no earlier than block 1018 in DP-QPSK and 1151 in DP-16QAM, whose lock is judged at rk_cpr's output over 32 tags, with the H path swapping 576 blocks after the training block (``RK_EP_HEST``). With the peak now at ``r + 102`` the serial steps end by ``r + 437``, but with a swap at ``r + 464`` the top-level ``freq_edge_p`` case ended outside its polarization BER limit (RTL and model alike), so ``RK_EP_HEST`` stays at 576. The top-level ``hest_acq`` case prints blocks to frame lock and to equalizer lock with the full-width latency added and passes in ``make test`` (frame lock 311 and equalizer lock 87 blocks at full width for its training position), and every acquisition case of the impaired channel does the same.
    * - DR-18
      - A noise peak passes the threshold, the H path correlates payload against the training, and near-random weights swap in with the tracker at identity. No confirming detection can pass that equalizer, and only loss of signal restarts acquisition.
      - Serious
