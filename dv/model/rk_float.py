@@ -1223,7 +1223,7 @@ class Chain:
         self.sync = Sync(cfg["sync_cfg_thresh"], cfg["sync_cfg_miss_limit"])
         self.cpr = Cpr(cfg["mode_qam16"], cfg["cpr_cfg_slip_blocks_log2"], centre_fine)
         self.previous = None
-        self.decision = GodardLock()
+        self.power_lock = GodardLock()
         self.waiting_status = deque()
         self.spectrum_genie = spectrum_genie
         self.hold_tracker = hold_tracker
@@ -1266,7 +1266,7 @@ class Chain:
         eq = self.mimo.process(tag, x, y, freeze or self.hold_tracker, cfg["upd_cfg_trk_shift"],
                                cfg["upd_cfg_eq_lock_thresh"])
         status["mimo_eq_lock"] = eq["eq_lock"]
-        status["eq_lock"] = ctl.select_eq_lock(qam16, self.decision.lock, eq["eq_lock"])
+        status["eq_lock"] = ctl.select_eq_lock(qam16, self.power_lock.lock, eq["eq_lock"])
         zx, zy = eq["z"]
         if "mimo" in records:
             records["mimo"].append({"x": zx, "y": zy, "r": eq["r"], "t": eq["t"]})
@@ -1304,11 +1304,11 @@ class Chain:
             records["cpr"].append({"x": corrected["x"], "y": corrected["y"]})
 
         # Judge the equalizer lock on the corrected block, as rk_ctl's monitor does
-        decision_lock = self.decision.block(corrected)
+        power_lock = self.power_lock.block(corrected)
         judged = self.waiting_status.popleft()
-        judged["eq_lock"] = ctl.select_eq_lock(qam16, decision_lock, judged["mimo_eq_lock"])
+        judged["eq_lock"] = ctl.select_eq_lock(qam16, power_lock, judged["mimo_eq_lock"])
         for waiting in self.waiting_status:
-            waiting["eq_lock"] = ctl.select_eq_lock(qam16, decision_lock, waiting["mimo_eq_lock"])
+            waiting["eq_lock"] = ctl.select_eq_lock(qam16, power_lock, waiting["mimo_eq_lock"])
         sof, position = demap.block_sof(corrected["tag"], corrected["frame_lock"], corrected["frame_sym"],
                                         corrected["frame_ref_tag"])
         records["llr"].append({"tag": corrected["tag"], "sof": sof, "sof_pos": position, "qam16": qam16,

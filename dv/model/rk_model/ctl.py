@@ -398,9 +398,9 @@ def eq_lock_step(lock, spread):
     return lock
 
 
-def select_eq_lock(qam16, decision_lock, mimo_lock):
-    """Equalizer lock of the status: the decision lock in DP-16QAM, rk_mimo's lock in DP-QPSK."""
-    return bool(decision_lock) if qam16 else bool(mimo_lock)
+def select_eq_lock(qam16, power_lock, mimo_lock):
+    """Equalizer lock of the status: the power lock in DP-16QAM, rk_mimo's lock in DP-QPSK."""
+    return bool(power_lock) if qam16 else bool(mimo_lock)
 
 
 def _shift_round(value, exponent):

@@ -1539,7 +1539,7 @@ module tb_ctl #(
     read_expect(`RK_REG_STATUS, 32'(sticky) << `RK_STATUS_EQ_LOCK_LSB, 32'h1 << `RK_STATUS_EQ_LOCK_LSB);
     read_expect(`RK_REG_LIVE, 32'(expected[$]) << `RK_LIVE_EQ_LOCK_LSB, 32'h1 << `RK_LIVE_EQ_LOCK_LSB);
 
-    // A datapath reset clears the decision lock, and the active mode picks the source meanwhile
+    // A datapath reset clears the power lock, and the active mode picks the source meanwhile
     check(ev_eq_lock && st_eq_lock, "equalizer lock held before the datapath reset");
     write_ok(`RK_REG_MODE, 32'h1 << `RK_MODE_QAM16_LSB);
     write_ok(`RK_REG_CMD, 32'h1);
