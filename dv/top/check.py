@@ -814,7 +814,10 @@ def compare_events(lines, events, llr_blocks, lanes, sticky, limit=None):
     eq_lock = blocks["eq_lock"]
     falls = np.cumsum(np.concatenate([[0, 0], (eq_lock[:-1] == 1) & (eq_lock[1:] == 0)]))
     held = np.concatenate([[0], eq_lock])
-    losses = sorted(set((falls + (held if limit is None else 0))[block_range[0]:block_range[1] + 1].tolist()))
+    # A DP-16QAM lock judged on the last LLR block reaches the status port cycles after that block leaves
+    # rk_demap, so the stop can come between them
+    first = max(block_range[0] - 1, 0)
+    losses = sorted(set((falls + (held if limit is None else 0))[first:block_range[1] + 1].tolist()))
     table.append(("eq_loss", counted["eq_loss"], losses))
     table.append(("st_slip", int(port.group(1)), possible_counts(blocks["cycle_slip"], *block_range)))
     table += [(name, counted[name], possible_counts(groups[event], *group_range))
