@@ -310,7 +310,7 @@ The source is picked by the mode of the last block seen at the monitor input (be
    Loss of signal, "Judged on the blocks that pass, so it falls when a window of noise or zeros closes", Follows the source
    Firmware freeze, Judged as in normal operation, Follows the source
 
-Because the power lock runs in both modes, a change to DP-16QAM hands over the lock of the last window before the change, and the first window that holds DP-16QAM blocks judges it again. A DP-QPSK output lies at the middle ring, 823 units below the radius, and reads as locked above an Es/N0 of about 7 dB. A change to DP-QPSK hands over rk_mimo's lock at once, even though rk_mimo already works on blocks of the new mode.
+Because the power lock runs in both modes, a change to DP-16QAM hands over the lock of the last window before the change, and the first window that holds DP-16QAM blocks judges it again. A DP-QPSK output lies at the middle ring, 823 units below the radius, and reads as locked above an Es/N0 of about 6 dB. A change to DP-QPSK hands over rk_mimo's lock at once, even though rk_mimo already works on blocks of the new mode.
 
 At full width the power lock of a window takes effect on ``st_eq_lock`` 86 cycles, and so 86 blocks, after the last block of the window leaves rk_mimo: 68 blocks through rk_cpr (its delay line of 28 blocks, one beat and a pipeline of 39 cycles) and 18 cycles from the monitor input to ``st_eq_lock``. The windows are aligned on tags, so a lock can wait up to 31 more blocks for the next window to start. The acquisition budget of the specification includes both.
 

@@ -18,7 +18,7 @@ The figures come from several runs of ``SYN_JOBS=1 SYN_BOX_JOBS=1 SYN_TIMEOUT=54
    "rk_ingest_pol, rk_ingest_loop, rk_ingest", "reduced", "+354.0, +494.5, +141.9 ps", "the rk_ingest figure was scored with ``syn/sta.tcl`` and ``syn/summary.py`` on the netlist of the run, because ``make synth`` failed the line on four endpoints driven by a constant"
    "rk_tr_farrow, rk_tr_godard, rk_tr_ted, rk_tr_pi, rk_tr_acq, rk_tr", "reduced", "+511.2, +15.0, +144.4, +568.0, +219.6, +86.7 ps", "with the half-symbol step of the timing loop. The submodules register to register, rk_tr with rk_tr_farrow and rk_tr_ted as black boxes. rk_tr_acq is -14.8 ps through its ports with the standard 400 ps input delay, where its inputs come from registers or a small compare in rk_tr_ted"
    "rk_cdiv", "reduced", "+176.6 ps", "earlier run"
-   "rk_ctl, rk_ctl_axil, rk_ctl_regs, rk_ctl_mon", "reduced", "+188.8, +788.6, +528.7, +243.6 ps", "rk_ctl_mon with the DP-16QAM lock rule (rk_ctl_eqlock), the others earlier run"
+   "rk_ctl, rk_ctl_axil, rk_ctl_regs, rk_ctl_mon", "reduced", "+188.8, +788.6, +528.7, +243.6 ps", "rk_ctl_mon with the decision-error lock that rk_ctl_eqlock held before, not rerun with the lock from the output power, the others earlier run"
    "rk_demap, whole and one group (``BLOCK_BEATS=20``)", "reduced", "+185.6, +293.2 ps", "earlier run"
    "rk_cpr_metric (``IN_W`` 12, 13), rk_cpr_rotate (coarse, fine)", "reduced", "+1024.8, +1062.1, +981.2, +714.5 ps", ""
    "rk_cpr_slip X and Y, rk_cpr_argmin (``COUNT`` 30, 62), rk_cpr_window_bank (``COUNT`` 62, 30)", "reduced", "+456.6, +447.1, +1128.0, +857.8, +1073.2, +1048.5 ps", ""
