@@ -21,7 +21,7 @@ module tb_ctl #(
   localparam SY = 120 / BLOCK_BEATS;
   localparam MON_WORDS = 5 + 6 * 120;
   localparam EQ_WORDS = MON_WORDS + 1;
-  localparam EQ_WINDOW = 16;
+  localparam EQ_WINDOW = 32;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -1470,7 +1470,7 @@ module tb_ctl #(
     mon_valid <= 1'b0;
   endtask
 
-  // Test: equalizer lock from the decision error, against the model
+  // Test: equalizer lock from the output power, against the model
   task automatic test_eq_lock();
     int fd;
     int code;
@@ -1482,7 +1482,7 @@ module tb_ctl #(
     int window;
     int value;
     string kind;
-    $display("tb_ctl: equalizer lock from the decision error");
+    $display("tb_ctl: equalizer lock from the output power");
 
     // Read the expected lock of each window
     fd = $fopen({out_dir, "/eqlock_expect.txt"}, "r");
@@ -1542,7 +1542,7 @@ module tb_ctl #(
     read_expect(`RK_REG_STATUS, 32'(sticky) << `RK_STATUS_EQ_LOCK_LSB, 32'h1 << `RK_STATUS_EQ_LOCK_LSB);
     read_expect(`RK_REG_LIVE, 32'(expected[$]) << `RK_LIVE_EQ_LOCK_LSB, 32'h1 << `RK_LIVE_EQ_LOCK_LSB);
 
-    // A datapath reset clears the decision lock, and the active mode picks the source meanwhile
+    // A datapath reset clears the power lock, and the active mode picks the source meanwhile
     check(ev_eq_lock && st_eq_lock, "equalizer lock held before the datapath reset");
     write_ok(`RK_REG_MODE, 32'h1 << `RK_MODE_QAM16_LSB);
     write_ok(`RK_REG_CMD, 32'h1);
