@@ -172,6 +172,8 @@ class Tr:
         self.half = False
         self.held = False
         self.group_los = []
+        self.repeats = 0
+        self.pull_windows = tr.PULL_WINDOWS
         self._loop_reset(0)
 
     def _loop_reset(self, start_tag, keep_integ=False):
@@ -188,6 +190,7 @@ class Tr:
         self.check_sum = 0.0
         self.check_count = 0
         self.check_wait = None
+        self.repeat_tag = None
 
     def push(self, x, y, los=False):
         self.samples = [np.concatenate([self.samples[0], x]), np.concatenate([self.samples[1], y])]
@@ -258,6 +261,7 @@ class Tr:
             return
         if hold:
             self.held = True
+            self.repeat_tag = None
             return
         if self.held:
             self.held = False
@@ -265,6 +269,13 @@ class Tr:
                 self._loop_reset((tag + tr.EP_TR) & 0xFF, keep_integ=True)
                 self._queue(tag, self.integ / 2.0 ** 16)
                 return
+
+        # Repeat the preset from the held integrator when the loop did not pull in
+        if self.state == tr.TRACK and tag == self.repeat_tag:
+            self.repeats += 1
+            self._loop_reset((tag + tr.EP_TR) & 0xFF, keep_integ=True)
+            self._queue(tag, self.integ / 2.0 ** 16)
+            return
 
         # Sum the Godard products over bins 128 to 191 and their partners 64 below
         bins = tr.TED_BINS
@@ -318,11 +329,17 @@ class Tr:
         self.check_count += 1
         if self.check_count < tr.CHECK_BLOCKS:
             return
-        if self.check_sum < 0:
+        if self.check_sum < 0 and self._pulled_in():
+            self.repeat_tag = (tag + tr.REPEAT_LAG) & 0xFF
+        elif self.check_sum < 0:
             self.half_queue[(tag + tr.EP_TR) & 0xFF] = True
             self.check_wait = (tag + tr.EP_TR + 1) & 0xFF
         self.check_sum = 0.0
         self.check_count = 0
+
+    def _pulled_in(self):
+        # The pull-in time of the loop is over
+        return self.tracked > int(self.cfg["gear_blocks"]) + tr.CHECK_BLOCKS * self.pull_windows
 
     def _queue(self, tag, delta):
         self.queue[(tag + tr.EP_TR) & 0xFF] = delta

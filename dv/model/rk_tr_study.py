@@ -20,8 +20,9 @@ from rk_model import tr  # noqa: E402
 CASES = ("tap_read", "freq_edge_m", "freq_in_m", "freq_edge_p", "freq_in_p", "acq_qpsk_p3_11", "acq_qpsk_1",
          "acq_16qam_1", "awgn_qpsk", "awgn_16qam")
 
-# The design steps the timing phase by half a symbol. Every other variant leaves the step out and changes the
-# design before it in one respect, or two where the name joins them.
+# The design steps the timing phase by half a symbol and repeats a preset that missed. The variants before
+# no_repeat leave both out and change the design before them in one respect, or two where the name joins them.
+# no_repeat, pull2 and pull8 keep the step and leave out the repeat or move its pull-in time.
 VARIANTS = {
     "no_step": {},
     "acq6": {"reset_acq_log2": 6},
@@ -30,14 +31,18 @@ VARIANTS = {
     "wide7_256": {"gear_blocks": 256, "kp_wide": 7},
     "fold": {"fold": True},
     "fold_acq7": {"fold": True, "reset_acq_log2": 7},
+    "no_repeat": {"half_step": True, "pull_windows": 10 ** 6},
+    "pull2": {"half_step": True, "pull_windows": 2},
+    "pull8": {"half_step": True, "pull_windows": 8},
     "design": {"half_step": True},
     "design_acq7": {"half_step": True, "reset_acq_log2": 7},
 }
-EXACT_VARIANTS = ("no_step", "design")
+EXACT_VARIANTS = ("no_step", "no_repeat", "design")
 
 # Lock of the timing phase: the angle of G, averaged over 16 blocks, within 45 degrees for the rest of the run
 LOCK_ANGLE = np.pi / 4
 LOCK_WINDOW = 16
+SWAP_BLOCK = 477
 
 
 class StudyTr(rk_float.Tr):
@@ -49,6 +54,8 @@ class StudyTr(rk_float.Tr):
         self.trace = []
         self.preset = None
         self.steps = 0
+        if "pull_windows" in options:
+            self.pull_windows = options["pull_windows"]
 
     def feedback(self, tag, x, y, hold=False):
         bins = tr.TED_BINS
@@ -58,7 +65,7 @@ class StudyTr(rk_float.Tr):
             self._fold_update(tag, gn)
         else:
             super().feedback(tag, x, y, hold)
-        if state == tr.ACQUIRE and self.state == tr.SETTLE:
+        if state == tr.ACQUIRE and self.state == tr.SETTLE and self.preset is None:
             self.preset = self.integ / 2.0 ** 16
         self.trace.append((state, gn))
 
@@ -90,10 +97,12 @@ class ExactTr(tr.Tr):
 
     latest = None
     half_step = True
+    pull = tr.PULL_WINDOWS
 
     def reset(self):
         super().reset()
         self.steps = 0
+        self.pull_windows = ExactTr.pull
         ExactTr.latest = self
 
     def _check(self, tag, real):
@@ -117,7 +126,8 @@ def run_exact(case, variant):
     # Swap the timing unit of the bit-exact chain for this run only
     start = time.time()
     design = exact_chain.tr.Tr
-    ExactTr.half_step = variant == "design"
+    ExactTr.half_step = variant != "no_step"
+    ExactTr.pull = VARIANTS[variant].get("pull_windows", tr.PULL_WINDOWS)
     exact_chain.tr.Tr = ExactTr
     try:
         blocks = gen.model_blocks(tx.adc, controls, [])
@@ -128,9 +138,10 @@ def run_exact(case, variant):
     blocks = blocks[:plan["blocks"]]
     measured = check.hardware_ber(blocks, tx, config)
     own = check.polarization_ber(blocks, tx, config)
-    return dict(case=case, variant=variant, preset=None, start_angle=None, pull_in=None, frame_lock=frame_lock,
+    return dict(case=case, variant=variant, preset=None, start_angle=None, pull_in=None, timing_lock=None,
+                repeats=ExactTr.latest.repeats, frame_lock=frame_lock,
                 ber=measured[0] / measured[1] if measured else None,
-                own=None if own is None else tuple(float(v) for v in own),
+                own=None if own is None else tuple(float(own[0][k, k]) for k in range(2)),
                 slips=sum(int(entry.get("cycle_slip", 0)) for entry in status),
                 steps=ExactTr.latest.steps, seconds=time.time() - start)
 
@@ -152,8 +163,13 @@ def run_case(case, variant):
             cfg["tr_cfg_" + name] = options[name]
     cfg.update(gen.target_registers(plan))
 
+    # Take the firmware swap of the BER points at the block where the reduced build makes it
+    firmware = None
+    if plan["flow"] == gen.FLOW_MATCHED_SWAP:
+        firmware = check.MatchedSwap(config, plan, SWAP_BLOCK)
+
     start = time.time()
-    chain = rk_float.Chain(table, cfg)
+    chain = rk_float.Chain(table, cfg, firmware=firmware)
     chain.tr = StudyTr(rk_float.chain.tr_cfg(chain.cfg), options)
     records = chain.run(*tx.adc)
     blocks = records["llr"][:plan["blocks"]]
@@ -163,22 +179,24 @@ def run_case(case, variant):
     values = np.array([gn for _, gn in chain.tr.trace])
     angles = np.angle(np.convolve(values, np.ones(LOCK_WINDOW), mode="full")[LOCK_WINDOW - 1:values.size])
     first = states.index(tr.TRACK) if tr.TRACK in states else None
-    start_angle = pull_in = None
+    start_angle = pull_in = timing_lock = None
     if first is not None:
         start_angle = float(np.degrees(angles[first]))
         outside = np.flatnonzero(np.abs(angles[first:plan["blocks"] - LOCK_WINDOW]) > LOCK_ANGLE)
         pull_in = 0 if outside.size == 0 else int(outside[-1]) + 1
         if first + pull_in >= plan["blocks"]:
             pull_in = None
+        else:
+            timing_lock = first + pull_in
 
     status = records["status"][:plan["blocks"]]
     frame_lock = next((index for index, entry in enumerate(status) if entry["frame_lock"]), None)
-    measured = check.hardware_ber(blocks, tx, config)
+    measured = check.hardware_ber(blocks, tx, config, gen.BER_COUNT_BLOCK if firmware else 0)
     ber = measured[0] / measured[1] if measured else None
     own = check.polarization_ber(blocks, tx, config)
     slips = sum(int(entry.get("cycle_slip", 0)) for entry in status)
     return dict(case=case, variant=variant, preset=chain.tr.preset, start_angle=start_angle, pull_in=pull_in,
-                frame_lock=frame_lock, ber=ber, own=None if own is None else tuple(float(v) for v in own),
+                timing_lock=timing_lock, repeats=chain.tr.repeats, frame_lock=frame_lock, ber=ber, own=None if own is None else tuple(float(own[0][k, k]) for k in range(2)),
                 slips=slips, steps=chain.tr.steps, seconds=time.time() - start)
 
 
@@ -190,6 +208,7 @@ def row(result):
     own = result["own"]
     return (f"{result['case']:15s} {result['variant']:10s} {text(result['preset'], '8.1f')} "
             f"{text(result['start_angle'], '7.1f')} {text(result['pull_in'], '7d')} "
+            f"{text(result['timing_lock'], '6d')} {result['repeats']:4d} "
             f"{text(result['frame_lock'], '6d')} {text(result['ber'], '9.2e')} "
             f"{'-' if own is None else f'{own[0]:.3f}/{own[1]:.3f}':>11s} {result['slips']:6d} {result['steps']:5d}")
 
@@ -199,12 +218,13 @@ def main():
     parser.add_argument("--cases", nargs="+", default=list(CASES))
     parser.add_argument("--variants", nargs="+", default=list(VARIANTS), choices=list(VARIANTS))
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--exact", action="store_true", help="run the bit-exact model (no_step and design only)")
+    parser.add_argument("--exact", action="store_true",
+                        help="run the bit-exact model (" + ", ".join(EXACT_VARIANTS) + " only)")
     args = parser.parse_args()
     if args.exact and not set(args.variants) <= set(EXACT_VARIANTS):
-        parser.error("--exact runs only " + " and ".join(EXACT_VARIANTS))
+        parser.error("--exact runs only " + ", ".join(EXACT_VARIANTS))
 
-    print("case            variant      preset  angle0 pull-in  frame       BER   X/Y own BER  slips steps",
+    print("case            variant      preset  angle0 pull-in   lock reps  frame       BER   X/Y own BER  slips steps",
           flush=True)
     jobs = [(case, variant) for case in args.cases for variant in args.variants]
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
