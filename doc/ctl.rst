@@ -61,6 +61,10 @@ The ports shared with other units are listed in ``doc/units.rst``. Every field o
      - 1
      - rk_tr
      - ``CNT_OVF`` and ``STATUS.ELASTIC_OVF``
+   * - ``ev_tr_repeat``
+     - 1
+     - rk_tr
+     - ``CNT_TR_REPEAT``
    * - ``ev_nco_step``
      - 32
      - rk_tr
@@ -394,7 +398,7 @@ Verification
 
 The unit test in ``dv/unit/ctl`` drives the AXI port with random delays and a model of the tagged streams and the swap units. Besides the register file, commands, tags, the CD store, weight access, status and resets, it covers:
 
-* every counter with its events, a clear in the same cycle as events of ``CNT_FRAME_LOSS`` and ``CNT_LLR_BLOCK``, and saturation of ``CNT_PILOT_ERR_X``
+* every counter with its events, a clear in the same cycle as events of ``CNT_FRAME_LOSS``, ``CNT_LLR_BLOCK`` and ``CNT_TR_REPEAT``, and saturation of ``CNT_PILOT_ERR_X``
 * 260 blocks on ``mon_*`` from ``gen.py``, with 16QAM from block 128, unlocked blocks and noisy pilots, against ``rk_model.ctl.Monitor``: every estimate on ``mon_scale_*`` with its tag, every ``MON_*`` register, the pilot error counters and the CPR lock, live and sticky, then a datapath reset that keeps the registers and clears the lock
 * ``TAP_DATA`` reads of both CD banks, of the weights from one bank and across a swap (``GEN`` and ``MET``), of the captured tracker matrix while the next block arrives, and of each space during the datapath reset
 * the swap counters for a firmware swap, a blind swap and a training-derived swap

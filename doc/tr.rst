@@ -84,10 +84,10 @@ The loop moves through four states. The ``cfg_*`` inputs are sampled once per CD
    :header: State, Entered, Action per CD block
    :widths: 12, 30, 58
 
-   Wait, "reset, overflow, end of a hold outside Track", "Ignore blocks until the tag equals the start tag ``t0``, then go to Acquire with that block as the first."
+   Wait, "reset, overflow, end of a hold outside Track, repeat of the preset", "Ignore blocks until the tag equals the start tag ``t0``, then go to Acquire with that block as the first."
    Acquire, from Wait, "Average the phase step over ``2^a`` blocks (``a`` = ``cfg_acq_log2`` sampled at ``t0``). At the last block ``t1 = t0 + 2^a`` write the preset to entry ``t1 + 50`` and go to Settle."
    Settle, from Acquire, "Ignore blocks until the tag equals ``t1 + 50``, then go to Track with that block as the first."
-   Track, from Settle, "Update the PI loop and write ``delta`` to entry ``t + 50``."
+   Track, from Settle, "Update the PI loop and write ``delta`` to entry ``t + 50``. A preset that missed is repeated through Wait (see Pull-in check)."
 
 After the datapath reset the start tag is 0 and ``delta`` is 0. After an overflow it is the tag of block ``r``, and the integrator is cleared. A hold only stops updates, so ``delta`` keeps its last value while ``hold`` is high.
 
@@ -146,6 +146,25 @@ A block ``m`` that takes a queue entry carrying the step adds
 
 to the NCO advance after its last interpolant. 11184811 is ``round(2^25/3)``, two thirds of a sample, which is half a symbol at 4/3 samples per symbol. Because the step takes the sign of ``delta``, ``S[m+1] - S[m]`` is 0 or +1 for ``delta[m] >= 0`` and 0 or -1 otherwise, so a block never both stuffs and slips, and the events of both builds agree. A block that takes no entry, or starts after an overflow, has ``h[m] = 0``.
 
+Pull-in check
+^^^^^^^^^^^^^
+
+The PI loop pulls in only when the preset lands within about ``K/32`` units of the line. A preset further off leaves the timing phase turning, and the lock check then finds a window near the unstable point every few hundred blocks. A half-symbol step cannot remove a frequency error, so once the loop has had its time to pull in, a negative window repeats the preset instead of stepping.
+
+The pull-in time covers the first ``cfg_gear_blocks + 64`` tracked blocks, counted as for the gear. A window of the lock check whose sum is negative, and whose 16th block ``t`` is tracked block ``n``, acts as follows:
+
+.. csv-table::
+   :header: Tracked block n, Action
+
+   ``n <= cfg_gear_blocks + 64``, "Half-symbol step on the result of block ``t``"
+   ``n > cfg_gear_blocks + 64``, "No step. Block ``t + 2`` repeats the preset"
+
+Block ``t + 1`` is tracked as usual and starts the next window. Block ``t + 2`` makes no PI update. It writes the held integrator ``floor(integ / 2^16)`` to entry ``t + 52`` and sends the loop to Wait with the start tag ``t + 52``, exactly as the end of a hold outside Track does, and it asserts ``repeat_event`` for one cycle. The integrator is kept. Acquisition then measures the remaining step with ``a`` sampled again at its first block, and the new preset starts from ``floor(integ / 2^16)``. Track starts afresh, with the gear, the lock check and the pull-in time counted from its first block, so a repeated preset that misses again is repeated again.
+
+The decision waits two blocks because at full width block ``t + 1`` can reach the loop state in the cycle after block ``t``, before the window sum is known. A repeat leaves ``delta`` at the held integrator from block ``t + 52`` until the new preset takes effect, so the loop runs without correction for ``2^a + 102`` blocks after block ``t``, which is 134 blocks at the reset ``ACQ_LOG2`` and 230 blocks at 7.
+
+A pending repeat is dropped by a held block (``hold`` high) before block ``t + 2``. When the hold ends, Track resumes on its held state and the lock check starts a new window. An overflow and the datapath reset drop it together with the rest of the loop state. ``CNT_TR_REPEAT`` counts the repeats.
+
 Detector RTL
 ^^^^^^^^^^^^
 
@@ -158,7 +177,7 @@ Detector RTL
    ``rk_tr_acq``, "Four-block history, phase step products, the accumulator ``A`` with its normalization, the CORDIC and the limited preset"
    ``rk_tr_pi``, "Gear selection, the integrator with its clamp and the clamped ``delta`` of Track"
 
-The lock check sits in ``rk_tr_ted`` itself, on the stage that feeds the PI loop, and its flag travels with the result through the queue. ``rk_tr`` adds the signed half-symbol step to the NCO step of an entry when the entry is loaded into the queue head, so the phase adder of the NCO stays a two-input add and only picks the step of the last beat through one more multiplexer.
+The lock check sits in ``rk_tr_ted`` itself, on the stage that feeds the PI loop, and its flag travels with the result through the queue. The pull-in check registers the end of the pull-in time with the block action and keeps a pending repeat with its tag ``t + 2`` for the loop state, so the repeat needs no path back from the window sum in the same cycle. ``rk_tr`` adds the signed half-symbol step to the NCO step of an entry when the entry is loaded into the queue head, so the phase adder of the NCO stays a two-input add and only picks the step of the last beat through one more multiplexer.
 
 Output and events
 -----------------
@@ -173,6 +192,8 @@ The output stream follows the block stream rules of the unit interfaces page. ``
    ``slip_event``, The beat in which the block's read base moves by -1
    ``ovf_event`` ``restart``, Beat 0 of the first block after an overflow
 
+``repeat_event`` is not tied to an output beat. It pulses in the cycle after the detector takes the CD block that repeats the preset.
+
 ``m_los`` carries the loss-of-signal flag of the block on every beat. ``s_los`` is stored with each written beat, and a block takes the flag of the beat that holds its first base sample (position ``p`` of interpolant 0), which is the flag of the rk_ingest group that holds input sample ``160*m + S[m]``.
 Latency
 -------
@@ -184,6 +205,7 @@ Latency
    Last needed input beat to block start (cycles at the earliest), 1, 1
    CD beat 0 of a block to its loop result in the queue (cycles), 17, 21
    Loop effect point (blocks), 50, 50
+   Lock check window to its repeat (blocks), 2, 2
 
 Verification
 ------------
@@ -197,10 +219,11 @@ The testbench in ``dv/unit/tr`` drives samples from ``gen.py`` (raised-cosine QP
    ``preset``, both, "A synthetic CD spectrum rotating at a chosen rate, acquisition preset, first stuff in block 154, interpolants and moves bit for bit over 600 blocks"
    ``presetn``, both, "A synthetic CD spectrum rotating at 300 ppm with noise of standard deviation 1000 on each part against an amplitude of 3000, which makes the preset depend on the four-block lag, interpolants and moves bit for bit over 300 blocks"
    ``hold``, both, "A CD spectrum that turns by a 300 ppm line less the loop's own step, with the noise of ``presetn`` and ``hold`` on the CD blocks 10 to 19 (in Acquire) and 220 to 269 (in Track). Acquisition restarts at block 70 from the held integrator, block 217 ends with a half-symbol step, and Track resumes at block 270. Interpolants and moves bit for bit over 450 blocks"
+   ``repeat``, both, "The spectrum of ``hold`` with noise of 500 and no hold, turned 40 ppm faster over the first acquisition window, so the first preset lands 756 units off the line. The pull-in check repeats the preset at block 163 and the second preset lands 95 units off. ``repeat_event`` counted against the reading of this page, interpolants and moves bit for bit over 600 blocks"
    ``long0``, both, "10^6 symbols at 0 ppm, exact accounting"
    ``long400``, both, "10^6 symbols with the symbol clock 400 ppm slow and a matching preset, exact accounting and moves"
    ``overflow``, full width, "A held step of -500 ppm (a line beyond the clock contract), one overflow with ``ovf_event`` and ``restart``, exact accounting"
-   ``pull400n`` ``pullm400n``, reduced width, "Closed loop through ``rk_cdc`` with identity coefficients from ±400 ppm at the reset values of ``TR_CFG`` (narrow gear only), mean step error over 64 blocks within 450 (27 ppm) in the first window after one frame and within 150 (9 ppm) in the last window of 1250 blocks"
+   ``pull400n`` ``pullm400n``, reduced width, "Closed loop through ``rk_cdc`` with identity coefficients from ±400 ppm at the reset values of ``TR_CFG`` (narrow gear only), mean step error over 64 blocks within 450 (27 ppm) in the first window after one frame and within 150 (9 ppm) in the last window of 1250 blocks, no repeated preset"
    ``pull400`` ``pullm400``, reduced width, "The same with ``GEAR_BLOCKS`` at 128, so the wide gear at its reset gains serves the first 128 tracked blocks and the gear switch is covered"
 
 The synthetic CD stream arrives 22 cycles (full width) or 27 cycles (reduced width) after each output block, the rk_cdc latency, so the full-width cases also check that every loop result is in time. The closed loop runs only in the reduced build because the full-width transforms take too long to build for every case. The model test ``test_half_step`` checks the window, the wait after a step and the sign rule of the NCO advance. Every case drives ``s_los`` from a fixed pattern of input groups (runs of 37 groups, every third run flagged) and checks ``m_los`` of every block against the group of its first base sample. Mid-run changes of the cfg inputs are not covered.

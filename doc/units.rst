@@ -102,6 +102,7 @@ rk_tr
    ``m_x_re`` ``m_x_im`` ``m_y_re`` ``m_y_im``, out, IP*INT, Interpolants
    ``stuff_event`` ``slip_event`` ``block_event`` ``ovf_event``, out, 1, Counter events
    ``restart``, out, 1, Pulse when acquisition restarts after an overflow
+   ``repeat_event``, out, 1, Pulse when the loop repeats a preset that missed (``CNT_TR_REPEAT``)
    ``nco_step``, out, 32, NCO step offset for ``TR_NCO``
 
 rk_cdc

@@ -219,6 +219,8 @@ REGISTERS = [
     ("CNT_SWAP_BLIND", 0x150, "RO", "Weight swaps applied from blind adaptation", [("COUNT", 31, 0, 0, "Saturating")]),
     ("CNT_SWAP_TRAIN", 0x154, "RO", "Weight swaps applied from the training", [("COUNT", 31, 0, 0, "Saturating")]),
     ("CNT_LLR_BLOCK", 0x158, "RO", "LLR blocks out", [("COUNT", 31, 0, 0, "Saturating")]),
+    ("CNT_TR_REPEAT", 0x15C, "RO", "Timing presets repeated after a missed pull-in",
+     [("COUNT", 31, 0, 0, "Saturating")]),
 ]
 
 SOFT_RST_CYCLES = 64
