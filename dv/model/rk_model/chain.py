@@ -202,8 +202,10 @@ class Chain:
         status["cd_swap_done"] = spectrum["swap_done"]
         if "cdc" in self.record:
             records["cdc"].append(spectrum)
+        repeats = self.tr.repeats
         self.tr.feedback(tag, spectrum["x_re"], spectrum["x_im"], spectrum["y_re"], spectrum["y_im"],
                          hold=los)
+        status["tr_repeat_event"] = self.tr.repeats - repeats
 
         # Equalize and adapt
         eq = self.mimo.process(tag, spectrum["x_re"], spectrum["x_im"], spectrum["y_re"], spectrum["y_im"],
@@ -380,6 +382,7 @@ def counters(records):
         "CNT_TR_SLIP": sum(s["tr_slip_event"] for s in status),
         "CNT_BLOCK": len(status),
         "CNT_OVF": sum(s["ovf_event"] for s in status),
+        "CNT_TR_REPEAT": sum(s["tr_repeat_event"] for s in status),
         "CNT_CYCLE_SLIP": sum(s.get("cycle_slip", 0) for s in status),
         "CNT_LOS": sum(g["los_event"] for g in groups),
         "CNT_CD_SWAP": sum(s["cd_swap_done"] for s in status),

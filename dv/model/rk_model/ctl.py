@@ -139,8 +139,8 @@ class Ctl:
 
     def event(self, name, value=1):
         """Event and status inputs named as the ev_* ports without the prefix."""
-        simple = {"stuff": "CNT_STUFF", "tr_slip": "CNT_TR_SLIP", "block": "CNT_BLOCK",
-                  "frame": "CNT_FRAME", "frame_miss": "CNT_FRAME_MISS", "update": "CNT_UPDATE"}
+        simple = {"stuff": "CNT_STUFF", "tr_slip": "CNT_TR_SLIP", "block": "CNT_BLOCK", "frame": "CNT_FRAME",
+                  "frame_miss": "CNT_FRAME_MISS", "update": "CNT_UPDATE", "tr_repeat": "CNT_TR_REPEAT"}
         if name in simple:
             if value:
                 self.count(simple[name])

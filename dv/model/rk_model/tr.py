@@ -16,6 +16,8 @@ CORDIC_T = np.array([4369, 2579, 1363, 692, 347, 174, 87, 43, 22, 11], dtype=np.
 ACQ_LAG = 4
 CHECK_BLOCKS = 16
 HALF_STEP = 11184811
+REPEAT_LAG = 2
+PULL_WINDOWS = 4
 WAIT, ACQUIRE, SETTLE, TRACK = "WAIT", "ACQUIRE", "SETTLE", "TRACK"
 TED_BINS = np.arange(128, 192)
 LATENCY = 11
@@ -160,6 +162,8 @@ class Tr:
         self.half_queue = {}
         self.half = False
         self.restart_next = False
+        self.repeats = 0
+        self.pull_windows = PULL_WINDOWS
         self._loop_reset(0)
         self.held = False
         self.group_los = []
@@ -178,6 +182,7 @@ class Tr:
         self.check_sum = 0
         self.check_count = 0
         self.check_wait = None
+        self.repeat_tag = None
 
     def push(self, x_re, x_im, y_re, y_im):
         for index, values in enumerate((x_re, x_im, y_re, y_im)):
@@ -256,13 +261,21 @@ class Tr:
         # Stop updates while held
         if hold:
             self.held = True
+            self.repeat_tag = None
             return None
+
         # Track resumes on its held state, and an unfinished acquisition starts again
         if self.held:
             self.held = False
             if self.state != TRACK:
                 self._loop_reset((tag + EP_TR) & 0xFF, keep_integ=True)
                 return self._queue(tag, self.integ >> 16)
+
+        # Repeat the preset from the held integrator
+        if self.state == TRACK and tag == self.repeat_tag:
+            self.repeats += 1
+            self._loop_reset((tag + EP_TR) & 0xFF, keep_integ=True)
+            return self._queue(tag, self.integ >> 16)
 
         g_re, g_im = godard(x_re, x_im, y_re, y_im)
         gn = normalize(g_re, g_im)
@@ -310,12 +323,16 @@ class Tr:
                 return
             self.check_wait = None
 
-        # Step by half a symbol when the window sits nearer the unstable point
+        # Step by half a symbol when the window sits nearer the unstable point, or repeat the preset once
+        # the loop had its time to pull in
         self.check_sum += int(real)
         self.check_count += 1
         if self.check_count < CHECK_BLOCKS:
             return
-        if self.check_sum < 0:
+        late = self.tracked > int(self.cfg["gear_blocks"]) + CHECK_BLOCKS * self.pull_windows
+        if self.check_sum < 0 and late:
+            self.repeat_tag = (tag + REPEAT_LAG) & 0xFF
+        elif self.check_sum < 0:
             self.half_queue[(tag + EP_TR) & 0xFF] = True
             self.check_wait = (tag + EP_TR + 1) & 0xFF
         self.check_sum = 0

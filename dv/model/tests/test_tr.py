@@ -232,3 +232,45 @@ def test_loop_margins():
             rows.append((margin, gain_margin))
     assert min(margin for margin, _ in rows) > 30
     assert min(gain_margin for _, gain_margin in rows) > 6
+
+
+def run_unstable(cfg, holds=()):
+    # Keep G at its unstable point, so every window of the lock check ends negative
+    unit = tr.Tr(cfg=cfg)
+    steps, repeats = [], []
+    for block in range(200):
+        spectrum = np.zeros((4, 256), dtype=np.int64)
+        spectrum[0, 128:192] = -800
+        spectrum[0, 64:128] = 800
+        queued = dict(unit.half_queue)
+        count = unit.repeats
+        result = unit.feedback(block, *spectrum, hold=block in holds)
+        if unit.half_queue != queued:
+            steps.append(block)
+        if unit.repeats != count:
+            repeats.append((block, result, unit.integ >> 16, unit.state, unit.start_tag))
+    return unit, steps, repeats
+
+
+def test_repeat():
+    # Step in the first window of Track, then repeat the preset two blocks after the first late window
+    first = 4 + tr.EP_TR
+    step_block = first + tr.CHECK_BLOCKS - 1
+    late_block = step_block + tr.EP_TR + tr.CHECK_BLOCKS
+    unit, steps, repeats = run_unstable({"acq_log2": 2})
+    repeat_block = late_block + tr.REPEAT_LAG
+    print(f"tr: Track from block {first}, steps at {steps}, repeats at {[entry[0] for entry in repeats]}")
+    assert steps == [step_block]
+    assert late_block - first + 1 > tr.CHECK_BLOCKS * tr.PULL_WINDOWS
+    assert repeats[0][0] == repeat_block
+    effect = (repeat_block + tr.EP_TR) & 0xFF
+    _, result, held, state, start = repeats[0]
+    assert result == (effect, held) and state == tr.WAIT and start == effect
+
+    # A held block drops the pending repeat
+    _, _, repeats = run_unstable({"acq_log2": 2}, holds={repeat_block - 1})
+    assert not repeats or repeats[0][0] > repeat_block
+
+    # The wide gear moves the end of the pull-in time
+    _, steps, repeats = run_unstable({"acq_log2": 2, "gear_blocks": 128})
+    assert steps[:2] == [step_block, late_block] and not repeats
