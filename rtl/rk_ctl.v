@@ -157,6 +157,7 @@ module rk_ctl #(
     input wire                  ev_tr_slip,
     input wire                  ev_block,
     input wire                  ev_ovf,
+    input wire                  ev_tr_repeat,
     input wire [          31:0] ev_nco_step,
     input wire                  ev_clip_valid,
     input wire [          31:0] ev_clip_count,
@@ -189,7 +190,7 @@ module rk_ctl #(
   localparam W = `RK_COEF_W;
   localparam SHADOWS = 14;
   localparam STATUS_W = 9;
-  localparam COUNTERS = 23;
+  localparam COUNTERS = 24;
   localparam FRAME_W = 7;
 
   genvar index;
@@ -593,6 +594,7 @@ module rk_ctl #(
       .ev_tr_slip    (ev_tr_slip),
       .ev_block      (ev_block),
       .ev_ovf        (ev_ovf),
+      .ev_tr_repeat  (ev_tr_repeat),
       .ev_clip_valid (ev_clip_valid),
       .ev_clip_count (ev_clip_count),
       .ev_clip_status(ev_clip_status),

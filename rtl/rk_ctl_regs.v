@@ -329,6 +329,7 @@ module rk_ctl_regs #(
       `RK_REG_CNT_SWAP_BLIND: read_value = counts[20*32+:32];
       `RK_REG_CNT_SWAP_TRAIN: read_value = counts[21*32+:32];
       `RK_REG_CNT_LLR_BLOCK: read_value = counts[22*32+:32];
+      `RK_REG_CNT_TR_REPEAT: read_value = counts[23*32+:32];
       `RK_REG_TAP_ADDR: begin
         read_value[`RK_TAP_ADDR_INDEX_MSB:`RK_TAP_ADDR_INDEX_LSB] = tap_index;
         read_value[`RK_TAP_ADDR_SPACE_MSB:`RK_TAP_ADDR_SPACE_LSB] = tap_space;

@@ -11,13 +11,14 @@ module rk_ctl_status (
     input  wire [  8:0] status_clear,
     input  wire [  8:0] irq_en,
     output wire [  8:0] status,
-    output wire [735:0] counts,
+    output wire [767:0] counts,
 
     // Events
     input wire        ev_stuff,
     input wire        ev_tr_slip,
     input wire        ev_block,
     input wire        ev_ovf,
+    input wire        ev_tr_repeat,
     input wire        ev_clip_valid,
     input wire [31:0] ev_clip_count,
     input wire        ev_clip_status,
@@ -315,6 +316,14 @@ module rk_ctl_status (
       .clear    (count_clear),
       .increment(ev_llr_block),
       .count    (counts[22*32+:32])
+  );
+
+  rk_ctl_counter u_count_tr_repeat (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (count_clear),
+      .increment(ev_tr_repeat),
+      .count    (counts[23*32+:32])
   );
 
 endmodule

@@ -167,6 +167,7 @@ module rk_rx #(
   wire                              tr_slip_event;
   wire                              tr_block_event;
   wire                              tr_ovf_event;
+  wire                              tr_repeat_event;
   wire                              tr_restart;
   wire                              tr_los;
   wire [                      31:0] tr_nco_step;
@@ -403,6 +404,7 @@ module rk_rx #(
       .ev_tr_slip                  (tr_slip_event),
       .ev_block                    (tr_block_event),
       .ev_ovf                      (tr_ovf_event),
+      .ev_tr_repeat                (tr_repeat_event),
       .ev_nco_step                 (tr_nco_step),
       .ev_clip_valid               (ing_clip_valid),
       .ev_clip_count               (ing_clip_count),
@@ -509,6 +511,7 @@ module rk_rx #(
       .slip_event     (tr_slip_event),
       .block_event    (tr_block_event),
       .ovf_event      (tr_ovf_event),
+      .repeat_event   (tr_repeat_event),
       .restart        (tr_restart),
       .nco_step       (tr_nco_step)
   );

@@ -44,6 +44,7 @@ module rk_tr #(
     output wire                                                 block_event,
     output wire                                                 ovf_event,
     output wire                                                 restart,
+    output wire                                                 repeat_event,
     output wire [                                `RK_CNT_W-1:0] nco_step
 );
   /* verilator lint_on UNUSEDSIGNAL */
@@ -596,7 +597,8 @@ module rk_tr #(
       .res_tag        (result_tag),
       .res_delta      (result_delta),
       .res_step       (result_step),
-      .res_half       (result_half)
+      .res_half       (result_half),
+      .repeat_event   (repeat_event)
   );
 
 endmodule

@@ -27,7 +27,8 @@ module rk_tr_ted #(
     output wire [                              `RK_TAG_W-1:0] res_tag,
     output wire [                                       14:0] res_delta,
     output wire [                                       21:0] res_step,
-    output wire                                               res_half
+    output wire                                               res_half,
+    output wire                                               repeat_event
 );
 
   localparam IP = `RK_BLOCK_SAMPLES / BLOCK_BEATS;
@@ -47,6 +48,9 @@ module rk_tr_ted #(
   localparam CHECK_W = 18;
   localparam [3:0] CHECK_LAST = 4'd15;
   localparam [TAG_W-1:0] CHECK_RESUME = EFFECT + 1'b1;
+  localparam [TAG_W-1:0] REPEAT_LAG = 2;
+  localparam [TAG_W-1:0] REPEAT_AFTER = REPEAT_LAG - EFFECT;
+  localparam [8:0] PULL_BLOCKS = 9'd64;
 
   // Loop states
   localparam [1:0] ST_WAIT = 2'd0;
@@ -105,6 +109,8 @@ module rk_tr_ted #(
   reg  [     15:0] acq_count_reg;
   reg  [      3:0] acq_log2_reg;
   reg  [      8:0] track_count_reg;
+  reg              repeat_pending_reg;
+  reg  [TAG_W-1:0] repeat_tag_reg;
 
   reg  [      1:0] state_next;
   reg  [TAG_W-1:0] start_tag_next;
@@ -116,8 +122,10 @@ module rk_tr_ted #(
   reg              track_first;
   reg              accumulate;
   reg              wide_gear;
+  reg              repeat_now;
 
   wire [     15:0] acq_length = 16'd1 << acq_log2_reg;
+  wire [      8:0] pull_end = {1'b0, cfg_gear_blocks} + PULL_BLOCKS;
 
   always @* begin
     state_next       = state_reg;
@@ -130,6 +138,7 @@ module rk_tr_ted #(
     track_first      = 1'b0;
     accumulate       = 1'b0;
     wide_gear        = 1'b0;
+    repeat_now       = 1'b0;
 
     if (g_valid) begin
       if (g_hold) begin
@@ -172,11 +181,19 @@ module rk_tr_ted #(
             end
           end
           default: begin
-            action = ACT_TRACK;
-            if (track_count_reg != 9'h1ff) begin
-              track_count_next = track_count_reg + 9'd1;
+            if (repeat_pending_reg && (g_tag == repeat_tag_reg)) begin
+              // Repeat the preset from the held integrator
+              repeat_now     = 1'b1;
+              action         = ACT_RESTART;
+              state_next     = ST_WAIT;
+              start_tag_next = g_tag + EFFECT;
+            end else begin
+              action = ACT_TRACK;
+              if (track_count_reg != 9'h1ff) begin
+                track_count_next = track_count_reg + 9'd1;
+              end
+              wide_gear = {1'b0, cfg_gear_blocks} >= track_count_next;
             end
-            wide_gear = {1'b0, cfg_gear_blocks} >= track_count_next;
           end
         endcase
       end
@@ -213,6 +230,7 @@ module rk_tr_ted #(
 
   reg [2:0] action_reg[1:PIPE-1];
   reg track_first_reg;
+  reg pulled_reg;
   reg accumulate_reg;
   reg [TAG_W-1:0] tag_reg[1:PIPE-1];
 
@@ -223,10 +241,12 @@ module rk_tr_ted #(
       end
       accumulate_reg  <= 1'b0;
       track_first_reg <= 1'b0;
+      pulled_reg      <= 1'b0;
     end else begin
       action_reg[1]   <= action;
       accumulate_reg  <= accumulate;
       track_first_reg <= track_first;
+      pulled_reg      <= track_count_next > pull_end;
       for (action_stage = 2; action_stage < PIPE; action_stage = action_stage + 1) begin
         action_reg[action_stage] <= action_reg[action_stage-1];
       end
@@ -330,7 +350,8 @@ module rk_tr_ted #(
   wire signed [CHECK_W-1:0] check_real = {{(CHECK_W - GN_W) {gn_re_reg[GN_W-1]}}, gn_re_reg};
   wire signed [CHECK_W-1:0] check_sum = check_base + check_real;
   wire check_end = check_block && !check_skip && check_count == CHECK_LAST;
-  wire check_half = check_end && check_sum[CHECK_W-1];
+  wire check_half = check_end && check_sum[CHECK_W-1] && !pulled_reg;
+  wire check_repeat = check_end && check_sum[CHECK_W-1] && pulled_reg;
 
   // Sum the real part over each window of tracked blocks
   always @(posedge clk) begin
@@ -344,6 +365,34 @@ module rk_tr_ted #(
       check_sum_reg   <= check_end ? {CHECK_W{1'b0}} : check_sum;
       check_wait_reg  <= check_half;
       check_tag_reg   <= tag_reg[1] + CHECK_RESUME;
+    end
+  end
+
+  // Hold a repeat for the block two after the window. A held block drops it,
+  // and takes priority because at full width it can meet the window's end.
+  reg repeat_event_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || restart_req) begin
+      repeat_pending_reg <= 1'b0;
+    end else if ((g_valid && g_hold) || repeat_now) begin
+      repeat_pending_reg <= 1'b0;
+    end else if (check_repeat) begin
+      repeat_pending_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (check_repeat) begin
+      repeat_tag_reg <= tag_reg[1] + REPEAT_AFTER;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || restart_req) begin
+      repeat_event_reg <= 1'b0;
+    end else begin
+      repeat_event_reg <= repeat_now;
     end
   end
 
@@ -412,5 +461,7 @@ module rk_tr_ted #(
   assign res_delta = out_delta_reg;
   assign res_step  = result_step_reg;
   assign res_half  = out_half_reg;
+
+  assign repeat_event = repeat_event_reg;
 
 endmodule
