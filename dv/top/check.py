@@ -737,7 +737,7 @@ def compare_counters(lines, status):
 # Counters and the model events they count, per block and per rk_ingest group
 BLOCK_COUNTERS = {"cycle_slip": "cycle_slip", "cd_swap": "cd_swap_done", "mimo_swap": "mimo_swap_done",
                   "frame": "frame_event", "frame_miss": "frame_miss_event", "update": "update_event",
-                  "frame_loss": "frame_loss_event"}
+                  "frame_loss": "frame_loss_event", "tr_repeat": "tr_repeat_event"}
 GROUP_COUNTERS = {"clip_xi": "clip_xi", "clip_xq": "clip_xq", "clip_yi": "clip_yi", "clip_yq": "clip_yq",
                   "los": "los_event"}
 # STATUS bits set by a model event (bit, stream, event), the locks and clip status on their rising edge

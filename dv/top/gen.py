@@ -537,7 +537,7 @@ def expect_lines(blocks, block_beats):
 
 # Per-block and per-group model events behind the CNT_* and STATUS bits that check.py compares
 BLOCK_EVENTS = ("cycle_slip", "cd_swap_done", "mimo_swap_done", "frame_event", "frame_miss_event", "update_event",
-                "frame_loss_event", "eq_lock", "frame_lock", "ovf_event")
+                "frame_loss_event", "eq_lock", "frame_lock", "ovf_event", "tr_repeat_event")
 GROUP_EVENTS = ("clip_xi", "clip_xq", "clip_yi", "clip_yq", "clip_status", "los_event")
 
 

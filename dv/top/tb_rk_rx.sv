@@ -799,7 +799,8 @@ module tb_rk_rx #(
         "frame_miss",
         "update",
         "frame_loss",
-        "eq_loss"
+        "eq_loss",
+        "tr_repeat"
     };
     logic [11:0] addrs[$] = '{
         `RK_REG_CNT_CYCLE_SLIP,
@@ -814,7 +815,8 @@ module tb_rk_rx #(
         `RK_REG_CNT_FRAME_MISS,
         `RK_REG_CNT_UPDATE,
         `RK_REG_CNT_FRAME_LOSS,
-        `RK_REG_CNT_EQ_LOSS
+        `RK_REG_CNT_EQ_LOSS,
+        `RK_REG_CNT_TR_REPEAT
     };
     for (int index = 0; index < names.size(); index++) begin
       axi.read(addrs[index], value);

@@ -116,6 +116,7 @@ module tb_ctl #(
   logic                  ev_tr_slip = 1'b0;
   logic                  ev_block = 1'b0;
   logic                  ev_ovf = 1'b0;
+  logic                  ev_tr_repeat = 1'b0;
   logic [          31:0] ev_nco_step = '0;
   logic                  ev_clip_valid = 1'b0;
   logic [          31:0] ev_clip_count = '0;
@@ -306,6 +307,7 @@ module tb_ctl #(
       .ev_tr_slip(ev_tr_slip),
       .ev_block(ev_block),
       .ev_ovf(ev_ovf),
+      .ev_tr_repeat(ev_tr_repeat),
       .ev_nco_step(ev_nco_step),
       .ev_clip_valid(ev_clip_valid),
       .ev_clip_count(ev_clip_count),
@@ -762,7 +764,7 @@ module tb_ctl #(
         12'h084,
         12'h098,
         12'h0A8,
-        12'h15C,
+        12'h160,
         12'hFFC,
         12'h022
     };
@@ -1234,7 +1236,7 @@ module tb_ctl #(
     logic [31:0] data;
     $display("tb_ctl: event counters");
     write_ok(`RK_REG_CMD, 32'h8);
-    for (logic [11:0] addr = 12'h100; addr <= 12'h158; addr += 4) begin
+    for (logic [11:0] addr = 12'h100; addr <= 12'h15C; addr += 4) begin
       if (addr != `RK_REG_CNT_CD_SWAP && addr != `RK_REG_CNT_MIMO_SWAP &&
           addr != `RK_REG_CNT_SWAP_BLIND && addr != `RK_REG_CNT_SWAP_TRAIN)
         read_expect(addr, 32'h0);
@@ -1253,10 +1255,12 @@ module tb_ctl #(
       ev_clip_valid <= 1'b1;
       ev_clip_count <= {8'd255, 8'd4, 8'd3, 8'(step)};
       ev_frame_loss <= (step < 4);
+      ev_tr_repeat <= (step > 1);
       ev_eq_lock <= 1'b1;
       llr_block <= 1'b1;
       @(negedge clk);
       ev_frame_loss <= 1'b0;
+      ev_tr_repeat <= 1'b0;
       ev_eq_lock <= (step == 4);
       llr_block <= 1'b0;
       {ev_stuff, ev_tr_slip, ev_block, ev_frame, ev_frame_miss, ev_update} <= '0;
@@ -1282,6 +1286,7 @@ module tb_ctl #(
     read_expect(`RK_REG_CNT_FRAME_LOSS, 4);
     read_expect(`RK_REG_CNT_EQ_LOSS, 4);
     read_expect(`RK_REG_CNT_LLR_BLOCK, 5);
+    read_expect(`RK_REG_CNT_TR_REPEAT, 3);
     ev_eq_lock <= 1'b0;
     wait_cycles(2);
     read_expect(`RK_REG_CNT_EQ_LOSS, 5);
@@ -1295,15 +1300,18 @@ module tb_ctl #(
         ev_clip_valid <= 1'b1;
         ev_clip_count <= 32'h0000_0007;
         ev_frame_loss <= 1'b1;
+        ev_tr_repeat <= 1'b1;
         llr_block <= 1'b1;
         @(negedge clk);
         ev_stuff <= 1'b0;
         ev_clip_valid <= 1'b0;
         ev_frame_loss <= 1'b0;
+        ev_tr_repeat <= 1'b0;
         llr_block <= 1'b0;
       end
     join
     read_expect(`RK_REG_CNT_FRAME_LOSS, 1);
+    read_expect(`RK_REG_CNT_TR_REPEAT, 1);
     read_expect(`RK_REG_CNT_LLR_BLOCK, 1);
     read_expect(`RK_REG_CNT_EQ_LOSS, 0);
     read_expect(`RK_REG_CNT_STUFF, 1);

@@ -20,6 +20,8 @@ CASES = {
     'presetn': dict(symbols=40000, ppm=0.0, rotation=300.0, freeze=True, check=300, noise=1000),
     'hold': dict(symbols=60000, ppm=0.0, rotation=300.0, freeze=False, check=450, noise=1000,
                  hold=((10, 20), (220, 270)), follow=True),
+    'repeat': dict(symbols=80000, ppm=0.0, rotation=300.0, freeze=False, check=600, noise=500, follow=True,
+                   miss=40.0),
     'long0': dict(symbols=1000000, ppm=0.0, rotation=None, freeze=False, check=100),
     'long400': dict(symbols=1000000, ppm=400.0, rotation=400.0, freeze=True, check=100),
     'overflow': dict(symbols=600000, ppm=-600.0, rotation=-600.0, freeze=True, check=0),
@@ -32,6 +34,7 @@ CASES = {
 PULL_TOLERANCE = 450
 SETTLED_TOLERANCE = 150
 STUFF_BLOCK = 154
+ACQ_BLOCKS = 32
 
 
 def group_flags(count):
@@ -81,8 +84,11 @@ def cd_blocks(count, rotation_rad, noise=0.0, rng=None):
     return re, im, np.full(count, amp, np.int64)
 
 
-def following_cd_blocks(count, rotation_rad, holds, noise, rng):
-    """Synthetic CD spectrum that turns by the line rotation less the loop's own step in each block."""
+def following_cd_blocks(count, rotation_rad, holds, noise, rng, miss_rad=0.0):
+    """Synthetic CD spectrum that turns by the line rotation less the loop's own step in each block.
+
+    ``miss_rad`` adds to the rotation over the first acquisition window, so the first preset misses the line.
+    """
     amp = 3000
     noise_re = rng.normal(0.0, noise, count)
     noise_im = rng.normal(0.0, noise, count)
@@ -103,6 +109,8 @@ def following_cd_blocks(count, rotation_rad, holds, noise, rng):
             if len(result) > 2 and result[2]:
                 halves.add(result[0])
         phase += rotation_rad - 240 * np.pi * delta * 2.0 ** -24
+        if t < ACQ_BLOCKS:
+            phase += miss_rad
 
         # A half-symbol step turns the spectrum by half a turn from the next block on
         if t in halves:
@@ -111,6 +119,7 @@ def following_cd_blocks(count, rotation_rad, holds, noise, rng):
 
 
 def run_loop(cd, holds, count):
+    """Loop results of the CD blocks and the number of repeated presets."""
     loop = tr_ref.Loop()
     results = []
     re, im, ref = cd
@@ -119,10 +128,10 @@ def run_loop(cd, holds, count):
         result = loop.block(t, g_re, g_im, holds[t])
         if result is not None:
             results.append(result)
-    return results
+    return results, loop.repeats
 
 
-def compare_with_model(samples, cd, holds, out, moves, groups, flags):
+def compare_with_model(samples, cd, holds, out, moves, groups, flags, repeats):
     """Check the expected blocks bit for bit against the project model."""
     sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', '..', 'model'))
     from rk_model import tr  # noqa: E402
@@ -142,6 +151,8 @@ def compare_with_model(samples, cd, holds, out, moves, groups, flags):
             x_re, x_im = zero.copy(), zero.copy()
             x_re[128], x_im[128], x_re[64] = cd[0][m], cd[1][m], cd[2][m]
             model.feedback(m, x_re, x_im, zero, zero, hold=bool(holds[m]))
+    if cd is not None and model.repeats != repeats:
+        raise SystemExit(f'gen: rk_model.tr repeats the preset {model.repeats} times, the page reading {repeats}')
     print(f'gen: rk_model.tr agrees bit for bit on {len(out)} blocks')
 
 
@@ -186,7 +197,7 @@ def main():
             for ppm in np.arange(50.0, 400.0, 0.25):
                 trial = 240 * np.pi * ppm * 1e-6
                 cd = cd_blocks(blocks + 1, trial)
-                res = run_loop(cd, np.r_[np.zeros(33, bool), np.ones(blocks - 32, bool)], blocks + 1)
+                res, _ = run_loop(cd, np.r_[np.zeros(33, bool), np.ones(blocks - 32, bool)], blocks + 1)
                 deltas = tr_ref.apply_results(res, STUFF_BLOCK + 1)
                 _, moves = tr_ref.interpolate(samples[:, :160 * (STUFF_BLOCK + 4)], deltas,
                                               halves=tr_ref.half_blocks(res))
@@ -203,16 +214,18 @@ def main():
             holds[first:end] = True
             print(f'gen: loop held on the CD blocks {first} to {end - 1}')
         if case.get('follow'):
-            cd = following_cd_blocks(blocks + 1, rotation, holds, case.get('noise', 0.0), np.random.default_rng(11))
+            miss = 240 * np.pi * case.get('miss', 0.0) * 1e-6
+            cd = following_cd_blocks(blocks + 1, rotation, holds, case.get('noise', 0.0), np.random.default_rng(11),
+                                     miss)
         else:
             cd = cd_blocks(blocks + 1, rotation, case.get('noise', 0.0), np.random.default_rng(11))
 
     if cd is None:
-        results = []
+        results, repeats = [], 0
     else:
-        results = run_loop(cd, holds, blocks + 1)
+        results, repeats = run_loop(cd, holds, blocks + 1)
     deltas = tr_ref.apply_results(results, usable // 160 + 2)
-    print(f'gen: {len(results)} loop results, delta after preset {deltas[-1]}')
+    print(f'gen: {len(results)} loop results, {repeats} repeated presets, delta at the end {deltas[-1]}')
 
     expect_overflow = args.case == 'overflow'
     if expect_overflow or closed:
@@ -225,7 +238,7 @@ def main():
     flags = block_flags(moves, groups)
     print(f'gen: {int(np.sum(groups))} input groups and {sum(flags)} blocks flagged for loss of signal')
     if len(out):
-        compare_with_model(samples, cd, holds, out[:min(len(out), 1200)], moves, groups, flags)
+        compare_with_model(samples, cd, holds, out[:min(len(out), 1200)], moves, groups, flags, repeats)
 
     # Input beats, the group flag in bit 40
     with open(os.path.join(args.out, 'input.hex'), 'w') as f:
@@ -255,7 +268,7 @@ def main():
         line_delta = round(case['ppm'] * 1e-6 * 2 ** 24)
         f.write(f'{usable} {len(moves)} {check} {CD_LATENCY[args.block_beats]} '
                 f'{use_cd} {int(expect_overflow)} {line_delta} {PULL_TOLERANCE} {SETTLED_TOLERANCE} '
-                f'{case.get("gear", 0)}\n')
+                f'{case.get("gear", 0)} {repeats}\n')
     print('gen: done')
 
 

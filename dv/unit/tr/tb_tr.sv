@@ -42,7 +42,7 @@ module tb_tr #(
   logic [1:0] m_beat;
   logic [7:0] m_tag;
   logic [IP*INT_W-1:0] m_x_re, m_x_im, m_y_re, m_y_im;
-  logic stuff_event, slip_event, block_event, ovf_event, restart;
+  logic stuff_event, slip_event, block_event, ovf_event, restart, repeat_event;
   logic [31:0] nco_step;
 
   rk_tr #(
@@ -85,6 +85,7 @@ module tb_tr #(
       .block_event    (block_event),
       .ovf_event      (ovf_event),
       .restart        (restart),
+      .repeat_event   (repeat_event),
       .nco_step       (nco_step)
   );
 
@@ -96,7 +97,7 @@ module tb_tr #(
   logic los_mem[];
   logic [13:0] cd_re[], cd_im[], cd_ref[];
   logic cd_hold[];
-  int n_samples, n_blocks, n_check, cd_latency, use_cd, expect_ovf, gear_blocks;
+  int n_samples, n_blocks, n_check, cd_latency, use_cd, expect_ovf, gear_blocks, expect_repeats;
 
   task automatic load_vectors();
     int fd, count;
@@ -108,7 +109,7 @@ module tb_tr #(
     if (fd == 0) $fatal(1, "no params.txt");
     count = $fscanf(
         fd,
-        "%d %d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d",
         n_samples,
         n_blocks,
         n_check,
@@ -118,9 +119,10 @@ module tb_tr #(
         expect_delta,
         delta_tol,
         final_tol,
-        gear_blocks
+        gear_blocks,
+        expect_repeats
     );
-    if (count != 10) $fatal(1, "bad params.txt");
+    if (count != 11) $fatal(1, "bad params.txt");
     $fclose(fd);
     in_mem = new[n_samples];
     fd = $fopen({out_dir, "/input.hex"}, "r");
@@ -419,6 +421,15 @@ module tb_tr #(
 
 
 
+  // Count repeated presets
+  int repeats = 0;
+  always @(posedge clk) begin
+    if (rst_n && repeat_event) begin
+      repeats <= repeats + 1;
+      $display("tb_tr: preset repeated at cycle %0d", cycle);
+    end
+  end
+
   // Sequence and final accounting
   initial begin
     s_valid = 1'b0;
@@ -447,6 +458,8 @@ module tb_tr #(
       if (use_cd != 2 && out_blocks != n_blocks)
         $fatal(1, "%0d blocks out, model %0d", out_blocks, n_blocks);
     end
+    if (repeats != expect_repeats)
+      $fatal(1, "%0d presets repeated, model %0d", repeats, expect_repeats);
     if (use_cd == 2) begin
       if (out_blocks < 256) $fatal(1, "closed loop ran only %0d blocks", out_blocks);
       if (last_mean > final_tol || last_mean < -final_tol)

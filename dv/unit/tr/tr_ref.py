@@ -7,6 +7,8 @@ DELTA_MAX = 8389
 EFFECT = 50
 LAG = 4
 WINDOW = 16
+PULL = 64
+REPEAT_LAG = 2
 HALF = 11184811
 ATAN = [4369, 2579, 1363, 692, 347, 174, 87, 43, 22, 11]
 # Kernel table C[order][pair] of the page
@@ -115,12 +117,15 @@ class Loop:
         self.track = 0
         self.window = []
         self.resume = None
+        self.repeat = None
+        self.repeats = 0
 
     def block(self, block, g_re, g_im, hold):
         """Return (effect block, delta) or None."""
         gn = normalize(g_re, g_im)
         if hold:
             self.held = True
+            self.repeat = None
             return None
         if self.held:
             self.held = False
@@ -128,6 +133,14 @@ class Loop:
                 self.state = 'wait'
                 self.start = block + EFFECT
                 return (block + EFFECT, self.integ >> 16)
+
+        # A preset that missed starts again from the integrator
+        if self.state == 'track' and block == self.repeat:
+            self.repeat = None
+            self.repeats += 1
+            self.state = 'wait'
+            self.start = block + EFFECT
+            return (block + EFFECT, self.integ >> 16)
         if self.state == 'wait':
             if block == self.start:
                 self.state = 'acq'
@@ -157,6 +170,7 @@ class Loop:
             self.track = 0
             self.window = []
             self.resume = None
+            self.repeat = None
         self.track = min(self.track + 1, 511)
         kp_w, ki_w, kp_n, ki_n = self.cfg
         wide = self.gear_blocks >= self.track
@@ -179,6 +193,9 @@ class Loop:
             return False
         step = sum(self.window) < 0
         self.window = []
+        if step and self.track > self.gear_blocks + PULL:
+            self.repeat = block + REPEAT_LAG
+            return False
         if step:
             self.resume = block + EFFECT + 1
         return step
