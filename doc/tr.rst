@@ -226,12 +226,12 @@ The testbench in ``dv/unit/tr`` drives samples from ``gen.py`` (raised-cosine QP
    ``pull400n`` ``pullm400n``, reduced width, "Closed loop through ``rk_cdc`` with identity coefficients from ±400 ppm at the reset values of ``TR_CFG`` (narrow gear only), mean step error over 64 blocks within 450 (27 ppm) in the first window after one frame and within 150 (9 ppm) in the last window of 1250 blocks, no repeated preset"
    ``pull400`` ``pullm400``, reduced width, "The same with ``GEAR_BLOCKS`` at 128, so the wide gear at its reset gains serves the first 128 tracked blocks and the gear switch is covered"
 
-The synthetic CD stream arrives 22 cycles (full width) or 27 cycles (reduced width) after each output block, the rk_cdc latency, so the full-width cases also check that every loop result is in time. The closed loop runs only in the reduced build because the full-width transforms take too long to build for every case. The model test ``test_half_step`` checks the window, the wait after a step and the sign rule of the NCO advance. Every case drives ``s_los`` from a fixed pattern of input groups (runs of 37 groups, every third run flagged) and checks ``m_los`` of every block against the group of its first base sample. Mid-run changes of the cfg inputs are not covered.
+The synthetic CD stream arrives 22 cycles (full width) or 27 cycles (reduced width) after each output block, the rk_cdc latency, so the full-width cases also check that every loop result is in time. The closed loop runs only in the reduced build because the full-width transforms take too long to build for every case. The model test ``test_half_step`` checks the window, the wait after a step and the sign rule of the NCO advance, and ``test_repeat`` checks that a window after the pull-in time repeats the preset two blocks later, that a held block drops the repeat and that the wide gear moves the end of the pull-in time. Every case drives ``s_los`` from a fixed pattern of input groups (runs of 37 groups, every third run flagged) and checks ``m_los`` of every block against the group of its first base sample. Mid-run changes of the cfg inputs are not covered.
 
 Pull-in study
 -------------
 
-``make tr-study`` runs the floating-point model on the channels of ten top-level cases, first with the design and then with candidate changes to acquisition and to the loop, and then the bit-exact model with and without the half-symbol step on the same channels. The candidates without the step were a longer preset average at reset (``acq7``: ``ACQ_LOG2`` of 7 where the case leaves the reset value of 5, which changes only ``tap_read``, ``awgn_qpsk`` and ``awgn_16qam``), a wide gear of ``kp`` 7 for the first 128 tracked blocks (``wide7``), and an error that keeps growing beyond 90° (``fold``, ``err = Im(Gn) + sign(Im(Gn))*|Re(Gn)|`` while ``Re(Gn) < 0``). The payload BER is counted as in the top-level check, from the first frame start to the end of the case.
+``make tr-study`` runs the floating-point model on the channels of ten top-level cases, first with the design and then with candidate changes to acquisition and to the loop, and then the bit-exact model without the half-symbol step, with the step alone (``no_repeat``) and with the design on the same channels. The tables of this section up to the repeat were measured before the pull-in check, so their design is ``no_repeat``. The candidates without the step were a longer preset average at reset (``acq7``: ``ACQ_LOG2`` of 7 where the case leaves the reset value of 5, which changes only ``tap_read``, ``awgn_qpsk`` and ``awgn_16qam``), a wide gear of ``kp`` 7 for the first 128 tracked blocks (``wide7``), and an error that keeps growing beyond 90° (``fold``, ``err = Im(Gn) + sign(Im(Gn))*|Re(Gn)|`` while ``Re(Gn) < 0``). The payload BER is counted as in the top-level check, from the first frame start to the end of the case.
 
 .. csv-table:: Floating-point model, payload BER
    :header: Case, Without the step, ``acq7``, ``wide7``, ``fold``, Design, Steps
@@ -261,3 +261,24 @@ The bit-exact runs of the failing acquisition cases give the following figures.
    ``acq_qpsk_p3_11``, 360, 0.262, 360, 4.41e-2, 4
 
 Frame lock is given as the first block of the model's status with frame lock. In ``acq_qpsk_p3_11`` the polarization BER falls from 0.283 and 0.241 to 0.046 and 0.042. On the RTL (``make top-acq_qpsk_p3_11``) the case now passes with the same polarization BER and 5 (X) and 3 (Y) of 301 frame-locked blocks with a wrong quarter turn, against 147 and 132 without the step. ``freq_edge_m`` and ``freq_in_m`` still reach frame lock at 569.7 blocks with the full-width latency, with a payload BER of 1.66e-2 and 1.67e-2 at Es/N0 7.33 dB.
+
+Repeat of a missed preset
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The same target runs the design with the pull-in check against ``no_repeat``, and with a pull-in time of 32 (``pull2``) and 128 (``pull8``) tracked blocks after the gear. Timing lock below is the first block from which the phase of ``G``, averaged over 16 blocks, stays within 45° of lock to the end of the case.
+
+.. csv-table:: Floating-point model
+   :header: Case, Repeats, "Timing lock, ``no_repeat``", "Timing lock, design", "BER, ``no_repeat``", "BER, design"
+
+   ``tap_read``, 1, 1392, 468, 3.39e-2, 4.89e-2
+   ``freq_edge_m``, 0, 312, 312, 1.64e-2, 1.64e-2
+   ``freq_in_m``, 0, 239, 239, 1.62e-2, 1.62e-2
+   ``acq_qpsk_p3_11``, 1, 752, 698, 5.01e-2, 0.280
+
+``pull2`` and ``pull8`` give the figures of the design in every case, because no window ends negative between 32 and 128 tracked blocks. The repeat does not fire, and every figure equals ``no_repeat``, in ``awgn_qpsk``, ``awgn_16qam``, ``acq_qpsk_1``, ``acq_16qam_1``, ``freq_edge_p``, ``freq_in_p``, ``freq_edge_m`` and ``freq_in_m``. In ``tap_read`` the preset of 2966 units misses the line, the phase reaches the unstable point 240 tracked blocks later, and the repeat at block 275 brings timing lock 924 blocks earlier. The payload BER of the whole case rises because the 134 blocks without correction come after frame lock at block 241.
+
+``acq_qpsk_p3_11`` also misses its preset, and with ``ACQ_LOG2`` of 7 its repeat leaves the loop without correction for 230 blocks from block 355, which lands on the frames that the case judges.
+
+The BER points run with the firmware swap to the matched filter at block 477, where the reduced build makes it, and their BER is counted from block 512 as in ``make ber``. The repeat fires only in ``ber_qpsk_a``, whose preset of 3038 units misses the line as well. Its phase reaches the unstable point 288 tracked blocks into Track, so the repeat comes at block 469. The BER from block 512 is 0.117 with the repeat and 0.482 without it (three half-symbol steps), timing lock comes at block 803 against 1253, and both are far above the 1.41e-2 of theory at its Es/N0 of 6.83 dB. Every other BER point gives the same figures with and without the repeat.
+
+The bit-exact model repeats at the same blocks. In ``tap_read`` it repeats at block 275 with frame lock at block 241 and a payload BER of 4.71e-2. In ``acq_qpsk_p3_11`` it repeats once with frame lock at block 360 and a polarization BER of 0.182 and 0.178. ``freq_edge_m`` and ``freq_in_m`` make no repeat and keep frame lock at block 487.
