@@ -439,4 +439,4 @@ Both SNR cases pass in the reduced build (``scripts/run_test.sh dv/top 16 4 mon_
 
 The case ``freeze_mid`` (DP-QPSK at Es/N0 9 dB) sets ``CTRL.UPD_FREEZE`` at LLR block 384 and clears it 100 blocks later, in mid-traffic. ``check.py`` reruns the model with both tags read from ``CMD_TAG.FREEZE`` and compares every LLR of the run. In the model alone, a freeze from tag 420 to tag 520 on the same channel changes 831 of the 1,250 LLR blocks from block 419 on. The case has not yet been run on the RTL.
 
-In ``tap_read`` every LLR, every monitor register, every CD coefficient, the tracker matrix and all 1,024 weights equal the model, and ``TAP_STAT.MET`` is set. The case still fails on the SNR bound alone, because ``MON_SNR`` reads 5.6 dB on the 9 dB channel, as the model's own estimate does. The README lists it as a known issue.
+In ``tap_read`` every LLR, every monitor register, every CD coefficient, the tracker matrix and all 1,024 weights equal the model, and ``TAP_STAT.MET`` is set. The timing preset of this channel misses the line and rk_tr repeats it at block 275 (``CNT_TR_REPEAT`` 1, as the model), so ``MON_SNR`` reads 9.60 and 9.55 dB on the 9 dB channel (``make top-tap_read``).

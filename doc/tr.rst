@@ -281,4 +281,4 @@ The same target runs the design with the pull-in check against ``no_repeat``, an
 
 The BER points run with the firmware swap to the matched filter at block 477, where the reduced build makes it, and their BER is counted from block 512 as in ``make ber``. The repeat fires only in ``ber_qpsk_a``, whose preset of 3038 units misses the line as well. Its phase reaches the unstable point 288 tracked blocks into Track, so the repeat comes at block 469. The BER from block 512 is 0.117 with the repeat and 0.482 without it (three half-symbol steps), timing lock comes at block 803 against 1253, and both are far above the 1.41e-2 of theory at its Es/N0 of 6.83 dB. Every other BER point gives the same figures with and without the repeat.
 
-The bit-exact model repeats at the same blocks. In ``tap_read`` it repeats at block 275 with frame lock at block 241 and a payload BER of 4.71e-2. In ``acq_qpsk_p3_11`` it repeats once with frame lock at block 360 and a polarization BER of 0.182 and 0.178. ``freq_edge_m`` and ``freq_in_m`` make no repeat and keep frame lock at block 487.
+The bit-exact model repeats at the same blocks. In ``tap_read`` it repeats at block 275 with frame lock at block 241 and a payload BER of 4.71e-2. In ``acq_qpsk_p3_11`` it repeats once with frame lock at block 360 and a polarization BER of 0.182 and 0.178. ``freq_edge_m`` and ``freq_in_m`` make no repeat and keep frame lock at block 487. On the RTL (``make top-tap_read``) every LLR of ``tap_read`` equals the model, ``CNT_TR_REPEAT`` reads 1 as the model counts, and ``MON_SNR`` reads 9.60 and 9.55 dB against 6.92 and 6.86 dB without the repeat.
