@@ -61,6 +61,10 @@ The ports shared with other units are listed in ``doc/units.rst``. Every field o
      - 1
      - rk_tr
      - ``CNT_OVF`` and ``STATUS.ELASTIC_OVF``
+   * - ``ev_tr_repeat``
+     - 1
+     - rk_tr
+     - ``CNT_TR_REPEAT``
    * - ``ev_nco_step``
      - 32
      - rk_tr
@@ -409,7 +413,7 @@ Verification
 
 The unit test in ``dv/unit/ctl`` drives the AXI port with random delays and a model of the tagged streams and the swap units. Besides the register file, commands, tags, the CD store, weight access, status and resets, it covers:
 
-* every counter with its events, a clear in the same cycle as events of ``CNT_FRAME_LOSS`` and ``CNT_LLR_BLOCK``, and saturation of ``CNT_PILOT_ERR_X``
+* every counter with its events, a clear in the same cycle as events of ``CNT_FRAME_LOSS``, ``CNT_LLR_BLOCK`` and ``CNT_TR_REPEAT``, and saturation of ``CNT_PILOT_ERR_X``
 * 260 blocks on ``mon_*`` from ``gen.py``, with 16QAM from block 128, unlocked blocks and noisy pilots, against ``rk_model.ctl.Monitor``: every estimate on ``mon_scale_*`` with its tag, every ``MON_*`` register, the pilot error counters and the CPR lock, live and sticky, then a datapath reset that keeps the registers and clears the lock
 * ``TAP_DATA`` reads of both CD banks, of the weights from one bank and across a swap (``GEN`` and ``MET``), of the captured tracker matrix while the next block arrives, and of each space during the datapath reset
 * the swap counters for a firmware swap, a blind swap and a training-derived swap
@@ -468,4 +472,4 @@ Both SNR cases pass in the reduced build (``scripts/run_test.sh dv/top 16 4 mon_
 
 The case ``freeze_mid`` (DP-QPSK at Es/N0 9 dB) sets ``CTRL.UPD_FREEZE`` at LLR block 384 and clears it 100 blocks later, in mid-traffic. ``check.py`` reruns the model with both tags read from ``CMD_TAG.FREEZE`` and compares every LLR of the run. In the model alone, a freeze from tag 420 to tag 520 on the same channel changes 831 of the 1,250 LLR blocks from block 419 on. The case has not yet been run on the RTL.
 
-In ``tap_read`` every LLR, every monitor register, every CD coefficient, the tracker matrix and all 1,024 weights equal the model, and ``TAP_STAT.MET`` is set. The case still fails on the SNR bound alone, because ``MON_SNR`` reads 5.6 dB on the 9 dB channel, as the model's own estimate does. The README lists it as a known issue.
+In ``tap_read`` every LLR, every monitor register, every CD coefficient, the tracker matrix and all 1,024 weights equal the model, and ``TAP_STAT.MET`` is set. The timing preset of this channel misses the line and rk_tr repeats it at block 275 (``CNT_TR_REPEAT`` 1, as the model), so ``MON_SNR`` reads 9.60 and 9.55 dB on the 9 dB channel (``make top-tap_read``).

@@ -84,10 +84,10 @@ The loop moves through four states. The ``cfg_*`` inputs are sampled once per CD
    :header: State, Entered, Action per CD block
    :widths: 12, 30, 58
 
-   Wait, "reset, overflow, end of a hold outside Track", "Ignore blocks until the tag equals the start tag ``t0``, then go to Acquire with that block as the first."
+   Wait, "reset, overflow, end of a hold outside Track, repeat of the preset", "Ignore blocks until the tag equals the start tag ``t0``, then go to Acquire with that block as the first."
    Acquire, from Wait, "Average the phase step over ``2^a`` blocks (``a`` = ``cfg_acq_log2`` sampled at ``t0``). At the last block ``t1 = t0 + 2^a`` write the preset to entry ``t1 + 50`` and go to Settle."
    Settle, from Acquire, "Ignore blocks until the tag equals ``t1 + 50``, then go to Track with that block as the first."
-   Track, from Settle, "Update the PI loop and write ``delta`` to entry ``t + 50``."
+   Track, from Settle, "Update the PI loop and write ``delta`` to entry ``t + 50``. A preset that missed is repeated through Wait (see Pull-in check)."
 
 After the datapath reset the start tag is 0 and ``delta`` is 0. After an overflow it is the tag of block ``r``, and the integrator is cleared. A hold only stops updates, so ``delta`` keeps its last value while ``hold`` is high.
 
@@ -146,6 +146,25 @@ A block ``m`` that takes a queue entry carrying the step adds
 
 to the NCO advance after its last interpolant. 11184811 is ``round(2^25/3)``, two thirds of a sample, which is half a symbol at 4/3 samples per symbol. Because the step takes the sign of ``delta``, ``S[m+1] - S[m]`` is 0 or +1 for ``delta[m] >= 0`` and 0 or -1 otherwise, so a block never both stuffs and slips, and the events of both builds agree. A block that takes no entry, or starts after an overflow, has ``h[m] = 0``.
 
+Pull-in check
+^^^^^^^^^^^^^
+
+The PI loop pulls in only when the preset lands within about ``K/32`` units of the line. A preset further off leaves the timing phase turning, and the lock check then finds a window near the unstable point every few hundred blocks. A half-symbol step cannot remove a frequency error, so once the loop has had its time to pull in, a negative window repeats the preset instead of stepping.
+
+The pull-in time covers the first ``cfg_gear_blocks + 64`` tracked blocks, counted as for the gear. A window of the lock check whose sum is negative, and whose 16th block ``t`` is tracked block ``n``, acts as follows:
+
+.. csv-table::
+   :header: Tracked block n, Action
+
+   ``n <= cfg_gear_blocks + 64``, "Half-symbol step on the result of block ``t``"
+   ``n > cfg_gear_blocks + 64``, "No step. Block ``t + 2`` repeats the preset"
+
+Block ``t + 1`` is tracked as usual and starts the next window. Block ``t + 2`` makes no PI update. It writes the held integrator ``floor(integ / 2^16)`` to entry ``t + 52`` and sends the loop to Wait with the start tag ``t + 52``, exactly as the end of a hold outside Track does, and it asserts ``repeat_event`` for one cycle. The integrator is kept. Acquisition then measures the remaining step with ``a`` sampled again at its first block, and the new preset starts from ``floor(integ / 2^16)``. Track starts afresh, with the gear, the lock check and the pull-in time counted from its first block, so a repeated preset that misses again is repeated again.
+
+The decision waits two blocks because at full width block ``t + 1`` can reach the loop state in the cycle after block ``t``, before the window sum is known. A repeat leaves ``delta`` at the held integrator from block ``t + 52`` until the new preset takes effect, so the loop runs without correction for ``2^a + 102`` blocks after block ``t``, which is 134 blocks at the reset ``ACQ_LOG2`` and 230 blocks at 7.
+
+A pending repeat is dropped by a held block (``hold`` high) before block ``t + 2``. When the hold ends, Track resumes on its held state and the lock check starts a new window. An overflow and the datapath reset drop it together with the rest of the loop state. ``CNT_TR_REPEAT`` counts the repeats.
+
 Detector RTL
 ^^^^^^^^^^^^
 
@@ -158,7 +177,7 @@ Detector RTL
    ``rk_tr_acq``, "Four-block history, phase step products, the accumulator ``A`` with its normalization, the CORDIC and the limited preset"
    ``rk_tr_pi``, "Gear selection, the integrator with its clamp and the clamped ``delta`` of Track"
 
-The lock check sits in ``rk_tr_ted`` itself, on the stage that feeds the PI loop, and its flag travels with the result through the queue. ``rk_tr`` adds the signed half-symbol step to the NCO step of an entry when the entry is loaded into the queue head, so the phase adder of the NCO stays a two-input add and only picks the step of the last beat through one more multiplexer.
+The lock check sits in ``rk_tr_ted`` itself, on the stage that feeds the PI loop, and its flag travels with the result through the queue. The pull-in check registers the end of the pull-in time with the block action and keeps a pending repeat with its tag ``t + 2`` for the loop state, so the repeat needs no path back from the window sum in the same cycle. ``rk_tr`` adds the signed half-symbol step to the NCO step of an entry when the entry is loaded into the queue head, so the phase adder of the NCO stays a two-input add and only picks the step of the last beat through one more multiplexer.
 
 Output and events
 -----------------
@@ -173,6 +192,8 @@ The output stream follows the block stream rules of the unit interfaces page. ``
    ``slip_event``, The beat in which the block's read base moves by -1
    ``ovf_event`` ``restart``, Beat 0 of the first block after an overflow
 
+``repeat_event`` is not tied to an output beat. It pulses in the cycle after the detector takes the CD block that repeats the preset.
+
 ``m_los`` carries the loss-of-signal flag of the block on every beat. ``s_los`` is stored with each written beat, and a block takes the flag of the beat that holds its first base sample (position ``p`` of interpolant 0), which is the flag of the rk_ingest group that holds input sample ``160*m + S[m]``.
 Latency
 -------
@@ -184,6 +205,7 @@ Latency
    Last needed input beat to block start (cycles at the earliest), 1, 1
    CD beat 0 of a block to its loop result in the queue (cycles), 17, 21
    Loop effect point (blocks), 50, 50
+   Lock check window to its repeat (blocks), 2, 2
 
 Verification
 ------------
@@ -197,18 +219,19 @@ The testbench in ``dv/unit/tr`` drives samples from ``gen.py`` (raised-cosine QP
    ``preset``, both, "A synthetic CD spectrum rotating at a chosen rate, acquisition preset, first stuff in block 154, interpolants and moves bit for bit over 600 blocks"
    ``presetn``, both, "A synthetic CD spectrum rotating at 300 ppm with noise of standard deviation 1000 on each part against an amplitude of 3000, which makes the preset depend on the four-block lag, interpolants and moves bit for bit over 300 blocks"
    ``hold``, both, "A CD spectrum that turns by a 300 ppm line less the loop's own step, with the noise of ``presetn`` and ``hold`` on the CD blocks 10 to 19 (in Acquire) and 220 to 269 (in Track). Acquisition restarts at block 70 from the held integrator, block 217 ends with a half-symbol step, and Track resumes at block 270. Interpolants and moves bit for bit over 450 blocks"
+   ``repeat``, both, "The spectrum of ``hold`` with noise of 500 and no hold, turned 40 ppm faster over the first acquisition window, so the first preset lands 756 units off the line. The pull-in check repeats the preset at block 163 and the second preset lands 95 units off. ``repeat_event`` counted against the reading of this page, interpolants and moves bit for bit over 600 blocks"
    ``long0``, both, "10^6 symbols at 0 ppm, exact accounting"
    ``long400``, both, "10^6 symbols with the symbol clock 400 ppm slow and a matching preset, exact accounting and moves"
    ``overflow``, full width, "A held step of -500 ppm (a line beyond the clock contract), one overflow with ``ovf_event`` and ``restart``, exact accounting"
-   ``pull400n`` ``pullm400n``, reduced width, "Closed loop through ``rk_cdc`` with identity coefficients from ±400 ppm at the reset values of ``TR_CFG`` (narrow gear only), mean step error over 64 blocks within 450 (27 ppm) in the first window after one frame and within 150 (9 ppm) in the last window of 1250 blocks"
+   ``pull400n`` ``pullm400n``, reduced width, "Closed loop through ``rk_cdc`` with identity coefficients from ±400 ppm at the reset values of ``TR_CFG`` (narrow gear only), mean step error over 64 blocks within 450 (27 ppm) in the first window after one frame and within 150 (9 ppm) in the last window of 1250 blocks, no repeated preset"
    ``pull400`` ``pullm400``, reduced width, "The same with ``GEAR_BLOCKS`` at 128, so the wide gear at its reset gains serves the first 128 tracked blocks and the gear switch is covered"
 
-The synthetic CD stream arrives 22 cycles (full width) or 27 cycles (reduced width) after each output block, the rk_cdc latency, so the full-width cases also check that every loop result is in time. The closed loop runs only in the reduced build because the full-width transforms take too long to build for every case. The model test ``test_half_step`` checks the window, the wait after a step and the sign rule of the NCO advance. Every case drives ``s_los`` from a fixed pattern of input groups (runs of 37 groups, every third run flagged) and checks ``m_los`` of every block against the group of its first base sample. Mid-run changes of the cfg inputs are not covered.
+The synthetic CD stream arrives 22 cycles (full width) or 27 cycles (reduced width) after each output block, the rk_cdc latency, so the full-width cases also check that every loop result is in time. The closed loop runs only in the reduced build because the full-width transforms take too long to build for every case. The model test ``test_half_step`` checks the window, the wait after a step and the sign rule of the NCO advance, and ``test_repeat`` checks that a window after the pull-in time repeats the preset two blocks later, that a held block drops the repeat and that the wide gear moves the end of the pull-in time. Every case drives ``s_los`` from a fixed pattern of input groups (runs of 37 groups, every third run flagged) and checks ``m_los`` of every block against the group of its first base sample. Mid-run changes of the cfg inputs are not covered.
 
 Pull-in study
 -------------
 
-``make tr-study`` runs the floating-point model on the channels of ten top-level cases, first with the design and then with candidate changes to acquisition and to the loop, and then the bit-exact model with and without the half-symbol step on the same channels. The candidates without the step were a longer preset average at reset (``acq7``: ``ACQ_LOG2`` of 7 where the case leaves the reset value of 5, which changes only ``tap_read``, ``awgn_qpsk`` and ``awgn_16qam``), a wide gear of ``kp`` 7 for the first 128 tracked blocks (``wide7``), and an error that keeps growing beyond 90° (``fold``, ``err = Im(Gn) + sign(Im(Gn))*|Re(Gn)|`` while ``Re(Gn) < 0``). The payload BER is counted as in the top-level check, from the first frame start to the end of the case.
+``make tr-study`` runs the floating-point model on the channels of ten top-level cases, first with the design and then with candidate changes to acquisition and to the loop, and then the bit-exact model without the half-symbol step, with the step alone (``no_repeat``) and with the design on the same channels. The tables of this section up to the repeat were measured before the pull-in check, so their design is ``no_repeat``. The candidates without the step were a longer preset average at reset (``acq7``: ``ACQ_LOG2`` of 7 where the case leaves the reset value of 5, which changes only ``tap_read``, ``awgn_qpsk`` and ``awgn_16qam``), a wide gear of ``kp`` 7 for the first 128 tracked blocks (``wide7``), and an error that keeps growing beyond 90° (``fold``, ``err = Im(Gn) + sign(Im(Gn))*|Re(Gn)|`` while ``Re(Gn) < 0``). The payload BER is counted as in the top-level check, from the first frame start to the end of the case.
 
 .. csv-table:: Floating-point model, payload BER
    :header: Case, Without the step, ``acq7``, ``wide7``, ``fold``, Design, Steps
@@ -238,3 +261,24 @@ The bit-exact runs of the failing acquisition cases give the following figures.
    ``acq_qpsk_p3_11``, 360, 0.262, 360, 4.41e-2, 4
 
 Frame lock is given as the first block of the model's status with frame lock. In ``acq_qpsk_p3_11`` the polarization BER falls from 0.283 and 0.241 to 0.046 and 0.042. On the RTL (``make top-acq_qpsk_p3_11``) the case now passes with the same polarization BER and 5 (X) and 3 (Y) of 301 frame-locked blocks with a wrong quarter turn, against 147 and 132 without the step. ``freq_edge_m`` and ``freq_in_m`` still reach frame lock at 569.7 blocks with the full-width latency, with a payload BER of 1.66e-2 and 1.67e-2 at Es/N0 7.33 dB.
+
+Repeat of a missed preset
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The same target runs the design with the pull-in check against ``no_repeat``, and with a pull-in time of 32 (``pull2``) and 128 (``pull8``) tracked blocks after the gear. Timing lock below is the first block from which the phase of ``G``, averaged over 16 blocks, stays within 45° of lock to the end of the case.
+
+.. csv-table:: Floating-point model
+   :header: Case, Repeats, "Timing lock, ``no_repeat``", "Timing lock, design", "BER, ``no_repeat``", "BER, design"
+
+   ``tap_read``, 1, 1392, 468, 3.39e-2, 4.89e-2
+   ``freq_edge_m``, 0, 312, 312, 1.64e-2, 1.64e-2
+   ``freq_in_m``, 0, 239, 239, 1.62e-2, 1.62e-2
+   ``acq_qpsk_p3_11``, 1, 752, 698, 5.01e-2, 0.280
+
+``pull2`` and ``pull8`` give the figures of the design in every case, because no window ends negative between 32 and 128 tracked blocks. The repeat does not fire, and every figure equals ``no_repeat``, in ``awgn_qpsk``, ``awgn_16qam``, ``acq_qpsk_1``, ``acq_16qam_1``, ``freq_edge_p``, ``freq_in_p``, ``freq_edge_m`` and ``freq_in_m``. In ``tap_read`` the preset of 2966 units misses the line, the phase reaches the unstable point 240 tracked blocks later, and the repeat at block 275 brings timing lock 924 blocks earlier. The payload BER of the whole case rises because the 134 blocks without correction come after frame lock at block 241.
+
+``acq_qpsk_p3_11`` also misses its preset, and with ``ACQ_LOG2`` of 7 its repeat leaves the loop without correction for 230 blocks from block 355, which lands on the frames that the case judges.
+
+The BER points run with the firmware swap to the matched filter at block 477, where the reduced build makes it, and their BER is counted from block 512 as in ``make ber``. The repeat fires only in ``ber_qpsk_a``, whose preset of 3038 units misses the line as well. Its phase reaches the unstable point 288 tracked blocks into Track, so the repeat comes at block 469. The BER from block 512 is 0.117 with the repeat and 0.482 without it (three half-symbol steps), timing lock comes at block 803 against 1253, and both are far above the 1.41e-2 of theory at its Es/N0 of 6.83 dB. Every other BER point gives the same figures with and without the repeat.
+
+The bit-exact model repeats at the same blocks. In ``tap_read`` it repeats at block 275 with frame lock at block 241 and a payload BER of 4.71e-2. In ``acq_qpsk_p3_11`` it repeats once with frame lock at block 360 and a polarization BER of 0.182 and 0.178. ``freq_edge_m`` and ``freq_in_m`` make no repeat and keep frame lock at block 487. On the RTL (``make top-tap_read``) every LLR of ``tap_read`` equals the model, ``CNT_TR_REPEAT`` reads 1 as the model counts, and ``MON_SNR`` reads 9.60 and 9.55 dB against 6.92 and 6.86 dB without the repeat.
