@@ -14,55 +14,53 @@ Each input symbol ``s`` of both outputs (X and Y) is reduced to a 5-bit signed v
 
 ``a = sat(round(s / 2^7), 5)`` (range −16 to 15)
 
-The differential product of position ``m`` multiplies by the conjugate of the previous position, and only the signs of its parts are kept:
+The differential product of position ``m`` multiplies by the conjugate of the previous position:
 
 ``p_re = a_re[m] a_re[m-1] + a_im[m] a_im[m-1]``, ``p_im = a_im[m] a_re[m-1] - a_re[m] a_im[m-1]``
 
-``q[m] = sgn(p_re) + j sgn(p_im)``, where ``sgn(v)`` is −1 for ``v < 0`` and +1 otherwise
+The search takes the sum of the products of both outputs, ``p_X + p_Y``, which is ``o(m-1)^H o(m)`` of the output pair ``o = (X, Y)`` and therefore does not change under any unitary mixing of the two outputs. The pairing of the outputs takes the product of each output alone. Only the signs of the parts are kept:
+
+``q[m] = sgn(v_re) + j sgn(v_im)``, where ``v`` is ``p_X + p_Y``, ``p_X`` or ``p_Y`` and ``sgn(v)`` is −1 for ``v < 0`` and +1 otherwise
 
 The previous position of the first symbol of a beat is the last symbol of the previous beat. After reset the reduced symbol before the first one is taken as 0, and every ``q`` before the first symbol is taken as ``1 + j``.
 
 Correlation
 -----------
 
-Let ``T_X[n]`` and ``T_Y[n]`` (``n`` = 0 to 239) be the training symbols of ``rtl/rk_frame_tab.vh`` as ±1 per dimension. The differential training symbol ``D[n] = T[n] conj(T[n-1]) / 2`` for ``n`` = 1 to 239 is one of 1, j, −1, −j. For every stream position ``e`` the correlation of output ``o`` (X or Y) against sequence ``k`` (X or Y) is
+Let ``T_X[n]`` and ``T_Y[n]`` (``n`` = 0 to 239) be the training symbols of ``rtl/rk_frame_tab.vh`` as ±1 per dimension. The differential training symbol ``D[n] = T[n] conj(T[n-1]) / 2`` for ``n`` = 1 to 239 is one of 1, j, −1, −j. For every stream position ``e`` the correlation of a sign stream ``q`` against sequence ``k`` (X or Y) is
 
-``C_ok(e) = sum over n = 1..239 of q_o[e - 239 + n] conj(D_k[n])``
+``C_k(e) = sum over n = 1..239 of q[e - 239 + n] conj(D_k[n])``
 
-so ``e`` is the position of the last training symbol when the training starts at ``e - 239``. Every term is ±1 per dimension, so each part of ``C`` is ``239 - 2N``, with ``N`` the number of negative terms. The RTL counts ``N`` for the real and the imaginary part in a pipelined bit-count tree, and the multiplication by ``conj(D)`` becomes a choice between the two sign flags and an inversion. The four correlations are XX, YY (matched) and XY, YX (crossed). The metric of each is
+so ``e`` is the position of the last training symbol when the training starts at ``e - 239``. Every term is ±1 per dimension, so each part of ``C`` is ``239 - 2N``, with ``N`` the number of negative terms. The RTL counts ``N`` for the real and the imaginary part in a pipelined bit-count tree, and the multiplication by ``conj(D)`` becomes a choice between the two sign flags and an inversion.
 
-``M_ok = max(|C_ok_re|, |C_ok_im|)`` (0 to 239)
+The detection metric correlates the summed signs against both sequences, which is the correlation against ``D_X + D_Y``:
 
-The larger part is used rather than the sum of both, because it does not depend on the frequency offset. Without noise the training gives ``M`` = 239 on each matched output at every offset within ±4 GHz, while ``|C_re| + |C_im|`` would vary between about 239 and 478.
+``S = C_X(e) + C_Y(e)`` on the signs of ``p_X + p_Y``, and ``M = max(|S_re|, |S_im|)`` (0 to 478)
+
+Without noise the training gives ``M`` near 1.5 times 239 at every offset and every mixing. The quarter of the terms where ``D_X = -D_Y`` adds nothing, the half where they differ by a quarter turn adds 2 to one part, and the quarter where they are equal adds 2 to one part and ±2 to the other. The larger part rather than the sum of both is used, because it does not depend on the frequency offset.
+
+The pairing metrics correlate each output's own signs against each sequence, ``M_ok = max(|C_ok_re|, |C_ok_im|)`` (0 to 239) for output ``o`` and sequence ``k``. The four correlations are XX, YY (matched) and XY, YX (crossed).
 
 Detection
 ---------
 
-Position ``e`` is a detection when both of the following hold, with ``cfg_thresh`` unsigned:
+Position ``e`` is a detection when ``4 M >= cfg_thresh``, with ``cfg_thresh`` unsigned. The reset value 0x300 puts the threshold at ``M`` = 192, about 0.8 of the 239 terms. A detection is crossed when ``M_XY + M_YX > M_XX + M_YY``, otherwise it is matched. When output X carries the Y training, the crossed sum is the large one. With the outputs mixed by 45 degrees both sums are about equal, and either pairing is right.
 
-* ``4 (M_XX + M_YY) >= cfg_thresh``
-* ``M_XX + M_YY > M_XY + M_YX``
-
-The factor 4 keeps the register's reset value of 0x400 at a sum of 256 out of 478. The second rule rejects exchanged polarizations. When output X carries the Y training, the crossed sum is the large one, so no detection is made and lock is never declared on those outputs.
-
-Position ``e`` is a crossed detection when the same two rules hold with the matched and crossed sums interchanged:
-
-* ``4 (M_XY + M_YX) >= cfg_thresh``
-* ``M_XY + M_YX > M_XX + M_YY``
-
-The probabilities below hold at the reset threshold for DP-QPSK at the SNR where the closed form gives a pre-FEC BER of 1e-2 (Es/N0 = 7.3 dB), and at 6.25 dB. A false detection needs random data to reach a sum of 256, where each part of ``C`` has a standard deviation of 15.5. Its probability is exact for independent signs and is given per end position, so one frame of 15,360 positions has about 6e-28. A miss needs more than 111 of the 478 dominant signs of the two outputs to be wrong. The sign error rate is that of one stripped differential product with AWGN, so equalizer error and the 5-bit reduction are not included. The figures come from ``python3 dv/unit/sync/probability.py``.
+A false detection needs random data to reach ``M`` = 192. For independent random signs each part of ``S`` has a standard deviation of 21.6, and the joint distribution of both parts is computed exactly over the 239 terms of ``D_X + D_Y``. A miss needs the training to fall below 192. The training figures come from 500 trials per row with the model on the training alone, at the reference Es/N0 of each mode, the nominal level, a random offset within ±4 GHz and the outputs mixed as stated. No trial missed, and the detection probability given is that of a Gaussian tail at the stated distance. You get the figures with ``python3 dv/unit/sync/probability.py``.
 
 .. csv-table::
-   :header: Es/N0, Offset, Sign error rate, Miss probability, False detection per position
+   :header: Case, Figure
 
-   7.3 dB, 0, 0.0022, 1.6e-186, 4.0e-32
-   7.3 dB, ±4 GHz, 0.0070, 1.6e-131, 4.0e-32
-   6.25 dB, 0, 0.0075, 1.5e-128, 4.0e-32
-   6.25 dB, ±4 GHz, 0.0167, 7.0e-91, 4.0e-32
+   False detection per position of random data, 1.0e-19
+   False detection per frame of random data (15360 positions), at most 1.6e-15
+   "DP-QPSK, Es/N0 = 7.33 dB, unmixed", "mean 321, 1st percentile 298, threshold 13.1 deviations below the mean"
+   "DP-QPSK, Es/N0 = 7.33 dB, mixed by 45 degrees", "mean 321, 1st percentile 296, threshold 11.7 deviations below the mean"
+   "DP-QPSK, Es/N0 = 7.33 dB, random mixing", "mean 321, 1st percentile 294, threshold 11.3 deviations below the mean"
+   "DP-16QAM, Es/N0 = 13.90 dB, mixed by 45 degrees", "mean 352, 1st percentile 344, threshold 57 deviations below the mean"
 
-The same script runs the model on the training alone at Es/N0 = 9 dB, between 0.5 and 1.5 of the nominal level (±286 to ±858 per dimension) and at offsets of 0, 2 and 4 GHz. In 40 trials per point the matched sum stayed between 470 and 478.
+The detection probability of a training is therefore above 1 − 1e-27 in both modes at any mixing. Equalizer error is not included, and it lowers ``M`` while the weights converge. A false detection costs one frame at most. It is reported as a first detection, dropped when no training follows it 128 blocks later, and replaced at once by the next real training, because a newer first detection replaces a pending one.
 
-Every block gives one search result. When several positions of one block are detections, the one with the lowest symbol index ``i`` wins. A block without any detection gives a crossed result when it holds a crossed detection, again with the lowest index. The block with tag ``t`` and winning index ``i`` places the training start at
+Every block gives one search result. When several positions of one block are detections, the one with the lowest symbol index ``i`` wins, and the result is crossed or matched as that position is. The block with tag ``t`` and winning index ``i`` places the training start at
 
 * ``sym = i + 1`` and ``ref_tag = t - 2`` for ``i`` from 0 to 118
 * ``sym = 0`` and ``ref_tag = t - 1`` for ``i`` = 119
@@ -70,15 +68,15 @@ Every block gives one search result. When several positions of one block are det
 Frame lock
 ----------
 
-The lock state machine takes one search result per block in tag order. It keeps the expected tag ``x_tag`` and the expected index ``x_idx``. A result matches when it is a detection at index ``x_idx`` in the block with tag ``x_tag``.
+The lock state machine takes one search result per block in tag order. It keeps the expected tag ``x_tag`` and the expected index ``x_idx``. A result matches when it is a matched detection at index ``x_idx`` in the block with tag ``x_tag``.
 
 .. csv-table::
    :header: State, Result, Action, Next state
 
-   SEARCH, detection at index ``i`` in block ``t``, first detection reported and ``x_tag = t + 128`` and ``x_idx = i``, CONFIRM
+   SEARCH, matched result at index ``i`` in block ``t``, first detection reported and ``x_tag = t + 128`` and ``x_idx = i``, CONFIRM
    SEARCH, "crossed result at index ``i`` in block ``t``, no exchange pending", "first detection reported, exchange requested for block ``t + 32`` and ``x_tag = t + 128`` and ``x_idx = i``", CONFIRM
    CONFIRM, match, confirming detection reported and lock declared (``frame_event``) and the coarse estimate starts, LOCK
-   CONFIRM, any other detection in block ``t``, ``det_drop`` with a new first detection and ``x_tag = t + 128`` and ``x_idx = i``, CONFIRM
+   CONFIRM, any other matched result in block ``t``, ``det_drop`` with a new first detection and ``x_tag = t + 128`` and ``x_idx = i``, CONFIRM
    CONFIRM, no detection in block ``x_tag``, ``det_drop``, SEARCH
    LOCK, match, confirming detection reported and ``frame_event`` and miss count cleared and ``x_tag = x_tag + 128``, LOCK
    LOCK, no match in block ``x_tag``, ``frame_miss_event`` and the miss count is incremented and ``x_tag = x_tag + 128``, LOCK
@@ -86,7 +84,7 @@ The lock state machine takes one search result per block in tag order. It keeps 
 
 A newer detection replaces a pending one, so a false first detection costs no more than the time to the next real training. In LOCK, results other than the match are ignored and not reported. A limit of 0 behaves like 1.
 
-Crossed results are used in SEARCH only. An exchange is pending from its request until the result of block ``t + 32`` (the exchange block) has arrived, and that result may already request the next one. Because rk_mimo applies the exchange ahead of the confirming training, a crossed first detection is confirmed on the matched outputs one frame later. When the confirmation does not come, ``det_drop`` follows as for any first detection and the outputs stay in their new order.
+Crossed results are used in SEARCH only, and elsewhere a crossed result counts as a block without a detection. An exchange is pending from its request until the result of block ``t + 32`` (the exchange block) has arrived, and that result may already request the next one. Because rk_mimo applies the exchange ahead of the confirming training, a crossed first detection is confirmed on the matched outputs one frame later. When the confirmation does not come, ``det_drop`` follows as for any first detection and the outputs stay in their new order.
 
 ``s_restart`` and ``s_hold`` are flags of the block on ``s_*``, taken with its beat 0 and kept by tag until the block's result. The result of a flagged block is not used for the search. Instead the state machine goes to SEARCH, ``frame_loss_event`` pulses when this ends a lock and ``det_drop`` when it ends CONFIRM, and a lock that ends is dropped like a loss, at the block 24 blocks later. A run of held blocks keeps the state machine in SEARCH, and the search starts again with the result of the first block after the run.
 
@@ -206,7 +204,7 @@ rk_sync registers its inputs once and passes them to three submodules. The searc
    :header: Module, Contents
 
    ``rk_sync``, Input registers and the connections between the submodules
-   ``rk_sync_search``, "Reduction to five bits, differential signs, the matched and crossed correlations (one ``rk_sync_corr`` per output against both sequences, with an ``rk_sync_count`` tree per part, sequence and end position), the detection rule, the first detection of each beat and the merge into one result per block"
+   ``rk_sync_search``, "Reduction to five bits, differential signs, the summed correlation and the matched and crossed correlations (one ``rk_sync_corr`` for the summed signs and one per output, each against both sequences, with an ``rk_sync_count`` tree per part, sequence and end position), the detection rule, the first detection of each beat and the merge into one result per block"
    ``rk_sync_lock``, "Restart and hold flags by tag (``rk_tag_flags``), the lock state machine, the queue of frame decisions, the detection report and the row exchange request"
    ``rk_sync_freq``, "The delay line (``rk_sync_line`` with ``rk_ram``), the peak at the expected position and the peak of a first detection (two ``rk_sync_peak``), the normalization of the latter, the pilot sum (``rk_sync_fine``), both CORDIC angles (two ``rk_sync_cordic``) and the frequency word (``rk_sync_word``)"
 
@@ -250,8 +248,11 @@ The unit test in ``dv/unit/sync`` drives symbol streams with 16QAM data (QPSK in
    ``hold``, symbol 90, 1.0 GHz, lock after two frames, 40 held blocks from block 40 of frame 3 (loss 24 blocks after the first) and relock on the trainings after the hold
    ``false_det``, symbol 50, 0.6 GHz, one training copy 18,360 symbols before the first frame dropped and lock on the real trainings
    ``hold_fine``, symbol 12, −1.7 GHz, "one held block at block 110 of frame 3, so the lock is still held at frame block 127 but that frame gives no fine word, then relock"
+   ``mixed``, symbol 55, 2.5 GHz, "both outputs turned by 45 degrees up to the start of frame 1, so each carries both trainings, first detection on the mixed training and lock on the second"
 
 The coarse word must lie within 2^23/240 (34952) of the true offset and every fine word within 1000 (7.6 MHz).
+
+At 45 degrees either pairing is right, so ``check.py`` takes the pairing of a mixed training from the model and derives the rest of the events from the frame layout as usual.
 
 .. csv-table::
    :header: Case, Build, Result
@@ -266,9 +267,9 @@ The coarse word must lie within 2^23/240 (34952) of the true offset and every fi
    ``false_det``, 16/4, pass (the copy dropped 128 blocks after its report and lock on the second real training)
    ``hold``, 16/4, pass (lock dropped at block 454 for the hold from block 430, lock again at block 672 on the trainings after the hold)
    ``hold_fine``, 16/4, "pass (lock dropped at block 524 for the held block 500, no fine word for the frame that holds it, lock again at block 672)"
-   "``lock``, ``edge0``, ``edge119``, ``swap``, ``false_det`` and ``hold_fine``", 160/1, "pass on the RTL with the delay line, with every detection report, exchange request, peak, word, lock change and counter event equal in content and order to the 16/4 run (``compare_builds.py``), and every peak 40 to 48 cycles after its report"
-   "``exchange``, ``level``, ``freq_edge`` and ``hold``", 160/1, "passed on the RTL before the delay line, not run again"
+   ``mixed``, 16/4, "pass (the mixed training taken as a matched first detection, lock at block 157, coarse word 360 from the true offset)"
+   Every case above, 160/1, "pass, with every detection report, exchange request, peak, word, lock change and counter event equal in content and order to the 16/4 run (``compare_builds.py``), and every peak 40 to 48 cycles after its report"
 
-You compare the two builds of a case with ``python3 dv/unit/sync/compare_builds.py --reduced OUT16 --full OUT160``, where each argument is the output folder of ``scripts/run_test.sh``. The full-width testbench build took 590 s of wall time and 706 s of CPU on the shared machine.
+You compare the two builds of a case with ``python3 dv/unit/sync/compare_builds.py --reduced OUT16 --full OUT160``, where each argument is the output folder of ``scripts/run_test.sh``. The full-width testbench build took 783 s of wall time and 294 s of CPU on the shared machine, with ccache, and Verilator peaked at 2.2 GB (``/usr/bin/time``).
 
-The rk_sync part of ``make lint`` at full width (``verilator --lint-only -Wall``) is clean with the submodules and the four-symbol peak, for which Verilator reported 3.3 GB and 5.7 minutes (5.5 minutes of CPU) on the shared machine, measured with ``/usr/bin/time``. Note that this is more memory than the 4-bit search needed (2.7 GB), because each end position now has 238 adders in its bit-count trees where the shared triples needed 80, and Verilator's memory follows the count of operations rather than their width. The full-width elaboration in ``make elab-full`` was not repeated.
+The rk_sync part of ``make lint`` at full width (``verilator --lint-only -Wall``) is clean with the summed correlation, for which Verilator took 2.2 GB and 2.5 minutes (73 s of CPU) on the shared machine, measured with ``/usr/bin/time``. The full-width elaboration in ``make elab-full`` was not repeated.

@@ -31,7 +31,8 @@ module rk_sync_search #(
   localparam CORR_DELAY = 4;
   localparam METRIC_DELAY = 4;
   localparam INDEX_W = 7;
-  localparam HIT_W = 1 + INDEX_W;
+  localparam HIT_W = 2 + INDEX_W;
+  localparam TOTAL_W = 9;
   localparam [INDEX_W-1:0] SY_INDEX = SY[INDEX_W-1:0];
   localparam LABEL_W = TAG_W + 2;
   localparam [1:0] LAST_BEAT = (BLOCK_BEATS == 4) ? 2'd3 : 2'd0;
@@ -66,16 +67,23 @@ module rk_sync_search #(
   reg  [        WINDOW-1:0] neg_x_im_reg;
   reg  [        WINDOW-1:0] neg_y_re_reg;
   reg  [        WINDOW-1:0] neg_y_im_reg;
+  reg  [        WINDOW-1:0] neg_sum_re_reg;
+  reg  [        WINDOW-1:0] neg_sum_im_reg;
   reg  [        SY*8*8-1:0] size_reg;
   reg  [        SY*4*8-1:0] metric_reg;
   reg  [          SY*9-1:0] match_reg;
   reg  [          SY*9-1:0] cross_reg;
-  reg  [    2*SY*HIT_W-1:0] hit_reg;
+  reg  [  SY*2*TOTAL_W-1:0] total_reg;
+  reg  [  SY*2*TOTAL_W-1:0] total_size_reg;
+  reg  [    SY*TOTAL_W-1:0] total_metric_reg;
+  reg  [      SY*HIT_W-1:0] hit_reg;
 
   wire [            SY-1:0] dq_x_re;
   wire [            SY-1:0] dq_x_im;
   wire [            SY-1:0] dq_y_re;
   wire [            SY-1:0] dq_y_im;
+  wire [            SY-1:0] dq_sum_re;
+  wire [            SY-1:0] dq_sum_im;
   wire [          SY*8-1:0] count_xx_re;
   wire [          SY*8-1:0] count_xx_im;
   wire [          SY*8-1:0] count_yy_re;
@@ -84,6 +92,10 @@ module rk_sync_search #(
   wire [          SY*8-1:0] count_xy_im;
   wire [          SY*8-1:0] count_yx_re;
   wire [          SY*8-1:0] count_yx_im;
+  wire [          SY*8-1:0] count_sum_x_re;
+  wire [          SY*8-1:0] count_sum_x_im;
+  wire [          SY*8-1:0] count_sum_y_re;
+  wire [          SY*8-1:0] count_sum_y_im;
   wire                      product_valid;
   wire                      q_valid;
   wire                      corr_valid;
@@ -91,8 +103,6 @@ module rk_sync_search #(
   wire                      hit_valid;
   wire [       LABEL_W-1:0] hit_label;
   wire [         HIT_W-1:0] beat_hit;
-  wire [         HIT_W-1:0] beat_cross;
-  wire [       2*HIT_W-1:0] beat_pick;
   wire                      beat_valid;
   wire [       LABEL_W-1:0] beat_label;
 
@@ -236,11 +246,15 @@ module rk_sync_search #(
       wire signed [  PRODUCT_W:0] x_im = x_ir - x_ri;
       wire signed [  PRODUCT_W:0] y_re = y_rr + y_ii;
       wire signed [  PRODUCT_W:0] y_im = y_ir - y_ri;
+      wire signed [PRODUCT_W+1:0] sum_re = {x_re[PRODUCT_W], x_re} + {y_re[PRODUCT_W], y_re};
+      wire signed [PRODUCT_W+1:0] sum_im = {x_im[PRODUCT_W], x_im} + {y_im[PRODUCT_W], y_im};
 
       assign dq_x_re[n] = x_re[PRODUCT_W];
       assign dq_x_im[n] = x_im[PRODUCT_W];
       assign dq_y_re[n] = y_re[PRODUCT_W];
       assign dq_y_im[n] = y_im[PRODUCT_W];
+      assign dq_sum_re[n] = sum_re[PRODUCT_W+1];
+      assign dq_sum_im[n] = sum_im[PRODUCT_W+1];
     end
   endgenerate
 
@@ -250,11 +264,15 @@ module rk_sync_search #(
       neg_x_im_reg <= {WINDOW{1'b0}};
       neg_y_re_reg <= {WINDOW{1'b0}};
       neg_y_im_reg <= {WINDOW{1'b0}};
+      neg_sum_re_reg <= {WINDOW{1'b0}};
+      neg_sum_im_reg <= {WINDOW{1'b0}};
     end else if (product_valid) begin
       neg_x_re_reg <= {dq_x_re, neg_x_re_reg[WINDOW-1:SY]};
       neg_x_im_reg <= {dq_x_im, neg_x_im_reg[WINDOW-1:SY]};
       neg_y_re_reg <= {dq_y_re, neg_y_re_reg[WINDOW-1:SY]};
       neg_y_im_reg <= {dq_y_im, neg_y_im_reg[WINDOW-1:SY]};
+      neg_sum_re_reg <= {dq_sum_re, neg_sum_re_reg[WINDOW-1:SY]};
+      neg_sum_im_reg <= {dq_sum_im, neg_sum_im_reg[WINDOW-1:SY]};
     end
   end
 
@@ -297,6 +315,21 @@ module rk_sync_search #(
       .out_b_im (count_yx_im)
   );
 
+  // Correlate the summed product with both sequences
+  rk_sync_corr #(
+      .SY        (SY),
+      .SEQUENCE_A(`RK_SYNC_DIFF_X),
+      .SEQUENCE_B(`RK_SYNC_DIFF_Y)
+  ) u_corr_sum (
+      .clk      (clk),
+      .in_neg_re(neg_sum_re_reg),
+      .in_neg_im(neg_sum_im_reg),
+      .out_a_re (count_sum_x_re),
+      .out_a_im (count_sum_x_im),
+      .out_b_re (count_sum_y_re),
+      .out_b_im (count_sum_y_im)
+  );
+
   rk_delay_ctl #(
       .WIDTH(1),
       .DEPTH(CORR_DELAY)
@@ -331,6 +364,20 @@ module rk_sync_search #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Both sequences together give 478 terms, so the summed distance needs nine bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [TOTAL_W-1:0] total_size;
+    input [TOTAL_W-1:0] count;
+    reg [TOTAL_W:0] twice;
+    reg [TOTAL_W:0] distance;
+    begin
+      twice = {count, 1'b0};
+      distance = (count >= 9'd239) ? twice - 10'd478 : 10'd478 - twice;
+      total_size = distance[TOTAL_W-1:0];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   function [7:0] larger;
     input [7:0] left;
     input [7:0] right;
@@ -348,6 +395,9 @@ module rk_sync_search #(
       wire [7:0] m_yx = metric_reg[n*32+:8];
       wire [8:0] match = match_reg[n*9+:9];
       wire [8:0] crossed = cross_reg[n*9+:9];
+      wire [TOTAL_W-1:0] total_re = total_size_reg[n*2*TOTAL_W+TOTAL_W+:TOTAL_W];
+      wire [TOTAL_W-1:0] total_im = total_size_reg[n*2*TOTAL_W+:TOTAL_W];
+      wire [TOTAL_W-1:0] total_metric = total_metric_reg[n*TOTAL_W+:TOTAL_W];
 
       always @(posedge clk) begin
         size_reg[n*64+:64] <= {
@@ -368,11 +418,16 @@ module rk_sync_search #(
         };
         match_reg[n*9+:9] <= {1'b0, m_xx} + {1'b0, m_yy};
         cross_reg[n*9+:9] <= {1'b0, m_xy} + {1'b0, m_yx};
-        hit_reg[(2*n)*HIT_W+:HIT_W] <= {
-          ({5'd0, match, 2'b00} >= cfg_thresh) && (match > crossed), position
+        total_reg[n*2*TOTAL_W+:2*TOTAL_W] <= {
+          {1'b0, count_sum_x_re[n*8+:8]} + {1'b0, count_sum_y_re[n*8+:8]},
+          {1'b0, count_sum_x_im[n*8+:8]} + {1'b0, count_sum_y_im[n*8+:8]}
         };
-        hit_reg[(2*n+1)*HIT_W+:HIT_W] <= {
-          ({5'd0, crossed, 2'b00} >= cfg_thresh) && (crossed > match), position
+        total_size_reg[n*2*TOTAL_W+:2*TOTAL_W] <= {
+          total_size(total_reg[n*2*TOTAL_W+TOTAL_W+:TOTAL_W]), total_size(total_reg[n*2*TOTAL_W+:TOTAL_W])
+        };
+        total_metric_reg[n*TOTAL_W+:TOTAL_W] <= (total_re >= total_im) ? total_re : total_im;
+        hit_reg[n*HIT_W+:HIT_W] <= {
+          {5'd0, total_metric, 2'b00} >= cfg_thresh, crossed > match, position
         };
       end
     end
@@ -397,20 +452,19 @@ module rk_sync_search #(
       .out_data(hit_label)
   );
 
-  // Pick the first detection and the first crossed detection of the beat
+  // Pick the first detection of the beat
   localparam SELECT_DELAY = (SELECT_LEVELS > 4) ? 2 : 1;
 
-  genvar kind;
   genvar level;
 
   generate
-    for (kind = 0; kind < 2; kind = kind + 1) begin : g_kind
+    if (1) begin : g_pick
       wire [SELECT_SIZE*HIT_W-1:0] select_node  [0:SELECT_LEVELS];
       reg  [            HIT_W-1:0] pick_out_reg;
 
       for (n = 0; n < SELECT_SIZE; n = n + 1) begin : g_select_leaf
         if (n < SY) begin : g_used
-          assign select_node[0][n*HIT_W+:HIT_W] = hit_reg[(2*n+kind)*HIT_W+:HIT_W];
+          assign select_node[0][n*HIT_W+:HIT_W] = hit_reg[n*HIT_W+:HIT_W];
         end else begin : g_empty
           assign select_node[0][n*HIT_W+:HIT_W] = {HIT_W{1'b0}};
         end
@@ -446,12 +500,9 @@ module rk_sync_search #(
         pick_out_reg <= select_node[SELECT_LEVELS][HIT_W-1:0];
       end
 
-      assign beat_pick[kind*HIT_W+:HIT_W] = pick_out_reg;
+      assign beat_hit = pick_out_reg;
     end
   endgenerate
-
-  assign beat_hit   = beat_pick[HIT_W-1:0];
-  assign beat_cross = beat_pick[2*HIT_W-1:HIT_W];
 
   rk_delay_ctl #(
       .WIDTH(1),
@@ -474,9 +525,8 @@ module rk_sync_search #(
 
   // Merge the beats of a block
   reg block_found_reg;
-  reg [INDEX_W-1:0] block_index_reg;
   reg block_cross_reg;
-  reg [INDEX_W-1:0] block_cross_index_reg;
+  reg [INDEX_W-1:0] block_index_reg;
   reg result_valid_reg;
   reg result_found_reg;
   reg result_cross_reg;
@@ -491,22 +541,18 @@ module rk_sync_search #(
   wire merged_found = beat_first ? beat_hit[HIT_W-1] : block_found_reg | beat_hit[HIT_W-1];
   wire take_beat = beat_hit[HIT_W-1] & (beat_first | ~block_found_reg);
   wire [INDEX_W-1:0] merged_index = take_beat ? beat_index : block_index_reg;
-  wire [INDEX_W-1:0] cross_index = beat_cross[INDEX_W-1:0] + beat_offset;
-  wire merged_cross = beat_first ? beat_cross[HIT_W-1] : block_cross_reg | beat_cross[HIT_W-1];
-  wire take_cross = beat_cross[HIT_W-1] & (beat_first | ~block_cross_reg);
-  wire [INDEX_W-1:0] merged_cross_index = take_cross ? cross_index : block_cross_index_reg;
+  wire merged_cross = take_beat ? beat_hit[HIT_W-2] : block_cross_reg;
 
-  // A crossed result carries its index only when the block has no detection
+  // The first detection of the block carries its pairing
   always @(posedge clk) begin
     if (beat_valid) begin
       block_found_reg <= merged_found;
       block_index_reg <= merged_index;
       block_cross_reg <= merged_cross;
-      block_cross_index_reg <= merged_cross_index;
     end
-    result_found_reg <= merged_found;
-    result_cross_reg <= merged_cross & ~merged_found;
-    result_index_reg <= merged_found ? merged_index : merged_cross_index;
+    result_found_reg <= merged_found & ~merged_cross;
+    result_cross_reg <= merged_found & merged_cross;
+    result_index_reg <= merged_index;
     result_tag_reg   <= beat_tag;
   end
 

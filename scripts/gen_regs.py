@@ -118,7 +118,7 @@ REGISTERS = [
         ("STEP", 31, 0, 0, "Signed NCO step offset from nominal"),
     ]),
     ("SYNC_CFG", 0x060, "RWS", "Frame search", [
-        ("THRESH", 15, 0, 0x0400, "Correlation magnitude that counts as a detection"),
+        ("THRESH", 15, 0, 0x0300, "Four times the summed correlation metric that counts as a detection"),
         ("MISS_LIMIT", 19, 16, 3, "Missed frames before frame lock is lost"),
     ]),
     ("FREQ", 0x064, "RO", "Carrier frequency word", [

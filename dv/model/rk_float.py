@@ -822,7 +822,7 @@ class Sync:
         self.thresh = thresh
         self.miss_limit = miss_limit
         self.prev = {"x": 0j, "y": 0j}
-        self.q_hist = {pol: np.zeros(sync.TRAIN - 2, dtype=complex) for pol in ("x", "y")}
+        self.q_hist = {pol: np.zeros(sync.TRAIN - 2, dtype=complex) for pol in ("x", "y", "sum")}
         self.r_hist = {pol: [] for pol in ("x", "y")}
         self.state = sync.SEARCH
         self.x_tag = 0
@@ -840,25 +840,30 @@ class Sync:
 
     def _search(self, data):
         corr = {}
+        total = 0j
         for out in ("x", "y"):
             a = data[out] / 128.0
-            q = signs(a * np.conj(np.concatenate([[self.prev[out]], a[:-1]])))
+            product = a * np.conj(np.concatenate([[self.prev[out]], a[:-1]]))
+            total = total + product
             self.prev[out] = a[-1]
-            stream = np.concatenate([self.q_hist[out], q])
+            stream = np.concatenate([self.q_hist[out], signs(product)])
             self.q_hist[out] = stream[-(sync.TRAIN - 2):]
             windows = np.lib.stride_tricks.sliding_window_view(stream, sync.TRAIN - 1)
             for seq in ("x", "y"):
                 c = windows @ np.conj(DIFF[seq][1:])
                 corr[out + seq] = np.maximum(np.abs(c.real), np.abs(c.imag))
             self.r_hist[out] = (self.r_hist[out] + [data[out] / 16.0])[-3:]
-        matched = corr["xx"] + corr["yy"]
-        crossed = corr["xy"] + corr["yx"]
-        hits = np.flatnonzero((4 * matched >= self.thresh) & (matched > crossed))
-        exchanged = np.flatnonzero((4 * crossed >= self.thresh) & (crossed > matched))
-        self.exchanged = None if exchanged.size == 0 else int(exchanged[0])
+
+        # Detect on the product summed over both outputs
+        stream = np.concatenate([self.q_hist["sum"], signs(total)])
+        self.q_hist["sum"] = stream[-(sync.TRAIN - 2):]
+        windows = np.lib.stride_tricks.sliding_window_view(stream, sync.TRAIN - 1)
+        c = windows @ np.conj(DIFF["x"][1:] + DIFF["y"][1:])
+        hits = np.flatnonzero(4 * np.maximum(np.abs(c.real), np.abs(c.imag)) >= self.thresh)
         if hits.size == 0:
-            return None
-        return int(hits[0])
+            return None, False
+        index = int(hits[0])
+        return index, bool(corr["xy"][index] + corr["yx"][index] > corr["xx"][index] + corr["yy"][index])
 
     def _peak(self, index):
         start = index + 1
@@ -914,21 +919,23 @@ class Sync:
                "exchange": None}
         data = {"x": x, "y": y}
         freq = self._fine(tag, data)
-        index = self._search(data)
+        index, crossed = self._search(data)
         if self.exchange_tag == tag:
             self.exchange_tag = None
 
         # Step the lock state machine
+        if crossed and self.state != sync.SEARCH:
+            index = None
         match = tag == self.x_tag and index is not None and index == self.x_idx
         if restart or hold:
             pass
         elif self.state == sync.SEARCH:
-            if index is None and self.exchanged is not None and self.exchange_tag is None:
-                # Take a training found on the crossed outputs as the first detection, and exchange
-                # the tracker rows so that the confirming training arrives matched
-                index = self.exchanged
+            if crossed and self.exchange_tag is None:
+                # Exchange the tracker rows so that the confirming training arrives matched
                 out["exchange"] = (tag + sync.EXCHANGE_BLOCKS) & 0xFF
                 self.exchange_tag = out["exchange"]
+            elif crossed:
+                index = None
             if index is not None:
                 self.state = sync.CONFIRM
                 self.x_tag = (tag + sync.FRAME_BLOCKS) & 0xFF

@@ -29,7 +29,7 @@ DEFAULT_CFG = {
     "los_cfg_on": 0x10, "los_cfg_off": 0x20, "los_cfg_blocks": 8,
     "tr_cfg_kp_wide": 8, "tr_cfg_ki_wide": 13, "tr_cfg_kp_narrow": 8, "tr_cfg_ki_narrow": 15,
     "tr_cfg_acq_log2": 5, "tr_cfg_gear_blocks": 0,
-    "sync_cfg_thresh": 0x400, "sync_cfg_miss_limit": 3,
+    "sync_cfg_thresh": 0x300, "sync_cfg_miss_limit": 3,
     "cpr_cfg_slip_blocks_log2": 3,
     "upd_cfg_mu_shift": 10, "upd_cfg_trk_shift": 6, "upd_cfg_eq_lock_thresh": 0x1800,
     "upd_cfg_hest_en": 0,

@@ -57,15 +57,23 @@ def quantize_symbols(re, im):
     return fixed.rsat(re, 7, 5), fixed.rsat(im, 7, 5)
 
 
-def differential(a_re, a_im, prev_re=0, prev_im=0):
-    """Sign flags (1 for negative) of a[m] conj(a[m-1]) for a block, with the symbol before it."""
+def products(a_re, a_im, prev_re=0, prev_im=0):
+    """a[m] conj(a[m-1]) for a block, with the symbol before it, as (re, im)."""
     a_re = fixed.as_int(a_re)
     a_im = fixed.as_int(a_im)
     b_re = np.concatenate([[prev_re], a_re[:-1]])
     b_im = np.concatenate([[prev_im], a_im[:-1]])
-    p_re = a_re * b_re + a_im * b_im
-    p_im = a_im * b_re - a_re * b_im
-    return (p_re < 0).astype(np.int64), (p_im < 0).astype(np.int64)
+    return a_re * b_re + a_im * b_im, a_im * b_re - a_re * b_im
+
+
+def negative(p_re, p_im):
+    """Sign flags, 1 for a negative part."""
+    return (fixed.as_int(p_re) < 0).astype(np.int64), (fixed.as_int(p_im) < 0).astype(np.int64)
+
+
+def differential(a_re, a_im, prev_re=0, prev_im=0):
+    """Sign flags (1 for negative) of a[m] conj(a[m-1]) for a block, with the symbol before it."""
+    return negative(*products(a_re, a_im, prev_re, prev_im))
 
 
 def correlate(neg_re, neg_im, pol):
@@ -88,6 +96,13 @@ def correlate(neg_re, neg_im, pol):
 def metric(c_re, c_im):
     """M = max(|C_re|, |C_im|)."""
     return np.maximum(np.abs(c_re), np.abs(c_im))
+
+
+def correlate_sum(neg_re, neg_im):
+    """C(e) of the summed product against D_X + D_Y."""
+    x_re, x_im = correlate(neg_re, neg_im, "x")
+    y_re, y_im = correlate(neg_re, neg_im, "y")
+    return x_re + y_re, x_im + y_im
 
 
 def peak_symbols(re, im):
@@ -189,7 +204,7 @@ class Sync:
     def reset(self):
         self.prev = {"x": (0, 0), "y": (0, 0)}
         self.q_hist = {pol: (np.zeros(TRAIN - 2, dtype=np.int64), np.zeros(TRAIN - 2, dtype=np.int64))
-                       for pol in ("x", "y")}
+                       for pol in ("x", "y", "sum")}
         self.r_hist = {pol: [] for pol in ("x", "y")}
         self.state = SEARCH
         self.x_tag = 0
@@ -208,10 +223,13 @@ class Sync:
 
     def _search(self, data):
         corr = {}
+        total = [0, 0]
         for out in ("x", "y"):
             re, im = data[out]
             a_re, a_im = quantize_symbols(re, im)
-            q_re, q_im = differential(a_re, a_im, *self.prev[out])
+            p_re, p_im = products(a_re, a_im, *self.prev[out])
+            total = [total[0] + p_re, total[1] + p_im]
+            q_re, q_im = negative(p_re, p_im)
             self.prev[out] = (int(a_re[-1]), int(a_im[-1]))
             hist_re, hist_im = self.q_hist[out]
             stream_re = np.concatenate([hist_re, q_re])
@@ -220,14 +238,22 @@ class Sync:
             for seq in ("x", "y"):
                 corr[out + seq] = metric(*correlate(stream_re, stream_im, seq))
             self.r_hist[out] = (self.r_hist[out] + [peak_symbols(re, im)])[-3:]
-        matched = corr["xx"] + corr["yy"]
-        crossed = corr["xy"] + corr["yx"]
-        hits = np.flatnonzero((4 * matched >= self.thresh) & (matched > crossed))
-        exchanged = np.flatnonzero((4 * crossed >= self.thresh) & (crossed > matched))
-        self.exchanged = int(exchanged[0]) if exchanged.size else None
+
+        # Detect on the sum of both outputs, which no mixing of the outputs changes
+        q_re, q_im = negative(*total)
+        hist_re, hist_im = self.q_hist["sum"]
+        stream_re = np.concatenate([hist_re, q_re])
+        stream_im = np.concatenate([hist_im, q_im])
+        self.q_hist["sum"] = (stream_re[-(TRAIN - 2):], stream_im[-(TRAIN - 2):])
+        summed = metric(*correlate_sum(stream_re, stream_im))
+        hits = np.flatnonzero(4 * summed >= self.thresh)
         if hits.size == 0:
-            return None
-        return int(hits[0])
+            return None, False
+
+        # Pair the outputs with the sequences at the detection
+        index = int(hits[0])
+        crossed = corr["xy"][index] + corr["yx"][index] > corr["xx"][index] + corr["yy"][index]
+        return index, bool(crossed)
 
     def _window(self):
         return {pol: (np.concatenate([r[0] for r in self.r_hist[pol]]),
@@ -304,7 +330,7 @@ class Sync:
 
         data = {"x": (fixed.as_int(x_re), fixed.as_int(x_im)), "y": (fixed.as_int(y_re), fixed.as_int(y_im))}
         freq = self._fine(tag, data, restart or hold)
-        index = self._search(data)
+        index, crossed = self._search(data)
 
         # Blocks ahead of a pending exchange still carry the old rows
         if self.exchange_tag == tag:
@@ -330,14 +356,17 @@ class Sync:
 
         # Step the lock state machine
         limit = max(1, self.miss_limit)
+        if crossed and self.state != SEARCH:
+            index = None
         match = tag == self.x_tag and index is not None and index == self.x_idx
         if restart or hold:
             pass
         elif self.state == SEARCH:
             # Take a training on the crossed outputs as the first detection and exchange the tracker rows
-            if index is None and self.exchanged is not None and self.exchange_tag is None:
-                index = self.exchanged
+            if crossed and self.exchange_tag is None:
                 exchange = (tag + EXCHANGE_BLOCKS) & 0xFF
+            elif crossed:
+                index = None
             if exchange is not None:
                 self.exchange_tag = exchange
             if index is not None:

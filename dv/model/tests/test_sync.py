@@ -172,6 +172,25 @@ def test_detection_free_of_level():
         assert all(d["sym"] == 20 for d in reports)
 
 
+def test_detection_free_of_mixing():
+    rng = np.random.default_rng(24)
+    stream, blocks = make_stream(rng, 3, 140, 1.0e-2, noise=60.0)
+    for turn in (np.pi / 4, np.pi / 3):
+        x = stream["x"][0] + 1j * stream["x"][1]
+        y = stream["y"][0] + 1j * stream["y"][1]
+        mixed = {}
+        for pol, value in (("x", np.cos(turn) * x + np.sin(turn) * np.exp(0.7j) * y),
+                           ("y", np.cos(turn) * y - np.sin(turn) * np.exp(-0.7j) * x)):
+            mixed[pol] = (np.clip(np.round(value.real), -2048, 2047).astype(np.int64),
+                          np.clip(np.round(value.imag), -2048, 2047).astype(np.int64))
+        results = run(sync.Sync(), mixed, blocks)
+        reports = [(block, r["det"]["sym"]) for block, r in enumerate(results) if r["det"] is not None]
+        print(f"sync: mixed by {np.degrees(turn):.0f} degrees, reports {reports}")
+
+        # Check that the first training is found although every output carries both
+        assert reports[0] == (379 // 120, 20)
+
+
 def test_false_first_detection_is_dropped():
     rng = np.random.default_rng(20)
     stream, blocks = make_stream(rng, 3, 500 + 128 * 120 + 3000, 0.0)

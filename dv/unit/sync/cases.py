@@ -6,7 +6,8 @@
 # held block and the number of held blocks, and a false copy is a training
 # placed at the given symbol count before the first frame. A swap exchanges the
 # outputs throughout, an exchange only up to the block at which the tracker would
-# exchange its rows after the first crossed training.
+# exchange its rows after the first crossed training. Mixed frames carry both
+# outputs turned by 45 degrees, (X + Y) / sqrt(2) and (Y - X) / sqrt(2).
 CASES = {
     "lock": dict(frame_sym=37, ref_tag=5, freq=1.5e9, frames=10,
                  training=[True] * 4 + [False] * 3 + [True] * 3),
@@ -23,12 +24,13 @@ CASES = {
     "hold_fine": dict(frame_sym=12, ref_tag=6, freq=-1.7e9, frames=7, training=[True] * 7, hold=(3, 110, 1)),
     "false_det": dict(frame_sym=50, ref_tag=160, freq=0.6e9, frames=3, training=[True] * 3,
                       false_copy=128 * 120 + 3000),
+    "mixed": dict(frame_sym=55, ref_tag=3, freq=2.5e9, frames=4, training=[True] * 4, mixed=1),
 }
 
 DEFAULT = "lock"
 ESN0_DB = 16.0
 LINEWIDTH = 200e3
-THRESH = 0x400
+THRESH = 0x300
 MISS_LIMIT = 3
 SEED = 7177
 EXCHANGE_EFFECT = 32

@@ -20,6 +20,8 @@ def crossed(expect, last):
     """Whether the training ending at symbol ``last`` arrives on the exchanged outputs."""
     if expect["swap"]:
         return True
+    if last < expect.get("mixed_end", 0):
+        return last // BLOCK in expect["mixed_crossed"]
     return expect.get("exchange_block") is not None and last // BLOCK < expect["exchange_block"]
 
 
@@ -138,6 +140,11 @@ def main():
     args = parser.parse_args()
     out = Path(args.out)
     expect = json.loads((out / "expect.json").read_text())
+    # At 45 degrees either pairing is right, so the model's choice is taken for mixed trainings
+    model = model_compare.model_events(out, cases)
+    expect["mixed_crossed"] = [(tag - cases.EXCHANGE_EFFECT) % 256 for tag in model["exchange"]]
+    if expect.get("mixed_end", 0) > expect["start"]:
+        print(f"check: mixed trainings crossed in blocks {expect['mixed_crossed']}")
     want = expected_events(expect)
     seen = {"lock": [], "frame": [], "miss": [], "loss": [], "freq": [], "det": [], "drop": [], "peak": [],
             "end": [], "exchange": []}
@@ -227,7 +234,6 @@ def main():
             failures.append(f"word for tag {tag} presented at block {block}, after its block")
 
     # Same events, words and reports as the transaction-level model
-    model = model_compare.model_events(out, cases)
     mine = {"lock": got_lock, "frame": len(seen["frame"]), "miss": len(seen["miss"]),
             "loss": len(seen["loss"]), "freq": [(v[0], v[1]) for v in seen["freq"]],
             "det": got_det, "drop": len(seen["drop"]), "peak": [tuple(v[:3]) for v in seen["peak"]],

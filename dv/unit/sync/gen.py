@@ -67,6 +67,15 @@ def main():
             data[start - copy:start - copy + 240] = train_re + 1j * train_im
         streams[pol] = data
 
+    # Turn the outputs by 45 degrees over the mixed frames
+    mixed_end = start + cases.setting(name, "mixed", 0) * FRAME
+    if mixed_end > start:
+        ahead = slice(0, mixed_end)
+        x, y = streams["x"][ahead].copy(), streams["y"][ahead].copy()
+        streams["x"][ahead] = (x + y) / np.sqrt(2)
+        streams["y"][ahead] = (y - x) / np.sqrt(2)
+        print(f"gen: outputs mixed by 45 degrees up to symbol {mixed_end}")
+
     # Level and offset change at frame starts, before the first frame they take the first entry
     position = np.arange(count)
     frame_of = np.clip((position - start) // FRAME, 0, frames - 1)
@@ -116,7 +125,8 @@ def main():
             handle.write(f"{value:x}\n")
     expect = dict(start=start, frames=frames, training=case["training"], swap=swap, freq=offsets,
                   blocks=count // BLOCK, restarts=restarts, holds=holds,
-                  false_copy=None if copy is None else start - copy, exchange_block=exchange_block)
+                  false_copy=None if copy is None else start - copy, exchange_block=exchange_block,
+                  mixed_end=mixed_end)
     (out / "expect.json").write_text(json.dumps(expect))
     print(f"gen: wrote {beats} beats to {out}/in.hex")
     return 0

@@ -2,77 +2,86 @@
 """Detection probabilities of the frame search at the reset threshold"""
 
 import sys
-from collections import defaultdict
-from fractions import Fraction
-from math import comb
 from pathlib import Path
 
 import numpy as np
-from scipy.stats import binom
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
-from rk_model import fixed, frame, sync  # noqa: E402
+from rk_model import frame, sync  # noqa: E402
 
 TERMS = 239
-SUM = 256
+THRESH = 0x300
+METRIC = THRESH // 4
+POSITIONS = 128 * 120
 SEED = 3
+REFERENCE = (("DP-QPSK", 7.33), ("DP-16QAM", 13.90))
+
+
+def summed_training():
+    # S = D_X + D_Y for n = 1..239, each part -2 to 2
+    return (sync.DIFF["x"][0][1:] + sync.DIFF["y"][0][1:], sync.DIFF["x"][1][1:] + sync.DIFF["y"][1][1:])
 
 
 def false_detection():
-    # Exact for independent signs: each part of C is 239 - 2N with N binomial
-    sizes = defaultdict(int)
-    for count in range(TERMS + 1):
-        sizes[abs(TERMS - 2 * count)] += comb(TERMS, count)
-    below = 0
-    metric = {}
-    for size in sorted(sizes):
-        above = below + sizes[size]
-        metric[size] = above ** 2 - below ** 2
-        below = above
-    tail = sum(pa * pb for a, pa in metric.items() for b, pb in metric.items() if a + b >= SUM)
-    return float(Fraction(tail, 2 ** (4 * TERMS)))
+    # Exact joint distribution of both parts of C for independent random signs
+    s_re, s_im = summed_training()
+    span = 2 * TERMS
+    size = 2 * span + 1
+    pmf = np.zeros((size, size))
+    pmf[span, span] = 1.0
+    for n in range(TERMS):
+        step = np.zeros_like(pmf)
+        for q_re in (1, -1):
+            for q_im in (1, -1):
+                d_re = int(q_re * s_re[n] + q_im * s_im[n])
+                d_im = int(q_im * s_re[n] - q_re * s_im[n])
+                step += 0.25 * np.roll(np.roll(pmf, d_re, axis=0), d_im, axis=1)
+        pmf = step
+    values = np.abs(np.arange(size) - span)
+    size_of = np.maximum(values[:, None], values[None, :])
+    return float(pmf[size_of >= METRIC].sum()), float(np.sqrt(np.sum(s_re ** 2 + s_im ** 2)))
 
 
-def sign_error(esn0_db, turn, rng, count=2_000_000):
-    # Dominant sign of one stripped differential product of QPSK with AWGN
-    sigma = np.sqrt(1 / (2 * 10 ** (esn0_db / 10)))
-    noise = sigma * (rng.normal(size=(2, count)) + 1j * rng.normal(size=(2, count)))
-    product = (1 + noise[1] * np.exp(-1j * turn)) * np.conj(1 + noise[0])
-    return float(np.mean((product * np.exp(1j * turn)).real < 0))
+def trial(rng, esn0_db, offset, theta, phi):
+    # Summed metric of the model on one training with mixed outputs
+    t = {pol: (lambda part: part[0] + 1j * part[1])(frame.training(pol)) for pol in ("x", "y")}
+    turn = np.exp(2j * np.pi * (offset / 64e9 * np.arange(240) + rng.uniform()))
+    mix = np.array([[np.cos(theta), -np.sin(theta) * np.exp(-1j * phi)],
+                    [np.sin(theta) * np.exp(1j * phi), np.cos(theta)]])
+    sigma = np.sqrt(frame.LEVEL ** 2 / 10 ** (esn0_db / 10))
+    out = mix @ (np.vstack([t["x"], t["y"]]) * turn)
+    out += sigma * (rng.normal(size=out.shape) + 1j * rng.normal(size=out.shape))
+    total_re = total_im = 0
+    for row in out:
+        re = np.clip(np.floor(row.real + 0.5), -2048, 2047)
+        im = np.clip(np.floor(row.imag + 0.5), -2048, 2047)
+        p_re, p_im = sync.products(*sync.quantize_symbols(re, im))
+        total_re, total_im = total_re + p_re, total_im + p_im
+    neg_re, neg_im = sync.negative(total_re, total_im)
+    return int(sync.metric(*sync.correlate_sum(neg_re[1:], neg_im[1:]))[0])
 
 
-def level_sweep(rng, trials=40):
-    # Matched sum of the model on the training alone at Es/N0 = 9 dB
-    low, high = 478, 0
-    for level in (0.5, 1.0, 1.5):
-        for offset in (0.0, 2e9, 4e9):
-            for _ in range(trials):
-                total = 0
-                for pol in ("x", "y"):
-                    t_re, t_im = frame.training(pol, level=1)
-                    size = 572 * level
-                    sigma = np.sqrt(size ** 2 / 10 ** 0.9)
-                    turn = np.exp(2j * np.pi * (offset / 64e9 * np.arange(240) + rng.uniform()))
-                    rx = (t_re + 1j * t_im) * size * turn + sigma * (rng.normal(size=240) + 1j * rng.normal(size=240))
-                    re = np.clip(np.round(rx.real), -2048, 2047)
-                    im = np.clip(np.round(rx.imag), -2048, 2047)
-                    neg_re, neg_im = sync.differential(*sync.quantize_symbols(re, im))
-                    total += int(sync.metric(*sync.correlate(neg_re[1:], neg_im[1:], pol))[0])
-                low, high = min(low, total), max(high, total)
-        print(f"probability: level {level} done, matched sum so far {low} to {high}")
-    return low, high
+def detection(rng, esn0_db, theta, trials):
+    values = np.array([trial(rng, esn0_db, rng.uniform(-4e9, 4e9), theta, rng.uniform(0, 2 * np.pi))
+                       for _ in range(trials)])
+    z = (values.mean() - METRIC) / values.std()
+    return values, z
 
 
 def main():
     rng = np.random.default_rng(SEED)
-    print(f"probability: false detection per position at a sum of {SUM}: {false_detection():.2e}")
-    for esn0_db in (7.33, 6.25):
-        for name, turn in (("0", 0.0), ("4 GHz", np.pi / 8)):
-            error = sign_error(esn0_db, turn, rng)
-            miss = binom.sf((2 * TERMS - SUM) // 2, 2 * TERMS, error)
-            print(f"probability: Es/N0 {esn0_db} dB, offset {name}: sign error {error:.4f}, miss {miss:.1e}")
-    low, high = level_sweep(rng)
-    print(f"probability: levels 0.5 to 1.5, offsets 0 to 4 GHz, matched sum {low} to {high} of 478")
+    print(f"probability: threshold 0x{THRESH:x}, metric {METRIC} of {2 * TERMS}")
+    position, deviation = false_detection()
+    print(f"probability: data deviation per part {deviation:.1f}, false detection per position {position:.2e}, "
+          f"per frame at most {POSITIONS * position:.2e}")
+    for mode, esn0_db in REFERENCE:
+        for name, theta in (("unmixed", 0.0), ("45 degrees", np.pi / 4), ("random", None)):
+            angle = rng.uniform(0, np.pi / 2) if theta is None else theta
+            values, z = detection(rng, esn0_db, angle, 500)
+            missed = int(np.sum(values < METRIC))
+            print(f"probability: {mode} at {esn0_db} dB, {name}: mean {values.mean():.1f}, "
+                  f"1st percentile {np.percentile(values, 1):.0f}, lowest {values.min()}, "
+                  f"missed {missed} of {values.size}, threshold {z:.1f} deviations below the mean")
     return 0
 
 
