@@ -58,7 +58,7 @@ A false detection needs random data to reach ``M`` = 192. For independent random
    "DP-QPSK, Es/N0 = 7.33 dB, random mixing", "mean 321, 1st percentile 294, threshold 11.3 deviations below the mean"
    "DP-16QAM, Es/N0 = 13.90 dB, mixed by 45 degrees", "mean 352, 1st percentile 344, threshold 57 deviations below the mean"
 
-The detection probability of a training is therefore above 1 − 1e-27 in both modes at any mixing. Equalizer error is not included, and it lowers ``M`` while the weights converge. A false detection costs one frame at most. It is reported as a first detection, dropped when no training follows it 128 blocks later, and replaced at once by the next real training, because a newer first detection replaces a pending one.
+The detection probability of a training is therefore above 1 − 1e-27 in both modes at any mixing. Equalizer error is not included, and it lowers ``M`` while the weights converge. A false detection in SEARCH or CONFIRM is reported as a first detection, and the next real training replaces it, so frame lock is not delayed, but the H path drops the estimate that the false detection started. A false detection that reads crossed also requests a row exchange. The real training then reads crossed as well and requests the exchange back, and it is confirmed one frame later as usual. Only a real training that comes within 32 blocks after a crossed false detection, before its exchange block, is not taken, and lock then comes one frame later. In LOCK a false detection is ignored.
 
 Every block gives one search result. When several positions of one block are detections, the one with the lowest symbol index ``i`` wins, and the result is crossed or matched as that position is. The block with tag ``t`` and winning index ``i`` places the training start at
 
@@ -77,6 +77,7 @@ The lock state machine takes one search result per block in tag order. It keeps 
    SEARCH, "crossed result at index ``i`` in block ``t``, no exchange pending", "first detection reported, exchange requested for block ``t + 32`` and ``x_tag = t + 128`` and ``x_idx = i``", CONFIRM
    CONFIRM, match, confirming detection reported and lock declared (``frame_event``) and the coarse estimate starts, LOCK
    CONFIRM, any other matched result in block ``t``, ``det_drop`` with a new first detection and ``x_tag = t + 128`` and ``x_idx = i``, CONFIRM
+   CONFIRM, "crossed result at index ``i`` in block ``t``, no exchange pending", "``det_drop`` with a new first detection, exchange requested for block ``t + 32`` and ``x_tag = t + 128`` and ``x_idx = i``", CONFIRM
    CONFIRM, no detection in block ``x_tag``, ``det_drop``, SEARCH
    LOCK, match, confirming detection reported and ``frame_event`` and miss count cleared and ``x_tag = x_tag + 128``, LOCK
    LOCK, no match in block ``x_tag``, ``frame_miss_event`` and the miss count is incremented and ``x_tag = x_tag + 128``, LOCK
@@ -84,7 +85,7 @@ The lock state machine takes one search result per block in tag order. It keeps 
 
 A newer detection replaces a pending one, so a false first detection costs no more than the time to the next real training. In LOCK, results other than the match are ignored and not reported. A limit of 0 behaves like 1.
 
-Crossed results are used in SEARCH only, and elsewhere a crossed result counts as a block without a detection. An exchange is pending from its request until the result of block ``t + 32`` (the exchange block) has arrived, and that result may already request the next one. Because rk_mimo applies the exchange ahead of the confirming training, a crossed first detection is confirmed on the matched outputs one frame later. When the confirmation does not come, ``det_drop`` follows as for any first detection and the outputs stay in their new order.
+Crossed results are used in SEARCH and CONFIRM. In LOCK, and while an exchange is pending, a crossed result counts as a block without a detection. An exchange is pending from its request until the result of block ``t + 32`` (the exchange block) has arrived, and that result may already request the next one. Because rk_mimo applies the exchange ahead of the confirming training, a crossed first detection is confirmed on the matched outputs one frame later. A crossed result in the block ``x_tag`` replaces the pending first detection like any other, because while the outputs are still mixed the pairing can change from one training to the next. When the confirmation does not come, ``det_drop`` follows as for any first detection and the outputs stay in their new order.
 
 ``s_restart`` and ``s_hold`` are flags of the block on ``s_*``, taken with its beat 0 and kept by tag until the block's result. The result of a flagged block is not used for the search. Instead the state machine goes to SEARCH, ``frame_loss_event`` pulses when this ends a lock and ``det_drop`` when it ends CONFIRM, and a lock that ends is dropped like a loss, at the block 24 blocks later. A run of held blocks keeps the state machine in SEARCH, and the search starts again with the result of the first block after the run.
 
@@ -241,7 +242,7 @@ The unit test in ``dv/unit/sync`` drives symbol streams with 16QAM data (QPSK in
    ``lock`` (default), symbol 37, 1.5 GHz, lock after two frames, loss after three missed trainings, relock
    ``edge0``, symbol 0, −3.9 GHz, detection at index 119
    ``edge119``, symbol 119, +3.9 GHz, detection at index 118
-   ``swap``, symbol 64, 0.8 GHz, "X and Y trainings exchanged throughout: a crossed first detection with its exchange request every other frame, each dropped, and no lock"
+   ``swap``, symbol 64, 0.8 GHz, "X and Y trainings exchanged throughout: a crossed first detection with its exchange request in every frame, each replaced by the next or dropped, and no lock"
    ``exchange``, symbol 70, 1.2 GHz, "outputs exchanged up to the requested exchange block, as the tracker would, then lock on the second training"
    ``level``, symbol 81, −2.2 GHz, level 0.5 in the first two frames then 0.75 to 1.5 at Es/N0 = 9 dB with every training detected
    ``freq_edge``, symbol 23, see text, four segments at +4 and −4 GHz exactly and at ±3.99 GHz with a restart flag on block 64 of frames 3, 7 and 11
@@ -260,7 +261,7 @@ At 45 degrees either pairing is right, so ``check.py`` takes the pairing of a mi
    ``lock``, 16/4, pass (coarse words 664 and 1000 and fine words at most 98 from the true offset)
    ``edge0``, 16/4, pass (coarse word 469 from the true offset)
    ``edge119``, 16/4, pass (coarse word 491 from the true offset)
-   ``swap``, 16/4, "pass (two crossed first detections, each with an exchange request for tag 37 and each dropped, and no lock)"
+   ``swap``, 16/4, "pass (four crossed first detections with exchange requests for tags 37, 165, 37 and 165, four drops and no lock)"
    ``exchange``, 16/4, "pass (exchange requested for tag 38, lock on the second training and every later training reported)"
    ``level``, 16/4, pass (all seven trainings reported from level 0.5)
    ``freq_edge``, 16/4, pass (coarse words at most 1144 and fine words at most 111 from the true offset)

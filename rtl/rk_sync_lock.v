@@ -104,7 +104,7 @@ module rk_sync_lock (
 
   // Take a crossed result as a first detection only once the last exchange has reached its block
   wire exchange_free = ~exchange_wait_reg | (result_tag == exchange_tag);
-  wire cross_first = result_valid & result_cross & ~held & (state_reg == SEARCH) & exchange_free;
+  wire cross_first = result_valid & result_cross & ~held & (state_reg != LOCKED) & exchange_free;
   assign det_first = (first_found & ~held & (state_reg != LOCKED)) | cross_first;
 
   // Queue frame outputs for their block, at most two at a time
@@ -118,7 +118,7 @@ module rk_sync_lock (
   // Measure a first detection over its own training, at most one in 64 blocks
   wire measure_free = ~measure_recent_reg | (result_tag == measure_end_reg);
   wire search_first = (state_reg == SEARCH) & (result_found | cross_first);
-  wire confirm_first = (state_reg == CONFIRM) & result_found & ~match;
+  wire confirm_first = (state_reg == CONFIRM) & ((result_found & ~match) | cross_first);
   wire measure_go = result_valid & ~held & measure_free & (search_first | confirm_first);
 
   // Step the lock state machine
@@ -254,7 +254,7 @@ module rk_sync_lock (
               det_tag <= found_ref;
               coarse_wait_reg <= 1'b1;
               coarse_tag_reg <= result_tag;
-            end else if (first_found) begin
+            end else if (first_found || cross_first) begin
               // A newer first detection replaces the pending one
               expect_tag_reg <= result_tag + 8'd128;
               expect_index_reg <= result_index;

@@ -923,19 +923,18 @@ class Sync:
         if self.exchange_tag == tag:
             self.exchange_tag = None
 
-        # Step the lock state machine
-        if crossed and self.state != sync.SEARCH:
+        # Exchange the tracker rows on a crossed first detection, so that the confirming training arrives matched
+        if crossed and self.state != sync.LOCK and self.exchange_tag is None and not (restart or hold):
+            out["exchange"] = (tag + sync.EXCHANGE_BLOCKS) & 0xFF
+            self.exchange_tag = out["exchange"]
+        elif crossed:
             index = None
-        match = tag == self.x_tag and index is not None and index == self.x_idx
+
+        # Step the lock state machine
+        match = tag == self.x_tag and index is not None and index == self.x_idx and not crossed
         if restart or hold:
             pass
         elif self.state == sync.SEARCH:
-            if crossed and self.exchange_tag is None:
-                # Exchange the tracker rows so that the confirming training arrives matched
-                out["exchange"] = (tag + sync.EXCHANGE_BLOCKS) & 0xFF
-                self.exchange_tag = out["exchange"]
-            elif crossed:
-                index = None
             if index is not None:
                 self.state = sync.CONFIRM
                 self.x_tag = (tag + sync.FRAME_BLOCKS) & 0xFF

@@ -356,19 +356,17 @@ class Sync:
 
         # Step the lock state machine
         limit = max(1, self.miss_limit)
-        if crossed and self.state != SEARCH:
+
+        # Take a training on the crossed outputs as a first detection and exchange the tracker rows
+        if crossed and self.state != LOCK and self.exchange_tag is None and not (restart or hold):
+            exchange = (tag + EXCHANGE_BLOCKS) & 0xFF
+            self.exchange_tag = exchange
+        elif crossed:
             index = None
-        match = tag == self.x_tag and index is not None and index == self.x_idx
+        match = tag == self.x_tag and index is not None and index == self.x_idx and not crossed
         if restart or hold:
             pass
         elif self.state == SEARCH:
-            # Take a training on the crossed outputs as the first detection and exchange the tracker rows
-            if crossed and self.exchange_tag is None:
-                exchange = (tag + EXCHANGE_BLOCKS) & 0xFF
-            elif crossed:
-                index = None
-            if exchange is not None:
-                self.exchange_tag = exchange
             if index is not None:
                 det = report(False)
                 if self.measure_end is None:
@@ -392,7 +390,7 @@ class Sync:
                 det = report(False)
                 drop = True
                 if self.measure_end is None:
-                    det_peak = {"tag": det["tag"], "peak": normalize_peak(*measure())}
+                    det_peak = {"tag": det["tag"], "peak": normalize_peak(*measure(exchange is not None))}
                 self.x_tag = (tag + FRAME_BLOCKS) & 0xFF
                 self.x_idx = index
             elif tag == self.x_tag:

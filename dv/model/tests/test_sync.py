@@ -142,9 +142,10 @@ def test_crossed_training_waits_for_exchange():
     drops = [block for block, r in enumerate(results) if r["det_drop"]]
     print(f"sync: exchange requests {requests}, drops {drops}")
 
-    # Check that a crossed first detection that is not confirmed is dropped and taken again
-    assert [block for block, _ in requests] == [249 // 120, 249 // 120 + 256]
-    assert drops == [249 // 120 + 128]
+    # Check that each crossed training replaces the unconfirmed one with a new exchange
+    first = 249 // 120
+    assert [block for block, _ in requests] == [first, first + 128, first + 256]
+    assert drops == [first + 128, first + 256]
 
 
 def test_loss_after_misses():

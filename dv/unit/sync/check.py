@@ -75,16 +75,18 @@ def expected_events(expect):
         else:
             index = found.get(block)
             match = block == x_block and index == x_index
-        # A crossed training starts the search only once the last exchange has reached its block
+        # A crossed training is a first detection only once the last exchange has reached its block
         if block == exchange_block:
             exchange_block = None
+        crossed_first = (block not in flagged and state != "lock" and index is None and exchange_block is None
+                         and block in found_crossed)
+        if crossed_first:
+            index = found_crossed[block]
+            exchange_block = block + cases.EXCHANGE_EFFECT
+            events["exchange"].append(exchange_block % 256)
         if block in flagged:
             pass
         elif state == "search":
-            if index is None and exchange_block is None and block in found_crossed:
-                index = found_crossed[block]
-                exchange_block = block + cases.EXCHANGE_EFFECT
-                events["exchange"].append(exchange_block % 256)
             if index is not None:
                 events["det"].append((block, *position(block, index), 0))
                 state, x_block, x_index = "confirm", block + 128, index
