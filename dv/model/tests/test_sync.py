@@ -142,9 +142,10 @@ def test_crossed_training_waits_for_exchange():
     drops = [block for block, r in enumerate(results) if r["det_drop"]]
     print(f"sync: exchange requests {requests}, drops {drops}")
 
-    # Check that a crossed first detection that is not confirmed is dropped and taken again
-    assert [block for block, _ in requests] == [249 // 120, 249 // 120 + 256]
-    assert drops == [249 // 120 + 128]
+    # Check that each crossed training replaces the unconfirmed one with a new exchange
+    first = 249 // 120
+    assert [block for block, _ in requests] == [first, first + 128, first + 256]
+    assert drops == [first + 128, first + 256]
 
 
 def test_loss_after_misses():
@@ -170,6 +171,25 @@ def test_detection_free_of_level():
         print(f"sync: level {level}, reports {reports}")
         assert [d["confirm"] for d in reports] == [False, True, True]
         assert all(d["sym"] == 20 for d in reports)
+
+
+def test_detection_free_of_mixing():
+    rng = np.random.default_rng(24)
+    stream, blocks = make_stream(rng, 3, 140, 1.0e-2, noise=60.0)
+    for turn in (np.pi / 4, np.pi / 3):
+        x = stream["x"][0] + 1j * stream["x"][1]
+        y = stream["y"][0] + 1j * stream["y"][1]
+        mixed = {}
+        for pol, value in (("x", np.cos(turn) * x + np.sin(turn) * np.exp(0.7j) * y),
+                           ("y", np.cos(turn) * y - np.sin(turn) * np.exp(-0.7j) * x)):
+            mixed[pol] = (np.clip(np.round(value.real), -2048, 2047).astype(np.int64),
+                          np.clip(np.round(value.imag), -2048, 2047).astype(np.int64))
+        results = run(sync.Sync(), mixed, blocks)
+        reports = [(block, r["det"]["sym"]) for block, r in enumerate(results) if r["det"] is not None]
+        print(f"sync: mixed by {np.degrees(turn):.0f} degrees, reports {reports}")
+
+        # Check that the first training is found although every output carries both
+        assert reports[0] == (379 // 120, 20)
 
 
 def test_false_first_detection_is_dropped():

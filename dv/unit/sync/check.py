@@ -20,6 +20,8 @@ def crossed(expect, last):
     """Whether the training ending at symbol ``last`` arrives on the exchanged outputs."""
     if expect["swap"]:
         return True
+    if last < expect.get("mixed_end", 0):
+        return last // BLOCK in expect["mixed_crossed"]
     return expect.get("exchange_block") is not None and last // BLOCK < expect["exchange_block"]
 
 
@@ -73,16 +75,18 @@ def expected_events(expect):
         else:
             index = found.get(block)
             match = block == x_block and index == x_index
-        # A crossed training starts the search only once the last exchange has reached its block
+        # A crossed training is a first detection only once the last exchange has reached its block
         if block == exchange_block:
             exchange_block = None
+        crossed_first = (block not in flagged and state != "lock" and index is None and exchange_block is None
+                         and block in found_crossed)
+        if crossed_first:
+            index = found_crossed[block]
+            exchange_block = block + cases.EXCHANGE_EFFECT
+            events["exchange"].append(exchange_block % 256)
         if block in flagged:
             pass
         elif state == "search":
-            if index is None and exchange_block is None and block in found_crossed:
-                index = found_crossed[block]
-                exchange_block = block + cases.EXCHANGE_EFFECT
-                events["exchange"].append(exchange_block % 256)
             if index is not None:
                 events["det"].append((block, *position(block, index), 0))
                 state, x_block, x_index = "confirm", block + 128, index
@@ -138,6 +142,11 @@ def main():
     args = parser.parse_args()
     out = Path(args.out)
     expect = json.loads((out / "expect.json").read_text())
+    # At 45 degrees either pairing is right, so the model's choice is taken for mixed trainings
+    model = model_compare.model_events(out, cases)
+    expect["mixed_crossed"] = [(tag - cases.EXCHANGE_EFFECT) % 256 for tag in model["exchange"]]
+    if expect.get("mixed_end", 0) > expect["start"]:
+        print(f"check: mixed trainings crossed in blocks {expect['mixed_crossed']}")
     want = expected_events(expect)
     seen = {"lock": [], "frame": [], "miss": [], "loss": [], "freq": [], "det": [], "drop": [], "peak": [],
             "end": [], "exchange": []}
@@ -227,7 +236,6 @@ def main():
             failures.append(f"word for tag {tag} presented at block {block}, after its block")
 
     # Same events, words and reports as the transaction-level model
-    model = model_compare.model_events(out, cases)
     mine = {"lock": got_lock, "frame": len(seen["frame"]), "miss": len(seen["miss"]),
             "loss": len(seen["loss"]), "freq": [(v[0], v[1]) for v in seen["freq"]],
             "det": got_det, "drop": len(seen["drop"]), "peak": [tuple(v[:3]) for v in seen["peak"]],
