@@ -16,7 +16,7 @@ VL_JOBS ?= 2
 VL_TOP_JOBS ?= $(shell echo $$(( $(CORES) > 4 ? $(CORES) - 2 : $(CORES) )))
 export JOBS VL_JOBS VL_TOP_JOBS
 
-.PHONY: all lint test elab elab-full model-test full ber budget tracker-study offset-study upd-study hest-study eqlock-study tr-study synth pnr mutants regs clean
+.PHONY: all lint test elab elab-full formal model-test full ber budget tracker-study offset-study upd-study hest-study eqlock-study tr-study synth pnr mutants regs clean
 
 all: lint test elab
 
@@ -38,6 +38,11 @@ elab:
 elab-full:
 	@mkdir -p $(BUILD)/elab_full
 	@bash scripts/elab.sh $(BUILD)/elab_full full
+
+# SymbiYosys proofs of dv/formal, one result line per property
+formal:
+	@mkdir -p $(BUILD)
+	@bash scripts/formal.sh
 
 # Self-checking tests: the model beside one queue of the unit and top-level
 # tests of CI and the mutant rows, then the count of every mutant row
