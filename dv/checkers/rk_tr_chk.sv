@@ -2,7 +2,8 @@
 
 module rk_tr_chk #(
     parameter LANE_SAMPLES = 16,
-    parameter BLOCK_BEATS  = 4
+    parameter BLOCK_BEATS  = 4,
+    parameter POS_W        = 9
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -19,7 +20,15 @@ module rk_tr_chk #(
     input logic [6:0] queue_write_reg,
     input logic [6:0] queue_read_reg,
     input logic       result_valid,
-    input logic [1:0] beat_reg
+    input logic [1:0] beat_reg,
+    input logic       s_valid,
+    input logic       issue_first,
+    input logic       read_valid_reg,
+    input logic [3:0] read_event_reg,
+    input logic       overflow_pending_reg,
+    input logic [POS_W+1:0] backlog_reg,
+    input logic [POS_W-1:0] position_reg,
+    input logic [$clog2((BLOCK_BEATS == 1) ? 4 : 320 / LANE_SAMPLES)-1:0] write_slot_reg
 );
 
   localparam logic [1:0] LAST_BEAT = 2'(BLOCK_BEATS - 1);
@@ -59,11 +68,67 @@ module rk_tr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     result_valid |-> 7'(queue_write_reg - queue_read_reg) < 7'd64);
 
+  // Count the samples written, read with their events and dropped
+  localparam int IP = 160 / BLOCK_BEATS;
+  localparam int STORE = ((BLOCK_BEATS == 1) ? 4 : 320 / LANE_SAMPLES) * LANE_SAMPLES;
+  localparam int LEAD = 2;
+
+  logic [11:0] written;
+  logic [11:0] read;
+  logic [11:0] dropped;
+  logic        owed;
+  logic [11:0] beat_samples;
+  logic [11:0] unread;
+  logic [11:0] distance;
+
+  assign beat_samples = 12'(IP) + 12'(read_event_reg[0]) - 12'(read_event_reg[1]);
+  assign unread = written - read - (read_valid_reg ? beat_samples : 12'd0) - dropped + 12'(LEAD);
+  assign distance = 12'(position_reg) + 12'(backlog_reg) - 12'(write_slot_reg) * 12'(LANE_SAMPLES);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written <= '0;
+      read    <= '0;
+      dropped <= '0;
+      owed    <= 1'b0;
+    end else begin
+      if (s_valid) written <= written + 12'(LANE_SAMPLES);
+      if (read_valid_reg) read <= read + beat_samples;
+      if (overflow_now) begin
+        dropped <= dropped + 12'(2 * LANE_SAMPLES);
+        owed    <= 1'b1;
+      end else if (issue_first) begin
+        owed <= 1'b0;
+      end
+    end
+  end
+
+  // Every written sample is unread, dropped, or read once with its stuff or slip
+  samples_accounted :
+  assert property (@(posedge clk) disable iff (!rst_n) unread == 12'(backlog_reg))
+  else $error("rk_tr: %0d samples unread, backlog %0d", unread, backlog_reg);
+
+  store_not_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) 12'(backlog_reg) <= 12'(STORE));
+
+  read_behind_write :
+  assert property (@(posedge clk) disable iff (!rst_n) distance == 12'd0 || distance == 12'(STORE))
+  else $error("rk_tr: read position %0d is not the backlog behind the write", position_reg);
+
+  // An overflow is flagged on the first beat of the next block
+  overflow_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) overflow_pending_reg == owed);
+
+  overflow_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_first |=> read_valid_reg && read_event_reg[3] == $past(owed));
+
 endmodule
 
 bind rk_tr rk_tr_chk #(
     .LANE_SAMPLES(LANE_SAMPLES),
-    .BLOCK_BEATS (BLOCK_BEATS)
+    .BLOCK_BEATS (BLOCK_BEATS),
+    .POS_W       (POS_W)
 ) u_rk_tr_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -80,5 +145,13 @@ bind rk_tr rk_tr_chk #(
     .queue_write_reg(queue_write_reg),
     .queue_read_reg (queue_read_reg),
     .result_valid   (result_valid),
-    .beat_reg       (beat_reg)
+    .beat_reg       (beat_reg),
+    .s_valid        (s_valid),
+    .issue_first    (issue_first),
+    .read_valid_reg (read_valid_reg),
+    .read_event_reg (read_event_reg),
+    .overflow_pending_reg(overflow_pending_reg),
+    .backlog_reg    (backlog_reg),
+    .position_reg   (position_reg),
+    .write_slot_reg (write_slot_reg)
 );
