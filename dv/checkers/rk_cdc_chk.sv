@@ -15,7 +15,12 @@ module rk_cdc_chk #(
     input logic       cd_swap_done,
     input logic       dec_valid,
     input logic [1:0] dec_beat,
-    input logic       block_bank
+    input logic       block_bank,
+    input logic       cd_bank_sel,
+    input logic [7:0] cd_swap_tag,
+    input logic       fft_m_valid,
+    input logic [1:0] fft_m_beat,
+    input logic [7:0] fft_m_tag
 );
 
   localparam logic [1:0] LAST_BEAT = 2'(BLOCK_BEATS - 1);
@@ -76,6 +81,57 @@ module rk_cdc_chk #(
   )))
   else $error("rk_cdc: unknown output control");
 
+  // Follow the bank of every block from the tags alone
+  logic block_start;
+  logic tag_hit;
+  logic have_block;
+  logic expected_bank;
+  logic owed;
+  logic bank_prev;
+
+  assign block_start = fft_m_valid && fft_m_beat == 2'd0;
+  assign tag_hit = cd_swap_pend && fft_m_tag == cd_swap_tag;
+
+  always_ff @(posedge clk) begin
+    bank_prev <= cd_bank_sel;
+    if (!rst_n) begin
+      have_block <= 1'b0;
+      owed       <= 1'b0;
+    end else begin
+      if (block_start) begin
+        have_block    <= 1'b1;
+        expected_bank <= (have_block ? expected_bank : cd_bank_sel) ^ tag_hit;
+      end
+      if (cd_swap_done) begin
+        owed <= 1'b1;
+      end else if (cd_bank_sel != bank_prev) begin
+        owed <= 1'b0;
+      end
+    end
+  end
+
+  // The controller flips its bank once after each pulse and before the next swap
+  bank_flip_after_pulse :
+  assert property ($past(rst_n) && cd_bank_sel != bank_prev |-> owed)
+  else $error("rk_cdc: bank select changed without a swap");
+
+  swap_after_flip :
+  assert property (block_start && tag_hit |-> !owed && !cd_swap_done)
+  else $error("rk_cdc: swap taken before the bank select followed the last one");
+
+  // Banks swap only at the first beat of the block of the tag
+  bank_follows_tags :
+  assert property (have_block |-> block_bank == expected_bank)
+  else $error("rk_cdc: block bank differs from the swaps by tag");
+
+  bank_matches_select :
+  assert property (have_block |-> expected_bank == cd_bank_sel || owed || cd_swap_done)
+  else $error("rk_cdc: block bank differs from the bank select");
+
+  swap_done_on_tag :
+  assert property ($past(rst_n) |-> cd_swap_done == $past(block_start && tag_hit))
+  else $error("rk_cdc: cd_swap_done without the block of the tag");
+
 endmodule
 
 bind rk_cdc rk_cdc_chk #(
@@ -93,5 +149,10 @@ bind rk_cdc rk_cdc_chk #(
     .cd_swap_done(cd_swap_done),
     .dec_valid   (dec_valid_reg),
     .dec_beat    (dec_beat_reg),
-    .block_bank  (block_bank_reg)
+    .block_bank  (block_bank_reg),
+    .cd_bank_sel (cd_bank_sel),
+    .cd_swap_tag (cd_swap_tag),
+    .fft_m_valid (fft_m_valid),
+    .fft_m_beat  (fft_m_beat),
+    .fft_m_tag   (fft_m_tag)
 );
