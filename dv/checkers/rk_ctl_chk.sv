@@ -128,3 +128,105 @@ bind rk_ctl rk_ctl_chk u_rk_ctl_chk (
     .tap_space      (tap_space),
     .mon_scale_valid(mon_scale_valid)
 );
+
+// AXI4-Lite slave accounting and order
+module rk_ctl_axil_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       s_axil_awvalid,
+    input logic       s_axil_awready,
+    input logic       s_axil_wvalid,
+    input logic       s_axil_wready,
+    input logic       s_axil_bvalid,
+    input logic       s_axil_bready,
+    input logic [1:0] s_axil_bresp,
+    input logic       s_axil_arvalid,
+    input logic       s_axil_arready,
+    input logic       s_axil_rvalid,
+    input logic       s_axil_rready,
+    input logic       aw_full,
+    input logic       w_full,
+    input logic       ar_full,
+    input logic [1:0] read_pipe,
+    input logic       write_fire,
+    input logic [1:0] write_resp,
+    input logic       read_fire
+);
+
+  logic [2:0] aw_count;
+  logic [2:0] w_count;
+  logic [2:0] b_count;
+  logic [2:0] ar_count;
+  logic [2:0] r_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_count <= '0;
+      w_count  <= '0;
+      b_count  <= '0;
+      ar_count <= '0;
+      r_count  <= '0;
+    end else begin
+      aw_count <= aw_count + 3'(s_axil_awvalid && s_axil_awready);
+      w_count  <= w_count + 3'(s_axil_wvalid && s_axil_wready);
+      b_count  <= b_count + 3'(s_axil_bvalid && s_axil_bready);
+      ar_count <= ar_count + 3'(s_axil_arvalid && s_axil_arready);
+      r_count  <= r_count + 3'(s_axil_rvalid && s_axil_rready);
+    end
+  end
+
+  // Ready in the first cycle after reset
+  a_ready_after_reset :
+  assert property (@(posedge clk) !$past(rst_n) && rst_n |-> s_axil_awready && s_axil_wready && s_axil_arready);
+
+  // Every accepted access is held, answered now or answered once
+  a_write_address_held :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_count - b_count == 3'(aw_full) + 3'(s_axil_bvalid));
+
+  a_write_data_held :
+  assert property (@(posedge clk) disable iff (!rst_n) w_count - b_count == 3'(w_full) + 3'(s_axil_bvalid));
+
+  a_read_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_count - r_count == 3'(ar_full) + 3'((|read_pipe) || s_axil_rvalid));
+
+  // A write goes first, acts in the cycle before its bvalid, and a read is answered three cycles later
+  a_write_first :
+  assert property (@(posedge clk) disable iff (!rst_n) !(write_fire && read_fire));
+
+  a_write_response :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> (s_axil_bvalid && !$past(s_axil_bvalid)) == $past(write_fire));
+
+  a_write_response_code :
+  assert property (@(posedge clk) disable iff (!rst_n) write_fire |=> s_axil_bresp == $past(write_resp));
+
+  a_read_response :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n, 3) && $past(rst_n, 2) && $past(rst_n) |->
+      (s_axil_rvalid && !$past(s_axil_rvalid)) == $past(read_fire, 3));
+
+endmodule
+
+bind rk_ctl_axil rk_ctl_axil_chk u_rk_ctl_axil_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_wvalid (s_axil_wvalid),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .s_axil_bresp  (s_axil_bresp),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_rvalid (s_axil_rvalid),
+    .s_axil_rready (s_axil_rready),
+    .aw_full       (aw_full_reg),
+    .w_full        (w_full_reg),
+    .ar_full       (ar_full_reg),
+    .read_pipe     (read_pipe_reg),
+    .write_fire    (write_fire),
+    .write_resp    (write_resp),
+    .read_fire     (read_fire)
+);
