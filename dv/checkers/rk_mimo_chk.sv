@@ -31,7 +31,10 @@ module rk_mimo_chk #(
     input logic         rate_freeze,
     input logic         rate_exchange,
     input logic         rate_preset,
-    input logic [191:0] rate
+    input logic [191:0] rate,
+    input logic [  7:0] s_tag,
+    input logic         swap_pend,
+    input logic [  7:0] swap_tag
 );
 
   localparam [1:0] LAST_BEAT = 2'(BLOCK_BEATS - 1);
@@ -94,7 +97,58 @@ module rk_mimo_chk #(
       rate
   ));
 
+  // Weights swap only at the first beat of the block of the tag
+  a_swap_on_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      swap_hit == (s_valid && s_beat == 2'd0 && swap_pend && s_tag == swap_tag))
+  else $error("rk_mimo: weight swap off the block of its tag");
+
+  a_override_held :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && !$past(swap_hit) |-> override == $past(override));
+
 endmodule
+
+// Active weights change only at a swap, to the shadow bank
+module rk_mimo_bank_chk #(
+    parameter WIDTH = 14336
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             swap,
+    input logic [WIDTH-1:0] active_re,
+    input logic [WIDTH-1:0] active_im,
+    input logic [WIDTH-1:0] shadow_re,
+    input logic [WIDTH-1:0] shadow_im
+);
+
+  logic             swap_prev;
+  logic [WIDTH-1:0] expect_re;
+  logic [WIDTH-1:0] expect_im;
+
+  always_ff @(posedge clk) begin
+    swap_prev <= swap;
+    expect_re <= swap ? shadow_re : active_re;
+    expect_im <= swap ? shadow_im : active_im;
+  end
+
+  a_active_on_swap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> active_re == expect_re && active_im == expect_im)
+  else $error("rk_mimo_bank: active weights changed %0s a swap", swap_prev ? "at" : "without");
+
+endmodule
+
+bind rk_mimo_bank rk_mimo_bank_chk #(
+    .WIDTH(4 * 256 * 14)
+) u_rk_mimo_bank_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .swap     (swap),
+    .active_re(active_re_reg),
+    .active_im(active_im_reg),
+    .shadow_re(shadow_re_reg),
+    .shadow_im(shadow_im_reg)
+);
 
 bind rk_mimo rk_mimo_chk #(
     .BLOCK_BEATS(BLOCK_BEATS),
@@ -125,5 +179,8 @@ bind rk_mimo rk_mimo_chk #(
     .rate_freeze   (u_trk.u_rate.freeze),
     .rate_exchange (u_trk.u_rate.exchange),
     .rate_preset   (u_trk.u_rate.preset),
-    .rate          (u_trk.u_rate.rate_reg)
+    .rate          (u_trk.u_rate.rate_reg),
+    .s_tag         (s_tag),
+    .swap_pend     (swap_pend),
+    .swap_tag      (swap_tag)
 );
