@@ -189,3 +189,35 @@ bind rk_cpr rk_cpr_chk #(
     .fixed_jump_x     (fixed_jump_x),
     .fixed_jump_y     (fixed_jump_y)
 );
+
+// Slip delay line order
+module rk_cpr_line_chk #(
+    parameter DELAY_BLOCKS = 28,
+    parameter LABEL_W = 27
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic [LABEL_W-1:0] in_label,
+    input logic               out_valid,
+    input logic [LABEL_W-1:0] out_label
+);
+
+  // A beat leaves as the beat of its place DELAY_BLOCKS blocks later enters
+  a_line_delay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid |-> out_label[LABEL_W-1-:8] == 8'($past(in_label[LABEL_W-1-:8], 2) - DELAY_BLOCKS) &&
+      out_label[LABEL_W-9-:2] == $past(in_label[LABEL_W-9-:2], 2))
+  else $error("rk_cpr_line: tag %0d left the line out of place", out_label[LABEL_W-1-:8]);
+
+endmodule
+
+bind rk_cpr_line rk_cpr_line_chk #(
+    .DELAY_BLOCKS(DELAY_BLOCKS),
+    .LABEL_W     (LABEL_W)
+) u_rk_cpr_line_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_label (in_label),
+    .out_valid(out_valid),
+    .out_label(out_label)
+);
