@@ -215,3 +215,58 @@ bind rk_upd rk_upd_chk #(
       u_intake.u_wait_queue.full
     })
 );
+
+// H ring reads by tag
+module rk_upd_ring_chk #(
+    parameter ADDR_W = 8
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              cd_valid,
+    input logic [       7:0] cd_tag,
+    input logic [ADDR_W-1:0] wr_addr,
+    input logic              run_reg,
+    input logic [ADDR_W-1:0] rd_addr,
+    input logic [       7:0] want_tag,
+    input logic              read_valid_reg,
+    input logic              read_hit_reg
+);
+
+  localparam int WORDS = 1 << ADDR_W;
+
+  logic       written [WORDS];
+  logic [7:0] tag     [WORDS];
+  logic       right;
+
+  // Keep the tag of every word and judge each read before its write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int word = 0; word < WORDS; word++) written[word] <= 1'b0;
+    end else if (cd_valid) begin
+      written[wr_addr] <= 1'b1;
+      tag[wr_addr]     <= cd_tag;
+    end
+    right <= run_reg && written[rd_addr] && tag[rd_addr] == want_tag;
+  end
+
+  // A hit returns the block of its tag
+  a_hit_of_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && read_valid_reg && read_hit_reg |-> right)
+  else $error("rk_upd_ring: hit on a word not written for tag %0d", $past(want_tag));
+
+endmodule
+
+bind rk_upd_ring rk_upd_ring_chk #(
+    .ADDR_W(ADDR_W)
+) u_rk_upd_ring_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cd_valid      (cd_valid),
+    .cd_tag        (cd_tag),
+    .wr_addr       (wr_addr),
+    .run_reg       (run_reg),
+    .rd_addr       (rd_addr),
+    .want_tag      (want_tag),
+    .read_valid_reg(read_valid_reg),
+    .read_hit_reg  (read_hit_reg)
+);
