@@ -24,7 +24,9 @@ prove() {
     mode=$(awk '$1 == "mode" {print $2}' "$name.sby")
     depth=$(awk '$1 == "depth" {print $2}' "$name.sby")
     rm -rf "$out/$name"
+    SECONDS=0
     timeout "${FORMAL_TIMEOUT:-600}" sby -f -d "$out/$name" "$name.sby" > "$out/$name.log" 2>&1
+    echo $SECONDS > "$out/$name.seconds"
     status=$(awk '{print $1; exit}' "$out/$name/status" 2>/dev/null)
     if [ "$status" = PASS ] && [ "$mode" = prove ]; then
         echo "proved $name"
@@ -37,8 +39,12 @@ prove() {
 export -f prove
 export out
 
+# Start the proofs that took longest in the last run first
 echo "== formal: $(ls *.sby | wc -l) properties"
-ls *.sby | sed 's/\.sby$//' | xargs -P "${JOBS:-2}" -I NAME bash -c 'prove NAME' | tee "$out/summary.txt"
+for sby in *.sby; do
+    name=${sby%.sby}
+    echo "$(cat "$out/$name.seconds" 2>/dev/null || echo 0) $name"
+done | sort -rn | awk '{print $2}' | xargs -P "${JOBS:-2}" -I NAME bash -c 'prove NAME' | tee "$out/summary.txt"
 
 # Count the verdicts and record them for the summary
 proved=$(grep -c '^proved' "$out/summary.txt")
