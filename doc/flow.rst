@@ -113,6 +113,11 @@ Deliberate test bugs
 
 A row marked ``eqy`` is proved equivalent with Yosys, at ``LANE_SAMPLES`` = 16. Where the fault changes a value that is never read, the proof relates the two sides (``RELATED`` in ``scripts/mutants.py``): every register stays equal except the named ones while their guard condition holds. A build or simulation ended by the out-of-memory killer gives no verdict and fails the step.
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs of ``dv/formal`` and writes one result line per property, like a test. doc/formal.rst lists the properties, their modules, engines and assumptions.
+
 Checks outside CI
 -----------------
 

@@ -22,3 +22,4 @@ Rockford-DSP
    design_review
    timing
    flow
+   formal
