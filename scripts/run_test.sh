@@ -9,7 +9,8 @@
 # $BUILD/times.txt.
 # SIM_ARGS adds plusargs to the simulation, for example +dump_units in dv/top.
 # BUILD_ONLY=1 only builds, and VECTORS_ONLY=1 only writes the vectors, as the
-# jobs of run_list.sh do.
+# jobs of run_list.sh do. COVERAGE=1 builds with line and user coverage and
+# keeps the run's coverage.dat in its output folder.
 set -uo pipefail
 
 dir=$1
@@ -23,6 +24,7 @@ test=$(basename "$dir")${name:+.$name}
 [ -n "${BUILD_ONLY:-}" ] && test=$(basename "$dir").build
 out=$build/$test/$lanes
 mkdir -p "$out"
+[ -n "${VECTORS_ONLY:-}" ] || rm -f "$out/coverage.dat"
 log=$out/run.log
 label="$test@$lanes"
 gen_seconds=0
@@ -169,6 +171,11 @@ exec 9> "$obj.lock"
 flock 9
 newer=$(find "$root/$dir" "$rtl" "$root/dv/common" "$root/dv/checkers" -newer "$obj/V$top" \
     -name '*.*v*' 2> /dev/null | head -1)
+
+# Rebuild when the coverage switch differs from the binary's own
+coverage_flags=
+[ -n "${COVERAGE:-}" ] && coverage_flags="--coverage-line --coverage-user"
+[ "$(cat "$obj/coverage_flags" 2> /dev/null)" = "$coverage_flags" ] || newer=flags
 if [ ! -x "$obj/V$top" ] || [ -n "$newer" ]; then
     # Compile the run-once code at -O0 and split long functions, because gcc at
     # -O1 slows down faster than a function grows. The per-cycle code is built
@@ -198,7 +205,7 @@ if [ ! -x "$obj/V$top" ] || [ -n "$newer" ]; then
         -O2 --output-groups "$groups" --output-split-cfuncs 2000 \
         -MAKEFLAGS "$make_flags" ${VL_CFLAGS:+-CFLAGS "$VL_CFLAGS"} \
         -I"$rtl_name" -I"$root/dv/common" \
-        -GLANE_SAMPLES="$lanes" -GBLOCK_BEATS="$beats" \
+        -GLANE_SAMPLES="$lanes" -GBLOCK_BEATS="$beats" $coverage_flags \
         --top-module "$top" --Mdir "$obj" \
         $config $srcs "$root/$dir/$tb") > "$out/build.log" 2>&1
     build_status=$?
@@ -260,6 +267,7 @@ if [ ! -x "$obj/V$top" ] || [ -n "$newer" ]; then
         memory_failure "$build_status" "$out/build.log" && finish FAIL build-oom
         finish FAIL build
     fi
+    echo "$coverage_flags" > "$obj/coverage_flags"
 fi
 flock -u 9
 end_step
@@ -269,7 +277,8 @@ end_step
 start_step run
 seed=${SEED:-1}
 timeout "${SIM_TIMEOUT:-1200}" "$obj/V$top" +verilator+rand+reset+2 \
-    +verilator+seed+"$seed" +out="$out" ${name:+"+case=$name"} ${SIM_ARGS:-} > "$log" 2>&1
+    +verilator+seed+"$seed" +out="$out" ${name:+"+case=$name"} ${SIM_ARGS:-} \
+    ${COVERAGE:+"+verilator+coverage+file+$out/coverage.dat"} > "$log" 2>&1
 sim_status=$?
 if [ "$sim_status" -eq 124 ]; then
     tail -5 "$log"
