@@ -17,3 +17,9 @@ dv/checkers/rk_demap_chk.sv
 dv/checkers/rk_ctl_chk.sv
 dv/checkers/rk_cdiv_chk.sv
 dv/checkers/rk_upd_chk.sv
+dv/checkers/rk_rx_cov.sv
+dv/checkers/rk_ctl_cov.sv
+dv/checkers/rk_cdiv_cov.sv
+dv/checkers/rk_sync_cov.sv
+dv/checkers/rk_upd_cov.sv
+dv/checkers/rk_cpr_cov.sv

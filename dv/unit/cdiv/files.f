@@ -5,3 +5,4 @@ rtl/rk_recip.v
 rtl/rk_cdiv_engine.v
 rtl/rk_cdiv.v
 dv/checkers/rk_cdiv_chk.sv
+dv/checkers/rk_cdiv_cov.sv

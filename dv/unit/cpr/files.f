@@ -19,3 +19,4 @@ rtl/rk_cpr_history.v
 rtl/rk_cpr.v
 dv/checkers/rk_cpr_chk.sv
 dv/checkers/rk_cpr_line_fix_chk.sv
+dv/checkers/rk_cpr_cov.sv

@@ -7,3 +7,4 @@ rtl/rk_ctl.v
 rtl/rk_ctl_axil.v
 rtl/rk_ctl_regs.v
 dv/checkers/rk_ctl_chk.sv
+dv/checkers/rk_ctl_cov.sv

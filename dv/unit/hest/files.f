@@ -22,3 +22,4 @@ rtl/rk_upd_hest_fit.v
 rtl/rk_upd_hest_fwd.v
 rtl/rk_upd_hest_comb.v
 rtl/rk_upd_hest.v
+dv/checkers/rk_cdiv_cov.sv

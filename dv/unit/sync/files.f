@@ -17,3 +17,4 @@ rtl/rk_sync.v
 dv/checkers/rk_sync_chk.sv
 dv/checkers/rk_sync_lock_chk.sv
 dv/checkers/rk_sync_line_chk.sv
+dv/checkers/rk_sync_cov.sv

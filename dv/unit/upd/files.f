@@ -33,3 +33,4 @@ rtl/rk_upd_write.v
 rtl/rk_upd.v
 dv/checkers/rk_upd_chk.sv
 dv/checkers/rk_fft_chk.sv
+dv/checkers/rk_upd_cov.sv
