@@ -16,7 +16,7 @@ VL_JOBS ?= 2
 VL_TOP_JOBS ?= $(shell echo $$(( $(CORES) > 4 ? $(CORES) - 2 : $(CORES) )))
 export JOBS VL_JOBS VL_TOP_JOBS
 
-.PHONY: all lint test elab elab-full model-test full ber budget tracker-study offset-study upd-study hest-study eqlock-study tr-study synth pnr mutants regs clean
+.PHONY: all lint test elab elab-full model-test coverage full ber budget tracker-study offset-study upd-study hest-study eqlock-study tr-study synth pnr mutants regs clean
 
 all: lint test elab
 
@@ -48,6 +48,10 @@ test:
 	@if python3 scripts/mutants.py report; then echo "PASS mutants" >> $(BUILD)/results.txt; \
 	else echo "FAIL mutants" >> $(BUILD)/results.txt; fi
 	@bash scripts/summary.sh $(BUILD)/results.txt dv/known_issues.txt
+
+# Line, branch and cover point coverage of the last COVERAGE=1 test run
+coverage:
+	@python3 scripts/coverage.py
 
 model-test:
 	@echo "== model tests"
