@@ -106,6 +106,72 @@ The following table gives the CPU seconds behind the compile settings, each pair
 
 The slip line of rk_cpr addressed by a pointer and the constant masks of the rk_sync correlation brought the top-level C++ from 454 MB to 320 MB before ``dv/top/sim.vlt``.
 
+Coverage
+--------
+
+Line and branch coverage of the RTL is taken from the test runs themselves. You run the tests with ``COVERAGE=1`` and then ``make coverage``:
+
+.. code-block:: sh
+
+   COVERAGE=1 make test
+   make coverage
+
+``COVERAGE=1`` also works on one test (``COVERAGE=1 scripts/run_test.sh dv/unit/cdiv 16 4``). It makes ``scripts/run_test.sh`` build with Verilator ``--coverage-line --coverage-user``, and each run writes ``coverage.dat`` into its own output folder. The build folder records the setting, so a testbench built the other way is rebuilt. The mutant rows inherit the switch, which keeps the precompiled headers of their unit usable, but their data is not read.
+
+``make coverage`` runs ``scripts/coverage.py``. It takes the data file of every test that has a line in ``build/results.txt``, merges them with ``verilator_coverage`` into ``build/coverage/merged.dat``, writes the annotated sources to ``build/coverage/annotated`` and lists the uncovered lines and branches of each unit in ``build/coverage/uncovered.txt``. It prints one row per unit and one per cover point, and replaces the ``coverage.*`` lines of ``build/results.txt``, so that ``scripts/summary.sh`` counts them with the tests.
+
+Only the files in ``rtl/`` are counted. Testbench and checker code is left out. A line is covered when any instance executes it in any run of either build, and a branch is one arm of an ``if``, a ``case`` item or an operand of ``?:``. Each module counts towards its unit by its name (``rk_cpr_slip`` towards rk_cpr). The exceptions are listed below.
+
+.. csv-table::
+   :header: Module, Counted in
+
+   "rk_recip", rk_cdiv
+   "rk_tag_flags", rk_rx
+   "rk_mul, rk_cmul, rk_rsat, rk_delay, rk_delay_ctl, rk_rebeat", shared
+
+The target is 90 % of the lines and 90 % of the branches of every unit, the row ``shared`` included.
+
+.. csv-table::
+   :header: Result line, Fails when
+
+   ``coverage.UNIT``, "the unit is under the target in lines or branches, or no run holds a point of it"
+   ``coverage.cover.FILE.NAME``, "no run hit the cover point, or no run contains it"
+   ``coverage.data.LABEL``, "the test of ``build/results.txt`` left no ``coverage.dat``"
+   ``coverage.parse``, "a line of a data file cannot be read"
+   ``coverage.exclusions``, "a line of the exclusion file names no lines or function, or gives no reason"
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is a line of ``dv/coverage_exclusions.txt`` with its reason, either ``FILE LINES REASON`` or ``FILE function NAME REASON``. A point is dropped when all its lines fall in the excluded range. Only code that cannot run in a simulation of the product may be excluded, such as a constant function that sizes a localparam, a generate branch of the other build or code that only an assertion reads. A unit under the target gets tests instead. The file holds only the constant functions today.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are cover properties in bound checkers of their own (``dv/checkers/*_cov.sv``), apart from the assertion checkers. They are compiled into the top level and into the unit tests of their unit, and ``make coverage`` names the runs that hit each one.
+
+.. csv-table::
+   :header: Point, Hit when
+
+   ``rk_rx_cov.stuff_on_training``, "a timing stuff of rk_tr moves an interpolant that leaves rk_cpr as a training symbol (symbol 36 of the block, as in ``top.stuff_train``)"
+   ``rk_rx_cov.slip_on_training``, "the same for a timing slip"
+   ``rk_ctl_cov.joint_swap``, "a CD swap and a weight swap take effect on one tag"
+   ``rk_cdiv_cov.singular_engine0``, "engine 0 returns a result flagged singular (also ``singular_engine1``)"
+   ``rk_ctl_cov.cd_data_write_in_swap``, "a ``CD_DATA`` write is performed while a CD swap is pending (also ``cd_data_read_in_swap``)"
+   ``rk_ctl_cov.w_data_write_in_swap``, "a ``W_DATA`` write is performed while a weight swap is pending"
+   ``rk_ctl_cov.w_data_read_at_swap``, "a weight swap is done while a ``W_DATA`` read is in flight"
+   ``rk_ctl_cov.tap_read_at_swap``, "``TAP_STAT.MET`` rises"
+   ``rk_ctl_cov.cmd_with_upd_swap``, "a ``CMD`` write meets ``upd_swap_req``"
+   ``rk_ctl_cov.status_clear_at_set``, "a ``STATUS`` write of 1 meets the event that sets the same bit"
+   ``rk_ctl_cov.count_clear_at_event``, "``CMD.CNT_CLEAR`` meets a block, frame loss or LLR block event"
+   ``rk_sync_cov.crossed_detection``, "a training found on the crossed outputs is taken as the first detection"
+   ``rk_upd_cov.cm_error_qpsk``, "rk_upd_err loads a DP-QPSK block for the constant-modulus error (also ``cm_error_qam16``)"
+   ``rk_cpr_cov.slip_fixed_at_start``, "rk_cpr_line_fix changes the applied quadrant at the block where the slip started"
+   ``rk_ctl_cov.hw_reset_in_traffic``, "the hardware reset is asserted after blocks have left rk_tr (also ``dp_reset_in_traffic`` for the datapath reset alone)"
+   ``rk_ctl_cov.access_after_hw_reset``, "an AXI valid is high in the first cycle after the hardware reset (also ``access_after_dp_reset``)"
+
+The constant-modulus error is the only error of rk_upd, so it is the only error mode with a point.
+
 Deliberate test bugs
 --------------------
 
