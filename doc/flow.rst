@@ -113,6 +113,15 @@ Deliberate test bugs
 
 A row marked ``eqy`` is proved equivalent with Yosys, at ``LANE_SAMPLES`` = 16. Where the fault changes a value that is never read, the proof relates the two sides (``RELATED`` in ``scripts/mutants.py``): every register stays equal except the named ones while their guard condition holds. A build or simulation ended by the out-of-memory killer gives no verdict and fails the step.
 
+Layout
+------
+
+``make pnr`` runs the OpenROAD flow scripts on one design to the finished layout, with ``syn/config.mk`` and ``syn/constraints.sdc`` for every design. You choose the design with ``PNR_DESIGN`` and its parameters with ``PNR_PARAMS``, for example ``PNR_DESIGN=rk_tr PNR_PARAMS="LANE_SAMPLES=16 BLOCK_BEATS=4" SYN_JOBS=3 make pnr``. Without ``PNR_PARAMS`` the parameters of the first line of the design in ``syn/units.txt`` are taken. Each design and parameter set gets its own folder in ``build/synth/pnr``. The flow reads the RTL with slang, runs Yosys without the ABC passes of its generic synthesis, and maps the result to ASAP7 RVT cells. After the flow, ``syn/pnr_sta.tcl`` times the routed design at the slow (WC) and fast (BC) corners with the extracted parasitics and counts its cells and unrouted nets, and ``syn/pnr_summary.py`` prints one line with the figures. It fails the run on a flow error, a negative slack, an unrouted net, a routing DRC violation, and on any report or count that is missing or cannot be read.
+
+The flow refuses a memory of more than 4,096 bits, so ``syn/config.mk`` defines ``RK_RAM_MACRO``, and ``rk_ram`` then builds every larger store from the register-file macros of the platform (``fakeregfile_32x46``, ``fakeregfile_64x64`` and ``fakeregfile_128x64``). Each macro has one read and one write port. The wrapper picks the smallest macro depth that holds the store, places macros side by side for the width, and stacks banks of 128 words for a deeper store, with a registered bank select on the read side. The platform gives these macros no simulation model, so ``syn/models/fakeregfile.v`` holds read-first models for netlist runs. The define is never set in the testbenches or in ``make synth``, which keep the flip-flop array.
+
+The time and memory of the flow grow quickly with the design, so you should run one layout at a time under ``prlimit --as=10000000000`` and start with the small units. doc/timing.rst gives the figures of each run.
+
 Checks outside CI
 -----------------
 

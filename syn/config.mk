@@ -10,6 +10,12 @@ export VERILOG_INCLUDE_DIRS = $(ROOT)/rtl
 export VERILOG_TOP_PARAMS ?=
 export SDC_FILE = $(ROOT)/syn/constraints.sdc
 
+# Register-file macros for the stores of rk_ram over 4,096 bits
+RAM_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export VERILOG_DEFINES = -DRK_RAM_MACRO
+export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL ?= 0

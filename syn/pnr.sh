@@ -13,13 +13,26 @@ if [ ! -f "$flow/Makefile" ]; then
     exit 1
 fi
 
-# Take the unit's parameters from the synthesis list
-params=$(sed -e 's/#.*//' "$root/syn/units.txt" | awk -v top="$design" '$1 == top {$1 = ""; print}')
-if ! grep -q "^$design\b" "$root/syn/units.txt"; then
-    echo "FAIL pnr $design: not listed in syn/units.txt"
-    exit 1
+# Take the parameters from PNR_PARAMS, or else from the first line of the unit
+# in the synthesis list, whose own options are left out
+if [ -n "${PNR_PARAMS+set}" ]; then
+    params=$PNR_PARAMS
+else
+    if ! grep -q "^$design\b" "$root/syn/units.txt"; then
+        echo "FAIL pnr $design: not listed in syn/units.txt"
+        exit 1
+    fi
+    params=$(sed -e 's/#.*//' "$root/syn/units.txt" |
+        awk -v top="$design" '$1 == top {for (i = 2; i <= NF; i++) if ($i ~ /^[A-Z_0-9]+=/) printf " %s", $i; exit}')
 fi
-top_params=$(echo "$params" | tr '=' ' ')
+top_params=$(echo $params | tr '=' ' ')
+
+# Give each design and parameter set its own folder
+name=$design
+for word in $params; do
+    name=${name}_${word//=/}
+done
+work=$work/$name
 
 # Run the flow to the routed and finished design
 echo "== pnr: $design ${params:-(no parameters)}, OpenROAD flow to the finished layout"
