@@ -25,6 +25,20 @@ Clock contract
 
 The block clock is the converter sample clock divided by 160. The output port carries at most 120 symbols per polarization per cycle, so the converter must run at least 200 ppm above 4/3 of the symbol rate. For a 64 GBd line with ±200 ppm tolerance you must clock the converter at 85.35 GS/s or faster, which gives a block clock of at least 533.44 MHz. Timing recovery then sees a symbol clock between 0 and 400 ppm slow. Its NCO covers ±500 ppm. The timing constraints use a period of 1.870 ns.
 
+Memories
+--------
+
+Every store that is read a word at a time sits behind the RAM wrapper ``rk_ram``, which has one write port and one read port, each used at most once per cycle. A read returns its word on the next clock edge, and a read of the word written on the same edge returns the old word, so a memory macro that replaces the flip-flop array of the wrapper must be read-first. The table gives each store at full width, with the reduced build in parentheses.
+
+.. csv-table::
+   :header: Store, Module, Width (bits), Depth (words), Ports per cycle, Size (bits)
+
+   CPR delay line, rk_cpr_line, "11,791 (2,971)", 28 (112), "1 write, 1 read", "330,148 (332,752)"
+   Frame search delay line, rk_sync_line, "3,848 (968)", 32 (128), "1 write, 1 read", "123,136 (123,904)"
+   Tracker matrix store, rk_mimo_trk_preset, 120 (120), 64 (64), "1 write, 1 read", "7,680 (7,680)"
+   Gradient store, rk_upd_gstore, "7,168 (1,792)", 32 (64), "1 write, 1 read", "229,376 (114,688)"
+   H ring, rk_upd_ring, "14,336 (3,584)", 128 (256), "1 write, 1 read", "1,835,008 (917,504)"
+
 Number formats
 --------------
 
