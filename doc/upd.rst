@@ -647,7 +647,7 @@ Storage
    H ring, 128 / 64, "Both CD spectra and the tag of one block, 256 bins", tag bits 6 to 0 (full) or 5 to 0 (reduced)
    Combination store, 1, "New weights of four entries, 256 bins", none
 
-The gradient store sits behind the RAM wrapper ``rk_ram``, with one word per slot, entry and beat that holds the real and imaginary parts of a beat side by side (1,792 bits in 64 words at reduced width, 7,168 bits in 32 words at full width). The memory must be read-first, because a beat can be written in the cycle in which it is read, and the read must then return the old word. The step is rounded and shifted by ``mu`` on the output register of the RAM, so the step leaves ``rk_upd_gstore`` one cycle after its read address. Note that this puts the rounding add of the step and the subtraction of ``rk_upd_write`` into one stage behind the RAM output.
+The gradient store sits behind the RAM wrapper ``rk_ram``, with one word per slot, entry and beat that holds the real and imaginary parts of a beat side by side (1,792 bits in 64 words at reduced width, 7,168 bits in 32 words at full width). The memory must be read-first, because a beat can be written in the cycle in which it is read, and the read must then return the old word. The gradient is shifted by ``mu`` on the output register of the RAM, and the bit below the shift leaves ``rk_upd_gstore`` beside the shifted value, one cycle after the read address. ``rk_upd_write`` forms ``W - rnd_mu(P)`` as ``W + ~(P >> mu) + 1 - b`` in one 16-bit add, where ``b`` is that bit, so no rounding add stands in front of the subtraction. The result equals the rounded step for every ``mu`` from 0 to 15.
 
 The store of ``H(k)`` in ``rk_upd_hest_fwd`` stays in flip-flops, because each read takes 16 bins of every entry at once. Each read selects among the eight constant groups of 16 bins with ``rd_index[6:4]``, and then among 16 bins with the low index bits, so no index is computed into the 14,336 bits of the store.
 

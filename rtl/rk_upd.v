@@ -120,6 +120,8 @@ module rk_upd #(
   wire [    JOB_W-1:0] done_job;
   wire [BF*WORD_W-1:0] step_re;
   wire [BF*WORD_W-1:0] step_im;
+  wire [        BF-1:0] step_round_re;
+  wire [        BF-1:0] step_round_im;
 
   // Shadow write
   wire [    JOB_W-1:0] write_head;
@@ -219,7 +221,9 @@ module rk_upd #(
       .step_beat    (blind_rd_beat),
       .step_mu_shift(step_mu_shift),
       .step_re      (step_re),
-      .step_im      (step_im)
+      .step_im      (step_im),
+      .step_round_re(step_round_re),
+      .step_round_im(step_round_im)
   );
 
   rk_upd_write #(
@@ -242,6 +246,8 @@ module rk_upd #(
       .rd_beat      (blind_rd_beat),
       .step_re      (step_re),
       .step_im      (step_im),
+      .step_round_re(step_round_re),
+      .step_round_im(step_round_im),
       .w_rd_re      (w_rd_re),
       .w_rd_im      (w_rd_im),
       .wr_valid     (blind_wr_valid),

@@ -19,7 +19,9 @@ module rk_upd_gstore #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [                   3:0] mu_shift,
     output wire [256/BLOCK_BEATS*14-1:0] step_re,
-    output wire [256/BLOCK_BEATS*14-1:0] step_im
+    output wire [256/BLOCK_BEATS*14-1:0] step_im,
+    output wire [   256/BLOCK_BEATS-1:0] step_round_re,
+    output wire [   256/BLOCK_BEATS-1:0] step_round_im
 );
 
   localparam WORD_W = 14;
@@ -38,7 +40,7 @@ module rk_upd_gstore #(
   wire [  BF*WORD_W-1:0] read_re;
   wire [  BF*WORD_W-1:0] read_im;
   reg  [            3:0] mu_shift_reg;
-  wire [     STEP_W-1:0] half;
+  wire [            3:0] round_bit;
 
   generate
     if (BLOCK_BEATS == 1) begin : g_select_full
@@ -72,20 +74,19 @@ module rk_upd_gstore #(
     mu_shift_reg <= mu_shift;
   end
 
+  assign round_bit = mu_shift_reg - 4'd1;
+
   assign read_re = read_word[0+:BF*WORD_W];
   assign read_im = read_word[BF*WORD_W+:BF*WORD_W];
-  assign half = (mu_shift_reg == 4'd0) ? {STEP_W{1'b0}} :
-      ({{(STEP_W - 1) {1'b0}}, 1'b1} << (mu_shift_reg - 4'd1));
 
-  // Round half up after the shift by mu. The output register of the store
-  // stands in the place of the old step register, so the step keeps its cycle.
+  // Shift by mu and pass the bit below the shift on its own. rk_upd_write
+  // takes it as the carry of its subtraction, so rounding half up costs no
+  // add of its own in this stage.
   generate
     for (index = 0; index < BF; index = index + 1) begin : g_step
       wire signed [STEP_W-1:0] grad_re_ext;
       wire signed [STEP_W-1:0] grad_im_ext;
-      wire signed [STEP_W-1:0] sum_re;
-      wire signed [STEP_W-1:0] sum_im;
-      // The step always fits the word, so the top bit is dropped
+      // The shifted gradient always fits the word, so the top bit is dropped
       /* verilator lint_off UNUSEDSIGNAL */
       wire signed [STEP_W-1:0] shifted_re;
       wire signed [STEP_W-1:0] shifted_im;
@@ -93,13 +94,13 @@ module rk_upd_gstore #(
 
       assign grad_re_ext = {read_re[index*WORD_W+WORD_W-1], read_re[index*WORD_W+:WORD_W]};
       assign grad_im_ext = {read_im[index*WORD_W+WORD_W-1], read_im[index*WORD_W+:WORD_W]};
-      assign sum_re = grad_re_ext + half;
-      assign sum_im = grad_im_ext + half;
-      assign shifted_re = sum_re >>> mu_shift_reg;
-      assign shifted_im = sum_im >>> mu_shift_reg;
+      assign shifted_re = grad_re_ext >>> mu_shift_reg;
+      assign shifted_im = grad_im_ext >>> mu_shift_reg;
 
       assign step_re[index*WORD_W+:WORD_W] = shifted_re[WORD_W-1:0];
       assign step_im[index*WORD_W+:WORD_W] = shifted_im[WORD_W-1:0];
+      assign step_round_re[index] = (mu_shift_reg != 4'd0) && grad_re_ext[round_bit];
+      assign step_round_im[index] = (mu_shift_reg != 4'd0) && grad_im_ext[round_bit];
     end
   endgenerate
 

@@ -29,7 +29,9 @@ module rk_upd_transform #(
     input  wire [                   1:0] step_beat,
     input  wire [                   3:0] step_mu_shift,
     output wire [256/BLOCK_BEATS*14-1:0] step_re,
-    output wire [256/BLOCK_BEATS*14-1:0] step_im
+    output wire [256/BLOCK_BEATS*14-1:0] step_im,
+    output wire [   256/BLOCK_BEATS-1:0] step_round_re,
+    output wire [   256/BLOCK_BEATS-1:0] step_round_im
 );
 
   localparam WORD_W = 14;
@@ -287,19 +289,21 @@ module rk_upd_transform #(
       .BLOCK_BEATS(BLOCK_BEATS),
       .SLOTS      (GRAD_SLOTS)
   ) u_gstore (
-      .clk     (clk),
-      .in_valid(proj_valid),
-      .in_slot (fft_tag[2:0] & GRAD_MASK),
-      .in_entry(fft_tag[6:5]),
-      .in_beat (fft_beat),
-      .in_re   (fft_re),
-      .in_im   (fft_im),
-      .rd_slot (step_slot & GRAD_MASK),
-      .rd_entry(step_entry),
-      .rd_beat (step_beat),
-      .mu_shift(step_mu_shift),
-      .step_re (step_re),
-      .step_im (step_im)
+      .clk          (clk),
+      .in_valid     (proj_valid),
+      .in_slot      (fft_tag[2:0] & GRAD_MASK),
+      .in_entry     (fft_tag[6:5]),
+      .in_beat      (fft_beat),
+      .in_re        (fft_re),
+      .in_im        (fft_im),
+      .rd_slot      (step_slot & GRAD_MASK),
+      .rd_entry     (step_entry),
+      .rd_beat      (step_beat),
+      .mu_shift     (step_mu_shift),
+      .step_re      (step_re),
+      .step_im      (step_im),
+      .step_round_re(step_round_re),
+      .step_round_im(step_round_im)
   );
 
 endmodule

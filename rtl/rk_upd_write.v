@@ -22,6 +22,8 @@ module rk_upd_write #(
     output wire [                   1:0] rd_beat,
     input  wire [256/BLOCK_BEATS*14-1:0] step_re,
     input  wire [256/BLOCK_BEATS*14-1:0] step_im,
+    input  wire [   256/BLOCK_BEATS-1:0] step_round_re,
+    input  wire [   256/BLOCK_BEATS-1:0] step_round_im,
     input  wire [256/BLOCK_BEATS*14-1:0] w_rd_re,
     input  wire [256/BLOCK_BEATS*14-1:0] w_rd_im,
     output wire                          wr_valid,
@@ -172,19 +174,26 @@ module rk_upd_write #(
     end
   end
 
-  // Subtract the step from the active weight
+  // Subtract the rounded step from the active weight in one add. The low bit
+  // of each operand carries the inverted rounding bit into the difference.
   generate
     for (index = 0; index < 2 * BF; index = index + 1) begin : g_new
-      wire signed [WORD_W:0] difference;
       wire [WORD_W-1:0] active;
       wire [WORD_W-1:0] step;
+      wire              round;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [WORD_W+1:0] total;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire signed [WORD_W:0] difference;
       wire [WORD_W-1:0] weight;
 
       assign active = (index < BF) ? w_rd_re[(index%BF)*WORD_W+:WORD_W] :
           w_rd_im[(index%BF)*WORD_W+:WORD_W];
       assign step = (index < BF) ? step_re[(index%BF)*WORD_W+:WORD_W] :
           step_im[(index%BF)*WORD_W+:WORD_W];
-      assign difference = $signed({active[WORD_W-1], active}) - $signed({step[WORD_W-1], step});
+      assign round = (index < BF) ? step_round_re[index%BF] : step_round_im[index%BF];
+      assign total = {active[WORD_W-1], active, 1'b1} + {~step[WORD_W-1], ~step, ~round};
+      assign difference = total[WORD_W+1:1];
 
       rk_rsat #(
           .IN_W (WORD_W + 1),
