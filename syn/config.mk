@@ -18,6 +18,10 @@ export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# Map with the area script of ABC, because the five mapping rounds of the
+# speed script did not finish rk_cdiv in 26 minutes on the shared machine.
+# Setup paths are left to the repair steps of the flow.
+export ABC_AREA = 1
 export SYNTH_HIERARCHICAL ?= 0
 export ADDER_MAP_FILE :=
 
