@@ -10,8 +10,18 @@ export VERILOG_INCLUDE_DIRS = $(ROOT)/rtl
 export VERILOG_TOP_PARAMS ?=
 export SDC_FILE = $(ROOT)/syn/constraints.sdc
 
+# Register-file macros for the stores of rk_ram over 4,096 bits
+RAM_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export VERILOG_DEFINES = -DRK_RAM_MACRO
+export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# Map with the area script of ABC, because the five mapping rounds of the
+# speed script did not finish rk_cdiv in 26 minutes on the shared machine.
+# Setup paths are left to the repair steps of the flow.
+export ABC_AREA = 1
 export SYNTH_HIERARCHICAL ?= 0
 export ADDER_MAP_FILE :=
 
