@@ -67,7 +67,7 @@ doc/units.rst lists the modules inside each unit.
 The flow needs Verilator 5.052, slang, Yosys with `read_slang`, eqy, Python 3.11 with NumPy, SciPy and pytest. `.ci/run` installs the Python packages and ccache. The test command is:
 
 ```
-make lint test elab
+make lint test elab formal
 ```
 
 | Target | What it runs |
