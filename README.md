@@ -75,6 +75,8 @@ make lint test elab formal
 | `make lint` | Generated headers and tables against their generators, slang on both builds whole, Verilator `-Wall` on the whole reduced build and on every unit at full width |
 | `make test` | The model's own tests, and beside them one queue of the `ci` group of `dv/tests.txt` (unit tests, both builds for the units whose logic or stimulus depends on the build, and the top-level cases) and every row of the deliberate test bugs in `dv/mutants.tsv` |
 | `make elab` | Yosys (`read_slang`, `proc`, `check -assert`, no latch cells) on the whole reduced build |
+| `make formal` | SymbiYosys proofs of dv/formal (doc/formal.rst): rk_tr elastic accounting, CD and weight swaps on their tags, the AXI4-Lite slave, the tag-addressed delay lines, the rk_cpr unwrap and slip start queue. Eight are unbounded proofs and the queue bound is proved to depth 36. In CI |
+| `make coverage` | Line and branch coverage per unit from runs built with `COVERAGE=1`, and the cover points of the test plan. Outside CI, because instrumenting every run roughly doubles the top-level C++. rk_ingest reads 85.9% of its lines (known issue) |
 | `make elab-full` | The same Yosys checks on every unit at full width. Outside CI |
 | `make full` | The `full` group of `dv/tests.txt` (full-width builds of the large units, the further acquisition cases, the long runs and the full-width top-level run), then `make elab-full`. Outside CI |
 | `make ber` | The BER points that `dv/top/ber.py --list` names (four per curve, doc/specification.rst), side by side on one top-level build, each with the firmware swap to the matched filter at the measured offset, then `dv/top/ber.py`, which runs the floating-point model with the same step on the same ADC codes and prints the implementation loss against it and against theory and the tracking penalty. Outside CI |
