@@ -36,16 +36,16 @@ Rockford-DSP is the receive DSP of a pluggable coherent transceiver. The block `
 - Every feedback loop takes effect a fixed number of blocks after the block it measured (doc/specification.rst), the same in both builds.
 - Swaps of the CD coefficient bank and of the equalizer weights, register commits, mode changes and the firmware freeze (`CTRL.UPD_FREEZE`, tag in `CMD_TAG.FREEZE`) are bound to block tags. Requests made in one cycle share one tag. A firmware weight swap and a `W_DATA` write are taken only after the freeze has covered the last 8 blocks into the equalizer (`LIVE.UPD_FROZEN`), so they never meet an update in flight. A detection report is taken or refused by the firmware freeze of its own training block, looked up by tag.
 - Identity override of the equalizer after either reset, a self-clearing datapath reset, and a CD store that only the hardware reset clears.
-- Performance monitor in rk_ctl: Es/N0 and decision error power per polarization over 64-block windows, pilot BER per polarization over 256-block windows, frame, equalizer and CPR lock live and sticky (in DP-16QAM equalizer lock is judged on the decision error against the decision energy at rk_cpr's output, so an output at half gain or mixed releases it), and saturating counters of frame and equalizer lock losses, pilot bit errors, blind and training-derived weight swaps and LLR blocks. The window's noise estimate drives the demapper scale of each polarization through rk_recip, 48 blocks after the window, unless `MODE.NOISE_OVR` selects `NOISE_SCALE` (its reset value).
+- Performance monitor in rk_ctl: Es/N0 and decision error power per polarization over 64-block windows, pilot BER per polarization over 256-block windows, frame, equalizer and CPR lock live and sticky (in DP-16QAM equalizer lock is judged from the spread of the output power about the Godard radius over windows of 32 tags, which needs no carrier phase and releases an output at half gain or mixed), and saturating counters of frame and equalizer lock losses, pilot bit errors, blind and training-derived weight swaps and LLR blocks. The window's noise estimate drives the demapper scale of each polarization through rk_recip, 48 blocks after the window, unless `MODE.NOISE_OVR` selects `NOISE_SCALE` (its reset value).
 - Tap readout through `TAP_ADDR` and `TAP_DATA` of every active equalizer weight, both CD coefficient banks and the tracker matrix, with the swap generation of each weight read and a flag when a readout meets a weight swap.
-- Timing recovery with a six-tap cubic Farrow interpolator whose coefficients are fitted over the occupied band (`scripts/gen_tr_farrow.py`), feed-forward acquisition and a PI loop that acts 50 blocks after the block it measured. A lock check steps the timing phase by half a symbol when the Godard detector sits near its unstable point.
-- Frame search on the signs of the differential products, so detection does not depend on the signal level, with a detection report on every training found and a drop when the confirming detection does not come. Both equalizer outputs pass a 32-block delay line by tag (`rk_sync_line`, behind `rk_ram`), so the coarse frequency of a first detection is measured over its own training, from products of symbols four apart, and reaches the H path 40 to 48 cycles after the report at full width. The fine frequency comes from the reference symbol of every block (training and pilots), and blocks flagged for loss of signal or an elastic restart stay out of its sum.
-- Blind adaptation of the equalizer weights and the polarization tracker on a constant-modulus error in both modes. The tracker is a second-order loop: a rate matrix, fed by a step 2^-8 of the proportional one, is added every block, so a rotation at constant speed leaves no steady lag, and its leak pulls the matrix toward the nearest unitary matrix rather than toward identity (doc/mimo.rst). In DP-16QAM the tracker keeps only the rotation part of its update and leaves the gain to the weights.
+- Timing recovery with a six-tap cubic Farrow interpolator whose coefficients are fitted over the occupied band (`scripts/gen_tr_farrow.py`), feed-forward acquisition and a PI loop that acts 50 blocks after the block it measured. A lock check steps the timing phase by half a symbol when the Godard detector sits near its unstable point, and a pull-in check repeats a preset that missed the line (`CNT_TR_REPEAT`).
+- Frame search on the signs of the differential products of both outputs summed, which no mixing of the outputs changes and which does not depend on the signal level, with the pairing of outputs and sequences from the correlation of each output, with a detection report on every training found and a drop when the confirming detection does not come. Both equalizer outputs pass a 32-block delay line by tag (`rk_sync_line`, behind `rk_ram`), so the coarse frequency of a first detection is measured over its own training, from products of symbols four apart, and reaches the H path 40 to 48 cycles after the report at full width. The fine frequency comes from the reference symbol of every block (training and pilots), and blocks flagged for loss of signal or an elastic restart stay out of its sum.
+- Blind adaptation of the equalizer weights and the polarization tracker on a constant-modulus or, in DP-16QAM, a radius-directed error (`UPD_CFG.ERR_MODE`). The tracker is a second-order loop: a rate matrix, fed by a step 2^-8 of the proportional one, is added every block, so a rotation at constant speed leaves no steady lag, and its leak pulls the matrix toward the nearest unitary matrix rather than toward identity (doc/mimo.rst). In DP-16QAM the tracker keeps only the rotation part of its update and leaves the gain to the weights.
 - Carrier slips corrected from the block where they started. Each pilot group is decided on pilots turned by the slips already decided but not yet applied, so a second slip is caught by its own group. The corrected symbols pass a 28-block delay line, and a step is counted once with at most one damaged block in the unit tests.
 - H estimation from the first detected training inside rk_upd (`UPD_CFG.HEST_EN`, off after reset), by a least-squares fit over the lags -4 to 4 against the known correlation of the training (`rk_upd_hest_fit`, table from `scripts/gen_upd_hest_fit.py`), with the polarization tracker preset on the swap to the turn it followed since the training (doc/mimo.rst). A drop report frees the H path at once for the next training. A bin whose inversion is flagged copies its active entry, and its fold partner takes the whole weight, so the folded sum stays the identity.
 - A training found on the crossed outputs counts as the first detection and exchanges the rows of the polarization tracker 32 blocks later (`RK_EP_EXCHANGE`), so a blind equalizer that settled with the polarizations exchanged still reaches frame lock.
 - A timing loop that was tracking when a loss of signal began resumes on its held state when the signal returns.
-- Hand-written Verilog-2005, about 25,800 lines in `rtl/`, every multiplier registered on both sides, all storage in flip-flops. The slip delay line of rk_cpr, the delay line of rk_sync, the H ring and the gradient store of rk_upd and the matrix store of the tracker preset sit behind the RAM wrapper `rk_ram`, whose flip-flop array a read-first memory macro can replace.
+- Hand-written Verilog-2005, about 26,200 lines in `rtl/`, every multiplier registered on both sides, all storage in flip-flops. The slip delay line of rk_cpr, the delay line of rk_sync, the H ring and the gradient store of rk_upd and the matrix store of the tracker preset sit behind the RAM wrapper `rk_ram`, whose flip-flop array a read-first memory macro can replace.
 
 ## Layout
 
