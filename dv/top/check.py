@@ -1619,11 +1619,43 @@ def check_reset_placement(lines, events, plan):
         return False
     detection, training = detections[number][:2]
     confirm = int(confirms[0])
-    met = detection < seen and seen + ahead < confirm
-    print(f"reset placement: first detection of training block {training} at block {detection}, confirmation at "
-          f"block {confirm} (model), datapath reset after LLR block {seen} with at most {ahead} blocks in flight, "
-          "so between them" + (" met" if met else " MISSED"), flush=True)
-    return met
+    met = detection + APPLY_BLOCKS < seen and seen + ahead < confirm
+    print(f"reset placement: first detection of training block {training} at block {detection}, its lock applied "
+          f"from block {detection + APPLY_BLOCKS + 1}, confirmation at block {confirm} (model), datapath reset after "
+          f"LLR block {seen} with at most {ahead} blocks in flight, so between them" + (" met" if met else " MISSED"),
+          flush=True)
+
+    # A lock taken at the first detection is held when the reset comes
+    held = events["block"]["frame_lock"][detection + APPLY_BLOCKS + 1:seen + 1]
+    locked = held.size > 0 and bool(np.all(held))
+    print(f"reset placement: frame lock over blocks {detection + APPLY_BLOCKS + 1} to {seen} "
+          + ("held" if locked else "NOT held") + f" ({int(np.sum(held))} of {held.size} blocks, model), a lock taken "
+          "at the first detection" + (" met" if locked else " MISSED"), flush=True)
+    return met and locked
+
+
+def check_reset_reports(lines, out, events):
+    """After the datapath reset no drop of the earlier detection and a first detection of its own that locks."""
+    text = "\n".join(lines)
+    starts = [int(value) for value in re.findall(r"segment \d+ dp_start cycle (\d+)", text)]
+    path = out / "units.txt"
+    if len(starts) < 2 or not path.exists():
+        print("reset reports: events.txt lacks the second dp_start or units.txt is missing")
+        return False
+    _, dumped = read_unit_events(path)
+    seen = unit_reports({name: [fields for fields in dumped.get(name, []) if fields[0] >= starts[-1]]
+                         for name in ("dt", "dd")})
+    want = model_reports(events["block"], len(events["block"]["det_first"]))
+    opened = bool(seen) and seen[0][0] == "first" and bool(want) and want[0][0] == "first"
+    agree = seen == want[:len(seen)]
+    print(f"reset reports: after the reset the run reports {seen[:4]} and the model {want[:4]}, "
+          + ("a first detection before any drop" if opened else "NOT a first detection first")
+          + (", equal to the model" if agree else ", DIFFER from the model"), flush=True)
+    locks = np.flatnonzero(events["block"]["frame_event"])
+    relocked = locks.size > 0
+    print(f"reset reports: confirmation after the reset at block {int(locks[0]) if relocked else None} (model)"
+          + (" met" if relocked else " MISSED"), flush=True)
+    return opened and agree and relocked
 
 
 def check_freeze_report(commands, events, kind):
@@ -1677,11 +1709,19 @@ def check_second_detection(events, compared):
 
 
 def check_los_placement(events, config):
-    """Loss of signal inside the first frame after the first frame lock of the model."""
+    """Loss of signal inside the first frame after the first confirmed frame lock of the model."""
+    confirms = np.flatnonzero(events["block"]["frame_event"])
     lock = np.flatnonzero(events["block"]["frame_lock"])
     los = np.flatnonzero(events["block"]["los"])
-    if not lock.size or not los.size:
-        print("loss of signal placement: the model has no frame lock or no block flagged for loss of signal")
+    if not lock.size or not los.size or not confirms.size:
+        print("loss of signal placement: the model has no confirmed frame lock or no block flagged for loss of "
+              "signal")
+        return False
+
+    # A lock taken at the first detection comes before the confirmation and does not count
+    lock = lock[lock > confirms[0]]
+    if not lock.size:
+        print("loss of signal placement: the model holds no frame lock after its first confirmation")
         return False
     after = int(los[0] - lock[0])
     met = 0 <= after < channel.FRAME_BLOCKS
@@ -1787,6 +1827,246 @@ def report_point_ber(out, blocks, plan, config):
           f"theory {theory:.3e}, floating-point model {float_rate:.3e} over as many output blocks, {penalties}. "
           f"Printed only, because the specification gives no BER bound at this offset", flush=True)
     return True
+
+
+# Withdrawal of a lock taken at a first detection: blocks from a lock decision to the frame outputs, the reach
+# of a pilot slip decision (RK_EP_SLIP), the margin of a report or word behind the last block that left
+# rk_mimo, and the frame length in blocks
+APPLY_BLOCKS = gen.LOCK_APPLY_BLOCKS
+SLIP_EFFECT_BLOCKS = 32
+DUMP_MARGIN_BLOCKS = 12
+FRAME = channel.FRAME_BLOCKS
+
+
+def read_unit_events(path):
+    """Frame position (tag, lock, sym, ref_tag) of every rk_cpr block and the other dumped events by kind."""
+    corrected, events = [], {}
+    with open(path) as handle:
+        for line in handle:
+            parts = line.split()
+            if not parts or parts[0] in ("tr", "cd", "ti", "eq"):
+                continue
+            if parts[0] == "cp":
+                if parts[2] == "0":
+                    corrected.append([int(parts[1]), int(parts[3]), int(parts[4]), int(parts[5])])
+                continue
+            events.setdefault(parts[0], []).append([int(value) for value in parts[1:]])
+    return np.array(corrected, dtype=np.int64).reshape(-1, 4), events
+
+
+def model_reports(block, last):
+    """First detections (by tag) and drops of the model's rk_sync up to block last, in order."""
+    tokens = []
+    for index in range(min(last, len(block["det_first"]))):
+        if block["det_drop"][index]:
+            tokens.append(("drop",))
+        if block["det_first"][index]:
+            tokens.append(("first", int(block["det_tag"][index]) & 0xFF))
+    return tokens
+
+
+def unit_reports(events):
+    """First detections and drops that the unit dump saw at rk_sync's report port, in order."""
+    lines = sorted([(fields[0], 0, fields) for fields in events.get("dt", [])] +
+                   [(fields[0], 1, fields) for fields in events.get("dd", [])], key=lambda item: item[:2])
+    tokens = []
+    for _, kind, fields in lines:
+        if kind == 1 or fields[4]:
+            tokens.append(("drop",))
+        if kind == 0 and not fields[3]:
+            tokens.append(("first", fields[1] & 0xFF))
+    return tokens
+
+
+def same_prefix(name, seen, model, needed):
+    """The hardware's list equals the start of the model's and holds at least its first needed entries."""
+    agree = seen == model[:len(seen)] and len(seen) >= needed
+    first = next((index for index, (a, b) in enumerate(zip(seen, model)) if a != b), None)
+    print(f"{name}: {len(seen)} in the run, {needed} of the model's {len(model)} due by its end"
+          + ("" if first is None else f", first difference at entry {first}: {seen[first]} against "
+             f"{model[first]} (model)") + (" equal to the model" if agree else " DIFFER"), flush=True)
+    return agree
+
+
+def compare_withdrawal_units(out, events, block_beats):
+    """Frame position, reports, words, swaps and equalizer streams of the unit dump against the model by tag."""
+    path, model_path = out / "units.txt", out / "model_units.npz"
+    if not path.exists() or not model_path.exists():
+        print(f"withdrawal: missing units.txt or model_units.npz in {out}")
+        return False
+    import compare_units
+
+    corrected, dumped = read_unit_events(path)
+    streams, _ = compare_units.read_units(path, block_beats)
+    model = np.load(model_path)
+    block = events["block"]
+    ok = True
+
+    # Equalizer input and output of every block, which the weights in use decide
+    for name in ("ti", "eq"):
+        seen = streams[name]
+        want = model[name]
+        count = min(len(seen), len(want))
+        differ = [index for index in range(count) if seen[index][0] != int(model["eq_tags"][index]) & 0xFF
+                  or not np.array_equal(np.array(seen[index][1]), want[index])]
+        ok &= not differ and count > 0
+        print(f"withdrawal: {name} stream, {count} blocks compared, {len(differ)} differ"
+              + (f", first block {differ[0]}" if differ else ""), flush=True)
+    last = len(streams["eq"])
+
+    # Frame position at rk_cpr's output by tag
+    count = min(len(corrected), len(model["cp"]))
+    want = model["cp"][:count].copy()
+    want[:, 0] &= 0xFF
+    differ = np.flatnonzero(np.any(corrected[:count] != want, axis=1))
+    ok &= not differ.size and count > 0
+    print(f"withdrawal: frame position at rk_cpr's output, {count} blocks compared, {differ.size} differ"
+          + (f", first block {differ[0]}: {corrected[differ[0]].tolist()} against {want[differ[0]].tolist()} "
+             "(tag, lock, sym, ref_tag of the model)" if differ.size else ""), flush=True)
+
+    # Reports, frequency words and weight swaps, in order
+    due = last - DUMP_MARGIN_BLOCKS
+    ok &= same_prefix("withdrawal: first detections and drops", unit_reports(dumped),
+                      model_reports(block, len(block["det_first"])), len(model_reports(block, due)))
+    words = [(int(tag) & 0xFF, int(word)) for _, tag, word in model["words"]]
+    ok &= same_prefix("withdrawal: frequency words (tag, word)", [(fields[1] & 0xFF, fields[2])
+                                                                   for fields in dumped.get("fq", [])],
+                      words, int(np.sum(model["words"][:, 0] < due)))
+    swaps = np.flatnonzero(block["mimo_swap_done"])
+    ok &= same_prefix("withdrawal: weight swap tags", [fields[1] & 0xFF for fields in dumped.get("sd", [])],
+                      [int(index) & 0xFF for index in swaps], int(np.sum(swaps < due)))
+    return ok
+
+
+def withdrawn_detection(block, kind):
+    """(first detection, its drop, the next first detection) of the model for a decoy or a loss of signal."""
+    firsts = np.flatnonzero(block["det_first"])
+    drops = np.flatnonzero(block["det_drop"])
+    if kind == "decoy":
+        decoy = gen.DECOY_BLOCK
+        found = [index for index in firsts if (int(block["det_tag"][index]) - decoy + 1) % 256 <= 2]
+        detection = found[0] if found else None
+    else:
+        flagged = np.flatnonzero(block["los"])
+        before = firsts[firsts < flagged[0]] if flagged.size else []
+        detection = before[-1] if len(before) else None
+    if detection is None:
+        return None, None, None
+    later = drops[drops > detection]
+    drop = int(later[0]) if later.size else None
+    after = firsts[firsts > (drop if drop is not None else detection)]
+    return int(detection), drop, int(after[0]) if after.size else None
+
+
+def check_withdrawal(out, events, entry, block_beats, compared):
+    """A lock taken at a first detection falls once when its confirmation fails or a loss of signal closes it."""
+    block = events["block"]
+    kind = entry["withdraw"]
+    detection, drop, relock = withdrawn_detection(block, kind)
+    if detection is None or drop is None:
+        wanted = "detection of the decoy" if kind == "decoy" else "first detection before the loss of signal"
+        print(f"withdrawal: the model has no {wanted} or no drop after it (first detections "
+              f"{np.flatnonzero(block['det_first'])[:6].tolist()}, drops "
+              f"{np.flatnonzero(block['det_drop'])[:6].tolist()})")
+        return False
+    training = detection - (detection - int(block["det_tag"][detection])) % 256
+    print(f"withdrawal: first detection of training block {training} at block {detection}, drop at block {drop}, "
+          f"next first detection at block {relock} (model)", flush=True)
+    ok = True
+
+    # Drop by the rule of its cause
+    if kind == "decoy":
+        met = training in range(gen.DECOY_BLOCK - 1, gen.DECOY_BLOCK + 2) and drop == detection + FRAME
+        print(f"withdrawal: decoy at block {gen.DECOY_BLOCK}, dropped {drop - detection} blocks after its "
+              f"detection, {FRAME} expected" + (" met" if met else " MISSED"), flush=True)
+    else:
+        flagged = int(np.flatnonzero(block["los"])[0])
+        met = detection + APPLY_BLOCKS < flagged < detection + FRAME and drop == flagged
+        print(f"withdrawal: loss of signal from block {flagged}, {flagged - detection} blocks after the detection, "
+              f"drop at block {drop}" + (" met" if met else " MISSED"), flush=True)
+    ok &= met
+
+    # Lock from the first detection until the withdrawal, and its fall
+    lock = block["frame_lock"]
+    held = lock[detection + APPLY_BLOCKS + 1:drop + APPLY_BLOCKS]
+    met = held.size > 0 and bool(np.all(held))
+    print(f"withdrawal: frame lock over blocks {detection + APPLY_BLOCKS + 1} to {drop + APPLY_BLOCKS - 1} "
+          f"{'held' if met else 'NOT held'} ({int(np.sum(held))} of {held.size} blocks, model), a lock taken at the "
+          f"first detection" + (" met" if met else " MISSED"), flush=True)
+    ok &= met
+    end = relock + APPLY_BLOCKS if relock is not None else len(lock)
+    fallen = lock[drop + APPLY_BLOCKS + 1:end + 1]
+    met = fallen.size > 0 and not np.any(fallen)
+    print(f"withdrawal: frame lock " + ("clear" if met else "NOT clear") + f" from block {drop + APPLY_BLOCKS + 1} "
+          f"to the next lock at block {end} (model)" + (" met" if met else " MISSED"), flush=True)
+    ok &= met
+    losses = int(np.sum(block["frame_loss_event"][detection:end]))
+    met = losses == 1
+    print(f"withdrawal: {losses} frame losses counted from the detection to the next lock (model), one expected"
+          + (" met" if met else " MISSED"), flush=True)
+    ok &= met
+
+    # Nothing that needs a trusted frame position acts on the withdrawn one
+    model = np.load(out / "model_units.npz")
+    words = model["words"][(model["words"][:, 0] >= detection) & (model["words"][:, 0] <= drop + APPLY_BLOCKS)]
+    slips = int(np.sum(block["cycle_slip"][detection + APPLY_BLOCKS:drop + APPLY_BLOCKS + SLIP_EFFECT_BLOCKS]))
+    met = not words.size and not slips
+    print(f"withdrawal: {len(words)} frequency words and {slips} pilot slip decisions from the withdrawn frame "
+          f"position (model), none expected" + (" met" if met else " MISSED"), flush=True)
+    ok &= met
+
+    # The next training locks, is confirmed and holds to the end of the compared blocks
+    rises = np.flatnonzero(lock[drop + APPLY_BLOCKS + 1:compared]) + drop + APPLY_BLOCKS + 1
+    start = int(rises[0]) if rises.size else None
+    met = (relock is not None and start is not None and bool(np.all(lock[start:compared]))
+           and bool(np.any(block["frame_event"][relock:compared])))
+    print(f"withdrawal: next first detection at block {relock}, frame lock from block {start} "
+          + ("held" if met else "NOT held") + f" to block {compared - 1} with a confirmation (model)"
+          + (" met" if met else " MISSED"), flush=True)
+    ok &= met
+
+    # The hardware shows what the model shows, by tag
+    ok &= compare_withdrawal_units(out, events, block_beats)
+    return ok
+
+
+def print_false_rate():
+    """False-detection rate of the frame search at the reset threshold on random data."""
+    sys.path.insert(0, str(ROOT / "dv" / "unit" / "sync"))
+    import probability
+
+    position, deviation = probability.false_detection()
+    print(f"false detection: threshold 0x{probability.THRESH:x} (metric {probability.METRIC}), data deviation "
+          f"{deviation:.1f} per part, {position:.1e} per position and at most {probability.POSITIONS * position:.1e} "
+          "per frame of random data", flush=True)
+
+
+def budget_worst_block(acq_log2):
+    """Training block r of the worst training position in the acquisition budget of doc/specification.rst."""
+    text = (ROOT / "doc" / "specification.rst").read_text()
+    parts = text.split("\nAcquisition budget\n")
+    if len(parts) < 2:
+        return None
+    preset = re.search(r"Feed-forward timing estimate \(2\^ACQ_LOG2 = (\d+) blocks\)", parts[1])
+    worst = re.search(r'"Worst training position, training block ``r``", \d+, (\d+)', parts[1])
+    if preset is None or worst is None:
+        return None
+    return int(worst.group(1)) + 2 ** acq_log2 - int(preset.group(1))
+
+
+def check_worst_position(events, plan):
+    """The first detection of the model is the training at the worst position of the acquisition budget."""
+    worst = budget_worst_block(plan["acq_log2"] or 5)
+    if worst is None:
+        print("worst position: the acquisition budget of doc/specification.rst was not parsed")
+        return False
+    detections = first_detections(events)
+    found = ", ".join(f"training block {training} at block {detection}" for detection, training, _ in detections[:3])
+    met = bool(detections) and abs(detections[0][1] - worst) <= 1
+    print(f"worst position: the budget puts training block r at block {worst} with ACQ_LOG2 {plan['acq_log2']}, "
+          f"the case trains at block {gen.WORST_BLOCK} and every {FRAME} blocks before and after it, the model's "
+          f"first detections are {found or 'none'}" + (" met" if met else " MISSED"), flush=True)
+    return met
 
 
 def main():
@@ -1931,12 +2211,19 @@ def main():
     # Placed events, read back from the model
     if entry.get("place") == "reset":
         ok &= check_reset_placement(lines, generated_events, plan)
+        ok &= check_reset_reports(lines, out, model_events)
     if entry.get("place") in ("freeze_take", "freeze_refuse"):
         ok &= check_freeze_report(commands, model_events, entry["place"])
     if entry.get("place") == "blank":
         ok &= check_second_detection(model_events, len(segments[last]))
     if entry.get("place") == "los":
         ok &= check_los_placement(model_events, config)
+    if entry.get("withdraw"):
+        if entry["withdraw"] == "decoy":
+            print_false_rate()
+        ok &= check_withdrawal(out, model_events, entry, args.block_beats, len(segments[last]))
+    if args.case.endswith("_worst"):
+        ok &= check_worst_position(model_events, plan)
     if entry.get("identity_check"):
         ok &= check_identity(model_events)
     if entry.get("lock_gap"):

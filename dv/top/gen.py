@@ -173,7 +173,6 @@ IMPAIRED.update({
     "pdl_reset": acquisition("qpsk", 5, 60, pdl_db=10.0, rotation=0.5, retardance=0.3, esn0_db=12.0),
     "pdl_dprst": acquisition("qpsk", 5, 60, pdl_db=10.0, rotation=0.5, retardance=0.3, esn0_db=12.0,
                              flow=1, event_block=3 * FRAME),
-    "false_det": acquisition("qpsk", 6, 60, false_training=(ACQ_BLOCK - 64) * channel.BLOCK_SYMBOLS - LLR_DELAY),
     "clip_los": acquisition("qpsk", 7, 60, blocks=10 * FRAME,
                             clip_bursts=tuple((block * 160, 320, 4.0) for block in (560, 590, 620)),
                             los=((640 * 160, 64 * 160, 0.0),)),
@@ -292,6 +291,7 @@ PLACED = {
     "det_in_flight": acquisition("qpsk", 1, 3, blocks=7 * FRAME),
 }
 PLACED["dprst_detect"]["place"] = "reset"
+PLACED["dprst_detect"]["unit_dump"] = 1
 PLACED["los_lock"]["place"] = "los"
 PLACED["freeze_take"].update(place="freeze_take", freeze_blocks=FRAME // 2)
 PLACED["freeze_refuse"].update(place="freeze_refuse", freeze_blocks=FRAME // 2)
@@ -336,6 +336,24 @@ for name in ("freq_edge_p", "freq_edge_m", "freq_in_p", "freq_in_m"):
 
 # Print the quarter turns of the locked outputs after the joint swap with adaptation frozen throughout
 CASES["joint_swap_rot"]["quadrant"] = 2
+
+# Decoy training after the timing preset has taken effect, with the real training after it left out, so the
+# confirmation of the decoy fails and the next real training locks. The unit streams are dumped, so that the
+# frame position, reports, frequency words, weight swaps and equalizer output are compared with the model by tag.
+DECOY_BLOCK = 188
+DECOY_POSITION = 60
+DECOY_BLANK = 1
+CASES["false_det"] = acquisition("qpsk", 6, DECOY_POSITION,
+                                 false_training=DECOY_BLOCK * channel.BLOCK_SYMBOLS + DECOY_POSITION - LLR_DELAY,
+                                 blank_trainings=(DECOY_BLANK,), acquire=2)
+CASES["false_det"].update(withdraw="decoy", unit_dump=1)
+
+# Loss of signal between the first detection and its confirmation, which closes the detection
+LOCK_APPLY_BLOCKS = 24
+LOS_AFTER_DETECT = 16
+LOS_DETECT_BLOCKS = 32
+CASES["los_detect"] = acquisition("qpsk", 7, 60, blocks=8 * FRAME)
+CASES["los_detect"].update(place="los_detect", withdraw="los", unit_dump=1)
 
 # Plan entries that the testbench reads
 PLAN_KEYS = ("blocks", "qam16", "noise_scale", "lock", "freeze", "event_block", "fft_scale", "fft_scale_new",
@@ -622,6 +640,19 @@ def save_corrected(path, blocks):
     np.savez_compressed(path, symbols=symbols, offsets=offsets, turns=turns)
 
 
+def save_units(path, records):
+    """Equalizer input and output, frame position at rk_cpr's output and frequency words of the model by block."""
+    fields = {"eq": ("x_re", "x_im", "y_re", "y_im"), "ti": ("tx_re", "tx_im", "ty_re", "ty_im")}
+    streams = {name: np.array([[np.asarray(block[field]) for field in names] for block in records["mimo"]],
+                              dtype=np.int16) for name, names in fields.items()}
+    corrected = np.array([[block["tag"], block["frame_lock"], block["frame_sym"], block["frame_ref_tag"]]
+                          for block in records["cpr"]], dtype=np.int64)
+    words = np.array([[index, entry["freq"][1], entry["freq"][0]] for index, entry in enumerate(records["status"])
+                      if entry["freq"] is not None], dtype=np.int64).reshape(-1, 3)
+    np.savez_compressed(path, eq_tags=np.array([block["tag"] for block in records["mimo"]]), cp=corrected,
+                        words=words, **streams)
+
+
 def capture_estimates():
     """Keep the block, H words, weights and flags of every training-derived estimate that the model forms."""
     from rk_model import chain, hest
@@ -710,8 +741,12 @@ def place_events(name, config, controls):
         event = (found["detection"] + found["confirm"]) // 2 - SYNC_LEAD_BLOCKS
         return config, dict(event_block=event)
     if kind == "los":
-        start = found["lock"] + LOS_AFTER_LOCK
+        # Count from the confirmed lock, because a lock taken at the first detection comes before it
+        start = max(found["lock"], found["confirm"] + LOCK_APPLY_BLOCKS) + LOS_AFTER_LOCK
         return replace(config, los=((start * 160, LOS_BLOCKS * 160, 0.0),)), {}
+    if kind == "los_detect":
+        start = found["detection"] + LOCK_APPLY_BLOCKS + LOS_AFTER_DETECT
+        return replace(config, los=((start * 160, LOS_DETECT_BLOCKS * 160, 0.0),)), {}
     if kind in ("freeze_take", "freeze_refuse"):
         target = found["training"] + (1 if kind == "freeze_take" else -FREEZE_EARLY_BLOCKS)
         return config, dict(event_block=target - FREEZE_LEAD_BLOCKS)
@@ -837,6 +872,8 @@ def main():
         if estimates:
             kept = capture_estimates()
             record += ("weights",)
+        if CASES[args.case].get("withdraw"):
+            record += ("mimo", "cpr")
         blocks = model_blocks(tx.adc, controls, [], record=record)
         if plan["flow"] == FLOW_MATCHED_SWAP:
             read, word, swap = plan_matched_swap(model_blocks.status, len(blocks))
@@ -882,6 +919,8 @@ def main():
     write_lines(out / "model_events.txt", event_lines(model_blocks.records))
     if CASES[args.case].get("slips"):
         save_corrected(out / "model_cpr.npz", model_blocks.records["cpr"])
+    if CASES[args.case].get("withdraw"):
+        save_units(out / "model_units.npz", model_blocks.records)
 
     # First block of each lock in the model, for the acquisition report
     locks = []
@@ -908,6 +947,7 @@ def main():
                  "model_tr.txt", "model_events.txt", "model_lock.txt", "model_mon.txt"]
         names += ["model_taps.npz"] if plan["tap_read"] else []
         names += ["model_cpr.npz"] if CASES[args.case].get("slips") else []
+        names += ["model_units.npz"] if CASES[args.case].get("withdraw") else []
         names += ["model_hest.npz"] if estimates else []
         names += ["model_plan.txt"] if plan["flow"] == FLOW_MATCHED_SWAP or placed else []
         names += ["model_channel.txt"] if CASES[args.case].get("place") else []

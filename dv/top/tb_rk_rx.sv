@@ -394,6 +394,8 @@ module tb_rk_rx #(
             dut.sync_det_confirm,
             dut.sync_det_drop
         );
+      if (dut.sync_det_drop === 1'b1 && dut.sync_det_valid !== 1'b1)
+        $fdisplay(unit_dump, "dd %0d", cycle);
       if (dut.sync_det_peak_valid === 1'b1)
         $fdisplay(unit_dump, "pk %0d %0d %0d", cycle, dut.sync_det_peak_tag, dut.sync_det_peak);
       if (dut.sync_freq_upd === 1'b1)
