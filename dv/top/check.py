@@ -25,6 +25,7 @@ MAX_REPORTS = 10
 COMMAND = re.compile(r"command (\w+) segment (\d+) tags ([0-9a-f]{6,8}) block (\d+) seen (\d+) at (\d+)")
 LIMIT = re.compile(r"compare limit segment (\d+) block (\d+)")
 ACQUISITION = re.compile(r"acquisition segment (\d+) lanes (\d+) frame_lock (cycle \d+|never) eq_lock (cycle \d+|never)")
+LOCK_EDGE = re.compile(r"lock segment (\d+) frame (rise|fall) cycle (\d+)")
 LOS = re.compile(r"los segment (\d+) start (cycle \d+|never) end (cycle \d+|never) "
                  r"frame_relock (cycle \d+|never) eq_relock (cycle \d+|never)")
 
@@ -256,7 +257,23 @@ def lock_line(name, blocks, since, lanes, extra=0):
     return met
 
 
-def report_acquisition(lines, plan, out_dir, config):
+def confirmed_rise(events):
+    """Number of the model's first frame lock that holds a confirmation, counted from 0, None without one.
+
+    A lock taken at a first detection and withdrawn before its confirmation does not count.
+    """
+    lock = events["block"]["frame_lock"].astype(bool)
+    confirms = np.flatnonzero(events["block"]["frame_event"])
+    rises = np.flatnonzero(lock & ~np.concatenate([[False], lock[:-1]]))
+    for number, rise in enumerate(rises):
+        falls = np.flatnonzero(~lock[rise:])
+        end = rise + falls[0] if falls.size else lock.size
+        if np.any((confirms >= rise - gen.LOCK_APPLY_BLOCKS - 1) & (confirms < end)):
+            return number
+    return None
+
+
+def report_acquisition(lines, plan, out_dir, config, events=None):
     """Blocks from the datapath enable (or the end of loss of signal) to frame and equalizer lock."""
     text = "\n".join(lines)
     matches = ACQUISITION.findall(text)
@@ -265,6 +282,17 @@ def report_acquisition(lines, plan, out_dir, config):
         return False
     segment, lanes, frame_lock, eq_lock = matches[-1]
     lanes = int(lanes)
+
+    # Time frame lock at the rise of the first lock that the model confirms
+    number = confirmed_rise(events) if events is not None else 0
+    rises = [int(cycle) for found, kind, cycle in LOCK_EDGE.findall(text) if found == segment and kind == "rise"]
+    if number is None:
+        print("acquisition: the model confirms no frame lock")
+        frame_lock = "never"
+    elif number > 0:
+        print(f"acquisition: the model withdraws its first {number} frame locks before a confirmation, so frame "
+              f"lock is timed at rise {number + 1} of the status port ({len(rises)} seen)", flush=True)
+        frame_lock = f"cycle {rises[number]}" if number < len(rises) else "never"
     ok = True
     model = out_dir / "model_lock.txt"
     if model.exists():
@@ -2197,7 +2225,7 @@ def main():
         ok &= check_slips(lines, segments[last], out, config, model_tr)
         ok &= check_long_run(segments[last], out, config, entry, args.block_beats)
     if entry.get("acquire"):
-        locked = report_acquisition(lines, plan, out, config)
+        locked = report_acquisition(lines, plan, out, config, model_events)
         # Blocks after a compare limit run under the freeze of the weight read, which a rotating channel mixes
         separate = check_polarizations(segments[last][:limits.get(last)], out, config)
         if entry["acquire"] == 1:

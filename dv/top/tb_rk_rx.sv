@@ -261,6 +261,13 @@ module tb_rk_rx #(
     los_last <= st_los === 1'b1;
     if (segment >= 0 && cycle >= watch_from) begin
       if (st_frame_lock === 1'b1 && frame_lock_at < watch_from) frame_lock_at <= cycle;
+      if ((st_frame_lock === 1'b1) != frame_lock_last)
+        note($sformatf(
+             "lock segment %0d frame %s cycle %0d",
+             segment,
+             frame_lock_last ? "fall" : "rise",
+             cycle - segment_start_cycle
+             ));
       if (st_eq_lock === 1'b1 && eq_lock_at < watch_from) eq_lock_at <= cycle;
       if (st_los === 1'b1 && !los_last && los_start_at < watch_from) los_start_at <= cycle;
       if (st_los !== 1'b1 && los_last) los_end_at <= cycle;
