@@ -1986,7 +1986,31 @@ def withdrawn_detection(block, kind):
     return int(detection), drop, int(after[0]) if after.size else None
 
 
-def check_withdrawal(out, events, entry, block_beats, compared):
+def compare_pilot_errors(lines, out, span, llr_blocks):
+    """No pilot error counted from a withdrawn frame position, and CNT_PILOT_ERR_* equal to the model."""
+    seen = {name: int(value) for name, value in re.findall(r"monitor (\w+) (\d+)", "\n".join(lines))}
+    if "CNT_PILOT_ERR_X" not in seen or not (out / "model_mon.txt").exists():
+        print("withdrawal: the pilot error counter reads or model_mon.txt are missing")
+        return False
+    rows = model_monitor(out / "model_mon.txt")
+    aligned = all(row["tag"] == index & 0xFF for index, row in enumerate(rows))
+    counted = [sum(row["errors"]) for row in rows[span[0]:span[1]]]
+    ok = aligned and not any(counted)
+    print(f"withdrawal: {sum(counted)} pilot errors counted over blocks {span[0]} to {span[1] - 1} (model), none "
+          "expected" + (" met" if ok else " MISSED") + ("" if aligned else ", model_mon.txt NOT in block order"),
+          flush=True)
+
+    # Pilot errors count per cycle, so blocks still inside rk_demap may already be counted
+    for pol, name in ((0, "CNT_PILOT_ERR_X"), (1, "CNT_PILOT_ERR_Y")):
+        sums = [sum(row["errors"][pol] for row in rows[:count]) for count in range(llr_blocks, llr_blocks + 3)]
+        same = seen[name] in sums
+        ok &= same
+        print(f"withdrawal: {name} {seen[name]} (model {sums[0]} to {sums[-1]})" + ("" if same else " DIFFER"),
+              flush=True)
+    return ok
+
+
+def check_withdrawal(out, events, entry, block_beats, compared, lines):
     """A lock taken at a first detection falls once when its confirmation fails or a loss of signal closes it."""
     block = events["block"]
     kind = entry["withdraw"]
@@ -2042,6 +2066,8 @@ def check_withdrawal(out, events, entry, block_beats, compared):
     print(f"withdrawal: {len(words)} frequency words and {slips} pilot slip decisions from the withdrawn frame "
           f"position (model), none expected" + (" met" if met else " MISSED"), flush=True)
     ok &= met
+
+    ok &= compare_pilot_errors(lines, out, (detection + APPLY_BLOCKS + 1, drop + APPLY_BLOCKS + 1), compared)
 
     # The next training locks, is confirmed and holds to the end of the compared blocks
     rises = np.flatnonzero(lock[drop + APPLY_BLOCKS + 1:compared]) + drop + APPLY_BLOCKS + 1
@@ -2249,7 +2275,7 @@ def main():
     if entry.get("withdraw"):
         if entry["withdraw"] == "decoy":
             print_false_rate()
-        ok &= check_withdrawal(out, model_events, entry, args.block_beats, len(segments[last]))
+        ok &= check_withdrawal(out, model_events, entry, args.block_beats, len(segments[last]), lines)
     if args.case.endswith("_worst"):
         ok &= check_worst_position(model_events, plan)
     if entry.get("identity_check"):
