@@ -261,6 +261,13 @@ module tb_rk_rx #(
     los_last <= st_los === 1'b1;
     if (segment >= 0 && cycle >= watch_from) begin
       if (st_frame_lock === 1'b1 && frame_lock_at < watch_from) frame_lock_at <= cycle;
+      if ((st_frame_lock === 1'b1) != frame_lock_last)
+        note($sformatf(
+             "lock segment %0d frame %s cycle %0d",
+             segment,
+             frame_lock_last ? "fall" : "rise",
+             cycle - segment_start_cycle
+             ));
       if (st_eq_lock === 1'b1 && eq_lock_at < watch_from) eq_lock_at <= cycle;
       if (st_los === 1'b1 && !los_last && los_start_at < watch_from) los_start_at <= cycle;
       if (st_los !== 1'b1 && los_last) los_end_at <= cycle;
@@ -394,6 +401,8 @@ module tb_rk_rx #(
             dut.sync_det_confirm,
             dut.sync_det_drop
         );
+      if (dut.sync_det_drop === 1'b1 && dut.sync_det_valid !== 1'b1)
+        $fdisplay(unit_dump, "dd %0d", cycle);
       if (dut.sync_det_peak_valid === 1'b1)
         $fdisplay(unit_dump, "pk %0d %0d %0d", cycle, dut.sync_det_peak_tag, dut.sync_det_peak);
       if (dut.sync_freq_upd === 1'b1)
