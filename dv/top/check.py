@@ -1335,6 +1335,170 @@ def check_hest_swap(out, events):
     return held and lower
 
 
+def read_update_log(out):
+    path = out / "model_upd.json"
+    if not path.exists():
+        print("update route: model_upd.json is missing")
+        return None
+    return json.loads(path.read_text())
+
+
+# Blocks after a carrier snapshot in which the rule takes no tracker snapshot
+ROUTE_GAP = 48
+
+
+def rule_routes(log):
+    """(block, tag, route, error) of every snapshot of the model by the rule of the specification.
+
+    The route follows the model's frame lock of the snapshot block, and the error in code 2 follows the update
+    lock of the last window that rk_cpr closed ahead of its line before that block.
+    """
+    locks = log["update_lock"]
+    frame_lock = log["frame_lock"]
+    rows = []
+    position = 0
+    update_lock = 0
+    last_carrier = None
+    for snapshot in log["snapshots"]:
+        block = snapshot["index"]
+        while position < len(locks) and locks[position][0] <= block:
+            update_lock = locks[position][2]
+            position += 1
+        if frame_lock[block]:
+            route = "carrier"
+            error = "decision" if snapshot["err_mode"] == 2 and update_lock else "blind"
+            last_carrier = block
+        elif last_carrier is not None and block - last_carrier <= ROUTE_GAP:
+            route, error = "skipped", "none"
+        else:
+            route, error = "tracker", "blind"
+        rows.append((block, snapshot["tag"], route, error))
+    return rows
+
+
+def model_routes(log):
+    """(route, error) of every snapshot as the model names them, or None when the model names neither."""
+    named = [(snapshot.get("route"), snapshot.get("error")) for snapshot in log["snapshots"]]
+    if not named or all(route is None and error is None for route, error in named):
+        return None
+    return named
+
+
+def count_text(pairs):
+    counts = {}
+    for pair in pairs:
+        counts[pair] = counts.get(pair, 0) + 1
+    return ", ".join(f"{count} {route}/{error}" for (route, error), count in sorted(counts.items()))
+
+
+def check_update_routes(out, entry):
+    """Route and error of every snapshot, from the model and by the rule, and the fall back to the blind error."""
+    log = read_update_log(out)
+    if log is None:
+        return False
+    rows = rule_routes(log)
+    named = model_routes(log)
+    print(f"update route: {len(rows)} snapshots in the model run, by the rule "
+          + count_text((route, error) for _, _, route, error in rows), flush=True)
+    ok = True
+    if named is None:
+        print("update route: the model names no route or error per snapshot, so every snapshot takes the tracker "
+              "route and code 2 acts as code 0, and the case is judged on the LLRs", flush=True)
+    else:
+        print("update route: the model took " + count_text(named), flush=True)
+        wrong = [(block, tag, rule, model) for (block, tag, *rule), model in zip(rows, named)
+                 if tuple(rule) != tuple(model)]
+        for block, tag, rule, model in wrong[:6]:
+            print(f"update route: snapshot of block {block} (tag {tag}) took {model[0]}/{model[1]}, the rule gives "
+                  f"{rule[0]}/{rule[1]}", flush=True)
+        if wrong:
+            print(f"update route: {len(wrong)} snapshots differ from the rule")
+            ok = False
+    if not entry.get("los_block"):
+        return ok
+
+    # Decision-directed before the loss of signal, blind from the first snapshot of the rule after it
+    los = entry["los_block"]
+    before = [row for row in rows if row[0] < los and row[3] == "decision"]
+    after = [row for row in rows if row[0] >= los]
+    back = next((row for row in after if row[3] != "decision"), None)
+    again = next((row for row in after if back is not None and row[0] > back[0] and row[3] == "decision"), None)
+    if not before or back is None:
+        print(f"update route: the rule gives no decision-directed snapshot before the loss of signal at block {los} "
+              "or none back on the blind error after it, so the case does not drive the switch MISSED", flush=True)
+        return False
+    print(f"update route: last decision-directed snapshot before the loss at block {before[-1][0]} (tag "
+          f"{before[-1][1]}), first snapshot off it at block {back[0]} (tag {back[1]}, {back[2]}/{back[3]}), "
+          + (f"decision-directed again from block {again[0]}" if again else "no decision-directed snapshot again")
+          + " (rule, model's update lock)", flush=True)
+    if named is not None:
+        index = [row[0] for row in rows].index(back[0])
+        if named[index][1] == "decision":
+            print(f"update route: the model keeps the decision-directed error at block {back[0]} AGAINST the rule")
+            ok = False
+    return ok
+
+
+def dd_ber(out, blocks, config):
+    """Payload BER from the first frame start against theory, printed only."""
+    measured = hardware_ber(blocks, load_channel(out, config), config)
+    if measured is None:
+        print("BER: no frame start in the LLR stream")
+        return False
+    errors, total = measured
+    rate = errors / total if total else float("nan")
+    print(f"BER {rate:.3e} ({errors:g}/{total}) at Es/N0 {config.esn0_db} dB, theory "
+          f"{float(rk_ber.theory(config.modulation, config.esn0_db)):.3e}, penalty "
+          f"{rk_ber.penalty_db(config.modulation, rate, config.esn0_db):.2f} dB. Printed only", flush=True)
+    return True
+
+
+def check_hest_stimulus(out, entry, events):
+    """The outputs at the training of the swapped estimate as the case needs them, and the tracker at the swap."""
+    log = read_update_log(out)
+    path = out / "model_hest.npz"
+    if log is None or not path.exists():
+        return False
+    swap = int(np.load(path)["swap_block"])
+    reports = [report for report in log["reports"] if report["started"]]
+    swaps = [item for item in log["swaps"] if item["index"] == swap]
+    if swap < 0 or not reports or not swaps:
+        print("training stimulus: the model started no estimate or made no training-derived swap")
+        return False
+    report = [item for item in reports if item["index"] < swap][-1]
+    at_swap = swaps[0]
+    exchanges = [item for item in log["exchanges"] if report["index"] - 140 <= item["index"] < swap]
+    captures = [item for item in log["captures"] if report["index"] <= item["index"] < swap]
+    nco = int(np.sum(log["nco_step"][report["index"]:swap]))
+    crossed, phase = report["crossed"], report["phase"]
+    preset = at_swap["captured"] == (at_swap["tag"] - 64) % 256 and at_swap["ready"]
+    print(f"training stimulus: estimate of training tag {report['tag']} symbol {report['sym']} reported at block "
+          f"{report['index']}, outputs " + ("unknown" if crossed is None else
+                                            f"{'crossed' if crossed else 'matched'} with output Y at "
+                                            f"{phase:+.2f} rad from output X")
+          + f", row exchanges requested at blocks {[item['index'] for item in exchanges]}, first detections "
+          f"captured after the report at blocks {[item['index'] for item in captures]}, NCO offsets summed from "
+          f"the report to the swap {nco}", flush=True)
+    print(f"training stimulus: swap at block {swap} (tag {at_swap['tag']}), capture held "
+          + (f"for tag {at_swap['captured']}" if at_swap["captured"] >= 0 else "for none")
+          + (", tracker preset" if preset else ", tracker set to identity") + " (model)", flush=True)
+    kind = entry.get("hest_stimulus")
+    if kind is None:
+        return True
+    if kind == "crossed":
+        met = bool(crossed)
+    elif kind == "phase":
+        met = crossed is False and abs(phase) >= PHASE_APART
+    else:
+        met = len(captures) > 0
+    print(f"training stimulus ({kind}): " + ("met" if met else "MISSED"), flush=True)
+    return met
+
+
+# Phase between the two outputs that hest_phase needs at its training, in rad
+PHASE_APART = 0.5
+
+
 def check_training_position(blocks, planned):
     """Symbol of the first frame start within its block against the position that the case plans."""
     starts = frame_starts(blocks)
@@ -1945,6 +2109,11 @@ def main():
     # Training-derived swap, missed detection, fold pairs, quadrants and relock
     if entry.get("hest_swap"):
         ok &= check_hest_swap(out, model_events)
+    if entry.get("upd_record") and entry.get("hest_swap"):
+        ok &= check_hest_stimulus(out, entry, model_events)
+    if entry.get("upd_record") and not entry.get("hest_swap"):
+        ok &= check_update_routes(out, entry)
+        ok &= dd_ber(out, segments[last], config)
     if "training_position" in entry:
         ok &= check_training_position(segments[last], entry["training_position"])
     if entry.get("missed_block"):

@@ -337,6 +337,43 @@ for name in ("freq_edge_p", "freq_edge_m", "freq_in_p", "freq_in_m"):
 # Print the quarter turns of the locked outputs after the joint swap with adaptation frozen throughout
 CASES["joint_swap_rot"]["quadrant"] = 2
 
+# Decision-directed error (code 2) from the bring-up on the AWGN channels, committed in mid-traffic, and with a
+# short loss of signal after the update lock has held, which ends frame and CPR lock. The model's records give
+# the route and error of every snapshot (upd_record).
+CASES["dd_qpsk"] = dict(CASES["awgn_qpsk"], err_mode=2, upd_record=1)
+CASES["dd_16qam"] = dict(CASES["awgn_16qam"], err_mode=2, upd_record=1)
+CASES["dd_commit"] = dict(CASES["err_commit"], err_mode_new=2, upd_record=1)
+DD_LOS_BLOCK = 4 * FRAME
+DD_LOS_BLOCKS = 4
+CASES["dd_cpr_loss"] = dict(channel=dict(modulation="qpsk", esn0_db=9.0, los=((DD_LOS_BLOCK * 160, DD_LOS_BLOCKS * 160,
+                                                                               0.0),)),
+                            blocks=10 * FRAME, qam16=0, lock=0, acquire=2, err_mode=2, upd_record=1,
+                            los_block=DD_LOS_BLOCK)
+
+# Training-derived swap under the target conditions, judged like hest_ref_qpsk. hest_cross starts with the
+# polarizations exchanged, so the blind outputs are crossed at the training. In hest_phase the same channel
+# with a retardance has its first (crossed) detection dropped by blanking the training that would confirm it,
+# so the estimate comes from the next training, on outputs that the row exchange left at different phases.
+# hest_pull places the training four blocks after the timing preset takes effect, while the loop pulls in.
+HEST_RUN = dict(blocks=8 * FRAME, acquire=2)
+HEST_CASES = {
+    "hest_cross": acquisition("qpsk", 14, 60, rotation=np.pi / 2, **HEST_RUN),
+    "hest_phase": acquisition("qpsk", 14, 60, rotation=np.pi / 2, retardance=0.8, acquire=2, blocks=11 * FRAME),
+    "hest_ppm_p": acquisition("qpsk", 14, 60, ppm=200.0, **HEST_RUN),
+    "hest_ppm_m": acquisition("qpsk", 14, 60, ppm=-200.0, **HEST_RUN),
+    "hest_pull": acquisition("qpsk", 1, 60, frame_offset=frame_offset_at(182, 60), **HEST_RUN),
+}
+HEST_CASES["hest_cross"]["hest_stimulus"] = "crossed"
+HEST_CASES["hest_phase"].update(hest_stimulus="phase", place="blank_confirm")
+for entry in HEST_CASES.values():
+    entry.update(hest_swap=1, upd_record=1)
+CASES.update(HEST_CASES)
+
+# Tracker preset against a second first detection in flight: the channel and placement of det_in_flight, run
+# past the training-derived swap and judged by the swap rule
+CASES["preset_in_flight"] = dict(CASES["det_in_flight"], blocks=8 * FRAME, hest_swap=1, upd_record=1,
+                                 hest_stimulus="second")
+
 # Plan entries that the testbench reads
 PLAN_KEYS = ("blocks", "qam16", "noise_scale", "lock", "freeze", "event_block", "fft_scale", "fft_scale_new",
              "reset_cycles", "max_cycles", "progress", "hest", "flow", "weights", "gear_blocks", "noise_ovr",
@@ -645,6 +682,117 @@ def capture_estimates():
     return kept
 
 
+# Keys of rk_upd's block result that every model gives, so any other key names the route or error of a snapshot
+UPD_RESULT_KEYS = ("tag", "snapshot", "write", "update_event", "swap_req", "swap_train", "hest_drop")
+
+
+def output_pairing(outputs, tag, sym):
+    """(crossed, phase of output Y against output X in rad) over the training that starts at symbol sym of tag.
+
+    Each output is multiplied by the conjugate training that it carries, so the carrier, common to both outputs,
+    cancels in the product of the two.
+    """
+    blocks = [outputs.get((tag + step) & 0xFF) for step in range(3)]
+    if any(block is None for block in blocks):
+        return None
+    x = np.concatenate([block[0] for block in blocks])[sym:sym + channel.TRAIN_SYMBOLS]
+    y = np.concatenate([block[1] for block in blocks])[sym:sym + channel.TRAIN_SYMBOLS]
+    train_x, train_y = (np.conj(channel.frame_reference(pol)[0]) for pol in (0, 1))
+    matched = np.sum(y * train_y * np.conj(x * train_x))
+    crossed = np.sum(y * train_x * np.conj(x * train_y))
+    pairing = crossed if abs(crossed) > abs(matched) else matched
+    return bool(abs(crossed) > abs(matched)), float(np.angle(pairing))
+
+
+def record_update_route():
+    """Log what the update cases read from the model, block by block.
+
+    Snapshots with any route or error that rk_upd's result names, the update lock of the specification on
+    rk_cpr's blocks ahead of the slip delay line, detection reports with the pairing and phase of the outputs
+    over their training, tracker captures, row exchanges and the tracker capture at every weight swap.
+    """
+    from rk_model import chain, mimo, upd
+
+    log = dict(snapshots=[], update_lock=[], reports=[], captures=[], exchanges=[], swaps=[])
+    state = dict(index=0, lock=upd.UpdateLock(), outputs={})
+    block_step = chain.Chain._block
+    upd_process = upd.Upd.process
+    upd_detection = upd.Upd.detection
+    mimo_process = mimo.Mimo.process
+    mimo_capture = mimo.Mimo.capture
+    mimo_exchange = mimo.Mimo.exchange
+
+    def counted_block(self, block, records):
+        state["index"] = len(records["status"])
+        result = block_step(self, block, records)
+
+        # Judge the update lock on the block that rk_cpr finished ahead of its line
+        core = self.cpr.core
+        if core is not None:
+            symbols = [(core["x_re"], core["x_im"]), (core["y_re"], core["y_im"])]
+            locked = state["lock"].block(core["tag"], symbols, (core["dec_x"], core["dec_y"]), core["frame_lock"],
+                                         core["frame_sym"], core["frame_ref_tag"], core["qam16"])
+            log["update_lock"].append([state["index"], int(core["tag"]), int(locked), int(core["frame_lock"])])
+        return result
+
+    def process(self, tag, *args, **kwargs):
+        out = upd_process(self, tag, *args, **kwargs)
+        if out["snapshot"]:
+            named = {key: value for key, value in out.items() if key not in UPD_RESULT_KEYS
+                     and isinstance(value, (bool, int, str, np.integer, np.bool_))}
+            log["snapshots"].append(dict(index=state["index"], tag=int(tag) & 0xFF,
+                                         err_mode=int(kwargs.get("err_mode", 0)),
+                                         **{key: value if isinstance(value, str) else int(value)
+                                            for key, value in named.items()}))
+        return out
+
+    def detection(self, found, *args, **kwargs):
+        started = upd_detection(self, found, *args, **kwargs)
+        if found["det_valid"]:
+            pairing = output_pairing(state["outputs"], int(found["det_tag"]) & 0xFF, int(found["det_sym"]))
+            log["reports"].append(dict(index=state["index"], tag=int(found["det_tag"]) & 0xFF,
+                                       sym=int(found["det_sym"]), started=bool(started),
+                                       crossed=None if pairing is None else pairing[0],
+                                       phase=None if pairing is None else pairing[1]))
+        return started
+
+    def equalize(self, tag, *args, **kwargs):
+        captured = -1 if self.captured is None else int(self.captured[0])
+        ready = self.preset_acc is not None
+        eq = mimo_process(self, tag, *args, **kwargs)
+        outputs = state["outputs"]
+        outputs[int(tag) & 0xFF] = (np.asarray(eq["x_re"]) + 1j * np.asarray(eq["x_im"]),
+                                    np.asarray(eq["y_re"]) + 1j * np.asarray(eq["y_im"]))
+        outputs.pop((int(tag) - 64) & 0xFF, None)
+        if eq["swap_done"]:
+            log["swaps"].append(dict(index=state["index"], tag=int(tag) & 0xFF, captured=captured,
+                                     ready=bool(ready)))
+        return eq
+
+    def capture(self, tag):
+        mimo_capture(self, tag)
+        log["captures"].append(dict(index=state["index"], tag=int(tag) & 0xFF, held=self.captured is not None))
+
+    def exchange(self, tag):
+        mimo_exchange(self, tag)
+        log["exchanges"].append(dict(index=state["index"], tag=int(tag) & 0xFF))
+
+    chain.Chain._block = counted_block
+    upd.Upd.process = process
+    upd.Upd.detection = detection
+    mimo.Mimo.process = equalize
+    mimo.Mimo.capture = capture
+    mimo.Mimo.exchange = exchange
+    return log
+
+
+def save_update_route(path, log, status):
+    """Write the log with the NCO offset and frame lock of every block."""
+    log = dict(log, nco_step=[int(entry.get("nco_step", 0)) for entry in status],
+               frame_lock=[int(entry["frame_lock"]) for entry in status])
+    path.write_text(json.dumps(log, default=lambda value: value.item() if hasattr(value, "item") else str(value)))
+
+
 def estimate_swaps(records, kept):
     """Block of the swap that carried the weights of each estimate, -1 for an estimate never swapped in."""
     swaps = [index for index, entry in enumerate(records["status"]) if entry["mimo_swap_done"]]
@@ -723,6 +871,12 @@ def place_events(name, config, controls):
         symbol = min(seen, key=lambda value: abs(value - expected)) - LLR_DELAY
         starts = np.flatnonzero(tx.frame_index == 0)
         number = int(np.argmin(np.abs(starts - symbol)))
+        return replace(config, blank_trainings=(number,)), {}
+    if kind == "blank_confirm":
+        # Blank the training one frame after the first detection that the model confirms, so that detection is
+        # dropped and the next training starts the estimate
+        starts = np.flatnonzero(tx.frame_index == 0)
+        number = int(np.argmin(np.abs(starts - found["training"] * channel.BLOCK_SYMBOLS))) + 1
         return replace(config, blank_trainings=(number,)), {}
     raise SystemExit(f"{name}: unknown placement {kind}")
 
@@ -837,6 +991,8 @@ def main():
         if estimates:
             kept = capture_estimates()
             record += ("weights",)
+        if CASES[args.case].get("upd_record"):
+            update_log = record_update_route()
         blocks = model_blocks(tx.adc, controls, [], record=record)
         if plan["flow"] == FLOW_MATCHED_SWAP:
             read, word, swap = plan_matched_swap(model_blocks.status, len(blocks))
@@ -851,6 +1007,8 @@ def main():
             for (formed, _, _, (_, _, flags)), swap in zip(kept, swaps):
                 print(f"model: training-derived estimate formed at block {formed} with {int(np.sum(flags))} flagged "
                       f"bins, " + (f"swapped in at block {swap}" if swap >= 0 else "never swapped in"), flush=True)
+        if CASES[args.case].get("upd_record"):
+            save_update_route(out / "model_upd.json", update_log, model_blocks.status)
         status = model_blocks.status
     print(f"channel: {tx.adc.shape[1]} samples per lane, {tx.clipped} clipped, frame offset "
           f"{config.frame_offset}", flush=True)
@@ -909,6 +1067,7 @@ def main():
         names += ["model_taps.npz"] if plan["tap_read"] else []
         names += ["model_cpr.npz"] if CASES[args.case].get("slips") else []
         names += ["model_hest.npz"] if estimates else []
+        names += ["model_upd.json"] if CASES[args.case].get("upd_record") else []
         names += ["model_plan.txt"] if plan["flow"] == FLOW_MATCHED_SWAP or placed else []
         names += ["model_channel.txt"] if CASES[args.case].get("place") else []
         keep_vectors(out, cache, args.case, names)
