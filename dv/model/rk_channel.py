@@ -48,6 +48,7 @@ class ChannelConfig:
     clip_bursts: tuple = ()
     los: tuple = ()
     false_training: int = None
+    false_crossed: bool = False
     blank_trainings: tuple = ()
     rms: float = 35.75
     quantize: bool = True
@@ -107,8 +108,8 @@ def transmit(config, rng):
     """Frame the payload of both polarizations from config.frame_offset on.
 
     With false_training set, one copy of the training of each polarization
-    replaces the payload and pilots from that symbol on. It must not overlap
-    a real training.
+    replaces the payload and pilots from that symbol on, on the other
+    polarization with false_crossed. It must not overlap a real training.
     """
     count = config.symbols
     width = 4 if config.switch_symbol is not None else bits_per_symbol(config.modulation)
@@ -141,7 +142,7 @@ def transmit(config, rng):
         if start < 0 or start + TRAIN_SYMBOLS > count or (kind[frame_index[span]] == 1).any():
             raise ValueError(f"false training at symbol {start} overlaps a training or the end")
         for pol in range(2):
-            symbols[pol, span] = frame_reference(pol)[0]
+            symbols[pol, span] = frame_reference(1 - pol if config.false_crossed else pol)[0]
         payload[span] = False
     return symbols, bits, payload, frame_index
 

@@ -1303,16 +1303,18 @@ def noise_windows(out):
     return windows
 
 
-def check_hest_swap(out, events):
+def check_hest_swap(out, events, swap=None):
     """Equalizer lock held through the training-derived swap, and no more error power after it than before.
 
-    Lock and error power are those of the model, which the hardware follows in every LLR and counter.
+    Lock and error power are those of the model, which the hardware follows in every LLR and counter. The swap
+    is that of the last estimate unless the caller names one.
     """
     path = out / "model_hest.npz"
     if not path.exists() or not (out / "model_mon.txt").exists():
         print("training swap: model_hest.npz or model_mon.txt is missing")
         return False
-    swap = int(np.load(path)["swap_block"])
+    if swap is None:
+        swap = int(np.load(path)["swap_block"])
     if swap < 0:
         print("training swap: the model made no training-derived swap in the run")
         return False
@@ -1336,7 +1338,9 @@ def check_hest_swap(out, events):
 
 
 def read_update_log(out):
-    path = out / "model_upd.json"
+    path = out / "model_upd_rerun.json"
+    if not path.exists():
+        path = out / "model_upd.json"
     if not path.exists():
         print("update route: model_upd.json is missing")
         return None
@@ -1453,13 +1457,26 @@ def dd_ber(out, blocks, config):
     return True
 
 
-def check_hest_stimulus(out, entry, events):
+def first_swap(out, compared):
+    """Block of the first training-derived swap with a whole noise window after it in the compared blocks."""
+    path = out / "model_hest.npz"
+    if not path.exists():
+        return None
+    data = np.load(path)
+    if "all_swaps" not in data:
+        return int(data["swap_block"])
+    swaps = [int(block) for block in data["all_swaps"] if 0 <= block < compared - 64]
+    return swaps[0] if swaps else int(data["swap_block"])
+
+
+def check_hest_stimulus(out, entry, events, swap=None):
     """The outputs at the training of the swapped estimate as the case needs them, and the tracker at the swap."""
     log = read_update_log(out)
     path = out / "model_hest.npz"
     if log is None or not path.exists():
         return False
-    swap = int(np.load(path)["swap_block"])
+    if swap is None:
+        swap = int(np.load(path)["swap_block"])
     reports = [report for report in log["reports"] if report["started"]]
     swaps = [item for item in log["swaps"] if item["index"] == swap]
     if swap < 0 or not reports or not swaps:
@@ -1468,8 +1485,8 @@ def check_hest_stimulus(out, entry, events):
     report = [item for item in reports if item["index"] < swap][-1]
     at_swap = swaps[0]
     exchanges = [item for item in log["exchanges"] if report["index"] - 140 <= item["index"] < swap]
-    captures = [item for item in log["captures"] if report["index"] <= item["index"] < swap]
-    nco = int(np.sum(log["nco_step"][report["index"]:swap]))
+    captures = [item for item in log["captures"] if report["index"] < item["index"] < swap]
+    nco = float(np.sum(log["nco_step"][report["index"]:swap])) * 160 / 2 ** 24
     crossed, phase = report["crossed"], report["phase"]
     preset = at_swap["captured"] == (at_swap["tag"] - 64) % 256 and at_swap["ready"]
     print(f"training stimulus: estimate of training tag {report['tag']} symbol {report['sym']} reported at block "
@@ -1477,8 +1494,8 @@ def check_hest_stimulus(out, entry, events):
                                             f"{'crossed' if crossed else 'matched'} with output Y at "
                                             f"{phase:+.2f} rad from output X")
           + f", row exchanges requested at blocks {[item['index'] for item in exchanges]}, first detections "
-          f"captured after the report at blocks {[item['index'] for item in captures]}, NCO offsets summed from "
-          f"the report to the swap {nco}", flush=True)
+          f"captured after the report at blocks {[item['index'] for item in captures]}, NCO offset from the report "
+          f"to the swap {nco:+.2f} interpolants", flush=True)
     print(f"training stimulus: swap at block {swap} (tag {at_swap['tag']}), capture held "
           + (f"for tag {at_swap['captured']}" if at_swap["captured"] >= 0 else "for none")
           + (", tracker preset" if preset else ", tracker set to identity") + " (model)", flush=True)
@@ -1489,6 +1506,11 @@ def check_hest_stimulus(out, entry, events):
         met = bool(crossed)
     elif kind == "phase":
         met = crossed is False and abs(phase) >= PHASE_APART
+    elif kind == "exchange":
+        late = [item for item in exchanges if 1 <= (at_swap["tag"] - item["tag"]) % 256 <= EXCHANGE_WINDOW]
+        print(f"training stimulus: exchange tags {[item['tag'] for item in exchanges]}, "
+              f"{len(late)} within the {EXCHANGE_WINDOW} blocks before the swap", flush=True)
+        met = len(late) > 0
     else:
         met = len(captures) > 0
     print(f"training stimulus ({kind}): " + ("met" if met else "MISSED"), flush=True)
@@ -1497,6 +1519,9 @@ def check_hest_stimulus(out, entry, events):
 
 # Phase between the two outputs that hest_phase needs at its training, in rad
 PHASE_APART = 0.5
+
+# Blocks before a training-derived swap whose row exchange the turned rate of the preset leaves out
+EXCHANGE_WINDOW = 19
 
 
 def check_training_position(blocks, planned):
@@ -1678,6 +1703,10 @@ def judged_spans(events, count):
     return spans
 
 
+# Symbols around a loss of signal of the channel that the dispersion spreads the silence into
+LOS_MARGIN_SYMBOLS = 64
+
+
 def check_quarter_turns(blocks, out, config, events, limit=None):
     """Wrong quarter turns of the blocks under confirmed frame lock against the slips counted on each output.
 
@@ -1706,6 +1735,12 @@ def check_quarter_turns(blocks, out, config, events, limit=None):
         judged[begin:end] = True
     if "los" in events["block"]:
         judged &= ~np.asarray(events["block"]["los"][:count], dtype=bool)
+
+    # Leave out blocks that carry symbols sent during a loss of signal of the channel. rk_ingest flags a loss
+    # only after its persistence, so the first silent blocks reach the output unflagged and have no quarter turn.
+    for start, length, _ in config.los:
+        silent = (index >= start * 3 // 4 - LOS_MARGIN_SYMBOLS) & (index < (start + length) * 3 // 4 + LOS_MARGIN_SYMBOLS)
+        judged &= ~(silent & valid).any(axis=1)
 
     # Leave out blocks demapped in another mode than the one sent, around a mode change
     if config.switch_symbol is not None:
@@ -1979,6 +2014,8 @@ def main():
         placed = json.loads((out / "model_channel.txt").read_text())
         config = replace(config, los=tuple(tuple(item) for item in placed["los"]),
                          blank_trainings=tuple(placed["blank_trainings"]))
+        if "false_training" in placed:
+            config = replace(config, false_training=placed["false_training"], false_crossed=placed["false_crossed"])
     for name in ("llr.hex", "expect.hex", "events.txt", "channel.npz", "cd_table.hex", "model_tr.txt",
                  "model_events.txt"):
         if not (out / name).exists():
@@ -2022,6 +2059,10 @@ def main():
                   f"BER count starts")
             ok = False
     limits = {int(segment): int(block) for segment, block in LIMIT.findall("\n".join(lines))}
+
+    # Log the update route of the model again in a rerun with the commands that the hardware tagged
+    rerun_log = gen.record_update_route() if gen.CASES[args.case].get("upd_record") and commands else None
+    (out / "model_upd_rerun.json").unlink(missing_ok=True)
     for segment in range(count):
         seen = beats.get(segment, [])
         if segment in limits:
@@ -2047,6 +2088,9 @@ def main():
         if len(seen) < needed * args.block_beats:
             print(f"{label}: {len(seen) // args.block_beats} blocks seen, the plan asks for {needed}")
             ok = False
+
+    if rerun_log is not None:
+        gen.save_update_route(out / "model_upd_rerun.json", rerun_log, gen.model_blocks.status)
 
     # Counters run from the last reset or CNT_CLEAR, which starts the last segment
     ok &= compare_counters(lines, status)
@@ -2108,12 +2152,12 @@ def main():
 
     # Training-derived swap, missed detection, fold pairs, quadrants and relock
     if entry.get("hest_swap"):
-        ok &= check_hest_swap(out, model_events)
+        swap = first_swap(out, len(segments[last])) if entry.get("upd_record") else None
+        ok &= check_hest_swap(out, model_events, swap)
     if entry.get("upd_record") and entry.get("hest_swap"):
-        ok &= check_hest_stimulus(out, entry, model_events)
+        ok &= check_hest_stimulus(out, entry, model_events, swap)
     if entry.get("upd_record") and not entry.get("hest_swap"):
         ok &= check_update_routes(out, entry)
-        ok &= dd_ber(out, segments[last], config)
     if "training_position" in entry:
         ok &= check_training_position(segments[last], entry["training_position"])
     if entry.get("missed_block"):
@@ -2147,6 +2191,8 @@ def main():
         report_ber(out, segments[last], plan, config)
     elif entry.get("ber_print"):
         ok &= report_point_ber(out, segments[last], plan, config)
+    elif entry.get("upd_record") and not entry.get("hest_swap"):
+        ok &= dd_ber(out, segments[last], config)
     elif config.switch_symbol is None:
         # Leave the BER to the AWGN and BER cases, because the two reference receivers take minutes
         print("BER not measured: reported by the AWGN and BER cases only")

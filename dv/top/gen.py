@@ -344,20 +344,22 @@ CASES["dd_qpsk"] = dict(CASES["awgn_qpsk"], err_mode=2, upd_record=1)
 CASES["dd_16qam"] = dict(CASES["awgn_16qam"], err_mode=2, upd_record=1)
 CASES["dd_commit"] = dict(CASES["err_commit"], err_mode_new=2, upd_record=1)
 DD_LOS_BLOCK = 4 * FRAME
-DD_LOS_BLOCKS = 4
+DD_LOS_BLOCKS = 24
 CASES["dd_cpr_loss"] = dict(channel=dict(modulation="qpsk", esn0_db=9.0, los=((DD_LOS_BLOCK * 160, DD_LOS_BLOCKS * 160,
                                                                                0.0),)),
                             blocks=10 * FRAME, qam16=0, lock=0, acquire=2, err_mode=2, upd_record=1,
                             los_block=DD_LOS_BLOCK)
 
 # Training-derived swap under the target conditions, judged like hest_ref_qpsk. hest_cross starts with the
-# polarizations exchanged, so the blind outputs are crossed at the training. In hest_phase the same channel
+# polarizations exchanged, so the blind outputs are crossed at the training. Its first training (block 76) is
+# left out, because a detection there, ahead of the timing preset, is replaced by the next training, which
+# then reads matched after the row exchange. In hest_phase the same channel
 # with a retardance has its first (crossed) detection dropped by blanking the training that would confirm it,
 # so the estimate comes from the next training, on outputs that the row exchange left at different phases.
 # hest_pull places the training four blocks after the timing preset takes effect, while the loop pulls in.
 HEST_RUN = dict(blocks=8 * FRAME, acquire=2)
 HEST_CASES = {
-    "hest_cross": acquisition("qpsk", 14, 60, rotation=np.pi / 2, **HEST_RUN),
+    "hest_cross": acquisition("qpsk", 14, 60, rotation=np.pi / 2, blank_trainings=(0,), **HEST_RUN),
     "hest_phase": acquisition("qpsk", 14, 60, rotation=np.pi / 2, retardance=0.8, acquire=2, blocks=11 * FRAME),
     "hest_ppm_p": acquisition("qpsk", 14, 60, ppm=200.0, **HEST_RUN),
     "hest_ppm_m": acquisition("qpsk", 14, 60, ppm=-200.0, **HEST_RUN),
@@ -373,6 +375,14 @@ CASES.update(HEST_CASES)
 # past the training-derived swap and judged by the swap rule
 CASES["preset_in_flight"] = dict(CASES["det_in_flight"], blocks=8 * FRAME, hest_swap=1, upd_record=1,
                                  hest_stimulus="second")
+
+# A row exchange in the blocks before the training-derived swap, from a crossed decoy found while the search
+# runs with the estimate in flight (place_events)
+PRESET_SWAP_BLOCKS = 576
+EXCHANGE_BLOCKS = 32
+EXCHANGE_BEFORE_SWAP = 10
+CASES["preset_exchange"] = dict(CASES["det_in_flight"], blocks=8 * FRAME, hest_swap=1, upd_record=1,
+                                hest_stimulus="exchange", place="exchange")
 
 # Plan entries that the testbench reads
 PLAN_KEYS = ("blocks", "qam16", "noise_scale", "lock", "freeze", "event_block", "fft_scale", "fft_scale_new",
@@ -878,6 +888,16 @@ def place_events(name, config, controls):
         starts = np.flatnonzero(tx.frame_index == 0)
         number = int(np.argmin(np.abs(starts - found["training"] * channel.BLOCK_SYMBOLS))) + 1
         return replace(config, blank_trainings=(number,)), {}
+    if kind == "exchange":
+        # Leave out the third and fourth trainings after the first detection that the model confirms, so that
+        # with SYNC_CFG.MISS_LIMIT 1 frame lock falls and the search runs while the estimate is in flight, and
+        # send a crossed decoy whose exchange block lands EXCHANGE_BEFORE_SWAP blocks before the swap
+        starts = np.flatnonzero(tx.frame_index == 0)
+        number = int(np.argmin(np.abs(starts - found["training"] * channel.BLOCK_SYMBOLS)))
+        block = found["training"] + PRESET_SWAP_BLOCKS - EXCHANGE_BEFORE_SWAP - EXCHANGE_BLOCKS - 2
+        decoy = block * channel.BLOCK_SYMBOLS + 60 - LLR_DELAY
+        return replace(config, blank_trainings=(number + 3, number + 4), false_training=decoy,
+                       false_crossed=True), {}
     raise SystemExit(f"{name}: unknown placement {kind}")
 
 
@@ -1031,7 +1051,9 @@ def main():
     if CASES[args.case].get("place"):
         write_lines(out / "model_plan.txt", [f"{key} {value}" for key, value in placed.items()])
         (out / "model_channel.txt").write_text(json.dumps(dict(los=[list(item) for item in config.los],
-                                                               blank_trainings=list(config.blank_trainings))) + "\n")
+                                                               blank_trainings=list(config.blank_trainings),
+                                                               false_training=config.false_training,
+                                                               false_crossed=config.false_crossed)) + "\n")
 
     # Expected LLRs with the planned swap only, and the timing-recovery events per block for the counters
     write_lines(out / "expect.hex", expect_lines(blocks, args.block_beats))
