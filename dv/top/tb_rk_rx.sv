@@ -1126,7 +1126,7 @@ module tb_rk_rx #(
         run_segment(plan_blocks);
       end
 
-      "err_commit": begin
+      "err_commit", "dd_commit": begin
         run_segment(plan_event_block);
         axi.write(`RK_REG_UPD_CFG, upd_cfg_word(plan_err_mode_new));
         tagged_command("commit", 32'h1 << `RK_CMD_COMMIT_LSB, 16);
