@@ -1425,14 +1425,16 @@ def check_update_routes(out, entry):
     los = entry["los_block"]
     before = [row for row in rows if row[0] < los and row[3] == "decision"]
     after = [row for row in rows if row[0] >= los]
-    back = next((row for row in after if row[3] != "decision"), None)
+    back = next((row for row in after if row[3] == "blind"), None)
+    skipped = [row[0] for row in after if row[2] == "skipped" and (back is None or row[0] < back[0])]
     again = next((row for row in after if back is not None and row[0] > back[0] and row[3] == "decision"), None)
     if not before or back is None:
         print(f"update route: the rule gives no decision-directed snapshot before the loss of signal at block {los} "
               "or none back on the blind error after it, so the case does not drive the switch MISSED", flush=True)
         return False
     print(f"update route: last decision-directed snapshot before the loss at block {before[-1][0]} (tag "
-          f"{before[-1][1]}), first snapshot off it at block {back[0]} (tag {back[1]}, {back[2]}/{back[3]}), "
+          f"{before[-1][1]}), snapshots of blocks {skipped} skipped, first blind snapshot at block {back[0]} "
+          f"(tag {back[1]}, {back[2]} route), "
           + (f"decision-directed again from block {again[0]}" if again else "no decision-directed snapshot again")
           + " (rule, model's update lock)", flush=True)
     if named is not None:
