@@ -353,10 +353,10 @@ CASES["dd_cpr_loss"] = dict(channel=dict(modulation="qpsk", esn0_db=9.0, los=((D
 # Training-derived swap under the target conditions, judged like hest_ref_qpsk. hest_cross starts with the
 # polarizations exchanged, so the blind outputs are crossed at the training. Its first training (block 76) is
 # left out, because a detection there, ahead of the timing preset, is replaced by the next training, which
-# then reads matched after the row exchange. In hest_phase the same channel
-# with a retardance has its first (crossed) detection dropped by blanking the training that would confirm it,
-# so the estimate comes from the next training, on outputs that the row exchange left at different phases.
-# hest_pull places the training four blocks after the timing preset takes effect, while the loop pulls in.
+# then reads matched after the row exchange. In hest_phase the same channel with a retardance has its first
+# (crossed) detection dropped by blanking the training that would confirm it, so the estimate comes from the
+# next training, on outputs that the row exchange left at different phases. hest_pull places the training
+# four blocks after the timing preset takes effect, while the loop pulls in.
 HEST_RUN = dict(blocks=8 * FRAME, acquire=2)
 HEST_CASES = {
     "hest_cross": acquisition("qpsk", 14, 60, rotation=np.pi / 2, blank_trainings=(0,), **HEST_RUN),
