@@ -1331,16 +1331,18 @@ def noise_windows(out):
     return windows
 
 
-def check_hest_swap(out, events):
+def check_hest_swap(out, events, swap=None):
     """Equalizer lock held through the training-derived swap, and no more error power after it than before.
 
-    Lock and error power are those of the model, which the hardware follows in every LLR and counter.
+    Lock and error power are those of the model, which the hardware follows in every LLR and counter. The swap
+    is that of the last estimate unless the caller names one.
     """
     path = out / "model_hest.npz"
     if not path.exists() or not (out / "model_mon.txt").exists():
         print("training swap: model_hest.npz or model_mon.txt is missing")
         return False
-    swap = int(np.load(path)["swap_block"])
+    if swap is None:
+        swap = int(np.load(path)["swap_block"])
     if swap < 0:
         print("training swap: the model made no training-derived swap in the run")
         return False
@@ -1361,6 +1363,195 @@ def check_hest_swap(out, events):
           f"first window after it (MON_NOISE_X + MON_NOISE_Y of the model), " + ("no higher" if lower else "HIGHER"),
           flush=True)
     return held and lower
+
+
+def read_update_log(out):
+    path = out / "model_upd_rerun.json"
+    if not path.exists():
+        path = out / "model_upd.json"
+    if not path.exists():
+        print("update route: model_upd.json is missing")
+        return None
+    return json.loads(path.read_text())
+
+
+# Blocks after a carrier snapshot in which the rule takes no tracker snapshot
+ROUTE_GAP = 48
+
+
+def rule_routes(log):
+    """(block, tag, route, error) of every snapshot of the model by the rule of the specification.
+
+    The route follows the model's frame lock of the snapshot block, and the error in code 2 follows the update
+    lock of the last window that rk_cpr closed ahead of its line before that block.
+    """
+    locks = log["update_lock"]
+    frame_lock = log["frame_lock"]
+    rows = []
+    position = 0
+    update_lock = 0
+    last_carrier = None
+    for snapshot in log["snapshots"]:
+        block = snapshot["index"]
+        while position < len(locks) and locks[position][0] <= block:
+            update_lock = locks[position][2]
+            position += 1
+        if frame_lock[block]:
+            route = "carrier"
+            error = "decision" if snapshot["err_mode"] == 2 and update_lock else "blind"
+            last_carrier = block
+        elif last_carrier is not None and block - last_carrier <= ROUTE_GAP:
+            route, error = "skipped", "none"
+        else:
+            route, error = "tracker", "blind"
+        rows.append((block, snapshot["tag"], route, error))
+    return rows
+
+
+def model_routes(log):
+    """(route, error) of every snapshot as the model names them, or None when the model names neither."""
+    named = [(snapshot.get("route"), snapshot.get("error")) for snapshot in log["snapshots"]]
+    if not named or all(route is None and error is None for route, error in named):
+        return None
+    return named
+
+
+def count_text(pairs):
+    counts = {}
+    for pair in pairs:
+        counts[pair] = counts.get(pair, 0) + 1
+    return ", ".join(f"{count} {route}/{error}" for (route, error), count in sorted(counts.items()))
+
+
+def check_update_routes(out, entry):
+    """Route and error of every snapshot, from the model and by the rule, and the fall back to the blind error."""
+    log = read_update_log(out)
+    if log is None:
+        return False
+    rows = rule_routes(log)
+    named = model_routes(log)
+    print(f"update route: {len(rows)} snapshots in the model run, by the rule "
+          + count_text((route, error) for _, _, route, error in rows), flush=True)
+    ok = True
+    if named is None:
+        print("update route: the model names no route or error per snapshot, so every snapshot takes the tracker "
+              "route and code 2 acts as code 0, and the case is judged on the LLRs", flush=True)
+    else:
+        print("update route: the model took " + count_text(named), flush=True)
+        wrong = [(block, tag, rule, model) for (block, tag, *rule), model in zip(rows, named)
+                 if tuple(rule) != tuple(model)]
+        for block, tag, rule, model in wrong[:6]:
+            print(f"update route: snapshot of block {block} (tag {tag}) took {model[0]}/{model[1]}, the rule gives "
+                  f"{rule[0]}/{rule[1]}", flush=True)
+        if wrong:
+            print(f"update route: {len(wrong)} snapshots differ from the rule")
+            ok = False
+    if not entry.get("los_block"):
+        return ok
+
+    # Decision-directed before the loss of signal, blind from the first snapshot of the rule after it
+    los = entry["los_block"]
+    before = [row for row in rows if row[0] < los and row[3] == "decision"]
+    after = [row for row in rows if row[0] >= los]
+    back = next((row for row in after if row[3] == "blind"), None)
+    skipped = [row[0] for row in after if row[2] == "skipped" and (back is None or row[0] < back[0])]
+    again = next((row for row in after if back is not None and row[0] > back[0] and row[3] == "decision"), None)
+    if not before or back is None:
+        print(f"update route: the rule gives no decision-directed snapshot before the loss of signal at block {los} "
+              "or none back on the blind error after it, so the case does not drive the switch MISSED", flush=True)
+        return False
+    print(f"update route: last decision-directed snapshot before the loss at block {before[-1][0]} (tag "
+          f"{before[-1][1]}), snapshots of blocks {skipped} skipped, first blind snapshot at block {back[0]} "
+          f"(tag {back[1]}, {back[2]} route), "
+          + (f"decision-directed again from block {again[0]}" if again else "no decision-directed snapshot again")
+          + " (rule, model's update lock)", flush=True)
+    if named is not None:
+        index = [row[0] for row in rows].index(back[0])
+        if named[index][1] == "decision":
+            print(f"update route: the model keeps the decision-directed error at block {back[0]} AGAINST the rule")
+            ok = False
+    return ok
+
+
+def dd_ber(out, blocks, config):
+    """Payload BER from the first frame start against theory, printed only."""
+    measured = hardware_ber(blocks, load_channel(out, config), config)
+    if measured is None:
+        print("BER: no frame start in the LLR stream")
+        return False
+    errors, total = measured
+    rate = errors / total if total else float("nan")
+    print(f"BER {rate:.3e} ({errors:g}/{total}) at Es/N0 {config.esn0_db} dB, theory "
+          f"{float(rk_ber.theory(config.modulation, config.esn0_db)):.3e}, penalty "
+          f"{rk_ber.penalty_db(config.modulation, rate, config.esn0_db):.2f} dB. Printed only", flush=True)
+    return True
+
+
+def first_swap(out, compared):
+    """Block of the first training-derived swap with a whole noise window after it in the compared blocks."""
+    path = out / "model_hest.npz"
+    if not path.exists():
+        return None
+    data = np.load(path)
+    if "all_swaps" not in data:
+        return int(data["swap_block"])
+    swaps = [int(block) for block in data["all_swaps"] if 0 <= block < compared - 64]
+    return swaps[0] if swaps else int(data["swap_block"])
+
+
+def check_hest_stimulus(out, entry, events, swap=None):
+    """The outputs at the training of the swapped estimate as the case needs them, and the tracker at the swap."""
+    log = read_update_log(out)
+    path = out / "model_hest.npz"
+    if log is None or not path.exists():
+        return False
+    if swap is None:
+        swap = int(np.load(path)["swap_block"])
+    reports = [report for report in log["reports"] if report["started"]]
+    swaps = [item for item in log["swaps"] if item["index"] == swap]
+    if swap < 0 or not reports or not swaps:
+        print("training stimulus: the model started no estimate or made no training-derived swap")
+        return False
+    report = [item for item in reports if item["index"] < swap][-1]
+    at_swap = swaps[0]
+    exchanges = [item for item in log["exchanges"] if report["index"] - 140 <= item["index"] < swap]
+    captures = [item for item in log["captures"] if report["index"] < item["index"] < swap]
+    nco = float(np.sum(log["nco_step"][report["index"]:swap])) * 160 / 2 ** 24
+    crossed, phase = report["crossed"], report["phase"]
+    preset = at_swap["captured"] == (at_swap["tag"] - 64) % 256 and at_swap["ready"]
+    print(f"training stimulus: estimate of training tag {report['tag']} symbol {report['sym']} reported at block "
+          f"{report['index']}, outputs " + ("unknown" if crossed is None else
+                                            f"{'crossed' if crossed else 'matched'} with output Y at "
+                                            f"{phase:+.2f} rad from output X")
+          + f", row exchanges requested at blocks {[item['index'] for item in exchanges]}, first detections "
+          f"captured after the report at blocks {[item['index'] for item in captures]}, NCO offset from the report "
+          f"to the swap {nco:+.2f} interpolants", flush=True)
+    print(f"training stimulus: swap at block {swap} (tag {at_swap['tag']}), capture held "
+          + (f"for tag {at_swap['captured']}" if at_swap["captured"] >= 0 else "for none")
+          + (", tracker preset" if preset else ", tracker set to identity") + " (model)", flush=True)
+    kind = entry.get("hest_stimulus")
+    if kind is None:
+        return True
+    if kind == "crossed":
+        met = bool(crossed)
+    elif kind == "phase":
+        met = crossed is False and abs(phase) >= PHASE_APART
+    elif kind == "exchange":
+        late = [item for item in exchanges if 1 <= (at_swap["tag"] - item["tag"]) % 256 <= EXCHANGE_WINDOW]
+        print(f"training stimulus: exchange tags {[item['tag'] for item in exchanges]}, "
+              f"{len(late)} within the {EXCHANGE_WINDOW} blocks before the swap", flush=True)
+        met = len(late) > 0
+    else:
+        met = len(captures) > 0
+    print(f"training stimulus ({kind}): " + ("met" if met else "MISSED"), flush=True)
+    return met
+
+
+# Phase between the two outputs that hest_phase needs at its training, in rad
+PHASE_APART = 0.5
+
+# Blocks before a training-derived swap whose row exchange the turned rate of the preset leaves out
+EXCHANGE_WINDOW = 19
 
 
 def check_training_position(blocks, planned):
@@ -1542,6 +1733,10 @@ def judged_spans(events, count):
     return spans
 
 
+# Symbols around a loss of signal of the channel that the dispersion spreads the silence into
+LOS_MARGIN_SYMBOLS = 64
+
+
 def check_quarter_turns(blocks, out, config, events, limit=None):
     """Wrong quarter turns of the blocks under confirmed frame lock against the slips counted on each output.
 
@@ -1570,6 +1765,12 @@ def check_quarter_turns(blocks, out, config, events, limit=None):
         judged[begin:end] = True
     if "los" in events["block"]:
         judged &= ~np.asarray(events["block"]["los"][:count], dtype=bool)
+
+    # Leave out blocks that carry symbols sent during a loss of signal of the channel. rk_ingest flags a loss
+    # only after its persistence, so the first silent blocks reach the output unflagged and have no quarter turn.
+    for start, length, _ in config.los:
+        silent = (index >= start * 3 // 4 - LOS_MARGIN_SYMBOLS) & (index < (start + length) * 3 // 4 + LOS_MARGIN_SYMBOLS)
+        judged &= ~(silent & valid).any(axis=1)
 
     # Leave out blocks demapped in another mode than the one sent, around a mode change
     if config.switch_symbol is not None:
@@ -2149,6 +2350,8 @@ def main():
         placed = json.loads((out / "model_channel.txt").read_text())
         config = replace(config, los=tuple(tuple(item) for item in placed["los"]),
                          blank_trainings=tuple(placed["blank_trainings"]))
+        if "false_training" in placed:
+            config = replace(config, false_training=placed["false_training"], false_crossed=placed["false_crossed"])
     for name in ("llr.hex", "expect.hex", "events.txt", "channel.npz", "cd_table.hex", "model_tr.txt",
                  "model_events.txt"):
         if not (out / name).exists():
@@ -2192,6 +2395,10 @@ def main():
                   f"BER count starts")
             ok = False
     limits = {int(segment): int(block) for segment, block in LIMIT.findall("\n".join(lines))}
+
+    # Log the update route of the model again in a rerun with the commands that the hardware tagged
+    rerun_log = gen.record_update_route() if gen.CASES[args.case].get("upd_record") and commands else None
+    (out / "model_upd_rerun.json").unlink(missing_ok=True)
     for segment in range(count):
         seen = beats.get(segment, [])
         if segment in limits:
@@ -2217,6 +2424,9 @@ def main():
         if len(seen) < needed * args.block_beats:
             print(f"{label}: {len(seen) // args.block_beats} blocks seen, the plan asks for {needed}")
             ok = False
+
+    if rerun_log is not None:
+        gen.save_update_route(out / "model_upd_rerun.json", rerun_log, gen.model_blocks.status)
 
     # Counters run from the last reset or CNT_CLEAR, which starts the last segment
     ok &= compare_counters(lines, status)
@@ -2285,7 +2495,12 @@ def main():
 
     # Training-derived swap, missed detection, fold pairs, quadrants and relock
     if entry.get("hest_swap"):
-        ok &= check_hest_swap(out, model_events)
+        swap = first_swap(out, len(segments[last])) if entry.get("upd_record") else None
+        ok &= check_hest_swap(out, model_events, swap)
+    if entry.get("upd_record") and entry.get("hest_swap"):
+        ok &= check_hest_stimulus(out, entry, model_events, swap)
+    if entry.get("upd_record") and not entry.get("hest_swap"):
+        ok &= check_update_routes(out, entry)
     if "training_position" in entry:
         ok &= check_training_position(segments[last], entry["training_position"])
     if entry.get("missed_block"):
@@ -2319,6 +2534,8 @@ def main():
         report_ber(out, segments[last], plan, config)
     elif entry.get("ber_print"):
         ok &= report_point_ber(out, segments[last], plan, config)
+    elif entry.get("upd_record") and not entry.get("hest_swap"):
+        ok &= dd_ber(out, segments[last], config)
     elif config.switch_symbol is None:
         # Leave the BER to the AWGN and BER cases, because the two reference receivers take minutes
         print("BER not measured: reported by the AWGN and BER cases only")
