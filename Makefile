@@ -146,6 +146,7 @@ upd-study:
 HEST_SWAP_VARIANTS := identity preset_kept preset_held preset preset_exact preset_scaled preset_herm preset_slots \
   preset_back4 preset_back16 preset_built
 HEST_TIMING_VARIANTS := identity preset identity_timing preset_timing preset_timing_sign preset_timing_natural
+HEST_BUILT_VARIANTS := preset_built preset_timing built_frame built_timing built_both
 
 hest-study:
 	@mkdir -p $(BUILD)
@@ -155,6 +156,9 @@ hest-study:
 	set -o pipefail; python3 dv/model/rk_hest_study.py --swap --channels acq --seeds 1 2 3 --ep 150 --variants identity preset | tee $(BUILD)/hest_study_swap150.txt
 	set -o pipefail; python3 dv/model/rk_hest_study.py --swap --channels acq --modes qpsk --offset 4e9 --seeds 1 2 3 --variants identity preset | tee $(BUILD)/hest_study_swap4g.txt
 	set -o pipefail; python3 dv/model/rk_hest_study.py --swap --channels acq --seeds 1 2 3 --delay 0.27 --variants $(HEST_TIMING_VARIANTS) | tee $(BUILD)/hest_study_timing.txt
+	set -o pipefail; python3 dv/model/rk_hest_study.py --swap --channels acq --seeds 1 2 3 --delay 0.27 --start identity --variants $(HEST_BUILT_VARIANTS) | tee $(BUILD)/hest_study_built_identity.txt
+	set -o pipefail; python3 dv/model/rk_hest_study.py --swap --channels acq --seeds 1 2 3 --delay 0.27 --start crossed --variants $(HEST_BUILT_VARIANTS) | tee $(BUILD)/hest_study_built_crossed.txt
+	set -o pipefail; python3 dv/model/rk_hest_study.py --swap --channels acq --seeds 1 2 3 --delay 0.27 --start phased --variants $(HEST_BUILT_VARIANTS) | tee $(BUILD)/hest_study_built_phased.txt
 
 # Floating-point study of DP-16QAM equalizer lock from the output power (doc/ctl.rst), outside CI
 EQLOCK_ACQ_CASES := acq_16qam_1 acq_16qam_2 acq_16qam_3 acq_16qam_4 acq_16qam_5 acq_16qam_6 \

@@ -464,6 +464,7 @@ class Mimo:
         self.history = np.zeros((256, 4), dtype=complex)
         self.rate_history = np.zeros((256, 4), dtype=complex)
         self.captured = None
+        self.response = None
         self.powers = []
         self.blocks = 0
         self.eq_lock = False
@@ -479,9 +480,15 @@ class Mimo:
     def swap(self, tag, train=False):
         self.swaps.add(tag, "train" if train else True)
 
-    def capture(self, training_tag):
-        """Keep the matrix applied to the training block, which must lie within the last 256 blocks."""
+    def capture(self, training_tag, response=None):
+        """Keep the matrix applied to the training block, which must lie within the last 256 blocks.
+
+        ``response`` is the blind response G at the training (2x2, which output carries which sequence and
+        its phase). The preset then turns in the frame of the new weights, G_s^-1 M(s) M(r)^-1 G, where G_s
+        is G with the rows of every later row exchange traded.
+        """
         self.captured = self.history[int(training_tag) & 0xFF].copy()
+        self.response = None if response is None else [np.array(response), np.array(response)]
 
     def _preset(self, tag, freeze):
         """Turn the tracker by the inverse of its matrix at the training block."""
@@ -492,7 +499,12 @@ class Mimo:
         current = self.acc + (0 if freeze else self.slots[slot])
         if self.preset["back"]:
             current = self.history[(tag - self.preset["back"]) & 0xFF]
-        self.acc = (current.reshape(2, 2) @ inverse).ravel()
+        left, right = np.eye(2), np.eye(2)
+        framed = self.response is not None
+        if framed:
+            left, right = np.linalg.inv(self.response[0]), self.response[1]
+            self.response = None
+        self.acc = (left @ current.reshape(2, 2) @ inverse @ right).ravel()
         if self.preset["slots"] == "turned":
             self.slots = (self.slots.reshape(-1, 2, 2) @ inverse).reshape(-1, 4)
             self.slots[slot] = 0
@@ -502,7 +514,10 @@ class Mimo:
             rate = self.rate
             if self.preset["rate_back"]:
                 rate = self.rate_history[(tag - self.preset["rate_back"]) & 0xFF]
-            self.rate = (rate.reshape(2, 2) @ inverse).ravel()
+            self.rate = (left @ rate.reshape(2, 2) @ inverse @ right).ravel()
+        elif self.qam16 and framed:
+            # Move the skew rate into the frame of the new outputs, where it acts from the left
+            self.rate = (left @ self.rate.reshape(2, 2) @ np.linalg.inv(left)).ravel()
 
     def fold(self):
         """Move the tracker matrix into the active weights and divide it out of the tracker."""
@@ -536,6 +551,8 @@ class Mimo:
             exchange = False
 
         if exchange:
+            if self.response is not None:
+                self.response[0] = self.response[0][::-1]
             rows = [mimo.YX, mimo.YY, mimo.XX, mimo.XY]
             self.acc = self.acc[rows]
             self.slots = self.slots[:, rows]

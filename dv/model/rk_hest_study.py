@@ -305,7 +305,18 @@ SWAP_VARIANTS = {
     "preset_timing": dict(preset={}, hold=False, timing="folded"),
     "preset_timing_sign": dict(preset={}, hold=False, timing="opposite"),
     "preset_timing_natural": dict(preset={}, hold=False, timing="natural"),
+    "built": dict(preset=rk_float.PRESET_BUILT, hold=False, timing=None),
+    "built_frame": dict(preset=rk_float.PRESET_BUILT, hold=False, timing=None, frame=True),
+    "built_timing": dict(preset=rk_float.PRESET_BUILT, hold=False, timing="measured"),
+    "built_both": dict(preset=rk_float.PRESET_BUILT, hold=False, timing="measured", frame=True),
 }
+
+# Tracker at the start of blind adaptation: outputs in order, crossed, or with a phase between them
+STARTS = {"identity": [[1, 0], [0, 1]], "crossed": [[0, 1], [1, 0]], "phased": [[1, 0], [0, np.exp(2.0j)]]}
+
+# Godard phase report: filter shift and the block before the swap whose report the weights take
+REPORT_SHIFT = 4
+REPORT_BACK = 8
 
 
 def timing_term(weights, advance, kind="folded"):
@@ -320,7 +331,48 @@ def timing_term(weights, advance, kind="folded"):
     return weights * np.exp(sign * 2j * np.pi * nu * advance / 256)[None, :]
 
 
-def run_swap_case(channel_name, modulation, esn0_db, seed, ep, delay, variants, offset_hz=None):
+def godard_phase(spectra):
+    """Filtered, unwrapped Godard timing phase of every block, as an advance in interpolants.
+
+    The Godard sum turns by -1.5 pi per interpolant that the sampling moves later on the signal.
+    """
+    band = np.arange(128, 192)
+    total = np.sum(spectra[:, :, band] * np.conj(spectra[:, :, band - 64]), axis=(1, 2))
+    filtered = np.zeros_like(total)
+    state = total[0]
+    for block, value in enumerate(total):
+        state = state + (value - state) / 2 ** REPORT_SHIFT
+        filtered[block] = state
+    return -np.unwrap(np.angle(filtered)) / (1.5 * np.pi)
+
+
+def blind_response(outputs, data, first, offset):
+    """G of the blind outputs over the training of block ``first``, a unit phase on each pairing.
+
+    The pairing (matched or crossed) and the phase of each output come from the correlation of each output
+    with each training sequence at the best symbol delay, as rk_sync measures them at the detection.
+    """
+    blocks = range(first, first + 4)
+    z = np.stack([np.concatenate([outputs[b][p] for b in blocks]) for p in range(2)])
+    m = SYMBOLS + SYMBOLS * first + np.arange(z.shape[1])
+    z = z * np.exp(-2j * np.pi * offset * m)
+    train = np.stack([hest_ref.training("x"), hest_ref.training("y")])
+    start = SYMBOLS + first * SYMBOLS + FRAME_SYM - m[0]
+    best = None
+    for delay in range(-4, 5):
+        window = z[:, start - delay:start - delay + TRAIN]
+        c = window @ train.conj().T
+        if best is None or np.sum(np.abs(c) ** 2) > np.sum(np.abs(best) ** 2):
+            best = c
+    crossed = abs(best[0, 1]) + abs(best[1, 0]) > abs(best[0, 0]) + abs(best[1, 1])
+    g = np.zeros((2, 2), complex)
+    for o in range(2):
+        k = 1 - o if crossed else o
+        g[o, k] = best[o, k] / abs(best[o, k])
+    return g, crossed
+
+
+def run_swap_case(channel_name, modulation, esn0_db, seed, ep, delay, variants, offset_hz=None, start_name="identity"):
     """Error power around a training-derived swap at block r + ep on a rotating channel, per variant."""
     cfg = chain.DEFAULT_CFG
     qam16 = modulation == "16qam"
@@ -353,7 +405,9 @@ def run_swap_case(channel_name, modulation, esn0_db, seed, ep, delay, variants, 
 
     # Adapt blindly from the identity up to the training, once for every variant
     eq = rk_float.Mimo(qam16, cfg["fft_scale_mimo_inv"])
+    eq.acc = np.ravel(STARTS[start_name]).astype(complex) * rk_float.TRK_ONE
     update = rk_float.Upd("blind")
+    report = godard_phase(spectra)
     for block in range(first):
         step(eq, update, block)
     start = (eq, update)
@@ -366,14 +420,26 @@ def run_swap_case(channel_name, modulation, esn0_db, seed, ep, delay, variants, 
         outputs = {}
         for block in range(first, blocks):
             if block == first + REPORT_AFTER:
-                eq.capture(first & 0xFF)
+                response, crossed = blind_response(outputs, data, first, channel.offset)
+                eq.capture(first & 0xFF, response if variant.get("frame") else None)
+                rows[(name, "crossed")] = crossed
+                rows[(name, "advance")] = report[swap - REPORT_BACK] - report[first]
+
+            # Trade the tracker rows after a crossed training, as rk_sync requests
+            if block == first + 2 and start_name == "crossed":
+                eq.exchange((first + 2 + 32) & 0xFF)
             snapshot = not swap - 127 <= block < swap
             hold = variant["hold"] and first <= block < swap
             outputs[block] = step(eq, update, block, snapshot, hold)
 
             # Write the fitted weights and request the training-derived swap
             if block == swap - 1:
-                eq.shadow[...] = timing_term(fitted, -delay, variant["timing"]) if variant["timing"] else fitted
+                if variant["timing"] == "measured":
+                    eq.shadow[...] = timing_term(fitted, rows[(name, "advance")])
+                elif variant["timing"]:
+                    eq.shadow[...] = timing_term(fitted, -delay, variant["timing"])
+                else:
+                    eq.shadow[...] = fitted
                 eq.swap(swap & 0xFF, train=True)
         for window, (low, high) in SWAP_WINDOWS.items():
             span = range(swap + low, swap + high)
@@ -385,20 +451,23 @@ def swap_main(args):
     points = {"qpsk": [12.0, REFERENCE_ESN0["qpsk"]], "16qam": [REFERENCE_ESN0["16qam"]]}
     print("hest-study: swap at r + %d on a channel turning at %.0f rad/s, sampling %.2f interpolants later at the"
           " training, error power against the sent symbols in dB over 64 blocks before the swap, after it and"
-          " one window later" % (args.ep, ROTATION_RATE, args.delay), flush=True)
-    print("%-9s %-6s %6s %4s %-16s %8s %8s %8s %8s" % ("channel", "mode", "Es/N0", "seed", "variant", "before",
-                                                      "after", "later", "ratio"), flush=True)
+          " one window later, blind tracker started %s" % (args.ep, ROTATION_RATE, args.delay, args.start), flush=True)
+    print("%-9s %-6s %6s %4s %-16s %8s %8s %8s %8s %8s %s" % ("channel", "mode", "Es/N0", "seed", "variant", "before",
+                                                            "after", "later", "ratio", "advance", "pairing"),
+          flush=True)
     for channel_name in args.channels:
         for modulation in args.modes:
             for esn0_db in points[modulation]:
                 for seed in args.seeds:
                     rows = run_swap_case(channel_name, modulation, esn0_db, seed, args.ep, args.delay, args.variants,
-                                         args.offset)
+                                         args.offset, args.start)
                     for name in args.variants:
                         values = [rows[(name, window)] for window in SWAP_WINDOWS]
                         print("%-9s %-6s %6.2f %4d %-16s " % (channel_name, modulation, esn0_db, seed, name)
                               + " ".join("%8.2f" % (10 * np.log10(v)) for v in values)
-                              + " %8.2f" % (values[1] / values[0]), flush=True)
+                              + " %8.2f" % (values[1] / values[0])
+                              + " %8.3f %s" % (rows[(name, "advance")], "crossed" if rows[(name, "crossed")]
+                                               else "matched"), flush=True)
 
 
 def main():
@@ -414,6 +483,8 @@ def main():
     parser.add_argument("--modes", nargs="+", default=["qpsk", "16qam"], choices=["qpsk", "16qam"])
     parser.add_argument("--variants", nargs="+", default=["identity", "preset"], choices=list(SWAP_VARIANTS))
     parser.add_argument("--offset", type=float, default=None, help="carrier offset in Hz of the swap study")
+    parser.add_argument("--start", default="identity", choices=list(STARTS),
+                        help="tracker matrix at the start of blind adaptation in the swap study")
     args = parser.parse_args()
     if args.swap:
         swap_main(args)
