@@ -315,8 +315,8 @@ SWAP_VARIANTS = {
 STARTS = {"identity": [[1, 0], [0, 1]], "crossed": [[0, 1], [1, 0]], "phased": [[1, 0], [0, np.exp(2.0j)]]}
 
 # Godard phase report: filter shift and the block before the swap whose report the weights take
-REPORT_SHIFT = 4
-REPORT_BACK = 8
+REPORT_SHIFT = 5
+REPORT_BACK = 64
 
 
 def timing_term(weights, advance, kind="folded"):
