@@ -341,6 +341,22 @@ A training-derived swap on block ``s`` takes the preset when the held capture ha
 
 Otherwise the tracker is set to identity, the updates are discarded and the rate is kept. Every training-derived swap drops the capture. A firmware swap leaves the tracker, the rate and the capture alone, and ``rst_n`` clears the store and the capture.
 
+The matrix and the rate are turned in the frame of the blind outputs, while the new weights put each sequence on its own output at a common phase. The preset is therefore taken in the frame of the new weights, ``G_s^-1 Q G``, where ``G`` is the blind response at the training (which output carries which sequence, and the phase of each) and ``G_s`` is ``G`` after the row exchange that a crossed detection requests. Without this the preset turns the wrong way on crossed outputs and puts the wrong phase on the cross terms whenever the two outputs settled at different phases (``doc/upd.rst``, "Timing advance at the swap", gives the study).
+
+rk_sync measures ``G`` at the peak of every first detection and passes it with the peak: the pairing bit ``x`` of the detection (1 when crossed) and the angle ``a`` of the correlation between the two outputs over the training, in 10 bits of 2^-10 cycles,
+
+* ``c = sum over the 240 training symbols of o_X(n) conj(o_Y(n)) conj(T_X'(n)) T_Y'(n)``
+
+where ``T_X'`` and ``T_Y'`` are the sequences that outputs X and Y carry (``T_X`` and ``T_Y`` when matched, ``T_Y`` and ``T_X`` when crossed). The carrier and the common phase cancel in the product, so ``a`` is the phase of output X less that of output Y. The capture holds ``x`` and ``a`` of its detection. With ``turn_W(v, a)`` the rotation of ``v`` forward by ``a`` with the table and the quarter turns of rk_cpr (``doc/upd.rst``, carrier route), rounded by ``rnd_12`` and saturated to ``W`` bits, and ``-a`` taken modulo 1024, the preset uses in place of ``Q`` and ``V``:
+
+.. csv-table::
+   :header: Pairing, xx, xy, yx, yy
+
+   "Matched, ``x`` = 0", ``Q_xx``, "``turn(Q_xy, -a)``", "``turn(Q_yx, a)``", ``Q_yy``
+   "Crossed, ``x`` = 1", ``Q_xy``, "``turn(Q_xx, a)``", "``turn(Q_yy, -a)``", ``Q_yx``
+
+with ``W`` = 20 for ``Q`` and 24 for ``V``. The 16QAM rate is a skew matrix that acts from the left, so it moves to ``G_s^-1 W G_s``. Its off-diagonal component turns by ``-a`` when matched and by ``a`` when crossed, and its diagonal components hold. A capture without ``G`` (a detection without a peak) takes no preset, because its estimate is dropped for want of a frequency word.
+
 The matrix four tags back and the rate 20 tags back give the full-width pipeline its time, because a block can reach the tracker every cycle there. The updates of blocks ``s - 3`` to ``s - 1`` and the rate steps of blocks ``s - 19`` to ``s - 1`` are lost. The tags are the same in both builds. Note that a row exchange on blocks ``s - 19`` to ``s - 1`` is not applied to ``V``, so the QPSK rate then keeps the old row order after the swap. At the top level such an exchange cannot arise while the trainings keep one frame grid. An exchange lands 32 blocks after the block that ends a crossed training, and the swap 576 blocks after a training block, so modulo a frame of 128 blocks the exchange comes 30 or 31 blocks before the swap. Only a unit test can place it closer.
 
 .. csv-table::

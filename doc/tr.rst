@@ -165,6 +165,23 @@ The decision waits two blocks because at full width block ``t + 1`` can reach th
 
 A pending repeat is dropped by a held block (``hold`` high) before block ``t + 2``. When the hold ends, Track resumes on its held state and the lock check starts a new window. An overflow and the datapath reset drop it together with the rest of the loop state. ``CNT_TR_REPEAT`` counts the repeats.
 
+Timing phase report
+^^^^^^^^^^^^^^^^^^^
+
+The H path of rk_upd turns the weights of a training by the timing phase that moved between the training and the swap (``doc/upd.rst``, "Timing advance at the swap"). The unit therefore reports the phase of its Godard sum, filtered and unwrapped, for every CD block. The NCO phase would not serve, because it also advances with the clock offset, which the interpolant stream already follows.
+
+For every CD block ``t`` sampled with ``hold`` low, with ``Gn[t]`` the normalized sum above and ``t'`` the last such block before it:
+
+* ``F = F + Gn[t] - (F >> 5)`` per part, 20 bits signed, so ``F`` is about 32 times the mean of ``Gn``
+* ``(fx, fy)`` is ``F`` normalized to 14 bits by the rule of ``Gn``
+* if ``fx < 0`` then ``x = -fx``, ``y = -fy`` and ``z = 2048``, otherwise ``x = fx``, ``y = fy`` and ``z = 0`` (16 bits)
+* ten CORDIC iterations as in Acquisition, with ``T = 512, 302, 160, 81, 41, 20, 10, 5, 3, 1`` (``round(4096/(2 pi) * atan(2^-i))``), give ``a[t] = z mod 4096``, the angle of ``F`` in 2^-12 cycles
+* ``U[t] = (U[t'] + sext_12((a[t] - a[t']) mod 4096)) mod 2^20``, where ``sext_12`` reads a 12-bit value as signed
+
+``F``, ``a`` and ``U`` start at zero after the datapath reset, and an overflow, a hold or a repeat of the preset leaves them as they are. A held block repeats the report of ``t'``. The report of block ``t`` is ``U[t]`` on ``phase`` with ``phase_tag`` = ``t`` and a one-cycle ``phase_valid``.
+
+The Godard phase turns by -0.75 cycles for every interpolant that the sampling moves later on the signal, so ``U`` falls by 3072 for each such interpolant, and a difference of reports is the advance of the interpolants against the signal. Note that a half-symbol step moves ``U`` by half a cycle, which the unwrap cannot tell from a turn of the other sign, and the report does not yet add the steps.
+
 Detector RTL
 ^^^^^^^^^^^^
 

@@ -664,7 +664,35 @@ so the bins above 127 count as negative frequencies, as the fold does. The sixth
 
 The columns after the swap give its first window. With the preset and the timing term the error power after the swap is 0.75 to 0.88 times that before it in every seed, so the two together remove the loss of the ``--delay 0.27`` fit study. The opposite sign of the term gives -0.58 dB at 12 dB, and the natural bin index without the fold gives +1.55 dB.
 
-rk_tr does not report the advance. Its NCO offsets give the move of the interpolants against the nominal rate, block by block, and the advance against the signal is that move less the drift of the line clock over the same blocks, which the loop knows only through its integrator. In ``hest_acq_swap`` the line runs at the nominal rate, so the moves that the offsets make from tag ``r`` to tag ``r + P_H`` add up to the advance. The timing term is not built.
+The advance is measured on the timing phase that rk_tr reports by tag, the filtered and unwrapped phase of its Godard sum (``doc/tr.rst``, "Timing phase report"). The Godard phase turns by -0.75 cycle for every interpolant that the sampling moves later on the signal, and it does not move with the clock offset, which the NCO already follows, so the report measures exactly the advance that the weights must take. The NCO phase is the wrong measure, because at 400 ppm it advances by about 8 interpolants between the training and the swap.
+
+The H path keeps the reports of the last 64 blocks by tag bits 5 to 0, with the tag beside each entry, and takes the report ``U_r`` of the training block ``r`` when the detection report arrives. It takes the report ``U_s`` of block ``r + P_H - 64`` when that report arrives. If either entry is missing, the estimate is dropped as for a missing ring block. Every weight that the combination writes (not the previous weights that a flagged bin copies) is then turned per bin:
+
+* ``D = sat_13((U_s - U_r) mod 2^20)``, the 20-bit difference read as signed and limited to ±4095 (one cycle of the Godard phase, 4/3 interpolants)
+* ``s = rnd_16(D * 1398101)``, which is ``D * 64/3`` in steps of 2^-14 of the table index
+* ``j(k) = rnd_14(nu(k) * s) mod 1024``, with ``nu(k) = k`` for ``k`` from 0 to 127 and ``k - 256`` for ``k`` from 128 to 255
+* ``W'(k) = W(k)`` turned forward by ``j(k)`` with the rotation table and the quarter turns of the carrier route above (``C`` and ``S`` of rk_cpr), per entry
+
+The turn is ``exp(-j 2 pi nu d / 256)`` with ``d = -D/3072`` interpolants. It runs as a pass over the combination store between the report of block ``r + P_H - 64`` and the shadow writes at block ``r + P_H - 8``, so the 56 blocks before the swap are the part of the advance that it leaves out.
+
+``make hest-study`` runs the built form on the channel of the top-level cases with ``--delay 0.27`` (runs seven to nine). Its report is the float Godard sum of each block, filtered with a shift of 5 and unwrapped, taken at blocks ``r`` and ``r + P_H - 64``, and its blind response ``G`` comes from the correlation of the tracker outputs with both training sequences over the training, as a unit phase on each pairing. The run starts the blind tracker at the identity, with the outputs crossed (the tracker rows are then exchanged 34 blocks after the training, as rk_sync requests) and with a phase of 2 rad between the outputs. ``preset_built`` is the built preset without either term, ``preset_timing`` adds the known advance of the stream, and ``built_frame``, ``built_timing`` and ``built_both`` add the frame of ``G``, the measured advance and both. The table gives the ratio of the error power of the first window after the swap to that before it, the range over seeds 1 to 3.
+
+.. csv-table::
+   :header: Start, Mode, Es/N0 (dB), ``preset_built``, ``preset_timing``, ``built_frame``, ``built_timing``, ``built_both``
+
+   Identity, DP-QPSK, 12, 2.32 to 2.57, 0.82 to 0.84, 2.32 to 2.56, 0.89 to 0.92, 0.89 to 0.92
+   Identity, DP-QPSK, 7.33, 1.47 to 1.64, 0.86 to 0.88, 1.48 to 1.63, 0.90 to 0.93, 0.90 to 0.93
+   Identity, DP-16QAM, 13.90, 2.89 to 3.10, 0.75 to 0.78, 2.88 to 3.10, 0.78 to 0.87, 0.78 to 0.86
+   Crossed, DP-QPSK, 12, 9.97 to 11.37, 7.73 to 8.67, 2.32 to 2.56, 7.60 to 8.48, 0.89 to 0.92
+   Crossed, DP-QPSK, 7.33, 4.49 to 5.34, 3.55 to 4.11, 1.48 to 1.63, 3.52 to 4.09, 0.90 to 0.93
+   Crossed, DP-16QAM, 13.90, 13.50 to 18.19, 10.26 to 14.11, 2.88 to 3.10, 10.22 to 13.80, 0.78 to 0.86
+   Phased, DP-QPSK, 12, 11.96 to 14.00, 9.23 to 10.52, 2.32 to 2.56, 9.47 to 10.89, 0.89 to 0.92
+   Phased, DP-QPSK, 7.33, 5.26 to 6.54, 4.15 to 5.01, 1.48 to 1.63, 4.24 to 5.21, 0.90 to 0.93
+   Phased, DP-16QAM, 13.90, 14.89 to 18.11, 11.14 to 13.85, 2.88 to 3.10, 11.52 to 14.57, 0.78 to 0.86
+
+The measured advance is -0.18 to -0.25 interpolants, against -0.27 up to the training and a linear return to 0 at the swap in the stream, so -0.24 at block ``r + P_H - 64``. With both terms the error power after the swap is 0.78 to 0.93 times that before it at every start, mode and seed, and the window after that gives 0.79 to 1.00 times (1.00 in DP-QPSK at 12 dB on seed 2). Each term alone fails whenever the other is needed. Without the sampling delay the built form gives 0.89 to 0.95 with the identity start, within 0.01 of the built preset without the terms (a run of ``--variants preset_built built_both`` by hand, not in the target). These settings were chosen by hand runs at the identity start. Taking the report 8 blocks before the swap instead of 64 gives 0.75 to 0.89. With the report 40 blocks back, a filter shift of 4 gives up to 0.98, 5 up to 0.94 and 6 up to 0.91, and with it 90 blocks back a shift of 4 gives up to 0.97.
+
+The study does not run a timing loop, so a line at ±200 ppm and a loop that is still pulling in at the swap are covered only by the stream's delay ramp. A half-symbol step of the timing loop between the training and the swap moves the Godard phase by half a cycle, which the unwrap cannot tell from a turn of the opposite sign. Such an estimate gets the wrong turn, and rk_tr does not yet add the steps to its report.
 
 Schedule for a swap within 150 blocks
 """""""""""""""""""""""""""""""""""""

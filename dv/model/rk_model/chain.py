@@ -206,6 +206,7 @@ class Chain:
         self.tr.feedback(tag, spectrum["x_re"], spectrum["x_im"], spectrum["y_re"], spectrum["y_im"],
                          hold=los)
         status["tr_repeat_event"] = self.tr.repeats - repeats
+        self.upd.phase(tag, self.tr.report)
 
         # Equalize and adapt
         eq = self.mimo.process(tag, spectrum["x_re"], spectrum["x_im"], spectrum["y_re"], spectrum["y_im"],

@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from . import cdiv, fft, fixed, frame
+from . import cdiv, cpr, fft, fixed, frame
 
 TRAIN = frame.TRAIN_SYMBOLS
 LAGS = np.arange(-6, 7)
@@ -20,6 +20,10 @@ FOLD_LOW = np.arange(64, 128)
 FIT_LAGS = np.arange(-4, 5)
 FIT_SIZE = 2 * PHASES * FIT_LAGS.size
 FIT_ONE = 4096
+PHASE_BACK = 64
+PHASE_SLOTS = 64
+PHASE_LIMIT = 4095
+TURN_STEP = 1398101
 
 
 def _nearest(value):
@@ -199,11 +203,34 @@ def fold_weights(h_re, h_im):
     return c, 4096 - c, zero
 
 
-def new_weights(h_re, h_im, previous_re, previous_im):
+def timing_index(advance):
+    """Table index j(k) of every bin for the difference of two timing phase reports of rk_tr."""
+    d = ((int(advance) + (1 << 19)) & ((1 << 20) - 1)) - (1 << 19)
+    d = max(-PHASE_LIMIT, min(PHASE_LIMIT, d))
+    step = int(fixed.rnd(d * TURN_STEP, 16))
+    return fixed.rnd(_NU * step, 14) % 1024
+
+
+def timing_turn(w_re, w_im, index):
+    """Weights (256,) of one entry turned forward by the table index of each bin."""
+    quarter = index >> 8
+    c = cpr.ROT_C[index & 255]
+    s = cpr.ROT_S[index & 255]
+    v_re = fixed.as_int(w_re)
+    v_im = fixed.as_int(w_im)
+    for turn in range(1, 4):
+        turned = quarter >= turn
+        v_re, v_im = np.where(turned, neg14(v_im), v_re), np.where(turned, v_re, v_im)
+    return fixed.rsat(v_re * c - v_im * s, 12, 14), fixed.rsat(v_re * s + v_im * c, 12, 14)
+
+
+def new_weights(h_re, h_im, previous_re, previous_im, advance=None):
     """Training-derived weights (re, im), (4, 256), and the singular flag of every bin.
 
     ``previous_*``: the active weights (4, 256), kept where the table of the
-    page keeps them.
+    page keeps them. ``advance``: the difference of the timing phase reports
+    of the swap and the training, which turns every weight that the combination
+    forms (None leaves them as they are).
     """
     inv_re, inv_im, flag = cdiv.invert(h_re, h_im)
     out_re = fixed.as_int(previous_re).T.copy()
@@ -213,6 +240,8 @@ def new_weights(h_re, h_im, previous_re, previous_im):
     take = UNFOLDED[~flag[UNFOLDED]]
     out_re[take] = inv_re[take]
     out_im[take] = inv_im[take]
+    formed = np.zeros(256, dtype=bool)
+    formed[take] = True
 
     # Combine the fold pairs
     c, c_pair, zero = fold_weights(h_re, h_im)
@@ -220,6 +249,7 @@ def new_weights(h_re, h_im, previous_re, previous_im):
         pair = k + 64
         if zero[index] or (flag[k] and flag[pair]):
             continue
+        formed[k] = formed[pair] = True
         if flag[k]:
             out_re[k], out_im[k] = 0, 0
             out_re[pair], out_im[pair] = inv_re[pair], inv_im[pair]
@@ -230,6 +260,14 @@ def new_weights(h_re, h_im, previous_re, previous_im):
             for bin_index, weight in ((k, c[index]), (pair, c_pair[index])):
                 out_re[bin_index] = fixed.rsat(int(weight) * inv_re[bin_index], 12, 14)
                 out_im[bin_index] = fixed.rsat(int(weight) * inv_im[bin_index], 12, 14)
+
+    # Turn the formed weights by the timing advance since the training
+    if advance is not None:
+        index = timing_index(advance)
+        for entry in range(4):
+            turned_re, turned_im = timing_turn(out_re[:, entry], out_im[:, entry], index)
+            out_re[formed, entry] = turned_re[formed]
+            out_im[formed, entry] = turned_im[formed]
     return out_re.T.copy(), out_im.T.copy(), flag
 
 

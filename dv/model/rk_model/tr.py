@@ -20,6 +20,9 @@ REPEAT_LAG = 2
 PULL_WINDOWS = 4
 WAIT, ACQUIRE, SETTLE, TRACK = "WAIT", "ACQUIRE", "SETTLE", "TRACK"
 TED_BINS = np.arange(128, 192)
+REPORT_SHIFT = 5
+REPORT_WIDTH = 20
+REPORT_T = np.array([512, 302, 160, 81, 41, 20, 10, 5, 3, 1], dtype=np.int64)
 LATENCY = 11
 TAPS = 6
 REACH = TAPS // 2
@@ -123,6 +126,25 @@ def cordic_delta(ax, ay, base=0):
     return max(-DELTA_MAX, min(DELTA_MAX, z))
 
 
+def report_angle(fx, fy):
+    """Angle of (fx, fy) in 2^-12 cycles, 0 to 4095, by a half turn and ten CORDIC iterations."""
+    x, y, z = int(fx), int(fy), 0
+    if x < 0:
+        x, y, z = -x, -y, 2048
+    for step in range(10):
+        if y >= 0:
+            x, y, z = x + (y >> step), y - (x >> step), z + int(REPORT_T[step])
+        else:
+            x, y, z = x - (y >> step), y + (x >> step), z - int(REPORT_T[step])
+    return z % 4096
+
+
+def wrap(value, width):
+    """``value`` modulo 2^width, read as signed."""
+    value = int(value) & ((1 << width) - 1)
+    return value - (1 << width) if value >> (width - 1) else value
+
+
 def clamp(value, limit):
     return max(-limit, min(limit, value))
 
@@ -167,6 +189,9 @@ class Tr:
         self._loop_reset(0)
         self.held = False
         self.group_los = []
+        self.report_f = (0, 0)
+        self.report_angle = 0
+        self.report = 0
 
     def _loop_reset(self, start_tag, keep_integ=False):
         self.state = WAIT
@@ -264,6 +289,16 @@ class Tr:
             self.repeat_tag = None
             return None
 
+        # Filter and unwrap the phase of the Godard sum for the timing phase report
+        g_re, g_im = godard(x_re, x_im, y_re, y_im)
+        gn = normalize(g_re, g_im)
+        f_re = wrap(self.report_f[0] + gn[0] - (self.report_f[0] >> REPORT_SHIFT), REPORT_WIDTH)
+        f_im = wrap(self.report_f[1] + gn[1] - (self.report_f[1] >> REPORT_SHIFT), REPORT_WIDTH)
+        self.report_f = (f_re, f_im)
+        angle = report_angle(*normalize(f_re, f_im))
+        self.report = wrap(self.report + wrap(angle - self.report_angle, 12), REPORT_WIDTH)
+        self.report_angle = angle
+
         # Track resumes on its held state, and an unfinished acquisition starts again
         if self.held:
             self.held = False
@@ -276,9 +311,6 @@ class Tr:
             self.repeats += 1
             self._loop_reset((tag + EP_TR) & 0xFF, keep_integ=True)
             return self._queue(tag, self.integ >> 16)
-
-        g_re, g_im = godard(x_re, x_im, y_re, y_im)
-        gn = normalize(g_re, g_im)
 
         if self.state == WAIT and tag == self.start_tag:
             self.state = ACQUIRE

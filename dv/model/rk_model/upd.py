@@ -240,6 +240,11 @@ def new_weights(w_re, w_im, p_re, p_im, mu_shift):
             fixed.sat(fixed.as_int(w_im) - fixed.rnd(p_im, int(mu_shift)), 14))
 
 
+# The timing turn of the training-derived weights is specified (doc/upd.rst, "Timing advance at the swap")
+# and modelled, but the RTL does not build it yet, so the chain runs without it
+HEST_TIMING_TURN = False
+
+
 class Upd:
     """Block-level rk_upd.
 
@@ -269,11 +274,25 @@ class Upd:
     def reset(self):
         self.pending = []
         self.ring = {}
+        self.phases = {}
+        self.timing_turn = HEST_TIMING_TURN
         self.last_lock = False
         self.search = True
         self.estimate = None
         self.drop_event = False
         self.last_tag = None
+
+    def phase(self, tag, value):
+        """Keep the timing phase report of rk_tr for block ``tag`` in its slot of the last 64 blocks."""
+        tag = int(tag) & 0xFF
+        self.phases[tag % hest.PHASE_SLOTS] = (tag, int(value))
+        state = self.estimate
+        if state is not None and state["phase"] is None and state["ref"] == tag:
+            state["phase"] = int(value)
+
+    def _phase_of(self, tag):
+        entry = self.phases.get(tag % hest.PHASE_SLOTS)
+        return entry[1] if entry is not None and entry[0] == tag else None
 
     def lock(self, frame_lock):
         """Look at ``frame_lock`` of one p_* block."""
@@ -301,7 +320,11 @@ class Upd:
             ahead = [self.last_tag is not None and 0 < ((ref + q - self.last_tag) & 0xFF) <= 2 for q in range(3)]
             spectra = [None if later else self.ring.get((ref + q) & 0xFF) for q, later in enumerate(ahead)]
             self.estimate = {"ref": ref, "count": None, "h": None, "drop": False, "drop_event": False,
-                             "sym": found["det_sym"], "spectra": spectra, "wait": True}
+                             "sym": found["det_sym"], "spectra": spectra, "wait": True,
+                             "phase": self._phase_of(ref)}
+            if self.timing_turn and self.estimate["phase"] is None and not ahead[0]:
+                spectra = [None, None, None]
+                ahead = [False, False, False]
             if any(spectrum is None and not later for spectrum, later in zip(spectra, ahead)):
                 self.estimate["drop"] = True
                 self.estimate["drop_event"] = True
@@ -341,9 +364,20 @@ class Upd:
         if count == hest.EP_HEST - 8 and not state["drop"] and state["h"] is None:
             state["drop"] = True
             out["hest_drop"] = True
+        advance = None
+        if count == hest.EP_HEST - 8 and not state["drop"] and self.timing_turn:
+            swap_phase = self._phase_of((state["ref"] + hest.EP_HEST - hest.PHASE_BACK) & 0xFF)
+            if swap_phase is None or state["phase"] is None:
+                state["drop"] = True
+                out["hest_drop"] = True
+            else:
+                advance = swap_phase - state["phase"]
         if count == hest.EP_HEST - 8 and not state["drop"]:
             w_re, w_im = active()
-            state["new"] = hest.new_weights(*state["h"], w_re, w_im)
+            if advance is None:
+                state["new"] = hest.new_weights(*state["h"], w_re, w_im)
+            else:
+                state["new"] = hest.new_weights(*state["h"], w_re, w_im, advance=advance)
             out["write"] = state["new"][:2]
         elif count == hest.EP_HEST - 1:
             if not state["drop"]:

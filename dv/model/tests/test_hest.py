@@ -125,3 +125,29 @@ def test_drop_frees_the_path():
     assert path.detection(dict(quiet, det_valid=True, det_sym=37, det_tag=2, det_drop=True), hest_en=True)
     assert path.estimate["ref"] == 2 and not path.estimate["drop"]
     assert path.drop_event
+
+
+def test_timing_turn_moves_the_weights_by_the_reported_advance():
+    # Turn an identity-like H by the advance of -0.27 interpolants that rk_tr reports as +829
+    rng = np.random.default_rng(11)
+    h = np.eye(2)[None] * 4096 + rng.normal(0, 300, (256, 2, 2)) + 1j * rng.normal(0, 300, (256, 2, 2))
+    h_re = np.round(h.real).astype(np.int64).reshape(256, 4)
+    h_im = np.round(h.imag).astype(np.int64).reshape(256, 4)
+    previous = np.zeros((4, 256), dtype=np.int64)
+    plain_re, plain_im, flag = hest.new_weights(h_re, h_im, previous, previous)
+    turned_re, turned_im, _ = hest.new_weights(h_re, h_im, previous, previous, advance=829)
+
+    # The index is exp(-j 2 pi nu d / 256), d = -829 / 3072 interpolants, in steps of 2^-10 cycles
+    nu = np.where(np.arange(256) < 128, np.arange(256), np.arange(256) - 256)
+    index = hest.timing_index(829)
+    miss = (index - nu * 829 * 1024 / (3072 * 256) + 512) % 1024 - 512
+    expected = (plain_re + 1j * plain_im) * np.exp(2j * np.pi * index / 1024)[None, :]
+    error = np.max(np.abs(turned_re + 1j * turned_im - expected))
+    print(f"hest: timing index within {np.max(np.abs(miss)):.3f} steps, turn within {error:.2f} LSB", flush=True)
+    assert not flag.any()
+    assert np.max(np.abs(miss)) <= 0.5
+    assert error < 2.0
+
+    # The 20-bit report wraps, and the difference is limited to one cycle of the Godard phase
+    assert (hest.timing_index(829 - (1 << 20)) == hest.timing_index(829)).all()
+    assert (hest.timing_index(9000) == hest.timing_index(4095)).all()

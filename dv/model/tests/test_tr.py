@@ -274,3 +274,49 @@ def test_repeat():
     # The wide gear moves the end of the pull-in time
     _, steps, repeats = run_unstable({"acq_log2": 2, "gear_blocks": 128})
     assert steps[:2] == [step_block, late_block] and not repeats
+
+
+def _godard_spectrum(angle, amplitude=3000):
+    """CD spectrum whose Godard sum has the phase ``angle`` (cycles)."""
+    re = np.zeros(256, dtype=np.int64)
+    im = np.zeros(256, dtype=np.int64)
+    re[tr.TED_BINS - 64] = amplitude
+    re[tr.TED_BINS] = int(round(amplitude * np.cos(2 * np.pi * angle)))
+    im[tr.TED_BINS] = int(round(amplitude * np.sin(2 * np.pi * angle)))
+    return re, im
+
+
+def test_timing_phase_report_unwraps_the_godard_phase():
+    # Turn the Godard phase through two cycles, hold it, step it by 0.3 cycles and hold it again
+    model = tr.Tr()
+    angles = [0.002 * b for b in range(1000)] + [1.998] * 300 + [2.298] * 300
+    reports = []
+    for block, angle in enumerate(angles):
+        re, im = _godard_spectrum(angle)
+        model.feedback(block & 0xFF, re, im, re, im, hold=300 <= block < 310)
+        reports.append(model.report)
+    turned = reports[999] - reports[500]
+    stepped = reports[-1] - reports[1299]
+    print(f"tr report: {turned} over 500 turning blocks, {stepped} across the step", flush=True)
+
+    # A difference of reports follows the phase in 2^-12 cycles, held blocks only delay it
+    assert abs(turned - 0.002 * 500 * 4096) <= 8
+    assert abs(stepped - 0.3 * 4096) <= 8
+    assert reports[305] == reports[299]
+
+
+def test_timing_phase_report_follows_the_sampling_phase():
+    # Interpolants moved later by d turn the Godard phase by -0.75 d cycles, so U falls by 3072 d
+    model = tr.Tr()
+    nu = np.where(np.arange(256) < 128, np.arange(256), np.arange(256) - 256)
+    rng = np.random.default_rng(3)
+    spectrum = (rng.standard_normal(256) + 1j * rng.standard_normal(256)) * 400
+    reports = []
+    for block in range(400):
+        d = 0.0 if block < 200 else 0.27
+        moved = spectrum * np.exp(2j * np.pi * nu * d / 256)
+        re = np.round(moved.real).astype(np.int64)
+        im = np.round(moved.imag).astype(np.int64)
+        model.feedback(block & 0xFF, re, im, re, im)
+        reports.append(model.report)
+    assert abs((reports[-1] - reports[199]) + 3072 * 0.27) <= 16
