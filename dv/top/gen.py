@@ -635,8 +635,8 @@ def capture_estimates():
         current[0] = len(records["status"])
         return original_block(self, block, records)
 
-    def new_weights(h_re, h_im, previous_re, previous_im):
-        result = original(h_re, h_im, previous_re, previous_im)
+    def new_weights(h_re, h_im, previous_re, previous_im, **options):
+        result = original(h_re, h_im, previous_re, previous_im, **options)
         kept.append((current[0], np.array(h_re), np.array(h_im), result))
         return result
 

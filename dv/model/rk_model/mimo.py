@@ -339,6 +339,46 @@ def preset_rate(w_re, w_im, n_re, n_im):
     return fixed.rsat(full_re, PRESET_RATE_SHIFT, RATE_W), fixed.rsat(full_im, PRESET_RATE_SHIFT, RATE_W)
 
 
+# The frame of the blind response at the training is specified (doc/mimo.rst, "Preset at a training-derived
+# swap") and modelled, but rk_sync does not measure it and the RTL does not apply it yet
+PRESET_FRAME = False
+FRAME_C = np.floor(4096 * np.cos(2 * np.pi * np.arange(256) / 1024) + 0.5).astype(np.int64)
+FRAME_S = np.floor(4096 * np.sin(2 * np.pi * np.arange(256) / 1024) + 0.5).astype(np.int64)
+
+
+def frame_turn(v_re, v_im, angle, width):
+    """``v`` turned forward by ``angle`` (2^-10 cycles) with the rotation table of rk_cpr, to ``width`` bits."""
+    a = int(angle) & 1023
+    re, im = int(v_re), int(v_im)
+    for _ in range(a >> 8):
+        re, im = fixed.sat(-im, width), re
+    c, s = int(FRAME_C[a & 255]), int(FRAME_S[a & 255])
+    return fixed.rsat(re * c - im * s, 12, width), fixed.rsat(re * s + im * c, 12, width)
+
+
+def preset_frame(q_re, q_im, crossed, angle, width):
+    """G_s^-1 Q G of a preset matrix or QPSK rate, for the pairing and angle that rk_sync measured."""
+    q_re = [int(v) for v in fixed.as_int(q_re)]
+    q_im = [int(v) for v in fixed.as_int(q_im)]
+    out = [(q_re[e], q_im[e]) for e in range(ENTRIES)]
+    if crossed:
+        out[XX], out[YY] = (q_re[XY], q_im[XY]), (q_re[YX], q_im[YX])
+        out[XY] = frame_turn(q_re[XX], q_im[XX], angle, width)
+        out[YX] = frame_turn(q_re[YY], q_im[YY], -angle, width)
+    else:
+        out[XY] = frame_turn(q_re[XY], q_im[XY], -angle, width)
+        out[YX] = frame_turn(q_re[YX], q_im[YX], angle, width)
+    return (np.array([v[0] for v in out], dtype=np.int64), np.array([v[1] for v in out], dtype=np.int64))
+
+
+def preset_frame_skew(w_re, w_im, crossed, angle):
+    """16QAM skew rate moved to G_s^-1 W G_s: the off-diagonal component turns, the diagonal holds."""
+    w_re = fixed.as_int(w_re).copy()
+    w_im = fixed.as_int(w_im).copy()
+    w_re[XY], w_im[XY] = frame_turn(w_re[XY], w_im[XY], angle if crossed else -angle, RATE_W)
+    return w_re, w_im
+
+
 def trk_update(g_re, g_im, a_re, a_im, trk_shift):
     """QPSK update U = sat_20(-(rnd_s(G) + rnd_12(A - I))) with s = trk_shift + 10."""
     shift = int(trk_shift) + 10
@@ -405,6 +445,7 @@ class Mimo:
         self.rate_re, self.rate_im = rate_zero()
         self.store = [None] * PRESET_STORE
         self.captured = None
+        self.frame = None
         self.preset_acc = None
         self.preset_rate = None
         self.powers = []
@@ -446,9 +487,13 @@ class Mimo:
         """Exchange the tracker rows at ``tag``, so that the outputs trade polarizations."""
         self.exchanges.add(tag)
 
-    def capture(self, tag):
-        """Take a first detection of training block ``tag``: keep the inverse of its applied matrix."""
+    def capture(self, tag, frame=None):
+        """Take a first detection of training block ``tag``: keep the inverse of its applied matrix.
+
+        ``frame`` is the blind response that rk_sync measured, (crossed, angle), or None.
+        """
         tag = int(tag) & 0xFF
+        self.frame = frame if PRESET_FRAME else None
         entry = self.store[tag % PRESET_STORE]
         inverse = None
         if entry is not None and entry[0] == tag:
@@ -492,6 +537,15 @@ class Mimo:
                 self.acc_re, self.acc_im = self.preset_acc
                 turned_rate = self.preset_rate
                 preset = True
+
+                # Take the preset in the frame of the new weights
+                if self.frame is not None:
+                    crossed, angle = self.frame
+                    self.acc_re, self.acc_im = preset_frame(self.acc_re, self.acc_im, crossed, angle, TRK_W)
+                    if turned_rate is not None and not self.qam16:
+                        turned_rate = preset_frame(*turned_rate, crossed, angle, RATE_W)
+                    elif self.qam16:
+                        self.rate_re, self.rate_im = preset_frame_skew(self.rate_re, self.rate_im, crossed, angle)
             else:
                 self.acc_re, self.acc_im = trk_identity()
             self.slots_re[...] = 0

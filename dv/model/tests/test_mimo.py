@@ -345,3 +345,24 @@ def test_second_order_exchange_trades_the_rate():
             assert np.array_equal(swapped[59]["rate_re"], plain[59]["rate_re"][rows])
             assert np.array_equal(swapped[59]["rate_im"], plain[59]["rate_im"][rows])
     print("second-order exchange: outputs and rates traded exactly over blocks 40 to 59")
+
+
+def test_preset_frame_turns_in_the_frame_of_the_new_weights():
+    # G^-1 Q G for matched outputs at phases 0.7 and -1.9 rad, and for crossed outputs after the row exchange
+    rng = np.random.default_rng(7)
+    q = rng.normal(0, 2 ** 17, (2, 2)) + 1j * rng.normal(0, 2 ** 17, (2, 2))
+    q_re = np.round(q.real).astype(np.int64).ravel()
+    q_im = np.round(q.imag).astype(np.int64).ravel()
+    alpha, beta = 0.7, -1.9
+    angle = int(round((alpha - beta) / (2 * np.pi) * 1024)) % 1024
+    delta = 2 * np.pi * angle / 1024
+    matched = np.diag([np.exp(1j * alpha), np.exp(1j * (alpha - delta))])
+    crossed = np.array([[0, np.exp(1j * alpha)], [np.exp(1j * (alpha - delta)), 0]])
+    for flag, g in ((False, matched), (True, crossed)):
+        expected = np.linalg.inv(g[::-1] if flag else g) @ (q_re + 1j * q_im).reshape(2, 2) @ g
+        out_re, out_im = mimo.preset_frame(q_re, q_im, flag, angle, mimo.TRK_W)
+        error = np.max(np.abs(out_re + 1j * out_im - expected.ravel()))
+        print(f"mimo: preset frame {'crossed' if flag else 'matched'} within {error:.2f} LSB", flush=True)
+
+        # The table holds 12 fraction bits, so allow 2^-13 of the unit matrix of 18 fraction bits
+        assert error < 32
