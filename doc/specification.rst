@@ -106,7 +106,7 @@ The polarization tracker and the frequency-domain weights share one degree of fr
 
 The tracker is specified as a second-order loop. A rate term is added to every update, so a rotation at constant speed leaves no steady lag. The leak of that loop pulls the tracker toward the nearest unitary matrix instead of identity, because a leak toward identity also pulls down the gain of a tracker that holds a turn, and over a long run under rotation the output gain then falls until the BER is lost. The turn is left to the tracker, and the rate must not cancel the leak, or any split of the matrix between the two stages would be at rest and would walk. In QPSK the rate therefore takes the leak together with the gradient, and in 16QAM it can only turn the matrix, so no fold of the tracker into the weights is needed. doc/mimo.rst gives both steps per mode, the phase margin at the 16-block delay, the steady error at 1 Mrad/s and what the rate does at a freeze, a loss of signal, a row exchange, a training-derived swap and a reset. The RTL, the transaction-level model and the floating-point model run the second-order loop, and the models keep the first-order loop as a study option.
 
-Weights derived from the training must not inherit the tracker's rotation, because the blind error has a minimum at every multiple of 90 degrees and the sum of an old tracker rotation and new training weights can settle with X and Y exchanged. On the tag of a training-derived swap the tracker is therefore not folded into the weights, and the tracker updates measured on earlier blocks are discarded, including those still in the tracker pipeline. The weights of a training undo the channel as it stood at the training block, and the tracker has followed the polarization since then, so the tracker is preset to the turn it followed: its matrix four tags before the swap times the inverse of its matrix at the training block. The DP-QPSK rate is turned by the same inverse and the DP-16QAM rate is kept. Without a usable capture of the training matrix the tracker is set to identity. doc/mimo.rst gives the preset to the bit. rk_sync declares frame lock only when each output matches its own training sequence, so an exchange of polarizations can never reach frame lock. Note that outputs that exchange after lock keep it until ``SYNC_CFG.MISS_LIMIT`` trainings in a row are missed, three frames at the reset value.
+Weights derived from the training must not inherit the tracker's rotation, because the blind error has a minimum at every multiple of 90 degrees and the sum of an old tracker rotation and new training weights can settle with X and Y exchanged. On the tag of a training-derived swap the tracker is therefore not folded into the weights, and the tracker updates measured on earlier blocks are discarded, including those still in the tracker pipeline. The weights of a training undo the channel as it stood at the training block, and the tracker has followed the polarization since then, so the tracker is preset to the turn it followed: its matrix four tags before the swap times the inverse of its matrix at the training block. The DP-QPSK rate is turned by the same inverse and the DP-16QAM rate is kept. The preset must be taken in the frame of the new weights, with the pairing and the phase difference of the blind outputs at the training, and the new weights must be turned by the timing phase that rk_tr reports between the training and the swap (doc/mimo.rst and doc/upd.rst give both, which the RTL does not build yet). Without a usable capture of the training matrix the tracker is set to identity. doc/mimo.rst gives the preset to the bit. rk_sync declares frame lock only when each output matches its own training sequence, so an exchange of polarizations can never reach frame lock. Note that outputs that exchange after lock keep it until ``SYNC_CFG.MISS_LIMIT`` trainings in a row are missed, three frames at the reset value.
 
 Blind adaptation can still settle with X on the Y output and Y on the X output, because the blind error is the same for both solutions. rk_sync detects the training on the product of both outputs summed, which no mixing of the outputs changes, and at each detection it pairs the outputs with the sequences by correlating each output with both trainings. While it searches, a first detection whose crossed pairing is the larger (the training of Y on output X and of X on output Y) is taken as a crossed first detection, and rk_mimo exchanges the two rows of the tracker matrix at block ``t + 32``, where ``t`` is the tag of that block. The confirming training one frame later then arrives on the right outputs, and lock follows by the normal rules. The exchange acts on block tags like every loop above:
 

@@ -182,6 +182,8 @@ For every CD block ``t`` sampled with ``hold`` low, with ``Gn[t]`` the normalize
 
 The Godard phase turns by -0.75 cycles for every interpolant that the sampling moves later on the signal, so ``U`` falls by 3072 for each such interpolant, and a difference of reports is the advance of the interpolants against the signal. Note that a half-symbol step moves ``U`` by half a cycle, which the unwrap cannot tell from a turn of the other sign, and the report does not yet add the steps.
 
+The report is modelled in ``rk_model.tr`` (``Tr.report``) and checked by ``test_timing_phase_report_unwraps_the_godard_phase`` and ``test_timing_phase_report_follows_the_sampling_phase`` (``make model-test``). The RTL does not build it yet, so rk_tr has no ``phase_*`` port.
+
 Detector RTL
 ^^^^^^^^^^^^
 

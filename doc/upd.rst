@@ -718,6 +718,10 @@ Status of the H path
 
 The H path is built as ``rk_upd_hest`` with the ring (``rk_upd_ring``, ``rk_upd_turn``, ``rk_ram``), the correlation (``rk_upd_hest_corr``), the least-squares fit (``rk_upd_hest_fit``), the forward step (``rk_upd_hest_fwd``) and the combination (``rk_upd_hest_comb``), and rk_upd instantiates it with its own 256-point module. Its unit test passes in both builds with every ``H`` and weight equal to the model (see the H path unit test).
 
+The timing turn (see "Timing advance at the swap") and the frame of the tracker preset (``doc/mimo.rst``) are specified and modelled but not built. ``rk_model.tr`` forms the timing phase report, ``rk_model.upd`` keeps the reports of the last 64 blocks and ``rk_model.hest.new_weights`` turns the weights by their difference, and ``rk_model.mimo.preset_frame`` gives the preset in the frame of ``G``. The chain runs with both switched off (``upd.HEST_TIMING_TURN`` and ``mimo.PRESET_FRAME``), so it stays equal to the RTL, because rk_tr has no report port, rk_upd_hest has no turn pass and no store of the reports, rk_sync does not measure ``G`` and rk_mimo_trk_preset does not apply it. ``make model-test`` checks the report against the Godard phase, the turn against its float form and the frame against ``G_s^-1 Q G``.
+
+With the timing turn switched on by hand (the top-level generator run with ``upd.HEST_TIMING_TURN`` set, outside any target), the bit-exact model of ``hest_acq_swap`` reports a difference of 1394 (-0.45 interpolants), and the decision error power of the first window after the swap falls from 3.20 to 2.00 times that of the window before it. In ``hest_ref_qpsk`` the difference is -106 (+0.03 interpolants) and the ratio is 1.17 against 1.18, and in ``hest_ref_16qam`` it is 1.21 against 1.22, so the loss of those two cases has a cause that the timing turn does not remove. The frame of ``G`` has not been run in the chain, because ``rk_model.sync`` does not measure ``G`` either.
+
 Verification bounds
 ^^^^^^^^^^^^^^^^^^^
 
