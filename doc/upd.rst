@@ -666,31 +666,33 @@ The columns after the swap give its first window. With the preset and the timing
 
 The advance is measured on the timing phase that rk_tr reports by tag, the filtered and unwrapped phase of its Godard sum (``doc/tr.rst``, "Timing phase report"). The Godard phase turns by -0.75 cycle for every interpolant that the sampling moves later on the signal, and it does not move with the clock offset, which the NCO already follows, so the report measures exactly the advance that the weights must take. The NCO phase is the wrong measure, because at 400 ppm it advances by about 8 interpolants between the training and the swap.
 
-The H path keeps the reports of the last 64 blocks by tag bits 5 to 0, with the tag beside each entry, and takes the report ``U_r`` of the training block ``r`` when the detection report arrives. It takes the report ``U_s`` of block ``r + P_H - 64`` when that report arrives. If either entry is missing, the estimate is dropped as for a missing ring block. Every weight that the combination writes (not the previous weights that a flagged bin copies) is then turned per bin:
+The filter of the report lags a phase that moves at a constant rate by 31 blocks, and at the training the timing loop is often still pulling in. The H path therefore takes each phase from the report 32 blocks later. It keeps the reports of the last 64 blocks by tag bits 5 to 0, with the tag beside each entry, and takes ``U_r``, the report of block ``r + 32``, from that store when the detection report arrives, or when the report itself arrives if it comes later. It takes ``U_s``, the report of block ``r + P_H - 64``, which measures the phase at block ``r + P_H - 96``, when that report arrives. If either report is missing at block ``r + P_H - 8``, the estimate is dropped as for a missing ring block. Every weight that the combination writes (not the previous weights that a flagged bin copies) is then turned per bin:
 
 * ``D = sat_13((U_s - U_r) mod 2^20)``, the 20-bit difference read as signed and limited to ±4095 (one cycle of the Godard phase, 4/3 interpolants)
 * ``s = rnd_16(D * 1398101)``, which is ``D * 64/3`` in steps of 2^-14 of the table index
 * ``j(k) = rnd_14(nu(k) * s) mod 1024``, with ``nu(k) = k`` for ``k`` from 0 to 127 and ``k - 256`` for ``k`` from 128 to 255
 * ``W'(k) = W(k)`` turned forward by ``j(k)`` with the rotation table and the quarter turns of the carrier route above (``C`` and ``S`` of rk_cpr), per entry
 
-The turn is ``exp(-j 2 pi nu d / 256)`` with ``d = -D/3072`` interpolants. It runs as a pass over the combination store between the report of block ``r + P_H - 64`` and the shadow writes at block ``r + P_H - 8``, so the 56 blocks before the swap are the part of the advance that it leaves out.
+The turn is ``exp(-j 2 pi nu d / 256)`` with ``d = -D/3072`` interpolants. It runs as a pass over the combination store between the report of block ``r + P_H - 64`` and the shadow writes at block ``r + P_H - 8``, so the 96 blocks before the swap are the part of the advance that it leaves out.
 
-``make hest-study`` runs the built form on the channel of the top-level cases with ``--delay 0.27`` (runs seven to nine). Its report is the float Godard sum of each block, filtered with a shift of 5 and unwrapped, taken at blocks ``r`` and ``r + P_H - 64``, and its blind response ``G`` comes from the correlation of the tracker outputs with both training sequences over the training, as a unit phase on each pairing. The run starts the blind tracker at the identity, with the outputs crossed (the tracker rows are then exchanged 34 blocks after the training, as rk_sync requests) and with a phase of 2 rad between the outputs. ``preset_built`` is the built preset without either term, ``preset_timing`` adds the known advance of the stream, and ``built_frame``, ``built_timing`` and ``built_both`` add the frame of ``G``, the measured advance and both. The table gives the ratio of the error power of the first window after the swap to that before it, the range over seeds 1 to 3.
+``make hest-study`` runs the built form on the channel of the top-level cases with ``--delay 0.27`` (runs seven to nine). Its report is the float Godard sum of each block, filtered with a shift of 5 and unwrapped, taken 32 blocks after blocks ``r`` and ``r + P_H - 96``, and its blind response ``G`` comes from the correlation of the tracker outputs with both training sequences over the training, as a unit phase on each pairing. The run starts the blind tracker at the identity, with the outputs crossed (the tracker rows are then exchanged 34 blocks after the training, as rk_sync requests) and with a phase of 2 rad between the outputs. ``preset_built`` is the built preset without either term, ``preset_timing`` adds the known advance of the stream, and ``built_frame``, ``built_timing`` and ``built_both`` add the frame of ``G``, the measured advance and both. The table gives the ratio of the error power of the first window after the swap to that before it, the range over seeds 1 to 3.
 
 .. csv-table::
    :header: Start, Mode, Es/N0 (dB), ``preset_built``, ``preset_timing``, ``built_frame``, ``built_timing``, ``built_both``
 
-   Identity, DP-QPSK, 12, 2.32 to 2.57, 0.82 to 0.84, 2.32 to 2.56, 0.89 to 0.92, 0.89 to 0.92
-   Identity, DP-QPSK, 7.33, 1.47 to 1.64, 0.86 to 0.88, 1.48 to 1.63, 0.90 to 0.93, 0.90 to 0.93
-   Identity, DP-16QAM, 13.90, 2.89 to 3.10, 0.75 to 0.78, 2.88 to 3.10, 0.78 to 0.87, 0.78 to 0.86
-   Crossed, DP-QPSK, 12, 9.97 to 11.37, 7.73 to 8.67, 2.32 to 2.56, 7.60 to 8.48, 0.89 to 0.92
-   Crossed, DP-QPSK, 7.33, 4.49 to 5.34, 3.55 to 4.11, 1.48 to 1.63, 3.52 to 4.09, 0.90 to 0.93
-   Crossed, DP-16QAM, 13.90, 13.50 to 18.19, 10.26 to 14.11, 2.88 to 3.10, 10.22 to 13.80, 0.78 to 0.86
-   Phased, DP-QPSK, 12, 11.96 to 14.00, 9.23 to 10.52, 2.32 to 2.56, 9.47 to 10.89, 0.89 to 0.92
-   Phased, DP-QPSK, 7.33, 5.26 to 6.54, 4.15 to 5.01, 1.48 to 1.63, 4.24 to 5.21, 0.90 to 0.93
-   Phased, DP-16QAM, 13.90, 14.89 to 18.11, 11.14 to 13.85, 2.88 to 3.10, 11.52 to 14.57, 0.78 to 0.86
+   Identity, DP-QPSK, 12, 2.32 to 2.57, 0.82 to 0.84, 2.32 to 2.56, 0.89 to 0.93, 0.89 to 0.93
+   Identity, DP-QPSK, 7.33, 1.47 to 1.64, 0.86 to 0.88, 1.48 to 1.63, 0.89 to 0.95, 0.89 to 0.95
+   Identity, DP-16QAM, 13.90, 2.89 to 3.10, 0.75 to 0.78, 2.88 to 3.10, 0.81 to 0.90, 0.81 to 0.89
+   Crossed, DP-QPSK, 12, 9.97 to 11.37, 7.73 to 8.67, 2.32 to 2.56, 7.58 to 8.54, 0.89 to 0.93
+   Crossed, DP-QPSK, 7.33, 4.49 to 5.34, 3.55 to 4.11, 1.48 to 1.63, 3.50 to 4.11, 0.89 to 0.95
+   Crossed, DP-16QAM, 13.90, 13.50 to 18.19, 10.26 to 14.11, 2.88 to 3.10, 10.24 to 13.87, 0.81 to 0.89
+   Phased, DP-QPSK, 12, 11.96 to 14.00, 9.23 to 10.52, 2.32 to 2.56, 9.50 to 10.85, 0.89 to 0.93
+   Phased, DP-QPSK, 7.33, 5.26 to 6.54, 4.15 to 5.01, 1.48 to 1.63, 4.26 to 5.17, 0.89 to 0.95
+   Phased, DP-16QAM, 13.90, 14.89 to 18.11, 11.14 to 13.85, 2.88 to 3.10, 11.55 to 14.61, 0.81 to 0.89
 
-The measured advance is -0.18 to -0.25 interpolants, against -0.27 up to the training and a linear return to 0 at the swap in the stream, so -0.24 at block ``r + P_H - 64``. With both terms the error power after the swap is 0.78 to 0.93 times that before it at every start, mode and seed, and the window after that gives 0.79 to 1.00 times (1.00 in DP-QPSK at 12 dB on seed 2). Each term alone fails whenever the other is needed. Without the sampling delay the built form gives 0.89 to 0.95 with the identity start, within 0.01 of the built preset without the terms (a run of ``--variants preset_built built_both`` by hand, not in the target). These settings were chosen by hand runs at the identity start. Taking the report 8 blocks before the swap instead of 64 gives 0.75 to 0.89. With the report 40 blocks back, a filter shift of 4 gives up to 0.98, 5 up to 0.94 and 6 up to 0.91, and with it 90 blocks back a shift of 4 gives up to 0.97.
+The measured advance is -0.17 to -0.23 interpolants, against -0.27 up to the training and a linear return to 0 at the swap in the stream, so -0.23 at block ``r + P_H - 96``. With both terms the error power after the swap is 0.81 to 0.95 times that before it at every start, mode and seed, and the window after that gives 0.82 to 1.02 times (1.02 in DP-QPSK at 12 dB on one seed, where the built preset without the sampling delay gives up to 1.04 in that window). Each term alone fails whenever the other is needed. Without the sampling delay the built form gives 0.88 to 0.95 with the identity start, within 0.01 of the built preset without the terms (a run of ``--variants preset_built built_both`` by hand, not in the target).
+
+These settings were chosen by hand runs at the identity start, before the reports were taken 32 blocks late. Taking the report 8 blocks before the swap instead of 64 gave 0.75 to 0.89. With the report 40 blocks back, a filter shift of 4 gave up to 0.98, 5 up to 0.94 and 6 up to 0.91, and with it 90 blocks back a shift of 4 gave up to 0.97. The study's stream holds its delay constant up to the training, so it does not show the lag of the filter. The bit-exact chain of ``hest_acq_swap`` does (below), and the reports taken 32 blocks late follow from it.
 
 The study does not run a timing loop, so a line at ±200 ppm and a loop that is still pulling in at the swap are covered only by the stream's delay ramp. A half-symbol step of the timing loop between the training and the swap moves the Godard phase by half a cycle, which the unwrap cannot tell from a turn of the opposite sign. Such an estimate gets the wrong turn, and rk_tr does not yet add the steps to its report.
 
@@ -720,7 +722,7 @@ The H path is built as ``rk_upd_hest`` with the ring (``rk_upd_ring``, ``rk_upd_
 
 The timing turn (see "Timing advance at the swap") and the frame of the tracker preset (``doc/mimo.rst``) are specified and modelled but not built. ``rk_model.tr`` forms the timing phase report, ``rk_model.upd`` keeps the reports of the last 64 blocks and ``rk_model.hest.new_weights`` turns the weights by their difference, and ``rk_model.mimo.preset_frame`` gives the preset in the frame of ``G``. The chain runs with both switched off (``upd.HEST_TIMING_TURN`` and ``mimo.PRESET_FRAME``), so it stays equal to the RTL, because rk_tr has no report port, rk_upd_hest has no turn pass and no store of the reports, rk_sync does not measure ``G`` and rk_mimo_trk_preset does not apply it. ``make model-test`` checks the report against the Godard phase, the turn against its float form and the frame against ``G_s^-1 Q G``.
 
-With the timing turn switched on by hand (the top-level generator run with ``upd.HEST_TIMING_TURN`` set, outside any target), the bit-exact model of ``hest_acq_swap`` reports a difference of 1394 (-0.45 interpolants), and the decision error power of the first window after the swap falls from 3.20 to 2.00 times that of the window before it. In ``hest_ref_qpsk`` the difference is -106 (+0.03 interpolants) and the ratio is 1.17 against 1.18, and in ``hest_ref_16qam`` it is 1.21 against 1.22, so the loss of those two cases has a cause that the timing turn does not remove. The frame of ``G`` has not been run in the chain, because ``rk_model.sync`` does not measure ``G`` either.
+With the timing turn switched on by hand (the top-level generator run with ``upd.HEST_TIMING_TURN`` set, outside any target), the bit-exact model of ``hest_acq_swap`` reports a difference of 924 (-0.30 interpolants), and the decision error power of the first window after the swap falls from 3.20 to 1.29 times that of the window before it. Its training at block 86 falls in the pull-in of the timing loop, where the unfiltered Godard phase moved about 100 units per block over the 20 blocks before it. With the reports of blocks ``r`` and ``r + P_H - 64`` themselves the filter lag made the difference 1394 and the ratio 2.00, and a difference forced to 868 (the mean of the unfiltered phase over 16 blocks around ``r`` and around the swap) gives 1.29, 600 gives 1.53 and 1100 gives 1.42. In ``hest_ref_qpsk`` the difference is -228 and the ratio 1.19 against 1.18 without the turn, and in ``hest_ref_16qam`` -116 and 1.14 against 1.22, so the remaining loss of all three cases has a further cause that these runs did not find. ``rk_model.sync`` does not measure ``G`` either. Measured by hand from the tracker outputs of the model over each captured training (the correlation above, at the best position and pairing), ``G`` is matched in all three cases with an angle of 0.007 rad (``hest_acq_swap``), 0.067 and -0.012 rad (``hest_ref_qpsk``) and -0.007 and -0.005 rad (``hest_ref_16qam``), and the preset in its frame changes the ratios by less than 0.01, because the blind tracker of these cases starts at the identity.
 
 Verification bounds
 ^^^^^^^^^^^^^^^^^^^

@@ -314,9 +314,11 @@ SWAP_VARIANTS = {
 # Tracker at the start of blind adaptation: outputs in order, crossed, or with a phase between them
 STARTS = {"identity": [[1, 0], [0, 1]], "crossed": [[0, 1], [1, 0]], "phased": [[1, 0], [0, np.exp(2.0j)]]}
 
-# Godard phase report: filter shift and the block before the swap whose report the weights take
+# Godard phase report: filter shift, the point before the swap whose phase the weights take, and the lag of
+# the filter, so the reports of the training and of that point are taken that many blocks after them
 REPORT_SHIFT = 5
-REPORT_BACK = 64
+REPORT_BACK = 96
+REPORT_LAG = 32
 
 
 def timing_term(weights, advance, kind="folded"):
@@ -423,7 +425,10 @@ def run_swap_case(channel_name, modulation, esn0_db, seed, ep, delay, variants, 
                 response, crossed = blind_response(outputs, data, first, channel.offset)
                 eq.capture(first & 0xFF, response if variant.get("frame") else None)
                 rows[(name, "crossed")] = crossed
-                rows[(name, "advance")] = report[swap - REPORT_BACK] - report[first]
+
+            # Take the timing reports one filter lag after the training and after the point before the swap
+            if block == first + REPORT_LAG:
+                rows[(name, "advance")] = report[swap - REPORT_BACK + REPORT_LAG] - report[first + REPORT_LAG]
 
             # Trade the tracker rows after a crossed training, as rk_sync requests
             if block == first + 2 and start_name == "crossed":

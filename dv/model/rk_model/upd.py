@@ -287,7 +287,7 @@ class Upd:
         tag = int(tag) & 0xFF
         self.phases[tag % hest.PHASE_SLOTS] = (tag, int(value))
         state = self.estimate
-        if state is not None and state["phase"] is None and state["ref"] == tag:
+        if state is not None and state["phase"] is None and ((state["ref"] + hest.PHASE_LAG) & 0xFF) == tag:
             state["phase"] = int(value)
 
     def _phase_of(self, tag):
@@ -321,10 +321,7 @@ class Upd:
             spectra = [None if later else self.ring.get((ref + q) & 0xFF) for q, later in enumerate(ahead)]
             self.estimate = {"ref": ref, "count": None, "h": None, "drop": False, "drop_event": False,
                              "sym": found["det_sym"], "spectra": spectra, "wait": True,
-                             "phase": self._phase_of(ref)}
-            if self.timing_turn and self.estimate["phase"] is None and not ahead[0]:
-                spectra = [None, None, None]
-                ahead = [False, False, False]
+                             "phase": self._phase_of((ref + hest.PHASE_LAG) & 0xFF)}
             if any(spectrum is None and not later for spectrum, later in zip(spectra, ahead)):
                 self.estimate["drop"] = True
                 self.estimate["drop_event"] = True
@@ -366,7 +363,7 @@ class Upd:
             out["hest_drop"] = True
         advance = None
         if count == hest.EP_HEST - 8 and not state["drop"] and self.timing_turn:
-            swap_phase = self._phase_of((state["ref"] + hest.EP_HEST - hest.PHASE_BACK) & 0xFF)
+            swap_phase = self._phase_of((state["ref"] + hest.EP_HEST - hest.PHASE_BACK + hest.PHASE_LAG) & 0xFF)
             if swap_phase is None or state["phase"] is None:
                 state["drop"] = True
                 out["hest_drop"] = True
