@@ -83,6 +83,7 @@ rtl/rk_tr_farrow.v
 rtl/rk_tr_godard.v
 rtl/rk_tr_norm.v
 rtl/rk_tr_pi.v
+rtl/rk_tr_report.v
 rtl/rk_tr_sum8.v
 rtl/rk_tr_ted.v
 rtl/rk_upd.v

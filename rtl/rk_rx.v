@@ -172,6 +172,12 @@ module rk_rx #(
   wire                              tr_restart;
   wire                              tr_los;
   wire [                      31:0] tr_nco_step;
+  // The H path does not take the timing phase report yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                              tr_phase_valid;
+  wire [                 TAG_W-1:0] tr_phase_tag;
+  wire [                      19:0] tr_phase;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Block flags by tag: loss of signal, restart (read by rk_sync only) and firmware freeze
   /* verilator lint_off UNUSEDSIGNAL */
@@ -516,7 +522,10 @@ module rk_rx #(
       .ovf_event      (tr_ovf_event),
       .repeat_event   (tr_repeat_event),
       .restart        (tr_restart),
-      .nco_step       (tr_nco_step)
+      .nco_step       (tr_nco_step),
+      .phase_valid    (tr_phase_valid),
+      .phase_tag      (tr_phase_tag),
+      .phase          (tr_phase)
   );
 
   // Loss-of-signal, restart and firmware freeze flags of each block, looked up by tag

@@ -45,7 +45,10 @@ module rk_tr #(
     output wire                                                 ovf_event,
     output wire                                                 restart,
     output wire                                                 repeat_event,
-    output wire [                                `RK_CNT_W-1:0] nco_step
+    output wire [                                `RK_CNT_W-1:0] nco_step,
+    output wire                                                 phase_valid,
+    output wire [                                `RK_TAG_W-1:0] phase_tag,
+    output wire [                                         19:0] phase
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -598,7 +601,10 @@ module rk_tr #(
       .res_delta      (result_delta),
       .res_step       (result_step),
       .res_half       (result_half),
-      .repeat_event   (repeat_event)
+      .repeat_event   (repeat_event),
+      .phase_valid    (phase_valid),
+      .phase_tag      (phase_tag),
+      .phase          (phase)
   );
 
 endmodule

@@ -28,7 +28,10 @@ module rk_tr_ted #(
     output wire [                                       14:0] res_delta,
     output wire [                                       21:0] res_step,
     output wire                                               res_half,
-    output wire                                               repeat_event
+    output wire                                               repeat_event,
+    output wire                                               phase_valid,
+    output wire [                              `RK_TAG_W-1:0] phase_tag,
+    output wire [                                       19:0] phase
 );
 
   localparam IP = `RK_BLOCK_SAMPLES / BLOCK_BEATS;
@@ -280,6 +283,37 @@ module rk_tr_ted #(
     gn_re_reg <= gn_re;
     gn_im_reg <= gn_im;
   end
+
+  // Report the filtered, unwrapped Godard phase of every block
+  reg             report_valid_reg;
+  reg             report_hold_reg;
+  reg [TAG_W-1:0] report_tag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      report_valid_reg <= 1'b0;
+    end else begin
+      report_valid_reg <= g_valid;
+    end
+    report_hold_reg <= g_hold;
+    report_tag_reg  <= g_tag;
+  end
+
+  rk_tr_report #(
+      .GN_W (GN_W),
+      .TAG_W(TAG_W)
+  ) u_report (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (report_valid_reg),
+      .in_hold    (report_hold_reg),
+      .in_tag     (report_tag_reg),
+      .gn_re      (gn_re_reg),
+      .gn_im      (gn_im_reg),
+      .phase_valid(phase_valid),
+      .phase_tag  (phase_tag),
+      .phase      (phase)
+  );
 
   // ---------------------------------------------------------------------
   // Acquisition and PI loop

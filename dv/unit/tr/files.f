@@ -6,6 +6,7 @@ rtl/rk_tr_norm.v
 rtl/rk_tr_godard.v
 rtl/rk_tr_acq.v
 rtl/rk_tr_pi.v
+rtl/rk_tr_report.v
 rtl/rk_tr_ted.v
 rtl/rk_tr.v
 dv/checkers/rk_tr_chk.sv

@@ -139,6 +139,7 @@ def compare_with_model(samples, cd, holds, out, moves, groups, flags, repeats):
     model.push_los(groups)
     model.push(*samples)
     zero = np.zeros(256, np.int64)
+    reports = []
     for m in range(len(out)):
         block = model.next_block()
         if block is None:
@@ -151,9 +152,11 @@ def compare_with_model(samples, cd, holds, out, moves, groups, flags, repeats):
             x_re, x_im = zero.copy(), zero.copy()
             x_re[128], x_im[128], x_re[64] = cd[0][m], cd[1][m], cd[2][m]
             model.feedback(m, x_re, x_im, zero, zero, hold=bool(holds[m]))
+            reports.append((m & 0xFF, model.report & 0xFFFFF))
     if cd is not None and model.repeats != repeats:
         raise SystemExit(f'gen: rk_model.tr repeats the preset {model.repeats} times, the page reading {repeats}')
     print(f'gen: rk_model.tr agrees bit for bit on {len(out)} blocks')
+    return reports
 
 
 def hex_word(values, width):
@@ -237,8 +240,15 @@ def main():
     groups = group_flags(usable // 160 + 1)
     flags = block_flags(moves, groups)
     print(f'gen: {int(np.sum(groups))} input groups and {sum(flags)} blocks flagged for loss of signal')
+    reports = []
     if len(out):
-        compare_with_model(samples, cd, holds, out[:min(len(out), 1200)], moves, groups, flags, repeats)
+        reports = compare_with_model(samples, cd, holds, out[:min(len(out), 1200)], moves, groups, flags, repeats)
+
+    # Timing phase reports of rk_model.tr, one per CD block in order
+    with open(os.path.join(args.out, 'phase.hex'), 'w') as f:
+        for tag, value in reports:
+            f.write(f'{tag:02x} {value:05x}\n')
+    print(f'gen: {len(reports)} timing phase reports expected')
 
     # Input beats, the group flag in bit 40
     with open(os.path.join(args.out, 'input.hex'), 'w') as f:

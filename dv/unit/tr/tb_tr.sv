@@ -44,6 +44,9 @@ module tb_tr #(
   logic [IP*INT_W-1:0] m_x_re, m_x_im, m_y_re, m_y_im;
   logic stuff_event, slip_event, block_event, ovf_event, restart, repeat_event;
   logic [31:0] nco_step;
+  logic phase_valid;
+  logic [7:0] phase_tag;
+  logic [19:0] phase;
 
   rk_tr #(
       .LANE_SAMPLES(LANE_SAMPLES),
@@ -86,7 +89,10 @@ module tb_tr #(
       .ovf_event      (ovf_event),
       .restart        (restart),
       .repeat_event   (repeat_event),
-      .nco_step       (nco_step)
+      .nco_step       (nco_step),
+      .phase_valid    (phase_valid),
+      .phase_tag      (phase_tag),
+      .phase          (phase)
   );
 
   // Vectors
@@ -421,6 +427,29 @@ module tb_tr #(
 
 
 
+  // Compare the timing phase reports with the model, in order
+  logic [27:0] phase_mem[$];
+  int phase_seen = 0;
+
+  task automatic load_phase();
+    int fd;
+    logic [7:0] tag;
+    logic [19:0] value;
+    fd = $fopen({out_dir, "/phase.hex"}, "r");
+    if (fd == 0) $fatal(1, "no phase.hex");
+    while ($fscanf(fd, "%h %h", tag, value) == 2) phase_mem.push_back({tag, value});
+    $fclose(fd);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && phase_valid) begin
+      if (phase_seen < phase_mem.size() && {phase_tag, phase} != phase_mem[phase_seen])
+        $fatal(1, "timing phase report %0d: tag %0d value %0d, model tag %0d value %0d", phase_seen,
+               phase_tag, phase, phase_mem[phase_seen][27:20], phase_mem[phase_seen][19:0]);
+      phase_seen <= phase_seen + 1;
+    end
+  end
+
   // Count repeated presets
   int repeats = 0;
   always @(posedge clk) begin
@@ -437,6 +466,7 @@ module tb_tr #(
     syn_valid = 1'b0;
     hold = 1'b0;
     load_vectors();
+    load_phase();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     $display("tb_tr: reset released, LANE_SAMPLES %0d BLOCK_BEATS %0d", L, B);
@@ -460,6 +490,11 @@ module tb_tr #(
     end
     if (repeats != expect_repeats)
       $fatal(1, "%0d presets repeated, model %0d", repeats, expect_repeats);
+    if (phase_seen < phase_mem.size())
+      $fatal(1, "%0d timing phase reports, model %0d", phase_seen, phase_mem.size());
+    if (phase_mem.size() > 0)
+      $display("tb_tr: %0d timing phase reports equal to the model", phase_mem.size());
+    else $display("tb_tr: timing phase reports not compared, the case has no model CD stream");
     if (use_cd == 2) begin
       if (out_blocks < 256) $fatal(1, "closed loop ran only %0d blocks", out_blocks);
       if (last_mean > final_tol || last_mean < -final_tol)
