@@ -13,7 +13,7 @@ The units of ``rk_rx`` and the modules inside them are listed below in datapath 
 
    "rk_rx", "the units below, and rk_tag_flags for the flag ring of the blocks"
    "rk_ingest", "rk_ingest_deskew, rk_ingest_pol (two), rk_ingest_loop, rk_tr_sum8"
-   "rk_tr", "rk_tr_farrow (four per interpolant), rk_tr_ted (rk_tr_godard with rk_tr_sum8, rk_tr_norm, rk_tr_acq with rk_tr_norm, rk_tr_pi)"
+   "rk_tr", "rk_tr_farrow (four per interpolant), rk_tr_ted (rk_tr_godard with rk_tr_sum8, rk_tr_norm, rk_tr_acq with rk_tr_norm, rk_tr_pi, rk_tr_report with rk_tr_norm)"
    "rk_cdc", "rk_fft (two), rk_cmul"
    "rk_fft", "rk_fft_outer (rk_fft_bfly4), rk_fft_core (rk_fft_bfly3, rk_fft_bfly4, rk_fft_twiddle), rk_fft_twiddle (rk_fft_cmul), with rk_fft_sat in the butterflies"
    "rk_mimo", "rk_mimo_bank, rk_mimo_bfly (rk_mimo_dot, rk_mimo_csa), rk_fft (two), rk_mimo_rebeat, rk_mimo_trk (rk_mimo_sym, rk_mimo_trk_grad, rk_mimo_trk_leak, rk_mimo_trk_rate with rk_mimo_trk_rows, rk_mimo_csa)"
@@ -104,6 +104,7 @@ rk_tr
    ``restart``, out, 1, Pulse when acquisition restarts after an overflow
    ``repeat_event``, out, 1, Pulse when the loop repeats a preset that missed (``CNT_TR_REPEAT``)
    ``nco_step``, out, 32, NCO step offset for ``TR_NCO``
+   ``phase_valid`` ``phase_tag`` ``phase``, out, 1/TAG/20, "Timing phase report of a CD block (``doc/tr.rst``), not yet read in rk_rx"
 
 rk_cdc
 ------
