@@ -347,7 +347,7 @@ rk_sync measures ``G`` at the peak of every first detection and passes it with t
 
 * ``c = sum over the 240 training symbols of o_X(n) conj(o_Y(n)) conj(T_X'(n)) T_Y'(n)``
 
-where ``T_X'`` and ``T_Y'`` are the sequences that outputs X and Y carry (``T_X`` and ``T_Y`` when matched, ``T_Y`` and ``T_X`` when crossed). The carrier and the common phase cancel in the product, so ``a`` is the phase of output X less that of output Y. The capture holds ``x`` and ``a`` of its detection. With ``turn_W(v, a)`` the rotation of ``v`` forward by ``a`` with the table and the quarter turns of rk_cpr (``doc/upd.rst``, carrier route), rounded by ``rnd_12`` and saturated to ``W`` bits, and ``-a`` taken modulo 1024, the preset uses in place of ``Q`` and ``V``:
+where ``o_X`` and ``o_Y`` are the reduced symbols ``r`` that rk_sync's peak reads from its delay line, the training symbols are ±1 per dimension and ``T_X'`` and ``T_Y'`` are the sequences that outputs X and Y carry (``T_X`` and ``T_Y`` when matched, ``T_Y`` and ``T_X`` when crossed). The sum is exact, ``c`` is shifted like the peak until both parts fit 13 bits, and ``a = rnd_8(angle(c)) mod 1024`` with the 18-step CORDIC of rk_sync (2^-18 cycles). The carrier and the common phase cancel in the product, so ``a`` is the phase of output X less that of output Y. The capture holds ``x`` and ``a`` of its detection. With ``turn_W(v, a)`` the rotation of ``v`` forward by ``a`` with the table and the quarter turns of rk_cpr (``doc/upd.rst``, carrier route), rounded by ``rnd_12`` and saturated to ``W`` bits, and ``-a`` taken modulo 1024, the preset uses in place of ``Q`` and ``V``:
 
 .. csv-table::
    :header: Pairing, xx, xy, yx, yy
@@ -355,7 +355,7 @@ where ``T_X'`` and ``T_Y'`` are the sequences that outputs X and Y carry (``T_X`
    "Matched, ``x`` = 0", ``Q_xx``, "``turn(Q_xy, -a)``", "``turn(Q_yx, a)``", ``Q_yy``
    "Crossed, ``x`` = 1", ``Q_xy``, "``turn(Q_xx, a)``", "``turn(Q_yy, -a)``", ``Q_yx``
 
-with ``W`` = 20 for ``Q`` and 24 for ``V``. The 16QAM rate is a skew matrix that acts from the left, so it moves to ``G_s^-1 W G_s``. Its off-diagonal component turns by ``-a`` when matched and by ``a`` when crossed, and its diagonal components hold. A capture without ``G`` (a detection without a peak) takes no preset, because its estimate is dropped for want of a frequency word. The frame is modelled in ``rk_model.mimo`` (``preset_frame``, checked by ``test_preset_frame_turns_in_the_frame_of_the_new_weights``) and switched off there (``PRESET_FRAME``), because rk_sync does not measure ``G`` yet and rk_mimo_trk_preset does not apply it.
+with ``W`` = 20 for ``Q`` and 24 for ``V``. The 16QAM rate is a skew matrix that acts from the left, so it moves to ``G_s^-1 W G_s``. Its off-diagonal component turns by ``-a`` when matched and by ``a`` when crossed, and its diagonal components hold. A capture without ``G`` (a detection without a peak) takes no preset, because its estimate is dropped for want of a frequency word. The frame is modelled in ``rk_model.mimo`` (``preset_frame``, checked by ``test_preset_frame_turns_in_the_frame_of_the_new_weights``) and ``rk_model.sync`` (``frame_angle``, checked by ``test_frame_angle_measures_the_phase_between_the_outputs``), and it is switched off in the chain (``PRESET_FRAME``), because the RTL of rk_sync does not measure ``G`` yet and rk_mimo_trk_preset does not apply it.
 
 The matrix four tags back and the rate 20 tags back give the full-width pipeline its time, because a block can reach the tracker every cycle there. The updates of blocks ``s - 3`` to ``s - 1`` and the rate steps of blocks ``s - 19`` to ``s - 1`` are lost. The tags are the same in both builds. Note that a row exchange on blocks ``s - 19`` to ``s - 1`` is not applied to ``V``, so the QPSK rate then keeps the old row order after the swap. At the top level such an exchange cannot arise while the trainings keep one frame grid. An exchange lands 32 blocks after the block that ends a crossed training, and the swap 576 blocks after a training block, so modulo a frame of 128 blocks the exchange comes 30 or 31 blocks before the swap. Only a unit test can place it closer.
 

@@ -257,7 +257,8 @@ class Chain:
         status["det_tag"] = det["tag"] if det else 0
         status["det_drop"] = bool(found["det_drop"])
         if status["det_first"]:
-            self.mimo.capture(det["tag"])
+            peak = found["det_peak"]
+            self.mimo.capture(det["tag"], frame=peak.get("frame") if peak and peak["tag"] == det["tag"] else None)
         report = {"det_valid": det is not None, "det_sym": det["sym"] if det else 0,
                   "det_tag": det["tag"] if det else 0, "det_drop": found["det_drop"],
                   "det_peak": found["det_peak"]}

@@ -134,6 +134,26 @@ def peak(window, index, crossed=False):
     return p_re, p_im
 
 
+def frame_angle(window, index, crossed=False):
+    """Angle (2^-10 cycles) of the correlation between the outputs over the training, for the tracker preset.
+
+    c = sum of r_X(n) conj(r_Y(n)) conj(T_X'(n)) T_Y'(n), with T_X' and T_Y' the sequences that the outputs
+    carry, is the phase of output X less that of output Y, with the carrier and the common phase removed.
+    """
+    start = index + 1
+    x_re, x_im = (fixed.as_int(v)[start:start + TRAIN] for v in window["x"])
+    y_re, y_im = (fixed.as_int(v)[start:start + TRAIN] for v in window["y"])
+    a_re, a_im = _signs("y" if crossed else "x")
+    b_re, b_im = _signs("x" if crossed else "y")
+    u_re = x_re * y_re + x_im * y_im
+    u_im = x_im * y_re - x_re * y_im
+    w_re = a_re * b_re + a_im * b_im
+    w_im = a_re * b_im - a_im * b_re
+    c_re = int(np.sum(u_re * w_re - u_im * w_im))
+    c_im = int(np.sum(u_re * w_im + u_im * w_re))
+    return int(fixed.rnd(int(angle(*normalize_peak(c_re, c_im))), 8)) & 1023
+
+
 def angle(x, y):
     """18-step vectoring CORDIC angle of (x, y) in 2^-18 cycles, 18-bit signed."""
     x = fixed.wrap(x, CORDIC_W).copy()
@@ -348,6 +368,7 @@ class Sync:
 
         def measure(crossed=False):
             self.measure_end = (tag + MEASURE_GAP) & 0xFF
+            self.frame = (bool(crossed), frame_angle(self._window(), index, crossed))
             return peak(self._window(), index, crossed)
 
         def report(confirm):
@@ -370,7 +391,8 @@ class Sync:
             if index is not None:
                 det = report(False)
                 if self.measure_end is None:
-                    det_peak = {"tag": det["tag"], "peak": normalize_peak(*measure(exchange is not None))}
+                    det_peak = {"tag": det["tag"], "peak": normalize_peak(*measure(exchange is not None)),
+                                "frame": self.frame}
                 self.state = CONFIRM
                 self.x_tag = (tag + FRAME_BLOCKS) & 0xFF
                 self.x_idx = index
@@ -390,7 +412,8 @@ class Sync:
                 det = report(False)
                 drop = True
                 if self.measure_end is None:
-                    det_peak = {"tag": det["tag"], "peak": normalize_peak(*measure(exchange is not None))}
+                    det_peak = {"tag": det["tag"], "peak": normalize_peak(*measure(exchange is not None)),
+                                "frame": self.frame}
                 self.x_tag = (tag + FRAME_BLOCKS) & 0xFF
                 self.x_idx = index
             elif tag == self.x_tag:

@@ -220,3 +220,22 @@ def test_words_at_the_range_edge():
         assert len(words) >= 2
         assert abs(words[0] - freq * 2 ** 23) < 2 ** 23 / 240 / 4
         assert all(abs(word - freq * 2 ** 23) < 10 for word in words[1:])
+
+
+def test_frame_angle_measures_the_phase_between_the_outputs():
+    # Outputs carrying the training at phases 0.9 and -0.4 rad on a carrier, matched and crossed
+    t = {pol: frame.training(pol, level=1) for pol in "xy"}
+    n = np.arange(360)
+    carrier = 2 * np.pi * 0.013 * n
+    for crossed in (False, True):
+        window = {}
+        for out, phase in (("x", 0.9), ("y", -0.4)):
+            pol = ({"x": "y", "y": "x"} if crossed else {"x": "x", "y": "y"})[out]
+            s = np.zeros(360, complex)
+            s[20:260] = t[pol][0] + 1j * t[pol][1]
+            z = 60 * s * np.exp(1j * (carrier + phase))
+            window[out] = (np.round(z.real).astype(np.int64), np.round(z.imag).astype(np.int64))
+        got = sync.frame_angle(window, 19, crossed)
+        expected = 1.3 / (2 * np.pi) * 1024
+        print(f"sync: frame angle {got} ({'crossed' if crossed else 'matched'}), expected {expected:.1f}", flush=True)
+        assert abs(got - expected) <= 1
