@@ -38,7 +38,7 @@ Rockford-DSP is the receive DSP of a pluggable coherent transceiver. The block `
 - Identity override of the equalizer after either reset, a self-clearing datapath reset, and a CD store that only the hardware reset clears.
 - Performance monitor in rk_ctl: Es/N0 and decision error power per polarization over 64-block windows, pilot BER per polarization over 256-block windows, frame, equalizer and CPR lock live and sticky (in DP-16QAM equalizer lock is judged on the decision error against the decision energy at rk_cpr's output, so an output at half gain or mixed releases it), and saturating counters of frame and equalizer lock losses, pilot bit errors, blind and training-derived weight swaps and LLR blocks. The window's noise estimate drives the demapper scale of each polarization through rk_recip, 48 blocks after the window, unless `MODE.NOISE_OVR` selects `NOISE_SCALE` (its reset value).
 - Tap readout through `TAP_ADDR` and `TAP_DATA` of every active equalizer weight, both CD coefficient banks and the tracker matrix, with the swap generation of each weight read and a flag when a readout meets a weight swap.
-- Timing recovery with a six-tap cubic Farrow interpolator whose coefficients are fitted over the occupied band (`scripts/gen_tr_farrow.py`), feed-forward acquisition and a PI loop that acts 50 blocks after the block it measured. A lock check steps the timing phase by half a symbol when the Godard detector sits near its unstable point.
+- Timing recovery with a six-tap cubic Farrow interpolator whose coefficients are fitted over the occupied band (`scripts/gen_tr_farrow.py`), feed-forward acquisition and a PI loop that acts 50 blocks after the block it measured. A lock check steps the timing phase by half a symbol when the Godard detector sits near its unstable point. The unit reports the filtered, unwrapped phase of its Godard sum for every block, which the timing turn of the training-derived weights will use (specified in doc/upd.rst, not yet built).
 - Frame search on the signs of the differential products, so detection does not depend on the signal level, with a detection report on every training found and a drop when the confirming detection does not come. Both equalizer outputs pass a 32-block delay line by tag (`rk_sync_line`, behind `rk_ram`), so the coarse frequency of a first detection is measured over its own training, from products of symbols four apart, and reaches the H path 40 to 48 cycles after the report at full width. The fine frequency comes from the reference symbol of every block (training and pilots), and blocks flagged for loss of signal or an elastic restart stay out of its sum.
 - Blind adaptation of the equalizer weights and the polarization tracker on a constant-modulus error in both modes. The tracker is a second-order loop: a rate matrix, fed by a step 2^-8 of the proportional one, is added every block, so a rotation at constant speed leaves no steady lag, and its leak pulls the matrix toward the nearest unitary matrix rather than toward identity (doc/mimo.rst). In DP-16QAM the tracker keeps only the rotation part of its update and leaves the gain to the weights.
 - Carrier slips corrected from the block where they started. Each pilot group is decided on pilots turned by the slips already decided but not yet applied, so a second slip is caught by its own group. The corrected symbols pass a 28-block delay line, and a step is counted once with at most one damaged block in the unit tests.
