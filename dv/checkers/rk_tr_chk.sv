@@ -28,7 +28,9 @@ module rk_tr_chk #(
     input logic       overflow_pending_reg,
     input logic [POS_W+1:0] backlog_reg,
     input logic [POS_W-1:0] position_reg,
-    input logic [$clog2((BLOCK_BEATS == 1) ? 4 : 320 / LANE_SAMPLES)-1:0] write_slot_reg
+    input logic [$clog2((BLOCK_BEATS == 1) ? 4 : 320 / LANE_SAMPLES)-1:0] write_slot_reg,
+    input logic       phase_valid,
+    input logic [7:0] phase_tag
 );
 
   localparam logic [1:0] LAST_BEAT = 2'(BLOCK_BEATS - 1);
@@ -123,6 +125,24 @@ module rk_tr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     issue_first |=> read_valid_reg && read_event_reg[3] == $past(owed));
 
+  // Timing phase reports follow the CD blocks in tag order
+  logic       phase_seen;
+  logic [7:0] phase_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase_seen <= 1'b0;
+    end else if (phase_valid) begin
+      phase_seen <= 1'b1;
+      phase_last <= phase_tag;
+    end
+  end
+
+  phase_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phase_valid && phase_seen |-> phase_tag == phase_last + 8'd1)
+  else $error("rk_tr: timing phase report of tag %0d after tag %0d", phase_tag, phase_last);
+
 endmodule
 
 bind rk_tr rk_tr_chk #(
@@ -153,5 +173,7 @@ bind rk_tr rk_tr_chk #(
     .overflow_pending_reg(overflow_pending_reg),
     .backlog_reg    (backlog_reg),
     .position_reg   (position_reg),
-    .write_slot_reg (write_slot_reg)
+    .write_slot_reg (write_slot_reg),
+    .phase_valid    (phase_valid),
+    .phase_tag      (phase_tag)
 );

@@ -498,7 +498,7 @@ class Mimo:
         inverse = None
         if entry is not None and entry[0] == tag:
             inverse = preset_inverse(entry[1], entry[2])
-        self.captured = None if inverse is None else (tag, inverse)
+        self.captured = None if inverse is None or (PRESET_FRAME and frame is None) else (tag, inverse)
         self.preset_acc = None
         self.preset_rate = None
 
