@@ -184,7 +184,7 @@ The Godard phase turns by -0.75 cycles for every interpolant that the sampling m
 
 ``rk_tr_report`` inside ``rk_tr_ted`` forms the report from the registered ``Gn`` of each block. It filters with one three-operand add, normalizes, takes the half turn, runs one CORDIC iteration per stage and then the difference and the unwrap in two more stages, so the report leaves 15 cycles after ``Gn``. rk_rx does not pass it on yet, because the turn of the H path is not built (``doc/upd.rst``, "Status of the H path").
 
-The model (``rk_model.tr``, ``Tr.report``) is checked by ``test_timing_phase_report_unwraps_the_godard_phase`` and ``test_timing_phase_report_follows_the_sampling_phase`` (``make model-test``). The unit test compares every report of the cases with a synthetic CD stream with the model, in order, by tag and value (``phase.hex`` from ``gen.py``). The closed-loop and overflow cases have no model CD stream and print that their reports are not compared.
+The model (``rk_model.tr``, ``Tr.report``) is checked by ``test_timing_phase_report_unwraps_the_godard_phase`` and ``test_timing_phase_report_follows_the_sampling_phase`` (``make model-test``). The unit test compares every report of the cases with a synthetic CD stream with the model, in order, by tag and value (``phase.hex`` from ``gen.py``). The closed-loop and overflow cases have no model CD stream and print that their reports are not compared. The checker ``rk_tr_chk`` asserts that every report carries the tag after that of the report before it.
 
 Detector RTL
 ^^^^^^^^^^^^
