@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -I . --blackboxed-module rk_tr_ted --blackboxed-module rk_tr_farrow --top tr_accounting rk_tr.v rk_tr_ted.v rk_tr_farrow.v rk_delay.v rk_delay_ctl.v rk_tr_godard.v rk_tr_norm.v rk_tr_acq.v rk_tr_pi.v rk_tr_sum8.v rk_rsat.v tr_accounting.sv
+read_slang -I . --blackboxed-module rk_tr_ted --blackboxed-module rk_tr_farrow --top tr_accounting rk_tr.v rk_tr_ted.v rk_tr_farrow.v rk_delay.v rk_delay_ctl.v rk_tr_godard.v rk_tr_norm.v rk_tr_acq.v rk_tr_pi.v rk_tr_report.v rk_tr_sum8.v rk_rsat.v tr_accounting.sv
 hierarchy -check -top tr_accounting
 cutpoint -blackbox
 cutpoint tr_accounting/w:u_tr.carry
@@ -23,6 +23,7 @@ prep -top tr_accounting
 ../../rtl/rk_tr_norm.v
 ../../rtl/rk_tr_acq.v
 ../../rtl/rk_tr_pi.v
+../../rtl/rk_tr_report.v
 ../../rtl/rk_tr_sum8.v
 ../../rtl/rk_rsat.v
 tr_accounting.sv
