@@ -206,6 +206,7 @@ class Chain:
         self.tr.feedback(tag, spectrum["x_re"], spectrum["x_im"], spectrum["y_re"], spectrum["y_im"],
                          hold=los)
         status["tr_repeat_event"] = self.tr.repeats - repeats
+        self.upd.phase(tag, self.tr.report)
 
         # Equalize and adapt
         eq = self.mimo.process(tag, spectrum["x_re"], spectrum["x_im"], spectrum["y_re"], spectrum["y_im"],
@@ -256,7 +257,8 @@ class Chain:
         status["det_tag"] = det["tag"] if det else 0
         status["det_drop"] = bool(found["det_drop"])
         if status["det_first"]:
-            self.mimo.capture(det["tag"])
+            peak = found["det_peak"]
+            self.mimo.capture(det["tag"], frame=peak.get("frame") if peak and peak["tag"] == det["tag"] else None)
         report = {"det_valid": det is not None, "det_sym": det["sym"] if det else 0,
                   "det_tag": det["tag"] if det else 0, "det_drop": found["det_drop"],
                   "det_peak": found["det_peak"]}
