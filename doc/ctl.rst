@@ -304,21 +304,25 @@ When the last beat of tag ``32 k + 31`` has been summed, the lock is judged agai
    DP-16QAM (``mon_qam16`` = 1), Power lock
    DP-QPSK, ``ev_eq_lock`` of rk_mimo
 
-The source is picked by the mode of the last block seen at the monitor input (beat 0), which is the mode that rk_demap applies to it. While the datapath is in reset the active ``MODE.QAM16`` picks it. No unit of the datapath takes the equalizer lock. rk_upd's update lock and rk_sync's frame lock are their own.
+The source is picked by the mode of the last block that has passed the monitor, which is the mode that rk_demap applies to it. A block has passed once its last beat has been summed and the window that it closes, if any, has been judged, so a change of source never shows a lock that the first block of the new mode is about to change. While the datapath is in reset the active ``MODE.QAM16`` picks it. No unit of the datapath takes the equalizer lock. rk_upd's update lock and rk_sync's frame lock are their own.
+
+rk_mimo's lock is taken from DP-QPSK blocks only. rk_ctl follows the mode of each block on ``eq_*`` as rk_mimo takes it, from the commit tag, and rk_mimo shows the lock judged on a block 9 cycles after the last beat of that block leaves on ``eq_*``. From the cycle in which rk_mimo has judged a DP-16QAM block, the DP-QPSK source holds the lock as it stood after the last DP-QPSK block, and it follows rk_mimo again once rk_mimo has judged a DP-QPSK block. The mode change therefore acts by tag on both sources, and the blocks between rk_mimo and the monitor, whose number differs between the builds, do not change what the status shows.
 
 .. csv-table::
    :header: Event, Power lock, Status
 
    "``rst_n`` or the datapath reset", "0, and the windows restart with tag 0", "0 in DP-16QAM, ``ev_eq_lock`` in DP-QPSK (rk_mimo clears it as well)"
-   Commit that changes ``MODE.QAM16``, "Kept, the windows run on", "Changes source with the first block of the new mode at the monitor"
+   Commit that changes ``MODE.QAM16``, "Kept, the windows run on", "Changes source once the first block of the new mode has passed the monitor"
    Loss of signal, "Judged on the blocks that pass, so it falls when a window of noise or zeros closes", Follows the source
    Firmware freeze, Judged as in normal operation, Follows the source
 
-Because the power lock runs in both modes, a change to DP-16QAM hands over the lock of the last window before the change, and the first window that holds DP-16QAM blocks judges it again. A DP-QPSK output lies at the middle ring, 823 units below the radius, and reads as locked above an Es/N0 of about 6 dB. A change to DP-QPSK hands over rk_mimo's lock at once, even though rk_mimo already works on blocks of the new mode.
+At a change to DP-16QAM with commit tag ``c`` the status shows rk_mimo's lock up to block ``c - 1``, holds the lock of block ``c - 1`` while blocks ``c`` and later travel from rk_mimo to the monitor, and then takes the power lock as it stands after block ``c``. The power lock runs in both modes, so it hands over the lock of the windows before the change, and the first window that holds DP-16QAM blocks judges it again. A DP-QPSK output lies at the middle ring, 823 units below the radius, and reads as locked above an Es/N0 of about 6 dB.
+
+At a change to DP-QPSK the status keeps the power lock until block ``c - 1`` has passed the monitor and then takes rk_mimo's lock as it stands, which rk_mimo has already judged on the blocks after ``c``. A change of rk_mimo's lock among those blocks is not shown. The model gives each of them rk_mimo's lock of its own block, so such a change would be counted differently in ``CNT_EQ_LOSS``. No test covers a change to DP-QPSK while rk_mimo's lock changes.
 
 At full width the power lock of a window takes effect on ``st_eq_lock`` 86 cycles, and so 86 blocks, after the last block of the window leaves rk_mimo: 68 blocks through rk_cpr (its delay line of 28 blocks, one beat and a pipeline of 39 cycles) and 18 cycles from the monitor input to ``st_eq_lock``. The windows are aligned on tags, so a lock can wait up to 31 more blocks for the next window to start. The acquisition budget of the specification includes both.
 
-The bit-exact model (``rk_model.ctl.Monitor``) and the floating-point model (``rk_float.GodardLock``) judge the same rule, the latter on the full power of each symbol instead of the top 8 bits of its parts. Both give a block of the chain the lock that the status holds once the block has passed the monitor.
+The bit-exact model (``rk_model.ctl.Monitor``) and the floating-point model (``rk_float.GodardLock``) judge the same rule, the latter on the full power of each symbol instead of the top 8 bits of its parts. Both give a DP-16QAM block of the chain the lock that the status holds once the block has passed the monitor, and a DP-QPSK block rk_mimo's lock after that block.
 
 Study
 """""

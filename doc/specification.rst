@@ -187,7 +187,7 @@ Acquisition is counted from the write that sets ``CTRL.DP_EN`` with the CD coeff
 
 The search finds the training at any mixing of the two outputs, so the first training after the wide gear is detected even when the blind equalizer has not yet separated the polarizations (``doc/sync.rst``). Frame lock therefore comes at block 564 at the status port, 52 blocks after the target, and the settings of the impaired channel (``ACQ_LOG2`` = 7) move it 96 blocks later, to block 660. The timing loop uses 210 blocks of the four frames, so the first training after it can lie as late as block 336, and the confirming training one frame later cannot fit.
 
-In DP-QPSK equalizer lock is declared by rk_mimo from the tracker output error over the last 16 blocks (``doc/mimo.rst``), so it does not wait for rk_cpr. In DP-16QAM it is judged by rk_ctl's monitor on rk_cpr's output, from the spread of the output power about the Godard radius over windows of 32 tags (``doc/ctl.rst``), because the ring distance of rk_mimo does not see an output at the wrong gain or mixed. The power needs no carrier phase, so the lock does not wait for rk_cpr's frequency word or for frame lock. The status port, ``LIVE.EQ_LOCK``, ``STATUS.EQ_LOCK`` and ``CNT_EQ_LOSS`` take the lock of the mode of the block at the monitor, and no unit of the datapath takes either lock. At full width the DP-16QAM lock of a window reaches the status port 86 blocks after the last block of the window leaves rk_mimo (68 through rk_cpr and 18 cycles in the monitor), and a window starts only at a tag that is a multiple of 32.
+In DP-QPSK equalizer lock is declared by rk_mimo from the tracker output error over the last 16 blocks (``doc/mimo.rst``), so it does not wait for rk_cpr. In DP-16QAM it is judged by rk_ctl's monitor on rk_cpr's output, from the spread of the output power about the Godard radius over windows of 32 tags (``doc/ctl.rst``), because the ring distance of rk_mimo does not see an output at the wrong gain or mixed. The power needs no carrier phase, so the lock does not wait for rk_cpr's frequency word or for frame lock. The status port, ``LIVE.EQ_LOCK``, ``STATUS.EQ_LOCK`` and ``CNT_EQ_LOSS`` take the lock of the mode of the last block that has passed the monitor, and no unit of the datapath takes either lock. rk_mimo's lock is taken from DP-QPSK blocks only, so after a change to DP-16QAM the status holds rk_mimo's lock of the last DP-QPSK block until the first DP-16QAM block has passed the monitor, in both builds (``doc/ctl.rst``). At full width the DP-16QAM lock of a window reaches the status port 86 blocks after the last block of the window leaves rk_mimo (68 through rk_cpr and 18 cycles in the monitor), and a window starts only at a tag that is a multiple of 32.
 
 Without ``UPD_CFG.HEST_EN`` the weights converge by blind adaptation while the frames pass, and the budget holds no bound for it. In ``acq_16qam_1`` (``make test``) DP-16QAM equalizer lock comes at 235.6 blocks in the reduced build and 367.6 with the full-width latency, ahead of frame lock (367.7 and 441.7 blocks). With ``HEST_EN`` set, the steps after the first detection run as follows. The two window rows give the DP-16QAM lock, and DP-QPSK takes a window of 16 blocks without the wait and without rk_cpr, so it ends by block 1018.
 

@@ -582,13 +582,21 @@ module rk_ctl #(
       .coef1_im(cd_coef1_im)
   );
 
-  // Take the decision lock in DP-16QAM and rk_mimo's lock in DP-QPSK
-  wire eq_lock = mon_eq_lock_qam16 ? mon_eq_lock : ev_eq_lock;
-
   // Collect status and counts
-  rk_ctl_status u_status (
-      .clk           (clk),
-      .rst_n         (rst_n),
+  rk_ctl_status #(
+      .BLOCK_BEATS(BLOCK_BEATS)
+  ) u_status (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .dp_rst_n        (dp_rst_n),
+      .power_lock_qam16(mon_eq_lock_qam16),
+      .power_lock      (mon_eq_lock),
+      .cfg_qam16       (cfg_mode_qam16),
+      .commit_pend     (commit_pend),
+      .commit_tag      (commit_tag),
+      .eq_valid        (eq_valid),
+      .eq_beat         (eq_beat),
+      .eq_tag          (eq_tag),
       .count_clear   (count_clear),
       .status_clear  (status_clear),
       .irq_en        (irq_en),
@@ -608,7 +616,7 @@ module rk_ctl #(
       .ev_frame_miss (ev_frame_miss),
       .ev_frame_loss (ev_frame_loss),
       .ev_frame_lock (ev_frame_lock),
-      .ev_eq_lock    (eq_lock),
+      .ev_eq_lock    (ev_eq_lock),
       .ev_cycle_slip (ev_cycle_slip),
       .ev_singular   (ev_singular),
       .ev_update     (ev_update),

@@ -47,29 +47,21 @@ module rk_ctl_eqlock #(
   genvar level;
   genvar node;
 
-  // Follow the mode of the block on the monitor, the active mode during reset
-  always @(posedge clk) begin
-    if (!dp_rst_n) begin
-      lock_qam16 <= cfg_qam16;
-    end else if (in_valid & in_first) begin
-      lock_qam16 <= in_qam16;
-    end
-  end
-
   // Delay the beat control to the beat sums
   wire       beat_valid;
   wire       beat_first;
   wire       beat_last;
   wire [4:0] beat_tag;
+  wire       beat_qam16;
 
   rk_delay_ctl #(
-      .WIDTH(8),
+      .WIDTH(9),
       .DEPTH(LATENCY)
   ) u_beat_ctl (
       .clk     (clk),
       .rst_n   (dp_rst_n),
-      .in_data ({in_valid, in_first, in_last, in_tag}),
-      .out_data({beat_valid, beat_first, beat_last, beat_tag})
+      .in_data ({in_valid, in_first, in_last, in_tag, in_qam16}),
+      .out_data({beat_valid, beat_first, beat_last, beat_tag, beat_qam16})
   );
 
   wire start = beat_first & (beat_tag == 5'd0);
@@ -218,18 +210,30 @@ module rk_ctl_eqlock #(
     end
   endgenerate
 
-  // Time the judgement of a closed window
+  // Time the judgement of a closed window and the end of each block
   wire judged;
+  wire passed;
+  wire passed_qam16;
 
   rk_delay_ctl #(
-      .WIDTH(1),
+      .WIDTH(3),
       .DEPTH(3)
   ) u_judge (
       .clk     (clk),
       .rst_n   (dp_rst_n),
-      .in_data (close),
-      .out_data(judged)
+      .in_data ({close, beat_valid & beat_last, beat_qam16}),
+      .out_data({judged, passed, passed_qam16})
   );
+
+  // Take the mode of a block once it has passed, with any window it closes judged, so a change of
+  // source never shows a lock that the window of the first new-mode block is about to change
+  always @(posedge clk) begin
+    if (!dp_rst_n) begin
+      lock_qam16 <= cfg_qam16;
+    end else if (passed) begin
+      lock_qam16 <= passed_qam16;
+    end
+  end
 
   // Lock when both spreads are within the lock level, release when either passes the release level
   always @(posedge clk) begin

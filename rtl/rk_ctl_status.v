@@ -1,10 +1,14 @@
 // Status, interrupt and event counters
 
+`include "rk_defs.vh"
 `include "rk_regs.vh"
 
-module rk_ctl_status (
+module rk_ctl_status #(
+    parameter BLOCK_BEATS = 1
+) (
     input wire clk,
     input wire rst_n,
+    input wire dp_rst_n,
 
     // Register side
     input  wire         count_clear,
@@ -29,6 +33,8 @@ module rk_ctl_status (
     input wire        ev_frame_loss,
     input wire        ev_frame_lock,
     input wire        ev_eq_lock,
+    input wire        power_lock_qam16,
+    input wire        power_lock,
     input wire [ 1:0] ev_cycle_slip,
     input wire [ 1:0] ev_singular,
     input wire        ev_update,
@@ -40,6 +46,14 @@ module rk_ctl_status (
     input wire        ev_llr_block,
     input wire        cd_swap_done,
     input wire        mimo_swap_done,
+
+    // Mode of the blocks leaving rk_mimo
+    input wire                  cfg_qam16,
+    input wire                  commit_pend,
+    input wire [ `RK_TAG_W-1:0] commit_tag,
+    input wire                  eq_valid,
+    input wire [`RK_BEAT_W-1:0] eq_beat,
+    input wire [ `RK_TAG_W-1:0] eq_tag,
 
     // Status port
     output reg st_frame_lock,
@@ -65,11 +79,62 @@ module rk_ctl_status (
   wire [  SLIP_PEND_W:0] slip_pend_sum;
   wire [           31:0] clip_lane;
 
+  // Follow the mode of the block on eq_*, as rk_mimo takes it at the commit tag
+  localparam [`RK_BEAT_W-1:0] LAST_BEAT = (BLOCK_BEATS == 4) ? 2'd3 : 2'd0;
+  localparam MIMO_JUDGE_DELAY = 8;
+
+  reg  eq_qam16_reg;
+  wire eq_first = eq_valid & (eq_beat == {`RK_BEAT_W{1'b0}});
+  wire eq_commit = eq_first & commit_pend & (eq_tag == commit_tag);
+  wire eq_block_qam16 = eq_commit ? cfg_qam16 : eq_qam16_reg;
+
+  always @(posedge clk) begin
+    if (!dp_rst_n) begin
+      eq_qam16_reg <= cfg_qam16;
+    end else if (eq_first) begin
+      eq_qam16_reg <= eq_block_qam16;
+    end
+  end
+
+  // rk_mimo shows the lock judged on a block 9 cycles after the block's last beat leaves on eq_*, so the
+  // mode goes through a matching delay. rk_mimo's lock is kept as it stood after the last DP-QPSK block.
+  wire mimo_done;
+  wire mimo_done_qam16;
+  reg  mimo_judged_qam16_reg;
+  reg  mimo_lock_held_reg;
+
+  rk_delay_ctl #(
+      .WIDTH(2),
+      .DEPTH(MIMO_JUDGE_DELAY)
+  ) u_mimo_judge (
+      .clk     (clk),
+      .rst_n   (dp_rst_n),
+      .in_data ({eq_valid & (eq_beat == LAST_BEAT), eq_block_qam16}),
+      .out_data({mimo_done, mimo_done_qam16})
+  );
+
+  wire mimo_lock = mimo_judged_qam16_reg ? mimo_lock_held_reg : ev_eq_lock;
+
+  always @(posedge clk) begin
+    if (!dp_rst_n) begin
+      mimo_judged_qam16_reg <= 1'b0;
+      mimo_lock_held_reg    <= 1'b0;
+    end else begin
+      if (mimo_done) begin
+        mimo_judged_qam16_reg <= mimo_done_qam16;
+      end
+      mimo_lock_held_reg <= mimo_lock;
+    end
+  end
+
+  // Take the power lock in DP-16QAM and rk_mimo's lock in DP-QPSK
+  wire eq_lock = power_lock_qam16 ? power_lock : mimo_lock;
+
   // Set sticky status
   assign slip_count = {1'b0, ev_cycle_slip[0]} + {1'b0, ev_cycle_slip[1]};
   assign singular_count = {1'b0, ev_singular[0]} + {1'b0, ev_singular[1]};
   assign status_set[`RK_STATUS_FRAME_LOCK_LSB] = ev_frame_lock & ~frame_lock_prev_reg;
-  assign status_set[`RK_STATUS_EQ_LOCK_LSB] = ev_eq_lock & ~eq_lock_prev_reg;
+  assign status_set[`RK_STATUS_EQ_LOCK_LSB] = eq_lock & ~eq_lock_prev_reg;
   assign status_set[`RK_STATUS_CYCLE_SLIP_LSB] = |ev_cycle_slip;
   assign status_set[`RK_STATUS_CLIP_LSB] = ev_clip_status & ~clip_prev_reg;
   assign status_set[`RK_STATUS_LOS_LSB] = ev_los;
@@ -99,14 +164,14 @@ module rk_ctl_status (
     end else begin
       status_reg <= (status_reg & ~status_clear) | status_set;
       frame_lock_prev_reg <= ev_frame_lock;
-      eq_lock_prev_reg <= ev_eq_lock;
+      eq_lock_prev_reg <= eq_lock;
       clip_prev_reg <= ev_clip_status;
       cpr_lock_prev_reg <= ev_cpr_lock;
       slip_pend_reg       <= slip_pend_sum[SLIP_PEND_W] ? {SLIP_PEND_W{1'b1}} :
           slip_pend_sum[SLIP_PEND_W-1:0];
       irq <= |(status_reg & irq_en);
       st_frame_lock <= ev_frame_lock;
-      st_eq_lock <= ev_eq_lock;
+      st_eq_lock <= eq_lock;
       st_slip <= slip_pend_reg != {SLIP_PEND_W{1'b0}};
       st_clip <= ev_clip_status;
       st_los <= ev_los_status;
@@ -270,7 +335,7 @@ module rk_ctl_status (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (count_clear),
-      .increment(eq_lock_prev_reg & ~ev_eq_lock),
+      .increment(eq_lock_prev_reg & ~eq_lock),
       .count    (counts[17*32+:32])
   );
 
