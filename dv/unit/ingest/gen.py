@@ -51,6 +51,22 @@ def make_case(name, rng):
         levels = [36] * 100 + [150] * 20 + [2] * 40 + [36] * 60
         lanes = band_limited(rng, 160 * len(levels), 1.0)
         codes = quantize(lanes * np.repeat(levels, 160)[None, :])
+    elif name == 'clamp':
+        # Integer delays beyond +-8 take the nearest end of the range, and a loss-of-signal count of 0
+        # acts as 1
+        cfg.update(ints=[-16, 15, 9, -9], fracs=[0, 5, 15, 3], los_blocks=0)
+        codes = quantize(band_limited(rng, 160 * 200, 36))
+    elif name == 'saturate':
+        # Shifts of 0 make every loop unstable, so each state runs into both of its bounds: DC offsets and
+        # IQ skew of opposite signs on the two polarizations, then zeros for the top gain, then a loud signal
+        cfg.update(dc_en=1, iq_en=1, gain_en=1, dc_shift=0, iq_shift=0, gain_shift=0)
+        levels = np.repeat([20] * 100 + [0] * 60 + [100] * 60, 160)
+        lanes = band_limited(rng, levels.size, 1.0)
+        skew = np.radians(45)
+        lanes[1] = lanes[1] * np.cos(skew) + lanes[0] * np.sin(skew)
+        lanes[3] = lanes[3] * np.cos(skew) - lanes[2] * np.sin(skew)
+        offsets = np.array([60, -60, 40, -40])[:, None] * (levels > 0)[None, :]
+        codes = quantize(lanes * levels[None, :] + offsets)
     else:
         raise SystemExit(f'unknown case {name}')
     return cfg, codes
@@ -90,9 +106,18 @@ def main():
     cfg, codes = make_case(args.case, rng)
     groups = codes.shape[1] // 160
     print(f'gen: case {args.case}, {groups} groups, clipped codes {int((np.abs(codes + 0.5) > 127).sum())}')
-    out = ingest_ref.correct(codes, cfg)
+    hits = {}
+    out = ingest_ref.correct(codes, cfg, hits)
     rows = ingest_ref.monitor(codes, cfg)
     compare_with_model(codes, cfg, out, rows)
+
+    # Check that every loop state meets both of its bounds
+    if args.case == 'saturate':
+        print('gen: groups at a loop bound: ' + ', '.join(f'{name} {count}' for name, count in sorted(hits.items())))
+        missed = [f'{loop} {side}' for loop in ('dc', 'rho', 'gain') for side in ('low', 'high')
+                  if not hits.get(f'{loop} {side}')]
+        if missed:
+            raise SystemExit(f'gen: no group meets {", ".join(missed)}')
 
     # Numpy checks of the model itself on the last 200 groups
     if args.case == 'loops':
@@ -115,6 +140,15 @@ def main():
             closed = ingest_ref.rsat(((16 - frac) * a + frac * b) * 1024, 12, 10)
             assert np.array_equal(out[lane, 20:], closed), f'deskew lane {lane}'
         print('gen: deskew matches the closed form on all four lanes')
+    if args.case == 'clamp':
+        # Closed form with the integer delays limited to 0 and 16 samples
+        for lane, delay in ((0, 0), (1, 16), (2, 16), (3, 0)):
+            frac = cfg['fracs'][lane]
+            a = codes[lane, 20 - delay:codes.shape[1] - delay]
+            b = codes[lane, 19 - delay:codes.shape[1] - delay - 1]
+            closed = ingest_ref.rsat(((16 - frac) * a + frac * b) * 1024, 12, 10)
+            assert np.array_equal(out[lane, 20:], closed), f'deskew clamp lane {lane}'
+        print('gen: clamped deskew matches the closed form on all four lanes')
 
     with open(os.path.join(args.out, 'input.hex'), 'w') as f:
         for n in range(codes.shape[1]):

@@ -31,8 +31,18 @@ def deskew(codes, ints, fracs):
     return out
 
 
-def correct(codes, cfg):
+def clamp(value, low, high, hits, name):
+    """Limit a loop state, and count the groups that meet each bound in ``hits``."""
+    if value > high:
+        hits[name + " high"] = hits.get(name + " high", 0) + 1
+    elif value < low:
+        hits[name + " low"] = hits.get(name + " low", 0) + 1
+    return min(high, max(low, value))
+
+
+def correct(codes, cfg, hits=None):
     """Return outputs (4, count) in the order XI XQ YI YQ."""
+    hits = {} if hits is None else hits
     s = deskew(codes, cfg['ints'], cfg['fracs'])
     groups = codes.shape[1] // 160
     dc_state = [0] * 4
@@ -47,18 +57,18 @@ def correct(codes, cfg):
                 dc_state[lane] = 0
             else:
                 inc = rs(dc_sums[old][lane], cfg['dc_shift']) if old >= 0 else 0
-                dc_state[lane] = min((1 << 20) - 1, max(-(1 << 20), dc_state[lane] + inc))
+                dc_state[lane] = clamp(dc_state[lane] + inc, -(1 << 20), (1 << 20) - 1, hits, "dc")
             if not cfg['gain_en']:
                 gain_state[lane] = 1 << 21
             else:
                 inc = rs(POWER_TARGET - pow_sums[old][lane], cfg['gain_shift']) if old >= 0 else 0
-                gain_state[lane] = min((1 << 25) - 1, max(0, gain_state[lane] + inc))
+                gain_state[lane] = clamp(gain_state[lane] + inc, 0, (1 << 25) - 1, hits, "gain")
         for pol in range(2):
             if not cfg['iq_en']:
                 rho_state[pol] = 0
             else:
                 inc = rs(corr_sums[old][pol], cfg['iq_shift']) if old >= 0 else 0
-                rho_state[pol] = min((1 << 21) - 1, max(-(1 << 21), rho_state[pol] + inc))
+                rho_state[pol] = clamp(rho_state[pol] + inc, -(1 << 21), (1 << 21) - 1, hits, "rho")
         dc = [int(rsat(v, 8, 13)) for v in dc_state]
         rho = [int(rsat(v, 8, 14)) for v in rho_state]
         gain = [int(rsat(v, 11, 15)) for v in gain_state]
