@@ -330,6 +330,12 @@ CASES["pol45_identity"] = dict(channel=dict(modulation="qpsk", esn0_db=12.0, rot
 GAP_LOCK_THRESH = 0x0800
 CASES["mode_lock_gap"] = dict(CASES["mode_change"], flow=6, eq_lock_thresh=GAP_LOCK_THRESH, lock_gap=1)
 
+# A timing slip on a training sequence, with the line 400 ppm fast against the converter of the other cases,
+# beyond the clock contract, so that rk_tr slips about twice a frame
+FRAME_OFFSET_SLIP = 5764
+CASES["slip_train"] = dict(channel=dict(modulation="qpsk", esn0_db=9.0, ppm=400.0, frame_offset=FRAME_OFFSET_SLIP),
+                           blocks=6 * FRAME, qam16=0, stuff_on_training=1, train_event="tr_slip_event")
+
 # Print the BER of the range-edge cases, for which the specification gives no bound
 for name in ("freq_edge_p", "freq_edge_m", "freq_in_p", "freq_in_m"):
     CASES[name]["ber_print"] = 1
@@ -525,7 +531,7 @@ def training_spans(blocks):
             for index, block in enumerate(blocks) if block["sof"]]
 
 
-def stuffs_on_training(blocks, status, last_block):
+def stuffs_on_training(blocks, status, last_block, event="stuff_event"):
     """(block, training symbol, frame start block, frame start symbol) of every stuff inside a training.
 
     The skipped sample lies at the start of the stuffed block, which leaves as LLR symbol 36 of the block
@@ -533,7 +539,7 @@ def stuffs_on_training(blocks, status, last_block):
     """
     landed = []
     for index, entry in enumerate(status[:last_block]):
-        if not entry["stuff_event"]:
+        if not entry[event]:
             continue
         symbol = index * channel.BLOCK_SYMBOLS + STUFF_SYMBOL
         for first, start, position in training_spans(blocks):
@@ -542,7 +548,7 @@ def stuffs_on_training(blocks, status, last_block):
     return landed
 
 
-def steer_stuff(config, plan, controls, attempts=3):
+def steer_stuff(config, plan, controls, attempts=3, event="stuff_event"):
     """Move the frames until a stuff lands on a training sequence within the run.
 
     A new frame offset changes which symbols carry training, which moves the timing loop a little, so
@@ -552,25 +558,25 @@ def steer_stuff(config, plan, controls, attempts=3):
         tx = channel.generate(config)
         blocks = model_blocks(tx.adc, controls, [], record=("llr", "groups"))
         status = model_blocks.status
-        landed = stuffs_on_training(blocks, status, plan["blocks"])
+        landed = stuffs_on_training(blocks, status, plan["blocks"], event)
         for block, offset, start, position in landed:
-            print(f"stuff at block {block} lands on training symbol {offset} of the frame that starts at "
+            print(f"{event} at block {block} lands on training symbol {offset} of the frame that starts at "
                   f"block {start} symbol {position} (frame offset {config.frame_offset})", flush=True)
         if landed:
             return config, tx, blocks, status
 
         # Centre the training of the nearest frame on a stuff of the run
         stuffs = [index * channel.BLOCK_SYMBOLS + STUFF_SYMBOL for index, entry in
-                  enumerate(status[:plan["blocks"] - 1]) if entry["stuff_event"]]
+                  enumerate(status[:plan["blocks"] - 1]) if entry[event]]
         spans = [first for first, start, _ in training_spans(blocks) if start < plan["blocks"] - 1]
         shifts = [symbol - first - channel.TRAIN_SYMBOLS // 2 for symbol in stuffs for first in spans]
         if not shifts:
             break
         shift = min(shifts, key=abs)
-        print(f"attempt {attempt + 1}: no stuff on a training sequence with frame offset {config.frame_offset}, "
+        print(f"attempt {attempt + 1}: no {event} on a training sequence with frame offset {config.frame_offset}, "
               f"moving the frames by {shift} symbols", flush=True)
         config = replace(config, frame_offset=(config.frame_offset - shift) % channel.FRAME_SYMBOLS)
-    raise SystemExit(f"no stuff lands on a training sequence within {plan['blocks']} blocks after "
+    raise SystemExit(f"no {event} lands on a training sequence within {plan['blocks']} blocks after "
                      f"{attempts} frame offsets")
 
 
@@ -828,7 +834,8 @@ def main():
 
     estimates = CASES[args.case].get("hest_swap") or CASES[args.case].get("fold_check")
     if plan["stuff_on_training"]:
-        config, tx, blocks, status = steer_stuff(config, plan, controls)
+        config, tx, blocks, status = steer_stuff(config, plan, controls,
+                                                 event=CASES[args.case].get("train_event", "stuff_event"))
     else:
         tx = channel.generate(config)
         record = ("llr", "groups", "weights", "trk") if plan["tap_read"] else ("llr", "groups")
