@@ -16,7 +16,20 @@ VL_JOBS ?= 2
 VL_TOP_JOBS ?= $(shell echo $$(( $(CORES) > 4 ? $(CORES) - 2 : $(CORES) )))
 export JOBS VL_JOBS VL_TOP_JOBS
 
-.PHONY: all lint test elab elab-full formal model-test coverage full ber budget tracker-study offset-study upd-study hest-study eqlock-study tr-study synth pnr mutants regs clean
+# One make of the test command (make lint test elab coverage formal) runs lint, elaboration and the proofs
+# one after the other beside the test queue, with their output in $(BUILD)/NAME.log, and coverage once the
+# queue has ended. Every step leaves $(BUILD)/step_NAME.txt, which the step after it waits for.
+BESIDE := $(if $(filter test,$(MAKECMDGOALS)),$(filter lint elab formal,$(MAKECMDGOALS)))
+ifneq ($(BESIDE),)
+MAKEFLAGS += -j$(words $(MAKECMDGOALS))
+CHECK_JOBS := $(shell echo $$(( $(CORES) > 4 ? 2 : 1 )))
+CHECK_ENV := STEP_LOG=1 JOBS=$(CHECK_JOBS)
+$(shell rm -f $(foreach goal,$(MAKECMDGOALS),$(BUILD)/step_$(goal).txt))
+endif
+STEP := bash scripts/step.sh
+wait_for = $(if $(1),@while [ ! -e $(BUILD)/step_$(1).txt ]; do sleep 5; done)
+
+.PHONY: all lint test test-queue elab elab-full formal model-test coverage full ber budget tracker-study offset-study upd-study hest-study eqlock-study tr-study synth pnr mutants regs clean
 
 all: lint test elab
 
@@ -27,13 +40,14 @@ regs:
 
 # Lint both shipped builds with Verilator and slang
 lint:
-	@bash scripts/lint.sh
+	@$(CHECK_ENV) $(STEP) lint bash scripts/lint.sh
 
 # Elaborate with Yosys and check for latches, loops and driver faults: the
 # reduced build whole in CI, every unit at full width in make full
 elab:
+	$(call wait_for,$(filter lint,$(BESIDE)))
 	@mkdir -p $(BUILD)/elab
-	@bash scripts/elab.sh $(BUILD)/elab reduced
+	@$(CHECK_ENV) $(STEP) elab bash scripts/elab.sh $(BUILD)/elab reduced
 
 elab-full:
 	@mkdir -p $(BUILD)/elab_full
@@ -41,22 +55,30 @@ elab-full:
 
 # SymbiYosys proofs of dv/formal, one result line per property
 formal:
+	$(call wait_for,$(lastword $(filter lint elab,$(BESIDE))))
 	@mkdir -p $(BUILD)
-	@bash scripts/formal.sh
+	@$(CHECK_ENV) $(STEP) formal bash scripts/formal.sh
 
 # Self-checking tests: the model beside one queue of the unit and top-level
-# tests of CI and the mutant rows, then the count of every mutant row
+# tests of CI and the mutant rows, then the count of every mutant row. The
+# tests of the queue are built with coverage for make coverage.
 test:
+	@$(STEP) test $(MAKE) --no-print-directory test-queue
+
+test-queue:
 	@mkdir -p $(BUILD)
 	@rm -f $(BUILD)/results.txt $(BUILD)/mutants/v*.json
-	@$(MAKE) --no-print-directory model-test & bash scripts/run_list.sh ci mutants; wait
+	@$(MAKE) --no-print-directory model-test & COVERAGE=1 bash scripts/run_list.sh ci mutants; wait
 	@if python3 scripts/mutants.py report; then echo "PASS mutants" >> $(BUILD)/results.txt; \
 	else echo "FAIL mutants" >> $(BUILD)/results.txt; fi
 	@bash scripts/summary.sh $(BUILD)/results.txt dv/known_issues.txt
 
-# Line, branch and cover point coverage of the last COVERAGE=1 test run
+# Line, branch and cover point coverage of the last make test, or of any
+# COVERAGE=1 runs in the results
 coverage:
-	@python3 scripts/coverage.py
+	$(call wait_for,$(if $(BESIDE),test))
+	@mkdir -p $(BUILD)
+	@set -o pipefail; $(STEP) coverage python3 scripts/coverage.py | tee $(BUILD)/coverage.log
 
 model-test:
 	@echo "== model tests"

@@ -35,13 +35,14 @@ builds=$(echo "$cases" | awk '!seen[$1 " " $2]++ {print $1, $2, $3}')
 
 # Build every testbench first, in list order, so the longest builds start first.
 # A top-level mutant row builds the whole design itself, so it starts beside the
-# top-level build rather than after it.
+# top-level build rather than after it. It builds without coverage, because it
+# reuses nothing of the top-level build and its data is never read.
 while read -r dir lanes beats; do
     [ -n "$dir" ] || continue
     add_job "build $dir $lanes" "" "BUILD_ONLY=1 bash scripts/run_test.sh $dir $lanes $beats"
     if [ "$dir" = dv/top ]; then
         while read -r id test kind; do
-            [ "$kind" = yes ] && [ "${test%%:*}" = top ] && add_job "mutant $id" "" "python3 scripts/mutants.py one $id"
+            [ "$kind" = yes ] && [ "${test%%:*}" = top ] && add_job "mutant $id" "" "COVERAGE= python3 scripts/mutants.py one $id"
         done <<< "$rows"
     fi
 done <<< "$builds"
