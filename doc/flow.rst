@@ -1,7 +1,7 @@
 Build and test flow
 ===================
 
-The test flow builds each testbench once per build with Verilator, writes the vectors of each case from the bit-exact model and runs the cases against them. ``make lint test elab`` is the test command. ``.ci/run`` installs the Python packages and ccache, runs ``make test`` with ``make lint`` and ``make elab`` beside it, and prints where the time went.
+The test flow builds each testbench once per build with Verilator, writes the vectors of each case from the bit-exact model and runs the cases against them. ``make lint test elab coverage formal`` is the test command. ``.ci/run`` installs the Python packages and ccache, runs that command, and prints the coverage table and where the time went.
 
 Test queue
 ----------
@@ -66,7 +66,7 @@ Lint and elaboration
 
 ``make lint`` checks the generated headers and tables against their generators, runs slang on both builds whole, and runs Verilator ``-Wall`` on the whole reduced build and on every unit at full width. The full-width build whole needs more than the memory of the machine, so each unit is linted on its own. ``make elab`` reads the whole reduced build into Yosys and checks it for latches, combinational loops, undriven and multiply driven nets. ``make elab-full`` does the same for every unit at full width, outside CI.
 
-``.ci/run`` runs lint and then elaboration beside the test queue, because they are a few long single-threaded processes. Lint runs two Verilator processes at a time on more than four cores and one on four cores or fewer, so that on a small machine the test queue keeps its cores. They run one after the other, because Yosys needs more than 4 GB to read the whole reduced build. Note that in a 6-core run the two took 1,713 s of the 2,069 s in all, so on eight cores they come close to the length of the test queue. Starting elaboration beside lint would shorten that chain, but it would add Yosys to the two top-level Verilator steps (2.5 GB each), the lint of the whole reduced build (2.6 GB) and the model tests (4.6 GB) at the start of the run, on a machine where the model tests were already stopped once by the out-of-memory killer.
+When ``test`` is a goal of the same make, the Makefile runs lint, elaboration and the proofs one after the other beside the test queue, because they are a few long single-threaded processes, and ``make coverage`` waits for the queue to end. Each of these steps writes its wall and CPU seconds and its exit status to ``build/step_NAME.txt`` (``scripts/step.sh``), the output of lint, elaboration and the proofs goes to ``build/NAME.log``, and the step after it starts once that file is there, whatever the status. The make ends with an error when any step failed. Lint runs two Verilator processes at a time on more than four cores and one on four cores or fewer, so that on a small machine the test queue keeps its cores. They run one after the other, because Yosys needs more than 4 GB to read the whole reduced build. Note that in a 6-core run the two took 1,713 s of the 2,069 s in all, so on eight cores they come close to the length of the test queue. Starting elaboration beside lint would shorten that chain, but it would add Yosys to the two top-level Verilator steps (2.5 GB each), the lint of the whole reduced build (2.6 GB) and the model tests (4.6 GB) at the start of the run, on a machine where the model tests were already stopped once by the out-of-memory killer.
 
 The two Verilator options tried for a cheaper lint change its verdict. ``--lint-only`` in this Verilator runs the whole optimization and scheduling flow, and with ``-O0`` or ``-fno-dfg`` the full-width rk_mimo lint reports ``UNOPTFLAT`` warnings that the default flow does not, so the verdict would change. The default run of rk_mimo at full width takes 115 CPU-seconds and 1.3 GB.
 
@@ -109,14 +109,16 @@ The slip line of rk_cpr addressed by a pointer and the constant masks of the rk_
 Coverage
 --------
 
-Line and branch coverage of the RTL is taken from the test runs themselves. You run the tests with ``COVERAGE=1`` and then ``make coverage``:
+Line and branch coverage of the RTL is taken from the test runs themselves. ``make test`` builds every testbench of its queue with ``COVERAGE=1``, and ``make coverage`` then reads the data of those runs, so CI measures coverage without a second suite:
 
 .. code-block:: sh
 
-   COVERAGE=1 make test
+   make test
    make coverage
 
-``COVERAGE=1`` also works on one test (``COVERAGE=1 scripts/run_test.sh dv/unit/cdiv 16 4``). It makes ``scripts/run_test.sh`` build with Verilator ``--coverage-line --coverage-user``, and each run writes ``coverage.dat`` into its own output folder. The build folder records the setting, so a testbench built the other way is rebuilt. The mutant rows inherit the switch, which keeps the precompiled headers of their unit usable, but their data is not read.
+``COVERAGE=1`` also works on one test (``COVERAGE=1 scripts/run_test.sh dv/unit/cdiv 16 4``), and ``make coverage`` then reads every run that has a line in ``build/results.txt``. It makes ``scripts/run_test.sh`` build with Verilator ``--coverage-line --coverage-user``, and each run writes ``coverage.dat`` into its own output folder. The build folder records the setting, so a testbench built the other way is rebuilt. ``make unit-NAME`` and ``make top-CASE`` build without it.
+
+The mutant rows of a unit inherit the switch, which keeps the precompiled headers and the ccache entries of their unit's build usable. The counters that the switch adds only count, so a row's verdict does not depend on it. The top-level row builds without coverage, because its headers differ from the top-level build anyway and it runs one case. The data of the mutant runs is not read.
 
 ``make coverage`` runs ``scripts/coverage.py``. It takes the data file of every test that has a line in ``build/results.txt``, merges them with ``verilator_coverage`` into ``build/coverage/merged.dat``, writes the annotated sources to ``build/coverage/annotated`` and lists the uncovered lines and branches of each unit in ``build/coverage/uncovered.txt``. It prints one row per unit and one per cover point, and replaces the ``coverage.*`` lines of ``build/results.txt``, so that ``scripts/summary.sh`` counts them with the tests.
 
@@ -154,7 +156,7 @@ The cover points of the test plan are cover properties in bound checkers of thei
    :header: Point, Hit when
 
    ``rk_rx_cov.stuff_on_training``, "a timing stuff of rk_tr moves an interpolant that leaves rk_cpr as a training symbol (symbol 36 of the block, as in ``top.stuff_train``)"
-   ``rk_rx_cov.slip_on_training``, "the same for a timing slip"
+   ``rk_rx_cov.slip_on_training``, "the same for a timing slip (as in ``top.slip_train``)"
    ``rk_ctl_cov.joint_swap``, "a CD swap and a weight swap take effect on one tag"
    ``rk_cdiv_cov.singular_engine0``, "engine 0 returns a result flagged singular (also ``singular_engine1``)"
    ``rk_ctl_cov.cd_data_write_in_swap``, "a ``CD_DATA`` write is performed while a CD swap is pending (also ``cd_data_read_in_swap``)"

@@ -399,7 +399,13 @@ def eq_lock_step(lock, spread):
 
 
 def select_eq_lock(qam16, power_lock, mimo_lock):
-    """Equalizer lock of the status: the power lock in DP-16QAM, rk_mimo's lock in DP-QPSK."""
+    """Equalizer lock of the status for a block of the given mode.
+
+    A DP-16QAM block takes the power lock as it stands once the block has passed the monitor, and a
+    DP-QPSK block rk_mimo's lock after that block. At a change to DP-16QAM the status therefore holds
+    rk_mimo's lock of the last DP-QPSK block until the first DP-16QAM block has passed the monitor, in
+    both builds.
+    """
     return bool(power_lock) if qam16 else bool(mimo_lock)
 
 
