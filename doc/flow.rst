@@ -118,6 +118,19 @@ Line and branch coverage of the RTL is taken from the test runs themselves. ``ma
 
 ``COVERAGE=1`` also works on one test (``COVERAGE=1 scripts/run_test.sh dv/unit/cdiv 16 4``), and ``make coverage`` then reads every run that has a line in ``build/results.txt``. It makes ``scripts/run_test.sh`` build with Verilator ``--coverage-line --coverage-user``, and each run writes ``coverage.dat`` into its own output folder. The build folder records the setting, so a testbench built the other way is rebuilt. ``make unit-NAME`` and ``make top-CASE`` build without it.
 
+The switch doubles the C++ of the top level and more than doubles the CPU of its compile. The table compares builds and runs with and without it on the same RTL, without ccache, on the 8-core machine while other builds and syntheses kept its load average at 11.8 (without) and 19.6 (with) during the two top-level builds, so the CPU seconds compare better than the wall seconds. The builds ran ``BUILD_ONLY=1 JOBS=2 VL_TOP_JOBS=2 scripts/run_test.sh DIR 16 4``, and the case ``scripts/run_test.sh dv/top 16 4 mode_lock_gap`` (``make top-mode_lock_gap``).
+
+.. csv-table::
+   :header: Step, Without coverage, With coverage
+
+   "Top-level build, wall and CPU seconds", "392, 537", "2,234, 1,247"
+   "Top-level Verilator step, CPU seconds and C++ written", "185, 274 MB", "269, 556 MB"
+   "Top-level build, peak memory", 2.8 GB, 4.1 GB
+   "``top.mode_lock_gap`` simulation, CPU seconds and memory", "20.0, 29 MB", "34.1, 648 MB"
+   "``top.mode_lock_gap`` whole (vectors, simulation, check), wall and CPU seconds", "202, 48", "275, 65"
+   "rk_cpr unit build, CPU seconds", 124, 195
+   "rk_ctl unit build, CPU seconds", 38, 40
+
 The mutant rows of a unit inherit the switch, which keeps the precompiled headers and the ccache entries of their unit's build usable. The counters that the switch adds only count, so a row's verdict does not depend on it. The top-level row builds without coverage, because its headers differ from the top-level build anyway and it runs one case. The data of the mutant runs is not read.
 
 ``make coverage`` runs ``scripts/coverage.py``. It takes the data file of every test that has a line in ``build/results.txt``, merges them with ``verilator_coverage`` into ``build/coverage/merged.dat``, writes the annotated sources to ``build/coverage/annotated`` and lists the uncovered lines and branches of each unit in ``build/coverage/uncovered.txt``. It prints one row per unit and one per cover point, and replaces the ``coverage.*`` lines of ``build/results.txt``, so that ``scripts/summary.sh`` counts them with the tests.
