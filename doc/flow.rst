@@ -118,7 +118,7 @@ Line and branch coverage of the RTL is taken from the test runs themselves. ``ma
 
 ``COVERAGE=1`` also works on one test (``COVERAGE=1 scripts/run_test.sh dv/unit/cdiv 16 4``), and ``make coverage`` then reads every run that has a line in ``build/results.txt``. It makes ``scripts/run_test.sh`` build with Verilator ``--coverage-line --coverage-user``, and each run writes ``coverage.dat`` into its own output folder. The build folder records the setting, so a testbench built the other way is rebuilt. ``make unit-NAME`` and ``make top-CASE`` build without it.
 
-The switch doubles the C++ of the top level and more than doubles the CPU of its compile. The table compares builds and runs with and without it on the same RTL, without ccache, on the 8-core machine while other builds and syntheses kept its load average at 11.8 (without) and 19.6 (with) during the two top-level builds, so the CPU seconds compare better than the wall seconds. The builds ran ``BUILD_ONLY=1 JOBS=2 VL_TOP_JOBS=2 scripts/run_test.sh DIR 16 4``, and the case ``scripts/run_test.sh dv/top 16 4 mode_lock_gap`` (``make top-mode_lock_gap``).
+The switch doubles the C++ of the top level and more than doubles the CPU of its compile. The table compares builds and runs with and without it on the same RTL, without ccache, on the 8-core machine while other builds and syntheses kept its load average at 11.8 (without) and 19.6 (with) during the two top-level builds, so the CPU seconds compare better than the wall seconds. The builds ran ``BUILD_ONLY=1 JOBS=2 VL_TOP_JOBS=2 scripts/run_test.sh DIR 16 4``. The case ran ``scripts/run_test.sh dv/top 16 4 mode_lock_gap`` (``make top-mode_lock_gap``) on each build, one after the other at a load average of about 11, with the vectors from the model cache, so its figures hold the simulation and the check.
 
 .. csv-table::
    :header: Step, Without coverage, With coverage
@@ -126,8 +126,8 @@ The switch doubles the C++ of the top level and more than doubles the CPU of its
    "Top-level build, wall and CPU seconds", "392, 537", "2,234, 1,247"
    "Top-level Verilator step, CPU seconds and C++ written", "185, 274 MB", "269, 556 MB"
    "Top-level build, peak memory", 2.8 GB, 4.1 GB
-   "``top.mode_lock_gap`` simulation, CPU seconds and memory", "20.0, 29 MB", "34.1, 648 MB"
-   "``top.mode_lock_gap`` whole (vectors, simulation, check), wall and CPU seconds", "202, 48", "275, 65"
+   "``top.mode_lock_gap`` simulation, CPU seconds and memory", "9.7, 29 MB", "20.3, 653 MB"
+   "``top.mode_lock_gap`` simulation and check, wall and CPU seconds", "22, 21", "39, 37"
    "rk_cpr unit build, CPU seconds", 124, 195
    "rk_ctl unit build, CPU seconds", 38, 40
 
