@@ -128,6 +128,7 @@ The switch doubles the C++ of the top level and more than doubles the CPU of its
    "Top-level build, peak memory", 2.8 GB, 4.1 GB
    "``top.mode_lock_gap`` simulation, CPU seconds and memory", "9.7, 29 MB", "20.3, 653 MB"
    "``top.mode_lock_gap`` simulation and check, wall and CPU seconds", "22, 21", "39, 37"
+   "rk_mimo unit build, wall and CPU seconds (load average 9 to 10)", "76, 105", "145, 233"
    "rk_cpr unit build, CPU seconds", 124, 195
    "rk_ctl unit build, CPU seconds", 38, 40
 
