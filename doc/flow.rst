@@ -132,6 +132,8 @@ The switch doubles the C++ of the top level and more than doubles the CPU of its
    "rk_cpr unit build, CPU seconds", 124, 195
    "rk_ctl unit build, CPU seconds", 38, 40
 
+``.ci/run`` has not been run with coverage, so the CI time with it is not measured.
+
 The mutant rows of a unit inherit the switch, which keeps the precompiled headers and the ccache entries of their unit's build usable. The counters that the switch adds only count, so a row's verdict does not depend on it. The top-level row builds without coverage, because its headers differ from the top-level build anyway and it runs one case. The data of the mutant runs is not read.
 
 ``make coverage`` runs ``scripts/coverage.py``. It takes the data file of every test that has a line in ``build/results.txt``, merges them with ``verilator_coverage`` into ``build/coverage/merged.dat``, writes the annotated sources to ``build/coverage/annotated`` and lists the uncovered lines and branches of each unit in ``build/coverage/uncovered.txt``. It prints one row per unit and one per cover point, and replaces the ``coverage.*`` lines of ``build/results.txt``, so that ``scripts/summary.sh`` counts them with the tests.
