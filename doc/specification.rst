@@ -95,6 +95,7 @@ Every loop result measured on the block with tag ``t`` takes effect at the block
    Timing recovery NCO, 50, ``RK_EP_TR``
    Polarization tracker, 16, ``RK_EP_TRK``
    Frequency word into rk_cpr, 64, ``RK_EP_FREQ``
+   Frequency word of a first detection into rk_cpr, 96, ``RK_EP_FREQ`` + 32
    Pilot slip correction, 32, ``RK_EP_SLIP``
    Frequency-domain weight update (swap tag after the snapshot), 120, ``RK_EP_UPD``
    Training-derived weights (swap tag after the training block), 576, ``RK_EP_HEST``
@@ -147,7 +148,7 @@ The ring must be deeper than the distance in blocks between its write and its la
    rk_tr loop, CD spectrum of block ``t`` (``hold``), "No update, and ``delta`` keeps its value. On the first block after a run a tracking loop resumes, and any other state restarts acquisition from the held integrator (``doc/tr.rst``).", "None, the restart is taken at the overflow (``doc/tr.rst``)"
    rk_mimo tracker, Tracker input of block ``t``, Matrix held, None
    rk_upd, Beat 0 of block ``t`` on ``cd_*``, "No snapshot, the update whose write opens here is dropped, no ``swap_req`` (``doc/upd.rst``)", None
-   rk_sync, Search result and reference symbol of block ``t``, "Search ends, a pending first detection is dropped and a lock falls at block ``t + 24``. The block adds nothing to the fine frequency sum, so the frame that holds it gives no fine word (``doc/sync.rst``)", The same as loss of signal
+   rk_sync, Search result and reference symbol of block ``t``, "Search ends, an unconfirmed lock is withdrawn with ``det_drop``, and any lock falls at block ``t + 24`` and is counted in ``CNT_FRAME_LOSS``. The block adds nothing to the fine frequency sum, so the frame that holds it gives no fine word (``doc/sync.rst``)", The same as loss of signal
 
 When the signal returns the flag clears with the first group decided after it, and every unit resumes on the first block without the flag. A timing loop that was tracking resumes on that block with its held integrator, adaptation resumes at once and the frame search runs on every block from then on. Because the timing phase stays under control, the training keeps its place in the block and the equalizer does not have to follow a drift. A timing loop that had not reached Track starts its acquisition 50 blocks later, with ``delta`` at the held integrator.
 
@@ -172,38 +173,39 @@ A drop report (``det_drop``) frees the H path in its own cycle (``doc/upd.rst``)
 Acquisition budget
 ------------------
 
-Acquisition is counted from the write that sets ``CTRL.DP_EN`` with the CD coefficients loaded and committed, for the worst training position, at the status port of the full-width build. The target is four frames (512 blocks). The loop steps are bound to block tags, so they take the same block counts in both builds. A block reaches the rk_sync input 74 blocks after it leaves the ADC at full width (rk_ingest 9, rk_tr 12, rk_cdc 22 and rk_mimo 31 cycles), where the reduced build adds about 10, so a reduced-build test must add the full-width figure back before it compares with the target. The table counts the block at the ADC whose effect a step waits for, and the last row adds the pipeline to the status port.
+Acquisition is counted from the write that sets ``CTRL.DP_EN`` with the CD coefficients loaded and committed, for the worst training position, at the status port of the full-width build. The target is four frames (512 blocks). The loop steps are bound to block tags, so they take the same block counts in both builds. A block reaches the rk_sync input 74 blocks after it leaves the ADC at full width (rk_ingest 9, rk_tr 12, rk_cdc 22 and rk_mimo 31 cycles), where the reduced build adds about 10, so a reduced-build test must add the full-width figure back before it compares with the target. The table counts the block at the ADC whose effect a step waits for, and the last rows add the pipeline to the status port.
+
+Frame lock is declared at the first detection (``doc/sync.rst``), and the frame search runs from the effect point of the timing preset. The worst training position has its last block one block before that point, so the search first finds the next training, one frame later.
 
 .. csv-table::
-   :header: Step, Blocks, Ends by block
+   :header: Step, "Blocks, reset settings", "Ends by block, reset settings", "Ends by block, ``ACQ_LOG2`` = 7"
 
-   Feed-forward timing estimate (2^ACQ_LOG2 = 32 blocks) and its effect point, 32 + 50, 82
-   Wide-gear timing loop, 128, 210
-   "Worst training position, training block ``r``", 126, 336
-   "Last training block ``r + 2`` searched, first detection", 2, 338
-   Confirming detection one frame later, 128, 466
-   "Lock applied to the frame outputs (block ``t + 24``), which covers rk_sync's report latency of 15 cycles", 24, 490
-   Pipeline from the ADC to the rk_sync input and the status port, 74, 564
+   "Feed-forward timing estimate (2^ACQ_LOG2 blocks) and its effect point, where the search starts", 32 + 50, 82, 178
+   "Worst training position, training block ``r``, whose training ends in the block after one that ended just before the search started", 125, 207, 303
+   "Last training block ``r + 2`` searched, first detection", 2, 209, 305
+   "Lock applied to the frame outputs (block ``t + 24``), which covers rk_sync's report latency of 15 cycles", 24, 233, 329
+   Pipeline from the ADC to the rk_sync input, 74, 307, 403
+   "Status register of rk_ctl (``st_frame_lock``, one cycle)", 1, 308, 404
 
-The search finds the training at any mixing of the two outputs, so the first training after the wide gear is detected even when the blind equalizer has not yet separated the polarizations (``doc/sync.rst``). Frame lock therefore comes at block 564 at the status port, 52 blocks after the target, and the settings of the impaired channel (``ACQ_LOG2`` = 7) move it 96 blocks later, to block 660. The timing loop uses 210 blocks of the four frames, so the first training after it can lie as late as block 336, and the confirming training one frame later cannot fit.
+Frame lock therefore comes by block 308 at the status port with the reset settings and by block 404 with the settings of the impaired channel, 204 and 108 blocks inside the target, in both modes. The search finds the training at any mixing of the two outputs, so the first training after the preset is detected even when the blind equalizer has not yet separated the polarizations. The confirmation follows one frame later, and ``frame_conf`` reaches the frame outputs by block 361 + 74 = 435 (531 with ``ACQ_LOG2`` = 7). Only the functions that need a trusted frame position wait for it (``doc/sync.rst``). A first training that the search misses, or a false detection that is not replaced before the real training, puts frame lock one frame later, at block 436 (532), and a training that moves by more than one symbol before its confirmation drops the lock after a frame. A repeated timing preset restarts the search, so a case whose preset misses locks only after the repeat (``doc/tr.rst``).
 
 In DP-QPSK equalizer lock is declared by rk_mimo from the tracker output error over the last 16 blocks (``doc/mimo.rst``), so it does not wait for rk_cpr. In DP-16QAM it is judged by rk_ctl's monitor on rk_cpr's output, from the spread of the output power about the Godard radius over windows of 32 tags (``doc/ctl.rst``), because the ring distance of rk_mimo does not see an output at the wrong gain or mixed. The power needs no carrier phase, so the lock does not wait for rk_cpr's frequency word or for frame lock. The status port, ``LIVE.EQ_LOCK``, ``STATUS.EQ_LOCK`` and ``CNT_EQ_LOSS`` take the lock of the mode of the block at the monitor, and no unit of the datapath takes either lock. At full width the DP-16QAM lock of a window reaches the status port 86 blocks after the last block of the window leaves rk_mimo (68 through rk_cpr and 18 cycles in the monitor), and a window starts only at a tag that is a multiple of 32.
 
-Without ``UPD_CFG.HEST_EN`` the weights converge by blind adaptation while the frames pass, and the budget holds no bound for it. In ``acq_16qam_1`` (``make test``) DP-16QAM equalizer lock comes at 235.6 blocks in the reduced build and 367.6 with the full-width latency, ahead of frame lock (367.7 and 441.7 blocks). With ``HEST_EN`` set, the steps after the first detection run as follows. The two window rows give the DP-16QAM lock, and DP-QPSK takes a window of 16 blocks without the wait and without rk_cpr, so it ends by block 1018.
+Without ``UPD_CFG.HEST_EN`` the weights converge by blind adaptation while the frames pass, and the budget holds no bound for it. In ``acq_16qam_1`` (``make test``) DP-16QAM equalizer lock comes at 235.6 blocks in the reduced build and 367.6 with the full-width latency, ahead of frame lock (367.7 and 441.7 blocks). With ``HEST_EN`` set, the steps after the first detection run as follows at the reset settings. The two window rows give the DP-16QAM lock, and DP-QPSK takes a window of 16 blocks without the wait and without rk_cpr, so it ends by block 889.
 
 .. csv-table::
    :header: Step, Blocks, Ends by block
 
-   "First detection of training block ``r`` (above)", , 338
-   "Detection report and coarse peak at rk_upd, at most ``r + 102`` (``doc/upd.rst``)", 100, 438
-   "Estimate, inversion and combination, shadow writes and swap at ``r + 576`` (``RK_EP_HEST``)", 474, 912
-   "First tracker correction after the swap (``RK_EP_TRK``), with the tracker preset", 16, 928
-   "Wait for the next window of 32 tags, at most", 31, 959
-   Equalizer lock window, 32, 991
-   "rk_cpr and the monitor at full width (68 + 18)", 86, 1077
-   Pipeline from the ADC to the rk_mimo output, 74, 1151
+   "First detection of training block ``r`` (above)", , 209
+   "Detection report and coarse peak at rk_upd, at most ``r + 102`` (``doc/upd.rst``)", 100, 309
+   "Estimate, inversion and combination, shadow writes and swap at ``r + 576`` (``RK_EP_HEST``)", 474, 783
+   "First tracker correction after the swap (``RK_EP_TRK``), with the tracker preset", 16, 799
+   "Wait for the next window of 32 tags, at most", 31, 830
+   Equalizer lock window, 32, 862
+   "rk_cpr and the monitor at full width (68 + 18)", 86, 948
+   Pipeline from the ADC to the rk_mimo output, 74, 1022
 
-DP-16QAM equalizer lock from the training-derived weights therefore comes no earlier than block 1151 at the status port, 639 blocks after the target, and later if the tracker needs more than one correction to settle after the swap. A swap at ``r + 150`` would bring this row to block 725, still 213 blocks late (592 and 80 in DP-QPSK), because the worst training position follows a timing acquisition of 210 blocks. The target needs the swap within 150 blocks of the training block and timing lock within one frame. The H path cannot reach 150 blocks, even with its steps side by side and sixteen inversion engines, because its peak arrives 102 blocks after the training block (``doc/upd.rst``, schedule for a swap within 150 blocks). The top-level acquisition cases print the blocks to frame lock and to equalizer lock of their own training position. A reduced-build case adds the full-width pipeline of 74 blocks, and in DP-16QAM 58 more for rk_cpr's pipeline of 39 cycles and one beat and the 18 cycles of the monitor. The reduced build already holds the delay line of rk_cpr (28 blocks), and its own share of the pipelines stays in the count as margin.
+DP-16QAM equalizer lock from the training-derived weights therefore comes no earlier than block 1022 at the status port, 510 blocks after the target, and later if the tracker needs more than one correction to settle after the swap. A swap at ``r + 150`` would bring this row to block 596, still 84 blocks late (463 and inside the target in DP-QPSK). The target needs the swap within about 65 blocks of the training block in DP-16QAM, so the training-derived weights are not part of the acquisition budget, and equalizer lock must come from blind convergence by the time frame lock comes. The H path cannot reach 150 blocks, even with its steps side by side and sixteen inversion engines, because its peak arrives 102 blocks after the training block (``doc/upd.rst``, schedule for a swap within 150 blocks). The top-level acquisition cases print the blocks to frame lock and to equalizer lock of their own training position. A reduced-build case adds the full-width pipeline of 74 blocks, and in DP-16QAM 58 more for rk_cpr's pipeline of 39 cycles and one beat and the 18 cycles of the monitor. The reduced build already holds the delay line of rk_cpr (28 blocks), and its own share of the pipelines stays in the count as margin.
 
 The H path derives its taps from the training derotated by the word of the detection peak, and multiplies them by exp(+jωt), with ω that word and t the tap's lag, before it transforms them to H(k), because rk_mimo applies its weights ahead of rk_cpr's derotation. rk_sync measures the word over the detected training itself, from a delay line of 32 blocks addressed by tag, which covers its report latency plus the three training blocks at full width (``doc/sync.rst``). The H ring in rk_upd holds every consecutive block from the CD output for the worst full-width latency of rk_sync's detection report plus three blocks, addressed by tag (``doc/upd.rst`` gives the storage budget). If rk_sync finds no confirming detection at the same position one frame after the first, the estimate is dropped before its weights are written, and the search starts again.
 

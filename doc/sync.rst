@@ -3,7 +3,9 @@ Frame search and frequency estimation (rk_sync)
 
 rk_sync watches the tracker output of rk_mimo, finds the training sequence of every frame by differential correlation, keeps frame lock and measures the carrier frequency offset. It drives the frame position used by rk_cpr, rk_upd and rk_demap, the detection report used by rk_upd and the frequency word used by rk_cpr and rk_upd. It never changes the symbol stream.
 
-The search works on the signs of differential products only, so a detection does not depend on the level of the equalizer output. The phase that the signs discard is measured again at full precision over the training of a first detection, for the H path, and at the position where the confirming detection is expected, for the coarse frequency word.
+Frame lock is declared at the first detection, and the training one frame later confirms it. Two flags carry the result. ``frame_lock`` is set from the block of the first detection on, and it is what rk_cpr's derotation, the known-symbol mask and rk_demap's frame sideband use. ``frame_conf`` is set from the block of the confirmation on, and everything that must trust the frame position waits for it: the fine frequency of rk_sync, the pilot slip decisions of rk_cpr, the pilot error count and the CPR lock of rk_ctl's monitor, and the known-symbol error of rk_upd's carrier route (``doc/upd.rst``), whose route choice keys on ``frame_conf`` as rk_cpr passes it on its output stream.
+
+The search works on the signs of differential products only, so a detection does not depend on the level of the equalizer output. The phase that the signs discard is measured again at full precision over the training of a first detection, for the H path and for the coarse word that rk_cpr uses until the confirmation, and at the position where the confirming detection is expected, for the coarse word of the confirmation.
 
 Symbols are numbered in stream order. Symbol ``i`` of the block with tag ``t`` sits at position ``120 t + i`` of the stream, and beat ``b`` of the block carries ``i = b*SY`` to ``(b+1)*SY - 1``. Every rule below is stated on this numbering, so the results do not depend on the build. All rounding is round half up (add half an LSB, shift arithmetically), and ``sat(v, W)`` clamps to a signed ``W``-bit word.
 
@@ -58,7 +60,7 @@ A false detection needs random data to reach ``M`` = 192. For independent random
    "DP-QPSK, Es/N0 = 7.33 dB, random mixing", "mean 321, 1st percentile 294, threshold 11.3 deviations below the mean"
    "DP-16QAM, Es/N0 = 13.90 dB, mixed by 45 degrees", "mean 352, 1st percentile 344, threshold 57 deviations below the mean"
 
-The detection probability of a training is therefore above 1 − 1e-27 in both modes at any mixing. Equalizer error is not included, and it lowers ``M`` while the weights converge. A false detection in SEARCH or CONFIRM is reported as a first detection, and the next real training replaces it, so frame lock is not delayed, but the H path drops the estimate that the false detection started. A false detection that reads crossed also requests a row exchange. The real training then reads crossed as well and requests the exchange back, and it is confirmed one frame later as usual. Only a real training that comes within 32 blocks after a crossed false detection, before its exchange block, is not taken, and lock then comes one frame later. In LOCK a false detection is ignored.
+The detection probability of a training is therefore above 1 − 1e-27 in both modes at any mixing. Equalizer error is not included, and it lowers ``M`` while the weights converge. A false detection in SEARCH or CONFIRM is reported as a first detection and sets frame lock at its own position. The next real training replaces it and moves the frame position, so confirmed lock is not delayed, but the H path drops the estimate that the false detection started and the blocks in between carry a wrong frame position without ``frame_conf``. A false detection that reads crossed also requests a row exchange. The real training then reads crossed as well and requests the exchange back, and it is confirmed one frame later as usual. Only a real training that comes within 32 blocks after a crossed false detection, before its exchange block, or within 23 blocks after two frame decisions (see Frame lock), is not taken, and lock then comes one frame later. In LOCK a false detection is ignored.
 
 Every block gives one search result. When several positions of one block are detections, the one with the lowest symbol index ``i`` wins, and the result is crossed or matched as that position is. The block with tag ``t`` and winning index ``i`` places the training start at
 
@@ -68,26 +70,32 @@ Every block gives one search result. When several positions of one block are det
 Frame lock
 ----------
 
-The lock state machine takes one search result per block in tag order. It keeps the expected tag ``x_tag`` and the expected index ``x_idx``. A result matches when it is a matched detection at index ``x_idx`` in the block with tag ``x_tag``.
+The lock state machine takes one search result per block in tag order. It keeps the expected tag ``x_tag`` and the expected index ``x_idx``. In CONFIRM frame lock is held but not confirmed, and in LOCK it is confirmed. Every lock change is a frame decision that is applied 24 blocks later (see Frame position outputs).
+
+A result is near the expected position when it is a matched detection at most one symbol from index ``x_idx`` of block ``x_tag`` in stream order: index ``x_idx - 1``, ``x_idx`` or ``x_idx + 1`` of block ``x_tag``, index 119 of block ``x_tag - 1`` when ``x_idx`` is 0, or index 0 of block ``x_tag + 1`` when ``x_idx`` is 119. The last block that can hold a near result, ``x_end``, is ``x_tag + 1`` when ``x_idx`` is 119 and ``x_tag`` otherwise. A result matches in LOCK when it is a matched detection at index ``x_idx`` in block ``x_tag``.
 
 .. csv-table::
    :header: State, Result, Action, Next state
 
-   SEARCH, matched result at index ``i`` in block ``t``, first detection reported and ``x_tag = t + 128`` and ``x_idx = i``, CONFIRM
-   SEARCH, "crossed result at index ``i`` in block ``t``, no exchange pending", "first detection reported, exchange requested for block ``t + 32`` and ``x_tag = t + 128`` and ``x_idx = i``", CONFIRM
-   CONFIRM, match, confirming detection reported and lock declared (``frame_event``) and the coarse estimate starts, LOCK
-   CONFIRM, any other matched result in block ``t``, ``det_drop`` with a new first detection and ``x_tag = t + 128`` and ``x_idx = i``, CONFIRM
-   CONFIRM, "crossed result at index ``i`` in block ``t``, no exchange pending", "``det_drop`` with a new first detection, exchange requested for block ``t + 32`` and ``x_tag = t + 128`` and ``x_idx = i``", CONFIRM
-   CONFIRM, no detection in block ``x_tag``, ``det_drop``, SEARCH
+   SEARCH, "first detection at index ``i`` in block ``t``", "first detection reported, frame lock decided at this position and ``x_tag = t + 128`` and ``x_idx = i``", CONFIRM
+   CONFIRM, near result at index ``i`` in block ``t``, "confirming detection reported, confirmed lock decided at this position (``frame_event``), ``x_tag = t + 128`` and ``x_idx = i``, and the coarse estimate starts when the result is at ``x_idx`` in block ``x_tag``", LOCK
+   CONFIRM, "any other first detection at index ``i`` in block ``t``", "``det_drop`` with a new first detection, frame lock decided at the new position and ``x_tag = t + 128`` and ``x_idx = i``", CONFIRM
+   CONFIRM, "no near result and no first detection in block ``x_end``", "``det_drop`` and ``frame_loss_event``, and frame lock falls", SEARCH
    LOCK, match, confirming detection reported and ``frame_event`` and miss count cleared and ``x_tag = x_tag + 128``, LOCK
    LOCK, no match in block ``x_tag``, ``frame_miss_event`` and the miss count is incremented and ``x_tag = x_tag + 128``, LOCK
-   LOCK, miss count reaches ``cfg_miss_limit``, ``frame_loss_event``, SEARCH
+   LOCK, miss count reaches ``cfg_miss_limit``, "``frame_loss_event``, and frame lock falls", SEARCH
 
-A newer detection replaces a pending one, so a false first detection costs no more than the time to the next real training. In LOCK, results other than the match are ignored and not reported. A limit of 0 behaves like 1.
+A first detection is a matched result, or a crossed result while no exchange is pending, in SEARCH or CONFIRM, that is not near and that comes when at most one frame decision was made on the 23 blocks before it. The last rule bounds the queue of decisions at three. A result that fails it counts as a block without a detection, which can only happen within 23 blocks after a lock that fell and a new detection, and then costs one frame. In LOCK, results other than the match are ignored and not reported. A limit of 0 behaves like 1.
+
+The confirming training may lie one symbol away from the first, because the timing loop is still pulling in over that frame. The search starts at the effect point of the timing preset (see below). A preset within the pull-in range of the PI loop leaves a frequency error below about ``K/32`` = 256 units of ``delta`` (``doc/tr.rst``), which moves the interpolants by at most 256 × 20480 / 2^24 = 0.31 interpolants, or 0.23 symbols, over the 128 blocks of a frame. The lock check of the timing loop can add one half-symbol step in that frame, and a second step needs the phase to drift by another half symbol, which takes more than two frames at that error. The training therefore moves by at most 0.73 symbols, which the decision of the equalizer output can round to one symbol. A confirmation at a moved position confirms the lock at the confirming position, so ``frame_sym`` and ``frame_ref_tag`` move by one symbol with ``frame_conf``. The coarse word of the confirmation is measured at the expected position only, so a moved confirmation gives none, and the word of the first detection stays in use until the fine word. In LOCK the position is exact.
 
 Crossed results are used in SEARCH and CONFIRM. In LOCK, and while an exchange is pending, a crossed result counts as a block without a detection. An exchange is pending from its request until the result of block ``t + 32`` (the exchange block) has arrived, and that result may already request the next one. Because rk_mimo applies the exchange ahead of the confirming training, a crossed first detection is confirmed on the matched outputs one frame later. A crossed result in the block ``x_tag`` replaces the pending first detection like any other, because while the outputs are still mixed the pairing can change from one training to the next. When the confirmation does not come, ``det_drop`` follows as for any first detection and the outputs stay in their new order.
 
-``s_restart`` and ``s_hold`` are flags of the block on ``s_*``, taken with its beat 0 and kept by tag until the block's result. The result of a flagged block is not used for the search. Instead the state machine goes to SEARCH, ``frame_loss_event`` pulses when this ends a lock and ``det_drop`` when it ends CONFIRM, and a lock that ends is dropped like a loss, at the block 24 blocks later. A run of held blocks keeps the state machine in SEARCH, and the search starts again with the result of the first block after the run.
+``s_restart`` and ``s_hold`` are flags of the block on ``s_*``, taken with its beat 0 and kept by tag until the block's result. The result of a flagged block is not used for the search. Instead the state machine goes to SEARCH. When this ends CONFIRM or LOCK, ``frame_loss_event`` pulses, ``det_drop`` pulses as well for CONFIRM, and frame lock falls at the block 24 blocks later. A run of held blocks keeps the state machine in SEARCH, and the search starts again with the result of the first block after the run.
+
+In rk_rx ``s_hold`` is the loss-of-signal flag of the block or the absence of rk_tr's search flag. rk_tr sets the search flag from the first block that takes a preset of its timing loop (the block ``t1 + 50`` of ``doc/tr.rst``), keeps it through Track and clears it from the first block that takes the held integrator of a restarted acquisition (the end of a hold outside Track and a repeated preset) or follows an overflow. Results before the effect point of the first preset are therefore ignored, and a repeated preset drops the lock, confirmed or not, and restarts the search at the effect point of the new preset. The flag travels by tag in its own ring of rk_rx (``u_search_flags``) beside the loss-of-signal flags.
+
+A datapath reset clears frame lock together with the rest of rk_sync and is not counted as a loss, confirmed or not.
 
 Detection report
 ----------------
@@ -103,7 +111,7 @@ rk_sync reports each detection that the state machine acts on, directly from the
    ``det_confirm``, 1, With ``det_valid``: the detection is at the same position one frame after an earlier one and sets or holds frame lock
    ``det_drop``, 1, One-cycle pulse: the pending first detection is withdrawn and the search restarts
 
-Every report with ``det_confirm`` low is a first detection, and it is followed by exactly one of a report with ``det_confirm`` high at the same ``det_sym`` one frame later, or ``det_drop``. When a new first detection replaces a pending one, ``det_drop`` and the new ``det_valid`` are asserted in the same cycle, and the drop refers to the earlier detection. Note that a drop is decided by the result of block ``x_tag``, so it follows the first detection by 128 blocks plus the same latency as a report. Every decision acts on block tags, so the reports and drops carry the same contents in both builds and only their cycle differs.
+Every report with ``det_confirm`` low is a first detection, and it is followed by exactly one of a report with ``det_confirm`` high one frame later, at the same position or one symbol from it, or ``det_drop``. When a new first detection replaces a pending one, ``det_drop`` and the new ``det_valid`` are asserted in the same cycle, and the drop refers to the earlier detection. Note that a drop is decided by the result of block ``x_tag``, so it follows the first detection by 128 blocks plus the same latency as a report. Every decision acts on block tags, so the reports and drops carry the same contents in both builds and only their cycle differs.
 
 The report latency is 15 clock edges from the edge that takes the last beat of the block holding the last training symbol to the edge that sets ``det_valid``, in both builds. At full width the report therefore comes at most 15 blocks after that block, and rk_upd's ring must hold the three training blocks and 15 blocks more.
 
@@ -141,12 +149,23 @@ The peak follows ``det_valid`` by at most 52 cycles at full width and 61 at redu
 Frame position outputs
 ----------------------
 
-A lock decision made on the block with tag ``t`` is applied at the block with tag ``t + 24``. ``frame_lock``, ``frame_sym`` and ``frame_ref_tag`` change in the clock edge at which rk_sync accepts beat 0 of that block. A unit that samples them with beat 0 of each block on the same stream therefore sees the new values from block ``t + 25`` on, in both builds. A loss decision and the drop of a lock by a flagged block are applied in the same way, and they clear ``frame_lock`` but keep ``frame_sym`` and ``frame_ref_tag``. Up to two decisions wait for their block, because a flagged block can end a lock whose own decision has not been applied yet. The lock is then set at its block and cleared at the later one.
+A frame decision made on the block with tag ``t`` is applied at the block with tag ``t + 24``. ``frame_lock``, ``frame_conf``, ``frame_sym`` and ``frame_ref_tag`` change in the clock edge at which rk_sync accepts beat 0 of that block. A unit that samples them with beat 0 of each block on the same stream therefore sees the new values from block ``t + 25`` on, in both builds.
+
+.. csv-table::
+   :header: Decision, ``frame_lock``, ``frame_conf``, ``frame_sym`` and ``frame_ref_tag``
+
+   First detection, 1, 0, Position of the detection
+   Confirmation, 1, 1, Position of the confirming detection
+   "Loss, failed confirmation, flagged block", 0, 0, Kept
+
+Up to three decisions wait for their block, because a flagged block can end a lock whose own decision has not been applied yet, and a new first detection can follow. Each is applied at its own block.
 
 ``frame_event``, ``frame_miss_event`` and ``frame_loss_event`` pulse for one cycle when the decision is made. Their cycle depends on the build, only their count and order are fixed.
 
 Coarse frequency
 ----------------
+
+The word of a first detection is the coarse word of its own peak, ``W_c = 8 A_c`` with ``A_c`` the angle of the unnormalized ``P`` of the detection peak (below), presented with ``freq_tag = t + 96``, where ``t`` is the tag of the detection block. It follows the report by as much as the peak and the angle together, up to about 90 cycles at full width, so it cannot use the effect point of 64 blocks. The word is given only to a measured first detection and only when no earlier word of rk_sync still waits for its block. This holds while a word of a first detection waits (its block ``t + 96``) and for 88 blocks after a lock that falls from LOCK (24 blocks to the frame outputs and 64 for the last fine word), because rk_cpr holds one pending word and a newer word would replace it in one build and not in the other. A first detection without a word leaves rk_cpr on the word it had.
 
 While the state machine is in CONFIRM, rk_sync captures the three blocks with tags ``x_tag - 2`` to ``x_tag``, which hold the expected training, with each symbol reduced to ``r = sat(round(s / 2^4), 8)`` per dimension. After the last beat of block ``x_tag`` it correlates pairs of symbols four positions apart with the training, sixteen pairs per output per cycle:
 
@@ -158,18 +177,18 @@ While the state machine is in CONFIRM, rk_sync captures the three blocks with ta
 
 which always fits 21 bits. The pairs span four symbols rather than one, because the angle of products of neighbouring symbols carries the noise and the residual intersymbol interference of an equalizer that is still converging almost unreduced, and the four-symbol angle divides that error by about four. At ±4 GHz the four-symbol angle is ±1/4 cycle, which leaves a quarter cycle of margin to the wrap.
 
-It is presented with ``freq_tag = t + 64``, where ``t`` is the tag of the confirming block. ``P`` is computed whether or not the match comes, and it is used only with a match in the same block.
+It is presented with ``freq_tag = t + 64``, where ``t`` is the tag of the confirming block. ``P`` is computed whether or not the match comes, and it is used only with a confirmation at exactly ``x_idx`` in block ``x_tag``.
 
 Fine frequency
 --------------
 
-Once lock is applied, the reference symbol of each block is the symbol at ``frame_sym`` of frame block ``j = (t - frame_ref_tag) mod 128``. Its known value ``K[j]`` is training symbol 0 for ``j`` = 0, training symbol 120 for ``j`` = 1 and the pilot of frame block ``j`` otherwise, so the reference symbols of a frame are exactly 120 symbols apart. rk_sync uses the values of ``frame_lock``, ``frame_sym`` and ``frame_ref_tag`` that it drives when beat 0 of the block is accepted.
+Once confirmed lock is applied (``frame_conf``), the reference symbol of each block is the symbol at ``frame_sym`` of frame block ``j = (t - frame_ref_tag) mod 128``. Its known value ``K[j]`` is training symbol 0 for ``j`` = 0, training symbol 120 for ``j`` = 1 and the pilot of frame block ``j`` otherwise, so the reference symbols of a frame are exactly 120 symbols apart. rk_sync uses the values of ``frame_conf``, ``frame_sym`` and ``frame_ref_tag`` that it drives when beat 0 of the block is accepted.
 
 For both outputs, the reference symbol is stripped of its modulation and reduced:
 
 ``z = sat(round(s conj(K) / 2^4), 8)``, with ``K`` as ±1 per dimension
 
-A block whose ``s_restart`` or ``s_hold`` flag is set is treated as a block without lock, so its reference symbol is not taken. For ``j`` = 1 to 127, when the reference symbol of frame block ``j - 1`` was taken in the previous block, the product ``z[j] conj(z[j-1])`` of X and that of Y are added to the sum ``F`` (26 bits signed per dimension). Every other block, frame block 0 included, clears ``F`` and its count of products. When frame block 127 ends with all 127 products in ``F``, the fine estimate starts. A flagged block therefore costs its frame the fine word, even when the lock that it drops is still held at frame block 127. Its angle ``D`` (2^-18 cycles) is the phase advance over 120 symbols, modulo one cycle. With the word ``W`` presented last (the coarse word in the first frame), the number of whole cycles is taken from ``W``:
+A block whose ``s_restart`` or ``s_hold`` flag is set is treated as a block without confirmed lock, so its reference symbol is not taken. For ``j`` = 1 to 127, when the reference symbol of frame block ``j - 1`` was taken in the previous block, the product ``z[j] conj(z[j-1])`` of X and that of Y are added to the sum ``F`` (26 bits signed per dimension). Every other block, frame block 0 included, clears ``F`` and its count of products. When frame block 127 ends with all 127 products in ``F``, the fine estimate starts. A flagged block therefore costs its frame the fine word, even when the lock that it drops is still held at frame block 127. Its angle ``D`` (2^-18 cycles) is the phase advance over 120 symbols, modulo one cycle. With the word ``W`` presented last (a coarse word in the first frame), the number of whole cycles is taken from ``W``:
 
 ``k = floor((120 W - 32 D + 2^22) / 2^23)``
 

@@ -20,6 +20,7 @@ module rk_cpr #(
     input  wire [                                  `RK_TAG_W-1:0] freq_tag,
     input  wire                                                   freq_upd,
     input  wire                                                   frame_lock,
+    input  wire                                                   frame_conf,
     input  wire [                                            6:0] frame_sym,
     input  wire [                                  `RK_TAG_W-1:0] frame_ref_tag,
     input  wire                                                   cfg_qam16,
@@ -38,6 +39,7 @@ module rk_cpr #(
     output wire [          (`RK_BLOCK_SYMBOLS/BLOCK_BEATS)*4-1:0] m_dec_x,
     output wire [          (`RK_BLOCK_SYMBOLS/BLOCK_BEATS)*4-1:0] m_dec_y,
     output wire                                                   m_frame_lock,
+    output wire                                                   m_frame_conf,
     output wire [                                            6:0] m_frame_sym,
     output wire [                                  `RK_TAG_W-1:0] m_frame_ref_tag,
     output wire [                                            1:0] slip_event,
@@ -47,7 +49,7 @@ module rk_cpr #(
   localparam SY = `RK_BLOCK_SYMBOLS / BLOCK_BEATS;
   localparam SYM_W = `RK_SYM_W;
   localparam TAG_W = `RK_TAG_W;
-  localparam LABEL_W = TAG_W + 2 + 1 + 7 + TAG_W + 1;
+  localparam LABEL_W = TAG_W + 2 + 1 + 7 + 1 + TAG_W + 1;
   localparam REBEAT_W = LABEL_W + 4 * SY * SYM_W + 2 * SY * 4 + 2 * SY * 16;
   localparam HISTORY_W = LABEL_W + 4 * SY * SYM_W + SY * 16;
   localparam SEARCH_DELAY = 18;
@@ -156,6 +158,7 @@ module rk_cpr #(
       .freq_tag     (freq_tag),
       .freq_upd     (freq_upd),
       .frame_lock   (frame_lock),
+      .frame_conf   (frame_conf),
       .frame_sym    (frame_sym),
       .frame_ref_tag(frame_ref_tag),
       .cfg_qam16    (cfg_qam16),
@@ -390,6 +393,7 @@ module rk_cpr #(
   assign {m_label, m_x_re, m_x_im, m_y_re, m_y_im, m_dec_x, m_dec_y, m_phase_x, m_phase_y} = rebeat_data;
   assign m_tag = m_label[LABEL_W-1-:TAG_W];
   assign m_frame_lock = m_label[LABEL_W-TAG_W-3];
+  assign m_frame_conf = m_label[TAG_W+1];
   assign m_frame_sym = m_label[LABEL_W-TAG_W-4-:7];
   assign m_frame_ref_tag = m_label[TAG_W:1];
 
@@ -404,7 +408,7 @@ module rk_cpr #(
       .in_valid       (out_valid),
       .in_beat        (core_beat),
       .in_tag         (out_label[LABEL_W-1-:TAG_W]),
-      .in_lock        (out_label[LABEL_W-TAG_W-3]),
+      .in_lock        (out_label[TAG_W+1]),
       .in_sym         (out_label[LABEL_W-TAG_W-4-:7]),
       .in_ref         (out_label[TAG_W-1:1]),
       .in_re          (core_x_re),
@@ -431,7 +435,7 @@ module rk_cpr #(
       .in_valid       (out_valid),
       .in_beat        (core_beat),
       .in_tag         (out_label[LABEL_W-1-:TAG_W]),
-      .in_lock        (out_label[LABEL_W-TAG_W-3]),
+      .in_lock        (out_label[TAG_W+1]),
       .in_sym         (out_label[LABEL_W-TAG_W-4-:7]),
       .in_ref         (out_label[TAG_W-1:1]),
       .in_re          (core_y_re),

@@ -20,6 +20,7 @@ module rk_cpr_derotate #(
     input  wire [   `RK_TAG_W-1:0] freq_tag,
     input  wire                    freq_upd,
     input  wire                    frame_lock,
+    input  wire                    frame_conf,
     input  wire [             6:0] frame_sym,
     input  wire [   `RK_TAG_W-1:0] frame_ref_tag,
     input  wire                    cfg_qam16,
@@ -53,6 +54,7 @@ module rk_cpr_derotate #(
   reg  [  SY*SYM_W-1:0] in_y_im_reg;
   reg  [   LABEL_W-1:0] in_label_reg;
   reg                   in_valid_reg;
+  reg                   block_conf_reg;
   reg                   block_lock_reg;
   reg  [           6:0] block_sym_reg;
   reg  [     TAG_W-1:0] block_ref_reg;
@@ -103,6 +105,7 @@ module rk_cpr_derotate #(
     if (!rst_n) begin
       qam16_reg <= cfg_qam16;
       block_lock_reg <= 1'b0;
+      block_conf_reg <= 1'b0;
       block_sym_reg <= 7'd0;
       block_ref_reg <= {TAG_W{1'b0}};
       block_qam16_reg <= cfg_qam16;
@@ -112,6 +115,7 @@ module rk_cpr_derotate #(
       if (first_beat) begin
         qam16_reg <= block_qam16;
         block_lock_reg <= frame_lock;
+        block_conf_reg <= frame_conf;
         block_sym_reg <= frame_sym;
         block_ref_reg <= frame_ref_tag;
         block_qam16_reg <= block_qam16;
@@ -125,10 +129,10 @@ module rk_cpr_derotate #(
     in_y_re_reg <= s_y_re;
     in_y_im_reg <= s_y_im;
     if (first_beat) begin
-      in_label_reg <= {s_tag, s_beat, frame_lock, frame_sym, frame_ref_tag, block_qam16};
+      in_label_reg <= {s_tag, s_beat, frame_lock, frame_sym, frame_conf, frame_ref_tag, block_qam16};
     end else begin
       in_label_reg <= {
-        s_tag, s_beat, block_lock_reg, block_sym_reg, block_ref_reg, block_qam16_reg
+        s_tag, s_beat, block_lock_reg, block_sym_reg, block_conf_reg, block_ref_reg, block_qam16_reg
       };
     end
   end

@@ -24,6 +24,7 @@ module rk_ctl_mon #(
     input wire [        `RK_BLOCK_SYMBOLS/BLOCK_BEATS*4-1:0] s_dec_y,
     input wire                                               s_qam16,
     input wire                                               s_frame_lock,
+    input wire                                               s_frame_conf,
     input wire [                                        6:0] s_frame_sym,
     // The frame block is the tag difference modulo 128
     /* verilator lint_off UNUSEDSIGNAL */
@@ -93,6 +94,7 @@ module rk_ctl_mon #(
   reg [  BEAT_W-1:0] in_beat_reg;
   reg [   TAG_W-1:0] in_tag_reg;
   reg                in_lock_reg;
+  reg                in_conf_reg;
   reg [         6:0] in_sym_reg;
   reg [         6:0] in_frame_reg;
   reg                in_qam16_reg;
@@ -115,6 +117,7 @@ module rk_ctl_mon #(
     in_beat_reg  <= s_beat;
     in_tag_reg   <= s_tag;
     in_lock_reg  <= s_frame_lock;
+    in_conf_reg  <= s_frame_conf;
     in_sym_reg   <= s_frame_sym;
     in_frame_reg <= s_tag[6:0] - s_frame_ref_tag[6:0];
     in_qam16_reg <= s_qam16;
@@ -409,7 +412,7 @@ module rk_ctl_mon #(
 
   // Pick the pilot of the beat
   wire [6:0] pilot_offset = in_sym_reg - beat_base;
-  wire pilot_here = in_valid_reg & in_lock_reg & (in_frame_reg >= 7'd2) &
+  wire pilot_here = in_valid_reg & in_conf_reg & (in_frame_reg >= 7'd2) &
       (in_sym_reg >= beat_base) & (in_sym_reg < beat_base + SY_SYMBOLS);
   wire [6:0] pilot_index = in_frame_reg - 7'd2;
 
@@ -437,7 +440,7 @@ module rk_ctl_mon #(
   always @(posedge clk) begin
     pilot_first_reg <= in_beat_reg == {BEAT_W{1'b0}};
     pilot_last_reg  <= in_beat_reg == LAST_BEAT;
-    pilot_lock_reg  <= in_lock_reg;
+    pilot_lock_reg  <= in_conf_reg;
     pilot_tag_reg   <= in_tag_reg;
     pilot_dec_x_reg <= {in_dec_x_reg[pilot_offset*4+3], in_dec_x_reg[pilot_offset*4+1]};
     pilot_dec_y_reg <= {in_dec_y_reg[pilot_offset*4+3], in_dec_y_reg[pilot_offset*4+1]};

@@ -171,6 +171,8 @@ module rk_rx #(
   wire                              tr_repeat_event;
   wire                              tr_restart;
   wire                              tr_los;
+  wire                              tr_search;
+  wire                              eq_search;
   wire [                      31:0] tr_nco_step;
 
   // Block flags by tag: loss of signal, restart (read by rk_sync only) and firmware freeze
@@ -214,6 +216,7 @@ module rk_rx #(
 
   // rk_sync outputs
   wire                              sync_frame_lock;
+  wire                              sync_frame_conf;
   wire [                       6:0] sync_frame_sym;
   wire [                 TAG_W-1:0] sync_frame_ref_tag;
   wire                              sync_frame_event;
@@ -236,6 +239,7 @@ module rk_rx #(
   wire [                  SY*4-1:0] cpr_dec_x;
   wire [                  SY*4-1:0] cpr_dec_y;
   wire                              cpr_frame_lock;
+  wire                              cpr_frame_conf;
   wire [                       6:0] cpr_frame_sym;
   wire [                 TAG_W-1:0] cpr_frame_ref_tag;
   wire [                       1:0] cpr_slip_event;
@@ -395,6 +399,7 @@ module rk_rx #(
       .mon_dec_y                   (cpr_dec_y),
       .mon_qam16                   (demap_qam16),
       .mon_frame_lock              (cpr_frame_lock),
+      .mon_frame_conf              (cpr_frame_conf),
       .mon_frame_sym               (cpr_frame_sym),
       .mon_frame_ref_tag           (cpr_frame_ref_tag),
       .llr_block                   (llr_block),
@@ -506,6 +511,7 @@ module rk_rx #(
       .m_beat         (tr_beat),
       .m_tag          (tr_tag),
       .m_los          (tr_los),
+      .m_search       (tr_search),
       .m_x_re         (tr_x_re),
       .m_x_im         (tr_x_im),
       .m_y_re         (tr_y_re),
@@ -532,6 +538,21 @@ module rk_rx #(
       .wr_flags({upd_freeze, tr_restart, tr_los}),
       .rd_tag  ({eq_tag, trk_in_tag, cdc_tag}),
       .rd_flags({eq_flags, trk_flags, cd_flags})
+  );
+
+  // Keep the search flag of each block for rk_sync
+  rk_tag_flags #(
+      .WIDTH     (1),
+      .DEPTH_LOG2(FLAG_RING_LOG2),
+      .READS     (1)
+  ) u_search_flags (
+      .clk     (clk),
+      .rst_n   (dp_rst_n),
+      .wr_valid(tr_valid && tr_beat == {BEAT_W{1'b0}}),
+      .wr_tag  (tr_tag),
+      .wr_flags(tr_search),
+      .rd_tag  (eq_tag),
+      .rd_flags(eq_search)
   );
 
   // Look up the firmware freeze of each reported training block
@@ -673,8 +694,9 @@ module rk_rx #(
       .cfg_thresh      (cfg_sync_cfg_thresh),
       .cfg_miss_limit  (cfg_sync_cfg_miss_limit),
       .s_restart       (eq_flags[1]),
-      .s_hold          (eq_flags[0]),
+      .s_hold          (eq_flags[0] | ~eq_search),
       .frame_lock      (sync_frame_lock),
+      .frame_conf      (sync_frame_conf),
       .frame_sym       (sync_frame_sym),
       .frame_ref_tag   (sync_frame_ref_tag),
       .frame_event     (sync_frame_event),
@@ -713,6 +735,7 @@ module rk_rx #(
       .freq_tag            (sync_freq_tag),
       .freq_upd            (sync_freq_upd),
       .frame_lock          (sync_frame_lock),
+      .frame_conf          (sync_frame_conf),
       .frame_sym           (sync_frame_sym),
       .frame_ref_tag       (sync_frame_ref_tag),
       .cfg_qam16           (cfg_mode_qam16),
@@ -731,6 +754,7 @@ module rk_rx #(
       .m_dec_x             (cpr_dec_x),
       .m_dec_y             (cpr_dec_y),
       .m_frame_lock        (cpr_frame_lock),
+      .m_frame_conf        (cpr_frame_conf),
       .m_frame_sym         (cpr_frame_sym),
       .m_frame_ref_tag     (cpr_frame_ref_tag),
       .slip_event          (cpr_slip_event),

@@ -20,6 +20,7 @@ module rk_sync #(
     input  wire                                                 s_restart,
     input  wire                                                 s_hold,
     output wire                                                 frame_lock,
+    output wire                                                 frame_conf,
     output wire [                                          6:0] frame_sym,
     output wire [                                `RK_TAG_W-1:0] frame_ref_tag,
     output wire                                                 frame_event,
@@ -70,6 +71,7 @@ module rk_sync #(
   wire [   TAG_W-1:0] watch_tag;
   wire [         6:0] watch_index;
   wire [   TAG_W-1:0] measure_ref;
+  wire                measure_word;
   wire                coarse_wait;
   wire [   TAG_W-1:0] coarse_tag;
   wire                coarse_start;
@@ -129,6 +131,7 @@ module rk_sync #(
       .result_tag      (result_tag),
       .coarse_start    (coarse_start),
       .frame_lock      (frame_lock),
+      .frame_conf      (frame_conf),
       .frame_sym       (frame_sym),
       .frame_ref_tag   (frame_ref_tag),
       .frame_event     (frame_event),
@@ -150,6 +153,7 @@ module rk_sync #(
       .watch_tag       (watch_tag),
       .watch_index     (watch_index),
       .measure_ref     (measure_ref),
+      .measure_word    (measure_word),
       .coarse_wait     (coarse_wait),
       .coarse_tag      (coarse_tag)
   );
@@ -172,7 +176,7 @@ module rk_sync #(
       .in_x_im       (in_x_im_reg),
       .in_y_re       (in_y_re_reg),
       .in_y_im       (in_y_im_reg),
-      .frame_lock    (frame_lock),
+      .frame_conf    (frame_conf),
       .frame_sym     (frame_sym),
       .frame_ref_tag (frame_ref_tag),
       .measure_valid (measure_valid),
@@ -183,6 +187,7 @@ module rk_sync #(
       .watch_tag     (watch_tag),
       .watch_index   (watch_index),
       .measure_ref   (measure_ref),
+      .measure_word  (measure_word),
       .det_first     (det_first),
       .coarse_wait   (coarse_wait),
       .coarse_tag    (coarse_tag),

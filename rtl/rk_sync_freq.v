@@ -19,7 +19,7 @@ module rk_sync_freq #(
     input  wire [SY*`RK_SYM_W-1:0] in_x_im,
     input  wire [SY*`RK_SYM_W-1:0] in_y_re,
     input  wire [SY*`RK_SYM_W-1:0] in_y_im,
-    input  wire                    frame_lock,
+    input  wire                    frame_conf,
     input  wire [             6:0] frame_sym,
     input  wire [   `RK_TAG_W-1:0] frame_ref_tag,
     input  wire                    watch,
@@ -30,6 +30,7 @@ module rk_sync_freq #(
     input  wire [             6:0] measure_index,
     input  wire                    measure_cross,
     input  wire [   `RK_TAG_W-1:0] measure_ref,
+    input  wire                    measure_word,
     input  wire                    det_first,
     input  wire                    coarse_wait,
     input  wire [   `RK_TAG_W-1:0] coarse_tag,
@@ -44,6 +45,7 @@ module rk_sync_freq #(
 
   localparam TAG_W = `RK_TAG_W;
   localparam [TAG_W-1:0] FREQ_EFFECT = `RK_EP_FREQ;
+  localparam [TAG_W-1:0] FIRST_WORD_EFFECT = `RK_EP_FREQ + 32;
 
   wire peak_done;
   wire [TAG_W-1:0] peak_tag;
@@ -153,6 +155,24 @@ module rk_sync_freq #(
     end
   end
 
+  // Give a first detection its coarse word from the same peak
+  reg first_word_reg;
+  reg [TAG_W-1:0] first_word_tag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_word_reg <= 1'b0;
+      first_word_tag_reg <= {TAG_W{1'b0}};
+    end else if (measure_valid) begin
+      first_word_reg <= measure_word;
+      first_word_tag_reg <= measure_tag + FIRST_WORD_EFFECT;
+    end else if (first_done) begin
+      first_word_reg <= 1'b0;
+    end
+  end
+
+  wire first_start = first_done & first_word_reg;
+
   // Normalize the peak of a first detection for the H path
   // The peak is shifted right one bit per cycle until both parts fit 13 bits. The report is
   // an event, so the few cycles cost nothing and keep the shifter out of the timing path.
@@ -210,7 +230,7 @@ module rk_sync_freq #(
       .s_beat       (s_beat),
       .s_restart    (s_restart),
       .s_hold       (s_hold),
-      .frame_lock   (frame_lock),
+      .frame_lock   (frame_conf),
       .frame_sym    (frame_sym),
       .frame_ref_tag(frame_ref_tag),
       .in_valid     (in_valid),
@@ -239,6 +259,8 @@ module rk_sync_freq #(
   always @(posedge clk) begin
     if (coarse_start) begin
       coarse_word_tag_reg <= coarse_tag + FREQ_EFFECT;
+    end else if (first_start) begin
+      coarse_word_tag_reg <= first_word_tag_reg;
     end
   end
 
@@ -247,9 +269,9 @@ module rk_sync_freq #(
   ) u_coarse_angle (
       .clk  (clk),
       .rst_n(rst_n),
-      .start(coarse_start),
-      .in_x (peak_re),
-      .in_y (peak_im),
+      .start(coarse_start | first_start),
+      .in_x (first_start ? first_re : peak_re),
+      .in_y (first_start ? first_im : peak_im),
       .done (coarse_done),
       .angle(coarse_angle)
   );

@@ -35,6 +35,7 @@ module rk_tr #(
     output wire [                               `RK_BEAT_W-1:0] m_beat,
     output wire [                                `RK_TAG_W-1:0] m_tag,
     output wire                                                 m_los,
+    output wire                                                 m_search,
     output wire [(`RK_BLOCK_SAMPLES/BLOCK_BEATS)*`RK_INT_W-1:0] m_x_re,
     output wire [(`RK_BLOCK_SAMPLES/BLOCK_BEATS)*`RK_INT_W-1:0] m_x_im,
     output wire [(`RK_BLOCK_SAMPLES/BLOCK_BEATS)*`RK_INT_W-1:0] m_y_re,
@@ -71,7 +72,7 @@ module rk_tr #(
   localparam MU_W = 10;
   localparam QUEUE_DEPTH = 64;
   localparam QUEUE_W = 6;
-  localparam ENTRY_W = TAG_W + DELTA_W + STEP_W + 1;
+  localparam ENTRY_W = TAG_W + DELTA_W + STEP_W + 2;
   localparam signed [Q_W-1:0] HALF_STEP = 26'sd11184811;
   localparam OUT_DELAY = 10;
 
@@ -141,6 +142,7 @@ module rk_tr #(
   wire [DELTA_W-1:0] result_delta;
   wire [STEP_W-1:0] result_step;
   wire result_half;
+  wire result_search;
 
   reg [ENTRY_W-1:0] queue_reg[0:QUEUE_DEPTH-1];
   reg [QUEUE_W:0] queue_write_reg;
@@ -150,9 +152,12 @@ module rk_tr #(
   reg [DELTA_W-1:0] head_delta_reg;
   reg [STEP_W-1:0] head_step_reg;
   reg head_half_reg;
+  reg head_search_reg;
   reg [Q_W-1:0] head_last_reg;
 
-  wire [ENTRY_W-1:0] result_entry = {result_tag, result_delta, result_step, result_half};
+  wire [ENTRY_W-1:0] result_entry = {
+    result_search, result_tag, result_delta, result_step, result_half
+  };
   wire [ENTRY_W-1:0] head_source;
   wire [DELTA_W-1:0] source_delta;
   wire [STEP_W-1:0] source_step;
@@ -206,7 +211,7 @@ module rk_tr #(
       queue_reg[queue_write_reg[QUEUE_W-1:0]] <= result_entry;
     end
     if (head_load) begin
-      {head_tag_reg, head_delta_reg, head_step_reg, head_half_reg} <= head_source;
+      {head_search_reg, head_tag_reg, head_delta_reg, head_step_reg, head_half_reg} <= head_source;
     end
   end
 
@@ -228,6 +233,7 @@ module rk_tr #(
   reg         [  DELTA_W-1:0] delta_reg;
   reg         [   STEP_W-1:0] step_reg;
   reg                         half_reg;
+  reg                         search_reg;
   reg         [      Q_W-1:0] last_step_reg;
   reg                         restart_pending_reg;
   reg                         overflow_pending_reg;
@@ -237,6 +243,7 @@ module rk_tr #(
   wire        [   STEP_W-1:0] step_use;
   wire                        half_head;
   wire                        half_use;
+  wire                        search_use;
   wire        [      Q_W-1:0] last_use;
   wire        [      Q_W-1:0] phase_step;
   wire signed [      Q_W-1:0] phi_sum;
@@ -264,6 +271,9 @@ module rk_tr #(
   // Take the half-symbol step on the last beat of its block
   assign half_head = !restart_pending_reg && head_match && head_half_reg;
   assign half_use = (beat_reg != {BEAT_W{1'b0}}) ? half_reg : half_head;
+
+  // Flag the blocks from a preset on for the frame search
+  assign search_use = restart_pending_reg ? 1'b0 : head_match ? head_search_reg : search_reg;
   assign last_use = (beat_reg != {BEAT_W{1'b0}}) ? last_step_reg : head_last_reg;
   assign phase_step = (half_use && beat_reg == LAST_BEAT) ? last_use :
       {{(Q_W - STEP_W) {step_use[STEP_W-1]}}, step_use};
@@ -290,6 +300,7 @@ module rk_tr #(
       delta_reg            <= {DELTA_W{1'b0}};
       step_reg             <= {STEP_W{1'b0}};
       half_reg             <= 1'b0;
+      search_reg           <= 1'b0;
       last_step_reg        <= {Q_W{1'b0}};
       restart_pending_reg  <= 1'b0;
       overflow_pending_reg <= 1'b0;
@@ -316,6 +327,7 @@ module rk_tr #(
         beat_reg <= beat_reg + 1'b1;
       end
       if (issue_first) begin
+        search_reg           <= search_use;
         restart_pending_reg  <= 1'b0;
         overflow_pending_reg <= 1'b0;
         first_block_reg      <= 1'b0;
@@ -336,6 +348,7 @@ module rk_tr #(
   reg  [DELTA_W-1:0] read_delta_reg;
   reg                read_mask_reg;
   reg                read_los_reg;
+  reg                read_search_reg;
   reg  [        3:0] read_event_reg;
 
   // Find the slot of the block's first base sample, two samples past the read position
@@ -386,8 +399,10 @@ module rk_tr #(
   always @(posedge clk) begin
     if (!rst_n) begin
       read_los_reg <= 1'b0;
+      read_search_reg <= 1'b0;
     end else if (issue_first) begin
       read_los_reg <= |(base_slot & slot_los_reg);
+      read_search_reg <= search_use;
     end
   end
 
@@ -554,12 +569,12 @@ module rk_tr #(
   );
 
   rk_delay #(
-      .WIDTH(BEAT_W + TAG_W + 1),
+      .WIDTH(BEAT_W + TAG_W + 2),
       .DEPTH(OUT_DELAY)
   ) u_tag_delay (
       .clk     (clk),
-      .in_data ({read_beat_reg, read_tag_reg, read_los_reg}),
-      .out_data({m_beat, m_tag, m_los})
+      .in_data ({read_beat_reg, read_tag_reg, read_los_reg, read_search_reg}),
+      .out_data({m_beat, m_tag, m_los, m_search})
   );
 
   assign ovf_event   = out_event[3];
@@ -598,6 +613,7 @@ module rk_tr #(
       .res_delta      (result_delta),
       .res_step       (result_step),
       .res_half       (result_half),
+      .res_search     (result_search),
       .repeat_event   (repeat_event)
   );
 

@@ -28,6 +28,7 @@ module rk_tr_ted #(
     output wire [                                       14:0] res_delta,
     output wire [                                       21:0] res_step,
     output wire                                               res_half,
+    output wire                                               res_search,
     output wire                                               repeat_event
 );
 
@@ -416,7 +417,9 @@ module rk_tr_ted #(
   };
 
   reg result_half_reg;
+  reg result_search_reg;
   reg out_half_reg;
+  reg out_search_reg;
   reg out_valid_reg;
   reg [TAG_W-1:0] out_tag_reg;
   reg signed [DELTA_W-1:0] out_delta_reg;
@@ -433,6 +436,7 @@ module rk_tr_ted #(
   always @(posedge clk) begin
     result_tag_reg  <= tag_reg[RES];
     result_half_reg <= (action_reg[RES] == ACT_TRACK) && half_reg[RES];
+    result_search_reg <= action_reg[RES] != ACT_RESTART;
     case (action_reg[RES])
       ACT_ACQ_LAST: result_delta_reg <= preset;
       ACT_TRACK: result_delta_reg <= track_delta;
@@ -452,6 +456,7 @@ module rk_tr_ted #(
   always @(posedge clk) begin
     out_tag_reg     <= result_tag_reg;
     out_half_reg    <= result_half_reg;
+    out_search_reg  <= result_search_reg;
     out_delta_reg   <= result_delta_reg;
     result_step_reg <= result_delta_ext * IP_STEP;
   end
@@ -461,6 +466,7 @@ module rk_tr_ted #(
   assign res_delta = out_delta_reg;
   assign res_step  = result_step_reg;
   assign res_half  = out_half_reg;
+  assign res_search = out_search_reg;
 
   assign repeat_event = repeat_event_reg;
 

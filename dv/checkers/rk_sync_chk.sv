@@ -8,6 +8,7 @@ module rk_sync_chk #(
     input logic       s_valid,
     input logic [1:0] s_beat,
     input logic       frame_lock,
+    input logic       frame_conf,
     input logic [6:0] frame_sym,
     input logic       frame_event,
     input logic       frame_miss_event,
@@ -31,6 +32,10 @@ module rk_sync_chk #(
       s_valid && s_beat == 2'd0
   ))
   else $error("rk_sync: frame_lock changed between blocks");
+
+  conf_in_lock :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_conf |-> frame_lock)
+  else $error("rk_sync: confirmed frame lock without frame lock");
 
   lock_position :
   assert property (@(posedge clk) disable iff (!rst_n) frame_lock |-> frame_sym <= 7'd119)
@@ -106,6 +111,7 @@ bind rk_sync rk_sync_chk #(
     .s_valid         (s_valid),
     .s_beat          (s_beat),
     .frame_lock      (frame_lock),
+    .frame_conf      (frame_conf),
     .frame_sym       (frame_sym),
     .frame_event     (frame_event),
     .frame_miss_event(frame_miss_event),

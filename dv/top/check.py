@@ -1494,8 +1494,8 @@ def check_quadrants(blocks, out, config, events, after=None):
 def judged_spans(events, count):
     """(first, end) of every stretch of output blocks judged for its quarter turn.
 
-    A stretch starts SLIP_LINE_BLOCKS after the later of the rise of frame lock and the first confirmation that
-    belongs to it, so that the slip delay line holds only blocks under confirmed lock, and it ends where frame
+    A stretch starts SLIP_LINE_BLOCKS after the later of the rise of frame lock and the frame outputs of the first
+    confirmation that belongs to it, so that the slip delay line holds only blocks under confirmed lock, and it ends where frame
     lock falls. Blocks flagged for loss of signal are left out later.
     """
     lock = np.zeros(count, dtype=bool)
@@ -1508,7 +1508,7 @@ def judged_spans(events, count):
         confirmed = confirms[confirms >= rise - LOCK_APPLY_BLOCKS]
         if not confirmed.size:
             continue
-        first = max(int(rise), int(confirmed[0])) + SLIP_LINE_BLOCKS
+        first = max(int(rise), int(confirmed[0]) + LOCK_APPLY_BLOCKS) + SLIP_LINE_BLOCKS
         if first < fall:
             spans.append((first, int(fall)))
     return spans

@@ -238,10 +238,10 @@ class Chain:
 
         # Find the frame and recover the carrier
         found = self.sync.process(tag, eq["x_re"], eq["x_im"], eq["y_re"], eq["y_im"],
-                                  restart=block["restart"], hold=los,
+                                  restart=block["restart"], hold=los or not block["search"],
                                   thresh=cfg["sync_cfg_thresh"], miss_limit=cfg["sync_cfg_miss_limit"])
-        for name in ("frame_event", "frame_miss_event", "frame_loss_event", "frame_lock", "frame_sym",
-                     "frame_ref_tag"):
+        for name in ("frame_event", "frame_miss_event", "frame_loss_event", "frame_lock", "frame_conf",
+                     "frame_sym", "frame_ref_tag"):
             status[name] = found[name]
         status["freq"] = found["freq"]
         if found["freq"] is not None:
@@ -264,7 +264,8 @@ class Chain:
         status["hest_start"] = self.upd.detection(report, hest_en=bool(cfg["upd_cfg_hest_en"]), freeze=report_freeze)
         position = (found["frame_lock"], found["frame_sym"], found["frame_ref_tag"])
         corrected = self.cpr.process(tag, eq["x_re"], eq["x_im"], eq["y_re"], eq["y_im"], *position,
-                                     slip_blocks_log2=cfg["cpr_cfg_slip_blocks_log2"])
+                                     slip_blocks_log2=cfg["cpr_cfg_slip_blocks_log2"],
+                                     frame_conf=found["frame_conf"])
         records["status"].append(status)
         self.waiting_status.append(status)
         core = self.cpr.core
@@ -291,7 +292,8 @@ class Chain:
         # Measure the block with the mode rk_demap applied to it
         measured = self.monitor.block(corrected["tag"], corrected["x_re"], corrected["x_im"], corrected["y_re"],
                                       corrected["y_im"], corrected["dec_x"], corrected["dec_y"], llrs["qam16"],
-                                      corrected["frame_lock"], corrected["frame_sym"], corrected["frame_ref_tag"])
+                                      corrected["frame_lock"], corrected["frame_sym"], corrected["frame_ref_tag"],
+                                      frame_conf=corrected["frame_conf"])
         if measured["estimate"] is not None:
             self.demap.estimate(*measured["estimate"])
 

@@ -238,7 +238,7 @@ class Cpr:
         self.commits.add(tag, bool(qam16))
 
     def process(self, tag, x_re, x_im, y_re, y_im, frame_lock=False, frame_sym=0,
-                frame_ref_tag=0, slip_blocks_log2=None):
+                frame_ref_tag=0, slip_blocks_log2=None, frame_conf=None):
         tag = int(tag) & 0xFF
         if slip_blocks_log2 is not None:
             self.slip_blocks_log2 = slip_blocks_log2
@@ -257,6 +257,7 @@ class Cpr:
         c, s = rotation(theta)
         block = {"tag": tag, "theta16": ((theta + (1 << 6)) >> 7) & 0xFFFF, "qam16": self.qam16,
                  "frame": (bool(frame_lock), int(frame_sym), int(frame_ref_tag) & 0xFF),
+                 "conf": bool(frame_lock if frame_conf is None else frame_conf),
                  "slip_log2": self.slip_blocks_log2}
         for name, (re, im) in (("x", (x_re, x_im)), ("y", (y_re, y_im))):
             block[name] = rotate(re, im, c, s)
@@ -293,7 +294,7 @@ class Cpr:
         qam16 = block["qam16"]
         lock, frame_sym, ref_tag = block["frame"]
         out = {"tag": tag, "qam16": qam16, "frame_lock": lock, "frame_sym": frame_sym,
-               "frame_ref_tag": ref_tag}
+               "frame_ref_tag": ref_tag, "frame_conf": block["conf"]}
         for name, state in self.pol.items():
             r_re, r_im = block[name]
             next_re, next_im = following[name]
@@ -328,7 +329,7 @@ class Cpr:
             out["p_" + name] = p
             out["psi_" + name] = psi
             out["offset_" + name] = state.offset
-            out["slip_" + name] = self._slip(state, name, tag, lock, frame_sym, ref_tag, sym_re, sym_im,
+            out["slip_" + name] = self._slip(state, name, tag, block["conf"], frame_sym, ref_tag, sym_re, sym_im,
                                              block["slip_log2"])
 
         self.phase_mon = int(out["phase_x"][-1])

@@ -460,7 +460,8 @@ class Monitor:
         self.eq_sums = [0, 0]
         self.eq_lock = False
 
-    def block(self, tag, x_re, x_im, y_re, y_im, dec_x, dec_y, qam16, frame_lock, frame_sym, frame_ref_tag):
+    def block(self, tag, x_re, x_im, y_re, y_im, dec_x, dec_y, qam16, frame_lock, frame_sym, frame_ref_tag,
+              frame_conf=None):
         from . import cpr
 
         tag = int(tag) & 0xFF
@@ -481,9 +482,10 @@ class Monitor:
             out["estimate"] = ((tag + NOISE_EFFECT) & 0xFF, scale_x, scale_y)
             out["window"] = dict(self.reports, sums=tuple(self.window))
 
-        # Count pilot bits over 256 tags and lock errors over 64
-        errors_x, bits = pilot_errors(dec_x, "x", tag, frame_lock, frame_sym, frame_ref_tag)
-        errors_y, _ = pilot_errors(dec_y, "y", tag, frame_lock, frame_sym, frame_ref_tag)
+        # Count pilot bits over 256 tags and lock errors over 64, under confirmed frame lock only
+        conf = frame_lock if frame_conf is None else frame_conf
+        errors_x, bits = pilot_errors(dec_x, "x", tag, conf, frame_sym, frame_ref_tag)
+        errors_y, _ = pilot_errors(dec_y, "y", tag, conf, frame_sym, frame_ref_tag)
         out["pilot_errors"] = (errors_x, errors_y)
         if tag == 0:
             self.pilot = [0, 0, 0]
@@ -493,9 +495,9 @@ class Monitor:
                                 pilot_windows=(self.reports["pilot_windows"] + 1) & 0xFFFF)
         if tag % SNR_WINDOW_BLOCKS == 0:
             self.lock_errors = [0, 0]
-            self.lock_held = bool(frame_lock)
+            self.lock_held = bool(conf)
         else:
-            self.lock_held = self.lock_held and bool(frame_lock)
+            self.lock_held = self.lock_held and bool(conf)
         self.lock_errors = [self.lock_errors[0] + errors_x, self.lock_errors[1] + errors_y]
         if tag % SNR_WINDOW_BLOCKS == SNR_WINDOW_BLOCKS - 1:
             self.cpr_lock = self.lock_held and max(self.lock_errors) <= LOCK_PILOT_ERRORS

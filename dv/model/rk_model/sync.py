@@ -12,6 +12,9 @@ APPLY_BLOCKS = 24
 EXCHANGE_BLOCKS = 32
 MEASURE_GAP = 64
 FREQ_BLOCKS = 64
+FIRST_FREQ_BLOCKS = 96
+WORD_GUARD = APPLY_BLOCKS + FREQ_BLOCKS
+DECISION_GAP = 23
 FREQ_W = 21
 PEAK_LAG = 4
 ANGLE_STEPS = 18
@@ -184,7 +187,7 @@ class Sync:
 
     :meth:`process` takes one block of tracker output symbols (120 per
     polarization) with its tag and returns a dict: ``frame_lock``,
-    ``frame_sym`` and ``frame_ref_tag`` as a unit sampling them with beat 0
+    ``frame_conf``, ``frame_sym`` and ``frame_ref_tag`` as a unit sampling them with beat 0
     of this block sees them, the events ``frame_event``,
     ``frame_miss_event``, ``frame_loss_event``, ``freq`` (a (word, tag)
     pair when a new word is presented, else None), ``exchange`` (the tag at
@@ -212,6 +215,9 @@ class Sync:
         self.misses = 0
         self.pending = []
         self.frame_lock = False
+        self.frame_conf = False
+        self.decisions = []
+        self.word_end = None
         self.frame_sym = 0
         self.frame_ref_tag = 0
         self.freq_word = 0
@@ -266,7 +272,7 @@ class Sync:
 
     def _fine(self, tag, data, flagged=False):
         # A block without a product clears the sum, so a word needs all 127 products of its frame
-        if not self.frame_lock or flagged:
+        if not self.frame_conf or flagged:
             self.fine_prev = None
             self.fine_sum = (0, 0)
             self.fine_count = 0
@@ -309,27 +315,22 @@ class Sync:
 
         # Restart and hold end the search on this block, and a held lock falls with the decision delay
         apply_tag = (tag + APPLY_BLOCKS + 1) & 0xFF
-        if restart or hold:
-            events["frame_loss_event"] = self.state == LOCK
-            drop = self.state == CONFIRM
-            if self.state == LOCK:
-                self.pending.append((apply_tag, (False, None, None)))
-            self.state = SEARCH
-            self.misses = 0
+        held = restart or hold
 
         # Apply frame outputs decided 24 blocks earlier, a drop keeping the frame position
         for entry in list(self.pending):
             if entry[0] == tag:
-                lock, sym, ref = entry[1]
+                lock, conf, sym, ref = entry[1]
                 self.frame_lock = lock
+                self.frame_conf = conf
                 if lock:
                     self.frame_sym, self.frame_ref_tag = sym, ref
                 self.pending.remove(entry)
-        out = {"tag": tag, "frame_lock": self.frame_lock, "frame_sym": self.frame_sym,
-               "frame_ref_tag": self.frame_ref_tag}
+        out = {"tag": tag, "frame_lock": self.frame_lock, "frame_conf": self.frame_conf,
+               "frame_sym": self.frame_sym, "frame_ref_tag": self.frame_ref_tag}
 
         data = {"x": (fixed.as_int(x_re), fixed.as_int(x_im)), "y": (fixed.as_int(y_re), fixed.as_int(y_im))}
-        freq = self._fine(tag, data, restart or hold)
+        freq = self._fine(tag, data, held)
         index, crossed = self._search(data)
 
         # Blocks ahead of a pending exchange still carry the old rows
@@ -345,56 +346,97 @@ class Sync:
         if self.measure_end == tag:
             self.measure_end = None
         det_peak = None
+        word_end = self.word_end
+        word_free = word_end is None
 
-        def measure(crossed=False):
-            self.measure_end = (tag + MEASURE_GAP) & 0xFF
-            return peak(self._window(), index, crossed)
+        # A new lock needs at most one frame decision on the 23 blocks before it
+        open_ = len(self.decisions) <= 1
+
+        def decide(lock, conf=False):
+            sym, ref = self._position(tag, index) if lock else (None, None)
+            self.pending.append((apply_tag, (lock, conf, sym, ref)))
+            self.decisions.append(tag)
 
         def report(confirm):
             sym, ref = self._position(tag, index)
             return {"sym": sym, "tag": ref, "confirm": confirm}
 
+        def take_first():
+            nonlocal det, det_peak, freq
+            det = report(False)
+            if self.measure_end is None:
+                self.measure_end = (tag + MEASURE_GAP) & 0xFF
+                value = peak(self._window(), index, exchange is not None)
+                det_peak = {"tag": det["tag"], "peak": normalize_peak(*value)}
+                if word_free:
+                    if freq is not None:
+                        raise RuntimeError(f"two frequency words on block {tag}")
+                    self.word_end = (tag + FIRST_FREQ_BLOCKS) & 0xFF
+                    self.freq_word = coarse_word(*value)
+                    freq = (self.freq_word, self.word_end)
+            self.state = CONFIRM
+            self.x_tag = (tag + FRAME_BLOCKS) & 0xFF
+            self.x_idx = index
+            decide(True)
+
+        def end_lock():
+            events["frame_loss_event"] = True
+            self.word_end = (tag + WORD_GUARD) & 0xFF
+            decide(False)
+
         # Step the lock state machine
         limit = max(1, self.miss_limit)
 
+        # The confirming training may lie one symbol either side of the expected position
+        near = False
+        if self.state == CONFIRM and index is not None and not crossed:
+            offset = ((tag - self.x_tag + 1) & 0xFF) * SYMBOLS + index - self.x_idx - SYMBOLS
+            near = abs(offset) <= 1
+        deadline = (self.x_tag + (1 if self.x_idx == SYMBOLS - 1 else 0)) & 0xFF
+
         # Take a training on the crossed outputs as a first detection and exchange the tracker rows
-        if crossed and self.state != LOCK and self.exchange_tag is None and not (restart or hold):
+        first = (index is not None and self.state != LOCK and not near and open_ and not held
+                 and (not crossed or self.exchange_tag is None))
+        if crossed and first:
             exchange = (tag + EXCHANGE_BLOCKS) & 0xFF
             self.exchange_tag = exchange
         elif crossed:
             index = None
         match = tag == self.x_tag and index is not None and index == self.x_idx and not crossed
-        if restart or hold:
-            pass
+        if held:
+            if self.state == LOCK:
+                end_lock()
+            elif self.state == CONFIRM:
+                drop = True
+                events["frame_loss_event"] = True
+                decide(False)
+            self.state = SEARCH
+            self.misses = 0
         elif self.state == SEARCH:
-            if index is not None:
-                det = report(False)
-                if self.measure_end is None:
-                    det_peak = {"tag": det["tag"], "peak": normalize_peak(*measure(exchange is not None))}
-                self.state = CONFIRM
-                self.x_tag = (tag + FRAME_BLOCKS) & 0xFF
-                self.x_idx = index
+            if first:
+                take_first()
         elif self.state == CONFIRM:
-            if match:
+            if near:
                 det = report(True)
                 self.state = LOCK
                 self.misses = 0
                 events["frame_event"] = True
-                self.x_tag = (self.x_tag + FRAME_BLOCKS) & 0xFF
-                sym, ref = self._position(tag, index)
-                self.pending.append((apply_tag, (True, sym, ref)))
-                self.freq_word = coarse_word(*window_peak)
-                freq = (self.freq_word, (tag + FREQ_BLOCKS) & 0xFF)
-            elif index is not None:
-                # A newer first detection replaces the pending one
-                det = report(False)
-                drop = True
-                if self.measure_end is None:
-                    det_peak = {"tag": det["tag"], "peak": normalize_peak(*measure(exchange is not None))}
                 self.x_tag = (tag + FRAME_BLOCKS) & 0xFF
                 self.x_idx = index
-            elif tag == self.x_tag:
+                decide(True, True)
+                if match:
+                    if freq is not None:
+                        raise RuntimeError(f"two frequency words on block {tag}")
+                    self.freq_word = coarse_word(*window_peak)
+                    freq = (self.freq_word, (tag + FREQ_BLOCKS) & 0xFF)
+            elif first:
+                # A newer first detection replaces the pending one
                 drop = True
+                take_first()
+            elif tag == deadline:
+                drop = True
+                events["frame_loss_event"] = True
+                decide(False)
                 self.state = SEARCH
         elif tag == self.x_tag:
             self.x_tag = (self.x_tag + FRAME_BLOCKS) & 0xFF
@@ -406,10 +448,14 @@ class Sync:
                 events["frame_miss_event"] = True
                 self.misses += 1
                 if self.misses >= limit:
-                    events["frame_loss_event"] = True
                     self.state = SEARCH
                     self.misses = 0
-                    self.pending.append((apply_tag, (False, None, None)))
+                    end_lock()
+
+        # Let the decision window and the word guard run out by tag
+        self.decisions = [p for p in self.decisions if ((tag - p) & 0xFF) < DECISION_GAP]
+        if word_end == tag and self.word_end == word_end:
+            self.word_end = None
 
         out.update(events)
         out.update({"exchange": exchange, "freq": freq, "detect": index, "det": det, "det_drop": drop, "det_peak": det_peak, "state": self.state})

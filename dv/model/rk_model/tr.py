@@ -160,7 +160,9 @@ class Tr:
         self.delta = 0
         self.queue = {}
         self.half_queue = {}
+        self.search_queue = {}
         self.half = False
+        self.search = False
         self.restart_next = False
         self.repeats = 0
         self.pull_windows = PULL_WINDOWS
@@ -207,11 +209,13 @@ class Tr:
         if tag in self.queue:
             self.delta = self.queue.pop(tag)
             self.half = self.half_queue.pop(tag, False)
+            self.search = self.search_queue.pop(tag)
         p, mu = positions(self.base, self.phase, self.delta, self.block)
         if p.max() + REACH >= self.available():
             return None
 
-        out = {"tag": tag, "delta": self.delta, "restart": self.restart_next, "los": self._block_los()}
+        out = {"tag": tag, "delta": self.delta, "restart": self.restart_next, "los": self._block_los(),
+               "search": self.search}
         self.restart_next = False
         for name, stream in zip(("x_re", "x_im", "y_re", "y_im"), self.samples):
             out[name] = interpolate(stream, p, mu, self.offset)
@@ -245,7 +249,9 @@ class Tr:
         self.base += drop
         self.queue = {}
         self.half_queue = {}
+        self.search_queue = {}
         self.half = False
+        self.search = False
         self.delta = 0
         self.restart_next = True
         self._loop_reset(self.block)
@@ -269,13 +275,13 @@ class Tr:
             self.held = False
             if self.state != TRACK:
                 self._loop_reset((tag + EP_TR) & 0xFF, keep_integ=True)
-                return self._queue(tag, self.integ >> 16)
+                return self._queue(tag, self.integ >> 16, search=False)
 
         # Repeat the preset from the held integrator
         if self.state == TRACK and tag == self.repeat_tag:
             self.repeats += 1
             self._loop_reset((tag + EP_TR) & 0xFF, keep_integ=True)
-            return self._queue(tag, self.integ >> 16)
+            return self._queue(tag, self.integ >> 16, search=False)
 
         g_re, g_im = godard(x_re, x_im, y_re, y_im)
         gn = normalize(g_re, g_im)
@@ -338,7 +344,9 @@ class Tr:
         self.check_sum = 0
         self.check_count = 0
 
-    def _queue(self, tag, delta):
+    def _queue(self, tag, delta, search=True):
+        # Blocks from a preset on carry the search flag, and a restart of acquisition clears it
         target = (tag + EP_TR) & 0xFF
         self.queue[target] = int(delta)
+        self.search_queue[target] = search
         return target, int(delta)

@@ -87,16 +87,23 @@ def test_lock_and_frequency():
     frame_start = offset
     last = frame_start + 239
     assert detect[0] == last // 120 + 128
-    first_lock = detect[0] + 25
+    first = [block for block, r in enumerate(results) if r["det"] and not r["det"]["confirm"]]
+    assert first[0] == last // 120
+    first_lock = first[0] + 25
     assert not results[first_lock - 1]["frame_lock"] and results[first_lock]["frame_lock"]
+    assert not results[first_lock]["frame_conf"]
+    confirmed = detect[0] + 25
+    assert not results[confirmed - 1]["frame_conf"] and results[confirmed]["frame_conf"]
     r = results[first_lock]
     assert r["frame_sym"] == frame_start % 120
     assert (250 + frame_start // 120 - r["frame_ref_tag"]) % 128 == 0
     words = [r["freq"] for r in results if r["freq"] is not None]
     print(f"sync: frame events at blocks {detect}, words {words}, true {freq * 2 ** 23:.1f}")
-    # The coarse word only has to land within 1/240 cycle per symbol
+    # The coarse words of the first and the confirming training only have to land within 1/240 cycle per symbol
+    assert words[0][1] == (250 + first[0] + sync.FIRST_FREQ_BLOCKS) & 0xFF
     assert abs(words[0][0] - freq * 2 ** 23) < 2 ** 23 / 240 / 4
-    assert len(words) >= 2 and abs(words[1][0] - freq * 2 ** 23) < 10
+    assert abs(words[1][0] - freq * 2 ** 23) < 2 ** 23 / 240 / 4
+    assert len(words) >= 3 and abs(words[2][0] - freq * 2 ** 23) < 10
     assert not any(r["frame_miss_event"] for r in results)
 
 
@@ -105,7 +112,7 @@ def test_exchanged_polarizations_never_lock():
     stream, blocks = make_stream(rng, 3, 10, 0.0)
     swapped = {"x": stream["y"], "y": stream["x"]}
     results = run(sync.Sync(), swapped, blocks)
-    assert not any(r["frame_event"] or r["frame_lock"] for r in results)
+    assert not any(r["frame_event"] or r["frame_conf"] for r in results)
 
 
 def test_crossed_training_exchanges_rows():
@@ -217,6 +224,44 @@ def test_words_at_the_range_edge():
         results = run(sync.Sync(), stream, blocks)
         words = [r["freq"][0] for r in results if r["freq"] is not None]
         print(f"sync: offset {freq} cycles per symbol, words {words}")
-        assert len(words) >= 2
-        assert abs(words[0] - freq * 2 ** 23) < 2 ** 23 / 240 / 4
-        assert all(abs(word - freq * 2 ** 23) < 10 for word in words[1:])
+        assert len(words) >= 3
+        assert all(abs(word - freq * 2 ** 23) < 2 ** 23 / 240 / 4 for word in words[:2])
+        assert all(abs(word - freq * 2 ** 23) < 10 for word in words[2:])
+
+
+def test_lock_withdrawn_without_confirmation():
+    rng = np.random.default_rng(25)
+    stream, blocks = make_stream(rng, 1, 200, 0.0)
+    unit = sync.Sync()
+    results = run(unit, stream, blocks)
+    silent = {"x": (np.zeros(120 * 200, dtype=np.int64),) * 2, "y": (np.zeros(120 * 200, dtype=np.int64),) * 2}
+    results += run(unit, silent, 200, start_tag=blocks)
+    first = 439 // 120
+    losses = [block for block, r in enumerate(results) if r["frame_loss_event"]]
+    drops = [block for block, r in enumerate(results) if r["det_drop"]]
+    held = [block for block, r in enumerate(results) if r["frame_lock"]]
+    print(f"sync: first detection {first}, losses {losses}, drops {drops}, lock on {held[0]} to {held[-1]}")
+
+    # Check that the unconfirmed lock holds from its first detection to the missed confirmation
+    assert losses == drops == [first + 128]
+    assert held == list(range(first + 25, first + 128 + 25))
+    assert not any(r["frame_conf"] for r in results)
+
+
+def test_moved_confirmation():
+    rng = np.random.default_rng(26)
+    for move in (-1, 1):
+        stream, blocks = make_stream(rng, 3, 119 if move < 0 else 120, 0.0)
+
+        # Move the second and later trainings by one symbol
+        start = 120 * 128 + (119 if move < 0 else 120)
+        for pol in ("x", "y"):
+            for part in stream[pol]:
+                part[start:] = np.roll(part[start:], move)
+        results = run(sync.Sync(), stream, blocks)
+        reports = [(block, r["det"]["sym"], r["det"]["confirm"]) for block, r in enumerate(results) if r["det"]]
+        print(f"sync: training moved by {move}, reports {reports}")
+        assert [confirm for _, _, confirm in reports[:3]] == [False, True, True]
+        confirmed = reports[1][0] + 25
+        assert results[confirmed]["frame_conf"] and results[confirmed]["frame_sym"] == reports[1][1]
+        assert not any(r["frame_loss_event"] for r in results)

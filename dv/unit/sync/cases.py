@@ -25,6 +25,8 @@ CASES = {
     "false_det": dict(frame_sym=50, ref_tag=160, freq=0.6e9, frames=3, training=[True] * 3,
                       false_copy=128 * 120 + 3000),
     "mixed": dict(frame_sym=55, ref_tag=3, freq=2.5e9, frames=4, training=[True] * 4, mixed=1),
+    "conf_hold": dict(frame_sym=33, ref_tag=7, freq=-0.9e9, frames=4, training=[True] * 4, hold=(0, 60, 5)),
+    "conf_restart": dict(frame_sym=101, ref_tag=5, freq=1.9e9, frames=4, training=[True] * 4, restart=[0]),
 }
 
 DEFAULT = "lock"

@@ -14,6 +14,9 @@ BLOCK = 120
 FRAME = 128 * BLOCK
 LOCK_EFFECT = 24
 FREQ_EFFECT = 64
+FIRST_FREQ_EFFECT = 96
+MEASURE_GAP = 64
+DECISION_GAP = 23
 
 
 def crossed(expect, last):
@@ -47,8 +50,9 @@ def position(block, index):
 
 
 def expected_events(expect):
-    """Lock changes, counter events, reports and fine blocks from the lock rules, block by block."""
-    events = {"lock": [], "frame": [], "miss": [], "loss": [], "fine": [], "det": [], "drop": [], "exchange": []}
+    """Lock changes, counter events, reports, words and fine blocks from the lock rules, block by block."""
+    events = {"lock": [], "conf": [], "frame": [], "miss": [], "loss": [], "fine": [], "det": [], "drop": [],
+              "exchange": [], "words": []}
     found = detections(expect)
     found_crossed = detections(expect, want_crossed=True)
     exchange_block = None
@@ -57,17 +61,49 @@ def expected_events(expect):
     state = "search"
     misses = 0
     x_block = x_index = None
-    held_from = held_until = None
+    decisions = []
+    lock = conf = False
+    conf_from = conf_until = None
+    measure_end = word_end = None
+
+    def decide(block, value, confirmed=False):
+        nonlocal lock, conf
+        if value != lock:
+            events["lock"].append((int(value), block + LOCK_EFFECT))
+        if confirmed != conf:
+            events["conf"].append((int(confirmed), block + LOCK_EFFECT))
+        lock, conf = value, confirmed
+        decisions.append(block)
+
+    def first(block, index):
+        nonlocal state, x_block, x_index, measure_end, word_end
+        events["det"].append((block, *position(block, index), 0))
+        if measure_end is None:
+            measure_end = block + MEASURE_GAP
+            if word_end is None:
+                word_end = block + FIRST_FREQ_EFFECT
+                events["words"].append((block, "coarse", word_end % 256))
+        state, x_block, x_index = "confirm", block + 128, index
+        decide(block, True)
+
     for block in range(expect["blocks"] - 1):
+        opened = len([d for d in decisions if 1 <= block - d <= DECISION_GAP]) <= 1
+        if block == measure_end:
+            measure_end = None
+        ends = word_end
+
         # A restart or hold takes the block's result, drops lock with the decision delay and
         # withdraws a pending first detection
         if block in flagged:
             if state == "lock":
                 events["loss"].append(block)
-                events["lock"].append((0, block + LOCK_EFFECT))
-                held_until = block + LOCK_EFFECT
+                word_end = block + LOCK_EFFECT + FREQ_EFFECT
+                decide(block, False)
+                conf_until = block + LOCK_EFFECT
             if state == "confirm":
                 events["drop"].append(block)
+                events["loss"].append(block)
+                decide(block, False)
             state = "search"
             misses = 0
             index = None
@@ -75,11 +111,13 @@ def expected_events(expect):
         else:
             index = found.get(block)
             match = block == x_block and index == x_index
+        if index is not None and (state == "lock" or not opened) and not match:
+            index = None
         # A crossed training is a first detection only once the last exchange has reached its block
         if block == exchange_block:
             exchange_block = None
         crossed_first = (block not in flagged and state != "lock" and index is None and exchange_block is None
-                         and block in found_crossed)
+                         and block in found_crossed and opened)
         if crossed_first:
             index = found_crossed[block]
             exchange_block = block + cases.EXCHANGE_EFFECT
@@ -88,21 +126,22 @@ def expected_events(expect):
             pass
         elif state == "search":
             if index is not None:
-                events["det"].append((block, *position(block, index), 0))
-                state, x_block, x_index = "confirm", block + 128, index
+                first(block, index)
         elif state == "confirm":
-            if match:
+            if match and not crossed_first:
                 events["det"].append((block, *position(block, index), 1))
                 events["frame"].append(block)
-                events["lock"].append((1, block + LOCK_EFFECT))
-                held_from, held_until = block + LOCK_EFFECT + 1, None
+                events["words"].append((block, "coarse", (block + FREQ_EFFECT) % 256))
+                decide(block, True, True)
+                conf_from, conf_until = block + LOCK_EFFECT + 1, None
                 state, x_block, misses = "lock", block + 128, 0
             elif index is not None:
-                events["det"].append((block, *position(block, index), 0))
                 events["drop"].append(block)
-                x_block, x_index = block + 128, index
+                first(block, index)
             elif block == x_block:
                 events["drop"].append(block)
+                events["loss"].append(block)
+                decide(block, False)
                 state = "search"
         elif block == x_block:
             x_block += 128
@@ -115,16 +154,21 @@ def expected_events(expect):
                 misses += 1
                 if misses >= cases.MISS_LIMIT:
                     events["loss"].append(block)
-                    events["lock"].append((0, block + LOCK_EFFECT))
-                    held_until = block + LOCK_EFFECT
+                    word_end = block + LOCK_EFFECT + FREQ_EFFECT
+                    decide(block, False)
+                    conf_until = block + LOCK_EFFECT
                     state = "search"
+        decisions = [d for d in decisions if block - d < DECISION_GAP]
+        if ends == block and word_end == ends:
+            word_end = None
 
-        # A fine estimate needs every reference of a frame with lock held and no flagged block
+        # A fine estimate needs every reference of a frame with confirmed lock held and no flagged block
         origin = block - 127
-        if origin >= first_origin and (origin - first_origin) % 128 == 0 and held_from is not None:
+        if origin >= first_origin and (origin - first_origin) % 128 == 0 and conf_from is not None:
             clean = not any(origin <= item <= block for item in flagged)
-            if held_from <= origin and (held_until is None or held_until >= block) and clean:
+            if conf_from <= origin and (conf_until is None or conf_until >= block) and clean:
                 events["fine"].append(block)
+                events["words"].append((block, "fine", (block + FREQ_EFFECT) % 256))
     return events
 
 
@@ -148,12 +192,17 @@ def main():
     if expect.get("mixed_end", 0) > expect["start"]:
         print(f"check: mixed trainings crossed in blocks {expect['mixed_crossed']}")
     want = expected_events(expect)
-    seen = {"lock": [], "frame": [], "miss": [], "loss": [], "freq": [], "det": [], "drop": [], "peak": [],
-            "end": [], "exchange": []}
+    seen = {"lock": [], "conf": [], "frame": [], "miss": [], "loss": [], "freq": [], "det": [], "drop": [],
+            "peak": [], "end": [], "exchange": []}
     for line in open(out / "events.txt"):
         fields = line.split()
         seen[fields[0]].append([int(v) for v in fields[1:]])
     failures = []
+
+    # Drop lock changes due at blocks after the last block driven
+    driven = seen["end"][-1][0] if seen["end"] else expect["blocks"]
+    for kind in ("lock", "conf"):
+        want[kind] = [(value, block) for value, block in want[kind] if block < driven]
     sym = expect["start"] % BLOCK
     ref = (expect["start"] // BLOCK) % 128
     print(f"check: frame_sym {sym}, frame_ref_tag {ref} mod 128")
@@ -163,9 +212,13 @@ def main():
     print(f"check: lock changes {got_lock}, expected {want['lock']}")
     if got_lock != want["lock"]:
         failures.append(f"lock changes {got_lock}, expected {want['lock']}")
-    for value, block, got_sym, got_ref in seen["lock"]:
+    got_conf = [(v[0], v[1]) for v in seen["conf"]]
+    print(f"check: confirmed lock changes {got_conf}, expected {want['conf']}")
+    if got_conf != want["conf"]:
+        failures.append(f"confirmed lock changes {got_conf}, expected {want['conf']}")
+    for value, block, got_sym, got_ref in seen["conf"]:
         if value and (got_sym != sym or (got_ref - ref) % 128 != 0):
-            failures.append(f"lock at block {block} reports sym {got_sym} ref {got_ref}")
+            failures.append(f"confirmed lock at block {block} reports sym {got_sym} ref {got_ref}")
 
     # Counter events in order
     for kind in ("frame", "miss", "loss", "drop"):
@@ -219,24 +272,23 @@ def main():
             failures.append(f"exchange for tag {tag} requested at block {block}, after its block")
 
     # Frequency words in the order they are measured, each before its block
-    sources = sorted([(b - LOCK_EFFECT, "coarse") for v, b in want["lock"] if v == 1] +
-                     [(b, "fine") for b in want["fine"]])
-    want_tags = [(block + FREQ_EFFECT) % 256 for block, _ in sources]
+    sources = want["words"]
+    want_tags = [tag for _, _, tag in sources]
     got_tags = [v[1] for v in seen["freq"]]
     print(f"check: freq tags {got_tags}, expected {want_tags}")
     if got_tags != want_tags:
         failures.append(f"freq tags {got_tags}, expected {want_tags}")
-    for (word, tag, block), (source, kind) in zip(seen["freq"], sources):
+    for (word, tag, block), (source, kind, _) in zip(seen["freq"], sources):
         bound = cases.COARSE_BOUND if kind == "coarse" else cases.FINE_BOUND
         error = word - true_word(expect, source)
         print(f"check: {kind} word {word} for tag {tag} at block {block}, error {error:.1f} (bound {bound})")
         if abs(error) > bound:
             failures.append(f"word {word} for tag {tag} off by {error:.1f}, bound {bound}")
-        if block >= source + FREQ_EFFECT:
+        if (tag - block) % 256 == 0 or (tag - block) % 256 > 128:
             failures.append(f"word for tag {tag} presented at block {block}, after its block")
 
     # Same events, words and reports as the transaction-level model
-    mine = {"lock": got_lock, "frame": len(seen["frame"]), "miss": len(seen["miss"]),
+    mine = {"lock": got_lock, "conf": got_conf, "frame": len(seen["frame"]), "miss": len(seen["miss"]),
             "loss": len(seen["loss"]), "freq": [(v[0], v[1]) for v in seen["freq"]],
             "det": got_det, "drop": len(seen["drop"]), "peak": [tuple(v[:3]) for v in seen["peak"]],
             "exchange": got_exchange}

@@ -19,8 +19,8 @@ def model_events(out, settings):
     restarts = set(expect.get("restarts", []))
     holds = set(expect.get("holds", []))
     model = model_sync.Sync(thresh=settings.THRESH, miss_limit=settings.MISS_LIMIT)
-    lock = False
-    found = {"lock": [], "frame": 0, "miss": 0, "loss": 0, "freq": [], "det": [], "drop": 0, "peak": [],
+    lock = conf = False
+    found = {"conf": [], "lock": [], "frame": 0, "miss": 0, "loss": 0, "freq": [], "det": [], "drop": 0, "peak": [],
              "exchange": []}
     for block in range(columns.shape[1] // BLOCK):
         part = slice(block * BLOCK, (block + 1) * BLOCK)
@@ -29,6 +29,9 @@ def model_events(out, settings):
         if result["frame_lock"] != lock:
             lock = result["frame_lock"]
             found["lock"].append((int(lock), block - 1))
+        if result["frame_conf"] != conf:
+            conf = result["frame_conf"]
+            found["conf"].append((int(conf), block - 1))
         found["frame"] += int(result["frame_event"])
         found["miss"] += int(result["frame_miss_event"])
         found["loss"] += int(result["frame_loss_event"])

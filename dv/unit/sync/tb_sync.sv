@@ -26,6 +26,7 @@ module tb_sync #(
   logic s_hold = 1'b0;
 
   wire frame_lock;
+  wire frame_conf;
   wire [6:0] frame_sym;
   wire [7:0] frame_ref_tag;
   wire frame_event;
@@ -64,6 +65,7 @@ module tb_sync #(
   int block_in = 0;
   int locks = 0;
   logic lock_seen = 1'b0;
+  logic conf_seen = 1'b0;
   longint cycle = 0;
 
   rk_sync #(
@@ -84,6 +86,7 @@ module tb_sync #(
       .s_restart       (s_restart),
       .s_hold          (s_hold),
       .frame_lock      (frame_lock),
+      .frame_conf      (frame_conf),
       .frame_sym       (frame_sym),
       .frame_ref_tag   (frame_ref_tag),
       .frame_event     (frame_event),
@@ -126,6 +129,13 @@ module tb_sync #(
           $fatal(1, "FAIL frame_sym %0d out of range", frame_sym);
         end
         lock_seen <= frame_lock;
+      end
+      if (frame_conf !== conf_seen) begin
+        $fwrite(event_file, "conf %0d %0d %0d %0d\n", frame_conf, block_in, frame_sym,
+                frame_ref_tag);
+        $display("tb_sync: frame_conf %0d at block %0d, sym %0d, ref %0d", frame_conf, block_in,
+                 frame_sym, frame_ref_tag);
+        conf_seen <= frame_conf;
       end
       if (frame_event) $fwrite(event_file, "frame %0d\n", block_in);
       if (frame_miss_event) $fwrite(event_file, "miss %0d\n", block_in);
