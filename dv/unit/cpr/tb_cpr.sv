@@ -82,6 +82,7 @@ module tb_cpr #(
       .freq_tag            (freq_tag),
       .freq_upd            (freq_upd),
       .frame_lock          (frame_lock),
+      .frame_conf          (frame_lock),
       .frame_sym           (frame_sym),
       .frame_ref_tag       (frame_ref_tag),
       .cfg_qam16           (cfg_qam16),

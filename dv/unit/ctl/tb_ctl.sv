@@ -297,6 +297,7 @@ module tb_ctl #(
       .mon_dec_y(mon_dec_y),
       .mon_qam16(mon_qam16),
       .mon_frame_lock(mon_frame_lock),
+      .mon_frame_conf(mon_frame_lock),
       .mon_frame_sym(mon_frame_sym),
       .mon_frame_ref_tag(mon_frame_ref_tag),
       .llr_block(llr_block),
