@@ -274,9 +274,9 @@ A noise window holds the 64 blocks with tags ``64k`` to ``64k + 63``. Its sum ``
 
 The estimate is ``2^24 / sigma^2`` with 8 fraction bits, the noise scale of rk_demap. The SNR is Es/N0 with 8 fraction bits, taken at the nominal symbol energy of 655,360 squared LSBs. The estimate leaves on ``mon_scale_*`` with the tag of the window's last block plus ``RK_EP_NOISE`` (48). ``MON_NOISE_*`` (``floor(S / 16)``), ``MON_SNR_*``, ``MON_SCALE`` and ``MON_WIN.SNR`` take their new values together, in the cycle in which the estimate leaves. They are updated even when a datapath reset in between drops the estimate, so the registers always describe the last window that closed.
 
-A pilot window holds the blocks with tags 0 to 255. A locked block whose frame block ``j`` is 2 to 127 and whose ``frame_sym`` is below 120 carries a pilot at symbol ``frame_sym``. Its two sign bits per polarization (bits 1 and 3 of the decision code, where 1 means a positive level and so bit 0) are compared with the pilot bits of ``rtl/rk_frame_tab.vh``. The errors count in ``CNT_PILOT_ERR_X`` and ``CNT_PILOT_ERR_Y`` in the cycle after the beat is decided, and the sums of the window go to ``MON_PILOT_*`` with the last beat of tag 255.
+A pilot window holds the blocks with tags 0 to 255. A block under confirmed frame lock (``mon_frame_conf``, rk_cpr's ``m_frame_conf``) whose frame block ``j`` is 2 to 127 and whose ``frame_sym`` is below 120 carries a pilot at symbol ``frame_sym``. Its two sign bits per polarization (bits 1 and 3 of the decision code, where 1 means a positive level and so bit 0) are compared with the pilot bits of ``rtl/rk_frame_tab.vh``. The errors count in ``CNT_PILOT_ERR_X`` and ``CNT_PILOT_ERR_Y`` in the cycle after the beat is decided, and the sums of the window go to ``MON_PILOT_*`` with the last beat of tag 255.
 
-CPR lock is decided for each noise window. It is 1 when every block of the window was frame-locked at rk_cpr's output and each polarization had at most 8 pilot bit errors in the window. It shows in ``LIVE.CPR_LOCK``, and its rising edge sets ``STATUS.CPR_LOCK``.
+CPR lock is decided for each noise window. It is 1 when every block of the window held confirmed frame lock at rk_cpr's output and each polarization had at most 8 pilot bit errors in the window. It shows in ``LIVE.CPR_LOCK``, and its rising edge sets ``STATUS.CPR_LOCK``.
 
 The windows, the CPR lock and the estimate on its way to rk_demap are reset by either reset. The ``MON_*`` registers are reset only by ``rst_n``, so they keep the last windows through a datapath reset. ``MON_WIN`` counts windows since ``rst_n`` and wraps.
 

@@ -254,8 +254,8 @@ Errors
      - ``STATUS.CLIP`` on the rising edge of the clip status, ``LIVE.CLIP``, ``st_clip``, ``CNT_CLIP_XI`` to ``CNT_CLIP_YQ``
      - Nothing, the samples are used as they are
    * - Frame loss
-     - ``STATUS.FRAME_LOSS``, ``LIVE.FRAME_LOCK`` low
-     - Searches for the frame again
+     - ``STATUS.FRAME_LOSS``, ``CNT_FRAME_LOSS``, ``LIVE.FRAME_LOCK`` low
+     - Searches for the frame again. Frame lock is set at the first detection, and a lock that falls before its confirmation (no confirming training one frame later, a loss of signal, an elastic restart or a repeated timing preset) counts as a loss like a confirmed one. A datapath reset is not counted
    * - AXI error
      - SLVERR
      - Nothing changes, see the table below

@@ -225,10 +225,10 @@ rk_sync registers its inputs once and passes them to three submodules. The searc
 
    ``rk_sync``, Input registers and the connections between the submodules
    ``rk_sync_search``, "Reduction to five bits, differential signs, the summed correlation and the matched and crossed correlations (one ``rk_sync_corr`` for the summed signs and one per output, each against both sequences, with an ``rk_sync_count`` tree per part, sequence and end position), the detection rule, the first detection of each beat and the merge into one result per block"
-   ``rk_sync_lock``, "Restart and hold flags by tag (``rk_tag_flags``), the lock state machine, the queue of frame decisions, the detection report and the row exchange request"
+   ``rk_sync_lock``, "Restart and hold flags by tag (``rk_tag_flags``), the lock state machine with the near test of the confirmation, the queue of three frame decisions with the tags of the last two, the guard of the first-detection word, the detection report and the row exchange request"
    ``rk_sync_freq``, "The delay line (``rk_sync_line`` with ``rk_ram``), the peak at the expected position and the peak of a first detection (two ``rk_sync_peak``), the normalization of the latter, the pilot sum (``rk_sync_fine``), both CORDIC angles (two ``rk_sync_cordic``) and the frequency word (``rk_sync_word``)"
 
-The coarse estimate starts when the peak and the confirming result of the same tag have both arrived, in either order. rk_sync_freq raises ``coarse_start`` for this, and rk_sync_lock ends its wait on the same edge. The assertions on the ports are bound to rk_sync (``dv/checkers/rk_sync_chk.sv``), and the assertion on the depth of the decision queue is bound to rk_sync_lock (``dv/checkers/rk_sync_lock_chk.sv``).
+The peak of a measured first detection goes to the coarse CORDIC when rk_sync_lock marked it for a word, and its word tag is the detection tag plus 96. The coarse estimate of a confirmation starts when the peak and the confirming result of the same tag have both arrived, in either order. rk_sync_freq raises ``coarse_start`` for this, and rk_sync_lock ends its wait on the same edge. The assertions on the ports are bound to rk_sync (``dv/checkers/rk_sync_chk.sv``), and the assertion on the depth of the decision queue is bound to rk_sync_lock (``dv/checkers/rk_sync_lock_chk.sv``).
 
 Ports
 -----
@@ -246,19 +246,20 @@ Latency
    Last beat of block ``x_tag`` to ``P``, 25 + ``floor((x_idx + 1) / 16)`` (at most 32)
    ``P`` to coarse ``freq_upd`` (the match comes earlier), 23
    "``det_valid`` of a measured first detection to its ``det_peak_valid``", "at most 52 (full width) or 61 (reduced width)"
+   "``det_valid`` of a first detection with a word to its ``freq_upd``", "at most the peak latency above plus 23"
    Last beat of frame block 127 to fine ``freq_upd``, 60
 
-The lock decision is applied to the frame outputs at block ``t + 24`` by tag. At full width the coarse word is presented at most 55 blocks after its block and the fine word 60 blocks after frame block 127, both before their effect point of 64 blocks. ``check.py`` checks in both builds that every word is presented before its block.
+The lock decision is applied to the frame outputs at block ``t + 24`` by tag. At full width the coarse word of a confirmation is presented at most 55 blocks after its block and the fine word 60 blocks after frame block 127, both before their effect point of 64 blocks, and the word of a first detection at most 90 blocks after its block (15 + 52 + 23), before its effect point of 96 blocks. ``check.py`` checks in both builds that every word is presented before its block.
 
 Verification
 ------------
 
-The unit test in ``dv/unit/sync`` drives symbol streams with 16QAM data (QPSK in ``level``), QPSK training and pilots, 200 kHz combined linewidth and AWGN at Es/N0 = 16 dB unless stated, with random gaps between beats. ``check.py`` derives the expected lock changes, counter events, detection reports, exchange tags and word tags from the frame layout of the stimulus, checks every word against the true offset and the report latency against 15 edges, and compares all of them with ``rk_model.sync``. The detection peaks, with their tags and both parts, are compared with the model as well. You run a case with ``scripts/run_test.sh dv/unit/sync 16 4 [CASE]``.
+The unit test in ``dv/unit/sync`` drives symbol streams with 16QAM data (QPSK in ``level``), QPSK training and pilots, 200 kHz combined linewidth and AWGN at Es/N0 = 16 dB unless stated, with random gaps between beats. ``check.py`` derives the expected changes of ``frame_lock`` and ``frame_conf``, counter events, detection reports, exchange tags and word tags from the frame layout of the stimulus by the rules of this page, checks every word against the true offset, that it comes before its block, and the report latency against 15 edges, and compares all of them with ``rk_model.sync``. The detection peaks, with their tags and both parts, are compared with the model as well. You run a case with ``scripts/run_test.sh dv/unit/sync 16 4 [CASE]``.
 
 .. csv-table::
    :header: Case, Frame start, Offset, What it covers
 
-   ``lock`` (default), symbol 37, 1.5 GHz, lock after two frames, loss after three missed trainings, relock
+   ``lock`` (default), symbol 37, 1.5 GHz, "lock at the first detection and confirmed one frame later, loss after three missed trainings, relock"
    ``edge0``, symbol 0, −3.9 GHz, detection at index 119
    ``edge119``, symbol 119, +3.9 GHz, detection at index 118
    ``swap``, symbol 64, 0.8 GHz, "X and Y trainings exchanged throughout: a crossed first detection with its exchange request in every frame, each replaced by the next or dropped, and no lock"
@@ -269,26 +270,30 @@ The unit test in ``dv/unit/sync`` drives symbol streams with 16QAM data (QPSK in
    ``false_det``, symbol 50, 0.6 GHz, one training copy 18,360 symbols before the first frame dropped and lock on the real trainings
    ``hold_fine``, symbol 12, −1.7 GHz, "one held block at block 110 of frame 3, so the lock is still held at frame block 127 but that frame gives no fine word, then relock"
    ``mixed``, symbol 55, 2.5 GHz, "both outputs turned by 45 degrees up to the start of frame 1, so each carries both trainings, first detection on the mixed training and lock on the second"
+   ``conf_hold``, symbol 33, −0.9 GHz, "5 held blocks from block 60 of frame 0, between the first detection and its confirmation: the unconfirmed lock withdrawn and counted as a loss, lock again at the next training and confirmed one frame later"
+   ``conf_restart``, symbol 101, 1.9 GHz, "a restart flag on block 64 of frame 0, between the first detection and its confirmation, with the outcome of ``conf_hold``"
 
 The coarse word must lie within 2^23/240 (34952) of the true offset and every fine word within 1000 (7.6 MHz).
 
-At 45 degrees either pairing is right, so ``check.py`` takes the pairing of a mixed training from the model and derives the rest of the events from the frame layout as usual.
+At 45 degrees either pairing is right, so ``check.py`` takes the pairing of a mixed training from the model and derives the rest of the events from the frame layout as usual. A confirmation one symbol from its first detection is covered by ``test_moved_confirmation`` of the model tests (``make model-test``), both ways across a block boundary, and not by the RTL testbench.
 
 .. csv-table::
    :header: Case, Build, Result
 
-   ``lock``, 16/4, pass (coarse words 664 and 1000 and fine words at most 98 from the true offset)
-   ``edge0``, 16/4, pass (coarse word 469 from the true offset)
-   ``edge119``, 16/4, pass (coarse word 491 from the true offset)
-   ``swap``, 16/4, "pass (four crossed first detections with exchange requests for tags 37, 165, 37 and 165, four drops and no lock)"
-   ``exchange``, 16/4, "pass (exchange requested for tag 38, lock on the second training and every later training reported)"
+   ``lock``, 16/4, "pass (lock at block 31 and confirmed at block 159, coarse words of the first detections at most 136 and of the confirmations at most 1000, and fine words at most 98 from the true offset)"
+   ``edge0``, 16/4, pass (coarse words 821 and 469 from the true offset)
+   ``edge119``, 16/4, pass (coarse words 1045 and 491 from the true offset)
+   ``swap``, 16/4, "pass (four crossed first detections with exchange requests for tags 37, 165, 37 and 165, four drops, lock held unconfirmed from block 29 and never confirmed)"
+   ``exchange``, 16/4, "pass (exchange requested for tag 38, lock at block 30, confirmed on the second training and every later training reported)"
    ``level``, 16/4, pass (all seven trainings reported from level 0.5)
    ``freq_edge``, 16/4, pass (coarse words at most 1144 and fine words at most 111 from the true offset)
-   ``false_det``, 16/4, pass (the copy dropped 128 blocks after its report and lock on the second real training)
-   ``hold``, 16/4, pass (lock dropped at block 454 for the hold from block 430, lock again at block 672 on the trainings after the hold)
-   ``hold_fine``, 16/4, "pass (lock dropped at block 524 for the held block 500, no fine word for the frame that holds it, lock again at block 672)"
-   ``mixed``, 16/4, "pass (the mixed training taken as a matched first detection, lock at block 157, coarse word 360 from the true offset)"
-   Every case above, 160/1, "pass, with every detection report, exchange request, peak, word, lock change and counter event equal in content and order to the 16/4 run (``compare_builds.py``), and every peak 40 to 48 cycles after its report"
+   ``false_det``, 16/4, "pass (lock at the copy from block 33, withdrawn at block 161 and counted as a loss, lock on the real training at block 186 and confirmed at block 314)"
+   ``hold``, 16/4, "pass (lock dropped at block 454 for the hold from block 430, lock again at block 544 on the first training after the hold and confirmed at block 672)"
+   ``hold_fine``, 16/4, "pass (lock dropped at block 524 for the held block 500, no fine word for the frame that holds it, lock again at block 544 without a word of its own, because the guard after the lock that fell still runs, and confirmed at block 672)"
+   ``mixed``, 16/4, "pass (the mixed training taken as a matched first detection with a coarse word 5144 from the true offset, lock at block 29, confirmed at block 157 with a coarse word 360 from the true offset)"
+   ``conf_hold``, 16/4, "pass (lock at block 33, withdrawn at block 91, lock again at block 161 and confirmed at block 289)"
+   ``conf_restart``, 16/4, "pass (lock at block 31, withdrawn at block 93, lock again at block 159 and confirmed at block 287)"
+   Every case above, 160/1, "not run on this RTL"
 
 You compare the two builds of a case with ``python3 dv/unit/sync/compare_builds.py --reduced OUT16 --full OUT160``, where each argument is the output folder of ``scripts/run_test.sh``. The full-width testbench build took 783 s of wall time and 294 s of CPU on the shared machine, with ccache, and Verilator peaked at 2.2 GB (``/usr/bin/time``).
 

@@ -194,6 +194,8 @@ The output stream follows the block stream rules of the unit interfaces page. ``
 
 ``repeat_event`` is not tied to an output beat. It pulses in the cycle after the detector takes the CD block that repeats the preset.
 
+``m_search`` carries the search flag of the block on every beat. Each queue entry carries the flag, set for a preset and for a Track result and clear for the held integrator that restarts acquisition (the end of a hold outside Track and a repeated preset). A block that takes an entry takes its flag, another block keeps the flag of the block before it, and the first block after an overflow and every block after the datapath reset carry it clear. rk_sync searches only the blocks that carry it (``doc/sync.rst``).
+
 ``m_los`` carries the loss-of-signal flag of the block on every beat. ``s_los`` is stored with each written beat, and a block takes the flag of the beat that holds its first base sample (position ``p`` of interpolant 0), which is the flag of the rk_ingest group that holds input sample ``160*m + S[m]``.
 Latency
 -------

@@ -99,6 +99,7 @@ rk_tr
    ``hold``, in, 1, Hold the loop on the CD block, taken with its beat 0 (the block's loss-of-signal flag)
    ``m_valid`` ``m_beat`` ``m_tag``, out, 1/2/TAG, Interpolant block stream
    ``m_los``, out, 1, Loss-of-signal flag of the block
+   ``m_search``, out, 1, "Search flag of the block, set from the first block under a timing preset and cleared by a restart of acquisition"
    ``m_x_re`` ``m_x_im`` ``m_y_re`` ``m_y_im``, out, IP*INT, Interpolants
    ``stuff_event`` ``slip_event`` ``block_event`` ``ovf_event``, out, 1, Counter events
    ``restart``, out, 1, Pulse when acquisition restarts after an overflow
@@ -218,7 +219,8 @@ rk_sync
    ``cfg_thresh``, in, 16, Detection threshold
    ``cfg_miss_limit``, in, 4, Missed frames before loss
    ``s_restart`` ``s_hold``, in, 1, "Restart and loss-of-signal flags of the block, taken with beat 0"
-   ``frame_lock``, out, 1, Frame lock
+   ``frame_lock``, out, 1, "Frame lock, set from the first detection"
+   ``frame_conf``, out, 1, "Confirmed frame lock, set from the confirming detection"
    ``frame_sym``, out, 7, Symbol of the frame start within its block
    ``frame_ref_tag``, out, TAG, Tag of a block in which a frame starts
    ``frame_event`` ``frame_miss_event`` ``frame_loss_event``, out, 1, Counter and status events
@@ -247,7 +249,7 @@ rk_cpr
    ``s_valid`` ``s_beat`` ``s_tag``, in, 1/2/TAG, From rk_mimo
    ``s_x_re`` ``s_x_im`` ``s_y_re`` ``s_y_im``, in, SY*SYM, Tracker output symbols
    ``freq_word`` ``freq_tag`` ``freq_upd``, in, 21/TAG/1, From rk_sync
-   ``frame_lock`` ``frame_sym`` ``frame_ref_tag``, in, 1/7/TAG, From rk_sync
+   ``frame_lock`` ``frame_conf`` ``frame_sym`` ``frame_ref_tag``, in, 1/1/7/TAG, From rk_sync
    ``cfg_qam16``, in, 1, Modulation (*tagged*)
    ``cfg_slip_blocks_log2``, in, 4, Pilot sum length
    ``commit_pend`` ``commit_tag``, in, 1/TAG, Commit from rk_ctl
@@ -255,7 +257,7 @@ rk_cpr
    ``m_x_re`` ``m_x_im`` ``m_y_re`` ``m_y_im``, out, SY*SYM, Corrected symbols
    ``m_phase_x`` ``m_phase_y``, out, SY*16, Unwrapped phase per symbol
    ``m_dec_x`` ``m_dec_y``, out, SY*4, Decision per symbol (I level in bits 1:0, Q level in bits 3:2)
-   ``m_frame_lock`` ``m_frame_sym`` ``m_frame_ref_tag``, out, 1/7/TAG, Frame values used for the block, aligned with ``m_valid``
+   ``m_frame_lock`` ``m_frame_conf`` ``m_frame_sym`` ``m_frame_ref_tag``, out, 1/1/7/TAG, Frame values used for the block, aligned with ``m_valid``
    ``slip_event``, out, 2, One pulse per counted slip, per polarization
    ``phase_mon``, out, 16, Unwrapped phase of the last symbol of the last block
 

@@ -9,6 +9,7 @@ from pathlib import Path
 # Fields of each event that both builds must give alike, and the field of the input block
 CONTENT = {
     "lock": (slice(1, 2), slice(3, 5), 2),
+    "conf": (slice(1, 2), slice(3, 5), 2),
     "frame": (slice(0, 0), slice(0, 0), 1),
     "miss": (slice(0, 0), slice(0, 0), 1),
     "loss": (slice(0, 0), slice(0, 0), 1),
