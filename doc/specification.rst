@@ -121,13 +121,13 @@ rk_sync reports the crossed first detection on its detection port like any first
 Adaptation error
 ----------------
 
-``UPD_CFG.ERR_MODE`` selects the update error: constant-modulus (0, the reset value), radius-directed (1) or decision-directed (2), with the codes 3 to 7 acting as 0. A snapshot whose block holds frame lock, as rk_sync presents it with beat 0 of the block, waits for rk_cpr's block of the same tag ahead of the slip delay line and takes effect 168 blocks after the snapshot. Its training and pilot symbols take the error from the known symbol in every mode, and its other symbols take the decision-directed error in mode 2 under the update lock ``U(s)`` below and the blind error of the mode otherwise. A snapshot without frame lock takes the blind error at the tracker output and takes effect 120 blocks after the snapshot. A snapshot without frame lock that comes within 48 blocks after a snapshot with frame lock is not taken, so no update of one route lands before the last update of the other. ``doc/upd.rst`` gives the errors, both effect points and the outcome for updates in flight.
+``UPD_CFG.ERR_MODE`` selects the update error: constant-modulus (0, the reset value), radius-directed (1) or decision-directed (2), with the codes 3 to 7 acting as 0. A snapshot whose block holds confirmed frame lock (``frame_conf``, which rk_cpr carries on its output stream beside ``frame_lock``), as rk_sync presents it with beat 0 of the block, waits for rk_cpr's block of the same tag ahead of the slip delay line and takes effect 168 blocks after the snapshot. Its training and pilot symbols take the error from the known symbol in every mode, and its other symbols take the decision-directed error in mode 2 under the update lock ``U(s)`` below and the blind error of the mode otherwise. A snapshot without confirmed frame lock takes the blind error at the tracker output and takes effect 120 blocks after the snapshot. A snapshot without confirmed frame lock that comes within 48 blocks after a snapshot with confirmed frame lock is not taken, so no update of one route lands before the last update of the other. ``doc/upd.rst`` gives the errors, both effect points and the outcome for updates in flight.
 
 The reset value is the constant-modulus error, because no mode does better in the loss budget at the register default step. With the second-order tracker the decision-directed error gains 0.05 dB in DP-QPSK and nothing in DP-16QAM, and with the longer loop of the carrier route (168 blocks) it loses 0.02 to 0.05 dB in DP-16QAM (``make upd-study``). All rules act on block tags, so both builds switch on the same snapshot. The RTL builds modes 0 and 1 on the route without frame lock for every snapshot so far, and the rest of this rule runs in the floating-point model only (``doc/upd.rst``).
 
 rk_upd judges its update lock on rk_cpr's stream ahead of the slip delay line, over windows of 64 tags (tags ``64 w`` to ``64 w + 63``). A window is locked when all three conditions hold:
 
-* every block of the window holds frame lock
+* every block of the window holds confirmed frame lock
 * each polarization has at most 8 pilot bit errors in the window, counted as for ``LIVE.CPR_LOCK`` (``doc/ctl.rst``)
 * the decision error power ``sum |c - r|^2`` over both polarizations and every symbol of the window is below ``N E / G``, with ``N`` the number of symbols, ``E`` the symbol energy (654368 for QPSK and 655360 for 16QAM) and ``G`` = 2 for QPSK and 8 for 16QAM
 
@@ -207,7 +207,7 @@ Without ``UPD_CFG.HEST_EN`` the weights converge by blind adaptation while the f
 
 DP-16QAM equalizer lock from the training-derived weights therefore comes no earlier than block 1022 at the status port, 510 blocks after the target, and later if the tracker needs more than one correction to settle after the swap. A swap at ``r + 150`` would bring this row to block 596, still 84 blocks late (463 and inside the target in DP-QPSK). The target needs the swap within about 65 blocks of the training block in DP-16QAM, so the training-derived weights are not part of the acquisition budget, and equalizer lock must come from blind convergence by the time frame lock comes. The H path cannot reach 150 blocks, even with its steps side by side and sixteen inversion engines, because its peak arrives 102 blocks after the training block (``doc/upd.rst``, schedule for a swap within 150 blocks). The top-level acquisition cases print the blocks to frame lock and to equalizer lock of their own training position. A reduced-build case adds the full-width pipeline of 74 blocks, and in DP-16QAM 58 more for rk_cpr's pipeline of 39 cycles and one beat and the 18 cycles of the monitor. The reduced build already holds the delay line of rk_cpr (28 blocks), and its own share of the pipelines stays in the count as margin.
 
-The H path derives its taps from the training derotated by the word of the detection peak, and multiplies them by exp(+jωt), with ω that word and t the tap's lag, before it transforms them to H(k), because rk_mimo applies its weights ahead of rk_cpr's derotation. rk_sync measures the word over the detected training itself, from a delay line of 32 blocks addressed by tag, which covers its report latency plus the three training blocks at full width (``doc/sync.rst``). The H ring in rk_upd holds every consecutive block from the CD output for the worst full-width latency of rk_sync's detection report plus three blocks, addressed by tag (``doc/upd.rst`` gives the storage budget). If rk_sync finds no confirming detection at the same position one frame after the first, the estimate is dropped before its weights are written, and the search starts again.
+The H path derives its taps from the training derotated by the word of the detection peak, and multiplies them by exp(+jωt), with ω that word and t the tap's lag, before it transforms them to H(k), because rk_mimo applies its weights ahead of rk_cpr's derotation. rk_sync measures the word over the detected training itself, from a delay line of 32 blocks addressed by tag, which covers its report latency plus the three training blocks at full width (``doc/sync.rst``). The H ring in rk_upd holds every consecutive block from the CD output for the worst full-width latency of rk_sync's detection report plus three blocks, addressed by tag (``doc/upd.rst`` gives the storage budget). If rk_sync finds no confirming detection within one symbol of the same position one frame after the first, or a loss of signal, an elastic restart or a repeated timing preset comes first, the estimate is dropped before its weights are written (``det_drop``), frame lock falls and the search starts again.
 
 Settings for the impaired channel
 ---------------------------------
