@@ -39,7 +39,7 @@ Rockford-DSP is the receive DSP of a pluggable coherent transceiver. The block `
 - Performance monitor in rk_ctl: Es/N0 and decision error power per polarization over 64-block windows, pilot BER per polarization over 256-block windows, frame, equalizer and CPR lock live and sticky (in DP-16QAM equalizer lock is judged on the decision error against the decision energy at rk_cpr's output, so an output at half gain or mixed releases it), and saturating counters of frame and equalizer lock losses, pilot bit errors, blind and training-derived weight swaps and LLR blocks. The window's noise estimate drives the demapper scale of each polarization through rk_recip, 48 blocks after the window, unless `MODE.NOISE_OVR` selects `NOISE_SCALE` (its reset value).
 - Tap readout through `TAP_ADDR` and `TAP_DATA` of every active equalizer weight, both CD coefficient banks and the tracker matrix, with the swap generation of each weight read and a flag when a readout meets a weight swap.
 - Timing recovery with a six-tap cubic Farrow interpolator whose coefficients are fitted over the occupied band (`scripts/gen_tr_farrow.py`), feed-forward acquisition and a PI loop that acts 50 blocks after the block it measured. A lock check steps the timing phase by half a symbol when the Godard detector sits near its unstable point.
-- Frame search on the signs of the differential products, so detection does not depend on the signal level, with a detection report on every training found and a drop when the confirming detection does not come. Both equalizer outputs pass a 32-block delay line by tag (`rk_sync_line`, behind `rk_ram`), so the coarse frequency of a first detection is measured over its own training, from products of symbols four apart, and reaches the H path 40 to 48 cycles after the report at full width. The fine frequency comes from the reference symbol of every block (training and pilots), and blocks flagged for loss of signal or an elastic restart stay out of its sum.
+- Frame search on the signs of the differential products, so detection does not depend on the signal level, from the effect point of the timing preset on. Frame lock is declared at the first detection and confirmed by the training one frame later, within one symbol of it. A confirmed-lock flag (`frame_conf`) beside frame lock holds back the fine frequency, the pilot slip decisions and the pilot error count until the confirmation. A detection report goes out on every training found, and a drop, a counted frame loss and the fall of lock follow when the confirmation does not come. Both equalizer outputs pass a 32-block delay line by tag (`rk_sync_line`, behind `rk_ram`), so the coarse frequency of a first detection is measured over its own training, from products of symbols four apart, and reaches the H path 40 to 48 cycles after the report at full width. The fine frequency comes from the reference symbol of every block (training and pilots), and blocks flagged for loss of signal or an elastic restart stay out of its sum.
 - Blind adaptation of the equalizer weights and the polarization tracker on a constant-modulus error in both modes. The tracker is a second-order loop: a rate matrix, fed by a step 2^-8 of the proportional one, is added every block, so a rotation at constant speed leaves no steady lag, and its leak pulls the matrix toward the nearest unitary matrix rather than toward identity (doc/mimo.rst). In DP-16QAM the tracker keeps only the rotation part of its update and leaves the gain to the weights.
 - Carrier slips corrected from the block where they started. Each pilot group is decided on pilots turned by the slips already decided but not yet applied, so a second slip is caught by its own group. The corrected symbols pass a 28-block delay line, and a step is counted once with at most one damaged block in the unit tests.
 - H estimation from the first detected training inside rk_upd (`UPD_CFG.HEST_EN`, off after reset), by a least-squares fit over the lags -4 to 4 against the known correlation of the training (`rk_upd_hest_fit`, table from `scripts/gen_upd_hest_fit.py`), with the polarization tracker preset on the swap to the turn it followed since the training (doc/mimo.rst). A drop report frees the H path at once for the next training. A bin whose inversion is flagged copies its active entry, and its fold partner takes the whole weight, so the folded sum stays the identity.
@@ -139,9 +139,9 @@ Checks that were not run, and why:
 
 | Issue | Reason or best figure |
 | --- | --- |
-| Acquisition target missed | Counted block by block at the full-width status port for the worst training position (doc/specification.rst), frame lock comes at block 564 (660 with the settings of the impaired channel) against 512. Equalizer lock from the training-derived weights comes no earlier than block 1018 in DP-QPSK and 1119 in DP-16QAM. The training-derived swap lands 576 blocks after its training (`RK_EP_HEST`) against 150. doc/upd.rst counts the schedule with every H path step side by side and sixteen rk_cdiv engines, and the swap would still come at r + 267, so that schedule was not built. |
+| Acquisition target missed | Frame lock now comes at the first detection, by block 308 at the full-width status port for the worst training position (404 with the settings of the impaired channel), against 512 (doc/specification.rst). Equalizer lock from the training-derived weights comes no earlier than block 889 in DP-QPSK and 1022 in DP-16QAM. The training-derived swap lands 576 blocks after its training (`RK_EP_HEST`) against 150. doc/upd.rst counts the schedule with every H path step side by side and sixteen rk_cdiv engines, and the swap would still come at r + 267, so that schedule was not built. |
 | DP-16QAM equalizer lock late | Equalizer lock is now judged on the decision error at rk_cpr's output, so it waits for the frequency word of the frame: 591.6 blocks with the full-width latency in `acq_16qam_1` (`make test`) and 575.6 to 591.6 in `acq_16qam_2` to `acq_16qam_6` and the six edge cases (`make full`), against 512. In the model D / E stays at 11.5 to 11.9 dB until rk_cpr takes the frequency word 56 blocks after frame lock, and then steps to 13.4 dB. The BER points are therefore judged on locks reached before their count starts at block 512 (doc/specification.rst), and the acquisition target on the acquisition cases. |
-| Acquisition cases that fail | `pdl_reset` (`make test`) and `pdl_dprst` (`make full`) reach frame lock at 569.7 blocks with the full-width latency. Under 10 dB PDL the first training comes before equalizer lock while the outputs are still mixed (correlation 222 and 224 where 256 is needed), and the floating-point model misses it with either tracker loop. `freq_edge_m` and `freq_in_m` (-4 and -3.88 GHz, `make full`) lock at 569.7 blocks with BER 1.66e-2 and 1.67e-2. The half-symbol timing step brings the timing phase within 45 degrees of lock about 130 blocks sooner in floating point, and frame lock is still late, so timing recovery is not the whole cause. `acq_qpsk_miss` misses its first training as planned and locks at 520.7 blocks. `acq_qpsk_p0_11` to `acq_qpsk_p0_13` and `acq_qpsk_4` to `acq_qpsk_6` (`make full`) have every LLR equal to the model, but `CNT_CYCLE_SLIP` and `st_slip` read two or three more slips at the end of the run than the model, counted after the last compared block. They passed before this round's merge. Not traced. |
+| Acquisition cases that fail | With frame lock at the first detection `pdl_reset` (313.7 blocks) and `acq_qpsk_miss` (392.7 blocks) pass, and `clip_los` fails on the quarter turns of the blocks at the start of its loss of signal (dv/known_issues.txt). Before that, `pdl_reset` (`make test`) and `pdl_dprst` (`make full`) reached frame lock at 569.7 blocks with the full-width latency. Under 10 dB PDL the first training comes before equalizer lock while the outputs are still mixed (correlation 222 and 224 where 256 is needed), and the floating-point model misses it with either tracker loop. `freq_edge_m` and `freq_in_m` (-4 and -3.88 GHz, `make full`) lock at 569.7 blocks with BER 1.66e-2 and 1.67e-2. The half-symbol timing step brings the timing phase within 45 degrees of lock about 130 blocks sooner in floating point, and frame lock is still late, so timing recovery is not the whole cause. `acq_qpsk_miss` misses its first training as planned and locks at 520.7 blocks. `acq_qpsk_p0_11` to `acq_qpsk_p0_13` and `acq_qpsk_4` to `acq_qpsk_6` (`make full`) have every LLR equal to the model, but `CNT_CYCLE_SLIP` and `st_slip` read two or three more slips at the end of the run than the model, counted after the last compared block. They passed before this round's merge. Not traced. |
 | Training-derived weights worse than the blind ones | On this RTL the drop report frees the H path, so `hest_ref_qpsk`, `hest_ref_16qam`, `resp_2g` and `resp_4g` now make their training-derived swap. After it the decision error power is 1.18 to 1.22 times that before it in `hest_ref_*` (3.2 times in `hest_acq_swap`), equalizer lock falls 9 blocks after the swap in `hest_ref_qpsk` and `hest_acq_swap`, and the intersymbol interference reads -16.9 dB (`resp_2g`, `make test`) and -14.7 dB (`resp_4g`) against -25 dB (`make full`). The tracker preset (DR-23) is built, but rk_tr's sampling phase moves by about 0.27 interpolants between the training and the swap, and the linear phase across the bins that would take it out is not built. In floating point the preset with that phase brings the error power to 0.75 to 0.88 times that before the swap (`make hest-study`). |
 | Matched-filter swap | The implementation-loss targets are met with the firmware swap to the matched filter at the measured offset, which the specification now makes part of the configuration under the target conditions. Without it DP-16QAM was 1.26 dB from theory. The long runs (`slip_qpsk`, `slip_16qam`) and the acquisition cases do not run the swap, the reload of the bring-up table before a reacquisition has not been run, and at full width the 256 writes take thousands of blocks, so the swap comes much later than the block 477 of the reduced build. |
 | Wrong quarter turns after lock | `joint_swap_live` (`make full`) leaves X 288 and Y 270 of 1,066 frame-locked blocks with a wrong quarter turn, mostly while the 1,024 `W_DATA` writes of the reduced build keep the tracker frozen on the rotating channel, and X 105 and Y 80 of the 424 locked blocks after the joint swap. `joint_swap_rot` (adaptation frozen from the start, figures printed only) reads its outputs nearer the other polarization (0.37 against 0.15). In the acquisition cases the quarter turns of the locked outputs are printed, not judged: 0 to 5 of about 300 locked blocks per output. |
@@ -157,6 +157,6 @@ Checks that were not run, and why:
 | Frequency-domain update step | The update acts on weights 15 updates old, so it is stable only for `UPD_CFG.MU_SHIFT` of 8 or more (reset value 10). |
 | Timing after a loss of signal | The timing loop resumes on its held state after a loss of signal, so a line clock that moved by more than the pull-in of the loop during the loss needs a datapath reset. |
 | CI time | The 8-core run took 24.2 minutes and the 2-core run 72.7 minutes, 27 minutes inside the aim of 100 and 47 inside the limit of 120. Its longest single step is the top-level build (1,451 s on 2 cores), and mutant row 32 rebuilds the whole top level again. `make elab` peaked at 11.2 GB in an earlier measurement and was not measured on this RTL. |
-| Round not yet summarized here | The DP-16QAM lock from the output power (doc/ctl.rst), the repeated timing preset (doc/tr.rst), the summed frame search (doc/sync.rst) and the radius-directed error (doc/upd.rst) change some rows above; `tap_read` and the DP-16QAM lock delay rows are out of date, and dv/known_issues.txt is the current list. The decision-directed and pilot errors, frame lock at the first detection, the delay-line measurement of rk_sync and the timing phase of the training-derived weights are not built. The repeat of the timing preset fires on `acq_qpsk_p3_11` and raises its polarization BER to 0.18. |
+| Round not yet summarized here | The DP-16QAM lock from the output power (doc/ctl.rst), the repeated timing preset (doc/tr.rst), the summed frame search (doc/sync.rst) and the radius-directed error (doc/upd.rst) change some rows above; `tap_read` and the DP-16QAM lock delay rows are out of date, and dv/known_issues.txt is the current list. The decision-directed and pilot errors, the delay-line measurement of rk_sync and the timing phase of the training-derived weights are not built. Frame lock at the first detection is built. With it the AWGN cases count their BER from a frame start one frame earlier, under unconfirmed lock, where rk_cpr's quarter turn is not yet corrected by the pilots: `awgn_qpsk` reads 1.56e-2 from block 214 and 3.96e-3, as before, from the frame start after the confirmation. The top-level `false_det` places its copy of the training before the search starts, so it no longer exercises a withdrawn detection. The floating-point model still declares frame lock at the confirmation, and a datapath reset is not counted in `CNT_FRAME_LOSS`. The repeat of the timing preset fires on `acq_qpsk_p3_11` and raises its polarization BER to 0.18. |
 | Coverage | rk_ingest 85.9% of lines (deskew clamp and loop saturation arms), and no case slips on a training block (`make coverage`) |
 | Layout | No piece of `make pnr` finished. rk_cdiv at 16 samples is 181,765 cells and needs splitting |
