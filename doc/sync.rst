@@ -108,8 +108,8 @@ rk_sync reports each detection that the state machine acts on, directly from the
    ``det_valid``, 1, One-cycle pulse for a detection
    ``det_sym``, 7, ``sym`` of the detection (symbol of training symbol 0 within its block)
    ``det_tag``, TAG, ``ref_tag`` of the detection (block that holds training symbol 0)
-   ``det_confirm``, 1, With ``det_valid``: the detection is at the same position one frame after an earlier one and sets or holds frame lock
-   ``det_drop``, 1, One-cycle pulse: the pending first detection is withdrawn and the search restarts
+   ``det_confirm``, 1, "With ``det_valid``: the detection lies within one symbol of the position one frame after an earlier one (exactly at it in LOCK) and confirms or holds frame lock"
+   ``det_drop``, 1, "One-cycle pulse: the pending first detection is withdrawn, with its unconfirmed lock unless a new first detection replaces it, and the search restarts"
 
 Every report with ``det_confirm`` low is a first detection, and it is followed by exactly one of a report with ``det_confirm`` high one frame later, at the same position or one symbol from it, or ``det_drop``. When a new first detection replaces a pending one, ``det_drop`` and the new ``det_valid`` are asserted in the same cycle, and the drop refers to the earlier detection. Note that a drop is decided by the result of block ``x_tag``, so it follows the first detection by 128 blocks plus the same latency as a report. Every decision acts on block tags, so the reports and drops carry the same contents in both builds and only their cycle differs.
 
