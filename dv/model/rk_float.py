@@ -169,6 +169,8 @@ class Tr:
         self.delta = 0.0
         self.queue = {}
         self.half_queue = {}
+        self.search_queue = {}
+        self.search = False
         self.half = False
         self.held = False
         self.group_los = []
@@ -203,6 +205,7 @@ class Tr:
         if tag in self.queue:
             self.delta = self.queue.pop(tag)
             self.half = self.half_queue.pop(tag, False)
+            self.search = self.search_queue.pop(tag, True)
 
         # Place the 160 interpolants of the block
         q = self.phase + np.arange(tr.BLOCK) * self.delta / 2.0 ** tr.FRAC_BITS
@@ -214,7 +217,7 @@ class Tr:
         # Flag the block with the group of its first base sample
         group = (tr.BLOCK * self.block + self.base) // tr.BLOCK
         los = 0 <= group < len(self.group_los) and self.group_los[group]
-        out = {"tag": tag, "delta": self.delta, "los": los,
+        out = {"tag": tag, "delta": self.delta, "los": los, "search": self.search,
                "x": interpolate(self.samples[0], p, mu, self.offset),
                "y": interpolate(self.samples[1], p, mu, self.offset)}
 
@@ -243,7 +246,7 @@ class Tr:
         first = start + tr.BLOCK * self.block * ratio - self.offset
         if first + tr.BLOCK * ratio + IDEAL_REACH >= self.samples[0].size:
             return None
-        out = {"tag": self.block & 0xFF, "delta": 0.0, "los": False, "stuff": False, "slip": False,
+        out = {"tag": self.block & 0xFF, "delta": 0.0, "los": False, "search": True, "stuff": False, "slip": False,
                "x": rk_ideal.resample(self.samples[0], first, ratio, tr.BLOCK, taps=IDEAL_REACH),
                "y": rk_ideal.resample(self.samples[1], first, ratio, tr.BLOCK, taps=IDEAL_REACH)}
         self.block += 1
@@ -267,14 +270,14 @@ class Tr:
             self.held = False
             if self.state != tr.TRACK:
                 self._loop_reset((tag + tr.EP_TR) & 0xFF, keep_integ=True)
-                self._queue(tag, self.integ / 2.0 ** 16)
+                self._queue(tag, self.integ / 2.0 ** 16, search=False)
                 return
 
         # Repeat the preset from the held integrator when the loop did not pull in
         if self.state == tr.TRACK and tag == self.repeat_tag:
             self.repeats += 1
             self._loop_reset((tag + tr.EP_TR) & 0xFF, keep_integ=True)
-            self._queue(tag, self.integ / 2.0 ** 16)
+            self._queue(tag, self.integ / 2.0 ** 16, search=False)
             return
 
         # Sum the Godard products over bins 128 to 191 and their partners 64 below
@@ -341,8 +344,9 @@ class Tr:
         # The pull-in time of the loop is over
         return self.tracked > int(self.cfg["gear_blocks"]) + tr.CHECK_BLOCKS * self.pull_windows
 
-    def _queue(self, tag, delta):
+    def _queue(self, tag, delta, search=True):
         self.queue[(tag + tr.EP_TR) & 0xFF] = delta
+        self.search_queue[(tag + tr.EP_TR) & 0xFF] = search
 
 
 # CD filter, equalizer and tracker
@@ -896,6 +900,10 @@ class Sync:
         self.pending = []
         self.exchange_tag = None
         self.frame_lock = False
+        self.frame_conf = False
+        self.decisions = []
+        self.word_end = None
+        self.measure_end = None
         self.frame_sym = 0
         self.frame_ref_tag = 0
         self.freq_word = 0.0
@@ -930,11 +938,11 @@ class Sync:
         index = int(hits[0])
         return index, bool(corr["xy"][index] + corr["yx"][index] > corr["xx"][index] + corr["yy"][index])
 
-    def _peak(self, index):
+    def _peak(self, index, crossed=False):
         start = index + 1
         total = 0j
-        for pol in ("x", "y"):
-            r = np.concatenate(self.r_hist[pol])
+        for out, pol in (("x", "y"), ("y", "x")) if crossed else (("x", "x"), ("y", "y")):
+            r = np.concatenate(self.r_hist[out])
             u = r[start + sync.PEAK_LAG:start + sync.TRAIN] * np.conj(r[start:start + sync.TRAIN - sync.PEAK_LAG])
             total += np.sum(u * np.conj(DIFF_PEAK[pol][sync.PEAK_LAG:]))
         return total
@@ -946,7 +954,7 @@ class Sync:
         return 0, (tag - 1) & 0xFF
 
     def _fine(self, tag, data):
-        if not self.frame_lock:
+        if not self.frame_conf:
             self.fine_prev = None
             return None
         block = (tag - self.frame_ref_tag) % sync.FRAME_BLOCKS
@@ -968,28 +976,57 @@ class Sync:
     def process(self, tag, x, y, restart, hold, thresh, miss_limit):
         self.thresh, self.miss_limit = thresh, miss_limit
         apply_tag = (tag + sync.APPLY_BLOCKS + 1) & 0xFF
-        if restart or hold:
-            if self.state == sync.LOCK:
-                self.pending.append((apply_tag, (False, None, None)))
-            self.state = sync.SEARCH
-            self.misses = 0
+        held = restart or hold
         for entry in list(self.pending):
             if entry[0] == tag:
-                lock, sym, ref = entry[1]
-                self.frame_lock = lock
+                lock, conf, sym, ref = entry[1]
+                self.frame_lock, self.frame_conf = lock, conf
                 if lock:
                     self.frame_sym, self.frame_ref_tag = sym, ref
                 self.pending.remove(entry)
-        out = {"frame_lock": self.frame_lock, "frame_sym": self.frame_sym, "frame_ref_tag": self.frame_ref_tag,
-               "exchange": None}
+        out = {"frame_lock": self.frame_lock, "frame_conf": self.frame_conf, "frame_sym": self.frame_sym,
+               "frame_ref_tag": self.frame_ref_tag, "exchange": None}
         data = {"x": x, "y": y}
-        freq = self._fine(tag, data)
+        freq = None if held else self._fine(tag, data)
+        if held:
+            self.fine_prev = None
         index, crossed = self._search(data)
         if self.exchange_tag == tag:
             self.exchange_tag = None
+        if self.measure_end == tag:
+            self.measure_end = None
+        word_end = self.word_end
+        opened = len(self.decisions) <= 1
+
+        def decide(lock, conf=False):
+            position = self._position(tag, index) if lock else (None, None)
+            self.pending.append((apply_tag, (lock, conf) + tuple(position)))
+            self.decisions.append(tag)
+
+        def take_first():
+            nonlocal freq
+            if self.measure_end is None:
+                self.measure_end = (tag + sync.MEASURE_GAP) & 0xFF
+                if word_end is None:
+                    self.word_end = (tag + sync.FIRST_FREQ_BLOCKS) & 0xFF
+                    self.freq_word = 32 * angle(self._peak(index, crossed)) / sync.PEAK_LAG
+                    freq = (self.freq_word, self.word_end)
+            self.state = sync.CONFIRM
+            self.x_tag = (tag + sync.FRAME_BLOCKS) & 0xFF
+            self.x_idx = index
+            decide(True)
+
+        # Accept the confirming training one symbol either side of the expected position
+        near = False
+        if self.state == sync.CONFIRM and index is not None and not crossed:
+            offset = ((tag - self.x_tag + 1) & 0xFF) * sync.SYMBOLS + index - self.x_idx - sync.SYMBOLS
+            near = abs(offset) <= 1
+        deadline = (self.x_tag + (1 if self.x_idx == sync.SYMBOLS - 1 else 0)) & 0xFF
 
         # Exchange the tracker rows on a crossed first detection, so that the confirming training arrives matched
-        if crossed and self.state != sync.LOCK and self.exchange_tag is None and not (restart or hold):
+        first = (index is not None and self.state != sync.LOCK and not near and opened and not held
+                 and (not crossed or self.exchange_tag is None))
+        if crossed and first:
             out["exchange"] = (tag + sync.EXCHANGE_BLOCKS) & 0xFF
             self.exchange_tag = out["exchange"]
         elif crossed:
@@ -997,25 +1034,30 @@ class Sync:
 
         # Step the lock state machine
         match = tag == self.x_tag and index is not None and index == self.x_idx and not crossed
-        if restart or hold:
-            pass
+        if held:
+            if self.state == sync.LOCK:
+                self.word_end = (tag + sync.WORD_GUARD) & 0xFF
+            if self.state != sync.SEARCH:
+                decide(False)
+            self.state = sync.SEARCH
+            self.misses = 0
         elif self.state == sync.SEARCH:
-            if index is not None:
-                self.state = sync.CONFIRM
-                self.x_tag = (tag + sync.FRAME_BLOCKS) & 0xFF
-                self.x_idx = index
+            if first:
+                take_first()
         elif self.state == sync.CONFIRM:
-            if match:
+            if near:
                 self.state = sync.LOCK
                 self.misses = 0
-                self.x_tag = (self.x_tag + sync.FRAME_BLOCKS) & 0xFF
-                self.pending.append((apply_tag, (True,) + self._position(tag, index)))
-                self.freq_word = 32 * angle(self._peak(index)) / sync.PEAK_LAG
-                freq = (self.freq_word, (tag + sync.FREQ_BLOCKS) & 0xFF)
-            elif index is not None:
                 self.x_tag = (tag + sync.FRAME_BLOCKS) & 0xFF
                 self.x_idx = index
-            elif tag == self.x_tag:
+                decide(True, True)
+                if match:
+                    self.freq_word = 32 * angle(self._peak(index)) / sync.PEAK_LAG
+                    freq = (self.freq_word, (tag + sync.FREQ_BLOCKS) & 0xFF)
+            elif first:
+                take_first()
+            elif tag == deadline:
+                decide(False)
                 self.state = sync.SEARCH
         elif tag == self.x_tag:
             self.x_tag = (self.x_tag + sync.FRAME_BLOCKS) & 0xFF
@@ -1026,7 +1068,11 @@ class Sync:
                 if self.misses >= max(1, self.miss_limit):
                     self.state = sync.SEARCH
                     self.misses = 0
-                    self.pending.append((apply_tag, (False, None, None)))
+                    self.word_end = (tag + sync.WORD_GUARD) & 0xFF
+                    decide(False)
+        self.decisions = [d for d in self.decisions if ((tag - d) & 0xFF) < sync.DECISION_GAP]
+        if word_end == tag and self.word_end == word_end:
+            self.word_end = None
         out["freq"] = freq
         return out
 
@@ -1119,7 +1165,7 @@ class Cpr:
     def set_freq(self, word, tag):
         self.freq_pending = (word, tag)
 
-    def process(self, tag, x, y, frame_lock, frame_sym, frame_ref_tag):
+    def process(self, tag, x, y, frame_lock, frame_sym, frame_ref_tag, frame_conf=None):
         if self.freq_pending is not None and tag == self.freq_pending[1]:
             self.word = self.freq_pending[0]
             self.freq_pending = None
@@ -1127,6 +1173,7 @@ class Cpr:
         self.base = (self.base + cpr.SYMBOLS * self.word) % 2.0 ** cpr.PHASE_W
         turn = np.exp(-1j * TWO_PI * theta / 2.0 ** cpr.PHASE_W)
         block = {"tag": tag, "frame": (bool(frame_lock), int(frame_sym), int(frame_ref_tag) & 0xFF),
+                 "conf": bool(frame_lock if frame_conf is None else frame_conf),
                  "x": x * turn, "y": y * turn}
         block["mode"] = self.qam16 & ~cpr.known_symbols(tag, *block["frame"])
         self.derotated = block
@@ -1175,7 +1222,7 @@ class Cpr:
             symbols = r * np.exp(-1j * TWO_PI * p / 512) * (-1j) ** q
             out[name] = symbols
             out["offset_" + name] = state.offset
-            out["slip_" + name] = self._slip(state, name, tag, lock, frame_sym, ref_tag, symbols)
+            out["slip_" + name] = self._slip(state, name, tag, block["conf"], frame_sym, ref_tag, symbols)
         return out
 
     def _slip(self, state, name, tag, lock, frame_sym, ref_tag, symbols):
@@ -1349,17 +1396,19 @@ class Chain:
             self.mimo.swap((tag + 1) & 0xFF)
 
         # Find the frame, derotate and demap
-        found = self.sync.process(tag, zx, zy, restart=False, hold=los, thresh=cfg["sync_cfg_thresh"],
-                                  miss_limit=cfg["sync_cfg_miss_limit"])
+        found = self.sync.process(tag, zx, zy, restart=False, hold=los or not block["search"],
+                                  thresh=cfg["sync_cfg_thresh"], miss_limit=cfg["sync_cfg_miss_limit"])
         status["frame_lock"] = found["frame_lock"]
-        self.upd.frame(tag, found["frame_lock"])
+        status["frame_conf"] = found["frame_conf"]
+        self.upd.frame(tag, found["frame_conf"])
         if found["freq"] is not None:
             self.freq_register = register_word(found["freq"][0])
         if found["freq"] is not None and self.carrier_word is None:
             self.cpr.set_freq(*found["freq"])
         if found["exchange"] is not None:
             self.mimo.exchange(found["exchange"])
-        corrected = self.cpr.process(tag, zx, zy, found["frame_lock"], found["frame_sym"], found["frame_ref_tag"])
+        corrected = self.cpr.process(tag, zx, zy, found["frame_lock"], found["frame_sym"], found["frame_ref_tag"],
+                                     frame_conf=found["frame_conf"])
         if "carrier" in records:
             records["carrier"].append({"x": self.cpr.derotated["x"], "y": self.cpr.derotated["y"]})
         records["status"].append(status)

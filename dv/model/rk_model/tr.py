@@ -209,7 +209,7 @@ class Tr:
         if tag in self.queue:
             self.delta = self.queue.pop(tag)
             self.half = self.half_queue.pop(tag, False)
-            self.search = self.search_queue.pop(tag)
+            self.search = self.search_queue.pop(tag, True)
         p, mu = positions(self.base, self.phase, self.delta, self.block)
         if p.max() + REACH >= self.available():
             return None

@@ -38,7 +38,9 @@ def test_frame_lock_and_sideband(qpsk_run):
     events = [i for i, s in enumerate(status) if s["frame_event"]]
     assert events and events[0] < 4 * 128
     locked = next(i for i, s in enumerate(status) if s["frame_lock"])
-    assert locked == events[0] + 25
+    confirmed = next(i for i, s in enumerate(status) if s["frame_conf"])
+    assert confirmed == events[0] + 25
+    assert locked == confirmed - 128
     starts = [(i, llr["sof_pos"]) for i, llr in enumerate(records["llr"]) if llr["sof"]]
     print(f"chain: frame events {events}, lock from block {locked}, frame starts {starts}")
     assert starts

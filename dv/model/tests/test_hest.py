@@ -82,7 +82,7 @@ def test_estimate_of_a_rotation():
 
 def test_training_swap_presets_tracker(hest_run):
     status = hest_run["status"]
-    first = next(index for index, entry in enumerate(status) if entry["frame_lock"])
+    first = next(index for index, entry in enumerate(status) if entry["frame_conf"])
 
     # The estimate starts on the detection one frame ahead of the confirming one
     ref = (status[first]["frame_ref_tag"] - 128) & 0xFF
