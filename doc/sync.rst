@@ -293,8 +293,8 @@ At 45 degrees either pairing is right, so ``check.py`` takes the pairing of a mi
    ``mixed``, 16/4, "pass (the mixed training taken as a matched first detection with a coarse word 5144 from the true offset, lock at block 29, confirmed at block 157 with a coarse word 360 from the true offset)"
    ``conf_hold``, 16/4, "pass (lock at block 33, withdrawn at block 91, lock again at block 161 and confirmed at block 289)"
    ``conf_restart``, 16/4, "pass (lock at block 31, withdrawn at block 93, lock again at block 159 and confirmed at block 287)"
-   Every case above, 160/1, "not run on this RTL"
+   Every case above, 160/1, "pass, with every detection report, exchange request, peak, word, change of ``frame_lock`` and ``frame_conf`` and counter event equal in content and order to the 16/4 run (``compare_builds.py``), and every peak 40 to 48 cycles after its report"
 
-You compare the two builds of a case with ``python3 dv/unit/sync/compare_builds.py --reduced OUT16 --full OUT160``, where each argument is the output folder of ``scripts/run_test.sh``. The full-width testbench build took 783 s of wall time and 294 s of CPU on the shared machine, with ccache, and Verilator peaked at 2.2 GB (``/usr/bin/time``).
+You compare the two builds of a case with ``python3 dv/unit/sync/compare_builds.py --reduced OUT16 --full OUT160``, where each argument is the output folder of ``scripts/run_test.sh``. The full-width testbench build took 641 s of wall time and 240 s of CPU on the shared machine (``scripts/run_test.sh``), and an earlier build peaked at 2.2 GB in Verilator (``/usr/bin/time``).
 
 The rk_sync part of ``make lint`` at full width (``verilator --lint-only -Wall``) is clean with the summed correlation, for which Verilator took 2.2 GB and 2.5 minutes (73 s of CPU) on the shared machine, measured with ``/usr/bin/time``. The full-width elaboration in ``make elab-full`` was not repeated.

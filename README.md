@@ -109,7 +109,7 @@ All figures were measured with the fixed seeds of the tests, in the reduced buil
 | Full-width top level (160 lanes, one beat per block), on the RTL before this round | 262 LLR blocks equal to the model and 256 equal to the reduced run, counters and status equal to the model, largest flag-ring read lag 52 of 64 blocks. A flat Verilator build of 3,272 s on the shared machine | both builds bit-identical | `make full` (`top.full_width` at 16 and 160) |
 | rk_tr | 10^6 symbols at 0 and 400 ppm slow at full width without a lost interpolant. Pull-in from ±400 ppm: mean step error -157 and 14 in the first frame. Interpolator in-band error -31.9 dB. Phase margin 63 and 51 degrees (narrow gear), 40 and 37 degrees (wide gear). One flagged overflow beyond the clock contract. The half-symbol step fires in `tr.hold` and leaves every interpolant equal to the model in both builds | exact count at ±200 ppm, pull-in 450 and 150, in-band error -26 dB (doc/tr.rst) | `make test` (`tr.*`, model tests `test_farrow_inband_error`, `test_loop_margins`, `test_half_step`) |
 | rk_fft, rk_cdiv | rk_fft largest error 0.43 (forward) and 0.41 (inverse) of its bound (doc/fft.rst), both builds identical. rk_cdiv worst max\|WH - I\| 2^-10.47 over 5,656 matrices | within the bound, 2^-9 | `make test` (`fft`, `cdiv`) |
-| rk_sync, ten cases, and at full width | every lock change, report, exchange request, peak and word equal to the model, fine words at ±4 GHz within 111 of the true offset, the coarse peak of a first detection 49 to 57 cycles after its report (40 to 48 at full width, bound 52), full width equal to the reduced build | every event equal to the model | `make test` (`sync.*`), `make full` (`sync` at 160) |
+| rk_sync, thirteen cases, and at full width | lock at the first detection, confirmation, and withdrawal on a failed confirmation, a hold and a restart, every lock change, report, exchange request, peak and word equal to the model, fine words at ±4 GHz within 111 of the true offset, the coarse peak of a first detection 49 to 57 cycles after its report (40 to 48 at full width, bound 52), full width equal to the reduced build | every event equal to the model | `make test` (`sync.*`), `make full` (`sync` at 160) |
 | H estimation path alone, training at frame offsets 0, 48, 100 and 119, 0 to 4 GHz, both builds | H within 14.9 LSB of the least-squares reference and 0.027 rms of the true channel (bound 0.2), W·H within 0.222 x 2^-9 of identity, a dropped detection writes nothing, and a drop followed by the next training frees the path and swaps at r + 575 | 2^-9 | `make test` (`hest.*`), `make full` (the same at 160) |
 | Tracker preset at the training-derived swap | the preset and the turned rate equal to the model in both builds (`preset` case, 284 blocks) | equal to the model | `make test` (`mimo`) |
 | rk_cpr | injected 90 and 180 degree steps counted once with at most 1 damaged block, every slip decided on the same block as the model, mean phase error 0.073 and 0.099 degrees on noiseless QPSK, full width equal to the reduced build. At the QPSK threshold 4 and 2 search slips in 16 frames (known issue) | at most 2 damaged blocks, zero slips | `make test` (`cpr.*`), `make full` (`cpr` at 160) |
