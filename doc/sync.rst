@@ -95,7 +95,7 @@ Crossed results are used in SEARCH and CONFIRM. In LOCK, and while an exchange i
 
 In rk_rx ``s_hold`` is the loss-of-signal flag of the block or the absence of rk_tr's search flag. rk_tr sets the search flag from the first block that takes a preset of its timing loop (the block ``t1 + 50`` of ``doc/tr.rst``), keeps it through Track and clears it from the first block that takes the held integrator of a restarted acquisition (the end of a hold outside Track and a repeated preset) or follows an overflow. Results before the effect point of the first preset are therefore ignored, and a repeated preset drops the lock, confirmed or not, and restarts the search at the effect point of the new preset. The flag travels by tag in its own ring of rk_rx (``u_search_flags``) beside the loss-of-signal flags.
 
-A datapath reset clears frame lock together with the rest of rk_sync and is not counted as a loss, confirmed or not.
+A datapath reset clears frame lock, confirmed or not, together with the rest of rk_sync, and the H path drops its estimate with the reset of rk_upd. It is not counted as a loss, because the reset is not bound to a block tag. The block at rk_sync when the reset comes differs between the builds, so whether a lock was held then, and with it the count, would differ too.
 
 Detection report
 ----------------
