@@ -265,13 +265,13 @@ An output passes when its BER against its own polarization is below 0.25 and bel
 Quarter turns under frame lock
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Because each block above is read at its best quarter turn, an output that leaves with a wrong quarter turn passes that check. The pilots correct the quarter turn only under frame lock (doc/cpr.rst), so every top-level case also judges the quarter turn of the blocks under confirmed frame lock against the sent symbols:
+Because each block above is read at its best quarter turn, an output that leaves with a wrong quarter turn passes that check. The pilots correct the quarter turn only under confirmed frame lock (doc/cpr.rst), so every top-level case also judges the quarter turn of the blocks under confirmed frame lock against the sent symbols:
 
-* A stretch of frame lock is judged from 28 blocks (the slip delay line of rk_cpr) after the later of its first block and the first confirming detection that belongs to it, up to the block where frame lock falls. Blocks flagged for loss of signal, blocks demapped in another mode than the one sent, blocks with fewer than 30 payload symbols and blocks after the freeze of a weight read are left out.
+* A stretch of frame lock is judged from 28 blocks (the slip delay line of rk_cpr) after the later of its first block and the block where the first confirming detection that belongs to it reaches the frame outputs (32 blocks after the detection, 24 and margin), up to the block where frame lock falls. Blocks flagged for loss of signal, blocks demapped in another mode than the one sent, blocks with fewer than 30 payload symbols and blocks after the freeze of a weight read are left out.
 * The quarter turn of a block is the one of 0 to 3 that brings the signs of its decided symbols closest to the sent symbols.
 * Each output may leave at most two blocks with a wrong quarter turn for every slip that the model counts on that output, from the slip decisions inside a judged stretch and up to 16 blocks after its end. This is the damage bound of doc/cpr.rst: a step damages at most two blocks and is counted once.
 
-Blocks before frame lock and between a loss of frame lock and the relock can leave at any quarter turn. The cases that ask for it also print every frame-locked block with a wrong quarter turn (``quadrant`` in ``dv/top/gen.py``).
+Blocks before confirmed frame lock and between a loss of frame lock and the relock can leave at any quarter turn. The cases that ask for it also print every frame-locked block with a wrong quarter turn (``quadrant`` in ``dv/top/gen.py``).
 
 BER points and penalties
 ^^^^^^^^^^^^^^^^^^^^^^^^
