@@ -165,6 +165,8 @@ The cover points of the test plan are cover properties in bound checkers of thei
    ``rk_ctl_cov.status_clear_at_set``, "a ``STATUS`` write of 1 meets the event that sets the same bit"
    ``rk_ctl_cov.count_clear_at_event``, "``CMD.CNT_CLEAR`` meets a block, frame loss or LLR block event"
    ``rk_sync_cov.crossed_detection``, "a training found on the crossed outputs is taken as the first detection"
+   ``rk_sync_cov.unconfirmed_lock``, "frame lock is held before its confirmation"
+   ``rk_sync_cov.withdrawn_lock``, "an unconfirmed lock is withdrawn, with ``det_drop`` and a counted frame loss"
    ``rk_upd_cov.cm_error_qpsk``, "rk_upd_err loads a DP-QPSK block for the constant-modulus error (also ``cm_error_qam16``)"
    ``rk_cpr_cov.slip_fixed_at_start``, "rk_cpr_line_fix changes the applied quadrant at the block where the slip started"
    ``rk_ctl_cov.hw_reset_in_traffic``, "the hardware reset is asserted after blocks have left rk_tr (also ``dp_reset_in_traffic`` for the datapath reset alone)"
