@@ -274,3 +274,31 @@ def test_repeat():
     # The wide gear moves the end of the pull-in time
     _, steps, repeats = run_unstable({"acq_log2": 2, "gear_blocks": 128})
     assert steps[:2] == [step_block, late_block] and not repeats
+
+
+def test_search_flag():
+    unit = tr.Tr()
+    unit._queue(2, 100)
+    unit._queue(6, 120, search=False)
+    samples = [np.arange(160 * 70) % 300 - 150 for _ in range(4)]
+    unit.push(*samples)
+    flags = []
+    while True:
+        out = unit.next_block()
+        if out is None:
+            break
+        flags.append(out["search"])
+    print(f"tr: search flags {flags}")
+
+    # Check that the preset entry sets the flag and a restart entry clears it, each from its own block
+    first, restart = 2 + tr.EP_TR, 6 + tr.EP_TR
+    assert len(flags) > restart
+    assert not any(flags[:first]) and all(flags[first:restart]) and not any(flags[restart:])
+    unit = tr.Tr()
+    unit.queue[0] = 50
+    unit.search_queue[0] = True
+    unit.push(*samples)
+    assert unit.next_block()["search"]
+    unit.overflow()
+    unit.push(*samples)
+    assert not unit.next_block()["search"]
