@@ -187,11 +187,11 @@ Frame lock is declared at the first detection (``doc/sync.rst``), and the frame 
    Pipeline from the ADC to the rk_sync input, 74, 307, 403
    "Status register of rk_ctl (``st_frame_lock``, one cycle)", 1, 308, 404
 
-Frame lock therefore comes by block 308 at the status port with the reset settings and by block 404 with the settings of the impaired channel, 204 and 108 blocks inside the target, in both modes. The search finds the training at any mixing of the two outputs, so the first training after the preset is detected even when the blind equalizer has not yet separated the polarizations. The confirmation follows one frame later, and ``frame_conf`` reaches the frame outputs by block 361 + 74 = 435 (531 with ``ACQ_LOG2`` = 7). Only the functions that need a trusted frame position wait for it (``doc/sync.rst``). A first training that the search misses, or a false detection that is not replaced before the real training, puts frame lock one frame later, at block 436 (532), and a training that moves by more than one symbol before its confirmation drops the lock after a frame. A repeated timing preset restarts the search, so a case whose preset misses locks only after the repeat (``doc/tr.rst``).
+Frame lock therefore comes by block 308 at the status port with the reset settings and by block 404 with the settings of the impaired channel, 204 and 108 blocks inside the target, in both modes. The search finds the training at any mixing of the two outputs, so the first training after the preset is detected even when the blind equalizer has not yet separated the polarizations. The confirmation follows one frame later, and ``frame_conf`` reaches the frame outputs by block 361 + 74 = 435 (531 with ``ACQ_LOG2`` = 7). Only the functions that need a trusted frame position wait for it (``doc/sync.rst``). A first training that the search misses puts frame lock one frame later, at block 436, and at block 532 with ``ACQ_LOG2`` = 7, which misses the target by 20 blocks. A false detection sets frame lock at its own position until the real training replaces it, and a training that moves by more than one symbol before its confirmation drops the lock after a frame. A repeated timing preset restarts the search, so a case whose preset misses locks only after the repeat (``doc/tr.rst``).
 
 In DP-QPSK equalizer lock is declared by rk_mimo from the tracker output error over the last 16 blocks (``doc/mimo.rst``), so it does not wait for rk_cpr. In DP-16QAM it is judged by rk_ctl's monitor on rk_cpr's output, from the spread of the output power about the Godard radius over windows of 32 tags (``doc/ctl.rst``), because the ring distance of rk_mimo does not see an output at the wrong gain or mixed. The power needs no carrier phase, so the lock does not wait for rk_cpr's frequency word or for frame lock. The status port, ``LIVE.EQ_LOCK``, ``STATUS.EQ_LOCK`` and ``CNT_EQ_LOSS`` take the lock of the mode of the block at the monitor, and no unit of the datapath takes either lock. At full width the DP-16QAM lock of a window reaches the status port 86 blocks after the last block of the window leaves rk_mimo (68 through rk_cpr and 18 cycles in the monitor), and a window starts only at a tag that is a multiple of 32.
 
-Without ``UPD_CFG.HEST_EN`` the weights converge by blind adaptation while the frames pass, and the budget holds no bound for it. In ``acq_16qam_1`` (``make test``) DP-16QAM equalizer lock comes at 235.6 blocks in the reduced build and 367.6 with the full-width latency, ahead of frame lock (367.7 and 441.7 blocks). With ``HEST_EN`` set, the steps after the first detection run as follows at the reset settings. The two window rows give the DP-16QAM lock, and DP-QPSK takes a window of 16 blocks without the wait and without rk_cpr, so it ends by block 889.
+Without ``UPD_CFG.HEST_EN`` the weights converge by blind adaptation while the frames pass, and the budget holds no bound for it. In ``acq_16qam_1`` (``make top-acq_16qam_1``) DP-16QAM equalizer lock comes at 235.6 blocks in the reduced build and 367.6 with the full-width latency, after frame lock (239.7 and 313.7 blocks), and in ``acq_qpsk_1`` DP-QPSK equalizer lock comes at 131.8 blocks and frame lock at 313.7 blocks with the full-width latency. Both cases run the settings of the impaired channel and place the training at block 204. With ``HEST_EN`` set, the steps after the first detection run as follows at the reset settings. The two window rows give the DP-16QAM lock, and DP-QPSK takes a window of 16 blocks without the wait and without rk_cpr, so it ends by block 889.
 
 .. csv-table::
    :header: Step, Blocks, Ends by block
