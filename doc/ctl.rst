@@ -128,7 +128,7 @@ The ports shared with other units are listed in ``doc/units.rst``. Every field o
    * - ``mon_*``
      - stream
      - rk_cpr, rk_demap
-     - Corrected symbols, decisions and frame position of rk_cpr's output, with ``beat_qam16`` of rk_demap as ``mon_qam16``
+     - Corrected symbols, decisions, frame position and confirmed lock (``mon_frame_conf``) of rk_cpr's output, with ``beat_qam16`` of rk_demap as ``mon_qam16``
    * - ``llr_block``
      - 1
      - rk_demap
