@@ -157,6 +157,6 @@ Checks that were not run, and why:
 | Frequency-domain update step | The update acts on weights 15 updates old, so it is stable only for `UPD_CFG.MU_SHIFT` of 8 or more (reset value 10). |
 | Timing after a loss of signal | The timing loop resumes on its held state after a loss of signal, so a line clock that moved by more than the pull-in of the loop during the loss needs a datapath reset. |
 | CI time | The 8-core run took 24.2 minutes and the 2-core run 72.7 minutes, 27 minutes inside the aim of 100 and 47 inside the limit of 120. Its longest single step is the top-level build (1,451 s on 2 cores), and mutant row 32 rebuilds the whole top level again. `make elab` peaked at 11.2 GB in an earlier measurement and was not measured on this RTL. |
-| Round not yet summarized here | The DP-16QAM lock from the output power (doc/ctl.rst), the repeated timing preset (doc/tr.rst), the summed frame search (doc/sync.rst) and the radius-directed error (doc/upd.rst) change some rows above; `tap_read` and the DP-16QAM lock delay rows are out of date, and dv/known_issues.txt is the current list. The decision-directed and pilot errors, the delay-line measurement of rk_sync and the timing phase of the training-derived weights are not built. Frame lock at the first detection is built. With it the AWGN cases count their BER from a frame start one frame earlier, under unconfirmed lock, where rk_cpr's quarter turn is not yet corrected by the pilots: `awgn_qpsk` reads 1.56e-2 from block 214 and 3.96e-3, as before, from the frame start after the confirmation. The top-level `false_det` places its copy of the training before the search starts, so it no longer exercises a withdrawn detection. The floating-point model still declares frame lock at the confirmation, and a datapath reset is not counted in `CNT_FRAME_LOSS`. The repeat of the timing preset fires on `acq_qpsk_p3_11` and raises its polarization BER to 0.18. |
+| Round not yet summarized here | The DP-16QAM lock from the output power (doc/ctl.rst), the repeated timing preset (doc/tr.rst), the summed frame search (doc/sync.rst) and the radius-directed error (doc/upd.rst) change some rows above; `tap_read` and the DP-16QAM lock delay rows are out of date, and dv/known_issues.txt is the current list. The decision-directed and pilot errors, the delay-line measurement of rk_sync and the timing phase of the training-derived weights are not built. Frame lock at the first detection is built. With it the AWGN cases count their BER from a frame start one frame earlier, under unconfirmed lock, where rk_cpr's quarter turn is not yet corrected by the pilots: `awgn_qpsk` reads 1.56e-2 from block 214 and 3.96e-3, as before, from the frame start after the confirmation, and `awgn_16qam` 2.89e-2 and 5.94e-3 (6.03e-3 before). The floating-point model counts its own first frame in the same way. The top-level `false_det` places its copy of the training before the search starts, so it no longer exercises a withdrawn detection. The floating-point model still declares frame lock at the confirmation, and a datapath reset is not counted in `CNT_FRAME_LOSS`. The repeat of the timing preset fires on `acq_qpsk_p3_11` and raises its polarization BER to 0.18. |
 | Coverage | rk_ingest 85.9% of lines (deskew clamp and loop saturation arms), and no case slips on a training block (`make coverage`) |
 | Layout | No piece of `make pnr` finished. rk_cdiv at 16 samples is 181,765 cells and needs splitting |
