@@ -128,7 +128,7 @@ class Chain:
         self.tr = tr.Tr(tr_cfg(cfg))
         self.cdc.reset(cfg["fft_scale_cd_fwd"])
         self.mimo.reset(bool(cfg["mode_qam16"]), cfg["fft_scale_mimo_inv"])
-        self.upd = upd.Upd()
+        self.upd = upd.Upd(carrier_route=True)
         self.freq_word = 0
         self.sync = sync.Sync(cfg["sync_cfg_thresh"], cfg["sync_cfg_miss_limit"])
         self.cpr = cpr.Cpr(bool(cfg["mode_qam16"]), cfg["cpr_cfg_slip_blocks_log2"])
@@ -249,6 +249,7 @@ class Chain:
             self.freq_word = found["freq"][0]
         if found["exchange"] is not None:
             self.mimo.exchange(found["exchange"])
+        status["upd_route"] = self.upd.route(tag, found["frame_lock"])
 
         # Pass the detection report and peak to the H path
         det = found["det"]
@@ -269,6 +270,7 @@ class Chain:
         self.waiting_status.append(status)
         core = self.cpr.core
         if core is not None:
+            self.upd.carrier(core)
             records["status"][-2]["cycle_slip"] = int(core["slip_x"] != 0) + int(core["slip_y"] != 0)
             records["status"][-2]["slip_x"] = int(core["slip_x"] != 0)
             records["status"][-2]["slip_y"] = int(core["slip_y"] != 0)

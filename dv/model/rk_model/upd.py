@@ -13,6 +13,7 @@ WRITE_AFTER_CARRIER = 160
 SWAP_REQ_AFTER_CARRIER = 167
 EP_UPD_CARRIER = 168
 ROUTE_GAP = EP_UPD_CARRIER - EP_UPD
+LOCK_DELAY = 80
 ERROR_SCALE = 0x44
 TAP_SCALE = 0x5A
 SPAN_SCALE = 0x00
@@ -103,6 +104,23 @@ def turn_back(u_re, u_im, phi):
     return fixed.rsat(v_re * c - v_im * s, 12, 14), fixed.rsat(v_re * s + v_im * c, 12, 14)
 
 
+def carrier_frames(core, snapshot, decided):
+    """Error frames of a carrier snapshot from rk_cpr's block ``core`` ahead of the line.
+
+    ``snapshot`` holds the tracker matrix and the mode taken at the snapshot, and ``decided`` is true when
+    the symbols that are not known take the decision-directed error.
+    """
+    errors = []
+    frame_info = (core["frame_lock"], core["frame_sym"], core["frame_ref_tag"])
+    for pol in ("x", "y"):
+        c_re = fixed.as_int(core[pol + "_re"])
+        c_im = fixed.as_int(core[pol + "_im"])
+        r_re, r_im, known = carrier_reference(c_re, c_im, pol, core["tag"], *frame_info, snapshot["qam16"])
+        errors.extend(carrier_error(c_re, c_im, core["phase_" + pol], r_re, r_im, known | bool(decided),
+                                    snapshot["qam16"], snapshot["radius"]))
+    return frames_of_error(*errors, snapshot["r_re"], snapshot["r_im"])
+
+
 def carrier_error(c_re, c_im, phi, r_re, r_im, use_reference, qam16, radius=False):
     """Error (e_re, e_im) at the tracker output of a carrier-route snapshot.
 
@@ -136,6 +154,12 @@ class UpdateLock:
         self.errors = [0, 0]
         self.power = 0
         self.count = 0
+        self.results = [False] * 4
+
+    def at(self, tag):
+        """U(s): the result of the window that holds tag s - 80, the last one that ended 17 or more blocks
+        before block s."""
+        return self.results[((int(tag) - LOCK_DELAY) & 0xFF) >> 6]
 
     def block(self, tag, symbols, codes, frame_lock, frame_sym, frame_ref_tag, qam16):
         from . import ctl
@@ -161,6 +185,7 @@ class UpdateLock:
         if tag % self.WINDOW == self.WINDOW - 1:
             quiet = self.power * self.RATIO[bool(qam16)] < self.ENERGY[bool(qam16)] * self.count
             self.lock = self.held and max(self.errors) <= self.PILOT_ERRORS and quiet
+            self.results[tag >> 6] = self.lock
         return self.lock
 
 
@@ -174,6 +199,11 @@ def error_frames(zx_re, zx_im, zy_re, zy_im, r_re, r_im, qam16, radius=False):
     """192-point error frames c_x and c_y, each (re, im), from the tracker outputs of a block."""
     ex_re, ex_im = blind_error(zx_re, zx_im, qam16, radius)
     ey_re, ey_im = blind_error(zy_re, zy_im, qam16, radius)
+    return frames_of_error(ex_re, ex_im, ey_re, ey_im, r_re, r_im)
+
+
+def frames_of_error(ex_re, ex_im, ey_re, ey_im, r_re, r_im):
+    """192-point error frames from the error at the tracker output, taken back through the tracker."""
     a_x, b_x, a_y, b_y = back_error(ex_re, ex_im, ey_re, ey_im, r_re, r_im)
     frames = []
     for a, b in ((a_x, b_x), (a_y, b_y)):
@@ -226,6 +256,11 @@ def snapshot_gradient(x_re, x_im, y_re, y_im, zx_re, zx_im, zy_re, zy_im, r_re, 
     matrix of the block (4 entries).
     """
     frames = error_frames(zx_re, zx_im, zy_re, zy_im, r_re, r_im, qam16, radius)
+    return frames_gradient(frames, x_re, x_im, y_re, y_im)
+
+
+def frames_gradient(frames, x_re, x_im, y_re, y_im):
+    """Projected gradient P (re, im), (4, 256), from the two error frames and the CD spectrum."""
     spectra = []
     for re, im in frames:
         o_re, o_im, _ = fft.inv192(re, im, ERROR_SCALE)
@@ -261,13 +296,23 @@ class Upd:
     A drop report abandons the estimate at once, and the same result can start
     the next one. :meth:`lock` takes ``frame_lock`` of each p_* block, and a
     falling lock restarts the search.
+
+    With ``carrier_route`` the route of each snapshot waits for :meth:`route`, which takes the frame lock
+    of its block, and a carrier snapshot waits for rk_cpr's block of its tag in :meth:`carrier`. Without
+    it every snapshot takes the tracker route.
     """
 
-    def __init__(self):
+    def __init__(self, carrier_route=False):
+        self.carrier_route = carrier_route
         self.reset()
 
     def reset(self):
         self.pending = []
+        self.waiting = {}
+        self.carrier_wait = {}
+        self.last_carrier = None
+        self.update_lock = UpdateLock()
+        self.routes = {"tracker": 0, "carrier": 0, "decision": 0, "skipped": 0}
         self.ring = {}
         self.last_lock = False
         self.search = True
@@ -385,7 +430,7 @@ class Upd:
 
         # Serve earlier snapshots in their write window
         for update in list(self.pending):
-            if tag == (update["tag"] + WRITE_AFTER) & 0xFF:
+            if tag == (update["tag"] + update["write_after"]) & 0xFF:
                 if freeze:
                     self.pending.remove(update)
                     continue
@@ -393,15 +438,61 @@ class Upd:
                 out["write"] = new_weights(w_re, w_im, update["p_re"], update["p_im"], update["mu"])
                 out["update_event"] = True
                 update["written"] = True
-            elif tag == (update["tag"] + SWAP_REQ_AFTER) & 0xFF:
+            elif tag == (update["tag"] + update["swap_after"]) & 0xFF:
                 self.pending.remove(update)
                 if update.get("written") and not freeze:
                     out["swap_req"] = True
 
-        # Take a snapshot of this block
+        # Take a snapshot of this block, whose route waits for the frame lock of the block
         if tag % SNAPSHOT_EVERY == 0 and not freeze and not hold:
-            p_re, p_im = snapshot_gradient(x_re, x_im, y_re, y_im, zx_re, zx_im, zy_re, zy_im,
-                                           r_re, r_im, qam16, radius_mode(err_mode, qam16))
-            self.pending.append({"tag": tag, "p_re": p_re, "p_im": p_im, "mu": step_shift(mu_shift, qam16)})
+            self.waiting[tag] = {"tag": tag, "x": (np.array(x_re), np.array(x_im), np.array(y_re), np.array(y_im)),
+                                 "z": (np.array(zx_re), np.array(zx_im), np.array(zy_re), np.array(zy_im)),
+                                 "r_re": np.array(r_re), "r_im": np.array(r_im), "qam16": bool(qam16),
+                                 "radius": radius_mode(err_mode, qam16), "err_mode": int(err_mode),
+                                 "mu": step_shift(mu_shift, qam16)}
             out["snapshot"] = True
+            if not self.carrier_route:
+                self.route(tag, False)
         return out
+
+    def route(self, tag, frame_lock):
+        """Choose the route of the snapshot of ``tag`` on the frame lock of its block, as rk_sync presents it
+        with beat 0 of the block on eq_*. Call it once per block after :meth:`process`."""
+        tag = int(tag) & 0xFF
+        if self.last_carrier is not None and (tag - self.last_carrier) % 256 > ROUTE_GAP:
+            self.last_carrier = None
+        snapshot = self.waiting.pop(tag, None)
+        if snapshot is None:
+            return None
+        if frame_lock:
+            self.carrier_wait[tag] = snapshot
+            self.last_carrier = tag
+            self.routes["carrier"] += 1
+            return "carrier"
+
+        # Skip a tracker snapshot within 48 blocks after a carrier snapshot
+        if self.last_carrier is not None:
+            self.routes["skipped"] += 1
+            return "skipped"
+        p_re, p_im = snapshot_gradient(*snapshot["x"], *snapshot["z"], snapshot["r_re"], snapshot["r_im"],
+                                       snapshot["qam16"], snapshot["radius"])
+        self.pending.append({"tag": tag, "p_re": p_re, "p_im": p_im, "mu": snapshot["mu"],
+                             "write_after": WRITE_AFTER, "swap_after": SWAP_REQ_AFTER})
+        self.routes["tracker"] += 1
+        return "tracker"
+
+    def carrier(self, core):
+        """Take rk_cpr's block ahead of its delay line, finish the carrier snapshot of the same tag and
+        judge the update lock on it."""
+        tag = int(core["tag"]) & 0xFF
+        snapshot = self.carrier_wait.pop(tag, None)
+        if snapshot is not None:
+            decided = self.update_lock.at(tag) and snapshot["err_mode"] == ERR_DECISION
+            frames = carrier_frames(core, snapshot, decided)
+            p_re, p_im = frames_gradient(frames, *snapshot["x"])
+            self.pending.append({"tag": tag, "p_re": p_re, "p_im": p_im, "mu": snapshot["mu"],
+                                 "write_after": WRITE_AFTER_CARRIER, "swap_after": SWAP_REQ_AFTER_CARRIER})
+            self.routes["decision"] += int(decided)
+        symbols = [(core["x_re"], core["x_im"]), (core["y_re"], core["y_im"])]
+        self.update_lock.block(tag, symbols, (core["dec_x"], core["dec_y"]), core["frame_lock"],
+                               core["frame_sym"], core["frame_ref_tag"], core["qam16"])
