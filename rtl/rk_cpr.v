@@ -40,6 +40,19 @@ module rk_cpr #(
     output wire                                                   m_frame_lock,
     output wire [                                            6:0] m_frame_sym,
     output wire [                                  `RK_TAG_W-1:0] m_frame_ref_tag,
+    output wire                                                   c_valid,
+    output wire [                                 `RK_BEAT_W-1:0] c_beat,
+    output wire [                                  `RK_TAG_W-1:0] c_tag,
+    output wire                                                   c_frame_lock,
+    output wire [                                            6:0] c_frame_sym,
+    output wire [                                  `RK_TAG_W-1:0] c_frame_ref_tag,
+    output wire                                                   c_qam16,
+    output wire [  (`RK_BLOCK_SYMBOLS/BLOCK_BEATS)*`RK_SYM_W-1:0] c_x_re,
+    output wire [  (`RK_BLOCK_SYMBOLS/BLOCK_BEATS)*`RK_SYM_W-1:0] c_x_im,
+    output wire [  (`RK_BLOCK_SYMBOLS/BLOCK_BEATS)*`RK_SYM_W-1:0] c_y_re,
+    output wire [  (`RK_BLOCK_SYMBOLS/BLOCK_BEATS)*`RK_SYM_W-1:0] c_y_im,
+    output wire [(`RK_BLOCK_SYMBOLS/BLOCK_BEATS)*`RK_PHASE_W-1:0] c_phase_x,
+    output wire [(`RK_BLOCK_SYMBOLS/BLOCK_BEATS)*`RK_PHASE_W-1:0] c_phase_y,
     output wire [                                            1:0] slip_event,
     output reg  [                                `RK_PHASE_W-1:0] phase_mon
 );
@@ -315,6 +328,21 @@ module rk_cpr #(
   );
 
   assign core_beat = out_label[LABEL_W-TAG_W-1-:2];
+
+  // Hand the corrected beats to rk_upd as they enter the line
+  assign c_valid = out_valid;
+  assign c_beat = core_beat;
+  assign c_tag = out_label[LABEL_W-1-:TAG_W];
+  assign c_frame_lock = out_label[LABEL_W-TAG_W-3];
+  assign c_frame_sym = out_label[LABEL_W-TAG_W-4-:7];
+  assign c_frame_ref_tag = out_label[TAG_W:1];
+  assign c_qam16 = out_label[0];
+  assign c_x_re = core_x_re;
+  assign c_x_im = core_x_im;
+  assign c_y_re = core_y_re;
+  assign c_y_im = core_y_im;
+  assign c_phase_x = core_phase_x;
+  assign c_phase_y = core_phase_y;
 
   // Hold the corrected beats until a late slip decision can reach them
   rk_cpr_line #(

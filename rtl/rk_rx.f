@@ -86,6 +86,7 @@ rtl/rk_tr_pi.v
 rtl/rk_tr_sum8.v
 rtl/rk_tr_ted.v
 rtl/rk_upd.v
+rtl/rk_upd_carrier.v
 rtl/rk_upd_err.v
 rtl/rk_upd_espec.v
 rtl/rk_upd_grad.v

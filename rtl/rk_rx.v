@@ -240,6 +240,19 @@ module rk_rx #(
   wire [                 TAG_W-1:0] cpr_frame_ref_tag;
   wire [                       1:0] cpr_slip_event;
   wire [           `RK_PHASE_W-1:0] cpr_phase_mon;
+  wire                              cpr_c_valid;
+  wire [                BEAT_W-1:0] cpr_c_beat;
+  wire [                 TAG_W-1:0] cpr_c_tag;
+  wire                              cpr_c_frame_lock;
+  wire [                       6:0] cpr_c_frame_sym;
+  wire [                 TAG_W-1:0] cpr_c_frame_ref_tag;
+  wire                              cpr_c_qam16;
+  wire [        SY*`RK_SYM_W-1:0] cpr_c_x_re;
+  wire [        SY*`RK_SYM_W-1:0] cpr_c_x_im;
+  wire [        SY*`RK_SYM_W-1:0] cpr_c_y_re;
+  wire [        SY*`RK_SYM_W-1:0] cpr_c_y_im;
+  wire [      SY*`RK_PHASE_W-1:0] cpr_c_phase_x;
+  wire [      SY*`RK_PHASE_W-1:0] cpr_c_phase_y;
 
   // rk_upd and rk_cdiv outputs
   wire                              upd_w_wr_valid;
@@ -734,7 +747,20 @@ module rk_rx #(
       .m_frame_sym         (cpr_frame_sym),
       .m_frame_ref_tag     (cpr_frame_ref_tag),
       .slip_event          (cpr_slip_event),
-      .phase_mon           (cpr_phase_mon)
+      .phase_mon           (cpr_phase_mon),
+      .c_valid             (cpr_c_valid),
+      .c_beat              (cpr_c_beat),
+      .c_tag               (cpr_c_tag),
+      .c_frame_lock        (cpr_c_frame_lock),
+      .c_frame_sym         (cpr_c_frame_sym),
+      .c_frame_ref_tag     (cpr_c_frame_ref_tag),
+      .c_qam16             (cpr_c_qam16),
+      .c_x_re              (cpr_c_x_re),
+      .c_x_im              (cpr_c_x_im),
+      .c_y_re              (cpr_c_y_re),
+      .c_y_im              (cpr_c_y_im),
+      .c_phase_x           (cpr_c_phase_x),
+      .c_phase_y           (cpr_c_phase_y)
   );
 
   // Max-log demapper
@@ -815,6 +841,21 @@ module rk_rx #(
       .y_y_im        (eq_y_im),
       .y_trk_re      (eq_trk_re),
       .y_trk_im      (eq_trk_im),
+      // The route keys on frame lock as rk_sync presents it with beat 0 on eq_*
+      .y_frame_lock  (sync_frame_lock),
+      .c_valid       (cpr_c_valid),
+      .c_beat        (cpr_c_beat),
+      .c_tag         (cpr_c_tag),
+      .c_frame_lock  (cpr_c_frame_lock),
+      .c_frame_sym   (cpr_c_frame_sym),
+      .c_frame_ref_tag(cpr_c_frame_ref_tag),
+      .c_qam16       (cpr_c_qam16),
+      .c_x_re        (cpr_c_x_re),
+      .c_x_im        (cpr_c_x_im),
+      .c_y_re        (cpr_c_y_re),
+      .c_y_im        (cpr_c_y_im),
+      .c_phase_x     (cpr_c_phase_x),
+      .c_phase_y     (cpr_c_phase_y),
       .p_valid       (cpr_valid),
       .p_beat        (cpr_beat),
       .p_tag         (cpr_tag),

@@ -37,6 +37,20 @@ module rk_upd #(
     input  wire [120/BLOCK_BEATS*12-1:0] y_y_im,
     input  wire [              4*14-1:0] y_trk_re,
     input  wire [              4*14-1:0] y_trk_im,
+    input  wire                          y_frame_lock,
+    input  wire                          c_valid,
+    input  wire [                   1:0] c_beat,
+    input  wire [                   7:0] c_tag,
+    input  wire                          c_frame_lock,
+    input  wire [                   6:0] c_frame_sym,
+    input  wire [                   7:0] c_frame_ref_tag,
+    input  wire                          c_qam16,
+    input  wire [120/BLOCK_BEATS*12-1:0] c_x_re,
+    input  wire [120/BLOCK_BEATS*12-1:0] c_x_im,
+    input  wire [120/BLOCK_BEATS*12-1:0] c_y_re,
+    input  wire [120/BLOCK_BEATS*12-1:0] c_y_im,
+    input  wire [120/BLOCK_BEATS*16-1:0] c_phase_x,
+    input  wire [120/BLOCK_BEATS*16-1:0] c_phase_y,
     input  wire                          p_valid,
     input  wire [                   1:0] p_beat,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -126,6 +140,12 @@ module rk_upd #(
 
   // Shadow write
   wire [    JOB_W-1:0] write_head;
+  wire [          2:0] write_slot;
+  wire [         31:0] carrier_jobs;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Window results of the update lock, read by the bound checker
+  wire [          3:0] lock_results;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [          3:0] step_mu_shift;
   wire                 blind_busy;
   wire                 blind_swap_req;
@@ -177,6 +197,22 @@ module rk_upd #(
       .y_y_im      (y_y_im),
       .y_trk_re    (y_trk_re),
       .y_trk_im    (y_trk_im),
+      .y_frame_lock(y_frame_lock),
+      .c_valid     (c_valid),
+      .c_beat      (c_beat),
+      .c_tag       (c_tag),
+      .c_frame_lock(c_frame_lock),
+      .c_frame_sym (c_frame_sym),
+      .c_frame_ref_tag(c_frame_ref_tag),
+      .c_qam16     (c_qam16),
+      .c_x_re      (c_x_re),
+      .c_x_im      (c_x_im),
+      .c_y_re      (c_y_re),
+      .c_y_im      (c_y_im),
+      .c_phase_x   (c_phase_x),
+      .c_phase_y   (c_phase_y),
+      .carrier_jobs(carrier_jobs),
+      .lock_results(lock_results),
       .cfg_qam16   (cfg_qam16),
       .cfg_mu_shift(cfg_mu_shift),
       .cfg_err_mode(cfg_err_mode),
@@ -218,7 +254,8 @@ module rk_upd #(
       .err_y_im     (err_y_im),
       .done_valid   (done_valid),
       .done_job     (done_job),
-      .step_slot    (write_head[2:0]),
+      .step_slot    (write_slot),
+      .carrier_jobs (carrier_jobs),
       .step_entry   (blind_rd_entry),
       .step_beat    (blind_rd_beat),
       .step_mu_shift(step_mu_shift),
@@ -242,6 +279,8 @@ module rk_upd #(
       .done_valid   (done_valid),
       .done_job     (done_job),
       .write_head   (write_head),
+      .carrier_jobs (carrier_jobs),
+      .write_slot   (write_slot),
       .mu_shift     (job_mu_shift),
       .step_mu_shift(step_mu_shift),
       .rd_entry     (blind_rd_entry),

@@ -13,6 +13,13 @@ module rk_upd_err #(
     input  wire [SYMBOLS*12-1:0] z_y_im,
     input  wire [      4*14-1:0] trk_re,
     input  wire [      4*14-1:0] trk_im,
+    input  wire                  back_load,
+    input  wire [SYMBOLS*14-1:0] back_x_re,
+    input  wire [SYMBOLS*14-1:0] back_x_im,
+    input  wire [SYMBOLS*14-1:0] back_y_re,
+    input  wire [SYMBOLS*14-1:0] back_y_im,
+    input  wire [      4*14-1:0] back_trk_re,
+    input  wire [      4*14-1:0] back_trk_im,
     output wire [SYMBOLS*14-1:0] c_x_re,
     output wire [SYMBOLS*14-1:0] c_x_im,
     output wire [SYMBOLS*14-1:0] c_y_re,
@@ -52,8 +59,24 @@ module rk_upd_err #(
   // Hold them for the later stages, which lag the input by up to seven cycles
   always @(posedge clk) begin
     if (load) begin
-      qam16_reg     <= qam16;
-      radius_reg    <= radius;
+      qam16_reg  <= qam16;
+      radius_reg <= radius;
+    end
+  end
+
+  // A carrier error enters at the product stage with the matrix of its own snapshot. The routes
+  // never overlap in these stages, which the bound checker asserts.
+  always @(posedge clk) begin
+    if (back_load) begin
+      trk_re_reg[0] <= back_trk_re[0*WORD_W+:WORD_W];
+      trk_re_reg[1] <= back_trk_re[1*WORD_W+:WORD_W];
+      trk_re_reg[2] <= back_trk_re[2*WORD_W+:WORD_W];
+      trk_re_reg[3] <= back_trk_re[3*WORD_W+:WORD_W];
+      trk_im_reg[0] <= back_trk_im[0*WORD_W+:WORD_W];
+      trk_im_reg[1] <= back_trk_im[1*WORD_W+:WORD_W];
+      trk_im_reg[2] <= back_trk_im[2*WORD_W+:WORD_W];
+      trk_im_reg[3] <= back_trk_im[3*WORD_W+:WORD_W];
+    end else if (load) begin
       trk_re_reg[0] <= trk_re[0*WORD_W+:WORD_W];
       trk_re_reg[1] <= trk_re[1*WORD_W+:WORD_W];
       trk_re_reg[2] <= trk_re[2*WORD_W+:WORD_W];
@@ -209,9 +232,12 @@ module rk_upd_err #(
             .overflow ()
         );
 
+        wire [WORD_W-1:0] back_re = (pol == 0) ? back_x_re[sym*WORD_W+:WORD_W] : back_y_re[sym*WORD_W+:WORD_W];
+        wire [WORD_W-1:0] back_im = (pol == 0) ? back_x_im[sym*WORD_W+:WORD_W] : back_y_im[sym*WORD_W+:WORD_W];
+
         always @(posedge clk) begin
-          e_re_reg[pol] <= e_re_round;
-          e_im_reg[pol] <= e_im_round;
+          e_re_reg[pol] <= back_load ? back_re : e_re_round;
+          e_im_reg[pol] <= back_load ? back_im : e_im_round;
         end
 
         // Column pol of R^H: conj(R[0][pol]) for e_x and conj(R[1][pol]) for e_y

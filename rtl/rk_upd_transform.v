@@ -8,6 +8,7 @@ module rk_upd_transform #(
     input  wire                          clk,
     input  wire                          rst_n,
     input  wire [                   7:0] last_tag,
+    input  wire [                  31:0] carrier_jobs,
     input  wire                          snap_write,
     input  wire [                   3:0] snap_slot,
     input  wire [                   1:0] cd_beat,
@@ -42,8 +43,9 @@ module rk_upd_transform #(
   localparam SET_LAST = 4 * BLOCK_BEATS - 1;
   localparam GRAD_LATENCY = 3;
   localparam [4:0] CD_SLOTS = (BLOCK_BEATS == 1) ? 5'd16 : 5'd8;
-  localparam [3:0] GRAD_SLOTS = (BLOCK_BEATS == 1) ? 4'd8 : 4'd4;
+  localparam [3:0] GRAD_SLOTS = 4'd8;
   localparam [TAG_W-1:0] FORWARD_AGE = (BLOCK_BEATS == 1) ? 8'd64 : 8'd96;
+  localparam [TAG_W-1:0] CARRIER_AGE = 8'd112;
   localparam FFT_LATENCY = (BLOCK_BEATS == 1) ? 18 : 22;
   localparam FORWARD_DELAY = FFT_LATENCY + BLOCK_BEATS;
   localparam [3:0] CD_MASK = CD_SLOTS[3:0] - 4'd1;
@@ -150,7 +152,8 @@ module rk_upd_transform #(
   );
 
   // Run one set of four transforms at a time, forward sets first
-  assign forward_ready = forward_not_empty && ((last_tag - {forward_head, 3'd0}) >= FORWARD_AGE);
+  assign forward_ready = forward_not_empty && ((last_tag - {forward_head, 3'd0}) >=
+      (carrier_jobs[forward_head] ? CARRIER_AGE : FORWARD_AGE));
   assign set_free = !cmd_valid_reg || (cmd_count_reg == SET_LAST_CODE);
   assign start_forward = set_free && forward_ready;
   assign start_inverse = set_free && !forward_ready && (inverse_not_empty || spec_done);
@@ -282,6 +285,9 @@ module rk_upd_transform #(
     end
   end
 
+  // A carrier job takes the slot of tag s + 48, which the skip rule leaves free
+  wire [2:0] grad_slot = fft_tag[2:0] + (carrier_jobs[fft_tag[4:0]] ? 3'd6 : 3'd0);
+
   assign done_valid = proj_done_reg;
   assign done_job   = done_job_reg;
 
@@ -291,7 +297,7 @@ module rk_upd_transform #(
   ) u_gstore (
       .clk          (clk),
       .in_valid     (proj_valid),
-      .in_slot      (fft_tag[2:0] & GRAD_MASK),
+      .in_slot      (grad_slot & GRAD_MASK),
       .in_entry     (fft_tag[6:5]),
       .in_beat      (fft_beat),
       .in_re        (fft_re),

@@ -14,6 +14,8 @@ module rk_upd_write #(
     input  wire                          freeze,
     input  wire                          swap_pend,
     input  wire                          done_valid,
+    input  wire [                  31:0] carrier_jobs,
+    output wire [                   2:0] write_slot,
     input  wire [                   4:0] done_job,
     output wire [                   4:0] write_head,
     input  wire [                   3:0] mu_shift,
@@ -43,6 +45,7 @@ module rk_upd_write #(
   localparam SET_LAST = 4 * BLOCK_BEATS - 1;
   localparam [TAG_W-1:0] WRITE_AGE = `RK_EP_UPD - 8;
   localparam [TAG_W-1:0] REQUEST_AGE = `RK_EP_UPD - 1;
+  localparam [TAG_W-1:0] ROUTE_GAP = 8'd48;
   localparam [3:0] SET_LAST_CODE = SET_LAST[3:0];
   localparam [1:0] WRITE_IDLE = 2'd0;
   localparam [1:0] WRITE_RUN = 2'd1;
@@ -87,8 +90,10 @@ module rk_upd_write #(
       .full     ()
   );
 
-  // Open the write when beat 0 of block s + 112 enters rk_mimo
-  assign write_tag = {write_head, 3'd0};
+  // Open the write when beat 0 of block s + 112 enters rk_mimo. A carrier job takes the window and
+  // request blocks of tag s + 48.
+  assign write_tag = {write_head, 3'd0} + (carrier_jobs[write_head] ? ROUTE_GAP : {TAG_W{1'b0}});
+  assign write_slot = write_tag[5:3];
   assign write_age = last_tag - write_tag;
   assign window_block = cd_valid && (cd_beat == 2'd0) && (cd_tag == write_tag + WRITE_AGE);
   assign write_open = (write_state_reg == WRITE_IDLE) && write_not_empty && window_block;

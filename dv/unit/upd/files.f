@@ -11,6 +11,7 @@ rtl/rk_fft_sat.v
 rtl/rk_fft_twiddle.v
 rtl/rk_upd_queue.v
 rtl/rk_upd_err.v
+rtl/rk_upd_carrier.v
 rtl/rk_upd_espec.v
 rtl/rk_upd_grad.v
 rtl/rk_upd_taps.v
