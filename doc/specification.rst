@@ -122,7 +122,7 @@ Adaptation error
 
 ``UPD_CFG.ERR_MODE`` selects the update error: constant-modulus (0, the reset value), radius-directed (1) or decision-directed (2), with the codes 3 to 7 acting as 0. A snapshot whose block holds frame lock, as rk_sync presents it with beat 0 of the block, waits for rk_cpr's block of the same tag ahead of the slip delay line and takes effect 168 blocks after the snapshot. Its training and pilot symbols take the error from the known symbol in every mode, and its other symbols take the decision-directed error in mode 2 under the update lock ``U(s)`` below and the blind error of the mode otherwise. A snapshot without frame lock takes the blind error at the tracker output and takes effect 120 blocks after the snapshot. A snapshot without frame lock that comes within 48 blocks after a snapshot with frame lock is not taken, so no update of one route lands before the last update of the other. ``doc/upd.rst`` gives the errors, both effect points and the outcome for updates in flight.
 
-The reset value is the constant-modulus error, because no mode does better in the loss budget at the register default step. With the second-order tracker the decision-directed error gains 0.05 dB in DP-QPSK and nothing in DP-16QAM, and with the longer loop of the carrier route (168 blocks) it loses 0.02 to 0.05 dB in DP-16QAM (``make upd-study``). All rules act on block tags, so both builds switch on the same snapshot. The RTL builds modes 0 and 1 on the route without frame lock for every snapshot so far, and the rest of this rule runs in the floating-point model only (``doc/upd.rst``).
+The reset value is the constant-modulus error, because no mode does better in the loss budget at the register default step. With the second-order tracker the decision-directed error gains 0.05 dB in DP-QPSK and nothing in DP-16QAM, and with the longer loop of the carrier route (168 blocks) it loses 0.02 to 0.05 dB in DP-16QAM (``make upd-study``). All rules act on block tags, so both builds switch on the same snapshot. The RTL, the bit-exact model and the floating-point model (``"route"``) build this rule (``doc/upd.rst``).
 
 rk_upd judges its update lock on rk_cpr's stream ahead of the slip delay line, over windows of 64 tags (tags ``64 w`` to ``64 w + 63``). A window is locked when all three conditions hold:
 
@@ -130,7 +130,7 @@ rk_upd judges its update lock on rk_cpr's stream ahead of the slip delay line, o
 * each polarization has at most 8 pilot bit errors in the window, counted as for ``LIVE.CPR_LOCK`` (``doc/ctl.rst``)
 * the decision error power ``sum |c - r|^2`` over both polarizations and every symbol of the window is below ``N E / G``, with ``N`` the number of symbols, ``E`` the symbol energy (654368 for QPSK and 655360 for 16QAM) and ``G`` = 2 for QPSK and 8 for 16QAM
 
-The first two conditions are the CPR lock, taken 28 blocks earlier than rk_ctl's. The third is the equalizer lock judged against rk_cpr's decisions. It does not release mixed DP-16QAM outputs, whose decision error stays small (``doc/upd.rst``), and the pilot count is then what releases the lock. The update lock ``U(s)`` of snapshot ``s`` is the result of the last window that ended before block ``s``, and 0 after a reset. In mode 2 the update therefore switches to the decision-directed error at the first snapshot after a locked window and back at the first snapshot after a window that is not.
+The first two conditions are the CPR lock, taken 28 blocks earlier than rk_ctl's. The third is the equalizer lock judged against rk_cpr's decisions. It does not release mixed DP-16QAM outputs, whose decision error stays small (``doc/upd.rst``), and the pilot count is then what releases the lock. The update lock ``U(s)`` of snapshot ``s`` is the result of the window that holds tag ``s - 80``, which is the last window that ended 17 or more blocks before block ``s``, and 0 after a reset. The 17 blocks cover the latency of the sum over a window at full width, where a block arrives every cycle. In mode 2 the update therefore switches to the decision-directed error at the first snapshot 17 or more blocks after a locked window and back at the first snapshot 17 or more blocks after a window that is not.
 
 Events on block tags
 --------------------

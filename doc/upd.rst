@@ -22,7 +22,7 @@ A block is a snapshot when its tag is a multiple of 8 and ``freeze`` is low in t
 * the tracker matrix ``R`` of block ``s`` (``y_trk_*``, taken with beat 0 of the block)
 * ``cfg_qam16``, ``cfg_mu_shift`` and ``cfg_err_mode`` as they stand in the cycle that carries beat 0 of block ``s`` on ``cd_*``
 
-rk_ctl applies a commit of ``UPD_CFG`` to these inputs at the commit tag on ``cd_*``, so the snapshot of the commit block is the first to take the new values. The tracker input ``t_*``, ``freq_word`` and the CPR stream ``p_*`` are not used by the errors that are built.
+rk_ctl applies a commit of ``UPD_CFG`` to these inputs at the commit tag on ``cd_*``, so the snapshot of the commit block is the first to take the new values. The tracker input ``t_*`` and ``freq_word`` are not used by the errors. The route of the snapshot and the error of the carrier route are given below under the error modes.
 
 Error at the tracker output
 ---------------------------
@@ -133,9 +133,9 @@ The blind path is built from three modules, and ``rtl/rk_upd.v`` places them bes
 .. csv-table::
    :header: Module, Instance, Contents
 
-   ``rk_upd_intake``, ``u_intake``, "Last tag on ``cd_*``, snapshot start, step and mode of each job, wait queue, error at the tracker output (``rk_upd_err``)"
+   ``rk_upd_intake``, ``u_intake``, "Last tag on ``cd_*``, snapshot start, step and mode of each job, wait queue, route and skip rule, tracker matrix store and queue of the carrier route, carrier error and update lock (``rk_upd_carrier``), error at the tracker output and the step back through the tracker (``rk_upd_err``)"
    ``rk_upd_transform``, ``u_transform``, "Error spectrum (``rk_upd_espec``), inverse and forward queues, set commands, gradient (``rk_upd_grad``), taps (``rk_upd_taps``), the shared 256-point module and the gradient store (``rk_upd_gstore``)"
-   ``rk_upd_write``, ``u_write``, "Write queue, write window and its abort, reads and writes of the shadow bank, done count, ``swap_req``, ``update_event`` and the weight step"
+   ``rk_upd_write``, ``u_write``, "Write queue of both routes, write window and its abort, reads and writes of the shadow bank, done count, ``swap_req``, ``update_event`` and the weight step"
 
 The latencies below are counted from the cycle that carries beat 0 of a snapshot's block on ``y_*`` to the cycle in which the point is first visible, when the shared module is free.
 
@@ -233,17 +233,22 @@ The unit cases ``radius`` (DP-16QAM) and ``radius_qpsk`` check the first radius-
 Inputs from rk_cpr
 ^^^^^^^^^^^^^^^^^^
 
-The error of snapshot ``s`` is formed from rk_cpr's block with tag ``s`` as it enters the slip delay line, 28 blocks ahead of rk_cpr's output, so that the loop does not carry the line. For every symbol ``i`` and polarization ``p`` the stream gives:
+The error of snapshot ``s`` is formed from rk_cpr's block with tag ``s`` as it enters the slip delay line, 28 blocks ahead of rk_cpr's output, so that the loop does not carry the line. rk_cpr presents every block there on its ``c_*`` ports, beat by beat as the unwrap finishes them, and rk_rx connects them to the ``c_*`` ports of rk_upd. At reduced width the beats of a block can be separated by the first beats of the next block, and rk_upd takes them as they come.
 
 .. csv-table::
-   :header: Value, Width, Meaning
+   :header: Port, Width, Meaning
 
-   ``c``, 2 x 12, "Symbol corrected with the unwrap offset of the block, as written into the line"
-   ``phi``, 16, "Phase removed from the input symbol (``m_phase`` ahead of the line), 2^-16 cycles"
-   ``k``, 4, "Decision codes of the two dimensions, taken on ``c``"
-   "``frame_lock``, ``frame_sym``, ``frame_ref_tag``", 1/7/TAG, "Frame values that rk_cpr took with beat 0 of the block"
+   ``c_valid``, 1, A beat is present
+   ``c_beat``, 2, Beat of the block
+   ``c_tag``, TAG, Tag of the block
+   "``c_x_re``, ``c_x_im``, ``c_y_re``, ``c_y_im``", 12 per symbol, "Symbol ``c`` corrected with the unwrap offset of the block, as written into the line"
+   "``c_phase_x``, ``c_phase_y``", 16 per symbol, "Phase ``phi`` removed from the input symbol (``m_phase`` ahead of the line), 2^-16 cycles"
+   "``c_frame_lock``, ``c_frame_sym``, ``c_frame_ref_tag``", 1/7/TAG, "Frame values that rk_cpr took with beat 0 of the block"
+   ``c_qam16``, 1, Mode that rk_cpr applied to the block
 
-The tracker matrix ``R`` of the snapshot is held in a store of 8 slots, addressed by tag bits 5 to 3, until the block arrives from rk_cpr. The tracker output ``y_*`` is then no longer needed for the error, and the CD spectrum is read from the snapshot ring as before.
+The decision codes are taken on ``c`` inside rk_upd by the rule of ``doc/cpr.rst``, so the stream carries none. The route is chosen on a separate input, ``y_frame_lock``, which rk_rx drives with rk_sync's ``frame_lock`` and which rk_upd samples with beat 0 of the snapshot on ``y_*``. This is the only signal that the route rule reads, so the route moves to a confirmed frame lock when that flag is connected to ``y_frame_lock`` in rk_rx. The known symbols of the carrier error still follow the ``c_frame_lock`` that rk_cpr carries with the block.
+
+The tracker matrix ``R`` of a carrier snapshot is held in a store of 8 slots, addressed by tag bits 5 to 3, until the block arrives from rk_cpr. The tracker output ``y_*`` is then no longer needed for the error, and the CD spectrum is read from the snapshot ring as before.
 
 Reference and error
 ^^^^^^^^^^^^^^^^^^^
@@ -293,7 +298,9 @@ A carrier update takes effect at block ``s + 168``. The rules of the update timi
 
 The four cycles of the turn are a budget, and the margin also covers a later change to them. The loop is then a gradient step delayed by 20 updates instead of 15. A step delayed by ``D`` updates is stable for a gain below about ``pi / (2 D + 1)``, 0.077 at ``D`` = 20. The decision error has a loop gain of about ``9.4 * 2^-mu`` on a common gain error in QPSK, so you should use ``mu`` = 9 or more. The register default of 10 is unchanged.
 
-The later arrival changes the queues. A forward set of the carrier route waits until block ``s + 112`` has been seen in both builds, the gradient store has 8 slots in both builds (tag bits 5 to 3), and the tap ring keeps its 16 slots because the forward set of snapshot ``s`` reads its taps before snapshot ``s + 128`` writes them. The rk_cpr ports toward rk_upd carry the corrected symbols as well as the phase and the decisions, and they are taken where the blocks enter the line. rk_cpr's output toward rk_demap keeps the line.
+The later arrival changes the queues. A forward set of the carrier route waits until block ``s + 112`` has been seen in both builds, the gradient store has 8 slots in both builds, and the tap ring keeps its 16 slots because the forward set of snapshot ``s`` reads its taps before snapshot ``s + 128`` writes them. A carrier job enters the write queue with the tag ``s + 48``, so its gradient takes the store slot of tag bits 5 to 3 of ``s + 48``, its write window opens with block ``s + 160`` and its request comes with block ``s + 167``. rk_cpr's output toward rk_demap keeps the line.
+
+In the RTL the carrier error takes 10 cycles from ``c_*`` to ``e`` (``rk_upd_carrier``) and enters ``rk_upd_err`` at the product stage of the step back through the tracker, which adds 4 cycles, so the two rows of the budget above take 14 cycles together. The blind error of ``c`` is formed in ``rk_upd_carrier`` by its own multipliers, and the two routes share only the step back through the tracker. The skip rule keeps their blocks at least 48 blocks apart in that step, and the bound checker asserts that they never meet.
 
 Floating-point results
 ^^^^^^^^^^^^^^^^^^^^^^

@@ -210,8 +210,8 @@ module rk_upd_carrier #(
         wire [15:0] phase_in = (pol == 0) ? c_phase_x[sym*16+:16] : c_phase_y[sym*16+:16];
         /* verilator lint_on UNUSEDSIGNAL */
 
-        reg signed [SYM_W-1:0] c_re_reg  [0:5];
-        reg signed [SYM_W-1:0] c_im_reg  [0:5];
+        reg signed [SYM_W-1:0] c_re_reg  [0:3];
+        reg signed [SYM_W-1:0] c_im_reg  [0:3];
         reg        [      9:0] angle_reg;
         reg        [      9:0] angle_pipe[0:3];
 
@@ -381,14 +381,12 @@ module rk_upd_carrier #(
         );
 
         always @(posedge clk) begin
-          d_reg       <= d_sat;
-          c_re_reg[4] <= c_re_reg[3];
-          c_im_reg[4] <= c_im_reg[3];
+          d_reg <= d_sat;
         end
 
         always @(posedge clk) begin
-          zd_re_reg <= c_re_reg[4] * d_reg;
-          zd_im_reg <= c_im_reg[4] * d_reg;
+          zd_re_reg <= c_re_reg[3] * d_reg;
+          zd_im_reg <= c_im_reg[3] * d_reg;
         end
 
         wire signed [ZD_W-1:0] zd_re = qam16_pipe_reg ? (zd_re_reg >>> 1) : zd_re_reg;

@@ -39,19 +39,31 @@ module rk_upd_chk #(
     input logic       taps_valid,
     input logic [1:0] fft_beat,
     input logic [7:0] fft_tag,
-    input logic [3:0] queue_push,
-    input logic [3:0] queue_pop,
-    input logic [3:0] queue_full
+    input logic [4:0] queue_push,
+    input logic [4:0] queue_pop,
+    input logic [4:0] queue_full,
+    input logic [31:0] carrier_jobs,
+    input logic       tracker_load,
+    input logic       carrier_back,
+    input logic       tracker_frame,
+    input logic       carrier_frame
 );
 
   localparam int CD_SLOTS = (BLOCK_BEATS == 1) ? 16 : 8;
-  localparam int GRAD_SLOTS = (BLOCK_BEATS == 1) ? 8 : 4;
+  localparam int GRAD_SLOTS = 8;
   localparam logic [1:0] WRITE_RUN = 2'd1;
 
   logic [4:0] cd_owner  [  CD_SLOTS];
   logic [4:0] grad_owner[GRAD_SLOTS];
   logic [4:0] tap_owner [        64];
   logic       pend_seen;
+  int         since_tracker;
+  int         since_carrier;
+
+  // A carrier job takes the gradient slot of tag s + 48
+  function automatic logic [2:0] grad_slot(input logic [4:0] job);
+    return job[2:0] + (carrier_jobs[job] ? 3'd6 : 3'd0);
+  endfunction
 
   default clocking cb @(posedge clk);
   endclocking
@@ -61,7 +73,7 @@ module rk_upd_chk #(
   // Keep the owner of every ring slot
   always_ff @(posedge clk) begin
     if (snap_start) cd_owner[cd_tag[7:3]%CD_SLOTS] <= cd_tag[7:3];
-    if (proj_done) grad_owner[done_job%GRAD_SLOTS] <= done_job;
+    if (proj_done) grad_owner[grad_slot(done_job)] <= done_job;
     if (taps_valid && fft_beat == 2'(BLOCK_BEATS - 1))
       tap_owner[{fft_tag[3:0], fft_tag[6:5]}] <= fft_tag[4:0];
   end
@@ -118,7 +130,7 @@ module rk_upd_chk #(
 
   // The queues never overflow
   queues_hold :
-  assert property ((queue_push & queue_full & ~queue_pop) == 4'd0)
+  assert property ((queue_push & queue_full & ~queue_pop) == 5'd0)
   else $error("rk_upd: job queue overflow %b", queue_push & queue_full);
 
   // Every ring slot still belongs to the job that reads it
@@ -134,13 +146,33 @@ module rk_upd_chk #(
 
   // The H path writes with the blind queue empty, so only a blind write owns a slot
   grad_slot_owned :
-  assert property (write_state == WRITE_RUN |-> grad_owner[write_head%GRAD_SLOTS] == write_head)
+  assert property (write_state == WRITE_RUN |-> grad_owner[grad_slot(write_head)] == write_head)
   else $error("rk_upd: gradient slot of job %0d overwritten", write_head);
 
   // The blind and training writes never share the weight port
   writes_apart :
   assert property (!(hest_active && write_state != 2'd0))
   else $error("rk_upd: training write during a blind write");
+
+  // Count the cycles since each route last loaded the error stages
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_tracker <= 100;
+      since_carrier <= 100;
+    end else begin
+      since_tracker <= tracker_load ? 0 : ((since_tracker < 100) ? since_tracker + 1 : since_tracker);
+      since_carrier <= carrier_back ? 0 : ((since_carrier < 100) ? since_carrier + 1 : since_carrier);
+    end
+  end
+
+  // The two routes share the step back through the tracker, so their blocks must not meet in it
+  routes_apart :
+  assert property (!(carrier_back && since_tracker < 12) && !(tracker_load && since_carrier < 8))
+  else $error("rk_upd: tracker and carrier errors meet in the step back through the tracker");
+
+  frames_apart :
+  assert property (!(tracker_frame && carrier_frame))
+  else $error("rk_upd: tracker and carrier error frames in one cycle");
 
   // Writes walk the entries and beats
   write_beat_range :
@@ -197,23 +229,31 @@ bind rk_upd rk_upd_chk #(
     .fft_beat(u_transform.fft_beat),
     .fft_tag(u_transform.fft_tag),
     .queue_push({
+      u_intake.u_carrier_queue.push,
       u_write.u_write_queue.push,
       u_transform.u_forward_queue.push,
       u_transform.u_inverse_queue.push,
       u_intake.u_wait_queue.push
     }),
     .queue_pop({
+      u_intake.u_carrier_queue.pop,
       u_write.u_write_queue.pop,
       u_transform.u_forward_queue.pop,
       u_transform.u_inverse_queue.pop,
       u_intake.u_wait_queue.pop
     }),
     .queue_full({
+      u_intake.u_carrier_queue.full,
       u_write.u_write_queue.full,
       u_transform.u_forward_queue.full,
       u_transform.u_inverse_queue.full,
       u_intake.u_wait_queue.full
-    })
+    }),
+    .carrier_jobs(carrier_jobs),
+    .tracker_load(u_intake.err_load),
+    .carrier_back(u_intake.back_valid),
+    .tracker_frame(u_intake.tracker_valid),
+    .carrier_frame(u_intake.carrier_valid)
 );
 
 // H ring reads by tag

@@ -696,6 +696,7 @@ class UpdateLock:
         self.power = 0.0
         self.count = 0
         self.ratios = []
+        self.results = [False] * 4
 
     def block(self, core, qam16):
         tag = core["tag"]
@@ -727,6 +728,7 @@ class UpdateLock:
             quiet = self.power * UPDATE_LOCK_RATIO[bool(qam16)] < energy
             clean = max(self.errors) <= UPDATE_LOCK_ERRORS or not self.pilots
             self.lock = self.held and clean and quiet
+            self.results[(int(tag) >> 6) & 3] = self.lock
         return self.lock
 
 
@@ -815,6 +817,8 @@ class Upd:
         if snapshot is None:
             return
         if self.error == "route":
+            # The route rule takes the window that holds tag s - 80, which has ended 17 or more blocks before
+            decided = self.update_lock.results[((int(core["tag"]) - upd.LOCK_DELAY) & 0xFF) >> 6]
             decided = decided and self.err_mode == upd.ERR_DECISION
         frame_info = (core["frame_lock"], core["frame_sym"], core["frame_ref_tag"])
         errors = []

@@ -337,6 +337,14 @@ for name in ("freq_edge_p", "freq_edge_m", "freq_in_p", "freq_in_m"):
 # Print the quarter turns of the locked outputs after the joint swap with adaptation frozen throughout
 CASES["joint_swap_rot"]["quadrant"] = 2
 
+# Decision-directed error (UPD_CFG.ERR_MODE = 2) from the bring-up on the AWGN channels, and a loss of signal in
+# mid-traffic that releases the update lock and then frame lock, so the snapshots go back to the blind error
+DD_LOS_BLOCK = 2 * FRAME + 64
+CASES["dd_route_qpsk"] = dict(CASES["awgn_qpsk"], err_mode=2)
+CASES["dd_route_16qam"] = dict(CASES["awgn_16qam"], err_mode=2)
+CASES["dd_route_los"] = dict(channel=dict(modulation="qpsk", esn0_db=9.0, los=((DD_LOS_BLOCK * 160, 32 * 160, 0.0),)),
+                       blocks=6 * FRAME, qam16=0, err_mode=2)
+
 # Plan entries that the testbench reads
 PLAN_KEYS = ("blocks", "qam16", "noise_scale", "lock", "freeze", "event_block", "fft_scale", "fft_scale_new",
              "reset_cycles", "max_cycles", "progress", "hest", "flow", "weights", "gear_blocks", "noise_ovr",

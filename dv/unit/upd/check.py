@@ -17,6 +17,104 @@ import upd_ref  # noqa: E402
 FLOAT_BOUND = 1.0
 
 
+def check_route(args, vectors):
+    """Run rk_model.upd over the whole plan and compare every update and swap of the design."""
+    from rk_model import cpr, upd  # noqa: E402
+
+    route = np.load(os.path.join(args.out, "route.npz"))
+    spec_x = route["spec_x"]
+    spec_y = route["spec_y"]
+    lock = route["lock"]
+    symbols = route["symbols"]
+    phases = route["phases"]
+    blocks = spec_x.shape[0]
+    trk = vectors["trk"]
+    mu = int(vectors["mu_shift"])
+    qam16 = bool(vectors["qam16"])
+    err_mode = int(vectors["err_mode"])
+    z = np.loadtxt(os.path.join(args.out, "z.txt"), dtype=np.int64).reshape(-1, 2, 120, 2)
+    seen_swaps = [int(v) for v in np.atleast_1d(np.loadtxt(os.path.join(args.out, "swaps.txt"), dtype=np.int64))]
+    updates = []
+    with open(os.path.join(args.out, "updates.txt")) as handle:
+        lines = handle.read().split("\n")
+    for start in range(0, len(lines) - 1, 1025):
+        rows = np.array([[int(v) for v in line.split()] for line in lines[start + 1:start + 1025]])
+        updates.append((rows[:, 0:2].reshape(4, 256, 2), rows[:, 2:4].reshape(4, 256, 2)))
+    print(f"check: {len(updates)} updates and {len(seen_swaps)} swaps from the design")
+
+    # Run the model with its own banks, which equal the design's as long as every update does
+    unit = upd.Upd(carrier_route=True)
+    identity = np.zeros((4, 256), dtype=np.int64)
+    identity[0] = 4096
+    identity[3] = 4096
+    bank = {"active": (identity.copy(), np.zeros((4, 256), dtype=np.int64)),
+            "shadow": (identity.copy(), np.zeros((4, 256), dtype=np.int64))}
+    swap_at = None
+    model_swaps = []
+    writes = []
+    zeros = np.zeros(120, dtype=np.int64)
+    for block in range(blocks):
+        tag = block & 0xFF
+        if swap_at == block:
+            bank["active"] = bank["shadow"]
+            swap_at = None
+        frozen = int(route["freeze_first"]) <= block <= int(route["freeze_last"])
+        zb = z[block // 8] if block % 8 == 0 else None
+        tracker = (zb[0, :, 0], zb[0, :, 1], zb[1, :, 0], zb[1, :, 1]) if zb is not None else (zeros,) * 4
+        out = unit.process(tag, spec_x[block].real, spec_x[block].imag, spec_y[block].real, spec_y[block].imag,
+                           *tracker, trk.real, trk.imag, freeze=frozen, qam16=qam16, mu_shift=mu,
+                           active=lambda: bank["active"], err_mode=err_mode)
+        if out["write"] is not None:
+            writes.append((block, bank["active"], out["write"]))
+            bank["shadow"] = out["write"]
+        if out["swap_req"]:
+            swap_at = block + 1
+            model_swaps.append(block + 1)
+        unit.route(tag, bool(lock[block]))
+        core = {"tag": tag, "qam16": qam16, "frame_lock": bool(lock[block]),
+                "frame_sym": int(route["frame_sym"]), "frame_ref_tag": int(route["frame_ref_tag"])}
+        for index, pol in enumerate(("x", "y")):
+            core[pol + "_re"] = symbols[block, index, 0]
+            core[pol + "_im"] = symbols[block, index, 1]
+            core["phase_" + pol] = phases[block, index]
+            core["dec_" + pol] = cpr.decide(symbols[block, index, 0], qam16) | \
+                (cpr.decide(symbols[block, index, 1], qam16) << 2)
+        unit.carrier(core)
+    print(f"check: model routes {unit.routes}, {len(writes)} updates, {len(model_swaps)} swaps")
+
+    failed = False
+    if model_swaps != seen_swaps:
+        print(f"check: FAIL swaps differ, model {model_swaps[:8]}..., design {seen_swaps[:8]}...")
+        failed = True
+    if len(writes) != len(updates):
+        print(f"check: FAIL {len(writes)} model updates against {len(updates)} from the design")
+        failed = True
+    for number, ((block, active, written), (design_active, design_written)) in enumerate(zip(writes, updates)):
+        active_differs = int(np.sum((active[0] != design_active[..., 0]) | (active[1] != design_active[..., 1])))
+        differs = int(np.sum((written[0] != design_written[..., 0]) | (written[1] != design_written[..., 1])))
+        if active_differs or differs:
+            print(f"check: FAIL update {number} (write block {block}): {active_differs} active and {differs} "
+                  f"written weights differ")
+            failed = True
+            break
+    else:
+        print(f"check: every one of {len(writes)} updates equals rk_model.upd")
+
+    # Make sure the case reaches the routes and errors it is named for
+    wanted = {"carrier": ("carrier",), "decision": ("carrier", "decision"),
+              "decision_qam16": ("carrier", "decision"), "switch": ("carrier", "decision", "tracker", "skipped")}
+    for name in wanted[args.case]:
+        if unit.routes[name] == 0:
+            print(f"check: FAIL no snapshot took {name}")
+            failed = True
+    if args.case == "decision" and unit.routes["decision"] >= unit.routes["carrier"] - 10:
+        print("check: FAIL the noisy blocks did not release the update lock")
+        failed = True
+    if failed:
+        sys.exit(1)
+    print("check: route case matches")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -26,6 +124,9 @@ def main():
     args = parser.parse_args()
 
     vectors = np.load(os.path.join(args.out, "vectors.npz"))
+    if bool(vectors["route"]) if "route" in vectors else False:
+        check_route(args, vectors)
+        return
     spec_x = vectors["spec_x"][0]
     spec_y = vectors["spec_y"][0]
     trk = vectors["trk"]

@@ -23,7 +23,16 @@ DGD = 0.5
 SEED = 7
 
 # Case name: 16QAM and the code of UPD_CFG.ERR_MODE
-CASES = {"": (False, 0), "qam16": (True, 0), "radius": (True, 1), "radius_qpsk": (False, 1)}
+CASES = {"": (False, 0), "qam16": (True, 0), "radius": (True, 1), "radius_qpsk": (False, 1),
+         "carrier": (False, 0), "decision": (False, 2), "decision_qam16": (True, 2), "switch": (False, 2)}
+
+# Carrier cases: blocks with frame lock, first and last, and blocks whose corrected symbols are noisy
+ROUTES = {"carrier": (0, BLOCKS - 1, None), "decision": (0, BLOCKS - 1, (330, 400)),
+          "decision_qam16": (0, BLOCKS - 1, None), "switch": (200, 599, None)}
+FRAME_SYM = 37
+FRAME_REF_TAG = 5
+NOISE = 40
+BURST_NOISE = 600
 
 
 def tracker_matrix():
@@ -36,6 +45,39 @@ def tracker_matrix():
 
 def word(value, width=14):
     return int(value) & ((1 << width) - 1)
+
+
+def carrier_stream(qam16, route):
+    """rk_cpr's blocks ahead of the line: corrected symbols with the frame and a phase per symbol.
+
+    The symbols are not tied to the tracker output, because the test judges the update against the
+    model and not its convergence.
+    """
+    sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+    from rk_model import frame  # noqa: E402
+
+    first, last, burst = route
+    rng = np.random.default_rng(SEED + 1)
+    levels = np.array([-768, -256, 256, 768]) if qam16 else np.array([-frame.LEVEL, frame.LEVEL])
+    known = {pol: frame.frame_symbols(pol) for pol in ("x", "y")}
+    lock = np.zeros(BLOCKS, dtype=np.int64)
+    lock[first:last + 1] = 1
+    symbols = np.zeros((BLOCKS, 2, 2, 120), dtype=np.int64)
+    phases = np.zeros((BLOCKS, 2, 120), dtype=np.int64)
+    for block in range(BLOCKS):
+        noise = BURST_NOISE if burst and burst[0] <= block <= burst[1] else NOISE
+        _, index = frame.frame_position(block & 0xFF, FRAME_REF_TAG, FRAME_SYM)
+        for pol_index, pol in enumerate(("x", "y")):
+            re = rng.choice(levels, 120)
+            im = rng.choice(levels, 120)
+            mask = known[pol][2][index]
+            re = np.where(mask, known[pol][0][index], re)
+            im = np.where(mask, known[pol][1][index], im)
+            symbols[block, pol_index, 0] = np.clip(re + np.round(rng.normal(0, noise, 120)), -2048, 2047)
+            symbols[block, pol_index, 1] = np.clip(im + np.round(rng.normal(0, noise, 120)), -2048, 2047)
+            phases[block, pol_index] = (block * 120 + np.arange(120)) * 211 + pol_index * 20000 + \
+                rng.integers(-300, 300, 120)
+    return lock, symbols, phases & 0xFFFF
 
 
 def main():
@@ -64,13 +106,34 @@ def main():
                           | word(spec_y[block, k].real) << 14 | word(spec_y[block, k].imag))
                 handle.write(f"{packed:014x}\n")
 
+    # Corrected symbols and phases, one line per block and symbol: x_re x_im y_re y_im phase_x phase_y
+    route = ROUTES.get(args.case)
+    if route:
+        print(f"gen: frame lock in blocks {route[0]} to {route[1]}, frame symbol {FRAME_SYM}, "
+              f"reference tag {FRAME_REF_TAG}, noisy blocks {route[2]}")
+        lock, symbols, phases = carrier_stream(qam16, route)
+    else:
+        lock = np.zeros(BLOCKS, dtype=np.int64)
+        symbols = np.zeros((BLOCKS, 2, 2, 120), dtype=np.int64)
+        phases = np.zeros((BLOCKS, 2, 120), dtype=np.int64)
+    with open(os.path.join(args.out, "c.hex"), "w") as handle:
+        for block in range(BLOCKS):
+            for n in range(120):
+                packed = (word(symbols[block, 0, 0, n], 12) << 68 | word(symbols[block, 0, 1, n], 12) << 56
+                          | word(symbols[block, 1, 0, n], 12) << 44 | word(symbols[block, 1, 1, n], 12) << 32
+                          | int(phases[block, 0, n]) << 16 | int(phases[block, 1, n]))
+                handle.write(f"{packed:020x}\n")
+    with open(os.path.join(args.out, "lock.hex"), "w") as handle:
+        for block in range(BLOCKS):
+            handle.write(f"{lock[block]:x}\n")
+
     # Plan for the testbench
     plan = {
         "blocks": BLOCKS,
         "mu_shift": MU_SHIFT,
         "freeze_first": FREEZE_FIRST,
         "freeze_last": FREEZE_LAST,
-        "inject_after": INJECT_AFTER,
+        "inject_after": BLOCKS if route else INJECT_AFTER,
         "cost_first_lo": COST_FIRST[0],
         "cost_first_hi": COST_FIRST[1],
         "cost_last_lo": COST_LAST[0],
@@ -83,8 +146,13 @@ def main():
             handle.write(f"{value}\n")
         for entry in trk:
             handle.write(f"{int(entry.real)} {int(entry.imag)}\n")
+        handle.write(f"{int(bool(route))}\n{FRAME_SYM}\n{FRAME_REF_TAG}\n")
     np.savez(os.path.join(args.out, "vectors.npz"), spec_x=spec_x[:8], spec_y=spec_y[:8],
-             trk=trk, mu_shift=MU_SHIFT, qam16=qam16, err_mode=err_mode)
+             trk=trk, mu_shift=MU_SHIFT, qam16=qam16, err_mode=err_mode, route=bool(route))
+    if route:
+        np.savez(os.path.join(args.out, "route.npz"), spec_x=spec_x, spec_y=spec_y, lock=lock, symbols=symbols,
+                 phases=phases, frame_sym=FRAME_SYM, frame_ref_tag=FRAME_REF_TAG, freeze_first=FREEZE_FIRST,
+                 freeze_last=FREEZE_LAST)
     print(f"gen: wrote {args.out}/cd.hex and plan.txt")
 
 

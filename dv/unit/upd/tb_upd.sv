@@ -17,6 +17,7 @@ module tb_upd #(
   localparam MAX_BLOCKS = 1200;
   localparam CMA_RADIUS = 654368.0;
   localparam WATCHDOG = 40000;
+  localparam CPR_DELAY = 38;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -24,6 +25,11 @@ module tb_upd #(
 
   // Plan and vectors
   reg [55:0] cd_mem[0:MAX_BLOCKS*256-1];
+  reg [79:0] c_mem[0:MAX_BLOCKS*120-1];
+  reg [3:0] lock_mem[0:MAX_BLOCKS-1];
+  integer route;
+  integer frame_sym;
+  integer frame_ref_tag;
   integer plan_blocks;
   integer mu_shift;
   integer freeze_first;
@@ -53,6 +59,13 @@ module tb_upd #(
   reg [7:0] y_tag;
   reg [SY*12-1:0] y_x_re, y_x_im, y_y_re, y_y_im;
   reg [4*W-1:0] y_trk_re, y_trk_im;
+  reg y_frame_lock;
+  reg c_valid;
+  reg [1:0] c_beat;
+  reg [7:0] c_tag;
+  reg c_frame_lock;
+  reg [SY*12-1:0] c_x_re, c_x_im, c_y_re, c_y_im;
+  reg [SY*16-1:0] c_phase_x, c_phase_y;
   reg  freeze;
   wire w_wr_valid;
   wire [1:0] w_wr_entry, w_wr_beat;
@@ -96,6 +109,20 @@ module tb_upd #(
       .y_y_im       (y_y_im),
       .y_trk_re     (y_trk_re),
       .y_trk_im     (y_trk_im),
+      .y_frame_lock (y_frame_lock),
+      .c_valid      (c_valid),
+      .c_beat       (c_beat),
+      .c_tag        (c_tag),
+      .c_frame_lock (c_frame_lock),
+      .c_frame_sym  (frame_sym[6:0]),
+      .c_frame_ref_tag(frame_ref_tag[7:0]),
+      .c_qam16      (qam16[0]),
+      .c_x_re       (c_x_re),
+      .c_x_im       (c_x_im),
+      .c_y_re       (c_y_re),
+      .c_y_im       (c_y_im),
+      .c_phase_x    (c_phase_x),
+      .c_phase_y    (c_phase_y),
       .p_valid      (1'b0),
       .p_beat       (2'd0),
       .p_tag        (8'd0),
@@ -337,7 +364,12 @@ module tb_upd #(
     void'($fscanf(fd, "%d", qam16));
     void'($fscanf(fd, "%d", err_mode));
     for (i = 0; i < 4; i++) void'($fscanf(fd, "%d %d", trk_re[i], trk_im[i]));
+    void'($fscanf(fd, "%d", route));
+    void'($fscanf(fd, "%d", frame_sym));
+    void'($fscanf(fd, "%d", frame_ref_tag));
     $fclose(fd);
+    $readmemh({out_dir, "/c.hex"}, c_mem);
+    $readmemh({out_dir, "/lock.hex"}, lock_mem);
     if (plan_blocks > MAX_BLOCKS) $fatal(1, "plan has too many blocks");
     for (i = 0; i < 4; i++) begin
       y_trk_re[i*W+:W] = trk_re[i][W-1:0];
@@ -357,7 +389,10 @@ module tb_upd #(
       cd_valid <= 1'b0;
       t_valid  <= 1'b0;
       y_valid  <= 1'b0;
+      c_valid  <= 1'b0;
       freeze   <= 1'b0;
+      c_next = 0;
+      c_beat_count = 0;
       send_block = 0;
       send_beat = 0;
       gap = 0;
@@ -458,6 +493,18 @@ module tb_upd #(
         if (gap > 0) gap--;
       end
 
+      // Corrected stream of rk_cpr ahead of its line
+      c_valid <= 1'b0;
+      if (route != 0 && c_next < plan_blocks && y_due[c_next] >= 0 && cycle >= y_due[c_next] + CPR_DELAY) begin
+        drive_c(c_next, c_beat_count);
+        if (c_beat_count == B - 1) begin
+          c_beat_count = 0;
+          c_next++;
+        end else begin
+          c_beat_count++;
+        end
+      end
+
       // Tracker streams after the rk_mimo latency
       y_valid <= 1'b0;
       t_valid <= 1'b0;
@@ -473,10 +520,32 @@ module tb_upd #(
     end
   end
 
+  integer c_next;
+  integer c_beat_count;
+
+  task automatic drive_c(input integer block, input integer beat);
+    integer index;
+    integer n;
+    c_valid      <= 1'b1;
+    c_beat       <= beat[1:0];
+    c_tag        <= block[7:0];
+    c_frame_lock <= lock_mem[block][0];
+    for (index = 0; index < SY; index++) begin
+      n = beat * SY + index;
+      c_x_re[index*12+:12]    <= c_mem[block*120+n][79:68];
+      c_x_im[index*12+:12]    <= c_mem[block*120+n][67:56];
+      c_y_re[index*12+:12]    <= c_mem[block*120+n][55:44];
+      c_y_im[index*12+:12]    <= c_mem[block*120+n][43:32];
+      c_phase_x[index*16+:16] <= c_mem[block*120+n][31:16];
+      c_phase_y[index*16+:16] <= c_mem[block*120+n][15:0];
+    end
+  endtask
+
   task automatic drive_y(input integer block, input integer beat);
     integer index;
     integer n;
     y_valid <= 1'b1;
+    y_frame_lock <= (route != 0) && lock_mem[block][0];
     y_beat  <= beat[1:0];
     y_tag   <= block[7:0];
     t_valid <= 1'b1;
@@ -513,6 +582,7 @@ module tb_upd #(
           first_update_done = 1;
           dump_first_update();
         end
+        if (route != 0) dump_update();
       end
       if (cycle > WATCHDOG) $fatal(1, "watchdog: %0d cycles", cycle);
     end else begin
@@ -538,6 +608,39 @@ module tb_upd #(
     $display("tb_upd: cycle %0d: first update written, dumped for check.py", cycle);
   endtask
 
+  // Every update with the active bank it was formed on, for the model comparison of the route cases
+  integer update_fd;
+
+  task automatic dump_update();
+    integer index;
+    if (update_fd == 0) update_fd = $fopen({out_dir, "/updates.txt"}, "w");
+    $fdisplay(update_fd, "update %0d", last_tag);
+    for (index = 0; index < 1024; index++) begin
+      $fdisplay(update_fd, "%0d %0d %0d %0d", identity_override ? ((index < 256 || index >= 768) ? 4096 : 0) :
+                active_re[index], identity_override ? 0 : active_im[index], shadow_re[index], shadow_im[index]);
+    end
+  endtask
+
+  task automatic dump_route();
+    integer block;
+    integer pol;
+    integer n;
+    fd = $fopen({out_dir, "/swaps.txt"}, "w");
+    for (block = 0; block < plan_blocks; block++) if (swap_seen(block)) $fdisplay(fd, "%0d", block);
+    $fclose(fd);
+    fd = $fopen({out_dir, "/z.txt"}, "w");
+    for (block = 0; block < plan_blocks; block += 8)
+      for (pol = 0; pol < 2; pol++)
+        for (n = 0; n < 120; n++) $fdisplay(fd, "%0d %0d", z_re[block][pol][n], z_im[block][pol][n]);
+    $fclose(fd);
+    if (update_fd != 0) $fclose(update_fd);
+    $display("tb_upd: %0d swaps, %0d updates, %0d writes, dumped for the model comparison", swaps, updates,
+             writes);
+    if (pend_writes != 0) $fatal(1, "%0d writes while a swap was pending", pend_writes);
+    if (frozen_requests != 0) $fatal(1, "swap requested while frozen");
+    if (first_update_done == 0) $fatal(1, "no update written");
+  endtask
+
   // Run and judge
   real cost_first;
   real cost_last;
@@ -555,6 +658,7 @@ module tb_upd #(
     frozen_requests = 0;
     frozen_updates = 0;
     first_update_done = 0;
+    update_fd = 0;
     injected = 0;
     inject_block = -1;
     for (i = 0; i < MAX_BLOCKS; i++) y_due[i] = -1;
@@ -563,6 +667,11 @@ module tb_upd #(
     $display("tb_upd: reset released");
     wait (send_block >= plan_blocks);
     repeat (200) @(posedge clk);
+    if (route != 0) begin
+      dump_route();
+      $display("PASS tb_upd L=%0d B=%0d, updates and swaps go to check.py", LANE_SAMPLES, B);
+      $finish;
+    end
 
     // Convergence on the static channel
     cost_first  = 0.0;
