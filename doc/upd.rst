@@ -718,18 +718,20 @@ Storage
    CD snapshot ring, 16 / 8, "Both spectra of one snapshot, 256 bins", tag bits 6 to 3 (full) or 5 to 3 (reduced)
    Error spectrum, 2, "``o_x`` and ``o_y``, 192 points", tag bit 3
    Tap ring, 16, "``q`` of four entries, 13 lags", tag bits 6 to 3
-   Gradient store, 8 / 4, "``P`` of four entries, 256 bins", tag bits 5 to 3 (full) or 4 to 3 (reduced)
+   Gradient store, 8, "``P`` of four entries, 256 bins", "tag bits 5 to 3, of ``s + 48`` for a carrier job"
+   Tracker matrix store, 8, "``R`` of a carrier snapshot", tag bits 5 to 3
+   Update lock results, 4, "Result of one window of 64 tags", tag bits 7 and 6
    H ring, 128 / 64, "Both CD spectra and the tag of one block, 256 bins", tag bits 6 to 0 (full) or 5 to 0 (reduced)
    Combination store, 1, "New weights of four entries, 256 bins", none
 
-The gradient store sits behind the RAM wrapper ``rk_ram``, with one word per slot, entry and beat that holds the real and imaginary parts of a beat side by side (1,792 bits in 64 words at reduced width, 7,168 bits in 32 words at full width). The memory must be read-first, because a beat can be written in the cycle in which it is read, and the read must then return the old word. The gradient is shifted by ``mu`` on the output register of the RAM, and the bit below the shift leaves ``rk_upd_gstore`` beside the shifted value, one cycle after the read address. ``rk_upd_write`` forms ``W - rnd_mu(P)`` as ``W + ~(P >> mu) + 1 - b`` in one 16-bit add, where ``b`` is that bit, so no rounding add stands in front of the subtraction. The result equals the rounded step for every ``mu`` from 0 to 15.
+The gradient store sits behind the RAM wrapper ``rk_ram``, with one word per slot, entry and beat that holds the real and imaginary parts of a beat side by side (1,792 bits in 128 words at reduced width, 7,168 bits in 32 words at full width). The memory must be read-first, because a beat can be written in the cycle in which it is read, and the read must then return the old word. The gradient is shifted by ``mu`` on the output register of the RAM, and the bit below the shift leaves ``rk_upd_gstore`` beside the shifted value, one cycle after the read address. ``rk_upd_write`` forms ``W - rnd_mu(P)`` as ``W + ~(P >> mu) + 1 - b`` in one 16-bit add, where ``b`` is that bit, so no rounding add stands in front of the subtraction. The result equals the rounded step for every ``mu`` from 0 to 15.
 
 The store of ``H(k)`` in ``rk_upd_hest_fwd`` stays in flip-flops, because each read takes 16 bins of every entry at once. Each read selects among the eight constant groups of 16 bins with ``rd_index[6:4]``, and then among 16 bins with the low index bits, so no index is computed into the 14,336 bits of the store.
 
-Ports not yet in use
---------------------
+Ports not used
+--------------
 
-The CPR phase and decisions (``p_phase_*``, ``p_dec_*``, ``p_tag``), the tracker input (``t_*``), ``freq_word``, ``frame_sym``, ``frame_ref_tag`` and ``det_confirm`` are not read. The lint waivers in the RTL say so. The decision-directed and pilot errors above will use the CPR stream, taken ahead of the delay line, and the frame values.
+The CPR phase and decisions behind the delay line (``p_phase_*``, ``p_dec_*``, ``p_tag``), the tracker input (``t_*``), ``freq_word``, ``frame_sym``, ``frame_ref_tag`` and ``det_confirm`` are not read. The lint waivers in the RTL say so. The carrier route takes its stream on the ``c_*`` ports, ahead of the delay line, and the H path reads only ``p_valid``, ``p_beat`` and ``frame_lock`` of the stream behind it.
 
 Unit test
 ---------
@@ -747,6 +749,18 @@ The unit test in ``dv/unit/upd`` drives ``cd_*`` with the spectra of a static ch
    Pending swap, "No shadow write while ``swap_pend`` is high (testbench and checker)"
 
 Run it with ``scripts/run_test.sh dv/unit/upd 16 4`` or ``160 1``, and add ``qam16`` for the 16QAM error. In 16QAM only the first update and the control checks are judged.
+
+The cases ``carrier``, ``decision``, ``decision_qam16`` and ``switch`` also drive ``y_frame_lock`` and the ``c_*`` stream, 38 cycles after ``y_*``. ``gen.py`` writes corrected symbols that carry the training and pilots of the frame at ``frame_sym`` = 37 and ``frame_ref_tag`` = 5, random payload with a noise of 40 LSB, and a phase per symbol that turns by 211 units per symbol with a random spread. These symbols are not tied to the tracker output, so the convergence is not judged. ``check.py`` runs ``rk_model.upd`` over the whole plan with the tracker outputs that the testbench formed, and compares every update (the active bank it was formed on and the weights written) and every swap block with the design. The firmware swap is not injected in these cases.
+
+.. csv-table::
+   :header: Case, Frame lock, What it covers
+
+   ``carrier``, "Every block, code 0", "Known-symbol error on training and pilots and the blind error of ``c`` on every carrier snapshot"
+   ``decision``, "Every block, code 2", "Decision-directed error under the update lock, and the noise of 600 LSB in blocks 330 to 400, which releases the lock for the windows that hold them"
+   ``decision_qam16``, "Every block, code 2 in 16QAM", The same with the 16QAM levels and gain
+   ``switch``, "Blocks 200 to 599, code 2", "A switch to the carrier route with the last tracker updates in flight, and back with the skip rule and the carrier updates in flight"
+
+Each case must take the routes and errors it is named for, and every update and swap must equal the model.
 
 Both builds pass the QPSK run, with the first update within 0.76 LSB of the reference and equal to the model. Both builds pass the 16QAM case, with the first update within 0.66 LSB and equal to the model. At full width the update that the firmware swap interrupts is dropped, while at reduced width it completes, so the two builds follow different weights after that point. The swap from firmware is timed in cycles here, not in blocks.
 

@@ -142,6 +142,7 @@ module rk_upd #(
   wire [    JOB_W-1:0] write_head;
   wire [          2:0] write_slot;
   wire [         31:0] carrier_jobs;
+  wire [         31:0] cancel_jobs;
   /* verilator lint_off UNUSEDSIGNAL */
   // Window results of the update lock, read by the bound checker
   wire [          3:0] lock_results;
@@ -212,6 +213,7 @@ module rk_upd #(
       .c_phase_x   (c_phase_x),
       .c_phase_y   (c_phase_y),
       .carrier_jobs(carrier_jobs),
+      .cancel_jobs (cancel_jobs),
       .lock_results(lock_results),
       .cfg_qam16   (cfg_qam16),
       .cfg_mu_shift(cfg_mu_shift),
@@ -280,6 +282,7 @@ module rk_upd #(
       .done_job     (done_job),
       .write_head   (write_head),
       .carrier_jobs (carrier_jobs),
+      .cancel_jobs  (cancel_jobs),
       .write_slot   (write_slot),
       .mu_shift     (job_mu_shift),
       .step_mu_shift(step_mu_shift),

@@ -41,6 +41,7 @@ module rk_upd_intake #(
     input  wire [                   4:0] mu_job,
     output wire [                   3:0] mu_shift,
     output wire [                  31:0] carrier_jobs,
+    output wire [                  31:0] cancel_jobs,
     output wire [                   3:0] lock_results,
     output wire [                   7:0] last_tag,
     output wire                          snap_write,
@@ -71,6 +72,11 @@ module rk_upd_intake #(
   reg              job_radius     [0:(1<<JOB_W)-1];
   reg              job_decision   [0:(1<<JOB_W)-1];
   reg  [(1<<JOB_W)-1:0] job_carrier_reg;
+  reg  [(1<<JOB_W)-1:0] job_cancel_reg;
+  // The job is named by the tag bits above the snapshot spacing
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [    TAG_W-1:0] cancel_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg  [TAG_W-1:0] last_carrier_reg;
   reg              recent_carrier_reg;
   wire             recent_carrier;
@@ -191,6 +197,20 @@ module rk_upd_intake #(
   end
 
   assign carrier_jobs = job_carrier_reg;
+
+  // A carrier job whose block s + 48 falls in the hold of the H path is cancelled, because its write
+  // would meet the training write. Tracker jobs land before the hold ends.
+  assign cancel_tag = cd_tag - ROUTE_GAP;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_cancel_reg <= {(1 << JOB_W) {1'b0}};
+    end else if (cd_valid && (cd_beat == 2'd0) && (cd_tag[2:0] == 3'd0)) begin
+      job_cancel_reg[cancel_tag[TAG_W-1:3]] <= hest_hold;
+    end
+  end
+
+  assign cancel_jobs = job_cancel_reg;
 
   // Hold the tracker matrix of a carrier snapshot until rk_cpr delivers its block
   always @(posedge clk) begin

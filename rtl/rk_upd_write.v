@@ -15,6 +15,7 @@ module rk_upd_write #(
     input  wire                          swap_pend,
     input  wire                          done_valid,
     input  wire [                  31:0] carrier_jobs,
+    input  wire [                  31:0] cancel_jobs,
     output wire [                   2:0] write_slot,
     input  wire [                   4:0] done_job,
     output wire [                   4:0] write_head,
@@ -98,7 +99,7 @@ module rk_upd_write #(
   assign window_block = cd_valid && (cd_beat == 2'd0) && (cd_tag == write_tag + WRITE_AGE);
   assign write_open = (write_state_reg == WRITE_IDLE) && write_not_empty && window_block;
   assign write_late = (write_state_reg == WRITE_IDLE) && write_not_empty && (write_age >= WRITE_AGE);
-  assign write_drop = (write_open && freeze) || write_late;
+  assign write_drop = (write_open && (freeze || (carrier_jobs[write_head] && cancel_jobs[write_head]))) || write_late;
   assign request_block = cd_valid && (cd_beat == 2'd0) && (cd_tag == write_tag + REQUEST_AGE);
 
   // Read the active weight, write the shadow one cycle later

@@ -443,6 +443,14 @@ class Upd:
                 if update.get("written") and not freeze:
                     out["swap_req"] = True
 
+        # Cancel the carrier job of tag s when the H path holds block s + 48, so that its write cannot meet
+        # the training write
+        if tag % SNAPSHOT_EVERY == 0 and hold:
+            cancelled = (tag - ROUTE_GAP) & 0xFF
+            self.carrier_wait.pop(cancelled, None)
+            self.pending = [update for update in self.pending
+                            if not (update["tag"] == cancelled and update["write_after"] == WRITE_AFTER_CARRIER)]
+
         # Take a snapshot of this block, whose route waits for the frame lock of the block
         if tag % SNAPSHOT_EVERY == 0 and not freeze and not hold:
             self.waiting[tag] = {"tag": tag, "x": (np.array(x_re), np.array(x_im), np.array(y_re), np.array(y_im)),

@@ -185,3 +185,42 @@ def test_update_lock_windows():
     print(f"upd: update lock after a window at a tenth of the gain {states[-1]}, power {lock.power} over "
           f"{lock.count} symbols")
     assert not states[-1]
+
+
+def test_route_switch_keeps_the_updates_in_order():
+    unit = upd.Upd(carrier_route=True)
+    zeros256 = np.zeros(256, dtype=np.int64)
+    symbols = np.full(120, 400, dtype=np.int64)
+    phases = np.zeros(120, dtype=np.int64)
+    r_re = np.array([4096, 0, 0, 4096])
+    r_im = np.zeros(4, dtype=np.int64)
+    routes, writes, requests = {}, [], []
+    for block in range(520):
+        tag = block & 0xFF
+        locked = 200 <= block < 300
+        out = unit.process(tag, zeros256, zeros256, zeros256, zeros256, symbols, symbols, symbols, symbols,
+                           r_re, r_im, active=mimo.identity_weights, err_mode=upd.ERR_DECISION)
+        if out["write"] is not None:
+            writes.append(block)
+        if out["swap_req"]:
+            requests.append(block)
+        routes[block] = unit.route(tag, locked)
+        core = {"tag": tag, "qam16": False, "frame_lock": locked, "frame_sym": 0, "frame_ref_tag": 0,
+                "x_re": symbols, "x_im": symbols, "y_re": symbols, "y_im": symbols, "phase_x": phases,
+                "phase_y": phases, "dec_x": np.full(120, 15), "dec_y": np.full(120, 15)}
+        unit.carrier(core)
+
+    # Tracker to carrier keeps every update, carrier to tracker skips the snapshots within 48 blocks
+    assert routes[192] == "tracker" and routes[200] == "carrier" and routes[296] == "carrier"
+    assert [routes[block] for block in range(304, 345, 8)] == ["skipped"] * 6
+    assert routes[352] == "tracker"
+    assert 192 + 112 in writes and 200 + 160 in writes and 296 + 160 in writes and 352 + 112 in writes
+    assert requests == sorted(requests)
+    assert all(b - a >= 8 for a, b in zip(writes, writes[1:]))
+    print(f"upd: routes switch at blocks 200 and 304, writes {writes[22:30]}")
+
+
+def test_update_lock_is_read_80_tags_back():
+    lock = upd.UpdateLock()
+    lock.results[0] = True
+    assert not lock.at(64) and not lock.at(72) and lock.at(80) and lock.at(136) and not lock.at(144)

@@ -69,7 +69,8 @@ def check_route(args, vectors):
             bank["shadow"] = out["write"]
         if out["swap_req"]:
             swap_at = block + 1
-            model_swaps.append(block + 1)
+            if block + 1 < blocks:
+                model_swaps.append(block + 1)
         unit.route(tag, bool(lock[block]))
         core = {"tag": tag, "qam16": qam16, "frame_lock": bool(lock[block]),
                 "frame_sym": int(route["frame_sym"]), "frame_ref_tag": int(route["frame_ref_tag"])}
@@ -84,7 +85,8 @@ def check_route(args, vectors):
 
     failed = False
     if model_swaps != seen_swaps:
-        print(f"check: FAIL swaps differ, model {model_swaps[:8]}..., design {seen_swaps[:8]}...")
+        print(f"check: FAIL swaps differ, model only {sorted(set(model_swaps) - set(seen_swaps))}, "
+              f"design only {sorted(set(seen_swaps) - set(model_swaps))}")
         failed = True
     if len(writes) != len(updates):
         print(f"check: FAIL {len(writes)} model updates against {len(updates)} from the design")
