@@ -226,9 +226,11 @@ The effect point of the tracker route is ``RK_EP_UPD``, and the carrier route ad
 What is built
 ^^^^^^^^^^^^^
 
-The RTL and ``rk_model.chain`` build codes 0 and 1 on the tracker route. The carrier route, the known-symbol error, the update lock and the decision-directed error are specified here and run in the floating-point model. ``rk_model.upd`` holds their reference, error, turn and update lock to the bit (``carrier_reference``, ``carrier_error`` and ``UpdateLock``), and the chain does not call them yet. Until the route is built, every snapshot takes the tracker route and code 2 acts as code 0. ``rk_float.Upd`` runs the built rule with ``upd_error`` = ``"blind"`` (its default) and the rule of this section with ``"route"``, both with ``upd_cfg_err_mode``.
+The RTL and ``rk_model.chain`` build the rule of this section: both routes with the skip rule and one write queue, the known-symbol error, the update lock and the decision-directed error in code 2, and the turn back by the carrier phase. ``rk_model.upd`` holds them to the bit (``Upd.route``, ``Upd.carrier``, ``carrier_frames``, ``carrier_reference``, ``carrier_error`` and ``UpdateLock``), and ``rk_float.Upd`` runs the same rule with ``upd_error`` = ``"route"``. The RTL places the carrier error and the update lock in ``rk_upd_carrier``. Its update lock sums the squares of the decision error of every symbol of a beat in an adder tree of one level per stage, and it is ready 14 cycles after the beat at full width, which the rule of the 80 tags of ``doc/specification.rst`` covers.
 
-The unit cases ``radius`` (DP-16QAM) and ``radius_qpsk`` check the first radius-directed update against the model and a float reference, and ``radius`` also checks that it differs from the constant-modulus update. At the top level ``awgn_16qam_radius`` runs code 1 from the bring-up on the channel of ``awgn_16qam``, and ``err_commit`` commits code 1 in mid-traffic on the same channel. In ``err_commit`` the LLRs leave those of a run without the commit from block 551, 120 blocks after the first snapshot that takes the commit, and equal the model with the commit. On the ``awgn_16qam`` channel code 1 gives BER 6.36e-3 against 6.03e-3 for code 0 (1.45 and 1.38 dB from theory, ``make top-awgn_16qam_radius`` and ``make top-awgn_16qam``). The study variants that put every snapshot on the carrier route (``"decision"`` and the others below) are kept for the results at the end of this section.
+While an H estimate holds the snapshots (from block ``r + P_H - 127``), a carrier job whose block ``s + 48`` falls in the hold is dropped at its write window, because its write would come after the hold starts and could meet the training write. A tracker job of the same blocks lands before the training write, so the rule drops the carrier jobs of at most six snapshots ahead of a training swap.
+
+The unit cases ``radius`` (DP-16QAM) and ``radius_qpsk`` check the first radius-directed update against the model and a float reference, and ``radius`` also checks that it differs from the constant-modulus update. At the top level ``awgn_16qam_radius`` runs code 1 from the bring-up on the channel of ``awgn_16qam``, and ``err_commit`` commits code 1 in mid-traffic on the same channel. Before the carrier route was built, every snapshot took the tracker route, and on that RTL the LLRs of ``err_commit`` left those of a run without the commit from block 551, 120 blocks after the first snapshot that takes the commit, and equalled the model with the commit. On the same RTL and the ``awgn_16qam`` channel code 1 gave BER 6.36e-3 against 6.03e-3 for code 0 (1.45 and 1.38 dB from theory, ``make top-awgn_16qam_radius`` and ``make top-awgn_16qam``). These figures have not been measured again with the carrier route. The study variants that put every snapshot on the carrier route (``"decision"`` and the others below) are kept for the results at the end of this section.
 
 Inputs from rk_cpr
 ^^^^^^^^^^^^^^^^^^
