@@ -46,7 +46,12 @@ module rk_upd_chk #(
     input logic       tracker_load,
     input logic       carrier_back,
     input logic       tracker_frame,
-    input logic       carrier_frame
+    input logic       carrier_frame,
+    input logic       c_valid,
+    input logic [1:0] c_beat,
+    input logic [7:0] c_tag,
+    input logic       carrier_waiting,
+    input logic [4:0] carrier_head
 );
 
   localparam int CD_SLOTS = (BLOCK_BEATS == 1) ? 16 : 8;
@@ -170,6 +175,12 @@ module rk_upd_chk #(
   assert property (!(carrier_back && since_tracker < 12) && !(tracker_load && since_carrier < 8))
   else $error("rk_upd: tracker and carrier errors meet in the step back through the tracker");
 
+  // The block of a waiting carrier job is never passed on c_*
+  carrier_block_taken :
+  assert property (c_valid && c_beat == 2'd0 && carrier_waiting |->
+      $signed(8'(c_tag - {carrier_head, 3'd0})) <= 0)
+  else $error("rk_upd: block %0d of a carrier job passed on c_*", {carrier_head, 3'd0});
+
   frames_apart :
   assert property (!(tracker_frame && carrier_frame))
   else $error("rk_upd: tracker and carrier error frames in one cycle");
@@ -253,7 +264,12 @@ bind rk_upd rk_upd_chk #(
     .tracker_load(u_intake.err_load),
     .carrier_back(u_intake.back_valid),
     .tracker_frame(u_intake.tracker_valid),
-    .carrier_frame(u_intake.carrier_valid)
+    .carrier_frame(u_intake.carrier_valid),
+    .c_valid(c_valid),
+    .c_beat(c_beat),
+    .c_tag(c_tag),
+    .carrier_waiting(u_intake.carrier_not_empty),
+    .carrier_head(u_intake.carrier_head)
 );
 
 // H ring reads by tag
