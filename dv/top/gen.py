@@ -522,6 +522,7 @@ def model_blocks(adc, controls, commands, record=("llr",)):
                         record=record)
     events = [dict(at=0, kind="commit", tag=0, values={}), dict(at=0, kind="cd_swap", tag=0)]
     records = model.run(*adc, events=events + list(commands))
+    print(f"gen: model update routes {model.upd.routes}", flush=True)
     model_blocks.status = records["status"]
     model_blocks.records = records
     return records["llr"]
