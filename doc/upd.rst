@@ -230,6 +230,16 @@ The RTL and ``rk_model.chain`` build the rule of this section: both routes with 
 
 While an H estimate holds the snapshots (from block ``r + P_H - 127``), a carrier job whose block ``s + 48`` falls in the hold is dropped at its write window, because its write would come after the hold starts and could meet the training write. A tracker job of the same blocks lands before the training write, so the rule drops the carrier jobs of at most six snapshots ahead of a training swap.
 
+At the top level the cases ``dd_route_qpsk`` and ``dd_route_16qam`` run code 2 from the bring-up on the channels of ``awgn_qpsk`` and ``awgn_16qam``, and ``dd_route_los`` runs code 2 on the DP-QPSK channel with a loss of signal of 32 blocks from block 320. The loss releases the update lock and then frame lock, so the snapshots go back to the blind error on the carrier route and then to the tracker route with the skip rule, and come back to the carrier route after the next frame lock. The reduced build gave every LLR equal to the model in each case (``make top-dd_route_qpsk`` and the others). The model's route counts of these runs are below. In the other cases with frame lock every snapshot under frame lock now takes the carrier route, and ``awgn_qpsk``, ``awgn_16qam``, ``err_commit``, ``acq_qpsk_1``, ``acq_16qam_1`` and ``hest_acq`` also gave every LLR equal to the model in the reduced build.
+
+.. csv-table::
+   :header: Case, Tracker route, Carrier route, Decision-directed, Skipped
+
+   ``dd_route_qpsk``, 31, 129, 110, 0
+   ``dd_route_16qam``, 31, 129, 110, 0
+   ``dd_route_los``, 62, 92, 62, 2
+   ``awgn_qpsk`` (code 0), 31, 129, 0, 0
+
 The unit cases ``radius`` (DP-16QAM) and ``radius_qpsk`` check the first radius-directed update against the model and a float reference, and ``radius`` also checks that it differs from the constant-modulus update. At the top level ``awgn_16qam_radius`` runs code 1 from the bring-up on the channel of ``awgn_16qam``, and ``err_commit`` commits code 1 in mid-traffic on the same channel. Before the carrier route was built, every snapshot took the tracker route, and on that RTL the LLRs of ``err_commit`` left those of a run without the commit from block 551, 120 blocks after the first snapshot that takes the commit, and equalled the model with the commit. On the same RTL and the ``awgn_16qam`` channel code 1 gave BER 6.36e-3 against 6.03e-3 for code 0 (1.45 and 1.38 dB from theory, ``make top-awgn_16qam_radius`` and ``make top-awgn_16qam``). These figures have not been measured again with the carrier route. The study variants that put every snapshot on the carrier route (``"decision"`` and the others below) are kept for the results at the end of this section.
 
 Inputs from rk_cpr
@@ -762,7 +772,7 @@ The cases ``carrier``, ``decision``, ``decision_qam16`` and ``switch`` also driv
    ``decision_qam16``, "Every block, code 2 in 16QAM", The same with the 16QAM levels and gain
    ``switch``, "Blocks 200 to 599, code 2", "A switch to the carrier route with the last tracker updates in flight, and back with the skip rule and the carrier updates in flight"
 
-Each case must take the routes and errors it is named for, and every update and swap must equal the model.
+Each case must take the routes and errors it is named for, and every update and swap must equal the model. All four cases pass in both builds, each with 110 updates equal to the model. In ``decision`` 114 of the 140 carrier snapshots take the decision-directed error, and in ``switch`` the model counts 84 tracker snapshots, 50 carrier snapshots (33 of them decision-directed) and 6 skipped ones. At the same time the cases of the tracker route (the default case, ``qam16`` and ``radius``) pass unchanged in the reduced build, and the default case at full width.
 
 Both builds pass the QPSK run, with the first update within 0.76 LSB of the reference and equal to the model. Both builds pass the 16QAM case, with the first update within 0.66 LSB and equal to the model. At full width the update that the firmware swap interrupts is dropped, while at reduced width it completes, so the two builds follow different weights after that point. The swap from firmware is timed in cycles here, not in blocks.
 
