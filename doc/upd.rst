@@ -221,7 +221,7 @@ A change of route changes the effect point, and the rule below keeps the updates
 * Tracker to carrier, first carrier snapshot ``t``: the last tracker update (``t - 8``) takes effect at block ``t + 112`` and the first carrier update at ``t + 168``. No update is dropped, and the weights are held between the two.
 * Carrier to tracker, last carrier snapshot ``t - 8``: a tracker snapshot is not taken when a carrier snapshot was taken within the 48 blocks before it, so snapshots ``t`` to ``t + 40`` are skipped. The last carrier update takes effect at ``t + 160`` and the update of snapshot ``t + 48`` at ``t + 168``. These skipped snapshots are the only updates lost at a switch.
 
-The effect point of the tracker route is ``RK_EP_UPD``, and the carrier route adds 48 blocks to it. The freeze acts on each update at its own write window and request block, as in the update timing above. The RTL can keep one write queue for both routes by entering a carrier job with the tag ``s + 48``, because the skip rule leaves that tag free.
+The effect point of the tracker route is ``RK_EP_UPD``, and the carrier route adds 48 blocks to it. The freeze acts on each update at its own write window and request block, as in the update timing above. The RTL keeps one write queue for both routes and enters a carrier job with the tag ``s + 48``, which the skip rule leaves free.
 
 What is built
 ^^^^^^^^^^^^^
