@@ -126,7 +126,7 @@ While ``freeze`` is high no snapshot starts, an update that has started writing 
 Pipeline and latency
 --------------------
 
-The engine is a chain of stages with a queue of snapshot tags between them, so several updates are in flight. The 192-point module transforms the ``x`` and ``y`` error frames back to back. The 256-point module is shared by the inverse and the forward constraint transforms of all entries, in sets of four transforms (``4*B`` cycles), and a forward set that is ready goes ahead of an inverse set. The inverse set of a snapshot starts as soon as its ``x`` error spectrum is in, and its forward set is queued ``L + B`` cycles later, where ``L`` is the 256-point latency, so that the forward set reads each entry's taps after they arrive. At full width this spacing also places the forward set between the inverse sets of later snapshots. A forward set waits until block ``s + 64`` (full width) or ``s + 96`` (reduced width) has been seen, which bounds the number of gradients that wait for their window.
+The engine is a chain of stages with a queue of snapshot tags between them, so several updates are in flight. The 192-point module transforms the ``x`` and ``y`` error frames back to back. The 256-point module is shared by the inverse and the forward constraint transforms of all entries, in sets of four transforms (``4*B`` cycles), and a forward set that is ready goes ahead of an inverse set. The inverse set of a snapshot starts as soon as its ``x`` error spectrum is in, and its forward set is queued ``L + B`` cycles later, where ``L`` is the 256-point latency, so that the forward set reads each entry's taps after they arrive. At full width this spacing also places the forward set between the inverse sets of later snapshots. A forward set waits until block ``s + 64`` (full width) or ``s + 96`` (reduced width) has been seen, or ``s + 112`` in both builds for a carrier job, which bounds the number of gradients that wait for their window.
 
 The blind path is built from three modules, and ``rtl/rk_upd.v`` places them beside the H path and shares the weight port between the two.
 
