@@ -366,7 +366,7 @@ Over the long run the decision-directed error gains 0.05 dB in DP-16QAM (1.00 ag
 
 In DP-16QAM the decision-directed error gains little because the update itself converges slowly at ``mu`` = 10. Over the 1,152 blocks of a DP-16QAM point the response of the weights improves by only 0.2 to 0.3 dB over the blind error and the response at rk_cpr's output by 0.6 to 1.3 dB, while a CD table that holds the matched filter gains 0.5 dB at the same point (``doc/mimo.rst``). Every snapshot before the first locked window, and in every window that a slip releases, still takes the blind error (72 to 112 of 208 in the DP-16QAM runs).
 
-The route rule of this page was run with ``--errors route`` and ``--err-mode``, one line at a time, on seed 31 with the register default step. The built rule (``blind``) gives the tracker route to every snapshot. The table gives the penalty from block 512 and the BER behind it.
+The route rule of this page was run with ``--errors route`` and ``--err-mode``, one line at a time, on seed 31 with the register default step. These runs read the update lock of the last window before the snapshot, before the rule of the 80 tags, and they have not been run again. The built rule (``blind``) gives the tracker route to every snapshot. The table gives the penalty from block 512 and the BER behind it.
 
 .. csv-table::
    :header: Case, "Built, code 0", "Built, code 1", "Route, code 0", "Route, code 2"

@@ -158,6 +158,6 @@ Checks that were not run, and why:
 | Frequency-domain update step | The update acts on weights 15 updates old, so it is stable only for `UPD_CFG.MU_SHIFT` of 8 or more (reset value 10). |
 | Timing after a loss of signal | The timing loop resumes on its held state after a loss of signal, so a line clock that moved by more than the pull-in of the loop during the loss needs a datapath reset. |
 | CI time | The 8-core run took 24.2 minutes and the 2-core run 72.7 minutes, 27 minutes inside the aim of 100 and 47 inside the limit of 120. Its longest single step is the top-level build (1,451 s on 2 cores), and mutant row 32 rebuilds the whole top level again. `make elab` peaked at 11.2 GB in an earlier measurement and was not measured on this RTL. |
-| Round not yet summarized here | The DP-16QAM lock from the output power (doc/ctl.rst), the repeated timing preset (doc/tr.rst), the summed frame search (doc/sync.rst) and the radius-directed error (doc/upd.rst) change some rows above; `tap_read` and the DP-16QAM lock delay rows are out of date, and dv/known_issues.txt is the current list. The decision-directed and pilot errors, frame lock at the first detection, the delay-line measurement of rk_sync and the timing phase of the training-derived weights are not built. The repeat of the timing preset fires on `acq_qpsk_p3_11` and raises its polarization BER to 0.18. |
+| Round not yet summarized here | The DP-16QAM lock from the output power (doc/ctl.rst), the repeated timing preset (doc/tr.rst), the summed frame search (doc/sync.rst) and the radius-directed error (doc/upd.rst) change some rows above; `tap_read` and the DP-16QAM lock delay rows are out of date, and dv/known_issues.txt is the current list. The decision-directed and known-symbol errors of the carrier route are built (doc/upd.rst, `make test` with `upd.carrier`, `upd.decision`, `upd.switch`, `top.dd_route_qpsk`, `dd_route_16qam` and `dd_route_los`), and the figures of the cases with frame lock above were taken before it. Frame lock at the first detection, the delay-line measurement of rk_sync and the timing phase of the training-derived weights are not built. The repeat of the timing preset fires on `acq_qpsk_p3_11` and raises its polarization BER to 0.18. |
 | Coverage | rk_ingest 85.9% of lines (deskew clamp and loop saturation arms), and no case slips on a training block (`make coverage`) |
 | Layout | No piece of `make pnr` finished. rk_cdiv at 16 samples is 181,765 cells and needs splitting |
