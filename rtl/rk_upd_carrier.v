@@ -158,7 +158,7 @@ module rk_upd_carrier #(
   wire [ 1:0] pilot_y_bits = PILOT_Y[{pilot_index, 1'b0}+:2];
   wire        pilot_block = s1_lock_reg && (s1_block_reg >= 7'd2);
 
-  // Take the mode and step of a loaded block
+  // Take the mode of a loaded block and the update lock of its snapshot
   reg job_qam16_reg;
   reg job_radius_reg;
   reg decided_reg;
