@@ -22,7 +22,7 @@ A block is a snapshot when its tag is a multiple of 8 and ``freeze`` is low in t
 * the tracker matrix ``R`` of block ``s`` (``y_trk_*``, taken with beat 0 of the block)
 * ``cfg_qam16``, ``cfg_mu_shift`` and ``cfg_err_mode`` as they stand in the cycle that carries beat 0 of block ``s`` on ``cd_*``
 
-rk_ctl applies a commit of ``UPD_CFG`` to these inputs at the commit tag on ``cd_*``, so the snapshot of the commit block is the first to take the new values. The tracker input ``t_*``, ``freq_word`` and the CPR stream ``p_*`` are not used by the errors that are built.
+rk_ctl applies a commit of ``UPD_CFG`` to these inputs at the commit tag on ``cd_*``, so the snapshot of the commit block is the first to take the new values. The tracker input ``t_*`` and ``freq_word`` are not used by the errors. The route of the snapshot and the error of the carrier route are given below under the error modes.
 
 Error at the tracker output
 ---------------------------
@@ -126,16 +126,16 @@ While ``freeze`` is high no snapshot starts, an update that has started writing 
 Pipeline and latency
 --------------------
 
-The engine is a chain of stages with a queue of snapshot tags between them, so several updates are in flight. The 192-point module transforms the ``x`` and ``y`` error frames back to back. The 256-point module is shared by the inverse and the forward constraint transforms of all entries, in sets of four transforms (``4*B`` cycles), and a forward set that is ready goes ahead of an inverse set. The inverse set of a snapshot starts as soon as its ``x`` error spectrum is in, and its forward set is queued ``L + B`` cycles later, where ``L`` is the 256-point latency, so that the forward set reads each entry's taps after they arrive. At full width this spacing also places the forward set between the inverse sets of later snapshots. A forward set waits until block ``s + 64`` (full width) or ``s + 96`` (reduced width) has been seen, which bounds the number of gradients that wait for their window.
+The engine is a chain of stages with a queue of snapshot tags between them, so several updates are in flight. The 192-point module transforms the ``x`` and ``y`` error frames back to back. The 256-point module is shared by the inverse and the forward constraint transforms of all entries, in sets of four transforms (``4*B`` cycles), and a forward set that is ready goes ahead of an inverse set. The inverse set of a snapshot starts as soon as its ``x`` error spectrum is in, and its forward set is queued ``L + B`` cycles later, where ``L`` is the 256-point latency, so that the forward set reads each entry's taps after they arrive. At full width this spacing also places the forward set between the inverse sets of later snapshots. A forward set waits until block ``s + 64`` (full width) or ``s + 96`` (reduced width) has been seen, or ``s + 112`` in both builds for a carrier job, which bounds the number of gradients that wait for their window.
 
 The blind path is built from three modules, and ``rtl/rk_upd.v`` places them beside the H path and shares the weight port between the two.
 
 .. csv-table::
    :header: Module, Instance, Contents
 
-   ``rk_upd_intake``, ``u_intake``, "Last tag on ``cd_*``, snapshot start, step and mode of each job, wait queue, error at the tracker output (``rk_upd_err``)"
+   ``rk_upd_intake``, ``u_intake``, "Last tag on ``cd_*``, snapshot start, step and mode of each job, wait queue, route and skip rule, tracker matrix store and queue of the carrier route, carrier error and update lock (``rk_upd_carrier``), error at the tracker output and the step back through the tracker (``rk_upd_err``)"
    ``rk_upd_transform``, ``u_transform``, "Error spectrum (``rk_upd_espec``), inverse and forward queues, set commands, gradient (``rk_upd_grad``), taps (``rk_upd_taps``), the shared 256-point module and the gradient store (``rk_upd_gstore``)"
-   ``rk_upd_write``, ``u_write``, "Write queue, write window and its abort, reads and writes of the shadow bank, done count, ``swap_req``, ``update_event`` and the weight step"
+   ``rk_upd_write``, ``u_write``, "Write queue of both routes, write window and its abort, reads and writes of the shadow bank, done count, ``swap_req``, ``update_event`` and the weight step"
 
 The latencies below are counted from the cycle that carries beat 0 of a snapshot's block on ``y_*`` to the cycle in which the point is first visible, when the shared module is free.
 
@@ -196,7 +196,7 @@ The blind errors form the matched filter only in part, because they constrain th
 Routes
 ^^^^^^
 
-Each snapshot takes one of two routes, chosen by the frame lock of its own block. The frame lock of block ``s`` is the ``frame_lock`` that rk_sync presents with beat 0 of block ``s`` on ``eq_*``, which rk_cpr takes with the block and carries ahead of and behind its slip delay line. Because the rule names only this signal, the route follows any later change to the way rk_sync declares frame lock.
+Each snapshot takes one of two routes, chosen by the confirmed frame lock of its own block. The confirmed lock of block ``s`` is the ``frame_conf`` that rk_sync presents with beat 0 of block ``s`` on ``eq_*``, which rk_cpr takes with the block and carries ahead of and behind its slip delay line. Frame lock itself is declared at the first detection, and a false detection holds it until its confirmation fails (``doc/sync.rst``), so the known-symbol error waits for the confirmation and a withdrawn lock never feeds it.
 
 .. csv-table::
    :header: Route, Taken when, Error from, Write window, ``swap_req``, Effect point
@@ -221,29 +221,48 @@ A change of route changes the effect point, and the rule below keeps the updates
 * Tracker to carrier, first carrier snapshot ``t``: the last tracker update (``t - 8``) takes effect at block ``t + 112`` and the first carrier update at ``t + 168``. No update is dropped, and the weights are held between the two.
 * Carrier to tracker, last carrier snapshot ``t - 8``: a tracker snapshot is not taken when a carrier snapshot was taken within the 48 blocks before it, so snapshots ``t`` to ``t + 40`` are skipped. The last carrier update takes effect at ``t + 160`` and the update of snapshot ``t + 48`` at ``t + 168``. These skipped snapshots are the only updates lost at a switch.
 
-The effect point of the tracker route is ``RK_EP_UPD``, and the carrier route adds 48 blocks to it. The freeze acts on each update at its own write window and request block, as in the update timing above. The RTL can keep one write queue for both routes by entering a carrier job with the tag ``s + 48``, because the skip rule leaves that tag free.
+The effect point of the tracker route is ``RK_EP_UPD``, and the carrier route adds 48 blocks to it. The freeze acts on each update at its own write window and request block, as in the update timing above. The RTL keeps one write queue for both routes and enters a carrier job with the tag ``s + 48``, which the skip rule leaves free.
 
 What is built
 ^^^^^^^^^^^^^
 
-The RTL and ``rk_model.chain`` build codes 0 and 1 on the tracker route. The carrier route, the known-symbol error, the update lock and the decision-directed error are specified here and run in the floating-point model. ``rk_model.upd`` holds their reference, error, turn and update lock to the bit (``carrier_reference``, ``carrier_error`` and ``UpdateLock``), and the chain does not call them yet. Until the route is built, every snapshot takes the tracker route and code 2 acts as code 0. ``rk_float.Upd`` runs the built rule with ``upd_error`` = ``"blind"`` (its default) and the rule of this section with ``"route"``, both with ``upd_cfg_err_mode``.
+The RTL and ``rk_model.chain`` build the rule of this section: both routes with the skip rule and one write queue, the known-symbol error, the update lock and the decision-directed error in code 2, and the turn back by the carrier phase. ``rk_model.upd`` holds them to the bit (``Upd.route``, ``Upd.carrier``, ``carrier_frames``, ``carrier_reference``, ``carrier_error`` and ``UpdateLock``), and ``rk_float.Upd`` runs the same rule with ``upd_error`` = ``"route"``. The RTL places the carrier error and the update lock in ``rk_upd_carrier``. Its update lock sums the squares of the decision error of every symbol of a beat in an adder tree of one level per stage, and it is ready 14 cycles after the beat at full width, which the rule of the 80 tags of ``doc/specification.rst`` covers.
 
-The unit cases ``radius`` (DP-16QAM) and ``radius_qpsk`` check the first radius-directed update against the model and a float reference, and ``radius`` also checks that it differs from the constant-modulus update. At the top level ``awgn_16qam_radius`` runs code 1 from the bring-up on the channel of ``awgn_16qam``, and ``err_commit`` commits code 1 in mid-traffic on the same channel. In ``err_commit`` the LLRs leave those of a run without the commit from block 551, 120 blocks after the first snapshot that takes the commit, and equal the model with the commit. On the ``awgn_16qam`` channel code 1 gives BER 6.36e-3 against 6.03e-3 for code 0 (1.45 and 1.38 dB from theory, ``make top-awgn_16qam_radius`` and ``make top-awgn_16qam``). The study variants that put every snapshot on the carrier route (``"decision"`` and the others below) are kept for the results at the end of this section.
+While an H estimate holds the snapshots (from block ``r + P_H - 127``), a carrier job whose block ``s + 48`` falls in the hold is dropped at its write window, because its write would come after the hold starts and could meet the training write. A tracker job of the same blocks lands before the training write, so the rule drops the carrier jobs of at most six snapshots ahead of a training swap.
+
+``make synth`` with ``SYN_UNITS=rk_upd_carrier`` times the module in the reduced build at a setup slack of +216.7 ps, with the worst path through a multiplier of the turn back, and a hold slack of -47.4 ps with an ideal clock, which is left to hold buffering in layout. It maps to 77,194 um2. The frame position of a beat is formed from the tag, the reference tag, the beat and ``frame_sym`` in one stage, which is more than one add, and this stage and the window sum of the update lock lie within that slack. ``rk_upd_intake``, ``rk_upd_write``, ``rk_upd_transform`` and the full-width build have not been timed again.
+
+At the top level the cases ``dd_route_qpsk`` and ``dd_route_16qam`` run code 2 from the bring-up on the channels of ``awgn_qpsk`` and ``awgn_16qam``, and ``dd_route_los`` runs code 2 on the DP-QPSK channel with a loss of signal of 32 blocks from block 320. The loss releases the update lock and then frame lock, so the snapshots go back to the blind error on the carrier route and then to the tracker route with the skip rule, and come back to the carrier route after the next frame lock. The reduced build gave every LLR equal to the model in each case (``make top-dd_route_qpsk`` and the others). The model's route counts of these runs are below. In the other cases with frame lock every snapshot under frame lock now takes the carrier route, and ``awgn_qpsk``, ``awgn_16qam``, ``err_commit``, ``acq_qpsk_1``, ``acq_16qam_1``, ``hest_acq``, ``dprst_mid``, ``rst_mid``, ``freeze_mid``, ``mimo_swap``, ``clip_los``, ``mode_change`` and ``false_det`` also gave every LLR equal to the model in the reduced build. Until the route is connected to a confirmed frame lock, a false detection puts the snapshots of its frame on the carrier route with the known-symbol error at false positions, as in ``false_det``.
+
+.. csv-table::
+   :header: Case, Tracker route, Carrier route, Decision-directed, Skipped
+
+   ``dd_route_qpsk``, 31, 129, 110, 0
+   ``dd_route_16qam``, 31, 129, 110, 0
+   ``dd_route_los``, 62, 92, 62, 2
+   ``awgn_qpsk`` (code 0), 31, 129, 0, 0
+
+The unit cases ``radius`` (DP-16QAM) and ``radius_qpsk`` check the first radius-directed update against the model and a float reference, and ``radius`` also checks that it differs from the constant-modulus update. At the top level ``awgn_16qam_radius`` runs code 1 from the bring-up on the channel of ``awgn_16qam``, and ``err_commit`` commits code 1 in mid-traffic on the same channel. Before the carrier route was built, every snapshot took the tracker route, and on that RTL the LLRs of ``err_commit`` left those of a run without the commit from block 551, 120 blocks after the first snapshot that takes the commit, and equalled the model with the commit. On the same RTL and the ``awgn_16qam`` channel code 1 gave BER 6.36e-3 against 6.03e-3 for code 0 (1.45 and 1.38 dB from theory, ``make top-awgn_16qam_radius`` and ``make top-awgn_16qam``). These figures have not been measured again with the carrier route. The study variants that put every snapshot on the carrier route (``"decision"`` and the others below) are kept for the results at the end of this section.
 
 Inputs from rk_cpr
 ^^^^^^^^^^^^^^^^^^
 
-The error of snapshot ``s`` is formed from rk_cpr's block with tag ``s`` as it enters the slip delay line, 28 blocks ahead of rk_cpr's output, so that the loop does not carry the line. For every symbol ``i`` and polarization ``p`` the stream gives:
+The error of snapshot ``s`` is formed from rk_cpr's block with tag ``s`` as it enters the slip delay line, 28 blocks ahead of rk_cpr's output, so that the loop does not carry the line. rk_cpr presents every block there on its ``c_*`` ports, beat by beat as the unwrap finishes them, and rk_rx connects them to the ``c_*`` ports of rk_upd. At reduced width the beats of a block can be separated by the first beats of the next block, and rk_upd takes them as they come.
 
 .. csv-table::
-   :header: Value, Width, Meaning
+   :header: Port, Width, Meaning
 
-   ``c``, 2 x 12, "Symbol corrected with the unwrap offset of the block, as written into the line"
-   ``phi``, 16, "Phase removed from the input symbol (``m_phase`` ahead of the line), 2^-16 cycles"
-   ``k``, 4, "Decision codes of the two dimensions, taken on ``c``"
-   "``frame_lock``, ``frame_sym``, ``frame_ref_tag``", 1/7/TAG, "Frame values that rk_cpr took with beat 0 of the block"
+   ``c_valid``, 1, A beat is present
+   ``c_beat``, 2, Beat of the block
+   ``c_tag``, TAG, Tag of the block
+   "``c_x_re``, ``c_x_im``, ``c_y_re``, ``c_y_im``", 12 per symbol, "Symbol ``c`` corrected with the unwrap offset of the block, as written into the line"
+   "``c_phase_x``, ``c_phase_y``", 16 per symbol, "Phase ``phi`` removed from the input symbol (``m_phase`` ahead of the line), 2^-16 cycles"
+   "``c_frame_lock``, ``c_frame_sym``, ``c_frame_ref_tag``", 1/7/TAG, "Frame values that rk_cpr took with beat 0 of the block"
+   ``c_qam16``, 1, Mode that rk_cpr applied to the block
 
-The tracker matrix ``R`` of the snapshot is held in a store of 8 slots, addressed by tag bits 5 to 3, until the block arrives from rk_cpr. The tracker output ``y_*`` is then no longer needed for the error, and the CD spectrum is read from the snapshot ring as before.
+The decision codes are taken on ``c`` inside rk_upd by the rule of ``doc/cpr.rst``, so the stream carries none. The route is chosen on a separate input, ``y_frame_lock``, which rk_rx drives with rk_sync's ``frame_conf`` and which rk_upd samples with beat 0 of the snapshot on ``y_*``. This is the only signal that the route rule reads. The known symbols of the carrier error follow the ``c_frame_lock`` that rk_cpr carries with the block, which holds wherever ``frame_conf`` held for the snapshot.
+
+The tracker matrix ``R`` of a carrier snapshot is held in a store of 8 slots, addressed by tag bits 5 to 3, until the block arrives from rk_cpr. The tracker output ``y_*`` is then no longer needed for the error, and the CD spectrum is read from the snapshot ring as before.
 
 Reference and error
 ^^^^^^^^^^^^^^^^^^^
@@ -293,7 +312,9 @@ A carrier update takes effect at block ``s + 168``. The rules of the update timi
 
 The four cycles of the turn are a budget, and the margin also covers a later change to them. The loop is then a gradient step delayed by 20 updates instead of 15. A step delayed by ``D`` updates is stable for a gain below about ``pi / (2 D + 1)``, 0.077 at ``D`` = 20. The decision error has a loop gain of about ``9.4 * 2^-mu`` on a common gain error in QPSK, so you should use ``mu`` = 9 or more. The register default of 10 is unchanged.
 
-The later arrival changes the queues. A forward set of the carrier route waits until block ``s + 112`` has been seen in both builds, the gradient store has 8 slots in both builds (tag bits 5 to 3), and the tap ring keeps its 16 slots because the forward set of snapshot ``s`` reads its taps before snapshot ``s + 128`` writes them. The rk_cpr ports toward rk_upd carry the corrected symbols as well as the phase and the decisions, and they are taken where the blocks enter the line. rk_cpr's output toward rk_demap keeps the line.
+The later arrival changes the queues. A forward set of the carrier route waits until block ``s + 112`` has been seen in both builds, the gradient store has 8 slots in both builds, and the tap ring keeps its 16 slots because the forward set of snapshot ``s`` reads its taps before snapshot ``s + 128`` writes them. A carrier job enters the write queue with the tag ``s + 48``, so its gradient takes the store slot of tag bits 5 to 3 of ``s + 48``, its write window opens with block ``s + 160`` and its request comes with block ``s + 167``. rk_cpr's output toward rk_demap keeps the line.
+
+In the RTL the carrier error takes 10 cycles from ``c_*`` to ``e`` (``rk_upd_carrier``) and enters ``rk_upd_err`` at the product stage of the step back through the tracker, which adds 4 cycles, so the two rows of the budget above take 14 cycles together. The blind error of ``c`` is formed in ``rk_upd_carrier`` by its own multipliers, and the two routes share only the step back through the tracker. The skip rule keeps their blocks at least 48 blocks apart in that step, and the bound checker asserts that they never meet.
 
 Floating-point results
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -347,7 +368,7 @@ Over the long run the decision-directed error gains 0.05 dB in DP-16QAM (1.00 ag
 
 In DP-16QAM the decision-directed error gains little because the update itself converges slowly at ``mu`` = 10. Over the 1,152 blocks of a DP-16QAM point the response of the weights improves by only 0.2 to 0.3 dB over the blind error and the response at rk_cpr's output by 0.6 to 1.3 dB, while a CD table that holds the matched filter gains 0.5 dB at the same point (``doc/mimo.rst``). Every snapshot before the first locked window, and in every window that a slip releases, still takes the blind error (72 to 112 of 208 in the DP-16QAM runs).
 
-The route rule of this page was run with ``--errors route`` and ``--err-mode``, one line at a time, on seed 31 with the register default step. The built rule (``blind``) gives the tracker route to every snapshot. The table gives the penalty from block 512 and the BER behind it.
+The route rule of this page was run with ``--errors route`` and ``--err-mode``, one line at a time, on seed 31 with the register default step. These runs read the update lock of the last window before the snapshot, before the rule of the 80 tags, and they have not been run again. The built rule (``blind``) gives the tracker route to every snapshot. The table gives the penalty from block 512 and the BER behind it.
 
 .. csv-table::
    :header: Case, "Built, code 0", "Built, code 1", "Route, code 0", "Route, code 2"
@@ -745,18 +766,20 @@ Storage
    CD snapshot ring, 16 / 8, "Both spectra of one snapshot, 256 bins", tag bits 6 to 3 (full) or 5 to 3 (reduced)
    Error spectrum, 2, "``o_x`` and ``o_y``, 192 points", tag bit 3
    Tap ring, 16, "``q`` of four entries, 13 lags", tag bits 6 to 3
-   Gradient store, 8 / 4, "``P`` of four entries, 256 bins", tag bits 5 to 3 (full) or 4 to 3 (reduced)
+   Gradient store, 8, "``P`` of four entries, 256 bins", "tag bits 5 to 3, of ``s + 48`` for a carrier job"
+   Tracker matrix store, 8, "``R`` of a carrier snapshot", tag bits 5 to 3
+   Update lock results, 4, "Result of one window of 64 tags", tag bits 7 and 6
    H ring, 128 / 64, "Both CD spectra and the tag of one block, 256 bins", tag bits 6 to 0 (full) or 5 to 0 (reduced)
    Combination store, 1, "New weights of four entries, 256 bins", none
 
-The gradient store sits behind the RAM wrapper ``rk_ram``, with one word per slot, entry and beat that holds the real and imaginary parts of a beat side by side (1,792 bits in 64 words at reduced width, 7,168 bits in 32 words at full width). The memory must be read-first, because a beat can be written in the cycle in which it is read, and the read must then return the old word. The gradient is shifted by ``mu`` on the output register of the RAM, and the bit below the shift leaves ``rk_upd_gstore`` beside the shifted value, one cycle after the read address. ``rk_upd_write`` forms ``W - rnd_mu(P)`` as ``W + ~(P >> mu) + 1 - b`` in one 16-bit add, where ``b`` is that bit, so no rounding add stands in front of the subtraction. The result equals the rounded step for every ``mu`` from 0 to 15.
+The gradient store sits behind the RAM wrapper ``rk_ram``, with one word per slot, entry and beat that holds the real and imaginary parts of a beat side by side (1,792 bits in 128 words at reduced width, 7,168 bits in 32 words at full width). The memory must be read-first, because a beat can be written in the cycle in which it is read, and the read must then return the old word. The gradient is shifted by ``mu`` on the output register of the RAM, and the bit below the shift leaves ``rk_upd_gstore`` beside the shifted value, one cycle after the read address. ``rk_upd_write`` forms ``W - rnd_mu(P)`` as ``W + ~(P >> mu) + 1 - b`` in one 16-bit add, where ``b`` is that bit, so no rounding add stands in front of the subtraction. The result equals the rounded step for every ``mu`` from 0 to 15.
 
 The store of ``H(k)`` in ``rk_upd_hest_fwd`` stays in flip-flops, because each read takes 16 bins of every entry at once. Each read selects among the eight constant groups of 16 bins with ``rd_index[6:4]``, and then among 16 bins with the low index bits, so no index is computed into the 14,336 bits of the store.
 
-Ports not yet in use
---------------------
+Ports not used
+--------------
 
-The CPR phase and decisions (``p_phase_*``, ``p_dec_*``, ``p_tag``), the tracker input (``t_*``), ``freq_word``, ``frame_sym``, ``frame_ref_tag`` and ``det_confirm`` are not read. The lint waivers in the RTL say so. The decision-directed and pilot errors above will use the CPR stream, taken ahead of the delay line, and the frame values.
+The CPR phase and decisions behind the delay line (``p_phase_*``, ``p_dec_*``, ``p_tag``), the tracker input (``t_*``), ``freq_word``, ``frame_sym``, ``frame_ref_tag`` and ``det_confirm`` are not read. The lint waivers in the RTL say so. The carrier route takes its stream on the ``c_*`` ports, ahead of the delay line, and the H path reads only ``p_valid``, ``p_beat`` and ``frame_lock`` of the stream behind it.
 
 Unit test
 ---------
@@ -774,6 +797,18 @@ The unit test in ``dv/unit/upd`` drives ``cd_*`` with the spectra of a static ch
    Pending swap, "No shadow write while ``swap_pend`` is high (testbench and checker)"
 
 Run it with ``scripts/run_test.sh dv/unit/upd 16 4`` or ``160 1``, and add ``qam16`` for the 16QAM error. In 16QAM only the first update and the control checks are judged.
+
+The cases ``carrier``, ``decision``, ``decision_qam16`` and ``switch`` also drive ``y_frame_lock`` and the ``c_*`` stream, 38 cycles after ``y_*``. ``gen.py`` writes corrected symbols that carry the training and pilots of the frame at ``frame_sym`` = 37 and ``frame_ref_tag`` = 5, random payload with a noise of 40 LSB, and a phase per symbol that turns by 211 units per symbol with a random spread. These symbols are not tied to the tracker output, so the convergence is not judged. ``check.py`` runs ``rk_model.upd`` over the whole plan with the tracker outputs that the testbench formed, and compares every update (the active bank it was formed on and the weights written) and every swap block with the design. The firmware swap is not injected in these cases.
+
+.. csv-table::
+   :header: Case, Frame lock, What it covers
+
+   ``carrier``, "Every block, code 0", "Known-symbol error on training and pilots and the blind error of ``c`` on every carrier snapshot"
+   ``decision``, "Every block, code 2", "Decision-directed error under the update lock, and the noise of 600 LSB in blocks 330 to 400, which releases the lock for the windows that hold them"
+   ``decision_qam16``, "Every block, code 2 in 16QAM", The same with the 16QAM levels and gain
+   ``switch``, "Blocks 200 to 599, code 2", "A switch to the carrier route with the last tracker updates in flight, and back with the skip rule and the carrier updates in flight"
+
+Each case must take the routes and errors it is named for, and every update and swap must equal the model. All four cases pass in both builds, each with 110 updates equal to the model. In ``decision`` 114 of the 140 carrier snapshots take the decision-directed error, and in ``switch`` the model counts 84 tracker snapshots, 50 carrier snapshots (33 of them decision-directed) and 6 skipped ones. At the same time the cases of the tracker route (the default case, ``qam16`` and ``radius``) pass unchanged in the reduced build, and the default case at full width.
 
 Both builds pass the QPSK run, with the first update within 0.76 LSB of the reference and equal to the model. Both builds pass the 16QAM case, with the first update within 0.66 LSB and equal to the model. At full width the update that the firmware swap interrupts is dropped, while at reduced width it completes, so the two builds follow different weights after that point. The swap from firmware is timed in cycles here, not in blocks.
 

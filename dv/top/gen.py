@@ -406,6 +406,13 @@ EXCHANGE_BLOCKS = 32
 EXCHANGE_BEFORE_SWAP = 10
 CASES["preset_exchange"] = dict(CASES["det_in_flight"], blocks=8 * FRAME, hest_swap=1, upd_record=1,
                                 hest_stimulus="exchange", place="exchange")
+# Decision-directed error (UPD_CFG.ERR_MODE = 2) from the bring-up on the AWGN channels, and a loss of signal in
+# mid-traffic that releases the update lock and then frame lock, so the snapshots go back to the blind error
+DD_LOS_BLOCK = 2 * FRAME + 64
+CASES["dd_route_qpsk"] = dict(CASES["awgn_qpsk"], err_mode=2)
+CASES["dd_route_16qam"] = dict(CASES["awgn_16qam"], err_mode=2)
+CASES["dd_route_los"] = dict(channel=dict(modulation="qpsk", esn0_db=9.0, los=((DD_LOS_BLOCK * 160, 32 * 160, 0.0),)),
+                       blocks=6 * FRAME, qam16=0, err_mode=2)
 
 # Plan entries that the testbench reads
 PLAN_KEYS = ("blocks", "qam16", "noise_scale", "lock", "freeze", "event_block", "fft_scale", "fft_scale_new",
@@ -584,6 +591,7 @@ def model_blocks(adc, controls, commands, record=("llr",)):
                         record=record)
     events = [dict(at=0, kind="commit", tag=0, values={}), dict(at=0, kind="cd_swap", tag=0)]
     records = model.run(*adc, events=events + list(commands))
+    print(f"gen: model update routes {model.upd.routes}", flush=True)
     model_blocks.status = records["status"]
     model_blocks.records = records
     return records["llr"]
