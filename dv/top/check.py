@@ -357,9 +357,10 @@ def polarization_ber(blocks, tx, config):
     count = len(blocks)
     stream = np.arange(count * channel.BLOCK_SYMBOLS).reshape(count, channel.BLOCK_SYMBOLS)
     best = None
+    origin = settled_start(starts)
     for frame_start in np.flatnonzero(tx.frame_index == 0):
-        index = stream - starts[0] + frame_start
-        valid = (stream >= starts[0]) & (index >= 0) & (index < tx.bits.shape[1])
+        index = stream - origin + frame_start
+        valid = (stream >= origin) & (index >= 0) & (index < tx.bits.shape[1])
         index = np.clip(index, 0, tx.bits.shape[1] - 1)
         valid &= tx.payload[index]
 
@@ -913,6 +914,19 @@ def frame_alignment(llrs, start, tx):
 def frame_starts(blocks):
     return [index * channel.BLOCK_SYMBOLS + int(block["sof_pos"]) for index, block in enumerate(blocks)
             if block["sof"]]
+
+
+def settled_start(starts):
+    """First frame start of the last run of starts on one alignment.
+
+    Frame lock is taken at the first detection, so a false detection puts frame starts on another alignment
+    until its confirmation fails, and those starts must not align the stream with the channel.
+    """
+    first = 0
+    for index in range(1, len(starts)):
+        if (starts[index] - starts[index - 1]) % channel.FRAME_SYMBOLS:
+            first = index
+    return starts[first]
 
 
 def check_accounting(lines, blocks, out, config):
@@ -1754,10 +1768,11 @@ def check_quarter_turns(blocks, out, config, events, limit=None):
         return True
     tx = load_channel(out, config)
     llrs = hardware_llrs(blocks, config.modulation == "16qam")
-    first = frame_alignment(llrs, starts[0], tx)
+    origin = settled_start(starts)
+    first = frame_alignment(llrs, origin, tx)
     stream = np.arange(count * channel.BLOCK_SYMBOLS).reshape(count, channel.BLOCK_SYMBOLS)
-    index = stream - starts[0] + first
-    valid = (stream >= starts[0]) & (index >= 0) & (index < tx.bits.shape[1])
+    index = stream - origin + first
+    valid = (stream >= origin) & (index >= 0) & (index < tx.bits.shape[1])
     index = np.clip(index, 0, tx.bits.shape[1] - 1)
     valid &= tx.payload[index]
     judged = np.zeros(count, dtype=bool)
@@ -2063,6 +2078,7 @@ def report_point_ber(out, blocks, plan, config):
 # rk_mimo, and the frame length in blocks
 APPLY_BLOCKS = gen.LOCK_APPLY_BLOCKS
 SLIP_EFFECT_BLOCKS = 32
+FIRST_WORD_BLOCKS = 96
 DUMP_MARGIN_BLOCKS = 12
 FRAME = channel.FRAME_BLOCKS
 
@@ -2259,13 +2275,16 @@ def check_withdrawal(out, events, entry, block_beats, compared, lines):
           + (" met" if met else " MISSED"), flush=True)
     ok &= met
 
-    # Nothing that needs a trusted frame position acts on the withdrawn one
+    # Nothing that needs a trusted frame position acts on the withdrawn one. A first detection may give rk_cpr
+    # the coarse word of its own peak, which takes effect 96 blocks after its block (doc/sync.rst)
     model = np.load(out / "model_units.npz")
     words = model["words"][(model["words"][:, 0] >= detection) & (model["words"][:, 0] <= drop + APPLY_BLOCKS)]
+    first_words = (words[:, 1] - words[:, 0] - FIRST_WORD_BLOCKS) % 256 == 0
     slips = int(np.sum(block["cycle_slip"][detection + APPLY_BLOCKS:drop + APPLY_BLOCKS + SLIP_EFFECT_BLOCKS]))
-    met = not words.size and not slips
-    print(f"withdrawal: {len(words)} frequency words and {slips} pilot slip decisions from the withdrawn frame "
-          f"position (model), none expected" + (" met" if met else " MISSED"), flush=True)
+    met = not np.count_nonzero(~first_words) and not slips
+    print(f"withdrawal: {np.count_nonzero(~first_words)} frequency words besides the {np.count_nonzero(first_words)} "
+          f"of first detections, and {slips} pilot slip decisions from the withdrawn frame position (model), none "
+          f"expected" + (" met" if met else " MISSED"), flush=True)
     ok &= met
 
     ok &= compare_pilot_errors(lines, out, (detection + APPLY_BLOCKS + 1, drop + APPLY_BLOCKS + 1), compared)
@@ -2302,11 +2321,15 @@ def budget_worst_block(acq_log2):
     parts = text.split("\nAcquisition budget\n")
     if len(parts) < 2:
         return None
-    preset = re.search(r"Feed-forward timing estimate \(2\^ACQ_LOG2 = (\d+) blocks\)", parts[1])
-    worst = re.search(r'"Worst training position, training block ``r``", \d+, (\d+)', parts[1])
+    preset = re.search(r'"Feed-forward timing estimate[^"]*", 32 \+ 50, (\d+), (\d+)', parts[1])
+    worst = re.search(r'"Worst training position, training block ``r``[^"]*", \d+, (\d+), (\d+)', parts[1])
     if preset is None or worst is None:
         return None
-    return int(worst.group(1)) + 2 ** acq_log2 - int(preset.group(1))
+
+    # The table gives the reset ACQ_LOG2 of 5 and the 7 of the impaired channel
+    if acq_log2 == 7:
+        return int(worst.group(2))
+    return int(worst.group(1)) + 2 ** acq_log2 - 32
 
 
 def check_worst_position(events, plan):
