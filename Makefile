@@ -16,7 +16,7 @@ VL_JOBS ?= 2
 VL_TOP_JOBS ?= $(shell echo $$(( $(CORES) > 4 ? $(CORES) - 2 : $(CORES) )))
 export JOBS VL_JOBS VL_TOP_JOBS
 
-.PHONY: all lint test elab elab-full formal model-test coverage full ber budget tracker-study offset-study upd-study hest-study eqlock-study tr-study synth pnr mutants regs clean
+.PHONY: all lint test elab elab-full formal model-test coverage full ber budget tracker-study offset-study upd-study hest-study eqlock-study tr-study synth pnr netlist mutants regs clean
 
 all: lint test elab
 
@@ -195,6 +195,12 @@ synth:
 
 pnr:
 	@bash syn/run.sh pnr $(BUILD)/synth/pnr
+
+# Reset of one netlist of make synth in Icarus, from unknown values
+NETLIST_LINE ?= rk_upd_hest_comb_BLOCK_BEATS4
+NETLIST_CONTROLS ?= done rd_index h_valid h_id w_keep
+netlist:
+	@bash syn/netlist.sh $(BUILD)/synth/$(NETLIST_LINE) "$(NETLIST_CONTROLS)"
 
 # Deliberate test bugs on copies of the RTL, every row of the table
 mutants:

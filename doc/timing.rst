@@ -12,30 +12,30 @@ The figures come from several runs of ``SYN_JOBS=1 SYN_BOX_JOBS=1 SYN_TIMEOUT=54
    "rk_mul, rk_recip", "any", "+308.1, +213.4 ps", "earlier run"
    "rk_cmul, rk_fft_bfly3, rk_fft_bfly4 (``INVERSE=0``, ``1``), rk_fft_cmul", "any", "+245.3, +408.7, +686.5, +737.7, +230.7 ps", ""
    "rk_sync_cordic, rk_sync_word, rk_sync_count", "any", "+155.0, +747.5, +1229.5 ps", "rk_sync_count earlier run"
-   "rk_sync_peak, rk_sync_fine, rk_sync_lock, rk_sync_freq", "reduced", "+703.0, +785.6, +470.9, +73.7 ps", "rk_sync_lock and rk_sync_freq earlier run, on their RTL before the delay line, the second peak and the fine-sum rule"
+   "rk_sync_peak, rk_sync_fine, rk_sync_lock, rk_sync_freq", "reduced", "+703.0, +785.6, +492.2, +73.7 ps", "rk_sync_freq earlier run, on its RTL before the delay line, the second peak and the fine-sum rule"
    "rk_sync_search ``u_corr_x``, ``u_corr_y``, whole", "reduced", "+1190.7, +1190.7, +945.9 ps", ""
    "rk_sync", "reduced", "+842.0 ps", "submodules as black boxes"
-   "rk_ingest_pol, rk_ingest_loop, rk_ingest", "reduced", "+354.0, +494.5, +141.9 ps", "the rk_ingest figure was scored with ``syn/sta.tcl`` and ``syn/summary.py`` on the netlist of the run, because ``make synth`` failed the line on four endpoints driven by a constant"
+   "rk_ingest_pol, rk_ingest_loop, rk_ingest", "reduced", "+354.0, +489.3, +141.9 ps", "the rk_ingest figure was scored with ``syn/sta.tcl`` and ``syn/summary.py`` on the netlist of the run, because ``make synth`` failed the line on four endpoints driven by a constant"
    "rk_tr_farrow, rk_tr_godard, rk_tr_ted, rk_tr_pi, rk_tr_acq, rk_tr", "reduced", "+511.2, +15.0, +144.4, +568.0, +219.6, +86.7 ps", "with the half-symbol step of the timing loop. The submodules register to register, rk_tr with rk_tr_farrow and rk_tr_ted as black boxes. rk_tr_acq is -14.8 ps through its ports with the standard 400 ps input delay, where its inputs come from registers or a small compare in rk_tr_ted"
    "rk_cdiv", "reduced", "+176.6 ps", "earlier run"
    "rk_ctl, rk_ctl_axil, rk_ctl_regs, rk_ctl_mon", "reduced", "+188.8, +788.6, +528.7, +243.6 ps", "rk_ctl_mon with the decision-error lock that rk_ctl_eqlock held before, not rerun with the lock from the output power, the others earlier run"
    "rk_demap, whole and one group (``BLOCK_BEATS=20``)", "reduced", "+185.6, +293.2 ps", "earlier run"
    "rk_cpr_metric (``IN_W`` 12, 13), rk_cpr_rotate (coarse, fine)", "reduced", "+1024.8, +1062.1, +981.2, +714.5 ps", ""
    "rk_cpr_slip X and Y, rk_cpr_argmin (``COUNT`` 30, 62), rk_cpr_window_bank (``COUNT`` 62, 30)", "reduced", "+456.6, +447.1, +1128.0, +857.8, +1073.2, +1048.5 ps", ""
-   "rk_cpr_unwrap, rk_cpr_line, rk_cpr_derotate, rk_cpr_history, rk_cpr_slip_start, rk_cpr_line_fix", "reduced", "+268.5, +974.7, +250.0, +1447.5, +928.9, +289.8 ps", "the last two earlier run"
+   "rk_cpr_unwrap, rk_cpr_line, rk_cpr_derotate, rk_cpr_history, rk_cpr_slip_start, rk_cpr_line_fix", "reduced", "+268.5, +974.7, +250.0, +1447.5, +926.8, +289.8 ps", "rk_cpr_line_fix earlier run"
    "rk_cpr_bps", "reduced", "+577.7 ps", "leaf models, whose rotators take any coefficient, so the figure is pessimistic"
    "rk_cpr", "reduced", "+5.3 ps", "worst path from ``s_beat`` into ``u_derotate``; timing rerun with ``syn/sta.tcl`` after a fix to its model names"
    "rk_fft (``IN_W=12``, ``IN_W=14`` forward, inverse)", "reduced", "+172.2, +168.2, +169.8 ps", "every multiplier keeps its own twiddle register and every rotating twiddle its own copy of the beat"
-   "rk_upd_err, rk_upd_hest_comb, rk_upd_ring, rk_upd_taps", "reduced", "+148.2, +253.7, +1080.3, +1642.1 ps", "rk_upd_ring with rk_upd_turn, its rk_ram a black box timed through the model of a four-word copy (+1565.4 ps), which leaves out a macro's access time. rk_upd_ring and rk_upd_taps register to register"
+   "rk_upd_err, rk_upd_hest_comb, rk_upd_ring, rk_upd_taps", "reduced", "+163.8, +190.4, +1100.2, +1642.1 ps", "rk_upd_ring with rk_upd_turn, its rk_ram a black box timed through the model of a four-word copy (+1565.4 ps), which leaves out a macro's access time. rk_upd_ring and rk_upd_taps register to register"
    "rk_mimo_bank, rk_mimo_bfly, rk_mimo_rebeat", "reduced", "+1302.7, +232.4, +1214.3 ps", "rk_mimo_bfly maps one shared rk_mimo_dot. rk_mimo_rebeat register to register"
    "rk_cdc, rk_cmul (``OUT_W=29 SHIFT=0``), rk_sync_line", "reduced", "+1095.0, +255.9, +780.1 ps", "rk_cdc with its transforms and rk_cmul as black boxes. rk_sync_line with its rk_ram timed through a four-word model (+1594.5 ps)"
    "rk_mimo_trk_grad, rk_mimo_trk_leak, rk_mimo_trk_rate, rk_mimo_trk_turn (two), rk_mimo_trk_preset, rk_mimo_trk", "reduced", "+565.0, +176.0, +216.0, +587.1 and +351.3, +169.3, +41.2 ps", "the second-order loop with the preset at a training-derived swap. The submodules register to register, rk_mimo_trk_preset with its two rk_mimo_trk_turn and its store (rk_ram, four-word model +1594.5 ps) as black boxes, and rk_mimo_trk with its submodules as black boxes"
    "rk_fft_outer (forward, inverse), rk_fft (inverse, forward ``IN_W=12``)", "full width", "+353.4, +382.9, +219.8, +419.8 ps", ""
    "rk_tr_ted, rk_tr, rk_cpr_unwrap (``SY=120``)", "full width", "+92.6, +115.5, +260.0 ps", "rk_tr_ted after the split, rk_tr before it. Neither was rerun after the half-symbol step"
-   "rk_upd_hest_fwd", "reduced", "+286.5 ps", "register to register (+244.8 ps with its ports). The store is read through constant slices, and every bin keeps its own add and clear registers"
+   "rk_upd_hest_fwd", "reduced", "+225.3 ps", "register to register and with its ports. The store is read through constant slices, and every bin keeps its own add and clear registers"
    "rk_upd_grad, rk_upd_intake, rk_upd_write, rk_upd_hest_fit", "reduced", "+197.1, +1028.3, +919.8, +216.6 ps", "register to register. rk_upd_grad's timing was rerun with ``syn/sta.tcl`` on the netlist of its run. rk_upd_hest_fit is -11.2 ps through its ports with the standard 400 ps input delay, which only its parent rk_upd_hest can judge, and that line needs the model of rk_upd_hest_fwd"
    "rk_mimo", "reduced", "+354.3 ps", "rk_mimo_bank, rk_mimo_bfly, rk_mimo_rebeat, rk_mimo_trk and the inverse rk_fft as black boxes through the models of their own lines"
-   "rk_upd_hest_corr", "reduced", "+174.4 ps", "register to register, +163.1 ps with its ports"
+   "rk_upd_hest_corr", "reduced", "+208.4 ps", "register to register, +140.4 ps with its ports"
    "rk_upd_gstore", "reduced", "+359.9 ps", "the gradient store behind rk_ram (four-word model +1594.5 ps), judged through its ports"
    "rk_upd_transform, rk_upd_hest, rk_upd whole", "reduced", "not run", "their submodule lines did not finish on the shared machine in the time they had"
    "rk_cpr_window_bank (``COUNT`` 152, 120), rk_sync_corr (``SY=120``), rk_fft after the twiddle change", "full width", "not run", "rk_sync_corr stopped at its 10 GB cap during mapping in an earlier run. The full-width twiddles are constants, so the twiddle change adds no logic there"

@@ -32,5 +32,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# Repair hold to 20 ps beyond the target. The extracted parasitics of the
+# routed rk_recip took 1.5 ps more than the repair had left on a BC hold path.
+export HOLD_SLACK_MARGIN ?= 20
+
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.55
