@@ -198,7 +198,7 @@ pnr:
 
 # Reset of one netlist of make synth in Icarus, from unknown values
 NETLIST_LINE ?= rk_upd_hest_comb_BLOCK_BEATS4
-NETLIST_CONTROLS ?= done rd_index h_valid h_id w_keep
+NETLIST_CONTROLS ?= done rd_index h_valid h_id
 netlist:
 	@bash syn/netlist.sh $(BUILD)/synth/$(NETLIST_LINE) "$(NETLIST_CONTROLS)"
 

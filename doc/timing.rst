@@ -3,7 +3,7 @@ Unit timing
 
 ``make synth`` maps each line of ``syn/units.txt`` alone to ASAP7 RVT cells and times it at the slow corner before layout, with an ideal clock and no buffering of high-fanout nets. The target is no negative setup slack at 1.870 ns. A line with ``model`` is judged on its register-to-register paths, because its ports are timed through its model in the parent. Every Yosys run is capped at 10 GB (``SYN_MEMORY``), and hold slack before clock-tree synthesis is reported only.
 
-The figures come from several runs of ``SYN_JOBS=1 SYN_BOX_JOBS=1 SYN_TIMEOUT=5400 make synth SYN_PICK='...'`` on this RTL, one or two lines at a time on a shared machine. The lines marked "earlier run" were measured by the earlier flow, and the RTL of those modules has not changed since, unless the note says so.
+The figures come from several runs of ``SYN_JOBS=1 SYN_BOX_JOBS=1 SYN_TIMEOUT=5400 make synth SYN_PICK='...'`` on this RTL, one or two lines at a time on a shared machine. The lines rerun for the current figures ran with an 8 GB cap (``SYN_MEMORY=8000000000``). The lines marked "earlier run" were measured by the earlier flow, and the RTL of those modules has not changed since, unless the note says so.
 
 .. csv-table::
    :header: Line, Build, Worst setup slack, Note
@@ -33,7 +33,9 @@ The figures come from several runs of ``SYN_JOBS=1 SYN_BOX_JOBS=1 SYN_TIMEOUT=54
    "rk_fft_outer (forward, inverse), rk_fft (inverse, forward ``IN_W=12``)", "full width", "+353.4, +382.9, +219.8, +419.8 ps", ""
    "rk_tr_ted, rk_tr, rk_cpr_unwrap (``SY=120``)", "full width", "+92.6, +115.5, +260.0 ps", "rk_tr_ted after the split, rk_tr before it. Neither was rerun after the half-symbol step"
    "rk_upd_hest_fwd", "reduced", "+225.3 ps", "register to register and with its ports. The store is read through constant slices, and every bin keeps its own add and clear registers"
-   "rk_upd_grad, rk_upd_intake, rk_upd_write, rk_upd_hest_fit", "reduced", "+197.1, +1028.3, +919.8, +216.6 ps", "register to register. rk_upd_grad's timing was rerun with ``syn/sta.tcl`` on the netlist of its run. rk_upd_hest_fit is -11.2 ps through its ports with the standard 400 ps input delay, which only its parent rk_upd_hest can judge, and that line needs the model of rk_upd_hest_fwd"
+   "rk_upd_grad, rk_upd_intake, rk_upd_write", "reduced", "+197.1, +1028.3, +957.0 ps", "register to register. rk_upd_grad's timing was rerun with ``syn/sta.tcl`` on the netlist of its run, rk_upd_grad and rk_upd_intake earlier run"
+   "rk_upd_hest", "reduced", "+191.2 ps", "rk_upd_hest_corr, rk_upd_hest_comb, rk_upd_hest_fwd, rk_upd_ring and rk_sync_cordic as black boxes, rk_upd_hest_fit flattened. The worst path is a product inside rk_upd_hest_fit. The paths into rk_upd_hest_fit have +1132.2 ps and those out of it +1221.4 ps (``syn/crossing.tcl`` on the netlist of the line)"
+   "rk_upd_hest_fit", "reduced", "no result", "its own line was stopped by the machine, out of memory, at 3.6 GB after 659 s. It is timed inside rk_upd_hest"
    "rk_mimo", "reduced", "+354.3 ps", "rk_mimo_bank, rk_mimo_bfly, rk_mimo_rebeat, rk_mimo_trk and the inverse rk_fft as black boxes through the models of their own lines"
    "rk_upd_hest_corr", "reduced", "+208.4 ps", "register to register, +140.4 ps with its ports"
    "rk_upd_gstore", "reduced", "+359.9 ps", "the gradient store behind rk_ram (four-word model +1594.5 ps), judged through its ports"
@@ -41,3 +43,46 @@ The figures come from several runs of ``SYN_JOBS=1 SYN_BOX_JOBS=1 SYN_TIMEOUT=54
    "rk_cpr_window_bank (``COUNT`` 152, 120), rk_sync_corr (``SY=120``), rk_fft after the twiddle change", "full width", "not run", "rk_sync_corr stopped at its 10 GB cap during mapping in an earlier run. The full-width twiddles are constants, so the twiddle change adds no logic there"
    "rk_sync_corr (``SY=120``)", "full width", "no result", "stopped at its 10 GB cap during mapping after 616 s"
    "rk_cpr_window_bank (``COUNT`` 152, 120)", "full width", "not run", "the reduced ``COUNT=62`` line alone took 1,148 s and 2.6 GB"
+
+Layout
+------
+
+``make pnr`` takes one design through the OpenROAD flow to the finished layout, and ``syn/pnr_summary.py`` reads the result. The target is every net routed, no routing DRC violation, and no negative setup or hold slack at the WC and BC corners after routing, timed with the extracted parasitics and the propagated clock against the same 1.870 ns and port delays as above. The flow repairs hold to 20 ps beyond the target (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), because the extracted parasitics of the first rk_recip layout took 1.5 ps more than the repair had left on a BC hold path between two registers of a delay line (-1.5 ps).
+
+Each run below used ``SYN_JOBS=2`` (two cores) and was stopped if the resident memory of the flow passed 8 GB. The cell count is that of the routed design, without fill and tap cells.
+
+.. csv-table::
+   :header: Design, Cells, WC setup / hold, BC setup / hold, Run, Note
+   :widths: 20, 10, 18, 18, 14, 20
+
+   "rk_recip", "7,206", "+735.5 / +85.6 ps", "+1248.0 / +16.2 ps", "11.7 min, 2.4 GB", "the reciprocal of rk_cdiv_engine"
+   "rk_tr_farrow", "13,496", "+303.8 / +81.6 ps", "+906.4 / +16.5 ps", "22.7 min, 3.8 GB", "worst setup path from the ``taps`` input port"
+
+Every net of both designs is routed, with no routing DRC violation.
+
+The designs below did not finish:
+
+.. csv-table::
+   :header: Design, Reason
+   :widths: 30, 70
+
+   "rk_ingest (``LANE_SAMPLES=16 BLOCK_BEATS=4``)", "stopped at 8 GB in the synthesis step of the flow, with 409,648 generic gates going into ABC. Its two rk_ingest_pol map to 69,077 cells each in ``make synth``"
+   "rk_mimo_trk_preset", "242,113 cells and two ``fakeregfile_64x64`` macros after the synthesis step of the flow, stopped at floorplan because the design is far over the size that fits"
+   "rk_sync_line (``SY=30 BLOCK_BEATS=4``)", "the 16 ``fakeregfile_128x64`` macros take their write data, addresses and enables from the input ports, through the rounding of the entries but no register. After clock-tree synthesis 1,246 macro inputs missed hold, the worst by 328.9 ps, because the 20 ps minimum input delay does not cover the clock latency at the macros. The hold repair stopped at its buffer limit (RSZ-0060) after 2,101 buffers, and the flow stopped"
+   "rk_cdiv (``LANE_SAMPLES=16 BLOCK_BEATS=4``)", "181,765 cells in an earlier run. It holds two rk_cdiv_engine, so each is about 90,000 cells, and only rk_recip was laid out"
+
+
+Netlist reset
+-------------
+
+``make netlist`` runs one netlist of ``make synth`` in Icarus with the ASAP7 RVT cell models, so every flip-flop starts unknown. The testbench from ``syn/netlist_tb.py`` holds ``rst_n`` low for 8 cycles with every other input at zero, runs 24 more cycles, and fails if any control output named in ``NETLIST_CONTROLS`` still holds an unknown bit. You choose the netlist by the folder of its line (``NETLIST_LINE``). A netlist with black boxes is refused.
+
+The whole reduced chain cannot be run this way, because it does not fit the memory of the shared machine as one netlist. rk_cpr_bps alone went over 11 GB flattened in Yosys, and ``make synth`` keeps the larger units as black boxes. The netlists below are the largest that were run.
+
+.. csv-table::
+   :header: Line, Cells, Control outputs known after reset, Outputs left unknown, Run
+   :widths: 22, 10, 25, 28, 15
+
+   "rk_upd_hest_corr ``BLOCK_BEATS=4``", "592,489", "``ready``, ``done``", "``taps_re``, ``taps_im`` and ``tap_index``, the rotation index of each lag, which is written at the start of each fit", "3.8 min, 6.1 GB"
+   "rk_upd_hest_comb ``BLOCK_BEATS=4``", "178,050", "``done``, ``rd_index``, ``h_valid``, ``h_id``", "``w_re``, ``w_im`` and ``w_keep``. The keep flags have no reset, and rk_upd_hest reads them only in its write state, which follows the combiner's ``done``", "5.4 min, 1.8 GB"
+   "rk_upd_write ``BLOCK_BEATS=4``", "10,728", "``wr_valid``, ``swap_req``, ``busy``, ``rd_entry``, ``rd_beat``, ``wr_entry``, ``wr_beat``, ``step_mu_shift``", "``write_head``, the head entry of the job queue, which is only read with the queue's not-empty flag. ``wr_re`` and ``wr_im`` are known", "under 1 min"
