@@ -33,13 +33,14 @@ The figures come from several runs of ``SYN_JOBS=1 SYN_BOX_JOBS=1 SYN_TIMEOUT=54
    "rk_fft_outer (forward, inverse), rk_fft (inverse, forward ``IN_W=12``)", "full width", "+353.4, +382.9, +219.8, +419.8 ps", ""
    "rk_tr_ted, rk_tr, rk_cpr_unwrap (``SY=120``)", "full width", "+92.6, +115.5, +260.0 ps", "rk_tr_ted after the split, rk_tr before it. Neither was rerun after the half-symbol step"
    "rk_upd_hest_fwd", "reduced", "+225.3 ps", "register to register and with its ports. The store is read through constant slices, and every bin keeps its own add and clear registers"
-   "rk_upd_grad, rk_upd_intake, rk_upd_write", "reduced", "+197.1, +1028.3, +957.0 ps", "register to register. rk_upd_grad's timing was rerun with ``syn/sta.tcl`` on the netlist of its run, rk_upd_grad and rk_upd_intake earlier run"
+   "rk_upd_grad, rk_upd_intake, rk_upd_write", "reduced", "+197.1, +959.6, +957.0 ps", "register to register"
    "rk_upd_hest", "reduced", "+191.2 ps", "rk_upd_hest_corr, rk_upd_hest_comb, rk_upd_hest_fwd, rk_upd_ring and rk_sync_cordic as black boxes, rk_upd_hest_fit flattened. The worst path is a product inside rk_upd_hest_fit. The paths into rk_upd_hest_fit have +1132.2 ps and those out of it +1221.4 ps (``syn/crossing.tcl`` on the netlist of the line)"
    "rk_upd_hest_fit", "reduced", "no result", "its own line was stopped by the machine, out of memory, at 3.6 GB after 659 s. It is timed inside rk_upd_hest"
    "rk_mimo", "reduced", "+354.3 ps", "rk_mimo_bank, rk_mimo_bfly, rk_mimo_rebeat, rk_mimo_trk and the inverse rk_fft as black boxes through the models of their own lines"
    "rk_upd_hest_corr", "reduced", "+208.4 ps", "register to register, +140.4 ps with its ports"
    "rk_upd_gstore", "reduced", "+359.9 ps", "the gradient store behind rk_ram (four-word model +1594.5 ps), judged through its ports"
-   "rk_upd_transform, rk_upd_hest, rk_upd whole", "reduced", "not run", "their submodule lines did not finish on the shared machine in the time they had"
+   "rk_upd_transform", "reduced", "+948.2 ps", "register to register (+883.3 ps with its ports), with rk_upd_grad, rk_upd_taps, both rk_fft and the store of rk_upd_gstore (rk_ram, four-word model +1594.5 ps) as black boxes"
+   "rk_upd whole", "reduced", "not run", "its submodule lines did not all finish on the shared machine in the time they had"
    "rk_cpr_window_bank (``COUNT`` 152, 120), rk_sync_corr (``SY=120``), rk_fft after the twiddle change", "full width", "not run", "rk_sync_corr stopped at its 10 GB cap during mapping in an earlier run. The full-width twiddles are constants, so the twiddle change adds no logic there"
    "rk_sync_corr (``SY=120``)", "full width", "no result", "stopped at its 10 GB cap during mapping after 616 s"
    "rk_cpr_window_bank (``COUNT`` 152, 120)", "full width", "not run", "the reduced ``COUNT=62`` line alone took 1,148 s and 2.6 GB"
@@ -56,9 +57,10 @@ Each run below used ``SYN_JOBS=2`` (two cores) and was stopped if the resident m
    :widths: 20, 10, 18, 18, 14, 20
 
    "rk_recip", "7,206", "+735.5 / +85.6 ps", "+1248.0 / +16.2 ps", "11.7 min, 2.4 GB", "the reciprocal of rk_cdiv_engine"
+   "rk_cmul", "13,095", "+489.7 / +89.4 ps", "+1211.4 / +16.5 ps", "16.7 min, 3.6 GB", "the complex multiplier with its default parameters"
    "rk_tr_farrow", "13,496", "+303.8 / +81.6 ps", "+906.4 / +16.5 ps", "22.7 min, 3.8 GB", "worst setup path from the ``taps`` input port"
 
-Every net of both designs is routed, with no routing DRC violation.
+Every net of these designs is routed, with no routing DRC violation.
 
 The designs below did not finish:
 
