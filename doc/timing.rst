@@ -40,7 +40,7 @@ The figures come from several runs of ``SYN_JOBS=1 SYN_BOX_JOBS=1 SYN_TIMEOUT=54
    "rk_upd_hest_corr", "reduced", "+208.4 ps", "register to register, +140.4 ps with its ports"
    "rk_upd_gstore", "reduced", "+359.9 ps", "the gradient store behind rk_ram (four-word model +1594.5 ps), judged through its ports"
    "rk_upd_transform", "reduced", "+948.2 ps", "register to register (+883.3 ps with its ports), with rk_upd_grad, rk_upd_taps, both rk_fft and the store of rk_upd_gstore (rk_ram, four-word model +1594.5 ps) as black boxes"
-   "rk_upd whole", "reduced", "+156.8 ps", "rk_upd_intake, rk_upd_transform, rk_upd_write, the parts of rk_upd_hest but rk_upd_hest_fit, and the transform of rk_upd_hest as black boxes through the models of their own lines. The worst path is a product inside rk_upd_hest_fit, so every path between the children meets 1.870 ns with more to spare"
+   "rk_upd whole", "reduced", "+156.8 ps", "rk_upd_intake, rk_upd_transform, rk_upd_write, the correlator, combiner, forward stage, ring and CORDIC of rk_upd_hest, and the transform of the H path as black boxes through the models of their own lines. The worst path is a product inside rk_upd_hest_fit, so every path between the children meets 1.870 ns with more to spare"
    "rk_cpr_window_bank (``COUNT`` 152, 120), rk_sync_corr (``SY=120``), rk_fft after the twiddle change", "full width", "not run", "rk_sync_corr stopped at its 10 GB cap during mapping in an earlier run. The full-width twiddles are constants, so the twiddle change adds no logic there"
    "rk_sync_corr (``SY=120``)", "full width", "no result", "stopped at its 10 GB cap during mapping after 616 s"
    "rk_cpr_window_bank (``COUNT`` 152, 120)", "full width", "not run", "the reduced ``COUNT=62`` line alone took 1,148 s and 2.6 GB"
