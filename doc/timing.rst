@@ -70,7 +70,7 @@ The designs below did not finish:
    :widths: 30, 70
 
    "rk_ingest (``LANE_SAMPLES=16 BLOCK_BEATS=4``)", "stopped at 8 GB in the synthesis step of the flow, with 409,648 generic gates going into ABC. Its two rk_ingest_pol map to 69,077 cells each in ``make synth``"
-   "rk_mimo_trk_preset", "242,113 cells and two ``fakeregfile_64x64`` macros after the synthesis step of the flow, stopped at floorplan because the design is far over the size that fits"
+   "rk_mimo_trk_preset", "242,113 cells and two ``fakeregfile_64x64`` macros after the synthesis step of the flow. The run was stopped at floorplan, because a design of that size does not fit the time and memory of a layout here"
    "rk_sync_line (``SY=30 BLOCK_BEATS=4``)", "the 16 ``fakeregfile_128x64`` macros take their write data, addresses and enables from the input ports, through the rounding of the entries but no register. After clock-tree synthesis 1,246 macro inputs missed hold, the worst by 328.9 ps, because the 20 ps minimum input delay does not cover the clock latency at the macros. The hold repair stopped at its buffer limit (RSZ-0060) after 2,101 buffers, and the flow stopped"
    "rk_cdiv (``LANE_SAMPLES=16 BLOCK_BEATS=4``)", "181,765 cells in an earlier run. It holds two rk_cdiv_engine, so each is about 90,000 cells, and only rk_recip was laid out"
 
@@ -86,6 +86,6 @@ The whole reduced chain cannot be run this way, because it does not fit the memo
    :header: Line, Cells, Control outputs known after reset, Outputs left unknown, Run
    :widths: 22, 10, 25, 28, 15
 
-   "rk_upd_hest_corr ``BLOCK_BEATS=4``", "592,489", "``ready``, ``done``", "``taps_re``, ``taps_im`` and ``tap_index``, the rotation index of each lag, which is written at the start of each fit", "3.8 min, 6.1 GB"
+   "rk_upd_hest_corr ``BLOCK_BEATS=4``", "592,489", "``ready``, ``done``", "``taps_re``, ``taps_im`` and ``tap_index``, the rotation index of each lag, which has no reset and is written while the correlator prepares its taps. The run listed ``tap_index`` with the controls and failed on it, so this row is judged from its log", "3.8 min, 6.1 GB"
    "rk_upd_hest_comb ``BLOCK_BEATS=4``", "178,050", "``done``, ``rd_index``, ``h_valid``, ``h_id``", "``w_re``, ``w_im`` and ``w_keep``. The keep flags have no reset, and rk_upd_hest reads them only in its write state, which follows the combiner's ``done``", "5.4 min, 1.8 GB"
-   "rk_upd_write ``BLOCK_BEATS=4``", "10,728", "``wr_valid``, ``swap_req``, ``busy``, ``rd_entry``, ``rd_beat``, ``wr_entry``, ``wr_beat``, ``step_mu_shift``", "``write_head``, the head entry of the job queue, which is only read with the queue's not-empty flag. ``wr_re`` and ``wr_im`` are known", "under 1 min"
+   "rk_upd_write ``BLOCK_BEATS=4``", "10,728", "``wr_valid``, ``swap_req``, ``busy``, ``rd_entry``, ``rd_beat``, ``wr_entry``, ``wr_beat``, ``step_mu_shift``", "``write_head``, the head entry of the job queue, which is only read with the queue's not-empty flag. The run listed ``write_head`` with the controls and failed on it, so this row is judged from its log. ``wr_re`` and ``wr_im`` are known", "under 1 min"
