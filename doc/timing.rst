@@ -72,7 +72,7 @@ The designs below did not finish:
    "rk_ingest (``LANE_SAMPLES=16 BLOCK_BEATS=4``)", "stopped at 8 GB in the synthesis step of the flow, with 409,648 generic gates going into ABC. Its two rk_ingest_pol map to 69,077 cells each in ``make synth``"
    "rk_mimo_trk_preset", "242,113 cells and two ``fakeregfile_64x64`` macros after the synthesis step of the flow. The run was stopped at floorplan, because a design of that size does not fit the time and memory of a layout here"
    "rk_sync_line (``SY=30 BLOCK_BEATS=4``)", "the 16 ``fakeregfile_128x64`` macros take their write data, addresses and enables from the input ports, through the rounding of the entries but no register. After clock-tree synthesis 1,246 macro inputs missed hold, the worst by 328.9 ps, because the 20 ps minimum input delay does not cover the clock latency at the macros. The hold repair stopped at its buffer limit (RSZ-0060) after 2,101 buffers, and the flow stopped"
-   "rk_tr_pi", "1,975 cells after synthesis. After clock-tree synthesis 108 endpoints missed hold, the worst by 185.8 ps, on paths from the input ports, whose 20 ps minimum delay does not cover the clock latency. The hold repair stopped at its buffer limit (RSZ-0060) after 457 buffers with -37.6 ps left, and the flow stopped"
+   "rk_tr_pi", "2,077 cells after synthesis. After clock-tree synthesis 243 endpoints missed hold, the worst by 136.2 ps (``ki_reg`` from the configuration ports through one multiplexer), because the 20 ps minimum input delay does not cover the clock latency. The hold repair stopped at its buffer limit (RSZ-0060) after 457 buffers with -37.6 ps left, and the flow stopped"
    "rk_cdiv (``LANE_SAMPLES=16 BLOCK_BEATS=4``)", "181,765 cells in an earlier run. It holds two rk_cdiv_engine, so each is about 90,000 cells, and only rk_recip was laid out"
 
 
