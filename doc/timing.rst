@@ -87,6 +87,6 @@ The whole reduced chain cannot be run this way, because it does not fit the memo
    :header: Line, Cells, Control outputs known after reset, Outputs left unknown, Run
    :widths: 22, 10, 25, 28, 15
 
-   "rk_upd_hest_corr ``BLOCK_BEATS=4``", "592,489", "``ready``, ``done``", "``taps_re``, ``taps_im`` and ``tap_index``, the rotation index of each lag, which has no reset and is written while the correlator prepares its taps. The run listed ``tap_index`` with the controls and failed on it, so this row is judged from its log", "3.8 min, 6.1 GB"
+   "rk_upd_hest_corr ``BLOCK_BEATS=4``", "592,489", "``ready``, ``done``", "``taps_re``, ``taps_im`` and ``tap_index``, the rotation index of each lag, which has no reset and is written while the correlator prepares its taps. A first run that listed ``tap_index`` with the controls failed on it", "3.8 min, 6.1 GB"
    "rk_upd_hest_comb ``BLOCK_BEATS=4``", "178,050", "``done``, ``rd_index``, ``h_valid``, ``h_id``", "``w_re``, ``w_im`` and ``w_keep``. The keep flags have no reset, and rk_upd_hest reads them only in its write state, which follows the combiner's ``done``", "5.4 min, 1.8 GB"
    "rk_upd_write ``BLOCK_BEATS=4``", "10,728", "``wr_valid``, ``swap_req``, ``busy``, ``rd_entry``, ``rd_beat``, ``wr_entry``, ``wr_beat``, ``step_mu_shift``, ``update_event``", "``write_head``, the head entry of the job queue, which is only read with the queue's not-empty flag. A first run that listed ``write_head`` with the controls failed on it. ``wr_re``, ``wr_im`` and ``update_event`` are known", "under 1 min"
