@@ -177,10 +177,18 @@ module rk_tr_acq #(
       wire signed [ Z_W-1:0] z0 = cordic_z_reg[cordic_stage];
       wire signed [CX_W-1:0] x1 = y0[CX_W-1] ? x0 - (y0 >>> I0) : x0 + (y0 >>> I0);
       wire signed [CX_W-1:0] y1 = y0[CX_W-1] ? y0 + (x0 >>> I0) : y0 - (x0 >>> I0);
-      wire signed [ Z_W-1:0] z1 = y0[CX_W-1] ? z0 - atan_step(I0) : z0 + atan_step(I0);
       wire signed [CX_W-1:0] x2 = y1[CX_W-1] ? x1 - (y1 >>> I1) : x1 + (y1 >>> I1);
       wire signed [CX_W-1:0] y2 = y1[CX_W-1] ? y1 + (x1 >>> I1) : y1 - (x1 >>> I1);
-      wire signed [ Z_W-1:0] z2 = y1[CX_W-1] ? z1 - atan_step(I1) : z1 + atan_step(I1);
+
+      // Add both angle pairs beside the y1 add and pick one by the sign of y1, so
+      // that the z add does not wait for that sign (full-width timing)
+      wire signed [ Z_W-1:0] turn_minus = y0[CX_W-1] ? -atan_step(I0) - atan_step(I1) :
+          atan_step(I0) - atan_step(I1);
+      wire signed [ Z_W-1:0] turn_plus = y0[CX_W-1] ? -atan_step(I0) + atan_step(I1) :
+          atan_step(I0) + atan_step(I1);
+      wire signed [ Z_W-1:0] z_minus = z0 + turn_minus;
+      wire signed [ Z_W-1:0] z_plus = z0 + turn_plus;
+      wire signed [ Z_W-1:0] z2 = y1[CX_W-1] ? z_minus : z_plus;
 
       always @(posedge clk) begin
         cordic_x_reg[cordic_stage+1]    <= x2;
