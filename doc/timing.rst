@@ -31,7 +31,7 @@ The figures come from several runs of ``SYN_JOBS=1 SYN_BOX_JOBS=1 SYN_TIMEOUT=54
    "rk_cdc, rk_cmul (``OUT_W=29 SHIFT=0``), rk_sync_line", "reduced", "+1095.0, +255.9, +780.1 ps", "rk_cdc with its transforms and rk_cmul as black boxes. rk_sync_line with its rk_ram timed through a four-word model (+1594.5 ps)"
    "rk_mimo_trk_grad, rk_mimo_trk_leak, rk_mimo_trk_rate, rk_mimo_trk_turn (two), rk_mimo_trk_preset, rk_mimo_trk", "reduced", "+565.0, +176.0, +216.0, +587.1 and +351.3, +169.3, +41.2 ps", "the second-order loop with the preset at a training-derived swap. The submodules register to register, rk_mimo_trk_preset with its two rk_mimo_trk_turn and its store (rk_ram, four-word model +1594.5 ps) as black boxes, and rk_mimo_trk with its submodules as black boxes"
    "rk_fft_outer (forward, inverse), rk_fft (inverse, forward ``IN_W=12``)", "full width", "+353.4, +382.9, +219.8, +419.8 ps", ""
-   "rk_tr_ted, rk_tr, rk_cpr_unwrap (``SY=120``)", "full width", "+75.5, +115.5, +260.0 ps", "rk_tr_ted with the half-symbol step was -4.0 ps on a CORDIC stage of rk_tr_acq, whose z add waited for the sign of the y add. The stage now adds both angle sums beside the y add and picks one by that sign, and the worst path moved into the Godard sums. rk_tr was measured before the half-symbol step"
+   "rk_tr_ted, rk_tr, rk_cpr_unwrap (``SY=120``)", "full width", "+75.5, +40.3, +260.0 ps", "rk_tr_ted with the half-symbol step was -4.0 ps on a CORDIC stage of rk_tr_acq, whose z add waited for the sign of the y add. The stage now adds both angle sums beside the y add and picks one by that sign, and the worst path moved into the Godard sums. rk_tr with rk_tr_farrow and rk_tr_ted as black boxes, worst path from ``block_reg`` to ``position_reg``"
    "rk_upd_hest_fwd", "reduced", "+225.3 ps", "register to register and with its ports. The store is read through constant slices, and every bin keeps its own add and clear registers"
    "rk_upd_grad, rk_upd_intake, rk_upd_write", "reduced", "+197.1, +959.6, +957.0 ps", "register to register"
    "rk_upd_hest", "reduced", "+191.2 ps", "rk_upd_hest_corr, rk_upd_hest_comb, rk_upd_hest_fwd, rk_upd_ring and rk_sync_cordic as black boxes, rk_upd_hest_fit flattened. The worst path is a product inside rk_upd_hest_fit. The paths into rk_upd_hest_fit have +1132.2 ps and those out of it +1221.4 ps (``syn/crossing.tcl`` on the netlist of the line)"
