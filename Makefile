@@ -29,7 +29,7 @@ endif
 STEP := bash scripts/step.sh
 wait_for = $(if $(1),@while [ ! -e $(BUILD)/step_$(1).txt ]; do sleep 5; done)
 
-.PHONY: all lint test test-queue elab elab-full formal model-test coverage full ber budget tracker-study offset-study upd-study hest-study eqlock-study tr-study synth pnr mutants regs clean
+.PHONY: all lint test test-queue elab elab-full formal model-test coverage full ber budget tracker-study offset-study upd-study hest-study eqlock-study tr-study synth pnr netlist mutants regs clean
 
 all: lint test elab
 
@@ -221,6 +221,12 @@ synth:
 
 pnr:
 	@bash syn/run.sh pnr $(BUILD)/synth/pnr
+
+# Reset of one netlist of make synth in Icarus, from unknown values
+NETLIST_LINE ?= rk_upd_hest_comb_BLOCK_BEATS4
+NETLIST_CONTROLS ?= done rd_index h_valid h_id
+netlist:
+	@bash syn/netlist.sh $(BUILD)/synth/$(NETLIST_LINE) "$(NETLIST_CONTROLS)"
 
 # Deliberate test bugs on copies of the RTL, every row of the table
 mutants:

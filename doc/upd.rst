@@ -214,7 +214,7 @@ The errors of each route are:
    Carrier, "other symbols, code 2 and ``U(s)`` = 1", Decision-directed error
    Carrier, other symbols otherwise, "Blind error of the mode on the corrected symbol, turned back"
 
-Training and pilot symbols therefore take the error from the known symbol whenever frame lock holds. ``U(s)`` is the update lock of ``doc/specification.rst``, which holds only after frame lock, equalizer lock and CPR lock, so in code 2 the snapshots switch to the decision-directed error at the first snapshot after a locked window and back at the first snapshot after a window that is not locked. A switch between the errors of one route and a commit of ``ERR_MODE`` keep the effect point, so every update in flight lands in snapshot order and none is dropped.
+Training and pilot symbols therefore take the error from the known symbol whenever the confirmed frame lock holds. ``U(s)`` is the update lock of ``doc/specification.rst``, which holds only after frame lock, equalizer lock and CPR lock, so in code 2 the snapshots switch to the decision-directed error at the first snapshot after a locked window and back at the first snapshot after a window that is not locked. A switch between the errors of one route and a commit of ``ERR_MODE`` keep the effect point, so every update in flight lands in snapshot order and none is dropped.
 
 A change of route changes the effect point, and the rule below keeps the updates in snapshot order:
 
