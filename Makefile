@@ -16,9 +16,10 @@ VL_JOBS ?= 2
 VL_TOP_JOBS ?= $(shell echo $$(( $(CORES) > 4 ? $(CORES) - 2 : $(CORES) )))
 export JOBS VL_JOBS VL_TOP_JOBS
 
-# One make of the test command (make lint test elab coverage formal) runs lint, elaboration and the proofs
+# One make of the test command (make lint test elab formal) runs lint, elaboration and the proofs
 # one after the other beside the test queue, with their output in $(BUILD)/NAME.log, and coverage once the
-# queue has ended. Every step leaves $(BUILD)/step_NAME.txt, which the step after it waits for.
+# queue has ended when it is a goal too. Every step leaves $(BUILD)/step_NAME.txt, which the step after it
+# waits for.
 BESIDE := $(if $(filter test,$(MAKECMDGOALS)),$(filter lint elab formal,$(MAKECMDGOALS)))
 ifneq ($(BESIDE),)
 MAKEFLAGS += -j$(words $(MAKECMDGOALS))
@@ -61,14 +62,16 @@ formal:
 
 # Self-checking tests: the model beside one queue of the unit and top-level
 # tests of CI and the mutant rows, then the count of every mutant row. The
-# tests of the queue are built with coverage for make coverage.
+# tests of the queue are built with coverage when coverage is a goal of the
+# same make (make test coverage) or COVERAGE=1 is set.
+TEST_COVERAGE := $(if $(or $(filter coverage,$(MAKECMDGOALS)),$(COVERAGE)),1)
 test:
 	@$(STEP) test $(MAKE) --no-print-directory test-queue
 
 test-queue:
 	@mkdir -p $(BUILD)
 	@rm -f $(BUILD)/results.txt $(BUILD)/mutants/v*.json
-	@$(MAKE) --no-print-directory model-test & COVERAGE=1 bash scripts/run_list.sh ci mutants; wait
+	@$(MAKE) --no-print-directory model-test & COVERAGE=$(TEST_COVERAGE) bash scripts/run_list.sh ci mutants; wait
 	@if python3 scripts/mutants.py report; then echo "PASS mutants" >> $(BUILD)/results.txt; \
 	else echo "FAIL mutants" >> $(BUILD)/results.txt; fi
 	@bash scripts/summary.sh $(BUILD)/results.txt dv/known_issues.txt

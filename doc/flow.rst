@@ -1,7 +1,7 @@
 Build and test flow
 ===================
 
-The test flow builds each testbench once per build with Verilator, writes the vectors of each case from the bit-exact model and runs the cases against them. ``make lint test elab coverage formal`` is the test command. ``.ci/run`` installs the Python packages and ccache, runs that command, and prints the coverage table and where the time went.
+The test flow builds each testbench once per build with Verilator, writes the vectors of each case from the bit-exact model and runs the cases against them. ``make lint test elab formal`` is the test command. ``.ci/run`` installs the Python packages and ccache, runs that command, and prints where the time went.
 
 Test queue
 ----------
@@ -109,12 +109,11 @@ The slip line of rk_cpr addressed by a pointer and the constant masks of the rk_
 Coverage
 --------
 
-Line and branch coverage of the RTL is taken from the test runs themselves. ``make test`` builds every testbench of its queue with ``COVERAGE=1``, and ``make coverage`` then reads the data of those runs, so CI measures coverage without a second suite:
+Line and branch coverage of the RTL is taken from the test runs themselves. When ``coverage`` is a goal of the same make as ``test``, or ``COVERAGE=1`` is set, ``make test`` builds every testbench of its queue with ``COVERAGE=1``, and ``make coverage`` then reads the data of those runs, so coverage needs no second suite:
 
 .. code-block:: sh
 
-   make test
-   make coverage
+   make test coverage
 
 ``COVERAGE=1`` also works on one test (``COVERAGE=1 scripts/run_test.sh dv/unit/cdiv 16 4``), and ``make coverage`` then reads every run that has a line in ``build/results.txt``. It makes ``scripts/run_test.sh`` build with Verilator ``--coverage-line --coverage-user``, and each run writes ``coverage.dat`` into its own output folder. The build folder records the setting, so a testbench built the other way is rebuilt. ``make unit-NAME`` and ``make top-CASE`` build without it.
 
@@ -132,7 +131,7 @@ The switch doubles the C++ of the top level and more than doubles the CPU of its
    "rk_cpr unit build, CPU seconds", 124, 195
    "rk_ctl unit build, CPU seconds", 38, 40
 
-``.ci/run`` has not been run with coverage, so the CI time with it is not measured.
+Coverage is not part of the test command. The figures above add roughly 2,900 to 5,400 CPU seconds to the test queue, which an estimate puts at 97 to 118 minutes for ``.ci/run`` on 2 cores, against the 100 minutes that CI must stay under there. ``.ci/run`` has not been run with coverage.
 
 The mutant rows of a unit inherit the switch, which keeps the precompiled headers and the ccache entries of their unit's build usable. The counters that the switch adds only count, so a row's verdict does not depend on it. The top-level row builds without coverage, because its headers differ from the top-level build anyway and it runs one case. The data of the mutant runs is not read.
 

@@ -709,8 +709,14 @@ def report_ber(out, blocks, plan, config):
     theory = float(rk_ber.theory(config.modulation, config.esn0_db))
     print(f"theory {config.modulation} at Es/N0 {config.esn0_db} dB: BER {theory:.3e}", flush=True)
 
+    # Count from the confirming frame start and the slip delay line after it, because the pilots correct the
+    # quarter turn only under the confirmed lock
+    starts = frame_starts(blocks)
+    begin = starts[1] // channel.BLOCK_SYMBOLS + SLIP_LINE_BLOCKS if len(starts) > 1 else 0
+    print(f"BER counted from block {begin}", flush=True)
+
     # Floating-point model of the same algorithms, and the idealized receiver
-    reference = float_ber(tx, plan, config)
+    reference = float_ber(tx, plan, config, begin=begin)
     float_rate = reference[0] / reference[1] if reference else float("nan")
     if reference:
         print(f"float model: BER {float_rate:.3e} ({reference[0]:g}/{reference[1]}), penalty "
@@ -721,7 +727,7 @@ def report_ber(out, blocks, plan, config):
     errors, total = rk_ideal.payload_ber(ideal, tx, skip=2 * channel.FRAME_SYMBOLS)
     print(f"idealized receiver: BER {errors / total:.3e} ({errors}/{total})", flush=True)
 
-    measured = hardware_ber(blocks, tx, config)
+    measured = hardware_ber(blocks, tx, config, begin)
     if measured is None:
         print("hardware: no frame start in the LLR stream, BER not measured")
         return None

@@ -312,9 +312,10 @@ FREEZE_EARLY_BLOCKS = 4
 LOS_AFTER_LOCK = 40
 LOS_BLOCKS = 48
 
-# Worst training position of the acquisition budget with the settings of the impaired channel: the wide-gear
-# timing loop ends by block 306, so a training that starts two blocks before it is the last one it can miss
-WORST_BLOCK = 304
+# Worst training position of the acquisition budget with the settings of the impaired channel: the search starts
+# at the effect point of the timing preset (block 178), so the training one frame before block 303 ends just
+# before it and the training of block 303 is the first one found
+WORST_BLOCK = 303
 for modulation in ("qpsk", "16qam"):
     CASES[f"acq_{modulation}_worst"] = acquisition(modulation, 1, 3, frame_offset=frame_offset_at(WORST_BLOCK, 3))
 
@@ -823,8 +824,8 @@ def record_update_route():
                                      ready=bool(ready)))
         return eq
 
-    def capture(self, tag):
-        mimo_capture(self, tag)
+    def capture(self, tag, **options):
+        mimo_capture(self, tag, **options)
         log["captures"].append(dict(index=state["index"], tag=int(tag) & 0xFF, held=self.captured is not None))
 
     def exchange(self, tag):
