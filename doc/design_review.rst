@@ -96,7 +96,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - The acquisition budget left out about 65 blocks of full-width pipeline from the ADC to the lock outputs, which the reduced build compresses to a few blocks, so a reduced-build test passed a design that misses four frames.
      - Serious
      - The budget is counted at the full-width status port, the training-derived swap must land within 150 blocks of the training block, and reduced-build tests add the full-width latency back.
-     - The budget in doc/specification.rst is counted block by block at the status port, with 74 blocks of full-width pipeline and the 24 blocks in which rk_sync applies a lock, and shows the present design missing four frames: frame lock at block 564 for the worst training position (660 with the settings of the impaired channel), and equalizer lock from the training-derived weights no earlier than block 1018 in DP-QPSK and 1151 in DP-16QAM, whose lock is judged at rk_cpr's output over 32 tags, with the H path swapping 576 blocks after the training block (``RK_EP_HEST``). With the peak now at ``r + 102`` the serial steps end by ``r + 437``, but with a swap at ``r + 464`` the top-level ``freq_edge_p`` case ended outside its polarization BER limit (RTL and model alike), so ``RK_EP_HEST`` stays at 576. The top-level ``hest_acq`` case prints blocks to frame lock and to equalizer lock with the full-width latency added and passes in ``make test`` (frame lock 311 and equalizer lock 87 blocks at full width for its training position), and every acquisition case of the impaired channel does the same.
+     - The budget in doc/specification.rst is counted block by block at the status port, with 74 blocks of full-width pipeline and the 24 blocks in which rk_sync applies a lock. With frame lock at the first detection and the search from the effect point of the timing preset (DR-26, DR-29) frame lock comes by block 308 for the worst training position (404 with the settings of the impaired channel). The training-derived weights left the budget, because their swap comes 576 blocks after the training block (``RK_EP_HEST``), and equalizer lock comes from blind convergence. The top-level acquisition cases print the blocks to frame lock and to equalizer lock with the full-width latency added, and ``acq_qpsk_worst`` and ``acq_16qam_worst`` (``make test``) run the worst training position with the settings of the impaired channel: frame lock at 412.7 blocks in both modes, equalizer lock at 132.8 and 239.6 blocks.
    * - DR-18
      - A noise peak passes the threshold, the H path correlates payload against the training, and near-random weights swap in with the tracker at identity. No confirming detection can pass that equalizer, and only loss of signal restarts acquisition.
      - Serious
@@ -137,3 +137,28 @@ The architecture was reviewed before design work by working concrete cases throu
      - Moderate
      - A flagged bin takes zero weight and its unflagged partner takes the whole weight (c = 1 on the partner), so the folded sum stays the identity.
      - rk_upd_hest_comb and ``rk_model.hest`` apply the rule, and ``dv/unit/hest`` checks the folded sum of every pair with one flagged bin within 2^-9 of the identity, and fails when a case has no such pair. In ``f119_o0`` and ``f48_o2`` (both builds) 56 and 55 pairs have one bin flagged, because the roll-off leaves the outer bin of the pair without signal, and their folded sums lie within 0.20 x 2^-9. At the top level ``pdl_fold`` (10 dB of polarization-dependent loss, ``make test``) reads the weights after the training-derived swap. On the merged RTL 57 fold pairs have one flagged bin, and their folded sums lie within 1.43 x 2^-12 of the identity.
+   * - DR-26
+     - With the search opened at the preset's effect point, the weights still at the identity and the polarization at 45 degrees, the best of the four per-output correlations of 239 sign-reduced products reaches only 0.50 to 0.55 N on average (1st percentile 0.41 to 0.45 N). A threshold of 0.41 N passes random data about 1.2e-4 times per frame and 0.35 N 2.7e-2 times, and a higher one misses the training until the equalizer has converged.
+     - Serious
+     - The search correlates the sign-reduced sum x*(n-1)x(n) + y*(n-1)y(n), which a unitary mixing leaves unchanged, against the same sum of the two training sequences. The pairing of outputs and sequences is taken from the per-output correlations at the detection. The search goes on while lock is unconfirmed, and a new detection replaces an unconfirmed one.
+     - Built. rk_sync searches on the summed product against the summed training, takes the pairing from the four per-output correlations at the detection, and a new detection replaces an unconfirmed one (``doc/sync.rst``). ``python3 dv/unit/sync/probability.py`` gives a false detection at most 1.6e-15 times per frame of random data at the reset threshold and the training above 12 deviations over the threshold in both modes at any mixing (500 trials per row). ``dv/unit/sync`` case ``mixed`` (outputs turned by 45 degrees until frame 1) passes in both builds with every event equal to the model. At the top level ``pol45_identity`` (``make full``) detects its first training at the identity with the outputs mixed, but equalizer lock comes at 753.9 blocks and the mixed outputs leave wrong quarter turns (known issue). At the top level ``acq_qpsk_worst`` and ``acq_16qam_worst`` (``make test``) place the training at block 303, the worst position of the budget with the settings of the impaired channel, and find it as the first detection, with frame lock at 412.7 blocks with the full-width latency in both modes, and ``false_det`` (``make test``) prints the false-detection rate at the threshold.
+   * - DR-27
+     - The blind equalizer settles at a response G at the training (a permutation with a phase per output), while the training-derived weights give a response near I. The turn M(swap)·M(training)^-1 that the tracker followed in the frame of G is then applied in the wrong frame. On crossed outputs the preset turns the wrong way and leaves about 0.49 rad of mixing at 1 Mrad/s, and with different phases on the two outputs the cross terms take the wrong phase.
+     - Serious
+     - The preset is G^-1·M(swap)·M(training)^-1·G, with G from rk_sync's measurement at the detection. It belongs to the training-derived swap and is dropped whenever that swap is.
+     - Specified in ``doc/mimo.rst`` and modelled (``rk_model.mimo.preset_frame``, ``rk_model.sync.frame_angle``), off in the chain because the RTL does not build it yet: rk_sync does not measure G and rk_mimo_trk_preset does not apply the frame. In floating point the preset with the frame and the timing turn puts the error power after the swap at 0.81 to 0.95 times that before it for matched, crossed and phase-shifted starts in both modes, and 2.3 to 18 times with only one of the two fixes (``make hest-study``). ``hest_cross`` (``make test``) and ``hest_phase`` (``make full``) run the two failing cases of this row and fail as listed, at 1.39 and 1.25 times the error power before the swap.
+   * - DR-28
+     - With the line clock 400 ppm slow the NCO advances 0.064 interpolant per block, 8.3 interpolants between a training and a swap 130 blocks later, almost all of it the clock offset that the interpolant stream already follows. A linear phase from the NCO would move the output by about six symbols, and taken modulo one it is still wrong by up to half an interpolant.
+     - Serious
+     - rk_tr reports its filtered, unwrapped Godard timing phase by tag, and the H path applies the difference of that phase between the training tag and the swap tag as a linear phase across the bins.
+     - rk_tr reports the filtered, unwrapped phase of its Godard sum for every block (``rk_tr_report``), equal to ``rk_model.tr`` in every report of ``dv/unit/tr`` in both builds (1,200 reports in ``long400`` at full width), with the order of the reports asserted in ``rk_tr_chk``. The turn of the training-derived weights by the difference of two reports is specified in ``doc/upd.rst`` and modelled, and not built in the H path. With the turn switched on by hand in the bit-exact model the error power ratio after the swap falls from 3.20 to 1.29 in ``hest_acq_swap``, which leaves a further loss that has not been traced. ``hest_ppm_p``, ``hest_ppm_m`` and ``hest_pull`` (``make full``) fail as listed.
+   * - DR-29
+     - A false detection at block D takes frame lock until its confirmation fails at D + 134 or later. Meanwhile about 17 updates take the known-symbol error at false positions with the carrier phase of a random frequency word, so the mean gradient leaks the weights toward zero, and the withdrawal leaves these weights and the word in place. Mode-dependent effect points can also land a decision-directed update after a later blind one.
+     - Moderate
+     - Everything that needs a trusted frame position (known-symbol error, fine frequency, pilot slip decisions, the decision-directed switch, the pilot error count) waits for the confirmation, and before it the update takes the blind error. A failed confirmation, a loss of signal or a datapath reset closes the detection and drops its H estimate. At a switch of error mode no update of the new mode lands before the last one of the old, by the rule of doc/upd.rst.
+     - Built. Frame lock is taken at the first detection and ``frame_conf`` at the confirmation, within one symbol of the first position. The fine frequency, rk_cpr's pilot slip decisions and CPR lock, the pilot error count and the carrier route of rk_upd (known-symbol and decision-directed errors) key on ``frame_conf``, and before it rk_cpr derotates by the coarse word of the detection's own peak. A failed confirmation, a loss of signal, an elastic restart or a repeated timing preset drops the lock 24 blocks later by tag, counts it in ``CNT_FRAME_LOSS`` and sends ``det_drop``. A datapath reset clears the lock without a count, because it is not bound to a tag (``doc/sync.rst``). The route change of rk_upd keeps every update in snapshot order by the skip rule of ``doc/upd.rst``. ``dv/unit/sync`` cases ``conf_hold`` and ``conf_restart`` and ``dv/unit/upd`` case ``switch`` pass in both builds. At the top level ``false_det`` (``make test``) withdraws the lock of a decoy after 128 blocks with one counted loss, no fine word, pilot slip decision or pilot error from its position, the equalizer streams, the frame position and the frequency words equal to the model across the withdrawal, and the next training locked at 441.7 blocks. ``dprst_detect`` (a datapath reset between a detection and its confirmation) and ``dd_route_los`` pass in ``make test``, and ``los_detect`` (a loss of signal between a detection and its confirmation) has every LLR and event equal to the model but fails on quarter turns late in the run (known issue).
+   * - DR-30
+     - At full width rk_sync's delay line is written with both outputs of a block every cycle. A measurement that reads the 240 training symbols eight at a time takes 30 blocks, more than the line holds, and a report latency of 24 becomes 37 or more.
+     - Moderate
+     - Stores are classified by their port bits per cycle at full width. Flip-flops serve stores read across all entries each beat, and wide banks behind the RAM wrapper serve stores of a block per cycle, with width, depth and ports in the specification. The measurement at the detection reads the training's blocks at one block per cycle, and its read time counts in the report latency and the acquisition budget.
+     - The specification gives the width, depth and ports per cycle of every store behind ``rk_ram`` at full width (Memories). The measurement at the peak read from the delay line a block per cycle is not built, so rk_sync_freq still holds two ``rk_sync_peak`` flip-flop copies of the training window (known issue).

@@ -483,7 +483,7 @@ Write ``t_pqphi(l)`` for ``t_p(a)`` at lags -4 to 4 and 0 at lags -6, -5, 5 and 
 
 ``M_s`` is Hermitian, its entries lie between -878 and 5129, and ``M_s`` would be ``4096 I`` for a white training, so ``t`` keeps the scale of ``c``. ``scripts/gen_upd_hest_fit.py`` writes the three tables into ``rtl/rk_upd_hest_fit_tab.vh`` from ``rk_model.hest``, and ``make lint`` checks the file against it.
 
-The fit takes the lags -4 to 4 (three symbols on each side of the main tap) because the residual channel after CD compensation needs no more. More lags carry more noise, and fewer lags cut off the tails of the pulse and the differential group delay. Note that the confirming training is not averaged in. Its report arrives after block ``r + 178``, beyond the 150 blocks in which the acquisition budget asks for the swap, and it gains only 0.1 dB in the study below.
+The fit takes the lags -4 to 4 (three symbols on each side of the main tap) because the residual channel after CD compensation needs no more. More lags carry more noise, and fewer lags cut off the tails of the pulse and the differential group delay. Note that the confirming training is not averaged in. Its report arrives after block ``r + 178``, and it gains only 0.1 dB in the study below.
 
 Floating-point results of the fit
 """""""""""""""""""""""""""""""""
@@ -716,25 +716,6 @@ The measured advance is -0.17 to -0.23 interpolants, against -0.27 up to the tra
 These settings were chosen by hand runs at the identity start, before the reports were taken 32 blocks late. Taking the report 8 blocks before the swap instead of 64 gave 0.75 to 0.89. With the report 40 blocks back, a filter shift of 4 gave up to 0.98, 5 up to 0.94 and 6 up to 0.91, and with it 90 blocks back a shift of 4 gave up to 0.97. The study's stream holds its delay constant up to the training, so it does not show the lag of the filter. The bit-exact chain of ``hest_acq_swap`` does (below), and the reports taken 32 blocks late follow from it.
 
 The study does not run a timing loop, so a line at ±200 ppm and a loop that is still pulling in at the swap are covered only by the stream's delay ramp. A half-symbol step of the timing loop between the training and the swap moves the Godard phase by half a cycle, which the unwrap cannot tell from a turn of the opposite sign. Such an estimate gets the wrong turn, and rk_tr does not yet add the steps to its report.
-
-Schedule for a swap within 150 blocks
-"""""""""""""""""""""""""""""""""""""
-
-The acquisition budget asks for the swap at block ``r + 150`` at the latest. The shadow writes then start with block ``r + 142``, so every step must end by block ``r + 141``, 39 blocks after the peak. At full width a block arrives every cycle, so the table below counts cycles as blocks. It gives the steps after the peak with every step placed side by side as far as its data allows, against the serial RTL.
-
-.. csv-table::
-   :header: Step, Serial RTL (cycles), Side by side (cycles), Ends by block (side by side)
-
-   "Peak from rk_sync's delay line", , , r + 102
-   "Angle of the peak (rk_sync_cordic)", 1 + 20, 1 + 20, r + 123
-   "Correlation set-up, 41 sample phases", 41, "2, one product per phase", r + 125
-   "Correlation", "60 + 11, six passes in turn", "10 + 11, six passes at once", r + 146
-   "Least-squares fit", "54 + 11, one row per cycle", "27 + 11, two rows per cycle, forward transforms start per set", r + 184
-   "Forward transforms, ramp and sum", "12 + 5 + L + 5", "5 + L + 5 after the last set of the fit", r + 212
-   "Inversion and combination", "128 + 31, two rk_cdiv engines", "16 + 31, sixteen engines", r + 259
-   "Shadow writes and swap", 8, 8, r + 267
-
-Even side by side the swap comes at block ``r + 267``, 117 blocks after the limit. The chain of latencies alone (the angle, the correlation and fit pipelines, one transform and one inversion, about 100 cycles) does not fit into the 39 blocks that are left after the peak, however many engines run. The peak itself comes 102 blocks after the training block, because the report takes 50 blocks (31 of them in rk_mimo) and rk_sync replays the three training blocks from its delay line for another 52. A swap within 150 blocks therefore needs the coarse frequency at the report and every step from the report to the end of the combination within 91 blocks, which the present split between rk_sync and rk_upd cannot give. The side-by-side schedule is not built, and ``RK_EP_HEST`` stays at 576.
 
 Status of the H path
 ^^^^^^^^^^^^^^^^^^^^

@@ -46,7 +46,7 @@ Rockford-DSP is the receive DSP of a pluggable coherent transceiver. The block `
 - H estimation from the first detected training inside rk_upd (`UPD_CFG.HEST_EN`, off after reset), by a least-squares fit over the lags -4 to 4 against the known correlation of the training (`rk_upd_hest_fit`, table from `scripts/gen_upd_hest_fit.py`), with the polarization tracker preset on the swap to the turn it followed since the training (doc/mimo.rst). A drop report frees the H path at once for the next training. A bin whose inversion is flagged copies its active entry, and its fold partner takes the whole weight, so the folded sum stays the identity.
 - A training found on the crossed outputs counts as the first detection and exchanges the rows of the polarization tracker 32 blocks later (`RK_EP_EXCHANGE`), so a blind equalizer that settled with the polarizations exchanged still reaches frame lock.
 - A timing loop that was tracking when a loss of signal began resumes on its held state when the signal returns.
-- Hand-written Verilog-2005, about 26,200 lines in `rtl/`, every multiplier registered on both sides, all storage in flip-flops. The slip delay line of rk_cpr, the delay line of rk_sync, the H ring and the gradient store of rk_upd and the matrix store of the tracker preset sit behind the RAM wrapper `rk_ram`, whose flip-flop array a read-first memory macro can replace.
+- Hand-written Verilog-2005, about 27,700 lines in `rtl/`, every multiplier registered on both sides, all storage in flip-flops. The slip delay line of rk_cpr, the delay line of rk_sync, the H ring and the gradient store of rk_upd and the matrix store of the tracker preset sit behind the RAM wrapper `rk_ram`, whose flip-flop array a read-first memory macro can replace.
 
 ## Layout
 
@@ -77,7 +77,7 @@ make lint test elab formal
 | `make test` | The model's own tests, and beside them one queue of the `ci` group of `dv/tests.txt` (unit tests, both builds for the units whose logic or stimulus depends on the build, and the top-level cases) and every row of the deliberate test bugs in `dv/mutants.tsv` |
 | `make elab` | Yosys (`read_slang`, `proc`, `check -assert`, no latch cells) on the whole reduced build |
 | `make formal` | SymbiYosys proofs of dv/formal (doc/formal.rst): rk_tr elastic accounting, CD and weight swaps on their tags, the AXI4-Lite slave, the tag-addressed delay lines, the rk_cpr unwrap and slip start queue. Eight are unbounded proofs and the queue bound is proved to depth 36. In CI |
-| `make coverage` | Line and branch coverage per unit from runs built with `COVERAGE=1`, and the cover points of the test plan. Outside CI, because instrumenting every run roughly doubles the top-level C++. rk_ingest reads 85.9% of its lines (known issue) |
+| `make test coverage` | The same queue built with `COVERAGE=1`, then line and branch coverage per unit and the cover points of the test plan (`scripts/coverage.py`, exclusions with their reasons in `dv/coverage_exclusions.txt`). It fails under 90% of the lines or branches of a unit, on a cover point that no run hits and on a missing data file. Outside CI, because of its cost on 2 cores (doc/flow.rst) |
 | `make elab-full` | The same Yosys checks on every unit at full width. Outside CI |
 | `make full` | The `full` group of `dv/tests.txt` (full-width builds of the large units, the further acquisition cases, the long runs and the full-width top-level run), then `make elab-full`. Outside CI |
 | `make ber` | The BER points that `dv/top/ber.py --list` names (four per curve, doc/specification.rst), side by side on one top-level build, each with the firmware swap to the matched filter at the measured offset, then `dv/top/ber.py`, which runs the floating-point model with the same step on the same ADC codes and prints the implementation loss against it and against theory and the tracking penalty. Outside CI |
@@ -86,78 +86,68 @@ make lint test elab formal
 | `make mutants` | Every row of `dv/mutants.tsv` alone, on copies of `rtl/`: a test run for the rows marked `yes`, an equivalence proof for the rows marked `eqy`. It ends with a line that counts the rows killed, proved, waived, surviving and without a verdict, and fails on any row that is not killed or proved |
 | `make synth` | Each line of `syn/units.txt` alone, Yosys to ASAP7 RVT cells at the slow corner, then OpenSTA against `syn/constraints.sdc` (1.870 ns). Outside CI |
 | `make pnr` | The OpenROAD flow on one unit from `syn/config.mk`, slow and fast corners. Outside CI |
+| `make netlist` | One netlist of `make synth` in Icarus with the ASAP7 cell models from unknown values, checking that every control output is known after reset (doc/timing.rst). Outside CI |
 
 `make test` ends with a line `N passed, N failed`. Tests that fail and are listed in `dv/known_issues.txt` (and below) are counted apart and do not fail the run. doc/flow.rst describes the test queue, the Verilator builds and their cache, the sharing of model runs and the time records.
 
 ## Results
 
-All figures were measured with the fixed seeds of the tests, in the reduced build unless the row says otherwise. The targets are the requirements' figures. BER figures count a zero LLR as half an error. "This RTL" is the RTL of this tree. The rows of `make test` and the `make full` top-level cases that a row names with this RTL were run on it. The long runs, the throughput runs and the full-width top level ran on the RTL before the DP-16QAM lock rule, the half-symbol timing step, the abort of the H path, the tracker preset and the rk_upd store changes, and their rows say so.
+All figures were measured with the fixed seeds of the tests, in the reduced build unless the row says otherwise. The targets are the requirements' figures. BER figures count a zero LLR as half an error. "This RTL" is the RTL of this tree. Rows that ran on an earlier RTL say which.
 
 | Measurement | Result | Target | Make target |
 | --- | --- | --- | --- |
-| Top level, DP-QPSK at Es/N0 9 dB with 80 samples of dispersion | 768 LLR blocks equal to the model bit for bit, 22 timing stuffs and no slip as in the model, BER 3.96e-3: 0.52 dB from theory and 0.14 dB from the floating-point model at this point | every LLR equal to the model, exact accounting | `make test` (`top.awgn_qpsk`) |
-| Top level, DP-16QAM at Es/N0 16 dB | 768 blocks equal to the model, BER 6.03e-3: 1.38 dB from theory and 0.44 dB from the floating-point model at this point | as above | `make test` (`top.awgn_16qam`) |
-| Resets, tagged swaps and commands: hardware and datapath reset in mid-traffic (also in the wide timing gear), CD swap, weight swap, both in one block, commit, QPSK to 16QAM change, a timing stuff on a training sequence, a freeze of 100 blocks | every LLR equal to the model, frame lock regained after each reset, counters equal to the model | every LLR equal to the model | `make test` (`top.rst_mid`, `dprst_mid`, `dprst_wide`, `cd_swap`, `mimo_swap`, `joint_swap`, `commit`, `mode_change`, `stuff_train`, `freeze_mid`) |
-| Performance monitor and tap readout | every LLR, `MON_*` register and pilot error counter equal to the model. `MON_SNR` reads 9.41 and 9.40 dB on a 9 dB channel and 12.13 and 12.12 dB on a 12 dB channel. In `tap_read` every CD coefficient, the tracker matrix and all 1,024 weights equal the model, but `MON_SNR` reads 6.92 and 6.86 dB (known issue) | SNR within 1.5 dB (doc/ctl.rst), taps equal to the model | `make test` (`top.mon_snr9`, `mon_snr12`, `tap_read`) |
-| DP-16QAM equalizer lock from the decision error (lock at D >= 16E, release at D < 14E over 16 tags) | the rk_ctl unit test passes 6,356 checks in the reduced build and 3,212 at full width. After a weight write under freeze leaves both outputs at half gain (`eq_relock_16qam`) or mixed by 45 degrees (`eq_mix_16qam`), lock falls 13 blocks after the swap and is regained 893 and 605 blocks after it, `CNT_EQ_LOSS` equal to the model, on this RTL | lock released for an output at half gain or mixed | `make test` (`ctl`), `make full` (`top.eq_relock_16qam`, `eq_mix_16qam`) |
-| Acquisition under the target conditions (80 samples of dispersion, 200 kHz, 2 GHz, 1 Mrad/s, Es/N0 at BER 1e-2), full-width latency added | every LLR equal to the model in every case. Frame lock at 440.7 to 442.7 blocks where it meets the target while it waited for the confirmation, and at the first detection 313.7 blocks in `acq_qpsk_1`, `acq_16qam_1`, `false_det`, `rot40`, `pdl_reset`, `pdl_dprst` and `dprst_detect` (`make top-CASE`). DP-QPSK equalizer lock at 131.8 blocks (`acq_qpsk_1`). DP-16QAM equalizer lock at 575.6 to 591.6 blocks, after the frequency word of the frame (known issue). `false_det`, `rot40`, `freq_edge_p`, `clip_los` (relock 241.1 blocks after the signal returns), `acq_qpsk_2`, `acq_qpsk_3`, `acq_qpsk_missed`, `freq_in_p`, `acq_qpsk_p3_11`, `acq_qpsk_p3_13` and `acq_qpsk_p119_11` to `acq_qpsk_p119_13` pass on this RTL. `pdl_reset`, `pdl_dprst`, `freq_edge_m`, `freq_in_m`, `acq_qpsk_miss`, `acq_qpsk_4` to `acq_qpsk_6` and `acq_qpsk_p0_11` to `acq_qpsk_p0_13` fail (known issues) | frame and equalizer lock within 512 blocks | `make test` (`top.acq_qpsk_1`, `acq_16qam_1`, `false_det`, `rot40`, `freq_edge_p`, `clip_los`, `pdl_reset`), `make full` (the others) |
-| Polarization on each output, every block at its best quarter turn (doc/specification.rst) | own polarization 0.016 to 0.055, the other one 0.41 to 0.48 in the acquisition cases. A self-test shows that exchanged outputs fail and quarter turns on half the blocks pass, in DP-QPSK and DP-16QAM | own below 0.25 and below the other | `make test` (model test `test_polcheck.py` and every acquisition case) |
-| Near-singular H under 10 dB of polarization-dependent loss, weights read after the training-derived swap | all 1,024 weights equal to the model's estimate swapped in before the read, 57 fold pairs with exactly one flagged bin, their folded sums within 1.43 x 2^-12 of identity, `CNT_SINGULAR` 57 and `CNT_SWAP_TRAIN` 1 equal to the model | W·H within 2^-9 of identity | `make test` (`top.pdl_fold`) |
-| H path from the training, QPSK at Es/N0 12 dB, 2 GHz | 1,024 LLR blocks equal to the model, frame lock at 441.7 blocks and equalizer lock at 132.8 with the full-width latency, both held to the end | every LLR equal to the model | `make test` (`top.hest_acq`) |
-| Implementation loss and tracking penalty at BER 1e-2, four points per curve from 0 to +1.5 dB above the closed form, 5,936 to 9,327 bit errors per point from block 512, every LLR equal to the model, one seed per point, with the firmware swap to the matched filter at the measured offset (doc/specification.rst) at block 477, on this RTL | DP-QPSK crosses 1e-2 at 7.65 dB with the 1 Mrad/s rotation (floating-point model 7.60 dB) and 7.61 dB without it: 0.05 dB from the floating-point model, 0.32 dB from theory, tracking penalty 0.05 dB. DP-16QAM crosses at 14.57 dB (floating-point model 14.54 dB) and 14.59 dB: 0.03 dB from the floating-point model, 0.67 dB from theory, tracking penalty -0.01 dB. Without the swap, on the RTL before this round, DP-16QAM was 1.26 dB from theory | 0.3 dB from the floating-point model, 1.0 dB from theory, 0.5 dB tracking | `make ber` |
-| Long runs at the reference Es/N0 with the 1 Mrad/s rotation, 256-block windows from block 512, on the RTL before this round | DP-QPSK (6,656 blocks): windows 1.45e-2 to 2.08e-2 against 1.76e-2, 0.7 slips per 10^6 symbols. DP-16QAM (4,608 blocks): windows 1.66e-2 to 2.17e-2 against 2.13e-2, 8.1 slips per 10^6. Locks held in every window, every LLR equal to the model | every window within twice the BER of the point (doc/specification.rst) | `make full` (`top.slip_qpsk`, `slip_16qam`) |
-| Throughput, 10^6 symbols per polarization with the line at +200 and -200 ppm, on the RTL before this round | no dropped sample, 17 stuffs and 18 timing slips at +200 ppm and 530 and 0 at -200 ppm, equal to the model, every LLR equal to the model, line symbols against those made +0.8 (bound 2.0) and +4.6 (bound 5.9) | zero dropped samples, exact count | `make full` (`top.thru_p200`, `thru_m200`) |
-| Full-width top level (160 lanes, one beat per block), on the RTL before this round | 262 LLR blocks equal to the model and 256 equal to the reduced run, counters and status equal to the model, largest flag-ring read lag 52 of 64 blocks. A flat Verilator build of 3,272 s on the shared machine | both builds bit-identical | `make full` (`top.full_width` at 16 and 160) |
-| rk_tr | 10^6 symbols at 0 and 400 ppm slow at full width without a lost interpolant. Pull-in from ±400 ppm: mean step error -157 and 14 in the first frame. Interpolator in-band error -31.9 dB. Phase margin 63 and 51 degrees (narrow gear), 40 and 37 degrees (wide gear). One flagged overflow beyond the clock contract. The half-symbol step fires in `tr.hold` and leaves every interpolant equal to the model in both builds | exact count at ±200 ppm, pull-in 450 and 150, in-band error -26 dB (doc/tr.rst) | `make test` (`tr.*`, model tests `test_farrow_inband_error`, `test_loop_margins`, `test_half_step`) |
-| rk_fft, rk_cdiv | rk_fft largest error 0.43 (forward) and 0.41 (inverse) of its bound (doc/fft.rst), both builds identical. rk_cdiv worst max\|WH - I\| 2^-10.47 over 5,656 matrices | within the bound, 2^-9 | `make test` (`fft`, `cdiv`) |
-| rk_sync, thirteen cases, and at full width | lock at the first detection, confirmation, and withdrawal on a failed confirmation, a hold and a restart, every lock change, report, exchange request, peak and word equal to the model, fine words at ±4 GHz within 111 of the true offset, the coarse peak of a first detection 49 to 57 cycles after its report (40 to 48 at full width, bound 52), full width equal to the reduced build | every event equal to the model | `make test` (`sync.*`), `make full` (`sync` at 160) |
-| H estimation path alone, training at frame offsets 0, 48, 100 and 119, 0 to 4 GHz, both builds | H within 14.9 LSB of the least-squares reference and 0.027 rms of the true channel (bound 0.2), W·H within 0.222 x 2^-9 of identity, a dropped detection writes nothing, and a drop followed by the next training frees the path and swaps at r + 575 | 2^-9 | `make test` (`hest.*`), `make full` (the same at 160) |
-| Tracker preset at the training-derived swap | the preset and the turned rate equal to the model in both builds (`preset` case, 284 blocks) | equal to the model | `make test` (`mimo`) |
-| rk_cpr | injected 90 and 180 degree steps counted once with at most 1 damaged block, every slip decided on the same block as the model, mean phase error 0.073 and 0.099 degrees on noiseless QPSK, full width equal to the reduced build. At the QPSK threshold 4 and 2 search slips in 16 frames (known issue) | at most 2 damaged blocks, zero slips | `make test` (`cpr.*`), `make full` (`cpr` at 160) |
-| rk_ingest, loss of signal and restart on block tags | group flags equal to the model on every beat in both builds, rk_tr flags of 499 blocks equal to the model, the loop resuming on its held state after a hold | equal to the model in both builds | `make test` (`ingest.*`, `tr.hold`, `cpr.step_unlock`) |
-| rk_ctl and rk_demap, both builds | every register, counter, monitor field and tap readout equal to the unit model, `W_DATA` refused before 8 frozen blocks, under a loss of signal alone and after a soft reset | equal to the model | `make test` (`ctl`, `demap`) |
-| Loss budget, floating point, second-order tracker, from block 1024 | DP-QPSK 0.68 dB from theory: timing +0.04, CD filter +0.09, blind update +0.38, phase search +0.13. DP-16QAM 1.18 dB: timing +0.20, blind update +0.69, phase search +0.23, tracker +0.03 (doc/budget.rst) | 1.0 dB from theory | `make budget` |
-| Matched filter at the measured offset, floating point | a CD table with the matched filter moved to the `FREQ.WORD` read after frame lock, swapped in at block 416, gives DP-16QAM 1.44e-2 to 1.51e-2 against 2.07e-2 to 2.10e-2 (0.60 to 0.67 dB) and DP-QPSK 1.19e-2 against 1.53e-2 (0.38 dB), without loss of lock and without harm at 0 and ±4 GHz. This study led to the firmware step of the specification | reported | `make offset-study` |
-| Update error with the second-order tracker, floating point, seeds 31 and 41 | decision-directed error against blind: DP-QPSK 0.58 against 0.63 dB, DP-16QAM 1.25 to 1.28 against 1.26 to 1.28 dB, and 1.29 to 1.33 dB with the longer loop it needs. The specification keeps the blind error (doc/upd.rst) | reported | `make upd-study` |
-| Tracker, training fit and preset, floating point | second-order tracker: tracking penalty 0.01 and 0.00 dB at `ber_16qam_b` and `ber_qpsk_b` with the plan's CD table. Training fit: error power after the swap 0.41 to 0.64 dB below the converged blind weights with ideal timing. Preset at a swap at r + 576 under 1 Mrad/s: error power after the swap 0.88 to 0.94 times that before it, 1.8 to 6.0 times with the tracker at identity, and 1.47 to 3.10 times with the sampling moved by 0.27 interpolants | after the swap no higher than before | `make tracker-study`, `make hest-study` |
-| Timing pull-in, floating point, ten top-level channels | with the half-symbol step the timing phase comes within 45 degrees of lock 133 and 60 blocks into tracking at -4 and -3.88 GHz (344 and 379 without it). BER 0.32 to 5.0e-2 on `acq_qpsk_p3_11` and 0.47 to 3.4e-2 on `tap_read`, unchanged on the passing channels | reported | `make tr-study` |
-| Deliberate test bugs, 35 rows | 26 killed and 9 proved equivalent, none waived and none surviving, every row on its line. Every proof runs at `LANE_SAMPLES` = 16, and row 37 holds only under its input rule (known issue) | every one killed or proved equivalent, at most two waived | `make test` (mutants step) |
-| CI time | 2 cores (`taskset -c 0,1`, with `make ber` and six top-level cases on the other cores for its first 45 minutes): 72.7 minutes (4,360 s) and 143 CPU-minutes for a clean clone with an empty HOME, lint (1,834 s) and elab (649 s) beside the test queue, `make test` at 79 passed, 0 failed and 6 listed known issues failing. 8 cores, nothing else running: 24.2 minutes (1,450 s) and 182 CPU-minutes, with the same counts | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
+| Top level, DP-QPSK at Es/N0 9 dB with 80 samples of dispersion | 768 LLR blocks equal to the model bit for bit, exact symbol accounting. BER 3.96e-3 counted from block 370 (the confirming frame start and the slip delay line after it): 0.52 dB from theory and 0.14 dB from the floating-point model, on this RTL | every LLR equal to the model, exact accounting | `make test` (`top.awgn_qpsk`) |
+| Top level, DP-16QAM at Es/N0 16 dB | 768 blocks equal to the model. BER 6.02e-3 from block 370: 1.38 dB from theory and 0.47 dB from the floating-point model, on this RTL | as above | `make test` (`top.awgn_16qam`) |
+| Resets, tagged swaps and commands: hardware and datapath reset in mid-traffic (also in the wide timing gear and between a first detection and its confirmation), CD swap, weight swap, both in one block, QPSK to 16QAM change, a timing stuff and a timing slip on a training sequence, freezes taken and refused | every LLR equal to the model, frame lock regained after each reset, counters equal to the model. The register commit case `commit` fails on its quarter turns (known issue) | every LLR equal to the model | `make test` (`top.rst_mid`, `dprst_mid`, `dprst_wide`, `dprst_detect`, `cd_swap`, `mimo_swap`, `joint_swap`, `mode_change`, `stuff_train`, `slip_train`, `freeze_mid`, `freeze_take`, `freeze_refuse`) |
+| Acquisition budget, worst training position, at the full-width status port | frame lock at the first detection by block 308 with the reset settings and by block 404 with the settings of the impaired channel, in both modes. The confirmation reaches the frame outputs by block 435 (531) and gates only what needs a trusted frame position (doc/specification.rst) | frame and equalizer lock within 512 blocks | doc/specification.rst |
+| Acquisition under the target conditions (80 samples of dispersion, 200 kHz, 2 GHz, 1 Mrad/s, Es/N0 at BER 1e-2), full-width latency added, on this RTL | every LLR equal to the model. `acq_qpsk_1` frame lock 313.7 and equalizer lock 131.8 blocks, `acq_16qam_1` 313.7 and 367.6. At the worst training position of the budget (training block 303, the first one after the search starts) frame lock comes at 412.7 blocks in both modes and equalizer lock at 132.8 (DP-QPSK) and 239.6 (DP-16QAM). `false_det`: a decoy training takes frame lock at its detection, the missing confirmation withdraws it 128 blocks later with one counted loss, no fine word, pilot slip decision or pilot error from the withdrawn position, the equalizer streams and frame position equal to the model, and the next training locks at 441.7 blocks. `clip_los` relocks 113.1 blocks after the signal returns | frame and equalizer lock within 512 blocks | `make test` (`top.acq_qpsk_1`, `acq_16qam_1`, `acq_qpsk_worst`, `acq_16qam_worst`, `false_det`, `clip_los`, `pdl_reset`, `rot40`, `freq_edge_p`) |
+| Further acquisition cases, on the RTL before frame lock at the first detection | every LLR equal to the model. Frame lock at 440.7 to 442.7 blocks in `acq_qpsk_2` to `_6`, `acq_16qam_2` to `_6`, the `p0`, `p3` and `p119` sets of both modes, `pdl_dprst`, `freq_edge_p`, `freq_in_p` and `rot40`. DP-16QAM equalizer lock at 367.6 blocks in every DP-16QAM case. `acq_qpsk_p3_11` fails on its quarter turns (known issue) | frame and equalizer lock within 512 blocks | `make full` |
+| DP-16QAM equalizer lock from the spread of the output power about the Godard radius over 32 tags, on the RTL before frame lock at the first detection | the rk_ctl unit test passes in both builds. After a weight write under freeze leaves both outputs at half gain (`eq_relock_16qam`) or mixed by 45 degrees (`eq_mix_16qam`), lock falls at block 1119 and 1151 (swap at 1106) and is regained at 2047 and 1663, `CNT_EQ_LOSS` equal to the model | lock released for an output at half gain or mixed | `make test` (`ctl`), `make full` (`top.eq_relock_16qam`, `eq_mix_16qam`) |
+| Update error modes (`UPD_CFG.ERR_MODE`), on this RTL | constant-modulus and radius-directed errors on the tracker route. Under the confirmed frame lock the carrier route takes the known-symbol error on training and pilots and, in code 2 under the update lock, the decision-directed error, from rk_cpr's corrected symbols turned back by the carrier phase (doc/upd.rst). The unit cases `carrier`, `decision`, `decision_qam16` and `switch` pass in both builds with every update and swap equal to the model. `dd_qpsk`, `dd_route_16qam`, `dd_route_los` (a loss of signal that ends the update lock and brings back the blind error on its tag) and `err_commit` pass with every LLR equal to the model | every update equal to the model | `make test` (`upd.*`, `top.dd_qpsk`, `dd_route_16qam`, `dd_route_los`, `err_commit`) |
+| Performance monitor and tap readout | every LLR, `MON_*` register and pilot error counter equal to the model, `MON_SNR` within 1.5 dB of the channel on 9 and 12 dB channels. In `tap_read` every CD coefficient, the tracker matrix and all 1,024 weights equal the model (it fails on its quarter turns, known issue) | SNR within 1.5 dB (doc/ctl.rst), taps equal to the model | `make test` (`top.mon_snr9`, `mon_snr12`, `tap_read`) |
+| Polarization on each output, every block at its best quarter turn, and the quarter turn of every block under confirmed frame lock (doc/specification.rst) | own polarization 0.016 to 0.022, the other one 0.46 to 0.48 in the acquisition cases of this RTL. A self-test shows that exchanged outputs fail and quarter turns on half the blocks pass | own below 0.25 and below the other, at most two wrong blocks per counted slip | `make test` (model test `test_polcheck.py` and every top-level case) |
+| Near-singular H under 10 dB of polarization-dependent loss, weights read after the training-derived swap | all 1,024 weights equal to the model's estimate, every fold pair with one flagged bin within 2^-9 of identity, `CNT_SINGULAR` and `CNT_SWAP_TRAIN` equal to the model | W·H within 2^-9 of identity | `make test` (`top.pdl_fold`) |
+| Implementation loss and tracking penalty at BER 1e-2 with the firmware swap to the matched filter at the measured offset, four points per curve, 5,936 to 9,327 bit errors per point from block 512, on the RTL before frame lock at the first detection and the carrier route | DP-QPSK 0.05 dB from the floating-point model, 0.32 dB from theory, tracking penalty 0.05 dB. DP-16QAM 0.03 dB, 0.67 dB and -0.01 dB | 0.3 dB from the floating-point model, 1.0 dB from theory, 0.5 dB tracking | `make ber` |
+| Long runs at the reference Es/N0 with the 1 Mrad/s rotation, on an earlier RTL | DP-QPSK (6,656 blocks) windows 1.45e-2 to 2.08e-2 against 1.76e-2, 0.7 slips per 10^6 symbols. DP-16QAM (4,608 blocks) 1.66e-2 to 2.17e-2 against 2.13e-2, 8.1 slips per 10^6. Locks held, every LLR equal to the model | every 256-block window within twice the BER of the point | `make full` (`top.slip_qpsk`, `slip_16qam`) |
+| Throughput, 10^6 symbols per polarization at +200 and -200 ppm, on an earlier RTL | no dropped sample, stuffs and slips equal to the model, every LLR equal to the model | zero dropped samples, exact count | `make full` (`top.thru_p200`, `thru_m200`) |
+| Full-width top level (160 lanes, one beat per block), on an earlier RTL | 262 LLR blocks equal to the model and 256 equal to the reduced run, counters and status equal | both builds bit-identical | `make full` (`top.full_width` at 16 and 160) |
+| rk_tr | 10^6 symbols at 0 and 400 ppm slow at full width without a lost interpolant, pull-in from ±400 ppm, interpolator in-band error -31.9 dB, phase margins 63 and 51 degrees (narrow gear), 40 and 37 (wide gear). The half-symbol step, the repeated preset and the Godard phase report equal to the model in both builds | exact count at ±200 ppm, in-band error -26 dB (doc/tr.rst) | `make test` (`tr.*`) |
+| rk_sync, thirteen cases, both builds | lock at the first detection, confirmation, withdrawal on a failed confirmation, a hold and a restart, every lock change, report, exchange request, peak and word equal to the model, full width equal to the reduced build. False detection at most 1.6e-15 per frame of random data at the reset threshold | every event equal to the model | `make test` (`sync.*`), `make full` (`sync` at 160), `python3 dv/unit/sync/probability.py` |
+| rk_fft, rk_cdiv, H path, tracker preset, rk_cpr, rk_ingest, rk_ctl, rk_demap | each unit equal to its model in both builds: rk_fft within 0.43 of its bound, rk_cdiv worst max\|WH - I\| 2^-10.47, H within 0.027 rms of the channel, injected carrier steps counted once with at most one damaged block, rk_ingest clamp and loop bounds reached (`ingest.clamp`, `ingest.saturate`). The phase search slips at the QPSK threshold (known issue) | as in each unit page | `make test` |
+| Formal proofs | 9 properties: 8 unbounded proofs, the rk_cpr slip start queue bounded to depth 36, none failed | every property proved | `make formal` |
+| Coverage, on the RTL before the final merge of the acquisition and carrier-route changes | 68 runs (every unit row of the `ci` group in both builds and four top-level cases): every unit at 97.0% of its lines or more and 93.9% of its branches or more, rk_ingest at 100%. 20 of the 21 cover points hit, `access_after_dp_reset` only in top-level runs outside that subset | 90% of the lines and branches of every unit | `make test coverage` |
+| Layout | rk_recip (7,206 cells), rk_cmul (13,095), rk_sync_cordic (3,790) and rk_tr_farrow (13,496): every net routed, no routing DRC violation, setup and hold met at WC and BC (worst BC hold +16.2 ps) | all routed and met at 1.870 ns | `make pnr` |
+| Deliberate test bugs, 35 rows | CI_MUTANTS | every one killed or proved equivalent, at most two waived | `make test` (mutants step) |
+| CI time | CI_TIME | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
+| Floating-point studies | loss budget DP-QPSK 0.68 dB and DP-16QAM 1.18 dB from theory (doc/budget.rst). Matched filter moved to the measured offset: 0.60 to 0.67 dB gain in DP-16QAM. Tracker preset with the blind response G and the timing turn of the weights: error power after the training-derived swap 0.81 to 0.95 times that before it, 2.3 to 18 times with only one of the two (doc/upd.rst). Half-symbol timing step: lock within 45 degrees 133 and 60 blocks into tracking at -4 and -3.88 GHz | reported | `make budget`, `make offset-study`, `make hest-study`, `make tr-study`, `make tracker-study`, `make upd-study` |
 
 ### Unit timing
 
-`make synth` maps each line of `syn/units.txt` alone to ASAP7 RVT cells and times it at the slow corner before layout. doc/timing.rst holds the table. Every line that finished meets 1.870 ns, the closest being rk_cpr (+5.3 ps) and rk_tr_godard (+15.0 ps). The lines without a figure are listed under known issues.
+`make synth` maps each line of `syn/units.txt` alone to ASAP7 RVT cells and times it at the slow corner before layout. doc/timing.rst holds the table. Every line that finished meets 1.870 ns. rk_upd whole reads +156.8 ps with its children timed through their models, rk_upd_hest +191.2 ps and rk_upd_transform +948.2 ps, and rk_tr at full width +40.3 ps after its CORDIC stage was split. The closest lines are rk_cpr (+5.3 ps) and rk_tr_godard (+15.0 ps).
 
 Checks that were not run, and why:
 
-- Verilator lint and Yosys elaboration of the whole full-width design do not fit the machine (Verilator needed more than 10 GB). `make lint` reads the full-width build unit by unit, `make elab-full` does the same in Yosys outside CI, and slang reads both builds whole.
-- `make full` was not run as a whole on this RTL. Its reduced top-level cases that cover acquisition, the H path, the lock rule, the range edge and the BER points ran on this RTL (the rows above name them). The long runs, the throughput runs and the full-width top level last ran on the RTL before this round. The full-width unit lines of rk_tr, rk_mimo, rk_ctl and the H path ran on the branch of their own change. `make elab-full` was not run.
-- `make synth` has not finished every line of `syn/units.txt` (see unit timing), and its timing is before layout with an ideal clock. `make pnr` was not run with this RTL.
-- Coverage and formal proofs are not set up yet.
-- `make budget`, `make upd-study`, `make tr-study` and `make offset-study` ran step by step or per modulation rather than as whole targets.
+- Verilator lint and Yosys elaboration of the whole full-width design do not fit the machine. `make lint` reads the full-width build unit by unit, `make elab-full` does the same in Yosys outside CI, and slang reads both builds whole.
+- `make full` was not run as a whole on this RTL. Its rows above say which RTL they ran on.
+- `make synth` has no figure for rk_sync_corr and rk_cpr_window_bank at full width, and the reduced rk_tr and rk_tr_ted lines were not rerun after the CORDIC change. `make pnr` ran only on the four pieces above.
+- `make test coverage` and `make ber` were not run on this RTL.
 
 ## Known issues
 
 | Issue | Reason or best figure |
 | --- | --- |
-| Acquisition target missed | Frame lock now comes at the first detection, by block 308 at the full-width status port for the worst training position (404 with the settings of the impaired channel), against 512 (doc/specification.rst). Equalizer lock from the training-derived weights comes no earlier than block 889 in DP-QPSK and 1022 in DP-16QAM. The training-derived swap lands 576 blocks after its training (`RK_EP_HEST`) against 150. doc/upd.rst counts the schedule with every H path step side by side and sixteen rk_cdiv engines, and the swap would still come at r + 267, so that schedule was not built. |
-| DP-16QAM equalizer lock late | Equalizer lock is now judged on the decision error at rk_cpr's output, so it waits for the frequency word of the frame: 591.6 blocks with the full-width latency in `acq_16qam_1` (`make test`) and 575.6 to 591.6 in `acq_16qam_2` to `acq_16qam_6` and the six edge cases (`make full`), against 512. In the model D / E stays at 11.5 to 11.9 dB until rk_cpr takes the frequency word 56 blocks after frame lock, and then steps to 13.4 dB. The BER points are therefore judged on locks reached before their count starts at block 512 (doc/specification.rst), and the acquisition target on the acquisition cases. |
-| Acquisition cases that fail | With frame lock at the first detection `pdl_reset` (313.7 blocks) and `acq_qpsk_miss` (392.7 blocks) pass, and `clip_los` fails on the quarter turns of the blocks at the start of its loss of signal (dv/known_issues.txt). Before that, `pdl_reset` (`make test`) and `pdl_dprst` (`make full`) reached frame lock at 569.7 blocks with the full-width latency. Under 10 dB PDL the first training comes before equalizer lock while the outputs are still mixed (correlation 222 and 224 where 256 is needed), and the floating-point model misses it with either tracker loop. `freq_edge_m` and `freq_in_m` (-4 and -3.88 GHz, `make full`) locked at 569.7 blocks and `acq_qpsk_miss` at 520.7 blocks, and with frame lock at the first detection they pass at 441.7, 441.7 and 392.7 blocks, as does `pdl_dprst` at 313.7. `acq_qpsk_p0_11` to `acq_qpsk_p0_13` and `acq_qpsk_4` to `acq_qpsk_6` (`make full`) have every LLR equal to the model, but `CNT_CYCLE_SLIP` and `st_slip` read two or three more slips at the end of the run than the model, counted after the last compared block. They passed before this round's merge. Not traced. |
-| Training-derived weights worse than the blind ones | On this RTL the drop report frees the H path, so `hest_ref_qpsk`, `hest_ref_16qam`, `resp_2g` and `resp_4g` now make their training-derived swap. After it the decision error power is 1.18 to 1.22 times that before it in `hest_ref_*` (3.2 times in `hest_acq_swap`), equalizer lock falls 9 blocks after the swap in `hest_ref_qpsk` and `hest_acq_swap`, and the intersymbol interference reads -16.9 dB (`resp_2g`, `make test`) and -14.7 dB (`resp_4g`) against -25 dB (`make full`). The tracker preset (DR-23) is built, but rk_tr's sampling phase moves by about 0.27 interpolants between the training and the swap, and the linear phase across the bins that would take it out is not built. In floating point the preset with that phase brings the error power to 0.75 to 0.88 times that before the swap (`make hest-study`). |
-| Matched-filter swap | The implementation-loss targets are met with the firmware swap to the matched filter at the measured offset, which the specification now makes part of the configuration under the target conditions. Without it DP-16QAM was 1.26 dB from theory. The long runs (`slip_qpsk`, `slip_16qam`) and the acquisition cases do not run the swap, the reload of the bring-up table before a reacquisition has not been run, and at full width the 256 writes take thousands of blocks, so the swap comes much later than the block 477 of the reduced build. |
-| Wrong quarter turns after lock | `joint_swap_live` (`make full`) leaves X 288 and Y 270 of 1,066 frame-locked blocks with a wrong quarter turn, mostly while the 1,024 `W_DATA` writes of the reduced build keep the tracker frozen on the rotating channel, and X 105 and Y 80 of the 424 locked blocks after the joint swap. `joint_swap_rot` (adaptation frozen from the start, figures printed only) reads its outputs nearer the other polarization (0.37 against 0.15). In the acquisition cases the quarter turns of the locked outputs are printed, not judged: 0 to 5 of about 300 locked blocks per output. |
-| `top.tap_read` fails | Every LLR, monitor register and tap read equals the model, but `MON_SNR` reads 6.92 and 6.86 dB on the 9 dB channel. The timing preset of this realization lands about 300 units off the line with the reset `ACQ_LOG2`, and the half-symbol step cannot remove a frequency error. `ACQ_LOG2` = 7 at reset locks it in floating point but puts frame lock of the AWGN cases one frame later (`make tr-study`). |
-| `cpr.step`, `cpr.noslip` fail | With the 33-symbol window of the requirements the phase search slips a quadrant about once every five frames per polarization at the QPSK threshold SNR, also in floating point. Every slip is counted once and corrected from its own block with at most one damaged block, but the count is not zero. |
-| Tracker preset | A first detection that comes while an H estimate is in flight, without a drop, replaces the captured matrix, and a row exchange in the 19 blocks before the swap leaves the turned rate in the old row order (doc/mimo.rst). A swap whose training block never reached the store restarts the tracker at identity. None of these has a test. |
-| DP-16QAM lock at a mode change | After a change to DP-16QAM the status shows rk_mimo's lock on the new-mode blocks until the first of them reaches the monitor, where the model shows the lock of the old-mode blocks. A change of lock in that gap would make `CNT_EQ_LOSS` differ from the model. Found by reasoning, `mode_change` passes. |
-| Tag rules without a test | No test drives a freeze across a detection report. A drop that reaches an estimate already writing its weights (about 449 blocks after its training) still acts by cycle. |
-| Mutant row 37 | It is proved equivalent only at `LANE_SAMPLES` = 16 and only for CD streams in which beat 0 never comes on two cycles in a row. Every proof of the table runs at `LANE_SAMPLES` = 16. |
-| Unit timing incomplete | rk_upd_transform, rk_upd_hest and rk_upd whole have no figure, so rk_upd_hest_fit's port paths (-11.2 ps with the standard input delay) and the step path from the gradient store RAM through rk_upd_write are not judged in a parent. That path holds a 15-bit rounding add and a 15-bit subtraction in one stage, against the house rule of one add of that width per stage. At full width rk_sync_corr stopped at its 10 GB cap in an earlier run and rk_cpr_window_bank has not been run. rk_tr at full width was not rerun after the half-symbol step. |
-| Timing margins before layout | None of the lines that finished misses 1.870 ns. rk_cpr meets it by 5.3 ps, rk_tr_godard by 15.0 ps and rk_mimo_trk by 41.2 ps. The models of the RAMs behind rk_ram are four-word flip-flop copies without a macro's access time. Hold slack before clock-tree synthesis reaches -64.0 ps and is reported only. `make pnr` has not been run with this RTL. |
-| Area | rk_sync_peak has about 119,000 cells in either build and rk_sync_freq holds two. The 28-block slip delay line of rk_cpr is a RAM of about 330,000 bits behind `rk_ram`, and the slip start queue (160 bits, at most 15 entries, asserted by `rk_cpr_line_fix_chk`) sits in flip-flops. |
+| A missed first training with the impaired settings | With the settings of the impaired channel a first training that the search misses puts frame lock at block 532 of the budget, 20 blocks after the target. With the reset settings `acq_qpsk_miss` (`make full`) locked at 392.7 blocks on the frame search branch before the final merge. |
+| Polarization at 45 degrees with the equalizer at identity | `pol45_identity` (`make full`) takes frame lock at 209.7 blocks, but its outputs stay mixed and equalizer lock comes at 753.9 blocks, against 512, and most locked blocks leave with a wrong quarter turn because the pilot slip decisions run on mixed outputs. |
+| First frame under an unconfirmed lock | Between the first detection and its confirmation the pilots do not correct rk_cpr's quarter turn, so the LLRs of that frame carry the phase search's quarter turn (BER 1.56e-2 in `awgn_qpsk` counted from the first frame start, 3.96e-3 from block 370). rk_demap's frame start follows the unconfirmed lock, so a FEC sees the frame starts of a false detection until it is withdrawn. A datapath reset clears frame lock without a count in `CNT_FRAME_LOSS`, because it is not bound to a tag. A confirmation moved by one symbol runs in the model tests only. |
+| Wrong quarter turns under confirmed lock | `tap_read` (after its repeated timing preset), `commit` (the FFT_SCALE commit doubles the DP-16QAM level), `los_detect` (blocks 908 to 1023), `acq_qpsk_p3_11` (output BER 0.18), `det_in_flight` and `joint_swap_live` leave more wrong quarter turns than two per counted slip, every LLR equal to the model (dv/known_issues.txt gives the figures). |
+| Line at -200 ppm with the H path | `hest_ppm_m` (`make full`) slips a cycle every 8 blocks from block 371 with a payload BER of 0.39 to 0.50, misses three trainings and loses frame lock at block 846, also with `UPD_CFG.HEST_EN` off. The model's coarse word at lock reads 135 MHz low. Not traced. |
+| Training-derived weights worse than the blind ones | After the training-derived swap the decision error power is 1.18 to 3.20 times that before it and equalizer lock falls a few blocks after the swap in `hest_ref_qpsk`, `hest_ref_16qam`, `hest_acq_swap`, `hest_cross`, `hest_phase`, `hest_ppm_p`, `hest_pull`, `preset_in_flight` and `preset_exchange`, and the intersymbol interference reads -16.9 and -14.7 dB in `resp_2g` and `resp_4g` against -25 dB. The timing turn of the weights (DR-28) and the preset in the frame of the blind response (DR-27) are specified and in the bit-exact model, switched off, and of the RTL only rk_tr's Godard phase report is built. With both switched on in the bit-exact model the ratio is still 1.29, 1.19 and 1.14 in `hest_acq_swap`, `hest_ref_qpsk` and `hest_ref_16qam`, a further loss that is not traced. A second first detection or a row exchange before the swap replaces the captured matrix, so the tracker restarts at identity. |
+| `cpr.step`, `cpr.noslip` fail | With the 33-symbol window of the requirements the phase search slips a quadrant about once every five frames per polarization at the QPSK threshold, also in floating point. Every slip is counted once and corrected from its own block with at most one damaged block. |
+| Matched-filter swap | The implementation-loss targets are met with the firmware swap to the matched filter at the measured offset. Without it DP-16QAM was 1.26 dB from theory. The long runs and the acquisition cases do not run the swap, and at full width its 256 writes take thousands of blocks. |
+| Coverage outside CI | Instrumenting the queue adds an estimated 2,900 to 5,400 CPU seconds, which would take `.ci/run` on 2 cores to about 97 to 118 minutes (doc/flow.rst), so the test command leaves it out. The coverage figures above come from the tree before the final merge. |
+| Layout | Pieces whose RAM macros or flip-flops are fed straight from the block ports fail hold at clock-tree synthesis against the 20 ps minimum input delay (`rk_sync_line` by 328.9 ps, `rk_tr_pi` by 136.2 ps), which needs a decision on how block ports are constrained. rk_ingest, rk_mimo_trk_preset and rk_cdiv exceed the 8 GB cap of a layout here. The netlist of the whole reduced chain does not fit the machine (rk_cpr_bps alone passed 11 GB flattened), so `make netlist` ran on three parts of rk_upd only. |
+| Unit timing | rk_sync_corr and rk_cpr_window_bank at full width have no figure. rk_upd_carrier puts several adds in its frame-position stage and a 38-bit add and compare in its window sum, within its +216.7 ps of slack but against the house rule of one wide add per stage. Hold slack before clock-tree synthesis is reported only. The RAM models behind rk_ram are flip-flop copies without a macro's access time. |
+| Area | rk_sync_freq holds two `rk_sync_peak` flip-flop copies of the training window (about 119,000 cells each), because the measurement read from the delay line a block per cycle (DR-30) is not built. |
+| Mutant row 37 | It is proved equivalent only at `LANE_SAMPLES` = 16 and only for CD streams in which beat 0 never comes on two cycles in a row. |
 | Frequency-domain update step | The update acts on weights 15 updates old, so it is stable only for `UPD_CFG.MU_SHIFT` of 8 or more (reset value 10). |
-| Timing after a loss of signal | The timing loop resumes on its held state after a loss of signal, so a line clock that moved by more than the pull-in of the loop during the loss needs a datapath reset. |
-| CI time | The 8-core run took 24.2 minutes and the 2-core run 72.7 minutes, 27 minutes inside the aim of 100 and 47 inside the limit of 120. Its longest single step is the top-level build (1,451 s on 2 cores), and mutant row 32 rebuilds the whole top level again. `make elab` peaked at 11.2 GB in an earlier measurement and was not measured on this RTL. |
-| Round not yet summarized here | The DP-16QAM lock from the output power (doc/ctl.rst), the repeated timing preset (doc/tr.rst), the summed frame search (doc/sync.rst) and the radius-directed error (doc/upd.rst) change some rows above; `tap_read` and the DP-16QAM lock delay rows are out of date, and dv/known_issues.txt is the current list. The decision-directed and known-symbol errors of the carrier route are built (doc/upd.rst, `make test` with `upd.carrier`, `upd.decision`, `upd.switch`, `top.dd_route_qpsk`, `dd_route_16qam` and `dd_route_los`), and the figures of the cases with frame lock above were taken before it. Frame lock at the first detection, the delay-line measurement of rk_sync and the timing phase of the training-derived weights are not built. The repeat of the timing preset fires on `acq_qpsk_p3_11` and raises its polarization BER to 0.18. |
-| Coverage | rk_ingest 85.9% of lines (deskew clamp and loop saturation arms), and no case slips on a training block (`make coverage`) |
-| Layout | No piece of `make pnr` finished. rk_cdiv at 16 samples is 181,765 cells and needs splitting |
+| Timing after a loss of signal | The timing loop resumes on its held state, so a line clock that moved by more than the pull-in of the loop during the loss needs a datapath reset. |
