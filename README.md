@@ -117,7 +117,7 @@ All figures were measured with the fixed seeds of the tests, in the reduced buil
 | Formal proofs | 9 properties: 8 unbounded proofs, the rk_cpr slip start queue bounded to depth 36, none failed | every property proved | `make formal` |
 | Coverage, on the RTL before the final merge of the acquisition and carrier-route changes | 68 runs (every unit row of the `ci` group in both builds and four top-level cases): every unit at 97.0% of its lines or more and 93.9% of its branches or more, rk_ingest at 100%. 20 of the 21 cover points hit, `access_after_dp_reset` only in top-level runs outside that subset | 90% of the lines and branches of every unit | `make test coverage` |
 | Layout | rk_recip (7,206 cells), rk_cmul (13,095), rk_sync_cordic (3,790) and rk_tr_farrow (13,496): every net routed, no routing DRC violation, setup and hold met at WC and BC (worst BC hold +16.2 ps) | all routed and met at 1.870 ns | `make pnr` |
-| Deliberate test bugs, 35 rows | CI_MUTANTS | every one killed or proved equivalent, at most two waived | `make test` (mutants step) |
+| Deliberate test bugs, 35 rows | 26 killed and 9 proved equivalent, none waived and none surviving, every row on its line. Every proof runs at `LANE_SAMPLES` = 16, and row 37 holds only under its input rule (known issue) | every one killed or proved equivalent, at most two waived | `make test` (mutants step) |
 | CI time | CI_TIME | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
 | Floating-point studies | loss budget DP-QPSK 0.68 dB and DP-16QAM 1.18 dB from theory (doc/budget.rst). Matched filter moved to the measured offset: 0.60 to 0.67 dB gain in DP-16QAM. Tracker preset with the blind response G and the timing turn of the weights: error power after the training-derived swap 0.81 to 0.95 times that before it, 2.3 to 18 times with only one of the two (doc/upd.rst). Half-symbol timing step: lock within 45 degrees 133 and 60 blocks into tracking at -4 and -3.88 GHz | reported | `make budget`, `make offset-study`, `make hest-study`, `make tr-study`, `make tracker-study`, `make upd-study` |
 
