@@ -118,7 +118,7 @@ All figures were measured with the fixed seeds of the tests, in the reduced buil
 | Coverage, on the RTL before the final merge of the acquisition and carrier-route changes | 68 runs (every unit row of the `ci` group in both builds and four top-level cases): every unit at 97.0% of its lines or more and 93.9% of its branches or more, rk_ingest at 100%. 20 of the 21 cover points hit, `access_after_dp_reset` only in top-level runs outside that subset | 90% of the lines and branches of every unit | `make test coverage` |
 | Layout | rk_recip (7,206 cells), rk_cmul (13,095), rk_sync_cordic (3,790) and rk_tr_farrow (13,496): every net routed, no routing DRC violation, setup and hold met at WC and BC (worst BC hold +16.2 ps) | all routed and met at 1.870 ns | `make pnr` |
 | Deliberate test bugs, 35 rows | 26 killed and 9 proved equivalent, none waived and none surviving, every row on its line. Every proof runs at `LANE_SAMPLES` = 16, and row 37 holds only under its input rule (known issue) | every one killed or proved equivalent, at most two waived | `make test` (mutants step) |
-| CI time | CI_TIME | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
+| CI time | clean clones with an empty HOME, both `113 passed, 0 failed` with 7 listed known issues failing. 6 cores (`taskset -c 2-7`, beside the 2-core run): 17.9 minutes (1,075 s) and 93 CPU-minutes, lint, elab and formal beside the test queue. 2 cores (`taskset -c 0,1`, beside two 6-core runs for 39 of its minutes): 51.1 minutes (3,064 s) and 93 CPU-minutes. No run on 8 cores alone | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
 | Floating-point studies | loss budget DP-QPSK 0.68 dB and DP-16QAM 1.18 dB from theory (doc/budget.rst). Matched filter moved to the measured offset: 0.60 to 0.67 dB gain in DP-16QAM. Tracker preset with the blind response G and the timing turn of the weights: error power after the training-derived swap 0.81 to 0.95 times that before it, 2.3 to 18 times with only one of the two (doc/upd.rst). Half-symbol timing step: lock within 45 degrees 133 and 60 blocks into tracking at -4 and -3.88 GHz | reported | `make budget`, `make offset-study`, `make hest-study`, `make tr-study`, `make tracker-study`, `make upd-study` |
 
 ### Unit timing
@@ -144,7 +144,7 @@ Checks that were not run, and why:
 | Training-derived weights worse than the blind ones | After the training-derived swap the decision error power is 1.18 to 3.20 times that before it and equalizer lock falls a few blocks after the swap in `hest_ref_qpsk`, `hest_ref_16qam`, `hest_acq_swap`, `hest_cross`, `hest_phase`, `hest_ppm_p`, `hest_pull`, `preset_in_flight` and `preset_exchange`, and the intersymbol interference reads -16.9 and -14.7 dB in `resp_2g` and `resp_4g` against -25 dB. The timing turn of the weights (DR-28) and the preset in the frame of the blind response (DR-27) are specified and in the bit-exact model, switched off, and of the RTL only rk_tr's Godard phase report is built. With both switched on in the bit-exact model the ratio is still 1.29, 1.19 and 1.14 in `hest_acq_swap`, `hest_ref_qpsk` and `hest_ref_16qam`, a further loss that is not traced. A second first detection or a row exchange before the swap replaces the captured matrix, so the tracker restarts at identity. |
 | `cpr.step`, `cpr.noslip` fail | With the 33-symbol window of the requirements the phase search slips a quadrant about once every five frames per polarization at the QPSK threshold, also in floating point. Every slip is counted once and corrected from its own block with at most one damaged block. |
 | Matched-filter swap | The implementation-loss targets are met with the firmware swap to the matched filter at the measured offset. Without it DP-16QAM was 1.26 dB from theory. The long runs and the acquisition cases do not run the swap, and at full width its 256 writes take thousands of blocks. |
-| Coverage outside CI | Instrumenting the queue adds an estimated 2,900 to 5,400 CPU seconds, which would take `.ci/run` on 2 cores to about 97 to 118 minutes (doc/flow.rst), so the test command leaves it out. The coverage figures above come from the tree before the final merge. |
+| Coverage outside CI | Instrumenting the queue adds an estimated 2,900 to 5,400 CPU seconds (doc/flow.rst), which on top of the measured 51.1 minutes would take `.ci/run` on 2 cores to roughly 75 to 96 minutes, close to the 100 minutes that CI must stay under. It was not run, so the test command leaves coverage out. The coverage figures above come from the tree before the final merge. |
 | Layout | Pieces whose RAM macros or flip-flops are fed straight from the block ports fail hold at clock-tree synthesis against the 20 ps minimum input delay (`rk_sync_line` by 328.9 ps, `rk_tr_pi` by 136.2 ps), which needs a decision on how block ports are constrained. rk_ingest, rk_mimo_trk_preset and rk_cdiv exceed the 8 GB cap of a layout here. The netlist of the whole reduced chain does not fit the machine (rk_cpr_bps alone passed 11 GB flattened), so `make netlist` ran on three parts of rk_upd only. |
 | Unit timing | rk_sync_corr and rk_cpr_window_bank at full width have no figure. rk_upd_carrier puts several adds in its frame-position stage and a 38-bit add and compare in its window sum, within its +216.7 ps of slack but against the house rule of one wide add per stage. Hold slack before clock-tree synthesis is reported only. The RAM models behind rk_ram are flip-flop copies without a macro's access time. |
 | Area | rk_sync_freq holds two `rk_sync_peak` flip-flop copies of the training window (about 119,000 cells each), because the measurement read from the delay line a block per cycle (DR-30) is not built. |
