@@ -153,7 +153,7 @@ AXI4-Lite timing
 
 The slave holds one write address, one write data and one read address. ``awready`` and ``wready`` are high whenever the slave holds no address or no data of its own and ``rst_n`` is high, so the two channels are taken independently and in either order. The write is performed in the first cycle in which the slave holds both halves, no write response is waiting and the write is allowed to proceed. All register updates of the write happen at the end of that cycle, and ``bvalid`` is asserted in the next cycle. ``bvalid`` stays high until ``bready``.
 
-A read is performed in the first cycle in which the slave holds a read address, no read is in progress, no read response is waiting and no write is performed in the same cycle. The value of every register except ``CD_DATA`` and ``W_DATA`` is taken in that cycle. ``rvalid`` is asserted three cycles later and stays high until ``rready``. Every access gets exactly one response.
+A read is performed in the first cycle in which the slave holds a read address, no read is in progress, no read response is waiting and no write is performed in the same cycle. The value of every register except ``CD_DATA`` and ``W_DATA`` is taken in that cycle. ``rvalid`` is asserted three cycles later and stays high until ``rready``. Every access gets exactly one response. A response counts as waiting up to and including the cycle of its handshake.
 
 Register access
 ---------------
@@ -256,9 +256,9 @@ rk_ctl counts the blocks on ``cdc_*`` (beat 0) whose ``cdc_freeze`` is 1, up to 
 Weight access
 -------------
 
-A ``W_DATA`` write drives ``w_one_valid`` for one cycle, in the cycle after the write is performed (the first cycle of ``bvalid``), with the bin and entry of ``W_ADDR`` and the written RE and IM. It is performed only while ``LIVE.UPD_FROZEN`` is 1, ``upd_busy`` is low and no weight swap is pending. Otherwise it returns SLVERR and does nothing. In rk_rx ``upd_busy`` is always low while ``LIVE.UPD_FROZEN`` is 1, because no update window of rk_upd opens on a frozen block, so the permission follows the count of frozen blocks on ``cdc_*``. During a soft reset the write waits, and it then returns SLVERR, because the datapath reset restarts the count of frozen blocks. While ``CTRL.DP_EN`` is 0 it returns SLVERR instead of waiting, because the write channel would otherwise stay blocked until software enabled the datapath with a write that could not be performed.
+A ``W_DATA`` write drives ``w_one_valid`` for one cycle, in the cycle after the write is performed (the first cycle of ``bvalid``), with the bin and entry of ``W_ADDR`` and the written RE and IM. It is performed only while ``LIVE.UPD_FROZEN`` is 1, ``upd_busy`` is low and no weight swap is pending. Otherwise it returns SLVERR and does nothing. In rk_rx ``upd_busy`` is always low while ``LIVE.UPD_FROZEN`` is 1, because no update window of rk_upd opens on a frozen block, so the permission follows the count of frozen blocks on ``cdc_*``. During a soft reset the write waits, whatever ``CTRL.DP_EN`` is, and then returns SLVERR, because the datapath reset restarts the count of frozen blocks. Outside a soft reset, while ``CTRL.DP_EN`` is 0, it returns SLVERR at once, because the write channel would otherwise stay blocked until software enabled the datapath with a write that could not be performed. A ``W_DATA`` write waits during a soft reset whatever its strobes.
 
-A ``W_DATA`` read presents ``W_ADDR`` on ``tap_rd_bin`` and ``tap_rd_entry`` and returns the active weight that rk_mimo returns two cycles later. Every ``W_DATA`` read and every ``W_DATA`` write that returns OKAY increments ``W_ADDR.BIN`` by one, wrapping from 255 to 0, and leaves ``W_ADDR.ENTRY`` unchanged.
+A ``W_DATA`` read presents ``W_ADDR`` on ``tap_rd_bin`` and ``tap_rd_entry`` and returns the active weight that rk_mimo returns two cycles later. While the datapath is in reset it returns SLVERR with data 0, as a ``TAP_DATA`` weight read does. Every ``W_DATA`` read or write that returns OKAY increments ``W_ADDR.BIN`` by one, wrapping from 255 to 0, and leaves ``W_ADDR.ENTRY`` unchanged.
 
 Performance monitor
 -------------------
@@ -278,7 +278,7 @@ A pilot window holds the blocks with tags 0 to 255. A block under confirmed fram
 
 CPR lock is decided for each noise window. It is 1 when every block of the window held confirmed frame lock at rk_cpr's output and each polarization had at most 8 pilot bit errors in the window. It shows in ``LIVE.CPR_LOCK``, and its rising edge sets ``STATUS.CPR_LOCK``.
 
-The windows, the CPR lock and the estimate on its way to rk_demap are reset by either reset. The ``MON_*`` registers are reset only by ``rst_n``, so they keep the last windows through a datapath reset. ``MON_WIN`` counts windows since ``rst_n`` and wraps.
+The windows, the CPR lock and the estimate on its way to rk_demap are reset by either reset. The ``MON_*`` registers are reset only by ``rst_n``, so they keep the last windows through a datapath reset. A noise window counts once its sum is complete, 11 cycles after its last beat on ``mon_*`` at reduced width and 13 cycles at full width. A datapath reset that starts before then drops the window from ``MON_WIN.SNR``, ``MON_NOISE_*``, ``MON_SNR_*`` and ``MON_SCALE``. ``MON_WIN`` counts windows since ``rst_n`` and wraps.
 
 Equalizer lock from the output power
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -398,6 +398,8 @@ Collisions
      - Returns the bank active in the cycle the read is performed, ``TAP_STAT.GEN`` names it, and ``TAP_STAT.MET`` is set if the readout now spans two banks
    * - ``TAP_DATA`` weight or tracker read during the datapath reset
      - SLVERR with data 0, ``INDEX`` unchanged. CD reads are performed
+   * - ``W_DATA`` read during the datapath reset
+     - SLVERR with data 0, ``W_ADDR`` unchanged
    * - Monitor estimate and a commit of ``MODE.NOISE_OVR`` for the same block
      - Both apply to that block in rk_demap
    * - A second estimate while one is pending in rk_demap
@@ -410,7 +412,7 @@ Collisions
 Resets
 ------
 
-``dp_rst_n`` is registered. It is low while ``rst_n`` is low, while ``CTRL.DP_EN`` is 0 and while a soft reset runs. It is computed from the values these conditions take at the end of the cycle, so it changes in the cycle in which ``bvalid`` is first asserted for the ``CTRL`` write that changes it. A write of 1 to ``CTRL.SOFT_RST`` loads a counter with 64 at the end of the cycle in which the write is performed. The counter counts down once per cycle, and ``CTRL.SOFT_RST`` and ``LIVE.SOFT_RST`` read 1 while it is not zero. ``dp_rst_n`` is therefore low for exactly 64 cycles, starting in the cycle in which ``bvalid`` is first asserted for the write.
+``dp_rst_n`` is the AND of ``rst_n`` and a register that holds ``CTRL.DP_EN`` and the state of the soft-reset counter. It is low while ``rst_n`` is low, while ``CTRL.DP_EN`` is 0 and while a soft reset runs. The register is loaded from the values these conditions take at the end of the cycle, so ``dp_rst_n`` changes in the cycle in which ``bvalid`` is first asserted for the ``CTRL`` write that changes it, and it falls in the first cycle of ``rst_n``. A write of 1 to ``CTRL.SOFT_RST`` loads a counter with 64 at the end of the cycle in which the write is performed. The counter counts down once per cycle, and ``CTRL.SOFT_RST`` and ``LIVE.SOFT_RST`` read 1 while it is not zero. ``dp_rst_n`` is therefore low for exactly 64 cycles, starting in the cycle in which ``bvalid`` is first asserted for the write.
 
 Verification
 ------------
@@ -421,17 +423,19 @@ The unit test in ``dv/unit/ctl`` drives the AXI port with random delays and a mo
 * 260 blocks on ``mon_*`` from ``gen.py``, with 16QAM from block 128, unlocked blocks and noisy pilots, against ``rk_model.ctl.Monitor``: every estimate on ``mon_scale_*`` with its tag, every ``MON_*`` register, the pilot error counters and the CPR lock, live and sticky, then a datapath reset that keeps the registers and clears the lock
 * ``TAP_DATA`` reads of both CD banks, of the weights from one bank and across a swap (``GEN`` and ``MET``), of the captured tracker matrix while the next block arrives, and of each space during the datapath reset
 * the swap counters for a firmware swap, a blind swap and a training-derived swap
+* two reads posted back to back with ``rready`` high, and a second write taken while the first write response waits
+* ``W_DATA`` reads with ``CTRL.DP_EN`` at 0 after ``rst_n`` and during a soft reset, which return SLVERR with data 0 and leave ``W_ADDR`` unchanged, with an OKAY read in between
 * freeze requests: the tag in ``CMD_TAG.FREEZE``, ``upd_freeze`` changing exactly at the block with that tag on ``tr_*`` (with the stream held, so the tag is still ahead when it is read), an unfreeze that shares its tag with ``upd_swap_req``, a freeze written during the datapath reset that applies from block 0, and ``CMD.MIMO_SWAP`` refused until 8 frozen blocks have passed on ``cdc_*``. A monitor in the testbench compares ``LIVE.UPD_FROZEN`` with its own count of frozen blocks in every cycle
 
 * the equalizer lock, with 16 windows of 32 blocks from ``gen.py`` against ``rk_model.ctl.Monitor``. For each polarization the spread of a window is drawn above the release level, between the levels or within the lock level, and two windows hold clean outputs at half gain and mixed by 45 degrees, which must read above the release level. The windows lock, hold between the levels, release on one polarization alone, hold a release and release both faults, and two DP-QPSK windows in between show ``ev_eq_lock`` while the power lock runs on. ``st_eq_lock`` is compared after every window, and ``CNT_EQ_LOSS`` and ``STATUS.EQ_LOCK`` after the last. A datapath reset then clears the lock in DP-16QAM, and a commit of DP-QPSK during the reset hands the status to ``ev_eq_lock``
 
-The bound checker ``rk_ctl_chk`` also asserts that no weight or tracker tap read is performed during the datapath reset and that an estimate is a single pulse outside it.
+The bound checker ``rk_ctl_chk`` also counts the open accesses of each kind, which may be one more than the slave holds, and asserts that ``dp_rst_n`` is low from the first cycle of ``rst_n``, that no weight or tracker tap read is performed during the datapath reset and that every estimate is a single pulse formed outside it. An estimate formed in the last cycle before a datapath reset still shows in its first cycle, where rk_demap drops it.
 
 .. csv-table::
    :header: Build, Command, Result
 
-   Reduced width, ``scripts/run_test.sh dv/unit/ctl 16 4``, "Pass (6,359 checks)"
-   Full width, ``scripts/run_test.sh dv/unit/ctl 160 1``, "Pass (3,215 checks)"
+   Reduced width, ``scripts/run_test.sh dv/unit/ctl 16 4``, "Pass (6,397 checks)"
+   Full width, ``scripts/run_test.sh dv/unit/ctl 160 1``, "Pass (3,253 checks)"
 
 The monitor alone (``rk_ctl_mon`` in ``syn/units.txt``, reduced build) had a setup slack of +244 ps before layout in ``make synth`` (``SYN_UNITS=rk_ctl_mon``), with 101,243 cells, while ``rk_ctl_eqlock`` still judged the decision error. Its worst path ran from the block tag through the window sum into the normalization of rk_ctl_mon_norm. The lock from the output power adds three multipliers per symbol and has not been synthesized.
 

@@ -84,12 +84,12 @@ For a beat ``b`` of the block with tag ``t``, sampled with ``frame_lock``, ``fra
 Latency and reset
 -----------------
 
-Every output appears 5 cycles after its input beat in both builds, together with ``m_llr_valid``, ``m_llr_qam16`` and the sideband. ``m_llr_valid`` and ``commit_done`` are low while ``rst_n`` is low and in the first 5 cycles after it, because the valid pipeline is reset. The LLR data are undefined while ``m_llr_valid`` is low.
+Every output appears 5 cycles after its input beat in both builds, together with ``m_llr_valid``, ``m_llr_qam16`` and the sideband. ``m_llr_valid`` and ``m_llr_sof`` are low from the first cycle of ``rst_n`` and in the first 5 cycles after it. Their pipeline registers still show the beat of the cycle before in the first reset cycle, so both are gated with ``rst_n`` at the output. ``commit_done`` is registered and is low from the second cycle of ``rst_n``. The LLR data are undefined while ``m_llr_valid`` is low.
 
 Verification
 ------------
 
-The unit test in ``dv/unit/demap`` sends 48 blocks with noisy QPSK and 16QAM symbols, 15% of them drawn over the whole 12-bit range so that the LLRs saturate. Six tagged commits change the mode, the scale select and the override scale (tags 6, 10, 20, 26, 30 and 40), with the inputs changed two blocks before each commit tag. Between commits ``noise_scale`` changes at random, and no block may use it. Estimates from 0x10 to 0xFFFF arrive on beat 0 of every third block for the block three tags later, and some are replaced by a later estimate before their tag. A reset of 3 cycles follows block 35 with no gap, while ``cfg_qam16`` is 1 and ``cfg_noise_ovr`` is 0, so that the beats in flight are lost and the next blocks run in 16QAM on the reset scale without a commit. The frame reference is set so that several blocks are frame block 0, and ``frame_lock`` drops now and then.
+The unit test in ``dv/unit/demap`` sends 48 blocks with noisy QPSK and 16QAM symbols, 15% of them drawn over the whole 12-bit range so that the LLRs saturate. Six tagged commits change the mode, the scale select and the override scale (tags 6, 10, 20, 26, 30 and 40), with the inputs changed two blocks before each commit tag. Between commits ``noise_scale`` changes at random, and no block may use it. Estimates from 0x10 to 0xFFFF arrive on beat 0 of every third block for the block three tags later, and some are replaced by a later estimate before their tag. A reset of 3 cycles follows block 35 with no gap, while ``cfg_qam16`` is 1 and ``cfg_noise_ovr`` is 0, so that the beats in flight are lost and the next blocks run in 16QAM on the reset scale without a commit. The frame reference is set so that several blocks are frame block 0, and ``frame_lock`` drops now and then. The case ``reset_busy`` sends the six blocks before the reset with no gap and makes the reset one cycle long, so that a beat leaves in the first reset cycle in both builds. The testbench samples the outputs after the inputs of each cycle, so it sees the reset of that cycle.
 
 .. csv-table::
    :header: Check, Reference, Bound
@@ -98,12 +98,12 @@ The unit test in ``dv/unit/demap`` sends 48 blocks with noisy QPSK and 16QAM sym
    Every LLR, "closed-form max-log over the constellation with ``sigma^2 = 2^24 / N`` per polarization", "exact in 16QAM, one step in QPSK where the rounded ``S`` can move the rounding"
    Scale and mode of every block, rules of this page against ``rk_model.demap``, exact
    Every LLR, transaction-level model, exact
-   ``m_llr_valid``, input valid five cycles earlier with no reset in between, exact
+   ``m_llr_valid``, "input valid five cycles earlier with no reset in between or in the output cycle", exact
    ``m_llr_qam16`` ``m_llr_sof`` ``m_llr_sof_pos``, rules of this page, exact
    ``commit_done``, cycle after each commit block (six pulses), exact
-   ``m_llr_block``, one pulse with beat 0 of every output block, exact
+   ``m_llr_block``, "``m_llr_valid`` of a beat 0, every cycle", exact
 
-The bound checker ``rk_demap_chk`` asserts consecutive input beats, no valid during reset, no LLR of -16, the sideband only with valid and within the beat, and single ``commit_done`` pulses.
+The bound checker ``rk_demap_chk`` asserts consecutive input beats, no valid or frame start from the first cycle of reset, no estimate still pending after a reset cycle, no LLR of -16, the sideband only with valid and within the beat, and single ``commit_done`` pulses.
 
 Results
 ^^^^^^^
@@ -112,4 +112,6 @@ Results
    :header: Build, Command, Result
 
    Reduced width, ``scripts/run_test.sh dv/unit/demap 16 4``, "Pass (188 beats, 4 lost to the reset as expected)"
-   Full width, ``scripts/run_test.sh dv/unit/demap 160 1``, "Pass (46 beats, 2 lost to the reset as expected)"
+   Full width, ``scripts/run_test.sh dv/unit/demap 160 1``, "Pass (45 beats, 3 lost to the reset as expected)"
+   Reduced width, ``scripts/run_test.sh dv/unit/demap 16 4 reset_busy``, "Pass (187 beats, 5 lost to the reset as expected)"
+   Full width, ``scripts/run_test.sh dv/unit/demap 160 1 reset_busy``, "Pass (43 beats, 5 lost to the reset as expected)"

@@ -8,7 +8,7 @@ Samples and groups
 
 The ADC input carries ``LANE_SAMPLES`` samples per lane in every cycle. It has no valid, so every cycle after the datapath reset carries new samples. Input sample ``n`` is the ``n``-th sample of a lane after the reset, counting from 0, and samples before sample 0 count as zero. Output sample ``n`` sits at the same position of the output stream, so a group is the same 160 sample positions at the input and at the output. Group ``g`` holds samples ``160*g`` to ``160*g + 159``. At full width a group is one beat. At reduced width it is ten beats.
 
-Every ``cfg_*`` input is sampled with the first beat of a group and applies to that whole group, including the loop update made at its start.
+Every ``cfg_*`` input is sampled with the first beat of a group and applies to that whole group, including the loop update made at its start. The deskew samples its settings as that beat enters and the loops one cycle later, so a commit can reach the deskew one group after the loop settings. At full width, where every beat starts a group, it always does.
 
 Arithmetic
 ----------

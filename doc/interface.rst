@@ -151,7 +151,7 @@ Status outputs
 Register access
 ---------------
 
-The slave takes the write address and the write data independently and in either order. It holds at most one of each, and one read address, so ``awready``, ``wready`` and ``arready`` go low while it holds one. You may hold ``bready`` and ``rready`` low for as long as you like. Every access gets exactly one response. During ``rst_n`` all three ready outputs are low, and in the first cycle after it they are high.
+The slave takes the write address and the write data independently and in either order. It holds at most one of each, and one read address, so ``awready``, ``wready`` and ``arready`` go low while it holds one. An address or data word is held until its access is performed, so a second access can be taken while the response of the first waits. You may hold ``bready`` and ``rready`` low for as long as you like. Every access gets exactly one response. During ``rst_n`` all three ready outputs are low, and in the first cycle after it they are high.
 
 .. list-table::
    :header-rows: 1
@@ -265,8 +265,8 @@ Errors
 
    * - Access
      - Response
-   * - Address outside the map
-     - SLVERR, reads return 0
+   * - Address outside the map, or with bits 1:0 not 0
+     - SLVERR, reads return 0, and a write has no effect
    * - Write to a read-only register
      - SLVERR
    * - ``CMD``, ``CD_DATA`` or ``W_DATA`` written with fewer than four strobes
@@ -279,10 +279,12 @@ Errors
      - SLVERR
    * - ``W_DATA`` write while ``LIVE.UPD_FROZEN`` is 0 or a weight swap is pending
      - SLVERR
-   * - ``W_DATA`` write while ``CTRL.DP_EN`` is 0
-     - SLVERR
-   * - ``W_DATA`` write during a soft reset
-     - Waits, then SLVERR, because the datapath reset clears ``LIVE.UPD_FROZEN``
+   * - ``W_DATA`` write during a soft reset, whatever ``CTRL.DP_EN`` and the strobes are
+     - Waits until the soft reset ends, then SLVERR, because the datapath reset clears ``LIVE.UPD_FROZEN``
+   * - ``W_DATA`` write outside a soft reset while ``CTRL.DP_EN`` is 0
+     - SLVERR at once
+   * - ``W_DATA`` read while the datapath is in reset
+     - SLVERR, reads 0, and ``W_ADDR`` does not step
    * - ``TAP_DATA`` read of the weights or the tracker while the datapath is in reset
      - SLVERR, reads 0, and ``TAP_ADDR`` does not step
 

@@ -157,7 +157,7 @@ When the signal returns the flag clears with the first group decided after it, a
 Firmware freeze and weight swap
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A ``CTRL`` write that changes ``CTRL.UPD_FREEZE`` is a freeze request. rk_ctl gives it a tag by the rule for ``COMMIT`` (the next ``tr`` tag, shared with any other request in the same cycle) and reports the tag in ``CMD_TAG.FREEZE``. The written value applies to the block with that tag and to every later block, until a later freeze request takes effect. rk_rx stores this firmware freeze with the loss-of-signal flag of each block, and rk_mimo and rk_upd treat a block as frozen when either flag is set. Both builds therefore stop and resume adaptation on the same blocks, and a freeze written during the datapath reset applies from block 0.
+A ``CTRL`` write that changes ``CTRL.UPD_FREEZE`` is a freeze request. rk_ctl gives it a tag by the rule for ``COMMIT`` (the next ``tr`` tag, shared with any other request in the same cycle) and reports the tag in ``CMD_TAG.FREEZE``. The written value applies to the block with that tag and to every later block, until a later freeze request takes effect. rk_rx stores this firmware freeze with the loss-of-signal flag of each block, and rk_mimo and rk_upd treat a block as frozen when either flag is set. Both builds therefore stop and resume adaptation on the same blocks, and a freeze written during the datapath reset applies from block 0. The exception is a freeze request performed in the cycle of a swap request of rk_upd. The swap then takes the ``tr`` tag of the freeze (``doc/ctl.rst``, "Tag allocation"), which lies further ahead than its own block by a number of blocks that depends on the build. While that swap is pending the writes of the next update wait, so that update can be dropped, as it is at full width.
 
 A firmware weight swap (``CMD.MIMO_SWAP``) is performed only while ``CTRL.UPD_FREEZE`` is 1 and the firmware freeze applies to the block on ``cdc_*`` and to the 7 blocks before it (``LIVE.UPD_FROZEN``). Otherwise the ``CMD`` write returns SLVERR and none of its bits take effect. An update of rk_upd whose write window opened before the first frozen block has by then finished its writes and made its swap request, or has been dropped, and no window opens on a frozen block. A firmware swap therefore never meets an update in flight, and the swap acts on its tag alone in both builds. Swap requests of rk_upd are not affected by this rule.
 
@@ -239,12 +239,12 @@ Matched filter at the measured offset
 
 Once frame lock holds, the carrier offset is known, and you can move the matched filter into the CD table without stopping traffic. The equalizer then no longer has to form the matched filter by blind adaptation, which is the largest term of the loss budget (``doc/budget.rst``). The procedure is:
 
-1. Poll ``LIVE.FRAME_LOCK`` until it is set, then read ``FREQ.WORD`` once.
+1. Poll ``LIVE.FRAME_LOCK`` until it is set, wait 75 cycles, then read ``FREQ.WORD`` once. Frame lock is declared at the first detection, and at full width the coarse word of that detection can reach ``FREQ`` that long after the frame decision (52 cycles to its peak and 23 to the word, ``doc/sync.rst``), so a read at once can return 0.
 2. Compute the new table as the table that you loaded at bring-up times the root-raised-cosine amplitude of the line (roll-off 0.1, unity in the passband) centred on the offset ``FREQ.WORD`` x 2^-23 cycles per symbol. Bin ``k`` of the 256-point table lies at ``k`` x 4/3 / 256 cycles per symbol, with ``k`` taken from -128 to 127. Round every component half up to 14 bits and saturate it.
 3. Write the 256 coefficients through ``CD_ADDR`` and ``CD_DATA`` into the inactive bank.
 4. Write ``CMD.CD_SWAP``. The table applies from the block of the tag that ``CMD_TAG`` returns.
 
-The weights, the tracker and the timing loop run on through the swap, and no reset is needed. The first word after frame lock is the coarse word of the confirming detection, which is close enough, so you do not need to wait for the fine word of a later frame. At reduced width the 256 writes and the lead of the tag over the LLR output take about 147 blocks from the read, so the swap of the BER points lands at block 477, 35 blocks before their count starts. At full width a block lasts one cycle, and the swap comes thousands of blocks after the read.
+The weights, the tracker and the timing loop run on through the swap, and no reset is needed. The first word after frame lock is the coarse word of the first detection, which is close enough, so you do not need to wait for the fine word of a later frame. At reduced width the 256 writes and the lead of the tag over the LLR output take about 147 blocks from the read, so the swap of the BER points lands at block 477, 35 blocks before their count starts. At full width a block lasts one cycle, and the swap comes thousands of blocks after the read.
 
 If the carrier offset can move later, for example after a loss of signal and a relock to another laser, you must load the table of the bring-up again before the reacquisition, because the moved filter removes a band edge of a spectrum at another offset and the timing preset can then fail. That case has not been run.
 

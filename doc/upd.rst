@@ -116,7 +116,7 @@ The update of snapshot ``s`` is written into the shadow bank while blocks ``s + 
 #. ``swap_req`` is high for the one cycle that carries beat 0 of block ``s + 119`` on ``cd_*``, when all ``4*B`` writes are done (the last one may be in that cycle) and ``freeze`` is low. rk_ctl gives the swap the tag of the next block, ``s + 120``. The output is combinational from ``cd_valid``, ``cd_beat``, ``cd_tag`` and ``freeze``.
 #. ``update_event`` pulses in the cycle after the last write, and ``busy`` is high from the window opening to the last write.
 
-With rk_mimo's swap in the cycle of beat 0 and rk_ctl clearing ``swap_pend`` two cycles later, the full-width window leaves five cycles for the four writes. An update whose writes are not all done when block ``s + 119`` arrives is dropped without a swap request, which only happens when a swap from firmware is pending during the window. In rk_rx this does not arise, because rk_ctl takes a swap from firmware only after the firmware freeze has covered 8 blocks on ``cdc_*`` (``doc/specification.rst``). The gradient must be in the store when block ``s + 112`` arrives, and the checker flags a gradient that arrives later.
+With rk_mimo's swap in the cycle of beat 0 and rk_ctl clearing ``swap_pend`` two cycles later, the full-width window leaves five cycles for the four writes. An update whose writes are not all done when block ``s + 119`` arrives is dropped without a swap request, which only happens when a swap from firmware is pending during the window. In rk_rx a swap from firmware does not arise here, because rk_ctl takes one only after the firmware freeze has covered 8 blocks on ``cdc_*`` (``doc/specification.rst``). The exception is a swap request of rk_upd in the cycle in which a freeze request is performed. That swap takes the ``tr`` tag of the freeze (``doc/ctl.rst``) and can stay pending beyond the window of the next update, which is then dropped, as it is at full width. The gradient must be in the store when block ``s + 112`` arrives, and the checker flags a gradient that arrives later.
 
 Freeze
 ^^^^^^

@@ -50,7 +50,7 @@ REGISTERS = [
         ("CD_SWAP_PEND", 4, 4, 0, "A CD swap is waiting for its tag"),
         ("MIMO_SWAP_PEND", 5, 5, 0, "A weight swap is waiting for its tag"),
         ("COMMIT_PEND", 6, 6, 0, "A commit is waiting for its tag"),
-        ("SOFT_RST", 7, 7, 0, "The datapath reset is active"),
+        ("SOFT_RST", 7, 7, 0, "A soft reset is running"),
         ("CD_BANK", 8, 8, 0, "Active CD coefficient bank"),
         ("FREEZE", 9, 9, 0, "Adaptation is frozen (register or loss of signal)"),
         ("CPR_LOCK", 10, 10, 0, "Carrier recovery lock from the last monitor window"),

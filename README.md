@@ -35,7 +35,7 @@ Rockford-DSP is the receive DSP of a pluggable coherent transceiver. The block `
 - One RTL, two builds: full width (`LANE_SAMPLES` = 160, `BLOCK_BEATS` = 1, the product) and reduced width (16 and 4), with the same arithmetic in the same order. Any other parameter pair fails elaboration.
 - Every feedback loop takes effect a fixed number of blocks after the block it measured (doc/specification.rst), the same in both builds.
 - Swaps of the CD coefficient bank and of the equalizer weights, register commits, mode changes and the firmware freeze (`CTRL.UPD_FREEZE`, tag in `CMD_TAG.FREEZE`) are bound to block tags. Requests made in one cycle share one tag. A firmware weight swap and a `W_DATA` write are taken only after the freeze has covered the last 8 blocks into the equalizer (`LIVE.UPD_FROZEN`), so they never meet an update in flight. A detection report is taken or refused by the firmware freeze of its own training block, looked up by tag.
-- Identity override of the equalizer after either reset, a self-clearing datapath reset, and a CD store that only the hardware reset clears.
+- Identity override of the equalizer after either reset, a self-clearing datapath reset, and a CD store that neither reset clears (its coefficients are undefined after the hardware reset until loaded).
 - Performance monitor in rk_ctl: Es/N0 and decision error power per polarization over 64-block windows, pilot BER per polarization over 256-block windows, frame, equalizer and CPR lock live and sticky (in DP-16QAM equalizer lock is judged from the spread of the output power about the Godard radius over windows of 32 tags, which needs no carrier phase and releases an output at half gain or mixed), and saturating counters of frame and equalizer lock losses, pilot bit errors, blind and training-derived weight swaps and LLR blocks. The window's noise estimate drives the demapper scale of each polarization through rk_recip, 48 blocks after the window, unless `MODE.NOISE_OVR` selects `NOISE_SCALE` (its reset value).
 - Tap readout through `TAP_ADDR` and `TAP_DATA` of every active equalizer weight, both CD coefficient banks and the tracker matrix, with the swap generation of each weight read and a flag when a readout meets a weight swap.
 - Timing recovery with a six-tap cubic Farrow interpolator whose coefficients are fitted over the occupied band (`scripts/gen_tr_farrow.py`), feed-forward acquisition and a PI loop that acts 50 blocks after the block it measured. A lock check steps the timing phase by half a symbol when the Godard detector sits near its unstable point, and a pull-in check repeats a preset that missed the line (`CNT_TR_REPEAT`). The unit reports the filtered, unwrapped phase of its Godard sum for every block, which the timing turn of the training-derived weights will use (specified in doc/upd.rst, not yet built).
