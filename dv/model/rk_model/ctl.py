@@ -233,6 +233,8 @@ class Ctl:
             self.value["CD_ADDR"] = (bin_index + 1) & 0xFF
             return (re & 0x3FFF) | ((im & 0x3FFF) << 16), OKAY
         if name == "W_DATA":
+            if self.dp_reset_active():
+                return 0, SLVERR
             address = self.value["W_ADDR"]
             bin_index, entry = address & 0xFF, (address >> 8) & 3
             re, im = self.read_weight(bin_index, entry) if self.read_weight else (0, 0)

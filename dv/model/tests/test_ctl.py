@@ -89,7 +89,16 @@ def test_status_irq_counters():
 def test_weight_port_and_resets():
     unit = ctl.Ctl()
     assert unit.write(W_DATA, 5) == ctl.SLVERR
+    unit.read_weight = lambda bin_index, entry: (bin_index, entry)
+
+    # Weight reads are refused while the datapath is in reset
+    unit.write(W_ADDR, 5)
+    assert unit.read(W_DATA) == (0, ctl.SLVERR)
+    assert unit.read(W_ADDR) == (5, ctl.OKAY)
     unit.write(CTRL, 0x5)
+    assert unit.read(W_DATA) == (5, ctl.OKAY)
+    assert unit.read(W_ADDR) == (6, ctl.OKAY)
+    unit.write(W_ADDR, 0)
 
     # Weights wait for 8 frozen blocks on cdc_*
     for _ in range(7):
@@ -104,6 +113,8 @@ def test_weight_port_and_resets():
     # The soft reset cancels pending commands and keeps the bank select
     unit.write(CTRL, 0x7)
     assert unit.read(CTRL)[0] & 2 and not unit.pending["mimo_swap"]
+    assert unit.read(W_DATA) == (0, ctl.SLVERR)
+    assert unit.read(W_ADDR) == (1, ctl.OKAY)
     unit.tick(64)
     assert not unit.read(CTRL)[0] & 2 and not unit.dp_reset_active()
 
