@@ -434,8 +434,8 @@ The bound checker ``rk_ctl_chk`` also counts the open accesses of each kind, whi
 .. csv-table::
    :header: Build, Command, Result
 
-   Reduced width, ``scripts/run_test.sh dv/unit/ctl 16 4``, "Pass (6,397 checks)"
-   Full width, ``scripts/run_test.sh dv/unit/ctl 160 1``, "Pass (3,253 checks)"
+   Reduced width, ``scripts/run_test.sh dv/unit/ctl 16 4``, "Pass (6,400 checks)"
+   Full width, ``scripts/run_test.sh dv/unit/ctl 160 1``, "Pass (3,256 checks)"
 
 The monitor alone (``rk_ctl_mon`` in ``syn/units.txt``, reduced build) had a setup slack of +244 ps before layout in ``make synth`` (``SYN_UNITS=rk_ctl_mon``), with 101,243 cells, while ``rk_ctl_eqlock`` still judged the decision error. Its worst path ran from the block tag through the window sum into the normalization of rk_ctl_mon_norm. The lock from the output power adds three multipliers per symbol and has not been synthesized.
 

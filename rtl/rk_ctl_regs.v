@@ -126,6 +126,7 @@ module rk_ctl_regs #(
   reg [7:0] w_addr_bin_reg;
   reg [1:0] w_addr_entry_reg;
   wire tap_refused;
+  wire w_data_read;
 
   // Padding bits of the data registers are not stored
   wire unused_data = ^{write_data[31:30], write_data[15:14]};
@@ -185,7 +186,7 @@ module rk_ctl_regs #(
         if (write_strobe[1]) begin
           w_addr_entry_reg <= write_data[`RK_W_ADDR_ENTRY_MSB:`RK_W_ADDR_ENTRY_LSB];
         end
-      end else if (w_data_ok || (read_fire && read_addr == `RK_REG_W_DATA)) begin
+      end else if (w_data_ok || w_data_read) begin
         w_addr_bin_reg <= w_addr_bin_reg + 1'b1;
       end
     end
@@ -210,6 +211,7 @@ module rk_ctl_regs #(
   end
 
   // Serve the weight port and the CD store from W_ADDR and CD_ADDR or from TAP_ADDR
+  assign w_data_read = read_fire & (read_addr == `RK_REG_W_DATA) & dp_enabled;
   assign tap_read = read_fire & (read_addr == `RK_REG_TAP_DATA) & ~tap_refused;
   assign tap_refused = ((tap_space == SPACE_W) | (tap_space == SPACE_TRK)) & ~dp_enabled;
   assign tap_rd_bin = (read_addr == `RK_REG_TAP_DATA) ? tap_index[7:0] : w_addr_bin_reg;
@@ -237,7 +239,7 @@ module rk_ctl_regs #(
 
   // Select read data
   assign read_kind = (read_addr == `RK_REG_CD_DATA) ? READ_CD :
-      ((read_addr == `RK_REG_W_DATA) ? READ_W :
+      ((read_addr == `RK_REG_W_DATA) ? (dp_enabled ? READ_W : READ_REG) :
       ((read_addr != `RK_REG_TAP_DATA || tap_refused) ? READ_REG :
       ((tap_space == SPACE_W) ? READ_W : ((tap_space == SPACE_TRK) ? READ_TRK : READ_CD))));
 
@@ -305,7 +307,7 @@ module rk_ctl_regs #(
         read_value[`RK_W_ADDR_BIN_MSB:`RK_W_ADDR_BIN_LSB] = w_addr_bin_reg;
         read_value[`RK_W_ADDR_ENTRY_MSB:`RK_W_ADDR_ENTRY_LSB] = w_addr_entry_reg;
       end
-      `RK_REG_W_DATA: read_value = 32'd0;
+      `RK_REG_W_DATA: read_resp = dp_enabled ? RESP_OKAY : RESP_SLVERR;
       `RK_REG_CNT_STUFF: read_value = counts[0*32+:32];
       `RK_REG_CNT_TR_SLIP: read_value = counts[1*32+:32];
       `RK_REG_CNT_BLOCK: read_value = counts[2*32+:32];

@@ -74,22 +74,30 @@ module rk_ctl_chk (
   ));
 
   // Check one response per access
+  // An access is open from its acceptance to its response. The slave can hold one more access
+  // while the last one runs or waits for its response, and it holds one while its readies are low.
+  logic write_held;
+  logic read_held;
+
+  assign write_held = !s_axil_awready && !s_axil_wready;
+  assign read_held  = !s_axil_arready;
+
   a_write_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      writes_out <= writes_in && writes_in <= writes_out + 1);
+      writes_in >= writes_out + 32'(write_held) && writes_in <= writes_out + 32'(write_held) + 1);
 
   a_read_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reads_out <= reads_in && reads_in <= reads_out + 1);
+      reads_in >= reads_out + 32'(read_held) && reads_in <= reads_out + 32'(read_held) + 1);
 
   a_resp_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
       (s_axil_bvalid |-> s_axil_bresp inside {2'b00, 2'b10}) and
       (s_axil_rvalid |-> s_axil_rresp inside {2'b00, 2'b10}));
 
-  // Check the datapath stays in reset with the hardware reset
+  // Check the datapath is in reset from the first cycle of the hardware reset
   a_dp_reset :
-  assert property (@(posedge clk) !rst_n |=> !dp_rst_n);
+  assert property (@(posedge clk) !rst_n |-> !dp_rst_n ##1 !dp_rst_n);
 
   a_w_one_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) w_one_valid |=> !w_one_valid);
@@ -99,10 +107,12 @@ module rk_ctl_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       tap_read && (tap_space == 2'd0 || tap_space == 2'd3) |-> dp_rst_n);
 
-  // Check an estimate is a single pulse from a running datapath
+  // Check an estimate is a single pulse formed by a running datapath
+  // The estimate formed in the last cycle before a datapath reset still shows in its first cycle,
+  // where rk_demap is already in reset and drops it.
   a_estimate_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mon_scale_valid |-> dp_rst_n ##1 !mon_scale_valid);
+      mon_scale_valid |-> $past(dp_rst_n) ##1 !mon_scale_valid);
 
 endmodule
 

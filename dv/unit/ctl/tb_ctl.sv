@@ -1830,6 +1830,112 @@ module tb_ctl #(
     end
   endtask
 
+  // Test: a second access taken while the first one runs or waits for its response
+  task automatic post_two_reads(input bit hold_ready);
+    logic [31:0] expected[2];
+    int unsigned taken;
+    int unsigned answered;
+    expected[0] = `RK_REG_ID_RESET;
+    expected[1] = 32'h5A;
+    @(negedge clk);
+    rready  <= !hold_ready;
+    arvalid <= 1'b1;
+    araddr  <= `RK_REG_ID;
+    do @(posedge clk); while (!arready);
+    @(negedge clk);
+    araddr <= `RK_REG_IRQ_EN;
+    do @(posedge clk); while (!arready);
+    taken = cycle;
+    @(negedge clk);
+    arvalid <= 1'b0;
+    if (hold_ready) begin
+      repeat (4) @(negedge clk);
+      rready <= 1'b1;
+    end
+    for (int index = 0; index < 2; index++) begin
+      do @(posedge clk); while (!rvalid);
+      if (index == 0) answered = cycle;
+      check(rresp == OKAY && rdata == expected[index], $sformatf(
+            "read %0d in flight: %08h, expected %08h", index, rdata, expected[index]));
+    end
+    check(taken < answered, "second read taken before the first response");
+    @(negedge clk);
+    rready <= 1'b0;
+  endtask
+
+  task automatic test_in_flight();
+    $display("tb_ctl: two accesses in flight");
+    write_ok(`RK_REG_IRQ_EN, 32'h5A);
+
+    // Post two reads back to back, with rready high and then held low
+    post_two_reads(1'b0);
+    post_two_reads(1'b1);
+
+    // Take a second write while the first response waits
+    @(negedge clk);
+    awvalid <= 1'b1;
+    awaddr  <= `RK_REG_IRQ_EN;
+    wvalid  <= 1'b1;
+    wdata   <= 32'h33;
+    wstrb   <= 4'hF;
+    do @(posedge clk); while (!(awready && wready));
+    @(negedge clk);
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    do @(posedge clk); while (!bvalid);
+    @(negedge clk);
+    awvalid <= 1'b1;
+    awaddr  <= `RK_REG_CD_ADDR;
+    wvalid  <= 1'b1;
+    wdata   <= 32'h44;
+    do @(posedge clk); while (!(awready && wready));
+    check(bvalid, "second write taken while the first response waits");
+    @(negedge clk);
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    repeat (4) @(negedge clk);
+    bready <= 1'b1;
+    for (int index = 0; index < 2; index++) begin
+      do @(posedge clk); while (!bvalid);
+      check(bresp == OKAY, $sformatf("write %0d in flight: response %0d", index, bresp));
+    end
+    @(negedge clk);
+    bready <= 1'b0;
+    read_expect(`RK_REG_IRQ_EN, 32'h33);
+    read_expect(`RK_REG_CD_ADDR, 32'h44);
+    write_ok(`RK_REG_IRQ_EN, 32'h0);
+  endtask
+
+  // Test: W_DATA reads refused while the datapath is in reset
+  task automatic test_weight_read_reset();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    logic [10:0] request;
+    $display("tb_ctl: weight reads in the datapath reset");
+    read_expect(`RK_REG_CTRL, 32'h0);
+    write_ok(`RK_REG_W_ADDR, 32'h105);
+    axi_read(`RK_REG_W_DATA, data, resp);
+    check(resp == SLVERR && data == 0, $sformatf(
+          "W_DATA read with DP_EN 0: %08h, response %0d", data, resp));
+    read_expect(`RK_REG_W_ADDR, 32'h105);
+
+    // Read once with the datapath running
+    write_ok(`RK_REG_CTRL, 32'h1);
+    request = {weight_bank, 2'd1, 8'd5};
+    read_expect(`RK_REG_W_DATA, {2'b00, ~tap_value(request), 2'b00, tap_value(request)});
+    read_expect(`RK_REG_W_ADDR, 32'h106);
+
+    // Read during a soft reset
+    write_ok(`RK_REG_CTRL, 32'h3);
+    axi_read(`RK_REG_W_DATA, data, resp);
+    check(!dp_rst_n, "W_DATA read answered within the soft reset");
+    check(resp == SLVERR && data == 0, $sformatf(
+          "W_DATA read in the soft reset: %08h, response %0d", data, resp));
+    read_expect(`RK_REG_W_ADDR, 32'h106);
+    wait_cycles(`RK_SOFT_RST_LEN);
+    read_expect(`RK_REG_CTRL, 32'h1);
+  endtask
+
   task automatic run_all();
     test_hw_reset();
     test_reset_values();
@@ -1847,8 +1953,10 @@ module tb_ctl #(
     test_soft_reset();
     test_soft_restart();
     test_same_cycle();
+    test_in_flight();
     $display("tb_ctl: hardware reset in traffic");
     test_hw_reset();
+    test_weight_read_reset();
   endtask
 
   initial begin
