@@ -217,6 +217,7 @@ module rk_demap #(
   wire [CTL_W-1:0] ctl_in = {in_qam16_reg, in_sof_reg, in_first_reg, in_sof_pos_reg};
   wire [CTL_W-1:0] ctl_d1;
   wire [CTL_W-1:0] ctl_out;
+  wire             valid_out;
 
   rk_delay_ctl #(
       .WIDTH(CTL_W),
@@ -245,13 +246,16 @@ module rk_demap #(
       .clk     (clk),
       .rst_n   (rst_n),
       .in_data (in_valid_reg),
-      .out_data(m_llr_valid)
+      .out_data(valid_out)
   );
+
+  // Gate the strobes with rst_n, because their registers clear one cycle into the reset
+  assign m_llr_valid   = valid_out & rst_n;
 
   assign qam16_d1      = ctl_d1[CTL_W-1];
 
   assign m_llr_qam16   = ctl_out[CTL_W-1];
-  assign m_llr_sof     = ctl_out[CTL_W-2];
+  assign m_llr_sof     = ctl_out[CTL_W-2] & rst_n;
   assign m_llr_block   = ctl_out[CTL_W-3] & m_llr_valid;
   assign m_llr_sof_pos = ctl_out[6:0];
 

@@ -15,7 +15,8 @@ module rk_demap_chk #(
     input logic [120/BLOCK_BEATS*20-1:0] m_llr_y,
     input logic                          m_llr_sof,
     input logic [                   6:0] m_llr_sof_pos,
-    input logic                          m_llr_block
+    input logic                          m_llr_block,
+    input logic                          est_pend_reg
 );
 
   localparam SY = 120 / BLOCK_BEATS;
@@ -41,7 +42,7 @@ module rk_demap_chk #(
 
   // Outputs
   a_no_valid_in_reset :
-  assert property (@(posedge clk) !rst_n |=> !m_llr_valid);
+  assert property (@(posedge clk) !rst_n |-> !m_llr_valid && !m_llr_sof);
 
   a_llr_symmetric :
   assert property (@(posedge clk) disable iff (!rst_n) m_llr_valid |-> !has_minus_16(
@@ -56,6 +57,10 @@ module rk_demap_chk #(
 
   a_block_with_valid :
   assert property (@(posedge clk) disable iff (!rst_n) m_llr_block |-> m_llr_valid);
+
+  // Check an estimate presented in reset is never taken
+  a_estimate_dropped :
+  assert property (@(posedge clk) !rst_n |=> !est_pend_reg);
 
   a_commit_single :
   assert property (@(posedge clk) disable iff (!rst_n) commit_done |=> !commit_done);

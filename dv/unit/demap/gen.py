@@ -15,6 +15,8 @@ LEVEL_QPSK = 572
 LLR_MAX = 15
 MID_RESET_BLOCK = 36
 MID_RESET_CYCLES = 3
+LATENCY = 5
+BUSY_BLOCKS = 6
 
 
 def maxlog_16qam(y, sigma2):
@@ -57,6 +59,13 @@ def main():
     rng = np.random.default_rng(20261220)
     blocks = 48
     reset_cycles = 6
+
+    # The reset_busy case fills the pipeline before a one-cycle reset, so beats leave as it starts
+    busy = args.case == "reset_busy"
+    if args.case not in ("", "reset_busy"):
+        raise SystemExit(f"unknown case {args.case}")
+    mid_reset_cycles = 1 if busy else MID_RESET_CYCLES
+    mid_reset_start = None
 
     # Commit plan per tag: mode, scale select and override scale
     commits = {6: (0, 1, 0x2A0), 10: (1, 0, 0x40), 20: (1, 1, 0x1000), 26: (1, 0, 0x1000), 30: (0, 0, 0x100),
@@ -107,7 +116,8 @@ def main():
         # Reset in mid-traffic, right behind the previous block, with the inputs changed
         if tag == MID_RESET_BLOCK:
             cfg_qam16, cfg_ovr, cfg_ns = 1, 0, 0x2A0
-            for _ in range(MID_RESET_CYCLES):
+            mid_reset_start = len(stim)
+            for _ in range(mid_reset_cycles):
                 junk = rng.integers(-2048, 2048, 4 * sy)
                 stim.append(idle_line(1, 0, tag, 0, 0, 0, junk, 0, rst_n=0))
             mode, ovr, ovr_scale = 1, 0, 0x2A0
@@ -193,7 +203,10 @@ def main():
             model.estimate(*mon[1:])
 
         # Gap between blocks, none before the mid-traffic reset
-        gap = 0 if tag + 1 == MID_RESET_BLOCK else int(rng.integers(0, 5))
+        no_gap = tag + 1 == MID_RESET_BLOCK
+        if busy and MID_RESET_BLOCK - BUSY_BLOCKS <= tag < MID_RESET_BLOCK:
+            no_gap = True
+        gap = 0 if no_gap else int(rng.integers(0, 5))
         for _ in range(gap):
             junk = rng.integers(-2048, 2048, 4 * sy)
             stim.append(idle_line(0, 0, 0, frame_lock, frame_sym, frame_ref, junk, done_next))
@@ -205,10 +218,14 @@ def main():
         stim.append(idle_line(0, 0, 0, 0, 0, 0, np.zeros(4 * sy, dtype=int), done_next))
         done_next = 0
 
-    # Drop the beats whose pipeline saw the reset
+    # Check a beat leaves in the first cycle of the reset
+    if busy and not all(stim[c][0] and stim[c][11] for c in range(mid_reset_start - LATENCY, mid_reset_start)):
+        raise SystemExit("reset_busy: the pipeline is not full when the reset starts")
+
+    # Drop the beats whose pipeline or output cycle saw the reset
     kept = []
     for cycle, row in zip(beat_cycles, expect):
-        if all(stim[c][11] for c in range(cycle, min(cycle + 5, len(stim)))):
+        if all(stim[c][11] for c in range(cycle, min(cycle + LATENCY + 1, len(stim)))):
             kept.append(row)
     print(f"gen: {len(expect) - len(kept)} beats lost to the mid-traffic reset")
     expect = kept

@@ -178,22 +178,25 @@ module tb_demap #(
     if (got == -16) $fatal(1, "beat %0d: llr of -16", beat);
   endtask
 
-  // Compare the outputs of the current cycle
+  // Compare the outputs of the current cycle, the reset of this cycle included
   task automatic check_outputs(int row);
     int source;
     bit expect_valid;
+    bit expect_block;
     source = row - LATENCY;
     expect_valid = (source >= 0) && (stim[source][0] != 0);
-    for (int step = 0; step < LATENCY; step++) begin
+    for (int step = 0; step <= LATENCY; step++) begin
       if (source >= 0 && stim[source+step][11] == 0) expect_valid = 1'b0;
     end
+    expect_block = expect_valid && stim[source][1] == 0;
     if (m_llr_valid !== expect_valid)
       $fatal(1, "cycle %0d: m_llr_valid %0b, expected %0b", row, m_llr_valid, expect_valid);
+    if (m_llr_block !== expect_block)
+      $fatal(1, "cycle %0d: m_llr_block %0b, expected %0b", row, m_llr_block, expect_block);
     if (commit_done !== stim[row][10][0])
       $fatal(1, "cycle %0d: commit_done %0b, expected %0d", row, commit_done, stim[row][10]);
     if (commit_done) done_pulses++;
     if (m_llr_block) blocks_out++;
-    if (m_llr_block && !m_llr_valid) $fatal(1, "cycle %0d: block pulse without valid", row);
     if (!m_llr_valid) begin
       if (m_llr_sof !== 1'b0) $fatal(1, "cycle %0d: sof without valid", row);
       return;
@@ -234,16 +237,15 @@ module tb_demap #(
     load();
     for (int row = 0; row < cycles; row++) begin
       @(negedge clk);
-      check_outputs(row);
       drive(row);
+      #0.1;
+      check_outputs(row);
     end
     @(negedge clk);
     if (checked != beats) $fatal(1, "checked %0d beats of %0d", checked, beats);
     if (done_pulses != 6) $fatal(1, "%0d commit_done pulses, expected 6", done_pulses);
-    if (blocks_out * BLOCK_BEATS != beats)
-      $fatal(1, "%0d block pulses for %0d beats", blocks_out, beats);
-    $display("tb_demap: %0d beats, %0d in 16QAM, %0d with sof, %0d saturated LLRs", checked,
-             qam16_beats, sof_beats, saturated);
+    $display("tb_demap: %0d beats in %0d blocks, %0d in 16QAM, %0d with sof, %0d saturated LLRs",
+             checked, blocks_out, qam16_beats, sof_beats, saturated);
     if (sof_beats == 0 || saturated == 0 || qam16_beats == 0)
       $fatal(1, "stimulus missed a case (sof, saturation or 16QAM)");
     $display("PASS tb_demap LANE_SAMPLES=%0d BLOCK_BEATS=%0d", LANE_SAMPLES, BLOCK_BEATS);
