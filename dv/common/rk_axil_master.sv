@@ -124,8 +124,8 @@ module rk_axil_master #(
     writes_done++;
   endtask
 
-  task automatic read(input logic [11:0] addr, output logic [31:0] data,
-                      input logic [1:0] expected = OKAY);
+  task automatic read_response(input logic [11:0] addr, output logic [31:0] data,
+                               output logic [1:0] resp);
     int unsigned hold;
     logic seen;
 
@@ -147,9 +147,83 @@ module rk_axil_master #(
     @(posedge clk);
     rready <= 1'b0;
     data = rdata;
-    if (rresp !== expected)
-      $fatal(1, "axi read 0x%03h: response %0d, expected %0d", addr, rresp, expected);
+    resp = rresp;
     reads_done++;
+  endtask
+
+  task automatic read(input logic [11:0] addr, output logic [31:0] data,
+                      input logic [1:0] expected = OKAY);
+    logic [1:0] resp;
+    read_response(addr, data, resp);
+    if (resp !== expected)
+      $fatal(1, "axi read 0x%03h: response %0d, expected %0d", addr, resp, expected);
+  endtask
+
+  // Post two reads back to back with rready held high, offering the second address as soon as the first is taken
+  task automatic read_pair(input logic [11:0] first_addr, input logic [11:0] second_addr,
+                           output logic [31:0] data[2], output logic [1:0] resp[2],
+                           output bit overlapped);
+    int taken;
+    int answered;
+
+    taken = 0;
+    answered = 0;
+    overlapped = 1'b0;
+    rready  <= 1'b1;
+    arvalid <= 1'b1;
+    araddr  <= first_addr;
+    arprot  <= 3'b000;
+    while (answered < 2) begin
+      @(posedge clk);
+      if (arvalid && arready) begin
+        taken++;
+        if (taken == 1) araddr <= second_addr;
+        else begin
+          arvalid <= 1'b0;
+          overlapped = answered == 0;
+        end
+      end
+      if (rvalid) begin
+        data[answered] = rdata;
+        resp[answered] = rresp;
+        answered++;
+      end
+    end
+    rready <= 1'b0;
+    reads_done += 2;
+  endtask
+
+  // Hold the first write response and offer a second write while it waits, then take both responses
+  task automatic write_pair(input logic [11:0] first_addr, input logic [31:0] first_data,
+                            input logic [11:0] second_addr, input logic [31:0] second_data,
+                            output logic [1:0] resp[2], output bit overlapped);
+    int answered;
+
+    bready <= 1'b0;
+    fork
+      send_address(first_addr, 0);
+      send_data(first_data, 4'hF, 0);
+    join
+    do @(posedge clk); while (!bvalid);
+
+    // Both halves of the second write must be taken while the first response still waits
+    fork
+      send_address(second_addr, 0);
+      send_data(second_data, 4'hF, 0);
+    join
+    overlapped = bvalid;
+
+    answered = 0;
+    bready <= 1'b1;
+    while (answered < 2) begin
+      @(posedge clk);
+      if (bvalid) begin
+        resp[answered] = bresp;
+        answered++;
+      end
+    end
+    bready <= 1'b0;
+    writes_done += 2;
   endtask
 
   task automatic check(input logic [11:0] addr, input logic [31:0] expected,

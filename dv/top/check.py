@@ -1493,6 +1493,88 @@ def check_update_routes(out, entry):
     return ok
 
 
+CONF_WINDOW = 64
+CONF_LOCK_DELAY = 80
+
+
+def check_confirmed_windows(out):
+    """No carrier job takes the decision-directed error from a window with a block outside confirmed frame lock.
+
+    The update lock of snapshot s is that of the window of 64 tags that holds block s - 80 (doc/specification.rst),
+    and the window counts only when every one of its blocks holds frame_conf. Both records are judged, the model
+    run of gen.py and its rerun with the tags that the hardware gave.
+    """
+    ok = True
+    judged = 0
+    for name in ("model_upd.json", "model_upd_rerun.json"):
+        path = out / name
+        if not path.exists():
+            if name == "model_upd.json":
+                print(f"confirmed windows: {name} is missing")
+                ok = False
+            continue
+        log = json.loads(path.read_text())
+        if "carrier" not in log or "frame_conf" not in log:
+            print(f"confirmed windows: {name} holds no carrier record or no frame_conf")
+            ok = False
+            continue
+        conf = np.array(log["frame_conf"], dtype=bool)
+        lock = np.array(log["frame_lock"], dtype=bool)
+        edges = lambda flags: [int(index) for index in np.flatnonzero(flags[1:] != flags[:-1]) + 1]
+        print(f"confirmed windows, {name}: frame lock changes at blocks {edges(lock)}, confirmed lock at "
+              f"{edges(conf)}", flush=True)
+        decided = [job for job in log["carrier"] if job["decision"]]
+        wrong = []
+        for job in decided:
+            start = (job["index"] - CONF_LOCK_DELAY) // CONF_WINDOW * CONF_WINDOW
+            window = conf[max(start, 0):start + CONF_WINDOW]
+            held = lock[max(start, 0):start + CONF_WINDOW]
+            if start < 0 or window.size < CONF_WINDOW or not window.all():
+                wrong.append((job["index"], start, int(np.count_nonzero(~window)), int(np.count_nonzero(held))))
+        print(f"confirmed windows, {name}: {len(log['carrier'])} carrier jobs, {len(decided)} decision-directed, "
+              f"{len(wrong)} from a window without confirmed lock", flush=True)
+        for index, start, missing, held in wrong[:6]:
+            print(f"confirmed windows: snapshot of block {index} took the decision-directed error from the window "
+                  f"of blocks {start} to {start + CONF_WINDOW - 1}, in which {missing} blocks lack confirmed lock "
+                  f"({held} hold frame lock) AGAINST the rule", flush=True)
+        judged += len(decided)
+        ok &= not wrong
+    if judged == 0:
+        print("confirmed windows: no carrier job took the decision-directed error, so the rule is not exercised")
+        ok = False
+    return ok
+
+
+STOP_MARGIN_CYCLES = 16
+STATUS_FRAME_LOSS = 7
+
+
+def check_timing_settle(lines, lanes):
+    """Frame lock within the target and held, no repeated preset and no frame loss, from the status and counters."""
+    text = "\n".join(lines)
+    start = re.search(r"segment 0 dp_start cycle (\d+)", text)
+    stop = re.search(r"datapath stopped cycle (\d+)", text)
+    counted = {name: int(value) for name, value in re.findall(r"counter (\w+) (\d+)", text)}
+    status = re.findall(r"^status ([0-9a-f]{2})$", text, re.M)
+    if not start or not stop or not status or not {"tr_repeat", "frame_loss"} <= set(counted):
+        print("timing settle: events.txt lacks the segment start, the stop, STATUS or the counters")
+        return False
+    run_end = int(stop.group(1)) - int(start.group(1)) - STOP_MARGIN_CYCLES
+    edges = [(kind, int(cycle)) for found, kind, cycle in LOCK_EDGE.findall(text) if found == "0"]
+    rises = [cycle for kind, cycle in edges if kind == "rise"]
+    falls = [cycle for kind, cycle in edges if kind == "fall" and cycle < run_end]
+    ok = lock_line("frame lock", to_blocks(f"cycle {rises[0]}", lanes) if rises else None,
+                   "from the datapath enable", lanes)
+    held = not falls
+    print(f"timing settle: frame lock falls at blocks {[round(to_blocks(f'cycle {cycle}', lanes), 1) for cycle in falls]} "
+          f"of the run, none allowed " + ("met" if held else "MISSED"), flush=True)
+    repeats, losses = counted["tr_repeat"], counted["frame_loss"]
+    loss_bit = int(status[-1], 16) >> STATUS_FRAME_LOSS & 1
+    print(f"timing settle: CNT_TR_REPEAT {repeats}, CNT_FRAME_LOSS {losses}, STATUS.FRAME_LOSS {loss_bit}, all 0 "
+          f"required " + ("met" if repeats == losses == loss_bit == 0 else "MISSED"), flush=True)
+    return ok and held and repeats == 0 and losses == 0 and loss_bit == 0
+
+
 def dd_ber(out, blocks, config):
     """Payload BER from the first frame start against theory, printed only."""
     measured = hardware_ber(blocks, load_channel(out, config), config)
@@ -2500,6 +2582,12 @@ def main():
 
     # Quarter turns under confirmed frame lock against the counted slips, in every case
     ok &= check_quarter_turns(segments[last], out, config, model_events, limits.get(last))
+
+    # Timing loop on a clean line and the confirmed lock behind the decision-directed error
+    if entry.get("tr_settle"):
+        ok &= check_timing_settle(lines, args.lane_samples)
+    if entry.get("conf_check"):
+        ok &= check_confirmed_windows(out)
 
     # Placed events, read back from the model
     if entry.get("place") == "reset":

@@ -415,6 +415,24 @@ CASES["dd_route_16qam"] = dict(CASES["awgn_16qam"], err_mode=2)
 CASES["dd_route_los"] = dict(channel=dict(modulation="qpsk", esn0_db=9.0, los=((DD_LOS_BLOCK * 160, 32 * 160, 0.0),)),
                        blocks=6 * FRAME, qam16=0, err_mode=2)
 
+# Clean line 136 ppm slow with the adaptation frozen, its timing phase placed so that the Godard phase at the
+# first block of Track lies just past 90 degrees (90.1 degrees in the model), so that the first lock-check
+# window of Track ends negative. Delay and frame start found by a model sweep of that phase.
+CASES["tr_step_clean"] = dict(channel=dict(modulation="qpsk", esn0_db=9.0, cd_memory=0.0, ppm=-136.0,
+                                           timing_phase=42.0, frame_offset=-5405 % channel.FRAME_SYMBOLS),
+                              blocks=5 * FRAME, qam16=0, freeze=1, tr_settle=1)
+
+# Decision-directed error under HEST_EN (UPD_CFG 0x0518005A) on a turned line, a firmware freeze of 27 blocks
+# and then a loss of signal that drops frame lock, so both the first lock and the relock run a frame without
+# confirmation. The model's record of every carrier job is judged against the confirmed lock of its window.
+CONF_FREEZE_BLOCK = 500
+CONF_LOS_BLOCK = 552
+CASES["dd_conf_los"] = dict(channel=dict(modulation="qpsk", esn0_db=13.0, ppm=94.0, rotation=0.212,
+                                         los=((CONF_LOS_BLOCK * 160, 32 * 160, 0.0),)),
+                            blocks=7 * FRAME, qam16=0, trk_shift=5, hest=1, err_mode=2, flow=5,
+                            event_block=CONF_FREEZE_BLOCK - FREEZE_LEAD_BLOCKS, freeze_blocks=27, upd_record=1,
+                            conf_check=1)
+
 # Plan entries that the testbench reads
 PLAN_KEYS = ("blocks", "qam16", "noise_scale", "lock", "freeze", "event_block", "fft_scale", "fft_scale_new",
              "reset_cycles", "max_cycles", "progress", "hest", "flow", "weights", "gear_blocks", "noise_ovr",
@@ -764,11 +782,12 @@ def record_update_route():
 
     Snapshots with any route or error that rk_upd's result names, the update lock of the specification on
     rk_cpr's blocks ahead of the slip delay line, detection reports with the pairing and phase of the outputs
-    over their training, tracker captures, row exchanges and the tracker capture at every weight swap.
+    over their training, tracker captures, row exchanges, the tracker capture at every weight swap and the error
+    of every carrier job.
     """
     from rk_model import chain, mimo, upd
 
-    log = dict(snapshots=[], update_lock=[], reports=[], captures=[], exchanges=[], swaps=[])
+    log = dict(snapshots=[], update_lock=[], reports=[], captures=[], exchanges=[], swaps=[], carrier=[])
     state = dict(index=0, lock=upd.UpdateLock(), outputs={})
     block_step = chain.Chain._block
     upd_process = upd.Upd.process
@@ -776,6 +795,7 @@ def record_update_route():
     mimo_process = mimo.Mimo.process
     mimo_capture = mimo.Mimo.capture
     mimo_exchange = mimo.Mimo.exchange
+    carrier_frames = upd.carrier_frames
 
     def counted_block(self, block, records):
         state["index"] = len(records["status"])
@@ -832,8 +852,16 @@ def record_update_route():
         mimo_exchange(self, tag)
         log["exchanges"].append(dict(index=state["index"], tag=int(tag) & 0xFF))
 
+    def frames(core, snapshot, decided, *args, **kwargs):
+        # Keep the error that the model gives each carrier job, with the block of its snapshot
+        tag = int(core["tag"]) & 0xFF
+        log["carrier"].append(dict(index=state["index"] - ((state["index"] - tag) & 0xFF), tag=tag,
+                                   decision=int(bool(decided))))
+        return carrier_frames(core, snapshot, decided, *args, **kwargs)
+
     chain.Chain._block = counted_block
     upd.Upd.process = process
+    upd.carrier_frames = frames
     upd.Upd.detection = detection
     mimo.Mimo.process = equalize
     mimo.Mimo.capture = capture
@@ -842,9 +870,10 @@ def record_update_route():
 
 
 def save_update_route(path, log, status):
-    """Write the log with the NCO offset and frame lock of every block."""
+    """Write the log with the NCO offset, frame lock and confirmed frame lock of every block."""
     log = dict(log, nco_step=[int(entry.get("nco_step", 0)) for entry in status],
-               frame_lock=[int(entry["frame_lock"]) for entry in status])
+               frame_lock=[int(entry["frame_lock"]) for entry in status],
+               frame_conf=[int(entry["frame_conf"]) for entry in status])
     path.write_text(json.dumps(log, default=lambda value: value.item() if hasattr(value, "item") else str(value)))
 
 

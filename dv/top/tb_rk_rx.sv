@@ -16,6 +16,9 @@ module tb_rk_rx #(
   localparam longint unsigned SOFT_RESET_CYCLES = `RK_SOFT_RST_LEN;
   localparam longint unsigned COMMAND_LATENCY_BLOCKS = 255;
   localparam longint unsigned SLIP_START_REACH_BLOCKS = 15;
+  localparam logic [11:0] UNMAPPED_ADDRESS = 12'h02C;
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
   // ADC to the rk_sync input at full width, in blocks: rk_ingest 9, rk_tr 10, rk_cdc 22, rk_mimo 29
   localparam longint unsigned FULL_WIDTH_LATENCY_BLOCKS = 70;
 
@@ -302,6 +305,80 @@ module tb_rk_rx #(
     end
   end
 
+  // Follow either reset from the bus and hold m_llr_valid low in every cycle of it. The datapath
+  // reset starts in the first bvalid cycle of the CTRL write that clears DP_EN or sets SOFT_RST, and a
+  // soft reset lasts SOFT_RESET_CYCLES from there (doc/ctl.rst).
+  logic [11:0] write_addresses[$];
+  logic [31:0] write_words[$];
+  logic [3:0] write_strobes[$];
+  bit dp_enabled = 1'b0;
+  longint unsigned soft_reset_left = 0;
+  bit response_last = 1'b0;
+  bit reset_last = 1'b0;
+  bit beat_last = 1'b0;
+  longint unsigned reset_beats = 0;
+  longint unsigned reset_cycles = 0;
+  int resets_started = 0;
+  int resets_under_traffic = 0;
+
+  always @(negedge clk) begin
+    bit in_reset;
+    string cause;
+    logic [11:0] address;
+    logic [31:0] word;
+    logic [3:0] strobe;
+
+    // Take the CTRL write whose response starts in this cycle
+    if (rst_n !== 1'b1) begin
+      write_addresses.delete();
+      write_words.delete();
+      write_strobes.delete();
+      dp_enabled = 1'b0;
+      soft_reset_left = 0;
+      in_reset = 1'b1;
+    end else begin
+      if (soft_reset_left != 0) soft_reset_left--;
+      if (s_axil_bvalid === 1'b1 && !response_last) begin
+        if (write_addresses.size() == 0 || write_words.size() == 0)
+          $fatal(1, "reset monitor: write response in cycle %0d without a write taken", cycle);
+        address = write_addresses.pop_front();
+        word = write_words.pop_front();
+        strobe = write_strobes.pop_front();
+        if (address == `RK_REG_CTRL && s_axil_bresp == 2'b00 && strobe[0]) begin
+          dp_enabled = word[`RK_CTRL_DP_EN_LSB];
+          if (word[`RK_CTRL_SOFT_RST_LSB]) soft_reset_left = SOFT_RESET_CYCLES;
+        end
+      end
+      in_reset = !dp_enabled || soft_reset_left != 0;
+    end
+    response_last = s_axil_bvalid === 1'b1;
+
+    // Queue the halves taken at the coming edge
+    if (s_axil_awvalid && s_axil_awready === 1'b1) write_addresses.push_back(s_axil_awaddr);
+    if (s_axil_wvalid && s_axil_wready === 1'b1) begin
+      write_words.push_back(s_axil_wdata);
+      write_strobes.push_back(s_axil_wstrb);
+    end
+
+    // Check the cycle and note how each reset met the stream
+    cause = rst_n !== 1'b1 ? "rst_n" : "datapath reset";
+    if (in_reset) begin
+      reset_cycles++;
+      if (m_llr_valid === 1'b1) begin
+        reset_beats++;
+        if (reset_beats <= 4)
+          $display("reset monitor: m_llr_valid high in reset cycle %0d (%s)", cycle, cause);
+      end
+    end
+    if (in_reset && !reset_last && cycle != 0) begin
+      resets_started++;
+      if (beat_last) resets_under_traffic++;
+      note($sformatf("reset start cycle %0d by %s, beat in the cycle before %0d", cycle, cause, beat_last));
+    end
+    reset_last = in_reset;
+    beat_last = m_llr_valid === 1'b1 && (BLOCK_BEATS == 1 || sink.beat != BLOCK_BEATS - 1);
+  end
+
   // Unit streams of the datapath, with +dump_units, for tracing a mismatch to its unit
   int unit_dump = 0;
 
@@ -503,6 +580,14 @@ module tb_rk_rx #(
     $display("event: %s", line);
   endtask
 
+  // Checks that let the run go on, reported together at the end
+  string failures[$];
+
+  task automatic fail(string text);
+    failures.push_back(text);
+    note($sformatf("FAIL %s", text));
+  endtask
+
   function automatic string path(string name);
     return {out_dir, "/", name};
   endfunction
@@ -648,10 +733,23 @@ module tb_rk_rx #(
     enable_datapath();
   endtask
 
-  task automatic soft_reset();
+  task automatic soft_reset(bit under_traffic = 1'b0, bit weight_read = 1'b0);
+    int traffic;
+    int saved;
+
     segment++;
     adc.arm(path("adc.hex"), `RK_SOFT_RST_LEN);
+    traffic = resets_under_traffic;
+    saved = axi.max_delay;
+    if (under_traffic) begin
+      wait_block_start();
+      @(posedge clk);
+      axi.max_delay = 0;
+    end
     axi.write(`RK_REG_CTRL, ctrl_word(1, 1));
+    axi.max_delay = saved;
+    if (under_traffic && resets_under_traffic == traffic)
+      fail("the soft reset did not start while an LLR block was leaving");
     sink.start_segment(path("expect.hex"));
     segment_start_cycle = first_bvalid_cycle + SOFT_RESET_CYCLES;
     watch_from = segment_start_cycle + 1;
@@ -663,6 +761,11 @@ module tb_rk_rx #(
       $fatal(1, "CNT_CLEAR ended in cycle %0d, after the soft reset", cycle);
     blocks_at_counter_reset = sink.total_blocks;
     note($sformatf("counters cleared cycle %0d", cycle));
+    if (weight_read) begin
+      weight_read_in_reset("soft reset");
+      if (cycle >= segment_start_cycle)
+        $fatal(1, "the W_DATA read ended in cycle %0d, after the soft reset", cycle);
+    end
 
     // Access in the first cycle after the soft reset ends
     while (cycle + 1 < segment_start_cycle) @(negedge clk);
@@ -670,6 +773,75 @@ module tb_rk_rx #(
     axi.check(`RK_REG_LIVE, 32'h0, 32'h1 << `RK_LIVE_SOFT_RST_LSB);
     note($sformatf("read after soft reset cycle %0d", cycle));
     axi.check(`RK_REG_LIVE, 32'h1 << `RK_LIVE_CD_BANK_LSB, 32'h1 << `RK_LIVE_CD_BANK_LSB);
+  endtask
+
+  // Wait in the cycle of the first beat of a block, so that a reset started at the next edge meets its other beats
+  task automatic wait_block_start();
+    do @(negedge clk); while (!(m_llr_valid === 1'b1 && sink.beat == 0));
+  endtask
+
+  // Hardware reset started while an LLR block is leaving
+  task automatic hardware_reset_under_traffic(int cycles);
+    int traffic;
+
+    traffic = resets_under_traffic;
+    wait_block_start();
+    hardware_reset(cycles);
+    if (resets_under_traffic == traffic) fail("rst_n did not fall while an LLR block was leaving");
+  endtask
+
+  // Read W_DATA with the datapath in reset, which must be refused with W_ADDR left as it was
+  task automatic weight_read_in_reset(string when);
+    logic [31:0] value;
+    logic [ 1:0] resp;
+    int saved;
+
+    saved = axi.max_delay;
+    axi.max_delay = 0;
+    axi.write(`RK_REG_W_ADDR, 32'd5);
+    axi.read_response(`RK_REG_W_DATA, value, resp);
+    if (resp !== SLVERR || value !== 32'h0)
+      fail($sformatf("W_DATA read during the %s: response %0d data %08h, SLVERR and 0 expected", when, resp,
+                     value));
+    axi.read(`RK_REG_W_ADDR, value);
+    if (value !== 32'd5)
+      fail($sformatf("W_ADDR reads %08h after the W_DATA read during the %s, 00000005 expected", value,
+                     when));
+    axi.max_delay = saved;
+    note($sformatf("W_DATA read during the %s cycle %0d", when, cycle));
+  endtask
+
+  // Two reads and then two writes in flight together, each answered for its own access
+  task automatic access_in_flight();
+    logic [31:0] data[2];
+    logic [ 1:0] resp[2];
+    logic [31:0] value;
+    bit overlapped;
+
+    axi.read_pair(`RK_REG_ID, UNMAPPED_ADDRESS, data, resp, overlapped);
+    note($sformatf("read pair: responses %0d %0d data %08h %08h, second address taken during the first read %0d",
+                   resp[0], resp[1], data[0], data[1], overlapped));
+    if (!overlapped) fail("the second read address was not taken while the first read ran");
+    if (resp[0] !== OKAY || data[0] !== ID_VALUE)
+      fail($sformatf("first read of the pair (ID): response %0d data %08h, OKAY and %08h expected", resp[0],
+                     data[0], ID_VALUE));
+    if (resp[1] !== SLVERR || data[1] !== 32'h0)
+      fail($sformatf("second read of the pair (0x%03h): response %0d data %08h, SLVERR and 0 expected",
+                     UNMAPPED_ADDRESS, resp[1], data[1]));
+
+    axi.write_pair(`RK_REG_IRQ_EN, 32'h0, `RK_REG_ID, 32'h0, resp, overlapped);
+    note($sformatf("write pair: responses %0d %0d, second write taken while the first response waited %0d",
+                   resp[0], resp[1], overlapped));
+    if (!overlapped) fail("the second write was not taken while the first write response waited");
+    if (resp[0] !== OKAY) fail($sformatf("first write of the pair (IRQ_EN): response %0d, OKAY expected", resp[0]));
+    if (resp[1] !== SLVERR)
+      fail($sformatf("second write of the pair (ID, read-only): response %0d, SLVERR expected", resp[1]));
+    axi.read(`RK_REG_IRQ_EN, value);
+    if (value !== 32'h0) fail($sformatf("IRQ_EN reads %08h after the write pair, 0 expected", value));
+    axi.check(`RK_REG_ID, ID_VALUE);
+
+    // Put back the interrupt that check_irq expects
+    axi.write(`RK_REG_IRQ_EN, 32'h1 << `RK_STATUS_FRAME_LOCK_LSB);
   endtask
 
   // Poll LIVE until the masked bits clear
@@ -768,8 +940,21 @@ module tb_rk_rx #(
   endtask
 
   // Hold the datapath in reset so that the counters stand still while they are read
-  task automatic stop_datapath();
+  task automatic stop_datapath(bit under_traffic = 1'b0);
+    int traffic;
+    int saved;
+
+    traffic = resets_under_traffic;
+    saved = axi.max_delay;
+    if (under_traffic) begin
+      wait_block_start();
+      @(posedge clk);
+      axi.max_delay = 0;
+    end
     axi.write(`RK_REG_CTRL, ctrl_word(0, 0));
+    axi.max_delay = saved;
+    if (under_traffic && resets_under_traffic == traffic)
+      fail("the datapath stop did not start while an LLR block was leaving");
     axi.idle(8);
     note($sformatf("datapath stopped cycle %0d", cycle));
   endtask
@@ -1020,7 +1205,7 @@ module tb_rk_rx #(
   task automatic finish();
     report_acquisition();
     if (plan_weights != 0) read_weights();
-    stop_datapath();
+    stop_datapath(case_name == "rst_mid" || case_name == "dprst_mid" || case_name == "dprst_wide");
     read_counters();
     read_monitor();
     check_irq();
@@ -1036,12 +1221,19 @@ module tb_rk_rx #(
          sink.mismatched_beats,
          sink.unexpected_beats
          ));
+    note($sformatf("reset monitor: %0d resets, %0d of them while a block was leaving, %0d reset cycles, %0d beats",
+                   resets_started, resets_under_traffic, reset_cycles, reset_beats));
+    if (reset_beats != 0) fail($sformatf("m_llr_valid was high in %0d reset cycles", reset_beats));
     $fclose(events);
     report_run_time();
     if (sink.unexpected_beats != 0)
       $fatal(1, "%0d LLR beats left after the model's blocks ended", sink.unexpected_beats);
     if (!sink.clean()) $fatal(1, "%0d LLR beats differ from the model", sink.mismatched_beats);
     if (sink.compared_blocks == 0) $fatal(1, "no LLR block was compared");
+    if (failures.size() != 0) begin
+      foreach (failures[index]) $display("FAIL %s", failures[index]);
+      $fatal(1, "%0d checks failed", failures.size());
+    end
     if (plan_lock != 0 && !frame_lock_seen) $fatal(1, "frame lock was never reached");
     if (plan_lock != 0 && last_lock_cycle < segment_start_cycle)
       $fatal(
@@ -1070,7 +1262,12 @@ module tb_rk_rx #(
     bring_up(plan_qam16);
 
     case (case_name)
-      "awgn_16qam", "awgn_qpsk", "full_width", "stuff_train", "mon_snr9", "mon_snr12": begin
+      "awgn_16qam", "awgn_qpsk", "full_width", "stuff_train", "mon_snr9": begin
+        run_segment(plan_blocks);
+      end
+
+      "mon_snr12": begin
+        access_in_flight();
         run_segment(plan_blocks);
       end
 
@@ -1084,14 +1281,15 @@ module tb_rk_rx #(
 
       "rst_mid": begin
         run_segment(plan_event_block);
-        hardware_reset(plan_reset_cycles);
+        hardware_reset_under_traffic(plan_reset_cycles);
+        weight_read_in_reset("reset after rst_n");
         bring_up(plan_qam16);
         run_segment(plan_blocks);
       end
 
       "dprst_mid", "dprst_wide": begin
         run_segment(plan_event_block);
-        soft_reset();
+        soft_reset(1'b1, case_name == "dprst_mid");
         run_segment(plan_blocks);
       end
 
