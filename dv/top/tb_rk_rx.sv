@@ -817,7 +817,11 @@ module tb_rk_rx #(
     logic [ 1:0] resp[2];
     logic [31:0] value;
     bit overlapped;
+    int saved;
 
+    // Leave the random delays of the later accesses as they were, so the run keeps its own timing
+    saved = axi.max_delay;
+    axi.max_delay = 0;
     axi.read_pair(`RK_REG_ID, UNMAPPED_ADDRESS, data, resp, overlapped);
     note($sformatf("read pair: responses %0d %0d data %08h %08h, second address taken during the first read %0d",
                    resp[0], resp[1], data[0], data[1], overlapped));
@@ -842,6 +846,7 @@ module tb_rk_rx #(
 
     // Put back the interrupt that check_irq expects
     axi.write(`RK_REG_IRQ_EN, 32'h1 << `RK_STATUS_FRAME_LOCK_LSB);
+    axi.max_delay = saved;
   endtask
 
   // Poll LIVE until the masked bits clear
