@@ -108,7 +108,7 @@ with arithmetic shifts and ``T = 4369, 2579, 1363, 692, 347, 174, 87, 43, 22, 11
 PI loop
 ^^^^^^^
 
-In Track the error of block ``t`` is ``err = Im(Gn[t])``. With ``kp`` and ``ki`` from the gear in use:
+In Track the error of block ``t`` is ``err = Im(Gn[t])``, or ``-Im(Gn[t])`` for the 50 blocks after a half-symbol step is decided (see Half-symbol step). With ``kp`` and ``ki`` from the gear in use:
 
 * ``integ = clamp(integ + err * 2^(16 - ki))``
 * ``prop = err * 2^(19 - kp)``
@@ -138,7 +138,11 @@ Half-symbol step
 
 The Godard detector has a stable point at the phase 0 of ``G`` and an unstable point at 180°, where ``err`` and the detector gain are near zero. The phase of ``G`` turns by 360° for one symbol of timing, so half a symbol moves it from one point to the other. On some lines the timing phase at the start of Track lies near the unstable point (the dispersion of the CD table at a large carrier offset can set it there), and the PI loop then takes several hundred blocks to pull in, because the phase moves at no more than about ``K/32`` units of ``delta``. A lock check in Track moves the interpolants by half a symbol instead.
 
-The check sums ``Re(Gn)`` over windows of 16 tracked blocks (exact, 18 bits). The first window starts with the first block of Track, and held blocks are not counted. When the sum of a window is negative at its 16th block ``t``, the result of block ``t`` (entry ``t + 50``) carries a half-symbol step, and the check ignores the blocks up to and including ``t + 50``, so the next window starts with block ``t + 51``, the first block measured after the step. Otherwise the next window starts with block ``t + 1``. The step does not change ``delta`` or the integrator.
+The check sums ``Re(Gn)`` over windows of 16 tracked blocks (exact, 18 bits). The first window starts with the first block of Track, and held blocks are not counted. When the sum of a window is negative at its 16th block ``t``, the result of block ``t`` (entry ``t + 50``) carries a half-symbol step. Otherwise the next window starts with the next tracked block. The step does not change ``delta`` or the integrator.
+
+Blocks ``t + 1`` to ``t + 50`` are measured before the step takes effect, but their results act after it, when ``G`` has turned by half a turn. Their error is therefore taken as ``-Im(Gn)``, both in the integrator and in the proportional path. With ``+Im(Gn)`` these results would go on turning the phase the way it turned before the step, and a phase that was just past 90° would end up past 90° on the other side, where the next window ends negative again.
+
+After a step the check ignores the blocks up to and including ``t + 100``, and the next window starts with the first tracked block from ``t + 101`` on. Block ``t + 101`` is the first one measured after the results of blocks measured after the step have started to act. These block numbers count every CD block, held or not, and the start of Track ends the wait.
 
 A block ``m`` that takes a queue entry carrying the step adds
 
@@ -163,7 +167,7 @@ Block ``t + 1`` is tracked as usual and starts the next window. Block ``t + 2`` 
 
 The decision waits two blocks because at full width block ``t + 1`` can reach the loop state in the cycle after block ``t``, before the window sum is known. A repeat leaves ``delta`` at the held integrator from block ``t + 52`` until the new preset takes effect, so the loop runs without correction for ``2^a + 102`` blocks after block ``t``, which is 134 blocks at the reset ``ACQ_LOG2`` and 230 blocks at 7.
 
-A pending repeat is dropped by a held block (``hold`` high) before block ``t + 2``. When the hold ends, Track resumes on its held state and the lock check starts a new window. An overflow and the datapath reset drop it together with the rest of the loop state. ``CNT_TR_REPEAT`` counts the repeats.
+A pending repeat is dropped by a held block (``hold`` high) before block ``t + 2``. A hold also drops the window in progress. When the hold ends, Track resumes on its held state and the lock check starts a new window with the first block after the hold, or with block ``t + 101`` of a step whose blocks are still ignored. An overflow and the datapath reset drop it together with the rest of the loop state. ``CNT_TR_REPEAT`` counts the repeats.
 
 Timing phase report
 ^^^^^^^^^^^^^^^^^^^
@@ -198,7 +202,7 @@ Detector RTL
    ``rk_tr_acq``, "Four-block history, phase step products, the accumulator ``A`` with its normalization, the CORDIC and the limited preset"
    ``rk_tr_pi``, "Gear selection, the integrator with its clamp and the clamped ``delta`` of Track"
 
-The lock check sits in ``rk_tr_ted`` itself, on the stage that feeds the PI loop, and its flag travels with the result through the queue. The pull-in check registers the end of the pull-in time with the block action and keeps a pending repeat with its tag ``t + 2`` for the loop state, so the repeat needs no path back from the window sum in the same cycle. ``rk_tr`` adds the signed half-symbol step to the NCO step of an entry when the entry is loaded into the queue head, so the phase adder of the NCO stays a two-input add and only picks the step of the last beat through one more multiplexer.
+The lock check sits in ``rk_tr_ted`` itself, on the registered ``Gn``, and its flag travels with the result through the queue. The wait after a step is a count of CD blocks, held ones included, and not a tag compare, so a hold over block ``t + 101`` cannot stretch it to the next turn of the tags. The error then passes one more register, where its sign is turned for the blocks ``t + 1`` to ``t + 50``, so the PI loop runs one stage behind the check. The error is 15 bits wide there because ``-Im(Gn)`` reaches 8192. The pull-in check registers the end of the pull-in time with the block action and keeps a pending repeat with its tag ``t + 2`` for the loop state, so the repeat needs no path back from the window sum in the same cycle. ``rk_tr`` adds the signed half-symbol step to the NCO step of an entry when the entry is loaded into the queue head, so the phase adder of the NCO stays a two-input add and only picks the step of the last beat through one more multiplexer.
 
 Output and events
 -----------------
@@ -243,13 +247,15 @@ The testbench in ``dv/unit/tr`` drives samples from ``gen.py`` (raised-cosine QP
    ``presetn``, both, "A synthetic CD spectrum rotating at 300 ppm with noise of standard deviation 1000 on each part against an amplitude of 3000, which makes the preset depend on the four-block lag, interpolants and moves bit for bit over 300 blocks"
    ``hold``, both, "A CD spectrum that turns by a 300 ppm line less the loop's own step, with the noise of ``presetn`` and ``hold`` on the CD blocks 10 to 19 (in Acquire) and 220 to 269 (in Track). Acquisition restarts at block 70 from the held integrator, block 217 ends with a half-symbol step, and Track resumes at block 270. Interpolants and moves bit for bit over 450 blocks"
    ``repeat``, both, "The spectrum of ``hold`` with noise of 500 and no hold, turned 40 ppm faster over the first acquisition window, so the first preset lands 756 units off the line. The pull-in check repeats the preset at block 163 and the second preset lands 95 units off. ``repeat_event`` counted against the reading of this page, interpolants and moves bit for bit over 600 blocks"
+   ``unstable``, both, "A noise-free spectrum that follows the loop on a 136 ppm line and starts Track (block 82) with ``G`` at 96.8°, just past 90°. The first window (blocks 82 to 97) ends negative, block 147 ends with a half-symbol step, no preset is repeated and ``G`` settles. Interpolants and moves bit for bit over 600 blocks"
+   ``holdstep``, both, "The spectrum of ``repeat`` starting at 180°, so the first window (blocks 82 to 97) ends negative and block 147 ends with a half-symbol step, with ``hold`` on the CD blocks 140 to 209, over the end of the wait after the step. The window 210 to 225 ends negative and block 227 repeats the preset. Interpolants, moves and ``repeat_event`` checked as in ``repeat``"
    ``long0``, both, "10^6 symbols at 0 ppm, exact accounting"
    ``long400``, both, "10^6 symbols with the symbol clock 400 ppm slow and a matching preset, exact accounting and moves"
    ``overflow``, full width, "A held step of -500 ppm (a line beyond the clock contract), one overflow with ``ovf_event`` and ``restart``, exact accounting"
    ``pull400n`` ``pullm400n``, reduced width, "Closed loop through ``rk_cdc`` with identity coefficients from ±400 ppm at the reset values of ``TR_CFG`` (narrow gear only), mean step error over 64 blocks within 450 (27 ppm) in the first window after one frame and within 150 (9 ppm) in the last window of 1250 blocks, no repeated preset"
    ``pull400`` ``pullm400``, reduced width, "The same with ``GEAR_BLOCKS`` at 128, so the wide gear at its reset gains serves the first 128 tracked blocks and the gear switch is covered"
 
-The synthetic CD stream arrives 22 cycles (full width) or 27 cycles (reduced width) after each output block, the rk_cdc latency, so the full-width cases also check that every loop result is in time. The closed loop runs only in the reduced build because the full-width transforms take too long to build for every case. The model test ``test_half_step`` checks the window, the wait after a step and the sign rule of the NCO advance, and ``test_repeat`` checks that a window after the pull-in time repeats the preset two blocks later, that a held block drops the repeat and that the wide gear moves the end of the pull-in time. Every case drives ``s_los`` from a fixed pattern of input groups (runs of 37 groups, every third run flagged) and checks ``m_los`` of every block against the group of its first base sample. Mid-run changes of the cfg inputs are not covered.
+The synthetic CD stream arrives 22 cycles (full width) or 27 cycles (reduced width) after each output block, the rk_cdc latency, so the full-width cases also check that every loop result is in time. The closed loop runs only in the reduced build because the full-width transforms take too long to build for every case. The model test ``test_half_step`` checks the window, the wait after a step and the sign rule of the NCO advance, and ``test_repeat`` checks that a window after the pull-in time repeats the preset two blocks later, that a held block drops the repeat, that the wide gear moves the end of the pull-in time, and that a hold drops the window in progress and ends the wait. ``test_step_just_past_the_unstable_half`` starts Track at 96.8° on a 136 ppm line, checks that the step is not followed by a repeat and that ``G`` settles, and checks that exactly the 50 blocks after the step decision turn the sign of the error. Every case drives ``s_los`` from a fixed pattern of input groups (runs of 37 groups, every third run flagged) and checks ``m_los`` of every block against the group of its first base sample. Mid-run changes of the cfg inputs are not covered.
 
 Pull-in study
 -------------
@@ -274,16 +280,16 @@ On the -4 GHz channels the timing phase at the start of Track lies 161° from lo
 
 ``acq7`` locks ``tap_read`` but puts frame lock of both AWGN cases one frame later (block 369 against 241), so the reset value stays 5. ``wide7`` settles ``acq_qpsk_p3_11`` a little better than the step and also helps ``tap_read``, but it changes the reset gains that every case runs, and ``kp`` of 7 leaves about 22° of phase margin at the top of the ``K`` range (see PI loop). ``fold`` helps less than the step in every failing case.
 
-The bit-exact runs of the failing acquisition cases give the following figures.
+The floating-point model runs the lock check without the turned error and with a wait of 50 blocks after a step, so the tables above show the step in that form. The bit-exact model runs the lock check of this page, and its runs of the failing acquisition cases give the following figures (``no_repeat`` as the design column).
 
 .. csv-table:: Bit-exact model
    :header: Case, "Frame lock, without the step", "BER, without the step", "Frame lock, design", "BER, design", Steps
 
-   ``freq_edge_m``, 487, 1.70e-2, 487, 1.66e-2, 1
-   ``freq_in_m``, 487, 1.92e-2, 487, 1.67e-2, 1
-   ``acq_qpsk_p3_11``, 360, 0.262, 360, 4.41e-2, 4
+   ``freq_edge_m``, 487, 1.70e-2, 359, 7.55e-2, 1
+   ``freq_in_m``, 487, 1.92e-2, 359, 3.66e-2, 1
+   ``acq_qpsk_p3_11``, 360, 0.262, 232, 9.33e-2, 3
 
-Frame lock is given as the first block of the model's status with frame lock. In ``acq_qpsk_p3_11`` the polarization BER falls from 0.283 and 0.241 to 0.046 and 0.042. On the RTL (``make top-acq_qpsk_p3_11``) the case now passes with the same polarization BER and 5 (X) and 3 (Y) of 301 frame-locked blocks with a wrong quarter turn, against 147 and 132 without the step. ``freq_edge_m`` and ``freq_in_m`` still reach frame lock at 569.7 blocks with the full-width latency, with a payload BER of 1.66e-2 and 1.67e-2 at Es/N0 7.33 dB.
+Frame lock is given as the first block of the model's status with frame lock. The BER is counted from the first frame start, which the step moves 128 blocks earlier, so the BER columns are not comparable. The polarization BER, from the frames that the case judges, is 0.017 in both polarizations of ``freq_edge_m`` and ``freq_in_m`` with the step, and in ``acq_qpsk_p3_11`` it falls from 0.283 and 0.241 to 0.057 and 0.054. On the RTL (``make top-acq_qpsk_p3_11``, ``make top-freq_edge_m``, ``make top-freq_in_m``) every LLR equals the model. ``freq_edge_m`` and ``freq_in_m`` reach frame lock at 441.7 blocks with the full-width latency, with a payload BER of 7.55e-2 and 3.66e-2 at Es/N0 7.33 dB and a polarization BER between 1.69e-2 and 1.73e-2. ``acq_qpsk_p3_11`` reaches frame lock at 314.7 blocks, repeats its preset once, and fails on its quarter turns, with 8 (X) and 20 (Y) of 35 judged blocks under confirmed lock turned wrong against 3 and 4 counted slips.
 
 Repeat of a missed preset
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -304,4 +310,4 @@ The same target runs the design with the pull-in check against ``no_repeat``, an
 
 The BER points run with the firmware swap to the matched filter at block 477, where the reduced build makes it, and their BER is counted from block 512 as in ``make ber``. The repeat fires only in ``ber_qpsk_a``, whose preset of 3038 units misses the line as well. Its phase reaches the unstable point 288 tracked blocks into Track, so the repeat comes at block 469. The BER from block 512 is 0.117 with the repeat and 0.482 without it (three half-symbol steps), timing lock comes at block 803 against 1253, and both are far above the 1.41e-2 of theory at its Es/N0 of 6.83 dB. Every other BER point gives the same figures with and without the repeat.
 
-The bit-exact model repeats at the same blocks. In ``tap_read`` it repeats at block 275 with frame lock at block 241 and a payload BER of 4.71e-2. In ``acq_qpsk_p3_11`` it repeats once with frame lock at block 360 and a polarization BER of 0.182 and 0.178. ``freq_edge_m`` and ``freq_in_m`` make no repeat and keep frame lock at block 487. On the RTL (``make top-tap_read``) every LLR of ``tap_read`` equals the model, ``CNT_TR_REPEAT`` reads 1 as the model counts, and ``MON_SNR`` reads 9.60 and 9.55 dB against 6.92 and 6.86 dB without the repeat.
+The bit-exact model (``design``) repeats once in ``tap_read``, with frame lock at block 113, a payload BER of 0.148 and a polarization BER of 0.035 and 0.037, against 4.85e-2, 0.028 and 0.030 for ``no_repeat``. In ``acq_qpsk_p3_11`` it repeats once with frame lock at block 232 and a polarization BER of 0.164 and 0.159. ``freq_edge_m`` and ``freq_in_m`` make no repeat and keep frame lock at block 359. ``acq_qpsk_1`` makes no step and no repeat and keeps frame lock at block 231. These figures come from ``rk_tr_study.py --exact`` (``make tr-study``). On the RTL (``make top-tap_read``) every LLR of ``tap_read`` equals the model, ``CNT_TR_REPEAT`` reads 1 as the model counts, and ``MON_SNR`` reads 9.59 and 9.57 dB on the 9 dB channel.

@@ -51,7 +51,9 @@ module rk_tr_ted #(
   localparam RES = 9;
   localparam CHECK_W = 18;
   localparam [3:0] CHECK_LAST = 4'd15;
-  localparam [TAG_W-1:0] CHECK_RESUME = EFFECT + 1'b1;
+  localparam [6:0] STEP_WAIT = 7'd100;
+  localparam [6:0] STEP_TURN = 7'd50;
+  localparam ERR_W = GN_W + 1;
   localparam [TAG_W-1:0] REPEAT_LAG = 2;
   localparam [TAG_W-1:0] REPEAT_AFTER = REPEAT_LAG - EFFECT;
   localparam [8:0] PULL_BLOCKS = 9'd64;
@@ -317,6 +319,61 @@ module rk_tr_ted #(
   );
 
   // ---------------------------------------------------------------------
+  // Lock check
+
+  reg [3:0] check_count_reg;
+  reg signed [CHECK_W-1:0] check_sum_reg;
+  reg [6:0] step_left_reg;
+  reg half_reg[2:RES];
+
+  wire check_block = action_reg[1] == ACT_TRACK;
+  wire check_held = report_valid_reg && report_hold_reg;
+  wire [3:0] check_count = track_first_reg ? 4'd0 : check_count_reg;
+  wire signed [CHECK_W-1:0] check_base = track_first_reg ? {CHECK_W{1'b0}} : check_sum_reg;
+  wire [6:0] step_left = track_first_reg ? 7'd0 : step_left_reg;
+  wire check_skip = step_left != 7'd0;
+  wire check_turn = step_left > STEP_TURN;
+  wire signed [CHECK_W-1:0] check_real = {{(CHECK_W - GN_W) {gn_re_reg[GN_W-1]}}, gn_re_reg};
+  wire signed [CHECK_W-1:0] check_sum = check_base + check_real;
+  wire check_end = check_block && !check_skip && check_count == CHECK_LAST;
+  wire check_half = check_end && check_sum[CHECK_W-1] && !pulled_reg;
+  wire check_repeat = check_end && check_sum[CHECK_W-1] && pulled_reg;
+
+  // Sum the real part over each window of tracked blocks, and drop the window on a held block
+  always @(posedge clk) begin
+    if (!rst_n || restart_req || check_held) begin
+      check_count_reg <= 4'd0;
+      check_sum_reg   <= {CHECK_W{1'b0}};
+    end else if (check_block && !check_skip) begin
+      check_count_reg <= check_end ? 4'd0 : check_count + 4'd1;
+      check_sum_reg   <= check_end ? {CHECK_W{1'b0}} : check_sum;
+    end
+  end
+
+  // Count every block, held or not, for 100 blocks after a step. A tag match
+  // would miss a resume block that falls in a hold.
+  always @(posedge clk) begin
+    if (!rst_n || restart_req) begin
+      step_left_reg <= 7'd0;
+    end else if (check_half) begin
+      step_left_reg <= STEP_WAIT;
+    end else if (report_valid_reg) begin
+      step_left_reg <= check_skip ? step_left - 7'd1 : 7'd0;
+    end
+  end
+
+  // Turn the error of the blocks that act after the step by half a turn, and
+  // delay the gear to meet it
+  reg signed [ERR_W-1:0] err_reg;
+  reg wide_gear_reg;
+  wire signed [ERR_W-1:0] err_ext = {gn_im_reg[GN_W-1], gn_im_reg};
+
+  always @(posedge clk) begin
+    err_reg       <= check_turn ? -err_ext : err_ext;
+    wide_gear_reg <= wide_gear;
+  end
+
+  // ---------------------------------------------------------------------
   // Acquisition and PI loop
 
   wire signed [Z_W-1:0] integ_held;
@@ -326,7 +383,7 @@ module rk_tr_ted #(
   wire acq_step = (action_reg[1] == ACT_ACQ_FIRST) || (action_reg[1] == ACT_ACQ) ||
       (action_reg[1] == ACT_ACQ_LAST);
   wire acc_clear = action_reg[2] == ACT_ACQ_FIRST;
-  wire track_update = action_reg[2] == ACT_TRACK;
+  wire track_update = action_reg[3] == ACT_TRACK;
   wire preset_load = action_reg[RES] == ACT_ACQ_LAST;
 
   rk_tr_acq #(
@@ -348,60 +405,26 @@ module rk_tr_ted #(
   );
 
   rk_tr_pi #(
-      .GN_W   (GN_W),
+      .GN_W   (ERR_W),
       .DELTA_W(DELTA_W),
       .INTEG_W(INTEG_W),
-      .RES    (RES)
+      .RES    (RES - 1)
   ) u_pi (
       .clk          (clk),
       .rst_n        (rst_n),
       .restart_req  (restart_req),
-      .wide_gear    (wide_gear),
+      .wide_gear    (wide_gear_reg),
       .cfg_kp_wide  (cfg_kp_wide),
       .cfg_ki_wide  (cfg_ki_wide),
       .cfg_kp_narrow(cfg_kp_narrow),
       .cfg_ki_narrow(cfg_ki_narrow),
-      .err          (gn_im_reg),
+      .err          (err_reg),
       .preset_load  (preset_load),
       .track_update (track_update),
       .preset       (preset),
       .integ_held   (integ_held),
       .track_delta  (track_delta)
   );
-
-  // ---------------------------------------------------------------------
-  // Lock check
-
-  reg [3:0] check_count_reg;
-  reg signed [CHECK_W-1:0] check_sum_reg;
-  reg check_wait_reg;
-  reg [TAG_W-1:0] check_tag_reg;
-  reg half_reg[2:RES];
-
-  wire check_block = action_reg[1] == ACT_TRACK;
-  wire [3:0] check_count = track_first_reg ? 4'd0 : check_count_reg;
-  wire signed [CHECK_W-1:0] check_base = track_first_reg ? {CHECK_W{1'b0}} : check_sum_reg;
-  wire check_skip = check_wait_reg && !track_first_reg && tag_reg[1] != check_tag_reg;
-  wire signed [CHECK_W-1:0] check_real = {{(CHECK_W - GN_W) {gn_re_reg[GN_W-1]}}, gn_re_reg};
-  wire signed [CHECK_W-1:0] check_sum = check_base + check_real;
-  wire check_end = check_block && !check_skip && check_count == CHECK_LAST;
-  wire check_half = check_end && check_sum[CHECK_W-1] && !pulled_reg;
-  wire check_repeat = check_end && check_sum[CHECK_W-1] && pulled_reg;
-
-  // Sum the real part over each window of tracked blocks
-  always @(posedge clk) begin
-    if (!rst_n || restart_req) begin
-      check_count_reg <= 4'd0;
-      check_sum_reg   <= {CHECK_W{1'b0}};
-      check_wait_reg  <= 1'b0;
-      check_tag_reg   <= {TAG_W{1'b0}};
-    end else if (check_block && !check_skip) begin
-      check_count_reg <= check_end ? 4'd0 : check_count + 4'd1;
-      check_sum_reg   <= check_end ? {CHECK_W{1'b0}} : check_sum;
-      check_wait_reg  <= check_half;
-      check_tag_reg   <= tag_reg[1] + CHECK_RESUME;
-    end
-  end
 
   // Hold a repeat for the block two after the window. A held block drops it,
   // and takes priority because at full width it can meet the window's end.

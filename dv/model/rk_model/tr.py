@@ -15,6 +15,7 @@ QUEUE = 64
 CORDIC_T = np.array([4369, 2579, 1363, 692, 347, 174, 87, 43, 22, 11], dtype=np.int64)
 ACQ_LAG = 4
 CHECK_BLOCKS = 16
+STEP_WAIT = 2 * EP_TR
 HALF_STEP = 11184811
 REPEAT_LAG = 2
 PULL_WINDOWS = 4
@@ -208,7 +209,8 @@ class Tr:
     def _check_reset(self):
         self.check_sum = 0
         self.check_count = 0
-        self.check_wait = None
+        self.check_wait = 0
+        self.block_wait = 0
         self.repeat_tag = None
 
     def push(self, x_re, x_im, y_re, y_im):
@@ -289,6 +291,10 @@ class Tr:
         cfg = self.cfg
         result = None
 
+        # Count down the blocks after a half-symbol step, held ones included
+        self.block_wait = self.check_wait
+        self.check_wait = max(0, self.check_wait - 1)
+
         # Stop updates while held
         if hold:
             self.held = True
@@ -305,9 +311,11 @@ class Tr:
         self.report = wrap(self.report + wrap(angle - self.report_angle, 12), REPORT_WIDTH)
         self.report_angle = angle
 
-        # Track resumes on its held state, and an unfinished acquisition starts again
+        # Track resumes on its held state with a new window, and an unfinished acquisition starts again
         if self.held:
             self.held = False
+            self.check_sum = 0
+            self.check_count = 0
             if self.state != TRACK:
                 self._loop_reset((tag + EP_TR) & 0xFF, keep_integ=True)
                 return self._queue(tag, self.integ >> 16, search=False)
@@ -346,7 +354,8 @@ class Tr:
             wide = self.tracked <= int(cfg["gear_blocks"])
             kp = int(cfg["kp_wide"] if wide else cfg["kp_narrow"])
             ki = int(cfg["ki_wide"] if wide else cfg["ki_narrow"])
-            err = gn[1]
+            # Blocks measured before a step that act after it see G turned by half a turn
+            err = -gn[1] if self.block_wait > EP_TR else gn[1]
             self.integ = clamp(self.integ + (err << (16 - ki)), DELTA_MAX << 16)
             prop = err << (19 - kp)
             result = self._queue(tag, clamp((self.integ + prop) >> 16, DELTA_MAX))
@@ -355,11 +364,9 @@ class Tr:
         return result
 
     def _check(self, tag, real):
-        # Wait for the first block measured after a step
-        if self.check_wait is not None:
-            if tag != self.check_wait:
-                return
-            self.check_wait = None
+        # Skip the blocks up to the first one measured after the loop acted on the step
+        if self.block_wait:
+            return
 
         # Step by half a symbol when the window sits nearer the unstable point, or repeat the preset once
         # the loop had its time to pull in
@@ -372,7 +379,7 @@ class Tr:
             self.repeat_tag = (tag + REPEAT_LAG) & 0xFF
         elif self.check_sum < 0:
             self.half_queue[(tag + EP_TR) & 0xFF] = True
-            self.check_wait = (tag + EP_TR + 1) & 0xFF
+            self.check_wait = STEP_WAIT
         self.check_sum = 0
         self.check_count = 0
 

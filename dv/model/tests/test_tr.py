@@ -139,9 +139,13 @@ def test_loop_acquire_then_track():
 
 
 def run_held_loop(unit, step, holds, count):
-    """Results by block of a loop on a spectrum that turns by the line step less the loop's own step."""
+    """Results by block of a loop on a spectrum that turns by the line step less the loop's own step.
+
+    A half-symbol step turns the spectrum by half a turn after its block.
+    """
     turn = 240 * np.pi * 2.0 ** -24
     applied = {}
+    halves = set()
     results = {}
     integ = {}
     delta = 0
@@ -152,12 +156,15 @@ def run_held_loop(unit, step, holds, count):
         spectrum[0, 128:192] = np.round(800 * np.cos(angle))
         spectrum[1, 128:192] = np.round(800 * np.sin(angle))
         spectrum[0, 64:128] = 800
+        queued = {tag for tag, half in unit.half_queue.items() if half}
         result = unit.feedback(block & 0xFF, *spectrum, hold=block in holds)
         integ[block] = unit.integ
+        if {tag for tag, half in unit.half_queue.items() if half} - queued:
+            halves.add(block + tr.EP_TR)
         if result is not None:
             applied[block + tr.EP_TR] = result[1]
             results[block] = result[1]
-        angle += step - turn * delta
+        angle += step - turn * delta + (np.pi if block in halves else 0.0)
     return results, integ
 
 
@@ -190,7 +197,7 @@ def test_half_step():
     first = 4 + tr.EP_TR
     step_block = first + tr.CHECK_BLOCKS - 1
     steps = {}
-    for block in range(step_block + 3 * tr.CHECK_BLOCKS + tr.EP_TR):
+    for block in range(step_block + tr.STEP_WAIT + 3 * tr.CHECK_BLOCKS):
         angle = np.pi if block <= step_block + tr.EP_TR else 0.2
         spectrum = np.zeros((4, 256), dtype=np.int64)
         spectrum[0, 128:192] = np.round(800 * np.cos(angle))
@@ -234,11 +241,11 @@ def test_loop_margins():
     assert min(gain_margin for _, gain_margin in rows) > 6
 
 
-def run_unstable(cfg, holds=()):
+def run_unstable(cfg, holds=(), count=260):
     # Keep G at its unstable point, so every window of the lock check ends negative
     unit = tr.Tr(cfg=cfg)
     steps, repeats = [], []
-    for block in range(200):
+    for block in range(count):
         spectrum = np.zeros((4, 256), dtype=np.int64)
         spectrum[0, 128:192] = -800
         spectrum[0, 64:128] = 800
@@ -256,7 +263,7 @@ def test_repeat():
     # Step in the first window of Track, then repeat the preset two blocks after the first late window
     first = 4 + tr.EP_TR
     step_block = first + tr.CHECK_BLOCKS - 1
-    late_block = step_block + tr.EP_TR + tr.CHECK_BLOCKS
+    late_block = step_block + tr.STEP_WAIT + tr.CHECK_BLOCKS
     unit, steps, repeats = run_unstable({"acq_log2": 2})
     repeat_block = late_block + tr.REPEAT_LAG
     print(f"tr: Track from block {first}, steps at {steps}, repeats at {[entry[0] for entry in repeats]}")
@@ -274,6 +281,76 @@ def test_repeat():
     # The wide gear moves the end of the pull-in time
     _, steps, repeats = run_unstable({"acq_log2": 2, "gear_blocks": 128})
     assert steps[:2] == [step_block, late_block] and not repeats
+
+    # A hold over the end of the wait starts the next window with the first block after it
+    hold_end = step_block + tr.STEP_WAIT + 10
+    _, _, repeats = run_unstable({"acq_log2": 2}, holds=range(step_block + 40, hold_end))
+    print(f"tr: hold to block {hold_end - 1}, repeats at {[entry[0] for entry in repeats]}")
+    assert repeats and repeats[0][0] == hold_end + tr.CHECK_BLOCKS - 1 + tr.REPEAT_LAG
+
+    # A hold inside a window drops the blocks of the window before it
+    hold_start = late_block - 4
+    _, _, repeats = run_unstable({"acq_log2": 2}, holds=range(hold_start, hold_start + 3))
+    assert repeats and repeats[0][0] == hold_start + 3 + tr.CHECK_BLOCKS - 1 + tr.REPEAT_LAG
+
+
+def run_line(ppm, start, count, noise=0.0):
+    """Loop on a spectrum that turns by the line step less the loop's own step and half a turn after a step."""
+    unit = tr.Tr()
+    rng = np.random.default_rng(12)
+    turn = 240 * np.pi * 2.0 ** -24
+    step = 240 * np.pi * ppm * 1e-6
+    applied = {}
+    halves = set()
+    angles = []
+    track = None
+    delta = 0
+    angle = start
+    for block in range(count):
+        delta = applied.get(block, delta)
+        spectrum = np.zeros((4, 256), dtype=np.int64)
+        spectrum[0, 128:192] = np.round(3000 * np.cos(angle) + noise * rng.standard_normal())
+        spectrum[1, 128:192] = np.round(3000 * np.sin(angle) + noise * rng.standard_normal())
+        spectrum[0, 64:128] = 3000
+        queued = {tag for tag, half in unit.half_queue.items() if half}
+        state = unit.state
+        result = unit.feedback(block & 0xFF, *spectrum)
+        if state != tr.TRACK and unit.state == tr.TRACK and track is None:
+            track = (block, np.degrees(angle) % 360)
+        if {tag for tag, half in unit.half_queue.items() if half} - queued:
+            halves.add(block + tr.EP_TR)
+        if result is not None:
+            applied[block + tr.EP_TR] = result[1]
+        angles.append(angle)
+        angle += step - turn * delta + (np.pi if block in halves else 0.0)
+    return unit, track, sorted(block - tr.EP_TR for block in halves), np.array(angles)
+
+
+def test_step_just_past_the_unstable_half():
+    # Start Track with G just past 90 degrees on a 136 ppm line, so the first window steps
+    unit, track, steps, angles = run_line(136.0, np.radians(335.0), 1200)
+    settled = np.degrees(np.angle(np.mean(np.exp(1j * angles[-200:]))))
+    print(f"tr: Track from block {track[0]} at {track[1]:.1f} deg, steps at {steps}, {unit.repeats} repeats, "
+          f"settled at {settled:.1f} deg")
+    assert 90.0 < track[1] < 100.0
+    assert steps == [track[0] + tr.CHECK_BLOCKS - 1]
+    assert unit.repeats == 0 and abs(settled) < 15.0
+
+    # Check that the blocks measured before the step act on G turned by half a turn
+    unit = tr.Tr(cfg={"acq_log2": 2})
+    spectrum = np.zeros((4, 256), dtype=np.int64)
+    spectrum[0, 128:192] = -800
+    spectrum[1, 128:192] = 200
+    spectrum[0, 64:128] = 800
+    changes = {}
+    for block in range(200):
+        integ = unit.integ
+        unit.feedback(block, *spectrum)
+        if unit.state == tr.TRACK:
+            changes[block] = unit.integ - integ
+    step_block = 4 + tr.EP_TR + tr.CHECK_BLOCKS - 1
+    turned = [block for block, change in changes.items() if change < 0]
+    assert turned == list(range(step_block + 1, step_block + tr.EP_TR + 1))
 
 
 def _godard_spectrum(angle, amplitude=3000):

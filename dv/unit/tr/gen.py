@@ -22,6 +22,9 @@ CASES = {
                  hold=((10, 20), (220, 270)), follow=True),
     'repeat': dict(symbols=80000, ppm=0.0, rotation=300.0, freeze=False, check=600, noise=500, follow=True,
                    miss=40.0),
+    'unstable': dict(symbols=80000, ppm=0.0, rotation=136.0, freeze=False, check=600, follow=True, start=335.0),
+    'holdstep': dict(symbols=80000, ppm=0.0, rotation=300.0, freeze=False, check=600, noise=500, follow=True,
+                     miss=40.0, start=180.0, hold=((140, 210),)),
     'long0': dict(symbols=1000000, ppm=0.0, rotation=None, freeze=False, check=100),
     'long400': dict(symbols=1000000, ppm=400.0, rotation=400.0, freeze=True, check=100),
     'overflow': dict(symbols=600000, ppm=-600.0, rotation=-600.0, freeze=True, check=0),
@@ -84,10 +87,11 @@ def cd_blocks(count, rotation_rad, noise=0.0, rng=None):
     return re, im, np.full(count, amp, np.int64)
 
 
-def following_cd_blocks(count, rotation_rad, holds, noise, rng, miss_rad=0.0):
+def following_cd_blocks(count, rotation_rad, holds, noise, rng, miss_rad=0.0, start_rad=0.0):
     """Synthetic CD spectrum that turns by the line rotation less the loop's own step in each block.
 
     ``miss_rad`` adds to the rotation over the first acquisition window, so the first preset misses the line.
+    ``start_rad`` is the phase of G at block 0.
     """
     amp = 3000
     noise_re = rng.normal(0.0, noise, count)
@@ -96,7 +100,7 @@ def following_cd_blocks(count, rotation_rad, holds, noise, rng, miss_rad=0.0):
     table = {}
     halves = set()
     delta = 0
-    phase = 0.0
+    phase = start_rad
     re = np.zeros(count, np.int64)
     im = np.zeros(count, np.int64)
     for t in range(count):
@@ -218,8 +222,9 @@ def main():
             print(f'gen: loop held on the CD blocks {first} to {end - 1}')
         if case.get('follow'):
             miss = 240 * np.pi * case.get('miss', 0.0) * 1e-6
+            start = np.radians(case.get('start', 0.0))
             cd = following_cd_blocks(blocks + 1, rotation, holds, case.get('noise', 0.0), np.random.default_rng(11),
-                                     miss)
+                                     miss, start)
         else:
             cd = cd_blocks(blocks + 1, rotation, case.get('noise', 0.0), np.random.default_rng(11))
 

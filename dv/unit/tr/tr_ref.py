@@ -8,6 +8,7 @@ EFFECT = 50
 LAG = 4
 WINDOW = 16
 PULL = 64
+STEP_WAIT = 100
 REPEAT_LAG = 2
 HALF = 11184811
 ATAN = [4369, 2579, 1363, 692, 347, 174, 87, 43, 22, 11]
@@ -116,19 +117,21 @@ class Loop:
         self.count = 0
         self.track = 0
         self.window = []
-        self.resume = None
+        self.step = None
         self.repeat = None
         self.repeats = 0
 
     def block(self, block, g_re, g_im, hold):
         """Return (effect block, delta) or None."""
         gn = normalize(g_re, g_im)
+        since = None if self.step is None else block - self.step
         if hold:
             self.held = True
             self.repeat = None
             return None
         if self.held:
             self.held = False
+            self.window = []
             if self.state != 'track':
                 self.state = 'wait'
                 self.start = block + EFFECT
@@ -169,25 +172,25 @@ class Loop:
             self.state = 'track'
             self.track = 0
             self.window = []
-            self.resume = None
+            self.step = None
             self.repeat = None
+            since = None
         self.track = min(self.track + 1, 511)
         kp_w, ki_w, kp_n, ki_n = self.cfg
         wide = self.gear_blocks >= self.track
         kp, ki = (kp_w, ki_w) if wide else (kp_n, ki_n)
-        err = gn[1]
+        # The 50 blocks after a step decision act on G turned by half a turn
+        err = -gn[1] if since is not None and since <= EFFECT else gn[1]
         limit = DELTA_MAX << 16
         self.integ = max(-limit, min(limit, self.integ + (err << (16 - ki))))
         prop = err << (19 - kp)
         delta = max(-DELTA_MAX, min(DELTA_MAX, (self.integ + prop) >> 16))
-        return (block + EFFECT, delta, self.check(block, gn[0]))
+        return (block + EFFECT, delta, self.check(block, gn[0], since))
 
-    def check(self, block, real):
+    def check(self, block, real, since):
         """Lock check of the page: True when this block's result carries a half-symbol step."""
-        if self.resume is not None:
-            if block != self.resume:
-                return False
-            self.resume = None
+        if since is not None and since <= STEP_WAIT:
+            return False
         self.window.append(real)
         if len(self.window) < WINDOW:
             return False
@@ -197,7 +200,7 @@ class Loop:
             self.repeat = block + REPEAT_LAG
             return False
         if step:
-            self.resume = block + EFFECT + 1
+            self.step = block
         return step
 
 
