@@ -191,7 +191,8 @@ class Tr:
     def _check_reset(self):
         self.check_sum = 0.0
         self.check_count = 0
-        self.check_wait = None
+        self.check_wait = 0
+        self.block_wait = 0
         self.repeat_tag = None
 
     def push(self, x, y, los=False):
@@ -262,12 +263,19 @@ class Tr:
         cfg = self.cfg
         if self.ideal is not None:
             return
+
+        # Count down the blocks after a half-symbol step, held ones included
+        self.block_wait = self.check_wait
+        self.check_wait = max(0, self.check_wait - 1)
+
         if hold:
             self.held = True
             self.repeat_tag = None
             return
         if self.held:
             self.held = False
+            self.check_sum = 0.0
+            self.check_count = 0
             if self.state != tr.TRACK:
                 self._loop_reset((tag + tr.EP_TR) & 0xFF, keep_integ=True)
                 self._queue(tag, self.integ / 2.0 ** 16, search=False)
@@ -314,7 +322,8 @@ class Tr:
             wide = self.tracked <= int(cfg["gear_blocks"])
             kp = int(cfg["kp_wide"] if wide else cfg["kp_narrow"])
             ki = int(cfg["ki_wide"] if wide else cfg["ki_narrow"])
-            error = gn.imag
+            # Blocks measured before a step that act after it see G turned by half a turn
+            error = -gn.imag if self.block_wait > tr.EP_TR else gn.imag
             limit = tr.DELTA_MAX * 2.0 ** 16
             self.integ = float(np.clip(self.integ + error * 2.0 ** (16 - ki), -limit, limit))
             proportional = error * 2.0 ** (19 - kp)
@@ -324,10 +333,8 @@ class Tr:
 
     def _check(self, tag, real):
         # Step by half a symbol when a window of blocks sits nearer the unstable point
-        if self.check_wait is not None:
-            if tag != self.check_wait:
-                return
-            self.check_wait = None
+        if self.block_wait:
+            return
         self.check_sum += real
         self.check_count += 1
         if self.check_count < tr.CHECK_BLOCKS:
@@ -336,7 +343,7 @@ class Tr:
             self.repeat_tag = (tag + tr.REPEAT_LAG) & 0xFF
         elif self.check_sum < 0:
             self.half_queue[(tag + tr.EP_TR) & 0xFF] = True
-            self.check_wait = (tag + tr.EP_TR + 1) & 0xFF
+            self.check_wait = tr.STEP_WAIT
         self.check_sum = 0.0
         self.check_count = 0
 
