@@ -116,7 +116,7 @@ The update of snapshot ``s`` is written into the shadow bank while blocks ``s + 
 #. ``swap_req`` is high for the one cycle that carries beat 0 of block ``s + 119`` on ``cd_*``, when all ``4*B`` writes are done (the last one may be in that cycle) and ``freeze`` is low. rk_ctl gives the swap the tag of the next block, ``s + 120``. The output is combinational from ``cd_valid``, ``cd_beat``, ``cd_tag`` and ``freeze``.
 #. ``update_event`` pulses in the cycle after the last write, and ``busy`` is high from the window opening to the last write.
 
-With rk_mimo's swap in the cycle of beat 0 and rk_ctl clearing ``swap_pend`` two cycles later, the full-width window leaves five cycles for the four writes. An update whose writes are not all done when block ``s + 119`` arrives is dropped without a swap request, which only happens when a swap from firmware is pending during the window. In rk_rx this does not arise, because rk_ctl takes a swap from firmware only after the firmware freeze has covered 8 blocks on ``cdc_*`` (``doc/specification.rst``). The gradient must be in the store when block ``s + 112`` arrives, and the checker flags a gradient that arrives later.
+At full width, with cycle 0 carrying block ``s + 112``, the swap of the previous update in cycle 0 keeps ``swap_pend`` high in cycles 0 and 1. The reads are issued in cycles 2 to 5 and the writes fall in cycles 4 to 7, so the last write is made in the cycle of the request block, which step 3 allows. An update whose writes are not all done when block ``s + 119`` arrives is dropped without a swap request, so the window fails only if ``swap_pend`` is high for another cycle in it. In rk_rx nothing else raises it there. rk_ctl takes a swap from firmware only after the firmware freeze has covered 8 blocks on ``cdc_*`` (``doc/specification.rst``), and a window block under the freeze drops its update. The training-derived swap lies at least 8 blocks from every blind window, because the H path holds the snapshots whose window would come nearer. The gradient must be in the store when block ``s + 112`` arrives, and the checker flags a gradient that arrives later.
 
 Freeze
 ^^^^^^
@@ -174,7 +174,7 @@ The loop is counted at full width with one block in every cycle, which is the ti
 
 The gradient therefore reaches the store 4 cycles ahead of its window, and ``RK_EP_UPD`` = 120 holds at full width. The rk_sync delay line and the rk_cpr slip line do not lie in this loop, because rk_upd takes the tracker output (``eq_*`` of rk_rx) ahead of both units. The ``p_*`` stream from behind the rk_cpr line drives only the H path.
 
-Note that the write window has no spare cycle in steady state. The last write falls in the cycle of the request block, so any cycle added between rk_mimo's swap and the fall of ``swap_pend`` (for example a register on ``mimo_swap_pend`` in rk_rx) will drop every blind update at full width. A stage added between ``y_*`` and the gradient store can take at most the 4 cycles of margin. Beyond that ``RK_EP_UPD`` must be raised, which moves the window and the request block by the same number of blocks.
+Note that the blind write window has no spare cycle in steady state. The last write falls in the cycle of the request block, so any cycle added between rk_mimo's swap and the fall of ``swap_pend`` (for example a register on ``mimo_swap_pend`` in rk_rx) will drop every blind update at full width. A stage added between ``y_*`` and the gradient store can take at most the 4 cycles of margin. Beyond that ``RK_EP_UPD`` must be raised, which moves the window and the request block by the same number of blocks.
 
 Error modes
 -----------
@@ -574,7 +574,7 @@ Shadow write, swap and tracker reset
 
 The training-derived update takes effect at block ``r + P_H``, with ``P_H`` = 576 (``RK_EP_HEST``), the same in both builds. rk_upd counts the blocks on ``cd_*`` from the report, starting from ``(cd_tag - r) mod 256``, so the 8-bit tag never has to span the distance. Every step below is bound to a block count, never to the cycle in which a computation ends, so the two builds agree.
 
-#. The weights wait in the combination store until block ``r + P_H - 8`` arrives on ``cd_*``. They are then written with ``w_rd_*`` and ``w_wr_*``, one entry and beat per cycle, ``4*B`` writes in all, while ``swap_pend`` is low.
+#. The weights wait in the combination store until block ``r + P_H - 8`` arrives on ``cd_*``. They are then written with ``w_rd_*`` and ``w_wr_*``, one entry and beat per cycle, ``4*B`` writes in all, while ``swap_pend`` is low. The first read is issued in the cycle of block ``r + P_H - 8`` itself, and the reads do not wait for ``swap_pend``. A write that would fall in a cycle with ``swap_pend`` high is held back and its read repeated, so every write takes a read made after any swap at that block.
 #. ``swap_req`` and ``swap_train`` are high for the one cycle that carries beat 0 of block ``r + P_H - 1`` on ``cd_*``, so rk_ctl gives the swap the tag ``r + P_H``.
 #. rk_mimo sets its tracker to identity at the block with that tag, without folding the old tracker into the weights, and drops the tracker updates of earlier blocks that are still in its pipeline. This keeps the training weights from inheriting a tracker rotation that could settle with X and Y exchanged.
 #. The blind path takes no snapshot of a block ``r + P_H - 127`` to ``r + P_H - 1``. Its last update is then swapped in at block ``r + P_H - 8`` at the latest, before the training weights are written, and its first update after the swap is measured on the training weights.
@@ -582,6 +582,8 @@ The training-derived update takes effect at block ``r + P_H``, with ``P_H`` = 57
 #. If ``det_drop`` pulses, the estimate is abandoned at once (see the abort below).
 
 A false first detection is therefore withdrawn before its weights go live. Its ``det_drop`` arrives one frame after the detection plus the report latency (at most block ``r + 188`` at full width), well ahead of the write at ``r + P_H - 8``.
+
+At full width, with cycle 0 carrying block ``r + P_H - 8``, the writes fall in cycles 2 to 5, also when a blind swap at that block (step 4) keeps ``swap_pend`` high in cycles 0 and 1. They are therefore done one cycle before the request block in cycle 7. At reduced width the window lasts at least 28 cycles.
 
 Abort on a drop
 """""""""""""""
@@ -616,7 +618,7 @@ The estimate is a sequence of steps, each started when the previous one is done.
    "Least-squares fit, 54 rows", 54 + 11, 54 + 11
    "Twelve forward transforms, ramp and sum", "12 + 5 + L + 5", "48 + 5 + L + 5"
    "Inversion of 128 bin pairs, combination and store", 128 + 31, 128 + 31
-   "Shadow writes, from block ``r + P_H - 8``", 4 + 1, 16 + 1
+   "Shadow writes, from block ``r + P_H - 8``", 2 + 4, 2 + 16
 
 The budget of ``P_H`` at full width, worst training position first, is given in blocks after block ``r`` on ``cd_*``:
 
@@ -813,4 +815,6 @@ The unit test in ``dv/unit/hest`` runs the H path (``rk_upd_hest``) with its own
    Withdrawal (case ``drop``), "``det_drop`` at block ``r + 180`` drops the estimate once, with no shadow write and no swap"
    Drop and a new training (cases ``retrain`` and ``retrain_mid``), "One ``hest_drop`` for a false detection, then every check above for the training reported in the cycle of the drop, and no flag of the false estimate counted"
 
-The case ``ring`` checks the H ring alone. Blocks arrive with random gaps, reads at distances up to the worst report latency must return the stored spectra in time order, and reads beyond the ring must miss. The cases ``f0_o0`` to ``f119_o4`` set ``frame_sym`` to 0, 48, 100 or 119 and the offset to 0, 2 or 4 GHz, so the three tables of the fit are all used, and the default case is ``frame_sym`` 48 at 2 GHz. In ``retrain`` and ``retrain_mid`` the training lies at block 168 or 100, and a false detection of block 40 over blocks without a training is reported at block 90 with its own peak at block 142. rk_sync drops it at block 218 or 150 and reports the training in the same cycle. The drop meets the false estimate in its correlation (``retrain`` at full width and ``retrain_mid`` at reduced width), in its angle (``retrain_mid`` at full width) and while its weights wait for their write block (``retrain`` at reduced width). Without the abort the path would stay busy until block 615 and refuse the training. You run a case with ``scripts/run_test.sh dv/unit/hest 16 4 [CASE]`` or ``160 1``. ``make test`` runs ``f119_o0``, ``f48_o2``, ``f100_o4``, ``drop``, ``retrain`` and ``retrain_mid`` in the reduced build, and ``make full`` runs the six at full width and ``ring`` in both builds.
+The case ``blind_swap`` adds a blind swap at block ``r + P_H - 8``, the write block of the estimate, with the training at block 40, a multiple of 8. The testbench raises ``swap_pend`` the cycle after block ``r + P_H - 9`` and clears it two cycles after the swap, as rk_ctl does, and the active bank then holds a fixed blind bank in place of the identity. Every check above applies, with the previous weights taken from that bank. No shadow write may fall while ``swap_pend`` is high, and every shadow write must take a read made after the swap.
+
+The case ``ring`` checks the H ring alone. Blocks arrive with random gaps, reads at distances up to the worst report latency must return the stored spectra in time order, and reads beyond the ring must miss. The cases ``f0_o0`` to ``f119_o4`` set ``frame_sym`` to 0, 48, 100 or 119 and the offset to 0, 2 or 4 GHz, so the three tables of the fit are all used, and the default case is ``frame_sym`` 48 at 2 GHz. In ``retrain`` and ``retrain_mid`` the training lies at block 168 or 100, and a false detection of block 40 over blocks without a training is reported at block 90 with its own peak at block 142. rk_sync drops it at block 218 or 150 and reports the training in the same cycle. The drop meets the false estimate in its correlation (``retrain`` at full width and ``retrain_mid`` at reduced width), in its angle (``retrain_mid`` at full width) and while its weights wait for their write block (``retrain`` at reduced width). Without the abort the path would stay busy until block 615 and refuse the training. You run a case with ``scripts/run_test.sh dv/unit/hest 16 4 [CASE]`` or ``160 1``. ``make test`` runs ``f119_o0``, ``f48_o2``, ``f100_o4``, ``drop``, ``retrain`` and ``retrain_mid`` in the reduced build and ``blind_swap`` in both builds, and ``make full`` runs the six at full width and ``ring`` in both builds.

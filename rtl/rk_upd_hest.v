@@ -187,6 +187,8 @@ module rk_upd_hest #(
   reg  [          3:0] rd_index_reg;
   reg                  wr_valid_reg;
   reg  [          3:0] wr_index_reg;
+  wire                 write_start;
+  wire                 write_run;
   wire                 issue;
   wire                 suppress;
   wire                 write_now;
@@ -584,9 +586,14 @@ module rk_upd_hest #(
       .w_keep     (new_keep)
   );
 
-  // Read the active weight, write the shadow one cycle later, as the blind update does
-  assign issue = (state_reg == WRITE) && !dropped_reg && !swap_pend && !suppress &&
-      (issue_count_reg <= {1'b0, SET_LAST});
+  // Read the active weight, write the shadow one cycle later
+  // The first read goes out with the write block itself and reads are not held for swap_pend,
+  // because a blind swap at this block keeps swap_pend high for two cycles and the full-width
+  // window has only seven. A write is still held under swap_pend and its read repeated, so every
+  // write takes a read made after the swap.
+  assign write_start = (state_reg == WAIT) && window_block && !dropped_reg && !freeze && !det_drop;
+  assign write_run = (state_reg == WRITE) || write_start;
+  assign issue = write_run && !dropped_reg && !suppress && (issue_count_reg <= {1'b0, SET_LAST});
   assign suppress = wr_valid_reg && swap_pend;
   assign write_now = wr_valid_reg && !swap_pend;
   assign last_write = write_now && (done_count_reg == {1'b0, SET_LAST});
@@ -603,7 +610,7 @@ module rk_upd_hest #(
       rd_valid_reg <= issue;
       wr_valid_reg <= rd_valid_reg && !suppress;
       wr_index_reg <= rd_index_reg;
-      if (state_reg != WRITE) begin
+      if (!write_run) begin
         issue_count_reg <= 5'd0;
         done_count_reg  <= 5'd0;
       end else begin

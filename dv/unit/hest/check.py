@@ -61,6 +61,21 @@ def read_counts(path):
     return int(fields[0]), int(fields[1])
 
 
+def active_bank(blind_swap):
+    """Active weights (256, 4) at the write block: the identity, or the blind bank of the testbench."""
+    if not blind_swap:
+        previous_re = np.zeros((256, 4), np.int64)
+        previous_re[:, 0] = 4096
+        previous_re[:, 3] = 4096
+        return previous_re, np.zeros_like(previous_re)
+    bins = np.arange(256)[:, None]
+    entries = np.arange(4)[None, :]
+    diagonal = (entries == 0) | (entries == 3)
+    previous_re = np.where(diagonal, 3000 + bins, bins - 128)
+    previous_im = (bins * 7) % 64 - 32 + entries
+    return previous_re.astype(np.int64), previous_im.astype(np.int64)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True)
@@ -112,13 +127,10 @@ def main():
 
     # Weights against the combination of the page, then W H against I
     w_re, w_im = read_w(os.path.join(args.out, "w.txt"), args.block_beats)
-    previous_re = np.zeros((256, 4), np.int64)
-    previous_re[:, 0] = 4096
-    previous_re[:, 3] = 4096
-    expect_re, expect_im, singular = hest_ref.combine(h_re, h_im, previous_re,
-                                                      np.zeros_like(previous_re))
-    identity_re = previous_re.T.copy()
-    model_w_re, model_w_im, model_flag = hest.new_weights(h_re, h_im, identity_re, np.zeros_like(identity_re))
+    previous_re, previous_im = active_bank(params.get("blind_swap", 0))
+    expect_re, expect_im, singular = hest_ref.combine(h_re, h_im, previous_re, previous_im)
+    model_w_re, model_w_im, model_flag = hest.new_weights(h_re, h_im, previous_re.T.copy(),
+                                                          previous_im.T.copy())
     differ = int(np.sum((model_w_re.T != w_re) | (model_w_im.T != w_im)))
     print(f"check: weights against rk_model.hest, {differ} words differ")
     if differ:

@@ -10,7 +10,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import hest_ref  # noqa: E402
-from rk_model import sync  # noqa: E402
+from rk_model import hest, sync  # noqa: E402
 
 REF_TAG = 40
 REPORT_DISTANCE = 50
@@ -33,6 +33,11 @@ CASES = {
 for sym in (0, 48, 100, 119):
     for ghz in (0, 2, 4):
         CASES[f"f{sym}_o{ghz}"] = (sym, ghz * 1e9, 0, 0)
+
+# The training block is a multiple of 8, so the last blind update may swap in at block r + P_H - 8,
+# the write block of the estimate. This case swaps in a blind bank there.
+CASES["blind_swap"] = (48, 2e9, 0, 0)
+BLIND_SWAP_CASES = ("blind_swap",)
 
 
 def main():
@@ -74,8 +79,11 @@ def main():
         params = {"mode": 1, "frame_sym": frame_sym, "word": word, "offset": offset,
                   "ref_tag": ref_tag, "first_block": ref_tag - 2,
                   "report_distance": REPORT_DISTANCE, "drop_distance": drop_distance,
-                  "peak": peak, "peak_distance": PEAK_DISTANCE, "false_back": false_back}
+                  "peak": peak, "peak_distance": PEAK_DISTANCE, "false_back": false_back,
+                  "blind_swap": int(args.case in BLIND_SWAP_CASES)}
         print(f"gen: wrote {STORED_BLOCKS} blocks from tag {ref_tag - 2}")
+        if params["blind_swap"]:
+            print(f"gen: blind swap at block {ref_tag + hest.EP_HEST - 8}")
         if false_back:
             print(f"gen: false detection at block {ref_tag - false_back}, dropped at block "
                   f"{ref_tag - false_back + drop_distance}")
@@ -86,7 +94,8 @@ def main():
                      f"{params.get('ref_tag', REF_TAG)} {params.get('first_block', REF_TAG - 2)} "
                      f"{REPORT_DISTANCE} {params.get('drop_distance', 0)} "
                      f"{params.get('peak', (0, 0))[0]} {params.get('peak', (0, 0))[1]} "
-                     f"{params.get('peak_distance', 0)} {params.get('false_back', 0)} {FALSE_SYM}\n")
+                     f"{params.get('peak_distance', 0)} {params.get('false_back', 0)} {FALSE_SYM} "
+                     f"{params.get('blind_swap', 0)}\n")
 
 
 if __name__ == "__main__":

@@ -207,17 +207,6 @@ module tb_hest #(
       .m_singular(hi_singular)
   );
 
-  // Active bank model: identity, read one cycle after the address
-  always @(posedge clk) begin
-    integer element;
-    integer bin;
-    for (element = 0; element < BF; element = element + 1) begin
-      bin = element * B + w_rd_beat;
-      w_rd_re[element*W+:W] <= (w_rd_entry == 2'd0 || w_rd_entry == 2'd3) ? 14'd4096 : 14'd0;
-      w_rd_im[element*W+:W] <= 14'd0;
-    end
-  end
-
   // Record H, the shadow writes and the swap
   integer mode;
   integer est_sym;
@@ -334,6 +323,62 @@ module tb_hest #(
   integer misses_seen;
   integer cycle;
   integer seed;
+
+  // Blind bank of the swap at block r + P_H - 8, from a fixed rule
+  function automatic [W-1:0] blind_word(input integer entry, input integer bin, input integer part);
+    begin
+      if (part == 0) blind_word = (entry == 0 || entry == 3) ? 14'(3000 + bin) : 14'(bin - 128);
+      else blind_word = 14'((bin * 7) % 64 - 32 + entry);
+    end
+  endfunction
+
+  // Active bank model: identity until the blind swap, read one cycle after the address
+  reg blind_swap;
+  reg blind_active;
+  reg blind_swap_done;
+  reg read_blind;
+
+  always @(posedge clk) begin
+    integer element;
+    integer bin;
+    read_blind <= blind_active;
+    for (element = 0; element < BF; element = element + 1) begin
+      bin = element * B + w_rd_beat;
+      if (blind_active) begin
+        w_rd_re[element*W+:W] <= blind_word(w_rd_entry, bin, 0);
+        w_rd_im[element*W+:W] <= blind_word(w_rd_entry, bin, 1);
+      end else begin
+        w_rd_re[element*W+:W] <= (w_rd_entry == 2'd0 || w_rd_entry == 2'd3) ? 14'd4096 : 14'd0;
+        w_rd_im[element*W+:W] <= 14'd0;
+      end
+    end
+  end
+
+  // Request the blind swap with block r + P_H - 9 and swap at beat 0 of the next block. swap_pend
+  // falls two cycles after the swap, as rk_ctl clears it.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      swap_pend       <= 1'b0;
+      blind_active    <= 1'b0;
+      blind_swap_done <= 1'b0;
+    end else begin
+      blind_swap_done <= 1'b0;
+      if (blind_swap && cd_valid && cd_beat == 2'd0 && block_count == ref_tag + EFFECT - 9) begin
+        swap_pend <= 1'b1;
+      end else if (blind_swap_done) begin
+        swap_pend <= 1'b0;
+      end
+      if (swap_pend && cd_valid && cd_beat == 2'd0 && block_count == ref_tag + EFFECT - 8) begin
+        blind_active    <= 1'b1;
+        blind_swap_done <= 1'b1;
+        $display("tb_hest: blind swap on block %0d", cd_tag);
+      end
+      if (w_wr_valid && swap_pend) $fatal(1, "tb_hest: shadow write while swap_pend is high");
+      if (blind_swap && w_wr_valid && !read_blind) begin
+        $fatal(1, "tb_hest: shadow write from a read made before the blind swap");
+      end
+    end
+  end
 
   // Check every beat that leaves the ring
   always @(posedge clk) begin
@@ -560,6 +605,7 @@ module tb_hest #(
   initial begin
     integer params;
     integer status;
+    integer blind_flag;
     seed = 7;
     cycle = 0;
     reads_checked = 0;
@@ -580,10 +626,11 @@ module tb_hest #(
     if (!$value$plusargs("out=%s", out_dir)) out_dir = ".";
     params = $fopen({out_dir, "/params.txt"}, "r");
     if (params == 0) $fatal(1, "tb_hest: no params.txt in %s", out_dir);
-    status = $fscanf(params, "%d %d %d %d %d %d %d %d %d %d %d %d", mode, est_sym, est_word, ref_tag,
-                     first_block, report_distance, drop_distance, peak_re, peak_im, peak_distance,
-                     false_back, false_sym);
-    if (status != 12) $fatal(1, "tb_hest: params.txt has %0d fields", status);
+    status = $fscanf(params, "%d %d %d %d %d %d %d %d %d %d %d %d %d", mode, est_sym, est_word,
+                     ref_tag, first_block, report_distance, drop_distance, peak_re, peak_im,
+                     peak_distance, false_back, false_sym, blind_flag);
+    if (status != 13) $fatal(1, "tb_hest: params.txt has %0d fields", status);
+    blind_swap = blind_flag != 0;
     $fclose(params);
 
     cd_valid = 1'b0;
@@ -605,7 +652,6 @@ module tb_hest #(
     recording = 1'b0;
     hest_en = 1'b0;
     freeze = 1'b0;
-    swap_pend = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
