@@ -214,7 +214,7 @@ The errors of each route are:
    Carrier, "other symbols, code 2 and ``U(s)`` = 1", Decision-directed error
    Carrier, other symbols otherwise, "Blind error of the mode on the corrected symbol, turned back"
 
-Training and pilot symbols therefore take the error from the known symbol whenever the confirmed frame lock holds. ``U(s)`` is the update lock of ``doc/specification.rst``, which holds only after frame lock, equalizer lock and CPR lock, so in code 2 the snapshots switch to the decision-directed error at the first snapshot after a locked window and back at the first snapshot after a window that is not locked. A switch between the errors of one route and a commit of ``ERR_MODE`` keep the effect point, so every update in flight lands in snapshot order and none is dropped.
+Training and pilot symbols therefore take the error from the known symbol whenever the confirmed frame lock holds. ``U(s)`` is the update lock of ``doc/specification.rst``, which holds only after confirmed frame lock, equalizer lock and CPR lock, so in code 2 the snapshots switch to the decision-directed error at the first snapshot after a locked window and back at the first snapshot after a window that is not locked. A switch between the errors of one route and a commit of ``ERR_MODE`` keep the effect point, so every update in flight lands in snapshot order and none is dropped.
 
 A change of route changes the effect point, and the rule below keeps the updates in snapshot order:
 
@@ -226,7 +226,7 @@ The effect point of the tracker route is ``RK_EP_UPD``, and the carrier route ad
 What is built
 ^^^^^^^^^^^^^
 
-The RTL and ``rk_model.chain`` build the rule of this section: both routes with the skip rule and one write queue, the known-symbol error, the update lock and the decision-directed error in code 2, and the turn back by the carrier phase. ``rk_model.upd`` holds them to the bit (``Upd.route``, ``Upd.carrier``, ``carrier_frames``, ``carrier_reference``, ``carrier_error`` and ``UpdateLock``), and ``rk_float.Upd`` runs the same rule with ``upd_error`` = ``"route"``. The RTL places the carrier error and the update lock in ``rk_upd_carrier``. Its update lock sums the squares of the decision error of every symbol of a beat in an adder tree of one level per stage, and it is ready 14 cycles after the beat at full width, which the rule of the 80 tags of ``doc/specification.rst`` covers.
+The RTL and ``rk_model.chain`` build the rule of this section: both routes with the skip rule and one write queue, the known-symbol error, the update lock and the decision-directed error in code 2, and the turn back by the carrier phase. ``rk_model.upd`` holds them to the bit (``Upd.route``, ``Upd.carrier``, ``carrier_frames``, ``carrier_reference``, ``carrier_error`` and ``UpdateLock``), and ``rk_float.Upd`` runs the same rule with ``upd_error`` = ``"route"``. The RTL places the carrier error and the update lock in ``rk_upd_carrier``. It holds a window on ``c_frame_conf``, the confirmed lock that rk_cpr carries with the block, and counts the pilots of the window under ``c_frame_lock``, which gives the same result because frame lock holds in every block that holds the confirmed lock. Its update lock sums the squares of the decision error of every symbol of a beat in an adder tree of one level per stage, and it is ready 14 cycles after the beat at full width, which the rule of the 80 tags of ``doc/specification.rst`` covers.
 
 While an H estimate holds the snapshots (from block ``r + P_H - 127``), a carrier job whose block ``s + 48`` falls in the hold is dropped at its write window, because its write would come after the hold starts and could meet the training write. A tracker job of the same blocks lands before the training write, so the rule drops the carrier jobs of at most six snapshots ahead of a training swap.
 
@@ -258,9 +258,10 @@ The error of snapshot ``s`` is formed from rk_cpr's block with tag ``s`` as it e
    "``c_x_re``, ``c_x_im``, ``c_y_re``, ``c_y_im``", 12 per symbol, "Symbol ``c`` corrected with the unwrap offset of the block, as written into the line"
    "``c_phase_x``, ``c_phase_y``", 16 per symbol, "Phase ``phi`` removed from the input symbol (``m_phase`` ahead of the line), 2^-16 cycles"
    "``c_frame_lock``, ``c_frame_sym``, ``c_frame_ref_tag``", 1/7/TAG, "Frame values that rk_cpr took with beat 0 of the block"
+   ``c_frame_conf``, 1, "Confirmed frame lock that rk_cpr took with beat 0 of the block, for the update lock"
    ``c_qam16``, 1, Mode that rk_cpr applied to the block
 
-The decision codes are taken on ``c`` inside rk_upd by the rule of ``doc/cpr.rst``, so the stream carries none. The route is chosen on a separate input, ``y_frame_lock``, which rk_rx drives with rk_sync's ``frame_conf`` and which rk_upd samples with beat 0 of the snapshot on ``y_*``. This is the only signal that the route rule reads. The known symbols of the carrier error follow the ``c_frame_lock`` that rk_cpr carries with the block, which holds wherever ``frame_conf`` held for the snapshot.
+The decision codes are taken on ``c`` inside rk_upd by the rule of ``doc/cpr.rst``, so the stream carries none. The route is chosen on a separate input, ``y_frame_lock``, which rk_rx drives with rk_sync's ``frame_conf`` and which rk_upd samples with beat 0 of the snapshot on ``y_*``. This is the only signal that the route rule reads. The known symbols of the carrier error follow the ``c_frame_lock`` that rk_cpr carries with the block, which holds wherever ``frame_conf`` held for the snapshot. The update lock judges its windows on ``c_frame_conf``, so a window that held frame lock before its confirmation is not locked.
 
 The tracker matrix ``R`` of a carrier snapshot is held in a store of 8 slots, addressed by tag bits 5 to 3, until the block arrives from rk_cpr. The tracker output ``y_*`` is then no longer needed for the error, and the CD spectrum is read from the snapshot ring as before.
 
@@ -781,7 +782,7 @@ The unit test in ``dv/unit/upd`` drives ``cd_*`` with the spectra of a static ch
 
 Run it with ``scripts/run_test.sh dv/unit/upd 16 4`` or ``160 1``, and add ``qam16`` for the 16QAM error. In 16QAM only the first update and the control checks are judged.
 
-The cases ``carrier``, ``decision``, ``decision_qam16`` and ``switch`` also drive ``y_frame_lock`` and the ``c_*`` stream, 38 cycles after ``y_*``. ``gen.py`` writes corrected symbols that carry the training and pilots of the frame at ``frame_sym`` = 37 and ``frame_ref_tag`` = 5, random payload with a noise of 40 LSB, and a phase per symbol that turns by 211 units per symbol with a random spread. These symbols are not tied to the tracker output, so the convergence is not judged. ``check.py`` runs ``rk_model.upd`` over the whole plan with the tracker outputs that the testbench formed, and compares every update (the active bank it was formed on and the weights written) and every swap block with the design. The firmware swap is not injected in these cases.
+The cases ``carrier``, ``decision``, ``decision_qam16``, ``switch`` and ``unconfirmed`` also drive ``y_frame_lock``, ``c_frame_conf`` and the ``c_*`` stream, 38 cycles after ``y_*``. ``y_frame_lock`` and ``c_frame_conf`` carry the confirmed lock, and ``c_frame_lock`` the frame lock. ``gen.py`` writes corrected symbols that carry the training and pilots of the frame at ``frame_sym`` = 37 and ``frame_ref_tag`` = 5, random payload with a noise of 40 LSB, and a phase per symbol that turns by 211 units per symbol with a random spread. These symbols are not tied to the tracker output, so the convergence is not judged. ``check.py`` runs ``rk_model.upd`` over the whole plan with the tracker outputs that the testbench formed, and compares every update (the active bank it was formed on and the weights written) and every swap block with the design. The firmware swap is not injected in these cases.
 
 .. csv-table::
    :header: Case, Frame lock, What it covers
@@ -790,8 +791,9 @@ The cases ``carrier``, ``decision``, ``decision_qam16`` and ``switch`` also driv
    ``decision``, "Every block, code 2", "Decision-directed error under the update lock, and the noise of 600 LSB in blocks 330 to 400, which releases the lock for the windows that hold them"
    ``decision_qam16``, "Every block, code 2 in 16QAM", The same with the 16QAM levels and gain
    ``switch``, "Blocks 200 to 599, code 2", "A switch to the carrier route with the last tracker updates in flight, and back with the skip rule and the carrier updates in flight"
+   ``unconfirmed``, "Every block, confirmed from block 384, code 2", "Windows that hold frame lock without its confirmation are not locked, so the first carrier snapshots take the blind error"
 
-Each case must take the routes and errors it is named for, and every update and swap must equal the model. All four cases pass in both builds, each with 110 updates equal to the model. In ``decision`` 114 of the 140 carrier snapshots take the decision-directed error, and in ``switch`` the model counts 84 tracker snapshots, 50 carrier snapshots (33 of them decision-directed) and 6 skipped ones. At the same time the cases of the tracker route (the default case, ``qam16`` and ``radius``) pass unchanged in the reduced build, and the default case at full width.
+Each case must take the routes and errors it is named for, and every update and swap must equal the model. The cases ``carrier``, ``decision``, ``decision_qam16`` and ``switch`` pass in both builds, each with 110 updates equal to the model. In ``decision`` 114 of the 140 carrier snapshots take the decision-directed error, and in ``switch`` the model counts 84 tracker snapshots, 50 carrier snapshots (33 of them decision-directed) and 6 skipped ones. ``unconfirmed`` passes in both builds with 110 updates equal to the model, which counts 48 tracker snapshots and 92 carrier snapshots, 82 of them decision-directed from snapshot 464 on. At the same time the cases of the tracker route (the default case, ``qam16`` and ``radius``) pass unchanged in the reduced build, and the default case at full width.
 
 Both builds pass the QPSK run, with the first update within 0.76 LSB of the reference and equal to the model. Both builds pass the 16QAM case, with the first update within 0.66 LSB and equal to the model. At full width the update that the firmware swap interrupts is dropped, while at reduced width it completes, so the two builds follow different weights after that point. The swap from firmware is timed in cycles here, not in blocks.
 

@@ -46,6 +46,7 @@ module rk_cpr #(
     output wire [                                 `RK_BEAT_W-1:0] c_beat,
     output wire [                                  `RK_TAG_W-1:0] c_tag,
     output wire                                                   c_frame_lock,
+    output wire                                                   c_frame_conf,
     output wire [                                            6:0] c_frame_sym,
     output wire [                                  `RK_TAG_W-1:0] c_frame_ref_tag,
     output wire                                                   c_qam16,
@@ -337,6 +338,7 @@ module rk_cpr #(
   assign c_beat = core_beat;
   assign c_tag = out_label[LABEL_W-1-:TAG_W];
   assign c_frame_lock = out_label[LABEL_W-TAG_W-3];
+  assign c_frame_conf = out_label[TAG_W+1];
   assign c_frame_sym = out_label[LABEL_W-TAG_W-4-:7];
   assign c_frame_ref_tag = out_label[TAG_W:1];
   assign c_qam16 = out_label[0];

@@ -254,6 +254,7 @@ module rk_rx #(
   wire [                BEAT_W-1:0] cpr_c_beat;
   wire [                 TAG_W-1:0] cpr_c_tag;
   wire                              cpr_c_frame_lock;
+  wire                              cpr_c_frame_conf;
   wire [                       6:0] cpr_c_frame_sym;
   wire [                 TAG_W-1:0] cpr_c_frame_ref_tag;
   wire                              cpr_c_qam16;
@@ -785,6 +786,7 @@ module rk_rx #(
       .c_beat              (cpr_c_beat),
       .c_tag               (cpr_c_tag),
       .c_frame_lock        (cpr_c_frame_lock),
+      .c_frame_conf        (cpr_c_frame_conf),
       .c_frame_sym         (cpr_c_frame_sym),
       .c_frame_ref_tag     (cpr_c_frame_ref_tag),
       .c_qam16             (cpr_c_qam16),
@@ -880,6 +882,7 @@ module rk_rx #(
       .c_beat        (cpr_c_beat),
       .c_tag         (cpr_c_tag),
       .c_frame_lock  (cpr_c_frame_lock),
+      .c_frame_conf  (cpr_c_frame_conf),
       .c_frame_sym   (cpr_c_frame_sym),
       .c_frame_ref_tag(cpr_c_frame_ref_tag),
       .c_qam16       (cpr_c_qam16),

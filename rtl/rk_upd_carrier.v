@@ -13,6 +13,7 @@ module rk_upd_carrier #(
     input  wire [                   1:0] c_beat,
     input  wire [                   7:0] c_tag,
     input  wire                          c_frame_lock,
+    input  wire                          c_frame_conf,
     input  wire [                   6:0] c_frame_sym,
     /* verilator lint_off UNUSEDSIGNAL */
     // The frame block is the tag difference mod 128
@@ -105,6 +106,7 @@ module rk_upd_carrier #(
   // Frame position of the beat
   reg         s1_valid_reg;
   reg         s1_lock_reg;
+  reg         s1_conf_reg;
   reg         s1_first_reg;
   reg         s1_last_reg;
   reg         s1_start_reg;
@@ -126,6 +128,7 @@ module rk_upd_carrier #(
       s1_valid_reg <= c_valid;
     end
     s1_lock_reg   <= c_frame_lock;
+    s1_conf_reg   <= c_frame_conf;
     s1_first_reg  <= c_beat == 2'd0;
     s1_last_reg   <= c_beat == LAST_BEAT;
     s1_start_reg  <= c_tag[5:0] == 6'd0;
@@ -582,7 +585,7 @@ module rk_upd_carrier #(
   wire       tree_valid;
   wire       tree_window_first;
   wire       tree_window_last;
-  wire       tree_lock;
+  wire       tree_conf;
   wire       tree_qam16;
   wire [1:0] tree_window;
   wire [3:0] tree_pilot;
@@ -597,14 +600,16 @@ module rk_upd_carrier #(
       .out_data(tree_valid)
   );
 
+  // Hold the window on the confirmed lock. Its pilots are counted under frame_lock, which holds in
+  // every block of a window that holds frame_conf, so the result is the same.
   rk_delay #(
       .WIDTH(6),
       .DEPTH(LEVELS + 3)
   ) u_tree_marks (
       .clk     (clk),
-      .in_data ({s1_start_reg && s1_first_reg, s1_end_reg && s1_last_reg, s1_lock_reg || !s1_first_reg,
+      .in_data ({s1_start_reg && s1_first_reg, s1_end_reg && s1_last_reg, s1_conf_reg || !s1_first_reg,
                  s1_qam16_reg, s1_window_reg}),
-      .out_data({tree_window_first, tree_window_last, tree_lock, tree_qam16, tree_window})
+      .out_data({tree_window_first, tree_window_last, tree_conf, tree_qam16, tree_window})
   );
 
   rk_delay #(
@@ -624,7 +629,7 @@ module rk_upd_carrier #(
 
   wire [POWER_W-1:0] beat_power = {{(POWER_W - TREE_W) {1'b0}}, g_level[LEVELS].sums};
   wire [POWER_W-1:0] window_sum = (tree_window_first ? {POWER_W{1'b0}} : window_power_reg) + beat_power;
-  wire               window_held = (tree_window_first || window_held_reg) && tree_lock;
+  wire               window_held = (tree_window_first || window_held_reg) && tree_conf;
   wire [3:0]         pilot_x_sum = (tree_window_first ? 4'd0 : pilot_x_reg) + {2'd0, tree_pilot[1:0]};
   wire [3:0]         pilot_y_sum = (tree_window_first ? 4'd0 : pilot_y_reg) + {2'd0, tree_pilot[3:2]};
   wire               quiet = window_sum < (tree_qam16 ? QUIET_16QAM : QUIET_QPSK);

@@ -139,8 +139,11 @@ class UpdateLock:
 
     :meth:`block` takes each block with its corrected symbols (re, im per polarization), decision codes
     and frame values, and returns the lock of the last complete window. A window locks when every block
-    holds frame lock, each polarization has at most 8 pilot bit errors and the decision error power of
-    both polarizations times 2 (QPSK) or 8 (16QAM) lies below the symbol energy of every symbol.
+    holds confirmed frame lock (``frame_conf``), each polarization has at most 8 pilot bit errors, counted
+    under the confirmed lock as rk_ctl counts them, and the decision error power of both polarizations
+    times 2 (QPSK) or 8 (16QAM) lies below the symbol energy of every symbol. The reference of that power
+    takes the known symbols under ``frame_lock``, as the carrier error does. ``frame_conf`` left at None
+    stands for ``frame_lock``.
     """
 
     WINDOW = 64
@@ -161,17 +164,18 @@ class UpdateLock:
         before block s."""
         return self.results[((int(tag) - LOCK_DELAY) & 0xFF) >> 6]
 
-    def block(self, tag, symbols, codes, frame_lock, frame_sym, frame_ref_tag, qam16):
+    def block(self, tag, symbols, codes, frame_lock, frame_sym, frame_ref_tag, qam16, frame_conf=None):
         from . import ctl
 
         tag = int(tag) & 0xFF
+        confirmed = bool(frame_lock if frame_conf is None else frame_conf)
         if tag % self.WINDOW == 0:
-            self.held = bool(frame_lock)
+            self.held = confirmed
             self.errors = [0, 0]
             self.power = 0
             self.count = 0
         else:
-            self.held = self.held and bool(frame_lock)
+            self.held = self.held and confirmed
 
         # Count pilot bit errors and the decision error power
         for number, pol in enumerate(("x", "y")):
@@ -179,7 +183,7 @@ class UpdateLock:
             r_re, r_im, _ = carrier_reference(c_re, c_im, pol, tag, frame_lock, frame_sym, frame_ref_tag, qam16)
             self.power += int(np.sum((c_re - r_re) ** 2 + (c_im - r_im) ** 2))
             self.count += c_re.size
-            self.errors[number] += ctl.pilot_errors(codes[number], pol, tag, frame_lock, frame_sym, frame_ref_tag)[0]
+            self.errors[number] += ctl.pilot_errors(codes[number], pol, tag, confirmed, frame_sym, frame_ref_tag)[0]
 
         # Decide at the end of the window
         if tag % self.WINDOW == self.WINDOW - 1:
@@ -534,4 +538,4 @@ class Upd:
             self.routes["decision"] += int(decided)
         symbols = [(core["x_re"], core["x_im"]), (core["y_re"], core["y_im"])]
         self.update_lock.block(tag, symbols, (core["dec_x"], core["dec_y"]), core["frame_lock"],
-                               core["frame_sym"], core["frame_ref_tag"], core["qam16"])
+                               core["frame_sym"], core["frame_ref_tag"], core["qam16"], core["frame_conf"])

@@ -155,7 +155,7 @@ def test_update_lock_windows():
     rng = np.random.default_rng(3)
     lock = upd.UpdateLock()
 
-    def block(tag, noise, locked=True, level=572):
+    def block(tag, noise, locked=True, level=572, confirmed=None):
         symbols = []
         codes = []
         for pol in ("x", "y"):
@@ -166,7 +166,8 @@ def test_update_lock_windows():
             c_im = np.where(known, r_im, c_im)
             symbols.append((c_re, c_im))
             codes.append(cpr_codes(c_re, c_im))
-        return lock.block(tag, symbols, codes, locked, 0, 0, False)
+        return lock.block(tag, symbols, codes, locked, 0, 0, False,
+                          frame_conf=locked if confirmed is None else confirmed)
 
     def cpr_codes(c_re, c_im):
         from rk_model import cpr
@@ -185,6 +186,15 @@ def test_update_lock_windows():
     print(f"upd: update lock after a window at a tenth of the gain {states[-1]}, power {lock.power} over "
           f"{lock.count} symbols")
     assert not states[-1]
+
+    # Hold frame lock without its confirmation, then confirm it
+    states = [block(tag, 100, confirmed=False) for tag in range(64)]
+    assert not states[-1]
+    states = [block(64 + tag, 100, confirmed=tag != 20) for tag in range(64)]
+    assert not states[-1]
+    states = [block(128 + tag, 100) for tag in range(64)]
+    print(f"upd: update lock on a quiet window without confirmed lock False, with it {states[-1]}")
+    assert states[-1]
 
 
 def test_route_switch_keeps_the_updates_in_order():
@@ -205,7 +215,8 @@ def test_route_switch_keeps_the_updates_in_order():
         if out["swap_req"]:
             requests.append(block)
         routes[block] = unit.route(tag, locked)
-        core = {"tag": tag, "qam16": False, "frame_lock": locked, "frame_sym": 0, "frame_ref_tag": 0,
+        core = {"tag": tag, "qam16": False, "frame_lock": locked, "frame_conf": locked, "frame_sym": 0,
+                "frame_ref_tag": 0,
                 "x_re": symbols, "x_im": symbols, "y_re": symbols, "y_im": symbols, "phase_x": phases,
                 "phase_y": phases, "dec_x": np.full(120, 15), "dec_y": np.full(120, 15)}
         unit.carrier(core)

@@ -25,6 +25,7 @@ def check_route(args, vectors):
     spec_x = route["spec_x"]
     spec_y = route["spec_y"]
     lock = route["lock"]
+    conf = route["conf"]
     symbols = route["symbols"]
     phases = route["phases"]
     blocks = spec_x.shape[0]
@@ -71,8 +72,8 @@ def check_route(args, vectors):
             swap_at = block + 1
             if block + 1 < blocks:
                 model_swaps.append(block + 1)
-        unit.route(tag, bool(lock[block]))
-        core = {"tag": tag, "qam16": qam16, "frame_lock": bool(lock[block]),
+        unit.route(tag, bool(conf[block]))
+        core = {"tag": tag, "qam16": qam16, "frame_lock": bool(lock[block]), "frame_conf": bool(conf[block]),
                 "frame_sym": int(route["frame_sym"]), "frame_ref_tag": int(route["frame_ref_tag"])}
         for index, pol in enumerate(("x", "y")):
             core[pol + "_re"] = symbols[block, index, 0]
@@ -104,7 +105,8 @@ def check_route(args, vectors):
 
     # Make sure the case reaches the routes and errors it is named for
     wanted = {"carrier": ("carrier",), "decision": ("carrier", "decision"),
-              "decision_qam16": ("carrier", "decision"), "switch": ("carrier", "decision", "tracker", "skipped")}
+              "decision_qam16": ("carrier", "decision"), "switch": ("carrier", "decision", "tracker", "skipped"),
+              "unconfirmed": ("carrier", "decision", "tracker")}
     for name in wanted[args.case]:
         if unit.routes[name] == 0:
             print(f"check: FAIL no snapshot took {name}")

@@ -24,11 +24,16 @@ SEED = 7
 
 # Case name: 16QAM and the code of UPD_CFG.ERR_MODE
 CASES = {"": (False, 0), "qam16": (True, 0), "radius": (True, 1), "radius_qpsk": (False, 1),
-         "carrier": (False, 0), "decision": (False, 2), "decision_qam16": (True, 2), "switch": (False, 2)}
+         "carrier": (False, 0), "decision": (False, 2), "decision_qam16": (True, 2), "switch": (False, 2),
+         "unconfirmed": (False, 2)}
 
 # Carrier cases: blocks with frame lock, first and last, and blocks whose corrected symbols are noisy
 ROUTES = {"carrier": (0, BLOCKS - 1, None), "decision": (0, BLOCKS - 1, (330, 400)),
-          "decision_qam16": (0, BLOCKS - 1, None), "switch": (200, 599, None)}
+          "decision_qam16": (0, BLOCKS - 1, None), "switch": (200, 599, None),
+          "unconfirmed": (0, BLOCKS - 1, None)}
+
+# Cases whose frame lock is confirmed only from a later block. Elsewhere it is confirmed with the lock.
+CONFIRM_FIRST = {"unconfirmed": 384}
 FRAME_SYM = 37
 FRAME_REF_TAG = 5
 NOISE = 40
@@ -112,8 +117,13 @@ def main():
         print(f"gen: frame lock in blocks {route[0]} to {route[1]}, frame symbol {FRAME_SYM}, "
               f"reference tag {FRAME_REF_TAG}, noisy blocks {route[2]}")
         lock, symbols, phases = carrier_stream(qam16, route)
+        conf = lock.copy()
+        conf[:CONFIRM_FIRST.get(args.case, 0)] = 0
+        if args.case in CONFIRM_FIRST:
+            print(f"gen: frame lock confirmed from block {CONFIRM_FIRST[args.case]}")
     else:
         lock = np.zeros(BLOCKS, dtype=np.int64)
+        conf = lock.copy()
         symbols = np.zeros((BLOCKS, 2, 2, 120), dtype=np.int64)
         phases = np.zeros((BLOCKS, 2, 120), dtype=np.int64)
     with open(os.path.join(args.out, "c.hex"), "w") as handle:
@@ -125,7 +135,7 @@ def main():
                 handle.write(f"{packed:020x}\n")
     with open(os.path.join(args.out, "lock.hex"), "w") as handle:
         for block in range(BLOCKS):
-            handle.write(f"{lock[block]:x}\n")
+            handle.write(f"{lock[block] | conf[block] << 1:x}\n")
 
     # Plan for the testbench
     plan = {
@@ -150,7 +160,8 @@ def main():
     np.savez(os.path.join(args.out, "vectors.npz"), spec_x=spec_x[:8], spec_y=spec_y[:8],
              trk=trk, mu_shift=MU_SHIFT, qam16=qam16, err_mode=err_mode, route=bool(route))
     if route:
-        np.savez(os.path.join(args.out, "route.npz"), spec_x=spec_x, spec_y=spec_y, lock=lock, symbols=symbols,
+        np.savez(os.path.join(args.out, "route.npz"), spec_x=spec_x, spec_y=spec_y, lock=lock, conf=conf,
+                 symbols=symbols,
                  phases=phases, frame_sym=FRAME_SYM, frame_ref_tag=FRAME_REF_TAG, freeze_first=FREEZE_FIRST,
                  freeze_last=FREEZE_LAST)
     print(f"gen: wrote {args.out}/cd.hex and plan.txt")

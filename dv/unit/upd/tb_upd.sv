@@ -64,6 +64,7 @@ module tb_upd #(
   reg [1:0] c_beat;
   reg [7:0] c_tag;
   reg c_frame_lock;
+  reg c_frame_conf;
   reg [SY*12-1:0] c_x_re, c_x_im, c_y_re, c_y_im;
   reg [SY*16-1:0] c_phase_x, c_phase_y;
   reg  freeze;
@@ -114,6 +115,7 @@ module tb_upd #(
       .c_beat       (c_beat),
       .c_tag        (c_tag),
       .c_frame_lock (c_frame_lock),
+      .c_frame_conf (c_frame_conf),
       .c_frame_sym  (frame_sym[6:0]),
       .c_frame_ref_tag(frame_ref_tag[7:0]),
       .c_qam16      (qam16[0]),
@@ -530,6 +532,7 @@ module tb_upd #(
     c_beat       <= beat[1:0];
     c_tag        <= block[7:0];
     c_frame_lock <= lock_mem[block][0];
+    c_frame_conf <= lock_mem[block][1];
     for (index = 0; index < SY; index++) begin
       n = beat * SY + index;
       c_x_re[index*12+:12]    <= c_mem[block*120+n][79:68];
@@ -545,7 +548,7 @@ module tb_upd #(
     integer index;
     integer n;
     y_valid <= 1'b1;
-    y_frame_lock <= (route != 0) && lock_mem[block][0];
+    y_frame_lock <= (route != 0) && lock_mem[block][1];
     y_beat  <= beat[1:0];
     y_tag   <= block[7:0];
     t_valid <= 1'b1;
