@@ -315,7 +315,7 @@ The four cycles of the turn are a budget, and the margin also covers a later cha
 
 The later arrival changes the queues. A forward set of the carrier route waits until block ``s + 112`` has been seen in both builds, the gradient store has 8 slots in both builds, and the tap ring keeps its 16 slots because the forward set of snapshot ``s`` reads its taps before snapshot ``s + 128`` writes them. A carrier job enters the write queue with the tag ``s + 48``, so its gradient takes the store slot of tag bits 5 to 3 of ``s + 48``, its write window opens with block ``s + 160`` and its request comes with block ``s + 167``. rk_cpr's output toward rk_demap keeps the line.
 
-In the RTL the carrier error takes 10 cycles from ``c_*`` to ``e`` (``rk_upd_carrier``) and enters ``rk_upd_err`` at the product stage of the step back through the tracker, which adds 4 cycles, so the two rows of the budget above take 14 cycles together. The blind error of ``c`` is formed in ``rk_upd_carrier`` by its own multipliers, and the two routes share only the step back through the tracker. The skip rule keeps their blocks at least 48 blocks apart in that step, and the bound checker asserts that they never meet.
+In the RTL the carrier error takes 10 cycles from ``c_*`` to ``e`` (``rk_upd_carrier``) and enters ``rk_upd_err`` at the product stage of the step back through the tracker, which adds 4 cycles, so the two rows of the budget above take 14 cycles together. The blind error of ``c`` is formed in ``rk_upd_carrier`` by its own multipliers. The two routes share the tracker matrix register of ``rk_upd_err`` with the stages after it, the frame mux of ``rk_upd_intake`` and the frame store of ``rk_upd_espec``. A tracker block holds the matrix register from the load of its first beat until five cycles after the load of its last beat, when its last product is formed. A frame holds the frame store from its first beat until ``2B - 1`` cycles after its last beat, when its last point is fed to the 192-point module. The bound checker asserts that no carrier beat loads the matrix register while a tracker block holds it (``routes_apart``) and that no beat of one route enters the frame store while a frame of the other route holds it (``frames_apart``). At a switch back to the tracker route the last carrier block can reach ``rk_upd_err`` a few cycles before the first tracker block after the skip, which is legal because they use no stage at the same time.
 
 Floating-point results
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -782,7 +782,7 @@ The unit test in ``dv/unit/upd`` drives ``cd_*`` with the spectra of a static ch
 
 Run it with ``scripts/run_test.sh dv/unit/upd 16 4`` or ``160 1``, and add ``qam16`` for the 16QAM error. In 16QAM only the first update and the control checks are judged.
 
-The cases ``carrier``, ``decision``, ``decision_qam16``, ``switch`` and ``unconfirmed`` also drive ``y_frame_lock``, ``c_frame_conf`` and the ``c_*`` stream, 38 cycles after ``y_*``. ``y_frame_lock`` and ``c_frame_conf`` carry the confirmed lock, and ``c_frame_lock`` the frame lock. ``gen.py`` writes corrected symbols that carry the training and pilots of the frame at ``frame_sym`` = 37 and ``frame_ref_tag`` = 5, random payload with a noise of 40 LSB, and a phase per symbol that turns by 211 units per symbol with a random spread. These symbols are not tied to the tracker output, so the convergence is not judged. ``check.py`` runs ``rk_model.upd`` over the whole plan with the tracker outputs that the testbench formed, and compares every update (the active bank it was formed on and the weights written) and every swap block with the design. The firmware swap is not injected in these cases.
+The cases ``carrier``, ``decision``, ``decision_qam16``, ``switch``, ``switch_late`` and ``unconfirmed`` also drive ``y_frame_lock``, ``c_frame_conf`` and the ``c_*`` stream, 38 cycles after ``y_*`` (39 in ``switch_late``). ``y_frame_lock`` and ``c_frame_conf`` carry the confirmed lock, and ``c_frame_lock`` the frame lock. ``gen.py`` writes corrected symbols that carry the training and pilots of the frame at ``frame_sym`` = 37 and ``frame_ref_tag`` = 5, random payload with a noise of 40 LSB, and a phase per symbol that turns by 211 units per symbol with a random spread. These symbols are not tied to the tracker output, so the convergence is not judged. ``check.py`` runs ``rk_model.upd`` over the whole plan with the tracker outputs that the testbench formed, and compares every update (the active bank it was formed on and the weights written) and every swap block with the design. The firmware swap is not injected in these cases.
 
 .. csv-table::
    :header: Case, Frame lock, What it covers
@@ -791,9 +791,10 @@ The cases ``carrier``, ``decision``, ``decision_qam16``, ``switch`` and ``unconf
    ``decision``, "Every block, code 2", "Decision-directed error under the update lock, and the noise of 600 LSB in blocks 330 to 400, which releases the lock for the windows that hold them"
    ``decision_qam16``, "Every block, code 2 in 16QAM", The same with the 16QAM levels and gain
    ``switch``, "Blocks 200 to 599, code 2", "A switch to the carrier route with the last tracker updates in flight, and back with the skip rule and the carrier updates in flight"
+   ``switch_late``, "Blocks 200 to 599, code 2", "The same with rk_cpr's blocks one cycle later, as after a timing stuff, so at full width the last carrier block reaches ``rk_upd_err`` 8 cycles before the first tracker block after the skip"
    ``unconfirmed``, "Every block, confirmed from block 384, code 2", "Windows that hold frame lock without its confirmation are not locked, so the first carrier snapshots take the blind error"
 
-Each case must take the routes and errors it is named for, and every update and swap must equal the model. The cases ``carrier``, ``decision``, ``decision_qam16`` and ``switch`` pass in both builds, each with 110 updates equal to the model. In ``decision`` 114 of the 140 carrier snapshots take the decision-directed error, and in ``switch`` the model counts 84 tracker snapshots, 50 carrier snapshots (33 of them decision-directed) and 6 skipped ones. ``unconfirmed`` passes in both builds with 110 updates equal to the model, which counts 48 tracker snapshots and 92 carrier snapshots, 82 of them decision-directed from snapshot 464 on. At the same time the cases of the tracker route (the default case, ``qam16`` and ``radius``) pass unchanged in the reduced build, and the default case at full width.
+Each case must take the routes and errors it is named for, and every update and swap must equal the model. The cases ``carrier``, ``decision``, ``decision_qam16`` and ``switch`` pass in both builds, each with 110 updates equal to the model. In ``decision`` 114 of the 140 carrier snapshots take the decision-directed error, and in ``switch`` the model counts 84 tracker snapshots, 50 carrier snapshots (33 of them decision-directed) and 6 skipped ones. ``unconfirmed`` passes in both builds with 110 updates equal to the model, which counts 48 tracker snapshots and 92 carrier snapshots, 82 of them decision-directed from snapshot 464 on. ``switch_late`` passes in both builds with the routes of ``switch``. At the same time the cases of the tracker route (the default case, ``qam16`` and ``radius``) pass unchanged in the reduced build, and the default case at full width.
 
 Both builds pass the QPSK run, with the first update within 0.76 LSB of the reference and equal to the model. Both builds pass the 16QAM case, with the first update within 0.66 LSB and equal to the model. At full width the update that the firmware swap interrupts is dropped, while at reduced width it completes, so the two builds follow different weights after that point. The swap from firmware is timed in cycles here, not in blocks.
 

@@ -44,9 +44,12 @@ module rk_upd_chk #(
     input logic [4:0] queue_full,
     input logic [31:0] carrier_jobs,
     input logic       tracker_load,
+    input logic [1:0] tracker_beat,
     input logic       carrier_back,
     input logic       tracker_frame,
+    input logic [1:0] tracker_frame_beat,
     input logic       carrier_frame,
+    input logic [1:0] carrier_frame_beat,
     input logic       c_valid,
     input logic [1:0] c_beat,
     input logic [7:0] c_tag,
@@ -57,13 +60,23 @@ module rk_upd_chk #(
   localparam int CD_SLOTS = (BLOCK_BEATS == 1) ? 16 : 8;
   localparam int GRAD_SLOTS = 8;
   localparam logic [1:0] WRITE_RUN = 2'd1;
+  localparam logic [1:0] LAST_BEAT = 2'(BLOCK_BEATS - 1);
+  localparam int MATRIX_HOLD = 5;
+  localparam int FEED_HOLD = 2 * BLOCK_BEATS - 1;
 
   logic [4:0] cd_owner  [  CD_SLOTS];
   logic [4:0] grad_owner[GRAD_SLOTS];
   logic [4:0] tap_owner [        64];
   logic       pend_seen;
-  int         since_tracker;
-  int         since_carrier;
+  logic       matrix_open;
+  logic       tracker_frame_open;
+  logic       carrier_frame_open;
+  int         since_matrix;
+  int         since_tracker_frame;
+  int         since_carrier_frame;
+  logic       matrix_tracker;
+  logic       frame_tracker;
+  logic       frame_carrier;
 
   // A carrier job takes the gradient slot of tag s + 48
   function automatic logic [2:0] grad_slot(input logic [4:0] job);
@@ -159,31 +172,51 @@ module rk_upd_chk #(
   assert property (!(hest_active && write_state != 2'd0))
   else $error("rk_upd: training write during a blind write");
 
-  // Count the cycles since each route last loaded the error stages
+  // Follow the shared stages of the two routes
+  // A tracker block holds the matrix register of rk_upd_err from the load of its first beat until
+  // the product stage of its last beat, five cycles after that beat is loaded. A frame holds the
+  // frame store of rk_upd_espec from its first beat until the feed of its last point, 2B - 1 cycles
+  // after its last beat.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      since_tracker <= 100;
-      since_carrier <= 100;
+      matrix_open         <= 1'b0;
+      tracker_frame_open  <= 1'b0;
+      carrier_frame_open  <= 1'b0;
+      since_matrix        <= 100;
+      since_tracker_frame <= 100;
+      since_carrier_frame <= 100;
     end else begin
-      since_tracker <= tracker_load ? 0 : ((since_tracker < 100) ? since_tracker + 1 : since_tracker);
-      since_carrier <= carrier_back ? 0 : ((since_carrier < 100) ? since_carrier + 1 : since_carrier);
+      if (tracker_load) matrix_open <= tracker_beat != LAST_BEAT;
+      if (tracker_frame) tracker_frame_open <= tracker_frame_beat != LAST_BEAT;
+      if (carrier_frame) carrier_frame_open <= carrier_frame_beat != LAST_BEAT;
+      since_matrix <= (tracker_load && tracker_beat == LAST_BEAT) ? 0 :
+          ((since_matrix < 100) ? since_matrix + 1 : since_matrix);
+      since_tracker_frame <= (tracker_frame && tracker_frame_beat == LAST_BEAT) ? 0 :
+          ((since_tracker_frame < 100) ? since_tracker_frame + 1 : since_tracker_frame);
+      since_carrier_frame <= (carrier_frame && carrier_frame_beat == LAST_BEAT) ? 0 :
+          ((since_carrier_frame < 100) ? since_carrier_frame + 1 : since_carrier_frame);
     end
   end
 
-  // The two routes share the step back through the tracker, so their blocks must not meet in it
+  assign matrix_tracker = tracker_load || matrix_open || since_matrix < MATRIX_HOLD;
+  assign frame_tracker = tracker_frame || tracker_frame_open || since_tracker_frame < FEED_HOLD;
+  assign frame_carrier = carrier_frame || carrier_frame_open || since_carrier_frame < FEED_HOLD;
+
+  // No carrier beat loads the matrix register under a tracker block
   routes_apart :
-  assert property (!(carrier_back && since_tracker < 12) && !(tracker_load && since_carrier < 8))
-  else $error("rk_upd: tracker and carrier errors meet in the step back through the tracker");
+  assert property (!(carrier_back && matrix_tracker))
+  else $error("rk_upd: carrier error loads the tracker matrix of a tracker block in flight");
+
+  // No beat enters the frame store while the other route holds it
+  frames_apart :
+  assert property (!(tracker_frame && frame_carrier) && !(carrier_frame && frame_tracker))
+  else $error("rk_upd: tracker and carrier error frames meet in the frame store");
 
   // The block of a waiting carrier job is never passed on c_*
   carrier_block_taken :
   assert property (c_valid && c_beat == 2'd0 && carrier_waiting |->
       $signed(8'(c_tag - {carrier_head, 3'd0})) <= 0)
   else $error("rk_upd: block %0d of a carrier job passed on c_*", {carrier_head, 3'd0});
-
-  frames_apart :
-  assert property (!(tracker_frame && carrier_frame))
-  else $error("rk_upd: tracker and carrier error frames in one cycle");
 
   // Writes walk the entries and beats
   write_beat_range :
@@ -262,9 +295,12 @@ bind rk_upd rk_upd_chk #(
     }),
     .carrier_jobs(carrier_jobs),
     .tracker_load(u_intake.err_load),
+    .tracker_beat(u_intake.y_beat),
     .carrier_back(u_intake.back_valid),
     .tracker_frame(u_intake.tracker_valid),
+    .tracker_frame_beat(u_intake.tracker_beat),
     .carrier_frame(u_intake.carrier_valid),
+    .carrier_frame_beat(u_intake.carrier_beat),
     .c_valid(c_valid),
     .c_beat(c_beat),
     .c_tag(c_tag),

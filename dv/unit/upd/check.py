@@ -106,7 +106,8 @@ def check_route(args, vectors):
     # Make sure the case reaches the routes and errors it is named for
     wanted = {"carrier": ("carrier",), "decision": ("carrier", "decision"),
               "decision_qam16": ("carrier", "decision"), "switch": ("carrier", "decision", "tracker", "skipped"),
-              "unconfirmed": ("carrier", "decision", "tracker")}
+              "unconfirmed": ("carrier", "decision", "tracker"),
+              "switch_late": ("carrier", "decision", "tracker", "skipped")}
     for name in wanted[args.case]:
         if unit.routes[name] == 0:
             print(f"check: FAIL no snapshot took {name}")

@@ -25,15 +25,20 @@ SEED = 7
 # Case name: 16QAM and the code of UPD_CFG.ERR_MODE
 CASES = {"": (False, 0), "qam16": (True, 0), "radius": (True, 1), "radius_qpsk": (False, 1),
          "carrier": (False, 0), "decision": (False, 2), "decision_qam16": (True, 2), "switch": (False, 2),
-         "unconfirmed": (False, 2)}
+         "unconfirmed": (False, 2), "switch_late": (False, 2)}
 
 # Carrier cases: blocks with frame lock, first and last, and blocks whose corrected symbols are noisy
 ROUTES = {"carrier": (0, BLOCKS - 1, None), "decision": (0, BLOCKS - 1, (330, 400)),
           "decision_qam16": (0, BLOCKS - 1, None), "switch": (200, 599, None),
-          "unconfirmed": (0, BLOCKS - 1, None)}
+          "unconfirmed": (0, BLOCKS - 1, None), "switch_late": (200, 599, None)}
 
 # Cases whose frame lock is confirmed only from a later block. Elsewhere it is confirmed with the lock.
 CONFIRM_FIRST = {"unconfirmed": 384}
+
+# Cycles from y_* to rk_cpr's block on c_*. switch_late takes one more, as after a timing stuff, so at full
+# width the last carrier block reaches rk_upd_err 8 cycles before the first tracker block after the skip.
+CPR_DELAY = 38
+CPR_DELAY_CASES = {"switch_late": 39}
 FRAME_SYM = 37
 FRAME_REF_TAG = 5
 NOISE = 40
@@ -157,6 +162,7 @@ def main():
         for entry in trk:
             handle.write(f"{int(entry.real)} {int(entry.imag)}\n")
         handle.write(f"{int(bool(route))}\n{FRAME_SYM}\n{FRAME_REF_TAG}\n")
+        handle.write(f"{CPR_DELAY_CASES.get(args.case, CPR_DELAY)}\n")
     np.savez(os.path.join(args.out, "vectors.npz"), spec_x=spec_x[:8], spec_y=spec_y[:8],
              trk=trk, mu_shift=MU_SHIFT, qam16=qam16, err_mode=err_mode, route=bool(route))
     if route:

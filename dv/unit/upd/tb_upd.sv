@@ -17,7 +17,6 @@ module tb_upd #(
   localparam MAX_BLOCKS = 1200;
   localparam CMA_RADIUS = 654368.0;
   localparam WATCHDOG = 40000;
-  localparam CPR_DELAY = 38;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -30,6 +29,7 @@ module tb_upd #(
   integer route;
   integer frame_sym;
   integer frame_ref_tag;
+  integer cpr_delay;
   integer plan_blocks;
   integer mu_shift;
   integer freeze_first;
@@ -369,6 +369,7 @@ module tb_upd #(
     void'($fscanf(fd, "%d", route));
     void'($fscanf(fd, "%d", frame_sym));
     void'($fscanf(fd, "%d", frame_ref_tag));
+    if ($fscanf(fd, "%d", cpr_delay) != 1) $fatal(1, "plan.txt has no rk_cpr delay");
     $fclose(fd);
     $readmemh({out_dir, "/c.hex"}, c_mem);
     $readmemh({out_dir, "/lock.hex"}, lock_mem);
@@ -497,7 +498,7 @@ module tb_upd #(
 
       // Corrected stream of rk_cpr ahead of its line
       c_valid <= 1'b0;
-      if (route != 0 && c_next < plan_blocks && y_due[c_next] >= 0 && cycle >= y_due[c_next] + CPR_DELAY) begin
+      if (route != 0 && c_next < plan_blocks && y_due[c_next] >= 0 && cycle >= y_due[c_next] + cpr_delay) begin
         drive_c(c_next, c_beat_count);
         if (c_beat_count == B - 1) begin
           c_beat_count = 0;
