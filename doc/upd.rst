@@ -116,7 +116,7 @@ The update of snapshot ``s`` is written into the shadow bank while blocks ``s + 
 #. ``swap_req`` is high for the one cycle that carries beat 0 of block ``s + 119`` on ``cd_*``, when all ``4*B`` writes are done (the last one may be in that cycle) and ``freeze`` is low. rk_ctl gives the swap the tag of the next block, ``s + 120``. The output is combinational from ``cd_valid``, ``cd_beat``, ``cd_tag`` and ``freeze``.
 #. ``update_event`` pulses in the cycle after the last write, and ``busy`` is high from the window opening to the last write.
 
-With rk_mimo's swap in the cycle of beat 0 and rk_ctl clearing ``swap_pend`` two cycles later, the full-width window leaves five cycles for the four writes. An update whose writes are not all done when block ``s + 119`` arrives is dropped without a swap request, which only happens when a swap from firmware is pending during the window. In rk_rx a swap from firmware does not arise here, because rk_ctl takes one only after the firmware freeze has covered 8 blocks on ``cdc_*`` (``doc/specification.rst``). The exception is a swap request of rk_upd in the cycle in which a freeze request is performed. That swap takes the ``tr`` tag of the freeze (``doc/ctl.rst``) and can stay pending beyond the window of the next update, which is then dropped, as it is at full width. The gradient must be in the store when block ``s + 112`` arrives, and the checker flags a gradient that arrives later.
+At full width, with cycle 0 carrying block ``s + 112``, the swap of the previous update in cycle 0 keeps ``swap_pend`` high in cycles 0 and 1. The reads are issued in cycles 2 to 5 and the writes fall in cycles 4 to 7, so the last write is made in the cycle of the request block, which step 3 allows. An update whose writes are not all done when block ``s + 119`` arrives is dropped without a swap request, so the window fails only if ``swap_pend`` is high for another cycle in it. rk_ctl takes a swap from firmware only after the firmware freeze has covered 8 blocks on ``cdc_*`` (``doc/specification.rst``), and a window block under the freeze drops its update. The training-derived swap lies at least 8 blocks from every blind window, because the H path holds the snapshots whose window would come nearer. The exception is a swap request of rk_upd in the cycle in which a freeze request is performed. That swap takes the ``tr`` tag of the freeze (``doc/ctl.rst``) and can stay pending beyond the window of the next update, which is then dropped, as it is at full width. The gradient must be in the store when block ``s + 112`` arrives, and the checker flags a gradient that arrives later.
 
 Freeze
 ^^^^^^
@@ -174,7 +174,7 @@ The loop is counted at full width with one block in every cycle, which is the ti
 
 The gradient therefore reaches the store 4 cycles ahead of its window, and ``RK_EP_UPD`` = 120 holds at full width. The rk_sync delay line and the rk_cpr slip line do not lie in this loop, because rk_upd takes the tracker output (``eq_*`` of rk_rx) ahead of both units. The ``p_*`` stream from behind the rk_cpr line drives only the H path.
 
-Note that the write window has no spare cycle in steady state. The last write falls in the cycle of the request block, so any cycle added between rk_mimo's swap and the fall of ``swap_pend`` (for example a register on ``mimo_swap_pend`` in rk_rx) will drop every blind update at full width. A stage added between ``y_*`` and the gradient store can take at most the 4 cycles of margin. Beyond that ``RK_EP_UPD`` must be raised, which moves the window and the request block by the same number of blocks.
+Note that the blind write window has no spare cycle in steady state. The last write falls in the cycle of the request block, so any cycle added between rk_mimo's swap and the fall of ``swap_pend`` (for example a register on ``mimo_swap_pend`` in rk_rx) will drop every blind update at full width. A stage added between ``y_*`` and the gradient store can take at most the 4 cycles of margin. Beyond that ``RK_EP_UPD`` must be raised, which moves the window and the request block by the same number of blocks.
 
 Error modes
 -----------
@@ -214,7 +214,7 @@ The errors of each route are:
    Carrier, "other symbols, code 2 and ``U(s)`` = 1", Decision-directed error
    Carrier, other symbols otherwise, "Blind error of the mode on the corrected symbol, turned back"
 
-Training and pilot symbols therefore take the error from the known symbol whenever the confirmed frame lock holds. ``U(s)`` is the update lock of ``doc/specification.rst``, which holds only after frame lock, equalizer lock and CPR lock, so in code 2 the snapshots switch to the decision-directed error at the first snapshot after a locked window and back at the first snapshot after a window that is not locked. A switch between the errors of one route and a commit of ``ERR_MODE`` keep the effect point, so every update in flight lands in snapshot order and none is dropped.
+Training and pilot symbols therefore take the error from the known symbol whenever the confirmed frame lock holds. ``U(s)`` is the update lock of ``doc/specification.rst``, which holds only after confirmed frame lock, equalizer lock and CPR lock, so in code 2 the snapshots switch to the decision-directed error at the first snapshot after a locked window and back at the first snapshot after a window that is not locked. A switch between the errors of one route and a commit of ``ERR_MODE`` keep the effect point, so every update in flight lands in snapshot order and none is dropped.
 
 A change of route changes the effect point, and the rule below keeps the updates in snapshot order:
 
@@ -226,7 +226,7 @@ The effect point of the tracker route is ``RK_EP_UPD``, and the carrier route ad
 What is built
 ^^^^^^^^^^^^^
 
-The RTL and ``rk_model.chain`` build the rule of this section: both routes with the skip rule and one write queue, the known-symbol error, the update lock and the decision-directed error in code 2, and the turn back by the carrier phase. ``rk_model.upd`` holds them to the bit (``Upd.route``, ``Upd.carrier``, ``carrier_frames``, ``carrier_reference``, ``carrier_error`` and ``UpdateLock``), and ``rk_float.Upd`` runs the same rule with ``upd_error`` = ``"route"``. The RTL places the carrier error and the update lock in ``rk_upd_carrier``. Its update lock sums the squares of the decision error of every symbol of a beat in an adder tree of one level per stage, and it is ready 14 cycles after the beat at full width, which the rule of the 80 tags of ``doc/specification.rst`` covers.
+The RTL and ``rk_model.chain`` build the rule of this section: both routes with the skip rule and one write queue, the known-symbol error, the update lock and the decision-directed error in code 2, and the turn back by the carrier phase. ``rk_model.upd`` holds them to the bit (``Upd.route``, ``Upd.carrier``, ``carrier_frames``, ``carrier_reference``, ``carrier_error`` and ``UpdateLock``), and ``rk_float.Upd`` runs the same rule with ``upd_error`` = ``"route"``. The RTL places the carrier error and the update lock in ``rk_upd_carrier``. It holds a window on ``c_frame_conf``, the confirmed lock that rk_cpr carries with the block, and counts the pilots of the window under ``c_frame_lock``, which gives the same result because frame lock holds in every block that holds the confirmed lock. Its update lock sums the squares of the decision error of every symbol of a beat in an adder tree of one level per stage, and it is ready 14 cycles after the beat at full width, which the rule of the 80 tags of ``doc/specification.rst`` covers.
 
 While an H estimate holds the snapshots (from block ``r + P_H - 127``), a carrier job whose block ``s + 48`` falls in the hold is dropped at its write window, because its write would come after the hold starts and could meet the training write. A tracker job of the same blocks lands before the training write, so the rule drops the carrier jobs of at most six snapshots ahead of a training swap.
 
@@ -258,9 +258,10 @@ The error of snapshot ``s`` is formed from rk_cpr's block with tag ``s`` as it e
    "``c_x_re``, ``c_x_im``, ``c_y_re``, ``c_y_im``", 12 per symbol, "Symbol ``c`` corrected with the unwrap offset of the block, as written into the line"
    "``c_phase_x``, ``c_phase_y``", 16 per symbol, "Phase ``phi`` removed from the input symbol (``m_phase`` ahead of the line), 2^-16 cycles"
    "``c_frame_lock``, ``c_frame_sym``, ``c_frame_ref_tag``", 1/7/TAG, "Frame values that rk_cpr took with beat 0 of the block"
+   ``c_frame_conf``, 1, "Confirmed frame lock that rk_cpr took with beat 0 of the block, for the update lock"
    ``c_qam16``, 1, Mode that rk_cpr applied to the block
 
-The decision codes are taken on ``c`` inside rk_upd by the rule of ``doc/cpr.rst``, so the stream carries none. The route is chosen on a separate input, ``y_frame_lock``, which rk_rx drives with rk_sync's ``frame_conf`` and which rk_upd samples with beat 0 of the snapshot on ``y_*``. This is the only signal that the route rule reads. The known symbols of the carrier error follow the ``c_frame_lock`` that rk_cpr carries with the block, which holds wherever ``frame_conf`` held for the snapshot.
+The decision codes are taken on ``c`` inside rk_upd by the rule of ``doc/cpr.rst``, so the stream carries none. The route is chosen on a separate input, ``y_frame_lock``, which rk_rx drives with rk_sync's ``frame_conf`` and which rk_upd samples with beat 0 of the snapshot on ``y_*``. This is the only signal that the route rule reads. The known symbols of the carrier error follow the ``c_frame_lock`` that rk_cpr carries with the block, which holds wherever ``frame_conf`` held for the snapshot. The update lock judges its windows on ``c_frame_conf``, so a window that held frame lock before its confirmation is not locked.
 
 The tracker matrix ``R`` of a carrier snapshot is held in a store of 8 slots, addressed by tag bits 5 to 3, until the block arrives from rk_cpr. The tracker output ``y_*`` is then no longer needed for the error, and the CD spectrum is read from the snapshot ring as before.
 
@@ -314,7 +315,7 @@ The four cycles of the turn are a budget, and the margin also covers a later cha
 
 The later arrival changes the queues. A forward set of the carrier route waits until block ``s + 112`` has been seen in both builds, the gradient store has 8 slots in both builds, and the tap ring keeps its 16 slots because the forward set of snapshot ``s`` reads its taps before snapshot ``s + 128`` writes them. A carrier job enters the write queue with the tag ``s + 48``, so its gradient takes the store slot of tag bits 5 to 3 of ``s + 48``, its write window opens with block ``s + 160`` and its request comes with block ``s + 167``. rk_cpr's output toward rk_demap keeps the line.
 
-In the RTL the carrier error takes 10 cycles from ``c_*`` to ``e`` (``rk_upd_carrier``) and enters ``rk_upd_err`` at the product stage of the step back through the tracker, which adds 4 cycles, so the two rows of the budget above take 14 cycles together. The blind error of ``c`` is formed in ``rk_upd_carrier`` by its own multipliers, and the two routes share only the step back through the tracker. The skip rule keeps their blocks at least 48 blocks apart in that step, and the bound checker asserts that they never meet.
+In the RTL the carrier error takes 10 cycles from ``c_*`` to ``e`` (``rk_upd_carrier``) and enters ``rk_upd_err`` at the product stage of the step back through the tracker, which adds 4 cycles, so the two rows of the budget above take 14 cycles together. The blind error of ``c`` is formed in ``rk_upd_carrier`` by its own multipliers. The two routes share the tracker matrix register of ``rk_upd_err`` with the stages after it, the frame mux of ``rk_upd_intake`` and the frame store of ``rk_upd_espec``. A tracker block holds the matrix register from the load of its first beat until five cycles after the load of its last beat, when its last product is formed. A frame holds the frame store from its first beat until ``2B - 1`` cycles after its last beat, when its last point is fed to the 192-point module. The bound checker asserts that no carrier beat loads the matrix register while a tracker block holds it (``routes_apart``) and that no beat of one route enters the frame store while a frame of the other route holds it (``frames_apart``). At a switch back to the tracker route the last carrier block can reach ``rk_upd_err`` a few cycles before the first tracker block after the skip, which is legal because they use no stage at the same time.
 
 Floating-point results
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -574,7 +575,7 @@ Shadow write, swap and tracker reset
 
 The training-derived update takes effect at block ``r + P_H``, with ``P_H`` = 576 (``RK_EP_HEST``), the same in both builds. rk_upd counts the blocks on ``cd_*`` from the report, starting from ``(cd_tag - r) mod 256``, so the 8-bit tag never has to span the distance. Every step below is bound to a block count, never to the cycle in which a computation ends, so the two builds agree.
 
-#. The weights wait in the combination store until block ``r + P_H - 8`` arrives on ``cd_*``. They are then written with ``w_rd_*`` and ``w_wr_*``, one entry and beat per cycle, ``4*B`` writes in all, while ``swap_pend`` is low.
+#. The weights wait in the combination store until block ``r + P_H - 8`` arrives on ``cd_*``. They are then written with ``w_rd_*`` and ``w_wr_*``, one entry and beat per cycle, ``4*B`` writes in all, while ``swap_pend`` is low. The first read is issued in the cycle of block ``r + P_H - 8`` itself, and the reads do not wait for ``swap_pend``. A write that would fall in a cycle with ``swap_pend`` high is held back and its read repeated, so every write takes a read made after any swap at that block.
 #. ``swap_req`` and ``swap_train`` are high for the one cycle that carries beat 0 of block ``r + P_H - 1`` on ``cd_*``, so rk_ctl gives the swap the tag ``r + P_H``.
 #. rk_mimo sets its tracker to identity at the block with that tag, without folding the old tracker into the weights, and drops the tracker updates of earlier blocks that are still in its pipeline. This keeps the training weights from inheriting a tracker rotation that could settle with X and Y exchanged.
 #. The blind path takes no snapshot of a block ``r + P_H - 127`` to ``r + P_H - 1``. Its last update is then swapped in at block ``r + P_H - 8`` at the latest, before the training weights are written, and its first update after the swap is measured on the training weights.
@@ -582,6 +583,8 @@ The training-derived update takes effect at block ``r + P_H``, with ``P_H`` = 57
 #. If ``det_drop`` pulses, the estimate is abandoned at once (see the abort below).
 
 A false first detection is therefore withdrawn before its weights go live. Its ``det_drop`` arrives one frame after the detection plus the report latency (at most block ``r + 188`` at full width), well ahead of the write at ``r + P_H - 8``.
+
+At full width, with cycle 0 carrying block ``r + P_H - 8``, the writes fall in cycles 2 to 5, also when a blind swap at that block (step 4) keeps ``swap_pend`` high in cycles 0 and 1. They are therefore done one cycle before the request block in cycle 7. At reduced width the window lasts at least 28 cycles.
 
 Abort on a drop
 """""""""""""""
@@ -616,7 +619,7 @@ The estimate is a sequence of steps, each started when the previous one is done.
    "Least-squares fit, 54 rows", 54 + 11, 54 + 11
    "Twelve forward transforms, ramp and sum", "12 + 5 + L + 5", "48 + 5 + L + 5"
    "Inversion of 128 bin pairs, combination and store", 128 + 31, 128 + 31
-   "Shadow writes, from block ``r + P_H - 8``", 4 + 1, 16 + 1
+   "Shadow writes, from block ``r + P_H - 8``", 2 + 4, 2 + 16
 
 The budget of ``P_H`` at full width, worst training position first, is given in blocks after block ``r`` on ``cd_*``:
 
@@ -779,7 +782,7 @@ The unit test in ``dv/unit/upd`` drives ``cd_*`` with the spectra of a static ch
 
 Run it with ``scripts/run_test.sh dv/unit/upd 16 4`` or ``160 1``, and add ``qam16`` for the 16QAM error. In 16QAM only the first update and the control checks are judged.
 
-The cases ``carrier``, ``decision``, ``decision_qam16`` and ``switch`` also drive ``y_frame_lock`` and the ``c_*`` stream, 38 cycles after ``y_*``. ``gen.py`` writes corrected symbols that carry the training and pilots of the frame at ``frame_sym`` = 37 and ``frame_ref_tag`` = 5, random payload with a noise of 40 LSB, and a phase per symbol that turns by 211 units per symbol with a random spread. These symbols are not tied to the tracker output, so the convergence is not judged. ``check.py`` runs ``rk_model.upd`` over the whole plan with the tracker outputs that the testbench formed, and compares every update (the active bank it was formed on and the weights written) and every swap block with the design. The firmware swap is not injected in these cases.
+The cases ``carrier``, ``decision``, ``decision_qam16``, ``switch``, ``switch_late`` and ``unconfirmed`` also drive ``y_frame_lock``, ``c_frame_conf`` and the ``c_*`` stream, 38 cycles after ``y_*`` (39 in ``switch_late``). ``y_frame_lock`` and ``c_frame_conf`` carry the confirmed lock, and ``c_frame_lock`` the frame lock. ``gen.py`` writes corrected symbols that carry the training and pilots of the frame at ``frame_sym`` = 37 and ``frame_ref_tag`` = 5, random payload with a noise of 40 LSB, and a phase per symbol that turns by 211 units per symbol with a random spread. These symbols are not tied to the tracker output, so the convergence is not judged. ``check.py`` runs ``rk_model.upd`` over the whole plan with the tracker outputs that the testbench formed, and compares every update (the active bank it was formed on and the weights written) and every swap block with the design. The firmware swap is not injected in these cases.
 
 .. csv-table::
    :header: Case, Frame lock, What it covers
@@ -788,8 +791,10 @@ The cases ``carrier``, ``decision``, ``decision_qam16`` and ``switch`` also driv
    ``decision``, "Every block, code 2", "Decision-directed error under the update lock, and the noise of 600 LSB in blocks 330 to 400, which releases the lock for the windows that hold them"
    ``decision_qam16``, "Every block, code 2 in 16QAM", The same with the 16QAM levels and gain
    ``switch``, "Blocks 200 to 599, code 2", "A switch to the carrier route with the last tracker updates in flight, and back with the skip rule and the carrier updates in flight"
+   ``switch_late``, "Blocks 200 to 599, code 2", "The same with rk_cpr's blocks one cycle later, as after a timing stuff, so at full width the last carrier block reaches ``rk_upd_err`` 8 cycles before the first tracker block after the skip"
+   ``unconfirmed``, "Every block, confirmed from block 384, code 2", "Windows that hold frame lock without its confirmation are not locked, so the first carrier snapshots take the blind error"
 
-Each case must take the routes and errors it is named for, and every update and swap must equal the model. All four cases pass in both builds, each with 110 updates equal to the model. In ``decision`` 114 of the 140 carrier snapshots take the decision-directed error, and in ``switch`` the model counts 84 tracker snapshots, 50 carrier snapshots (33 of them decision-directed) and 6 skipped ones. At the same time the cases of the tracker route (the default case, ``qam16`` and ``radius``) pass unchanged in the reduced build, and the default case at full width.
+Each case must take the routes and errors it is named for, and every update and swap must equal the model. The cases ``carrier``, ``decision``, ``decision_qam16`` and ``switch`` pass in both builds, each with 110 updates equal to the model. In ``decision`` 114 of the 140 carrier snapshots take the decision-directed error, and in ``switch`` the model counts 84 tracker snapshots, 50 carrier snapshots (33 of them decision-directed) and 6 skipped ones. ``unconfirmed`` passes in both builds with 110 updates equal to the model, which counts 48 tracker snapshots and 92 carrier snapshots, 82 of them decision-directed from snapshot 464 on. ``switch_late`` passes in both builds with the routes of ``switch``. At the same time the cases of the tracker route (the default case, ``qam16`` and ``radius``) pass unchanged in the reduced build, and the default case at full width.
 
 Both builds pass the QPSK run, with the first update within 0.76 LSB of the reference and equal to the model. Both builds pass the 16QAM case, with the first update within 0.66 LSB and equal to the model. At full width the update that the firmware swap interrupts is dropped, while at reduced width it completes, so the two builds follow different weights after that point. The swap from firmware is timed in cycles here, not in blocks.
 
@@ -813,4 +818,6 @@ The unit test in ``dv/unit/hest`` runs the H path (``rk_upd_hest``) with its own
    Withdrawal (case ``drop``), "``det_drop`` at block ``r + 180`` drops the estimate once, with no shadow write and no swap"
    Drop and a new training (cases ``retrain`` and ``retrain_mid``), "One ``hest_drop`` for a false detection, then every check above for the training reported in the cycle of the drop, and no flag of the false estimate counted"
 
-The case ``ring`` checks the H ring alone. Blocks arrive with random gaps, reads at distances up to the worst report latency must return the stored spectra in time order, and reads beyond the ring must miss. The cases ``f0_o0`` to ``f119_o4`` set ``frame_sym`` to 0, 48, 100 or 119 and the offset to 0, 2 or 4 GHz, so the three tables of the fit are all used, and the default case is ``frame_sym`` 48 at 2 GHz. In ``retrain`` and ``retrain_mid`` the training lies at block 168 or 100, and a false detection of block 40 over blocks without a training is reported at block 90 with its own peak at block 142. rk_sync drops it at block 218 or 150 and reports the training in the same cycle. The drop meets the false estimate in its correlation (``retrain`` at full width and ``retrain_mid`` at reduced width), in its angle (``retrain_mid`` at full width) and while its weights wait for their write block (``retrain`` at reduced width). Without the abort the path would stay busy until block 615 and refuse the training. You run a case with ``scripts/run_test.sh dv/unit/hest 16 4 [CASE]`` or ``160 1``. ``make test`` runs ``f119_o0``, ``f48_o2``, ``f100_o4``, ``drop``, ``retrain`` and ``retrain_mid`` in the reduced build, and ``make full`` runs the six at full width and ``ring`` in both builds.
+The case ``blind_swap`` adds a blind swap at block ``r + P_H - 8``, the write block of the estimate, with the training at block 40, a multiple of 8. The testbench raises ``swap_pend`` the cycle after block ``r + P_H - 9`` and clears it two cycles after the swap, as rk_ctl does, and the active bank then holds a fixed blind bank in place of the identity. Every check above applies, with the previous weights taken from that bank. No shadow write may fall while ``swap_pend`` is high, and every shadow write must take a read made after the swap.
+
+The case ``ring`` checks the H ring alone. Blocks arrive with random gaps, reads at distances up to the worst report latency must return the stored spectra in time order, and reads beyond the ring must miss. The cases ``f0_o0`` to ``f119_o4`` set ``frame_sym`` to 0, 48, 100 or 119 and the offset to 0, 2 or 4 GHz, so the three tables of the fit are all used, and the default case is ``frame_sym`` 48 at 2 GHz. In ``retrain`` and ``retrain_mid`` the training lies at block 168 or 100, and a false detection of block 40 over blocks without a training is reported at block 90 with its own peak at block 142. rk_sync drops it at block 218 or 150 and reports the training in the same cycle. The drop meets the false estimate in its correlation (``retrain`` at full width and ``retrain_mid`` at reduced width), in its angle (``retrain_mid`` at full width) and while its weights wait for their write block (``retrain`` at reduced width). Without the abort the path would stay busy until block 615 and refuse the training. You run a case with ``scripts/run_test.sh dv/unit/hest 16 4 [CASE]`` or ``160 1``. ``make test`` runs ``f119_o0``, ``f48_o2``, ``f100_o4``, ``drop``, ``retrain`` and ``retrain_mid`` in the reduced build and ``blind_swap`` in both builds, and ``make full`` runs the six at full width and ``ring`` in both builds.

@@ -17,7 +17,6 @@ module tb_upd #(
   localparam MAX_BLOCKS = 1200;
   localparam CMA_RADIUS = 654368.0;
   localparam WATCHDOG = 40000;
-  localparam CPR_DELAY = 38;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -30,6 +29,7 @@ module tb_upd #(
   integer route;
   integer frame_sym;
   integer frame_ref_tag;
+  integer cpr_delay;
   integer plan_blocks;
   integer mu_shift;
   integer freeze_first;
@@ -64,6 +64,7 @@ module tb_upd #(
   reg [1:0] c_beat;
   reg [7:0] c_tag;
   reg c_frame_lock;
+  reg c_frame_conf;
   reg [SY*12-1:0] c_x_re, c_x_im, c_y_re, c_y_im;
   reg [SY*16-1:0] c_phase_x, c_phase_y;
   reg  freeze;
@@ -114,6 +115,7 @@ module tb_upd #(
       .c_beat       (c_beat),
       .c_tag        (c_tag),
       .c_frame_lock (c_frame_lock),
+      .c_frame_conf (c_frame_conf),
       .c_frame_sym  (frame_sym[6:0]),
       .c_frame_ref_tag(frame_ref_tag[7:0]),
       .c_qam16      (qam16[0]),
@@ -367,6 +369,7 @@ module tb_upd #(
     void'($fscanf(fd, "%d", route));
     void'($fscanf(fd, "%d", frame_sym));
     void'($fscanf(fd, "%d", frame_ref_tag));
+    if ($fscanf(fd, "%d", cpr_delay) != 1) $fatal(1, "plan.txt has no rk_cpr delay");
     $fclose(fd);
     $readmemh({out_dir, "/c.hex"}, c_mem);
     $readmemh({out_dir, "/lock.hex"}, lock_mem);
@@ -495,7 +498,7 @@ module tb_upd #(
 
       // Corrected stream of rk_cpr ahead of its line
       c_valid <= 1'b0;
-      if (route != 0 && c_next < plan_blocks && y_due[c_next] >= 0 && cycle >= y_due[c_next] + CPR_DELAY) begin
+      if (route != 0 && c_next < plan_blocks && y_due[c_next] >= 0 && cycle >= y_due[c_next] + cpr_delay) begin
         drive_c(c_next, c_beat_count);
         if (c_beat_count == B - 1) begin
           c_beat_count = 0;
@@ -530,6 +533,7 @@ module tb_upd #(
     c_beat       <= beat[1:0];
     c_tag        <= block[7:0];
     c_frame_lock <= lock_mem[block][0];
+    c_frame_conf <= lock_mem[block][1];
     for (index = 0; index < SY; index++) begin
       n = beat * SY + index;
       c_x_re[index*12+:12]    <= c_mem[block*120+n][79:68];
@@ -545,7 +549,7 @@ module tb_upd #(
     integer index;
     integer n;
     y_valid <= 1'b1;
-    y_frame_lock <= (route != 0) && lock_mem[block][0];
+    y_frame_lock <= (route != 0) && lock_mem[block][1];
     y_beat  <= beat[1:0];
     y_tag   <= block[7:0];
     t_valid <= 1'b1;
