@@ -185,7 +185,7 @@ class _Polarization:
         self.p_last = 0
         self.k_last = 0
         self.offset = 0
-        self.pending = None
+        self.pending = []
         self.decided = 0
         self.group_sum = (0, 0)
         self.group_count = 0
@@ -308,9 +308,8 @@ class Cpr:
             state.tail_pad = np.zeros(REACH, dtype=bool)
 
             # Take the slip offset due at this block
-            if state.pending is not None and state.pending[0] == tag:
-                state.offset = state.pending[1]
-                state.pending = None
+            if state.pending and state.pending[0][0] == tag:
+                state.offset = state.pending.pop(0)[1]
 
             # Unwrap the quadrant
             delta = np.diff(np.concatenate([[state.p_last], p]))
@@ -369,7 +368,7 @@ class Cpr:
         slip = slip_quadrant(*state.group_sum)
         if slip:
             state.decided = (state.decided + slip) % 4
-            state.pending = ((tag + EP_SLIP) & 0xFF, state.decided)
+            state.pending.append(((tag + EP_SLIP) & 0xFF, state.decided))
             age = locate(state.window, slip)
             state.starts.append(((tag - age) & 0xFF, state.decided))
 

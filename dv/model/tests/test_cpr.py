@@ -129,6 +129,29 @@ def test_correction_ends_without_frame_lock():
     assert set(damaged) <= {58, 59, 137, 138}
 
 
+def test_close_decisions_take_effect_in_order():
+    rng = np.random.default_rng(22)
+    sent = qpsk_frames(rng, 2, 70)
+    steps = [120 * 60 + 17, 120 * 86 + 17]
+    received, blocks = impair(rng, sent, 0.0, 1e-4, 15.0, step_at=steps)
+    unit = cpr.Cpr(slip_blocks_log2=1)
+    outputs = run(unit, received, blocks, frame_start=70)
+    slips = [(o["tag"], o["slip_x"]) for o in outputs if o["slip_x"]]
+    print(f"cpr: slips {slips}")
+    assert slips == [(61, 1), (87, 1)]
+
+    # Each decision reaches the unwrap 32 blocks after its own group
+    offsets = {o["tag"]: o["offset_x"] for o in outputs}
+    print(f"cpr: unwrap offsets at blocks 92, 93, 118, 119: "
+          f"{[offsets[tag] for tag in (92, 93, 118, 119)]}")
+    assert [offsets[tag] for tag in (92, 93, 118, 119)] == [0, 1, 1, 2]
+
+    damaged = [o["tag"] for o in outputs
+               if quadrant_errors([o], {"x": sent["x"][120 * o["tag"]:]}, "x") > 0.2]
+    print(f"cpr: blocks in a wrong quadrant {damaged}")
+    assert set(damaged) <= {60, 61, 86, 87}
+
+
 def test_locate_picks_the_change():
     window = [(-100, 100, True)] * 3 + [(100, 100, True)] * 5 + [(0, 0, False)]
     assert cpr.locate(window, 1) == 2
