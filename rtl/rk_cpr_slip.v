@@ -17,6 +17,7 @@ module rk_cpr_slip #(
     input  wire [      6:0] in_ref,
     input  wire [SY*12-1:0] in_re,
     input  wire [SY*12-1:0] in_im,
+    input  wire [      1:0] in_offset,
     input  wire [      3:0] cfg_blocks_log2,
     input  wire             commit_pend,
     input  wire [      7:0] commit_tag,
@@ -54,10 +55,7 @@ module rk_cpr_slip #(
   reg         [       ACC_W-1:0] sum_u_reg;
   reg         [       ACC_W-1:0] sum_v_reg;
   reg         [             7:0] count_reg;
-  reg                            pend_reg;
-  reg         [             7:0] pend_tag_reg;
   reg         [             1:0] offset_reg;
-  reg         [             1:0] applied_reg;
   reg         [             2:0] size_log2_reg;
 
   wire signed [             8:0] position;
@@ -72,6 +70,7 @@ module rk_cpr_slip #(
   wire        [             7:0] block_tag;
   wire                           block_lock;
   wire        [             6:0] block_frame;
+  wire        [             1:0] block_offset;
   wire        [             6:0] pilot_frame;
 
   genvar g;
@@ -186,12 +185,12 @@ module rk_cpr_slip #(
   );
 
   rk_delay #(
-      .WIDTH(2 + 8 + 1 + 7),
+      .WIDTH(2 + 8 + 1 + 7 + 2),
       .DEPTH(3)
   ) u_block_label (
       .clk     (clk),
-      .in_data ({in_beat, in_tag, in_lock, frame_block}),
-      .out_data({block_beat, block_tag, block_lock, block_frame})
+      .in_data ({in_beat, in_tag, in_lock, frame_block, in_offset}),
+      .out_data({block_beat, block_tag, block_lock, block_frame, block_offset})
   );
 
   assign block_done  = block_valid & (block_beat == LAST_BEAT);
@@ -212,10 +211,9 @@ module rk_cpr_slip #(
   end
 
   // Turn the pilot by the decided slips that the unwrap has not applied yet
+  // The unwrap offset comes with the block, so both stages see the same one.
   // A quarter turn maps (U, V) to (V, -U), so no multiplier is needed.
-  wire pend_ends = pend_reg & (block_tag == pend_tag_reg);
-  wire [1:0] applied_now = pend_ends ? offset_reg : applied_reg;
-  wire [1:0] turn = offset_reg - applied_now;
+  wire [1:0] turn = offset_reg - block_offset;
   reg signed [Z_W:0] turned_u;
   reg signed [Z_W:0] turned_v;
 
@@ -256,10 +254,7 @@ module rk_cpr_slip #(
   always @(posedge clk) begin
     if (!rst_n) begin
       count_reg <= 8'd0;
-      pend_reg <= 1'b0;
-      pend_tag_reg <= 8'd0;
       offset_reg <= 2'd0;
-      applied_reg <= 2'd0;
       slip_event <= 1'b0;
       offset_set <= 1'b0;
       offset_value <= 2'd0;
@@ -268,23 +263,17 @@ module rk_cpr_slip #(
       slip_event <= 1'b0;
       offset_set <= 1'b0;
       if (block_done) begin
-        if (pend_ends) begin
-          pend_reg <= 1'b0;
-          applied_reg <= offset_reg;
-        end
         if (!block_lock) begin
           count_reg <= 8'd0;
         end else begin
           count_reg <= count_next;
         end
         if (decide && quadrant != 2'd0) begin
-          slip_event <= 1'b1;
-          offset_set <= 1'b1;
-          offset_reg <= offset_reg + quadrant;
+          slip_event   <= 1'b1;
+          offset_set   <= 1'b1;
+          offset_reg   <= offset_reg + quadrant;
           offset_value <= offset_reg + quadrant;
-          offset_tag <= block_tag + EFFECT;
-          pend_reg <= 1'b1;
-          pend_tag_reg <= block_tag + EFFECT;
+          offset_tag   <= block_tag + EFFECT;
         end
       end
     end

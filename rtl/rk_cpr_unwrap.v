@@ -31,6 +31,8 @@ module rk_cpr_unwrap #(
   localparam SYM_W = 12;
   localparam P_W = 8;
   localparam PSI_W = 9;
+  localparam SLOTS = 16;
+  localparam COUNT_W = 5;
 
   function integer clog2;
     input integer value;
@@ -64,9 +66,9 @@ module rk_cpr_unwrap #(
   reg  [     P_W-1:0] last_estimate_reg;
   reg  [         1:0] carry_reg;
   reg  [         1:0] offset_reg;
-  reg  [         1:0] offset_next_reg;
-  reg  [         7:0] offset_tag_reg;
-  reg                 offset_pend_reg;
+  reg  [ SLOTS*2-1:0] slot_value_reg;
+  reg  [ SLOTS*8-1:0] slot_tag_reg;
+  reg  [ COUNT_W-1:0] slot_count_reg;
 
   wire [SY*SYM_W-1:0] late_re;
   wire [SY*SYM_W-1:0] late_im;
@@ -166,26 +168,48 @@ module rk_cpr_unwrap #(
       .out_data(prefix_tag)
   );
 
-  // Apply the slip offset at its block
-  assign apply_now = offset_pend_reg & prefix_valid & prefix_first & (prefix_tag == offset_tag_reg);
-  assign offset_use = apply_now ? offset_next_reg : offset_reg;
+  // Apply the oldest slip offset at its block
+  // The offsets wait in the order of their blocks, the oldest in slot 0. An
+  // offset set into a full queue is dropped, and the bound checker flags it.
+  wire slot_pend = slot_count_reg != {COUNT_W{1'b0}};
+  wire slot_full = slot_count_reg == SLOTS[COUNT_W-1:0];
+  wire slot_take = offset_set & ~(slot_full & ~apply_now);
+
+  assign apply_now  = slot_pend & prefix_valid & prefix_first & (prefix_tag == slot_tag_reg[7:0]);
+  assign offset_use = apply_now ? slot_value_reg[1:0] : offset_reg;
+
+  // Shift the queue on every applied offset
+  generate
+    for (n = 0; n < SLOTS; n = n + 1) begin : g_slot
+      localparam [COUNT_W-1:0] SLOT = n;
+      localparam [COUNT_W-1:0] SLOT_ABOVE = n + 1;
+      localparam LATER = (n == SLOTS - 1) ? n : n + 1;
+      wire [1:0] later_value = (n == SLOTS - 1) ? 2'd0 : slot_value_reg[LATER*2+:2];
+      wire [7:0] later_tag = (n == SLOTS - 1) ? 8'd0 : slot_tag_reg[LATER*8+:8];
+      wire write_here = apply_now ? slot_count_reg == SLOT_ABOVE : slot_count_reg == SLOT;
+
+      always @(posedge clk) begin
+        if (slot_take && write_here) begin
+          slot_value_reg[n*2+:2] <= offset_value;
+          slot_tag_reg[n*8+:8]   <= offset_tag;
+        end else if (apply_now) begin
+          slot_value_reg[n*2+:2] <= later_value;
+          slot_tag_reg[n*8+:8]   <= later_tag;
+        end
+      end
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
       offset_reg <= 2'd0;
-      offset_next_reg <= 2'd0;
-      offset_tag_reg <= 8'd0;
-      offset_pend_reg <= 1'b0;
+      slot_count_reg <= {COUNT_W{1'b0}};
     end else begin
       if (apply_now) begin
-        offset_reg <= offset_next_reg;
-        offset_pend_reg <= 1'b0;
+        offset_reg <= slot_value_reg[1:0];
       end
-      if (offset_set) begin
-        offset_next_reg <= offset_value;
-        offset_tag_reg  <= offset_tag;
-        offset_pend_reg <= 1'b1;
-      end
+      slot_count_reg <= slot_count_reg - {{(COUNT_W - 1) {1'b0}}, apply_now} +
+          {{(COUNT_W - 1) {1'b0}}, slot_take};
     end
   end
 

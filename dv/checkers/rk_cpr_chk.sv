@@ -221,3 +221,29 @@ bind rk_cpr_line rk_cpr_line_chk #(
     .out_valid(out_valid),
     .out_label(out_label)
 );
+
+// Slip offset queue of the unwrap
+module rk_cpr_unwrap_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       offset_set,
+    input logic       apply_now,
+    input logic [4:0] slot_count_reg
+);
+
+  // Decisions are two blocks apart and reach the unwrap before their own block,
+  // so at most 16 offsets wait
+  offset_queue_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      offset_set && !apply_now |-> slot_count_reg < 5'd16)
+  else $error("rk_cpr_unwrap: slip offset queue overflowed");
+
+endmodule
+
+bind rk_cpr_unwrap rk_cpr_unwrap_chk u_rk_cpr_unwrap_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .offset_set    (offset_set),
+    .apply_now     (apply_now),
+    .slot_count_reg(slot_count_reg)
+);

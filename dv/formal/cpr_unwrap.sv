@@ -58,24 +58,26 @@ module cpr_unwrap #(
     end
   end
 
-  // Keep the last symbol of the previous beat and the slips not yet applied
+  // Keep the last symbol of the previous beat and count the slips not yet applied
+  // The count saturates far above the depth of the queue, so it never falls
+  // below the number of offsets that the unwrap still holds.
   reg       seen_reg;
   reg [8:0] last_reg;
-  reg       owed_reg;
+  reg [5:0] owed_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       seen_reg <= 1'b0;
-      owed_reg <= 1'b0;
+      owed_reg <= 6'd0;
     end else begin
       if (unwrapped_valid) begin
         seen_reg <= 1'b1;
         last_reg <= unwrapped[(SY-1)*9+:9];
       end
-      if (offset_set) begin
-        owed_reg <= 1'b1;
-      end else if (u_unwrap.apply_now) begin
-        owed_reg <= 1'b0;
+      if (offset_set && !u_unwrap.apply_now && owed_reg != 6'd63) begin
+        owed_reg <= owed_reg + 6'd1;
+      end else if (!offset_set && u_unwrap.apply_now && owed_reg != 6'd0) begin
+        owed_reg <= owed_reg - 6'd1;
       end
     end
   end
@@ -107,7 +109,7 @@ module cpr_unwrap #(
   reg owed_past_reg;
 
   always @(posedge clk) begin
-    owed_past_reg <= rst_n & owed_reg;
+    owed_past_reg <= rst_n & (owed_reg != 6'd0);
   end
 
   always @(*) begin

@@ -28,6 +28,11 @@ CASES = {
     "step_size": dict(qam16=False, esn0=20.0, frames=4, step_block=None, step_cycles=0.0,
                       steps=[("x", 196, 50, 0.25), ("y", 300, 0, -0.25)], size_change=(200, 1),
                       expect_x=1, expect_y=1, damage=True),
+    # Two steps on Y decided 26 blocks apart in groups of two, with the beats back to back,
+    # so the second decision comes 6 blocks before the first one takes effect in the unwrap
+    "step_pair": dict(qam16=False, esn0=20.0, frames=3, step_block=None, step_cycles=0.0,
+                      steps=[("y", 171, 10, 0.25), ("y", 197, 10, 0.5)], slip_log2=1,
+                      back_to_back=True, expect_x=0, expect_y=2),
     # QPSK at the FEC threshold: every counted slip must be a slip of the search
     "nofalse": dict(qam16=False, esn0=6.25, frames=16, step_block=None, step_cycles=0.0,
                     expect_x=None, expect_y=None, damage=True, real_only=True),

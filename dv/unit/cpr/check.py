@@ -127,9 +127,15 @@ def main():
                 else:
                     failures.append(f"{pol}: correction from block {start} without a wrong quadrant")
             print(f"check: {pol} {len(starts_fix)} corrections in the line, {real} of them on a real slip")
-            # Two slips can merge into one stretch when the second starts where the first ends
-            if len(starts_fix) > counted:
-                failures.append(f"{pol}: {len(starts_fix)} corrections for {counted} counted slips")
+
+            # The fix also changes where the unwrap takes an offset, but the output turns only
+            # where the true offset changes. Two slips can merge into one turn.
+            unwrap = np.array([block["offset_" + pol] for block in model[:len(per_block)]])
+            true = (fix + unwrap) % 4
+            turns = int(np.count_nonzero(np.diff(np.concatenate([[0], true]))))
+            print(f"check: {pol} {turns} turns of the output in the line for {counted} counted slips")
+            if turns > counted:
+                failures.append(f"{pol}: {turns} turns in the line for {counted} counted slips")
         print(f"check: {pol} {ended} wrong-quadrant stretches ended, longest {longest} blocks")
 
         # Decisions against the transmitted symbols where the quadrant is right

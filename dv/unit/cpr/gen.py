@@ -61,12 +61,18 @@ def main():
     word = int(np.floor(cases.FREQ_OFFSET / stimulus.BAUD * 2 ** 23 + 0.5))
     params = [blocks * beats, cases.FRAME_SYM, cases.REF_TAG, cases.LOCK_BLOCK,
               word & 0x1FFFFF, cases.FREQ_BLOCK, (cases.FREQ_BLOCK + 64) & 0xFF,
-              int(case["qam16"]), cases.SLIP_LOG2, case.get("mode_block", cases.NO_BLOCK),
+              int(case["qam16"]), case.get("slip_log2", cases.SLIP_LOG2),
+              case.get("mode_block", cases.NO_BLOCK),
               int(not case["qam16"]), *case.get("unlock", (cases.NO_BLOCK, cases.NO_BLOCK)),
-              *case.get("size_change", (cases.NO_BLOCK, cases.SLIP_LOG2))]
+              *case.get("size_change", (cases.NO_BLOCK, cases.SLIP_LOG2)),
+              int(case.get("back_to_back", False))]
     with open(out / "params.hex", "w") as handle:
         for value in params:
             handle.write(f"{value:x}\n")
+    if case.get("back_to_back"):
+        print("gen: beats back to back")
+    if "slip_log2" in case:
+        print(f"gen: pilot sum of 2^{case['slip_log2']} blocks from reset")
     if "size_change" in case:
         print(f"gen: pilot sum of 2^{case['size_change'][1]} blocks from block {case['size_change'][0]}")
     if "unlock" in case:

@@ -22,11 +22,12 @@ def run(out, blocks, case, settings, decisions=None):
         raw = np.load(out / f"rx_{pol}.npy")
         rx[pol] = (np.clip(np.floor(raw.real + 0.5), -2048, 2047).astype(np.int64),
                    np.clip(np.floor(raw.imag + 0.5), -2048, 2047).astype(np.int64))
-    model = model_cpr.Cpr(qam16=case["qam16"], slip_blocks_log2=settings.SLIP_LOG2)
+    slip_log2 = case.get("slip_log2", settings.SLIP_LOG2)
+    model = model_cpr.Cpr(qam16=case["qam16"], slip_blocks_log2=slip_log2)
     model.commit(0, case["qam16"])
     word = int(np.floor(settings.FREQ_OFFSET / 64e9 * 2 ** 23 + 0.5))
     unlock = case.get("unlock", (settings.NO_BLOCK, settings.NO_BLOCK))
-    size_block, size_log2 = case.get("size_change", (settings.NO_BLOCK, settings.SLIP_LOG2))
+    size_block, size_log2 = case.get("size_change", (settings.NO_BLOCK, slip_log2))
     outputs = []
     for block in range(blocks + 1 + settings.DELAY_BLOCKS):
         if block == settings.FREQ_BLOCK:
@@ -38,7 +39,7 @@ def run(out, blocks, case, settings, decisions=None):
                                rx["y"][1][part],
                                frame_lock=block >= settings.LOCK_BLOCK and not unlock[0] <= block < unlock[1],
                                frame_sym=settings.FRAME_SYM, frame_ref_tag=settings.REF_TAG,
-                               slip_blocks_log2=size_log2 if block >= size_block else settings.SLIP_LOG2)
+                               slip_blocks_log2=size_log2 if block >= size_block else slip_log2)
         if decisions is not None and model.core is not None:
             decisions.extend((pol, model.core["tag"]) for pol in ("x", "y") if model.core["slip_" + pol])
         if result is not None:

@@ -205,13 +205,22 @@ module tb_cpr #(
       cfg_qam16  = params[10][0];
       $display("tb_cpr: mode %0d from block %0d", cfg_qam16, block);
     end
-    @(negedge clk);
-    s_valid  = 1'b0;
-    freq_upd = 1'b0;
-    if (BLOCK_BEATS > 1) begin
-      repeat ($urandom_range(2, 0)) @(negedge clk);
-    end else if ($urandom_range(15, 0) == 0) begin
+    if (params[15][0]) begin
+      // Leave s_valid high into the next beat, as the top level drives it
+      if ($urandom_range(15, 0) == 0) begin
+        @(negedge clk);
+        s_valid  = 1'b0;
+        freq_upd = 1'b0;
+      end
+    end else begin
       @(negedge clk);
+      s_valid  = 1'b0;
+      freq_upd = 1'b0;
+      if (BLOCK_BEATS > 1) begin
+        repeat ($urandom_range(2, 0)) @(negedge clk);
+      end else if ($urandom_range(15, 0) == 0) begin
+        @(negedge clk);
+      end
     end
   endtask
 
@@ -230,7 +239,8 @@ module tb_cpr #(
     commit_tag = 8'd0;
     out_file = $fopen({out_dir, "/out.txt"}, "w");
     slip_file = $fopen({out_dir, "/slips.txt"}, "w");
-    $display("tb_cpr: %0d beats, SY=%0d, qam16=%0d", total_beats, SY, cfg_qam16);
+    $display("tb_cpr: %0d beats, SY=%0d, qam16=%0d%s", total_beats, SY, cfg_qam16,
+             params[15][0] ? ", beats back to back" : "");
 
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -243,6 +253,9 @@ module tb_cpr #(
                  beats_out, slips_x, slips_y);
       end
     end
+    @(negedge clk);
+    s_valid  = 1'b0;
+    freq_upd = 1'b0;
     repeat (100) @(negedge clk);
     $fclose(out_file);
     $fclose(slip_file);
