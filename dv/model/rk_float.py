@@ -711,7 +711,7 @@ def snapshot_gradient(x, y, zx, zy, r, qam16, errors=None, bin_scale=None, radiu
 class UpdateLock:
     """Lock of the update, judged on rk_cpr's stream ahead of its delay line over windows of 64 tags.
 
-    A window locks when every block holds frame lock, each polarization has at most 8 pilot bit errors
+    A window locks when every block holds confirmed frame lock, each polarization has at most 8 pilot bit errors
     and the decision error power of both polarizations lies below the symbol energy by the ratio of the
     mode (2 for QPSK, 8 for 16QAM).
     """
@@ -729,13 +729,14 @@ class UpdateLock:
     def block(self, core, qam16):
         tag = core["tag"]
         frame_info = (core["frame_lock"], core["frame_sym"], core["frame_ref_tag"])
+        confirmed = bool(core.get("frame_conf", frame_info[0]))
         if tag % UPDATE_LOCK_BLOCKS == 0:
-            self.held = bool(frame_info[0])
+            self.held = confirmed
             self.errors = [0, 0]
             self.power = 0.0
             self.count = 0
         else:
-            self.held = self.held and bool(frame_info[0])
+            self.held = self.held and confirmed
 
         # Count pilot bit errors and the decision error power
         block, _ = frame.frame_position(tag, frame_info[2], frame_info[1])
@@ -1227,7 +1228,8 @@ class Cpr:
     def _finish(self, block, following):
         tag = block["tag"]
         lock, frame_sym, ref_tag = block["frame"]
-        out = {"tag": tag, "frame_lock": lock, "frame_sym": frame_sym, "frame_ref_tag": ref_tag}
+        out = {"tag": tag, "frame_lock": lock, "frame_conf": block["conf"], "frame_sym": frame_sym,
+               "frame_ref_tag": ref_tag}
         for name, state in self.pol.items():
             r = block[name]
             stretch = np.concatenate([state.tail, r, following[name][:cpr.REACH]])

@@ -806,7 +806,8 @@ def record_update_route():
         if core is not None:
             symbols = [(core["x_re"], core["x_im"]), (core["y_re"], core["y_im"])]
             locked = state["lock"].block(core["tag"], symbols, (core["dec_x"], core["dec_y"]), core["frame_lock"],
-                                         core["frame_sym"], core["frame_ref_tag"], core["qam16"])
+                                         core["frame_sym"], core["frame_ref_tag"], core["qam16"],
+                                         frame_conf=core["frame_conf"])
             log["update_lock"].append([state["index"], int(core["tag"]), int(locked), int(core["frame_lock"])])
         return result
 
