@@ -82,6 +82,17 @@ module rk_rx_chk #(
   wire                ar_hs = s_axil_arvalid && s_axil_arready;
   wire                r_hs = s_axil_rvalid && s_axil_rready;
 
+  // Datapath reset starting with this write response
+  logic               stop_now;
+
+  always_comb begin
+    stop_now = 1'b0;
+    if (s_axil_bvalid && !response_open && write_addr_queue.size() != 0 && write_data_queue.size() != 0) begin
+      stop_now = write_addr_queue[0] == CTRL_ADDR && s_axil_bresp == 2'b00 && write_strb_queue[0][0] &&
+          (!write_data_queue[0][0] || write_data_queue[0][1]);
+    end
+  end
+
   // dp_rst_n follows a CTRL write in the first cycle of its write response
   always @(posedge clk) begin
     logic first_response;
@@ -154,9 +165,9 @@ module rk_rx_chk #(
   assert property (@(posedge clk) disable iff (!armed) rst_low_prev |-> !s_axil_bvalid && !s_axil_rvalid)
   else $error("AXI response in the cycle after rst_n");
 
-  // No LLR beat once a reset has reached the demapper
+  // No LLR beat from the first cycle of either reset
   no_llr_in_reset :
-  assert property (@(posedge clk) disable iff (!armed) (rst_low_prev2 || dp_active) |-> !m_llr_valid)
+  assert property (@(posedge clk) disable iff (!armed) (!rst_n || rst_low_prev || dp_active || stop_now) |-> !m_llr_valid)
   else $error("m_llr_valid during a reset");
 
   // Valid held with stable payload until ready
@@ -197,7 +208,7 @@ module rk_rx_chk #(
 
   // Beats of a block on consecutive cycles unless a reset cuts the block
   block_consecutive :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed || dp_active) beat != 0 |-> m_llr_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed || dp_active || stop_now) beat != 0 |-> m_llr_valid)
   else $error("gap inside an LLR block at beat %0d", beat);
 
   sof_in_beat :
