@@ -228,6 +228,7 @@ The full-width top level (``full_width`` in the ``full`` group) is built by the 
    "Top level, ``full_width`` at 160", "262 LLR blocks equal to the model, every counter and status bit equal to the model or within its range, and 256 blocks equal to the reduced run", "86 minutes, 5,865 CPU-seconds, 7.1 GB peak", "29 s, 0.5 GB"
    "Top level, ``full_width`` at 160, a later RTL", "the same, with the largest read lag of the flag ring at 52 of 64 blocks", "55 minutes, 3,191 CPU-seconds", "28 s"
    "rk_cpr unit, the nine ``cpr`` lines at 160", "seven pass, and ``step`` and ``noslip`` fail as in the reduced build (known issue). Every block equals the model, and every symbol, phase, decision and counted slip equals the reduced build (``dv/unit/cpr/compare_builds.py``)", "17 minutes, 581 CPU-seconds, 1.4 GB peak", 12 to 70 s each
+   "rk_cpr unit, the ten ``cpr`` lines at 160, with the slip offsets queued by block", "eight pass, and ``step`` and ``noslip`` fail as before. Every block equals the model and the reduced build, ``step_pair`` with its beats back to back", "18 minutes, 749 CPU-seconds", 4 to 70 s each
 
 Both ran on the shared machine on the RTL before the second-order tracker, the training fit and the slip decision on turned pilots (rk_cpr at full width ran again after the slip decision, with the same verdicts and every case equal to the reduced build), each under a 9 GB address-space limit (``prlimit --as=9000000000``). Note that the top-level build in the table was made with the large units marked as hierarchical blocks (``hier_block`` with ``--hierarchical``). Verilator verilated and compiled the eight blocks, and then verilated the top level flat all the same (675 MB of C++ in 842 files, with no block in the model). The 7.1 GB peak is that of the flat step, and the time includes the unused blocks. A build without the blocks was not run, and the hierarchical configuration was not kept.
 

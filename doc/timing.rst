@@ -16,13 +16,13 @@ The figures come from several runs of ``SYN_JOBS=1 SYN_BOX_JOBS=1 SYN_TIMEOUT=54
    "rk_sync_search ``u_corr_x``, ``u_corr_y``, whole", "reduced", "+1190.7, +1190.7, +945.9 ps", ""
    "rk_sync", "reduced", "+842.0 ps", "submodules as black boxes"
    "rk_ingest_pol, rk_ingest_loop, rk_ingest", "reduced", "+354.0, +489.3, +141.9 ps", "the rk_ingest figure was scored with ``syn/sta.tcl`` and ``syn/summary.py`` on the netlist of the run, because ``make synth`` failed the line on four endpoints driven by a constant"
-   "rk_tr_farrow, rk_tr_godard, rk_tr_ted, rk_tr_pi, rk_tr_acq, rk_tr", "reduced", "+511.2, +15.0, +144.4, +568.0, +197.6, +86.7 ps", "with the half-symbol step of the timing loop. The submodules register to register, rk_tr with rk_tr_farrow and rk_tr_ted as black boxes. rk_tr_acq is +12.9 ps through its ports with the standard 400 ps input delay, after its CORDIC picks the angle sum by the sign of y1. rk_tr_ted and rk_tr were not rerun after that change"
+   "rk_tr_farrow, rk_tr_godard, rk_tr_ted, rk_tr_pi, rk_tr_acq, rk_tr", "reduced", "+511.2, +15.0, +182.6, +568.0, +197.6, +86.7 ps", "with the half-symbol step of the timing loop. The submodules register to register, rk_tr with rk_tr_farrow and rk_tr_ted as black boxes. rk_tr_acq is +12.9 ps through its ports with the standard 400 ps input delay, after its CORDIC picks the angle sum by the sign of y1. rk_tr_ted was rerun with the turned error after a step (worst path in the Godard sums), rk_tr was not rerun after the CORDIC change"
    "rk_cdiv", "reduced", "+176.6 ps", "earlier run"
    "rk_ctl, rk_ctl_axil, rk_ctl_regs, rk_ctl_mon", "reduced", "+188.8, +788.6, +528.7, +243.6 ps", "rk_ctl_mon with the decision-error lock that rk_ctl_eqlock held before, not rerun with the lock from the output power, the others earlier run"
    "rk_demap, whole and one group (``BLOCK_BEATS=20``)", "reduced", "+185.6, +293.2 ps", "earlier run"
    "rk_cpr_metric (``IN_W`` 12, 13), rk_cpr_rotate (coarse, fine)", "reduced", "+1024.8, +1062.1, +981.2, +714.5 ps", ""
    "rk_cpr_slip X and Y, rk_cpr_argmin (``COUNT`` 30, 62), rk_cpr_window_bank (``COUNT`` 62, 30)", "reduced", "+456.6, +447.1, +1128.0, +857.8, +1073.2, +1048.5 ps", ""
-   "rk_cpr_unwrap, rk_cpr_line, rk_cpr_derotate, rk_cpr_history, rk_cpr_slip_start, rk_cpr_line_fix", "reduced", "+268.5, +974.7, +250.0, +1447.5, +926.8, +289.8 ps", "rk_cpr_line_fix earlier run"
+   "rk_cpr_unwrap, rk_cpr_line, rk_cpr_derotate, rk_cpr_history, rk_cpr_slip_start, rk_cpr_line_fix", "reduced", "+256.9, +974.7, +250.0, +1447.5, +926.8, +289.8 ps", "rk_cpr_unwrap with its queue of offsets (worst path in the rotation multiplier), rk_cpr_line_fix earlier run"
    "rk_cpr_bps", "reduced", "+577.7 ps", "leaf models, whose rotators take any coefficient, so the figure is pessimistic"
    "rk_cpr", "reduced", "+5.3 ps", "worst path from ``s_beat`` into ``u_derotate``; timing rerun with ``syn/sta.tcl`` after a fix to its model names"
    "rk_fft (``IN_W=12``, ``IN_W=14`` forward, inverse)", "reduced", "+172.2, +168.2, +169.8 ps", "every multiplier keeps its own twiddle register and every rotating twiddle its own copy of the beat"
