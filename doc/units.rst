@@ -17,7 +17,7 @@ The units of ``rk_rx`` and the modules inside them are listed below in datapath 
    "rk_cdc", "rk_fft (two), rk_cmul"
    "rk_fft", "rk_fft_outer (rk_fft_bfly4), rk_fft_core (rk_fft_bfly3, rk_fft_bfly4, rk_fft_twiddle), rk_fft_twiddle (rk_fft_cmul), with rk_fft_sat in the butterflies"
    "rk_mimo", "rk_mimo_bank, rk_mimo_bfly (rk_mimo_dot, rk_mimo_csa), rk_fft (two), rk_mimo_rebeat, rk_mimo_trk (rk_mimo_sym, rk_mimo_trk_grad, rk_mimo_trk_leak, rk_mimo_trk_rate with rk_mimo_trk_rows, rk_mimo_csa)"
-   "rk_upd", "rk_upd_intake (rk_upd_queue, rk_upd_err), rk_upd_transform (rk_upd_espec with rk_fft, two rk_upd_queue, rk_upd_grad, rk_upd_taps, rk_fft, rk_upd_gstore), rk_upd_write (rk_upd_queue), rk_fft, rk_upd_hest (rk_upd_ring with rk_upd_turn and rk_ram, rk_upd_hest_corr, rk_upd_hest_fit, rk_upd_hest_fwd, rk_upd_hest_comb, rk_sync_cordic)"
+   "rk_upd", "rk_upd_intake (rk_upd_queue, rk_upd_err), rk_upd_transform (rk_upd_espec with rk_fft, two rk_upd_queue, rk_upd_grad, rk_upd_taps, rk_fft, rk_upd_gstore), rk_upd_write (rk_upd_queue), rk_fft, rk_upd_hest (rk_upd_ring with rk_upd_turn and rk_ram, rk_upd_hest_corr, rk_upd_hest_fit, rk_upd_hest_fwd, rk_upd_hest_comb, rk_upd_hest_advance with rk_ram, rk_sync_cordic)"
    "rk_cdiv", "rk_cdiv_engine (two, each with rk_recip)"
    "rk_sync", "rk_sync_search (two rk_sync_corr with rk_sync_count), rk_sync_lock (rk_tag_flags), rk_sync_freq (rk_sync_line with rk_ram, rk_sync_peak (two), rk_sync_fine, rk_sync_cordic, rk_sync_word)"
    "rk_cpr", "rk_cpr_derotate, rk_cpr_history, rk_cpr_bps (two, with rk_cpr_rotate, rk_cpr_metric, rk_cpr_window_bank, rk_cpr_window and rk_cpr_argmin), rk_cpr_unwrap (two), rk_cpr_slip (two, with rk_cpr_slip_start), rk_cpr_line (rk_ram, two rk_cpr_line_fix), rk_rebeat"
@@ -105,7 +105,7 @@ rk_tr
    ``restart``, out, 1, Pulse when acquisition restarts after an overflow
    ``repeat_event``, out, 1, Pulse when the loop repeats a preset that missed (``CNT_TR_REPEAT``)
    ``nco_step``, out, 32, NCO step offset for ``TR_NCO``
-   ``phase_valid`` ``phase_tag`` ``phase``, out, 1/TAG/20, "Timing phase report of a CD block (``doc/tr.rst``), not yet read in rk_rx"
+   ``phase_valid`` ``phase_tag`` ``phase``, out, 1/TAG/20, "Timing phase report of a CD block (``doc/tr.rst``), to rk_upd"
 
 rk_cdc
 ------
@@ -193,7 +193,7 @@ rk_upd
    ``hi_valid`` ``hi_id`` ``hi_singular``, in, 2/16/2, Inverses from rk_cdiv
    ``hi_re`` ``hi_im``, in, 2*4*COEF, Inverse entries per engine
 
-The H path adds the detection report and peak of rk_sync (``det_*``), ``cfg_hest_en``, ``swap_train`` and ``hest_drop``, which ``doc/upd.rst`` lists.
+The H path adds the detection report and peak of rk_sync (``det_*``), the timing phase report of rk_tr (``phase_*``), ``cfg_hest_en``, ``swap_train`` and ``hest_drop``, which ``doc/upd.rst`` lists.
 
 rk_cdiv
 -------

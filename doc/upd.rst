@@ -405,6 +405,9 @@ The H path adds these ports to the list in ``doc/units.rst``. The ``det_*`` port
    ``det_peak_valid``, in, 1, One-cycle pulse when rk_sync presents the peak of a first detection
    ``det_peak_tag``, in, 8, ``det_tag`` of the first detection that the peak belongs to
    ``det_peak``, in, 26, "Normalized peak ``P`` of rk_sync's coarse estimate, real part in bits 25 to 13"
+   ``phase_valid``, in, 1, One-cycle pulse with the timing phase report of a CD block from rk_tr
+   ``phase_tag``, in, 8, Tag of the CD block of the report
+   ``phase``, in, 20, "Filtered and unwrapped Godard phase ``U`` of the block (``doc/tr.rst``)"
    ``swap_train``, out, 1, "With ``swap_req``, the swap carries training-derived weights, so rk_mimo resets its tracker at the swap tag"
    ``hest_drop``, out, 1, Pulse when an estimate is abandoned
    ``singular``, out, 2, "Flagged bins of an estimate, passed on two per cycle from its write block"
@@ -616,6 +619,7 @@ The estimate is a sequence of steps, each started when the previous one is done.
    "Least-squares fit, 54 rows", 54 + 11, 54 + 11
    "Twelve forward transforms, ramp and sum", "12 + 5 + L + 5", "48 + 5 + L + 5"
    "Inversion of 128 bin pairs, combination and store", 128 + 31, 128 + 31
+   "Timing turn, from the report of block ``r + P_H - 64``", 6 + 8 + 8, 6 + 32 + 8
    "Shadow writes, from block ``r + P_H - 8``", 4 + 1, 16 + 1
 
 The budget of ``P_H`` at full width, worst training position first, is given in blocks after block ``r`` on ``cd_*``:
@@ -696,6 +700,10 @@ The filter of the report lags a phase that moves at a constant rate by 31 blocks
 
 The turn is ``exp(-j 2 pi nu d / 256)`` with ``d = -D/3072`` interpolants. It runs as a pass over the combination store between the report of block ``r + P_H - 64`` and the shadow writes at block ``r + P_H - 8``, so the 96 blocks before the swap are the part of the advance that it leaves out.
 
+``rk_upd_hest_advance`` holds the store and runs the pass. The store is an rk_ram of 64 words, each with the tag and the report, and a valid bit per word that the datapath reset clears. Because ``P_H - 64`` = 512 is a multiple of 256, the report of block ``r + P_H - 64`` carries the tag of block ``r``. It is therefore taken only once the count of blocks on ``cd_*`` has reached ``r + P_H - 128``, which keeps out the report of block ``r + 256``. While ``U_r`` is missing, a later report with its tag is taken as well (that of block ``r + 288``), as in the model.
+
+Once both reports are held and the weights wait for their write block, the pass reads ``32/B`` bins of all four entries from the combination store in every cycle (``B`` = ``BLOCK_BEATS``), turns each weight with one registered complex multiplier and writes it back 8 cycles after the read. The index of each bin takes one registered multiplier and one add. The bins that keep their previous weights are turned in the store too, but the shadow write replaces them with the active weights as before. The pass ends ``14 + 8 B`` cycles after the report of block ``r + P_H - 64`` arrives. If it has not ended when block ``r + P_H - 8`` arrives, the estimate is dropped as late, which is also how a missing report drops it. At full width with one block in every cycle the report leaves rk_tr 21 cycles after beat 0 of its block on ``cd_*``, so the pass ends 43 cycles after that beat and 13 cycles ahead of block ``r + P_H - 8``.
+
 ``make hest-study`` runs the built form on the channel of the top-level cases with ``--delay 0.27`` (runs seven to nine). Its report is the float Godard sum of each block, filtered with a shift of 5 and unwrapped, taken 32 blocks after blocks ``r`` and ``r + P_H - 96``, and its blind response ``G`` comes from the correlation of the tracker outputs with both training sequences over the training, as a unit phase on each pairing. The run starts the blind tracker at the identity, with the outputs crossed (the tracker rows are then exchanged 34 blocks after the training, as rk_sync requests) and with a phase of 2 rad between the outputs. ``preset_built`` is the built preset without either term, ``preset_timing`` adds the known advance of the stream, and ``built_frame``, ``built_timing`` and ``built_both`` add the frame of ``G``, the measured advance and both. The table gives the ratio of the error power of the first window after the swap to that before it, the range over seeds 1 to 3.
 
 .. csv-table::
@@ -720,11 +728,11 @@ The study does not run a timing loop, so a line at ±200 ppm and a loop that is 
 Status of the H path
 ^^^^^^^^^^^^^^^^^^^^
 
-The H path is built as ``rk_upd_hest`` with the ring (``rk_upd_ring``, ``rk_upd_turn``, ``rk_ram``), the correlation (``rk_upd_hest_corr``), the least-squares fit (``rk_upd_hest_fit``), the forward step (``rk_upd_hest_fwd``) and the combination (``rk_upd_hest_comb``), and rk_upd instantiates it with its own 256-point module. Its unit test passes in both builds with every ``H`` and weight equal to the model (see the H path unit test).
+The H path is built as ``rk_upd_hest`` with the ring (``rk_upd_ring``, ``rk_upd_turn``, ``rk_ram``), the correlation (``rk_upd_hest_corr``), the least-squares fit (``rk_upd_hest_fit``), the forward step (``rk_upd_hest_fwd``), the combination (``rk_upd_hest_comb``) and the timing turn (``rk_upd_hest_advance``), and rk_upd instantiates it with its own 256-point module. rk_rx passes the timing phase report of rk_tr (``rk_tr_report``) to it. Its unit test passes in both builds with every ``H`` and weight equal to the model, with a turn of zero and with one that is not (see the H path unit test).
 
-The timing turn (see "Timing advance at the swap") and the frame of the tracker preset (``doc/mimo.rst``) are specified and modelled but not built. ``rk_model.tr`` forms the timing phase report, ``rk_model.upd`` keeps the reports of the last 64 blocks and ``rk_model.hest.new_weights`` turns the weights by their difference, and ``rk_model.mimo.preset_frame`` gives the preset in the frame of ``G``. The chain runs with both switched off (``upd.HEST_TIMING_TURN`` and ``mimo.PRESET_FRAME``), so it stays equal to the RTL. rk_tr forms the report (``rk_tr_report``), but rk_rx does not pass it on, rk_upd_hest has no store of the reports and no turn pass, rk_sync does not measure ``G`` and rk_mimo_trk_preset does not apply it. ``make model-test`` checks the report against the Godard phase, the turn against its float form, the angle of ``G`` against the phase between two outputs and the frame against ``G_s^-1 Q G``.
+``rk_model.tr`` forms the timing phase report, ``rk_model.upd`` keeps the reports of the last 64 blocks and ``rk_model.hest.new_weights`` turns the weights by their difference. The chain runs with the turn switched on (``upd.HEST_TIMING_TURN``), as the RTL builds it. The frame of the tracker preset (``doc/mimo.rst``) is specified and modelled but not built. ``rk_model.mimo.preset_frame`` gives the preset in the frame of ``G``, and the chain runs with it switched off (``mimo.PRESET_FRAME``), so it stays equal to the RTL. rk_sync does not measure ``G`` and rk_mimo_trk_preset does not apply it. ``make model-test`` checks the report against the Godard phase, the turn against its float form, the angle of ``G`` against the phase between two outputs and the frame against ``G_s^-1 Q G``.
 
-With the timing turn switched on by hand (the top-level generator run with ``upd.HEST_TIMING_TURN`` set, outside any target), the bit-exact model of ``hest_acq_swap`` reports a difference of 924 (-0.30 interpolants), and the decision error power of the first window after the swap falls from 3.20 to 1.29 times that of the window before it. Its training at block 86 falls in the pull-in of the timing loop, where the unfiltered Godard phase moved about 100 units per block over the 20 blocks before it. With the reports of blocks ``r`` and ``r + P_H - 64`` themselves the filter lag made the difference 1394 and the ratio 2.00, and a difference forced to 868 (the mean of the unfiltered phase over 16 blocks around ``r`` and around the swap) gives 1.29, 600 gives 1.53 and 1100 gives 1.42. In ``hest_ref_qpsk`` the difference is -228 and the ratio 1.19 against 1.18 without the turn, and in ``hest_ref_16qam`` -116 and 1.14 against 1.22, so the remaining loss of all three cases has a further cause that these runs did not find. ``rk_model.sync`` measures ``G`` with the peak of each first detection (``frame_angle``) and the chain passes it to the capture. ``G`` is matched in all three cases, with angles of 1 (``hest_acq_swap``), 11 and -2 (``hest_ref_qpsk``) and -1 and -1 (``hest_ref_16qam``) in 2^-10 cycles, at most 0.07 rad, and the preset in its frame with the timing turn gives 1.29, 1.19 and 1.14, the same as the turn alone, because the blind tracker of these cases starts at the identity. A measurement by hand from the tracker outputs over each training gives the same angles.
+With the timing turn, the bit-exact model of ``hest_acq_swap`` reports a difference of 924 (-0.30 interpolants), and the decision error power of the first window after the swap falls from 3.20 to 1.29 times that of the window before it. Its training at block 86 falls in the pull-in of the timing loop, where the unfiltered Godard phase moved about 100 units per block over the 20 blocks before it. With the reports of blocks ``r`` and ``r + P_H - 64`` themselves the filter lag made the difference 1394 and the ratio 2.00, and a difference forced to 868 (the mean of the unfiltered phase over 16 blocks around ``r`` and around the swap) gives 1.29, 600 gives 1.53 and 1100 gives 1.42. In ``hest_ref_qpsk`` the difference is -228 and the ratio 1.19 against 1.18 without the turn, and in ``hest_ref_16qam`` -116 and 1.14 against 1.22, so the remaining loss of all three cases has a further cause that these runs did not find. ``rk_model.sync`` measures ``G`` with the peak of each first detection (``frame_angle``) and the chain passes it to the capture. ``G`` is matched in all three cases, with angles of 1 (``hest_acq_swap``), 11 and -2 (``hest_ref_qpsk``) and -1 and -1 (``hest_ref_16qam``) in 2^-10 cycles, at most 0.07 rad, and the preset in its frame with the timing turn gives 1.29, 1.19 and 1.14, the same as the turn alone, because the blind tracker of these cases starts at the identity. A measurement by hand from the tracker outputs over each training gives the same angles.
 
 Verification bounds
 ^^^^^^^^^^^^^^^^^^^
@@ -796,7 +804,7 @@ Both builds pass the QPSK run, with the first update within 0.76 LSB of the refe
 H path unit test
 ----------------
 
-The unit test in ``dv/unit/hest`` runs the H path (``rk_upd_hest``) with its own 256-point module and rk_cdiv, as rk_upd does. ``gen.py`` builds the CD spectra of a channel with a polarization rotation of 0.5 rad, a differential group delay of half a symbol, residual dispersion and a raised-cosine pulse with roll-off 0.3, with the training placed at ``frame_sym`` in block 40 and random QPSK payload around it. ``cfg_hest_en`` is tied high in the testbench, the detection report arrives 50 blocks after the training block, and the active bank is the identity. The peak comes 102 blocks after the training block, the latest it can come at full width, one block after a peak with another tag that the path must ignore. It has a magnitude of 3000 at the phase advance of the channel offset over four symbols, and the word that rk_sync's coarse rule gives for that peak is the one the reference uses. The independent reference ``hest_ref.py`` follows this page with ``numpy.fft`` in place of the rounded transforms, solves the fit with its own floating-point inverse of ``A^H A`` in place of the table, and takes the inversion from ``rk_model.cdiv``.
+The unit test in ``dv/unit/hest`` runs the H path (``rk_upd_hest``) with its own 256-point module and rk_cdiv, as rk_upd does. ``gen.py`` builds the CD spectra of a channel with a polarization rotation of 0.5 rad, a differential group delay of half a symbol, residual dispersion and a raised-cosine pulse with roll-off 0.3, with the training placed at ``frame_sym`` in block 40 and random QPSK payload around it. ``cfg_hest_en`` is tied high in the testbench, the detection report arrives 50 blocks after the training block, and the active bank is the identity. The peak comes 102 blocks after the training block, the latest it can come at full width, one block after a peak with another tag that the path must ignore. It has a magnitude of 3000 at the phase advance of the channel offset over four symbols, and the word that rk_sync's coarse rule gives for that peak is the one the reference uses. The independent reference ``hest_ref.py`` follows this page with ``numpy.fft`` in place of the rounded transforms, solves the fit with its own floating-point inverse of ``A^H A`` in place of the table, takes the inversion from ``rk_model.cdiv`` and forms the timing turn with its own tables. The testbench sends the timing phase report of every block 32 cycles after the block's beat 0 on ``cd_*``, which is 11 cycles later than rk_tr at full width. The reports hold one value in every case but ``turn`` and ``report_miss``, so the turn of the other cases is zero.
 
 .. csv-table::
    :header: Check, Pass condition
@@ -806,11 +814,13 @@ The unit test in ``dv/unit/hest`` runs the H path (``rk_upd_hest``) with its own
    ``H(k)`` against the reference, Every word within 24 LSB (the design rounds after every transform stage)
    ``H(k)`` and weights against ``rk_model.hest``, Every word equal
    ``H(k)`` against the channel, The bounds of the verification table above
-   Weights against the combination, "Every weight equal to the combination of this page applied to the design's ``H(k)``"
-   ``W H``, Within 2^-9 of the identity per unfolded bin and folded sum
+   Weights against the combination, "Every weight equal to the combination of this page applied to the design's ``H(k)`` and turned by the advance"
+   ``W H``, "Within 2^-9 of the identity per unfolded bin and folded sum, with the turn of each bin taken out of ``W``"
+   Timing turn (case ``turn``), "Reports that rise by 7 per block from 0xFF9E0, so ``U_s - U_r`` = 3360 across the wrap of 2^20 and every quarter is used. The turn is written back before block ``r + P_H - 8`` and the checks above hold"
+   Missing report (case ``report_miss``), "No report of block ``r + P_H - 64``, so one ``hest_drop``, no turn, no shadow write and no swap"
    Pairs with one flagged bin, "At least one such pair, and its folded sum within 2^-9 of the identity with the whole weight on the partner"
    Flagged bins and training swaps, "Pulses on ``singular`` equal to the flags of ``rk_model.hest``, and one swap with ``swap_train``"
    Withdrawal (case ``drop``), "``det_drop`` at block ``r + 180`` drops the estimate once, with no shadow write and no swap"
    Drop and a new training (cases ``retrain`` and ``retrain_mid``), "One ``hest_drop`` for a false detection, then every check above for the training reported in the cycle of the drop, and no flag of the false estimate counted"
 
-The case ``ring`` checks the H ring alone. Blocks arrive with random gaps, reads at distances up to the worst report latency must return the stored spectra in time order, and reads beyond the ring must miss. The cases ``f0_o0`` to ``f119_o4`` set ``frame_sym`` to 0, 48, 100 or 119 and the offset to 0, 2 or 4 GHz, so the three tables of the fit are all used, and the default case is ``frame_sym`` 48 at 2 GHz. In ``retrain`` and ``retrain_mid`` the training lies at block 168 or 100, and a false detection of block 40 over blocks without a training is reported at block 90 with its own peak at block 142. rk_sync drops it at block 218 or 150 and reports the training in the same cycle. The drop meets the false estimate in its correlation (``retrain`` at full width and ``retrain_mid`` at reduced width), in its angle (``retrain_mid`` at full width) and while its weights wait for their write block (``retrain`` at reduced width). Without the abort the path would stay busy until block 615 and refuse the training. You run a case with ``scripts/run_test.sh dv/unit/hest 16 4 [CASE]`` or ``160 1``. ``make test`` runs ``f119_o0``, ``f48_o2``, ``f100_o4``, ``drop``, ``retrain`` and ``retrain_mid`` in the reduced build, and ``make full`` runs the six at full width and ``ring`` in both builds.
+The case ``ring`` checks the H ring alone. Blocks arrive with random gaps, reads at distances up to the worst report latency must return the stored spectra in time order, and reads beyond the ring must miss. The cases ``f0_o0`` to ``f119_o4`` set ``frame_sym`` to 0, 48, 100 or 119 and the offset to 0, 2 or 4 GHz, so the three tables of the fit are all used, and the default case is ``frame_sym`` 48 at 2 GHz. In ``retrain`` and ``retrain_mid`` the training lies at block 168 or 100, and a false detection of block 40 over blocks without a training is reported at block 90 with its own peak at block 142. rk_sync drops it at block 218 or 150 and reports the training in the same cycle. The drop meets the false estimate in its correlation (``retrain`` at full width and ``retrain_mid`` at reduced width), in its angle (``retrain_mid`` at full width) and while its weights wait for their write block (``retrain`` at reduced width). Without the abort the path would stay busy until block 615 and refuse the training. You run a case with ``scripts/run_test.sh dv/unit/hest 16 4 [CASE]`` or ``160 1``. ``make test`` runs ``f119_o0``, ``f48_o2``, ``f100_o4``, ``drop``, ``retrain``, ``retrain_mid``, ``turn`` and ``report_miss`` in the reduced build and ``turn`` at full width, and ``make full`` runs the others at full width and ``ring`` in both builds. At full width the turn of ``turn`` is written back 5 cycles ahead of block ``r + P_H - 8``.

@@ -174,12 +174,9 @@ module rk_rx #(
   wire                              tr_search;
   wire                              eq_search;
   wire [                      31:0] tr_nco_step;
-  // The H path does not take the timing phase report yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                              tr_phase_valid;
   wire [                 TAG_W-1:0] tr_phase_tag;
   wire [                      19:0] tr_phase;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Block flags by tag: loss of signal, restart (read by rk_sync only) and firmware freeze
   /* verilator lint_off UNUSEDSIGNAL */
@@ -908,6 +905,9 @@ module rk_rx #(
       .det_peak_valid(sync_det_peak_valid),
       .det_peak_tag  (sync_det_peak_tag),
       .det_peak      (sync_det_peak),
+      .phase_valid   (tr_phase_valid),
+      .phase_tag     (tr_phase_tag),
+      .phase         (tr_phase),
       .cfg_hest_en   (cfg_upd_cfg_hest_en),
       .cfg_qam16     (upd_qam16),
       .cfg_mu_shift  (upd_mu_shift),

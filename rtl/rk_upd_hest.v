@@ -27,6 +27,9 @@ module rk_upd_hest #(
     input  wire                          det_peak_valid,
     input  wire [                   7:0] det_peak_tag,
     input  wire [                  25:0] det_peak,
+    input  wire                          phase_valid,
+    input  wire [                   7:0] phase_tag,
+    input  wire [                  19:0] phase,
     output wire                          fft_req,
     input  wire                          fft_grant,
     output reg                           fft_s_valid,
@@ -93,6 +96,8 @@ module rk_upd_hest #(
   localparam [3:0] WAIT = 4'd6;
   localparam [3:0] WRITE = 4'd7;
   localparam [3:0] ARMED = 4'd8;
+  localparam TURN_BINS = 32 / BLOCK_BEATS;
+  localparam GROUP_W = (BLOCK_BEATS == 1) ? 3 : ((BLOCK_BEATS == 2) ? 4 : 5);
 
   genvar lane;
 
@@ -179,6 +184,16 @@ module rk_upd_hest #(
   wire [BF*WORD_W-1:0] new_re;
   wire [BF*WORD_W-1:0] new_im;
   wire [       BF-1:0] new_keep;
+
+  // Timing turn
+  wire                      turned;
+  wire [       GROUP_W-1:0] turn_rd_group;
+  wire [4*TURN_BINS*14-1:0] turn_rd_re;
+  wire [4*TURN_BINS*14-1:0] turn_rd_im;
+  wire                      turn_wr_valid;
+  wire [       GROUP_W-1:0] turn_wr_group;
+  wire [4*TURN_BINS*14-1:0] turn_wr_re;
+  wire [4*TURN_BINS*14-1:0] turn_wr_im;
 
   // Shadow write
   reg  [          4:0] issue_count_reg;
@@ -322,7 +337,9 @@ module rk_upd_hest #(
   assign block_distance = distance_reg + 10'd1;
   assign window_block = block_start && (state_reg != IDLE) && (block_distance == WINDOW_DISTANCE);
   assign request_block = block_start && (state_reg != IDLE) && (block_distance == REQUEST_DISTANCE);
-  assign late = (window_block && (state_reg != WAIT)) || (request_block && (state_reg != ARMED));
+  // The turn needs both timing reports, so a missing report also makes the estimate late
+  assign late = (window_block && ((state_reg != WAIT) || !turned)) ||
+      (request_block && (state_reg != ARMED));
 
   always @(posedge clk) begin
     if (report) begin
@@ -558,30 +575,65 @@ module rk_upd_hest #(
   );
 
   rk_upd_hest_comb #(
-      .BLOCK_BEATS(BLOCK_BEATS)
+      .BLOCK_BEATS(BLOCK_BEATS),
+      .TURN_BINS  (TURN_BINS),
+      .GROUP_W    (GROUP_W)
   ) u_comb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .abort        (abort),
+      .start        (comb_start),
+      .done         (comb_done),
+      .rd_index     (inv_index),
+      .rd_re        (inv_h_re),
+      .rd_im        (inv_h_im),
+      .h_valid      (h_valid),
+      .h_id         (h_id),
+      .h_re         (h_re),
+      .h_im         (h_im),
+      .hi_valid     (hi_valid),
+      .hi_id        (hi_id),
+      .hi_singular  (hi_singular),
+      .hi_re        (hi_re),
+      .hi_im        (hi_im),
+      .wr_entry     (w_rd_entry),
+      .wr_beat      (w_rd_beat),
+      .w_re         (new_re),
+      .w_im         (new_im),
+      .w_keep       (new_keep),
+      .turn_group   (turn_rd_group),
+      .turn_re      (turn_rd_re),
+      .turn_im      (turn_rd_im),
+      .turn_wr_valid(turn_wr_valid),
+      .turn_wr_group(turn_wr_group),
+      .turn_wr_re   (turn_wr_re),
+      .turn_wr_im   (turn_wr_im)
+  );
+
+  // Turn the formed weights by the timing advance
+  rk_upd_hest_advance #(
+      .BLOCK_BEATS(BLOCK_BEATS),
+      .TURN_BINS  (TURN_BINS),
+      .GROUP_W    (GROUP_W)
+  ) u_advance (
       .clk        (clk),
       .rst_n      (rst_n),
+      .start      (report),
+      .start_tag  (det_tag),
       .abort      (abort),
-      .start      (comb_start),
-      .done       (comb_done),
-      .rd_index   (inv_index),
-      .rd_re      (inv_h_re),
-      .rd_im      (inv_h_im),
-      .h_valid    (h_valid),
-      .h_id       (h_id),
-      .h_re       (h_re),
-      .h_im       (h_im),
-      .hi_valid   (hi_valid),
-      .hi_id      (hi_id),
-      .hi_singular(hi_singular),
-      .hi_re      (hi_re),
-      .hi_im      (hi_im),
-      .wr_entry   (w_rd_entry),
-      .wr_beat    (w_rd_beat),
-      .w_re       (new_re),
-      .w_im       (new_im),
-      .w_keep     (new_keep)
+      .distance   (distance_reg),
+      .ready      (state_reg == WAIT),
+      .phase_valid(phase_valid),
+      .phase_tag  (phase_tag),
+      .phase      (phase),
+      .done       (turned),
+      .rd_group   (turn_rd_group),
+      .rd_re      (turn_rd_re),
+      .rd_im      (turn_rd_im),
+      .wr_valid   (turn_wr_valid),
+      .wr_group   (turn_wr_group),
+      .wr_re      (turn_wr_re),
+      .wr_im      (turn_wr_im)
   );
 
   // Read the active weight, write the shadow one cycle later, as the blind update does

@@ -1,7 +1,9 @@
 // Inversion and fold-pair combination for H estimation
 
 module rk_upd_hest_comb #(
-    parameter BLOCK_BEATS = 4
+    parameter BLOCK_BEATS = 4,
+    parameter TURN_BINS   = 32 / BLOCK_BEATS,
+    parameter GROUP_W     = (BLOCK_BEATS == 1) ? 3 : ((BLOCK_BEATS == 2) ? 4 : 5)
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
@@ -24,7 +26,14 @@ module rk_upd_hest_comb #(
     input  wire [                   1:0] wr_beat,
     output reg  [256/BLOCK_BEATS*14-1:0] w_re,
     output reg  [256/BLOCK_BEATS*14-1:0] w_im,
-    output reg  [   256/BLOCK_BEATS-1:0] w_keep
+    output reg  [   256/BLOCK_BEATS-1:0] w_keep,
+    input  wire [           GROUP_W-1:0] turn_group,
+    output reg  [    4*TURN_BINS*14-1:0] turn_re,
+    output reg  [    4*TURN_BINS*14-1:0] turn_im,
+    input  wire                          turn_wr_valid,
+    input  wire [           GROUP_W-1:0] turn_wr_group,
+    input  wire [    4*TURN_BINS*14-1:0] turn_wr_re,
+    input  wire [    4*TURN_BINS*14-1:0] turn_wr_im
 );
 
   localparam WORD_W = 14;
@@ -427,8 +436,13 @@ module rk_upd_hest_comb #(
     for (bin = 0; bin < 256; bin = bin + 1) begin : g_store
       localparam integer ENGINE = bin / 128;
       localparam [7:0] BIN = bin;
+      localparam integer LANE = bin % TURN_BINS;
+      localparam integer GROUP_INT = bin / TURN_BINS;
+      localparam [GROUP_W-1:0] GROUP = GROUP_INT[GROUP_W-1:0];
       wire hit;
+      wire turn_hit;
       assign hit = out_valid[ENGINE] && (out_id[ENGINE*8+:8] == BIN);
+      assign turn_hit = turn_wr_valid && (turn_wr_group == GROUP);
       always @(posedge clk) begin
         if (hit) begin
           keep_reg[bin] <= out_keep[ENGINE];
@@ -439,6 +453,9 @@ module rk_upd_hest_comb #(
           if (hit) begin
             store_re_reg[(part*256+bin)*WORD_W+:WORD_W] <= w_new_re[(ENGINE*4+part)*WORD_W+:WORD_W];
             store_im_reg[(part*256+bin)*WORD_W+:WORD_W] <= w_new_im[(ENGINE*4+part)*WORD_W+:WORD_W];
+          end else if (turn_hit) begin
+            store_re_reg[(part*256+bin)*WORD_W+:WORD_W] <= turn_wr_re[(part*TURN_BINS+LANE)*WORD_W+:WORD_W];
+            store_im_reg[(part*256+bin)*WORD_W+:WORD_W] <= turn_wr_im[(part*TURN_BINS+LANE)*WORD_W+:WORD_W];
           end
         end
       end
@@ -454,6 +471,22 @@ module rk_upd_hest_comb #(
       done     <= last_reg;
     end
   end
+
+  // Read one group of bins of all four entries for the timing turn
+  generate
+    for (part = 0; part < 4; part = part + 1) begin : g_turn_entry
+      for (bin = 0; bin < TURN_BINS; bin = bin + 1) begin : g_turn_read
+        localparam [1:0] ENTRY = part;
+        localparam [7:0] LANE = bin;
+        wire [9:0] address;
+        assign address = {ENTRY, turn_group, LANE[7-GROUP_W:0]};
+        always @(posedge clk) begin
+          turn_re[(part*TURN_BINS+bin)*WORD_W+:WORD_W] <= store_re_reg[address*WORD_W+:WORD_W];
+          turn_im[(part*TURN_BINS+bin)*WORD_W+:WORD_W] <= store_im_reg[address*WORD_W+:WORD_W];
+        end
+      end
+    end
+  endgenerate
 
   // Read one entry and beat for the shadow write, bin i*B + beat in element i
   generate

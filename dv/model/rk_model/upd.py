@@ -275,9 +275,9 @@ def new_weights(w_re, w_im, p_re, p_im, mu_shift):
             fixed.sat(fixed.as_int(w_im) - fixed.rnd(p_im, int(mu_shift)), 14))
 
 
-# The timing turn of the training-derived weights is specified (doc/upd.rst, "Timing advance at the swap")
-# and modelled, but the RTL does not build it yet, so the chain runs without it
-HEST_TIMING_TURN = False
+# Turn the training-derived weights by the timing advance, which rk_upd_hest_advance builds. Switch it
+# off only for a study of the weights without the turn, because the RTL always turns them.
+HEST_TIMING_TURN = True
 
 
 class Upd:

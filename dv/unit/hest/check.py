@@ -76,6 +76,9 @@ def main():
     if params["drop_distance"] and not params.get("false_back"):
         print("check: drop case, checked in the testbench")
         return
+    if params["phase_missing"] >= 0:
+        print("check: missing report case, checked in the testbench")
+        return
     failures = []
 
     # H against the reference of the page
@@ -117,14 +120,18 @@ def main():
     previous_re[:, 3] = 4096
     expect_re, expect_im, singular = hest_ref.combine(h_re, h_im, previous_re,
                                                       np.zeros_like(previous_re))
+    advance = params["advance"]
+    print(f"check: timing advance {advance}, table index of bin 127 {int(hest_ref.turn_index(advance)[127])}")
+    expect_re, expect_im = hest_ref.turn(expect_re, expect_im, hest_ref.formed_bins(h_re, h_im), advance)
     identity_re = previous_re.T.copy()
-    model_w_re, model_w_im, model_flag = hest.new_weights(h_re, h_im, identity_re, np.zeros_like(identity_re))
+    model_w_re, model_w_im, model_flag = hest.new_weights(h_re, h_im, identity_re, np.zeros_like(identity_re),
+                                                          advance=advance)
     differ = int(np.sum((model_w_re.T != w_re) | (model_w_im.T != w_im)))
     print(f"check: weights against rk_model.hest, {differ} words differ")
     if differ:
         failures.append("weights differ from the model")
     mismatch = int(np.sum((w_re != expect_re) | (w_im != expect_im)))
-    print(f"check: weights against the combination, {mismatch} words differ, "
+    print(f"check: weights against the turned combination, {mismatch} words differ, "
           f"{int(singular.sum())} bins flagged")
     if mismatch:
         failures.append("weights differ from the combination")
@@ -136,6 +143,9 @@ def main():
         failures.append("flagged bin count differs from the model")
     if swaps != 1:
         failures.append("training swap count is not 1")
+    # Take the turn out again before W H is compared with I
+    unturned = hest_ref.unturn(w_re, w_im, advance)
+    w_re, w_im = unturned.real, unturned.imag
     worst = hest_ref.identity_error(w_re, w_im, h_re, h_im, singular)
     print(f"check: W H against I, largest entry error {worst * 512:.3f} x 2^-9")
     if worst > WH_BOUND:

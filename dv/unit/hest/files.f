@@ -21,5 +21,6 @@ rtl/rk_upd_hest_corr.v
 rtl/rk_upd_hest_fit.v
 rtl/rk_upd_hest_fwd.v
 rtl/rk_upd_hest_comb.v
+rtl/rk_upd_hest_advance.v
 rtl/rk_upd_hest.v
 dv/checkers/rk_cdiv_cov.sv

@@ -19,6 +19,16 @@ PEAK_DISTANCE = 102
 PEAK_MAGNITUDE = 3000
 STORED_BLOCKS = 7
 FALSE_SYM = 10
+EFFECT = 576
+FIRST_LAG = 32
+LAST_BACK = 64
+
+# Timing phase reports: value of block 0, rise per block and the block whose report is left out.
+# A report leaves rk_tr 21 cycles after its block enters rk_upd at full width, and the testbench
+# sends it 32 cycles after beat 0.
+PHASE_BASE = 0x2A5C3
+REPORT_LAG = 32
+PHASES = {"turn": (0xFF9E0, 7, None), "report_miss": (PHASE_BASE, 0, REF_TAG + EFFECT - LAST_BACK)}
 
 # Frame symbol, offset, drop distance and the distance of a false detection ahead of the training.
 # With a false detection the drop is counted from it, and rk_sync reports the real training in the
@@ -30,6 +40,8 @@ CASES = {
     "retrain": (48, 2e9, 128 + REPORT_DISTANCE, 128),
     "retrain_mid": (48, 2e9, 60 + REPORT_DISTANCE, 60),
 }
+CASES["turn"] = CASES[""]
+CASES["report_miss"] = CASES[""]
 for sym in (0, 48, 100, 119):
     for ghz in (0, 2, 4):
         CASES[f"f{sym}_o{ghz}"] = (sym, ghz * 1e9, 0, 0)
@@ -75,6 +87,18 @@ def main():
                   "ref_tag": ref_tag, "first_block": ref_tag - 2,
                   "report_distance": REPORT_DISTANCE, "drop_distance": drop_distance,
                   "peak": peak, "peak_distance": PEAK_DISTANCE, "false_back": false_back}
+
+        # Report the timing phase of every block, and the advance that the weights must take
+        base, slope, missing = PHASES.get(args.case, (PHASE_BASE, 0, None))
+        first = (base + slope * (ref_tag + FIRST_LAG)) % (1 << 20)
+        last = (base + slope * (ref_tag + EFFECT - LAST_BACK)) % (1 << 20)
+        params.update({"phase_base": base, "phase_slope": slope,
+                       "phase_missing": -1 if missing is None else missing,
+                       "advance": (last - first) % (1 << 20)})
+        print(f"gen: timing reports from {base:#x}, {slope} per block, U_r {first:#x}, U_s {last:#x}, "
+              f"difference {params['advance']}")
+        if missing is not None:
+            print(f"gen: the report of block {missing} is left out")
         print(f"gen: wrote {STORED_BLOCKS} blocks from tag {ref_tag - 2}")
         if false_back:
             print(f"gen: false detection at block {ref_tag - false_back}, dropped at block "
@@ -86,7 +110,9 @@ def main():
                      f"{params.get('ref_tag', REF_TAG)} {params.get('first_block', REF_TAG - 2)} "
                      f"{REPORT_DISTANCE} {params.get('drop_distance', 0)} "
                      f"{params.get('peak', (0, 0))[0]} {params.get('peak', (0, 0))[1]} "
-                     f"{params.get('peak_distance', 0)} {params.get('false_back', 0)} {FALSE_SYM}\n")
+                     f"{params.get('peak_distance', 0)} {params.get('false_back', 0)} {FALSE_SYM} "
+                     f"{params.get('phase_base', 0)} {params.get('phase_slope', 0)} "
+                     f"{params.get('phase_missing', -1)} {REPORT_LAG}\n")
 
 
 if __name__ == "__main__":

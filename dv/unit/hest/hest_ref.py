@@ -291,3 +291,51 @@ def folded_error(w_re, w_im, h_re, h_im, low):
     product = np.einsum("kij,kjl->kil", w, h)
     folded = product[low] + product[low + 64]
     return float(np.abs(folded - np.eye(2)).max())
+
+
+def formed_bins(h_re, h_im):
+    """Bins whose weight the combination forms, as against a previous weight that it keeps."""
+    _, _, singular = cdiv.invert(h_re, h_im)
+    power = np.sum(h_re * h_re + h_im * h_im, axis=1)
+    formed = ~singular.copy()
+    for k in range(64, 128):
+        if power[k] + power[k + 64] == 0 or (singular[k] and singular[k + 64]):
+            formed[k] = formed[k + 64] = False
+        else:
+            formed[k] = formed[k + 64] = True
+    return formed
+
+
+def turn_index(advance):
+    """Table index of every bin for a difference of two timing phase reports."""
+    d = int(advance) % (1 << 20)
+    if d >= 1 << 19:
+        d -= 1 << 20
+    d = min(max(d, -4095), 4095)
+    step = int(rnd(d * 1398101, 16))
+    nu = np.array([k if k < 128 else k - 256 for k in range(256)])
+    return rnd(nu * step, 14) % 1024
+
+
+def turn(w_re, w_im, formed, advance):
+    """Weights (256, 4) with every formed bin turned forward by its table index."""
+    index = turn_index(advance)
+    angle = 2 * np.pi * (index % 256) / 1024
+    c = np.floor(4096 * np.cos(angle) + 0.5).astype(np.int64)
+    s = np.floor(4096 * np.sin(angle) + 0.5).astype(np.int64)
+    out_re = w_re.copy()
+    out_im = w_im.copy()
+    for k in np.flatnonzero(formed):
+        for entry in range(4):
+            re, im = int(w_re[k, entry]), int(w_im[k, entry])
+            for _ in range(index[k] // 256):
+                re, im = int(sat(-im, 14)), re
+            out_re[k, entry] = sat(rnd(re * c[k] - im * s[k], 12), 14)
+            out_im[k, entry] = sat(rnd(re * s[k] + im * c[k], 12), 14)
+    return out_re, out_im
+
+
+def unturn(w_re, w_im, advance):
+    """Weights (256, 4) as complex values with the turn of every bin taken out again."""
+    index = turn_index(advance)
+    return (w_re + 1j * w_im) * np.exp(-2j * np.pi * index / 1024)[:, None]

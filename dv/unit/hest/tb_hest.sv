@@ -74,6 +74,9 @@ module tb_hest #(
   reg det_peak_valid;
   reg [7:0] det_peak_tag;
   reg [25:0] det_peak;
+  reg phase_valid;
+  reg [7:0] phase_tag;
+  reg [19:0] phase;
   reg hest_en;
   reg freeze;
   reg swap_pend;
@@ -128,6 +131,9 @@ module tb_hest #(
       .det_peak_valid(det_peak_valid),
       .det_peak_tag (det_peak_tag),
       .det_peak     (det_peak),
+      .phase_valid  (phase_valid),
+      .phase_tag    (phase_tag),
+      .phase        (phase),
       .fft_req      (fft_req),
       .fft_grant    (1'b1),
       .fft_s_valid  (fft_s_valid),
@@ -234,6 +240,15 @@ module tb_hest #(
   integer false_sym;
   integer false_tag;
   integer drop_base;
+  integer phase_base;
+  integer phase_slope;
+  integer phase_missing;
+  integer report_lag;
+  integer reports_sent;
+  integer turn_cycle;
+  integer window_cycle;
+  int report_block_q[$];
+  int report_cycle_q[$];
   reg recording;
   integer h_file;
   integer w_file;
@@ -287,6 +302,14 @@ module tb_hest #(
       if (drop) begin
         drop_count = drop_count + 1;
         $display("tb_hest: estimate dropped at block %0d", cd_tag);
+      end
+      if (dut.u_advance.wr_valid && !dut.turned && turn_cycle < 0 &&
+          dut.u_advance.wr_group == dut.u_advance.LAST_GROUP) begin
+        turn_cycle = cycle;
+        $display("tb_hest: timing turn written back on block %0d", block_count);
+      end
+      if (dut.window_block) begin
+        window_cycle = cycle;
       end
       if (dut.state_reg == dut.INVERT && dut.comb_done) begin
         ready_block = block_count;
@@ -361,6 +384,22 @@ module tb_hest #(
         misses_seen = misses_seen + 1;
       end
       reads_checked = reads_checked + 1;
+    end
+  end
+
+  // Send the timing phase report of each block a fixed number of cycles after its beat 0
+  always @(negedge clk) begin
+    integer block;
+    phase_valid = 1'b0;
+    if (report_cycle_q.size() > 0 && report_cycle_q[0] <= cycle) begin
+      block = report_block_q.pop_front();
+      void'(report_cycle_q.pop_front());
+      if (block != phase_missing) begin
+        phase_valid = 1'b1;
+        phase_tag = block[7:0];
+        phase = 20'(phase_base + phase_slope * block);
+        reports_sent = reports_sent + 1;
+      end
     end
   end
 
@@ -473,6 +512,10 @@ module tb_hest #(
           cd_beat  = beat[1:0];
           cd_tag   = block_count[7:0];
           fill_stored(block_count, beat);
+          if (beat == 0) begin
+            report_block_q.push_back(block_count);
+            report_cycle_q.push_back(cycle + report_lag);
+          end
           p_valid = 1'b1;
           p_beat  = beat[1:0];
           det_valid = beat == 0 && block_count == ref_tag + report_distance;
@@ -530,15 +573,28 @@ module tb_hest #(
       $fclose(flag_file);
       $display("tb_hest: %0d flagged bins, %0d training swaps", flag_count, train_count);
 
+      $display("tb_hest: %0d timing reports sent", reports_sent);
+
       // A dropped estimate writes nothing and requests no swap
-      if (drop_distance > 0 && false_back == 0) begin
+      if ((drop_distance > 0 && false_back == 0) || phase_missing >= 0) begin
         if (drop_count != 1) $fatal(1, "tb_hest: %0d drops, expected 1", drop_count);
         if (swap_count != 0 || w_count != 0) begin
           $fatal(1, "tb_hest: dropped estimate made %0d swaps and %0d writes", swap_count, w_count);
         end
-        $display("PASS tb_hest: estimate dropped on the report at block %0d, no write and no swap",
-                 ref_tag + drop_distance);
+        if (phase_missing >= 0) begin
+          if (turn_cycle >= 0) $fatal(1, "tb_hest: timing turn ran without the report of block %0d",
+                                      phase_missing);
+          $display("PASS tb_hest: estimate dropped without the report of block %0d, no write and no swap",
+                   phase_missing);
+        end else begin
+          $display("PASS tb_hest: estimate dropped on the report at block %0d, no write and no swap",
+                   ref_tag + drop_distance);
+        end
       end else begin
+
+      // The turn must be written back before the write block
+      if (turn_cycle < 0) $fatal(1, "tb_hest: no timing turn");
+      $display("tb_hest: timing turn done %0d cycles before the write block", window_cycle - turn_cycle);
 
       // One swap on block r + P - 1, all bins sent and all writes done
       if (drop_count != (false_back > 0 ? 1 : 0)) begin
@@ -576,14 +632,18 @@ module tb_hest #(
     flag_count = 0;
     swap_tag = -1;
     mode = 0;
+    reports_sent = 0;
+    turn_cycle = -1;
+    window_cycle = -1;
 
     if (!$value$plusargs("out=%s", out_dir)) out_dir = ".";
     params = $fopen({out_dir, "/params.txt"}, "r");
     if (params == 0) $fatal(1, "tb_hest: no params.txt in %s", out_dir);
-    status = $fscanf(params, "%d %d %d %d %d %d %d %d %d %d %d %d", mode, est_sym, est_word, ref_tag,
-                     first_block, report_distance, drop_distance, peak_re, peak_im, peak_distance,
-                     false_back, false_sym);
-    if (status != 12) $fatal(1, "tb_hest: params.txt has %0d fields", status);
+    status = $fscanf(params, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", mode, est_sym, est_word,
+                     ref_tag, first_block, report_distance, drop_distance, peak_re, peak_im,
+                     peak_distance, false_back, false_sym, phase_base, phase_slope, phase_missing,
+                     report_lag);
+    if (status != 16) $fatal(1, "tb_hest: params.txt has %0d fields", status);
     $fclose(params);
 
     cd_valid = 1'b0;
@@ -601,6 +661,9 @@ module tb_hest #(
     det_peak_valid = 1'b0;
     det_peak_tag = 8'd0;
     det_peak = 26'd0;
+    phase_valid = 1'b0;
+    phase_tag = 8'd0;
+    phase = 20'd0;
     ready_block = -1;
     recording = 1'b0;
     hest_en = 1'b0;

@@ -27,6 +27,7 @@ rtl/rk_upd_hest_corr.v
 rtl/rk_upd_hest_fit.v
 rtl/rk_upd_hest_fwd.v
 rtl/rk_upd_hest_comb.v
+rtl/rk_upd_hest_advance.v
 rtl/rk_upd_hest.v
 rtl/rk_upd_intake.v
 rtl/rk_upd_transform.v
