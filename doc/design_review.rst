@@ -126,7 +126,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - DP-16QAM at 1 Mrad/s with the training-derived swap 150 blocks after the training: the channel has turned by 0.28 rad since the training, so crosstalk is -11 dB against noise at -13.9 dB, the tracker set to identity makes its first correction 16 blocks later and settles about 37 blocks after that, and equalizer lock comes near block 540.
      - Serious
      - On the swap tag the tracker is preset to the turn it followed since the training, A(swap)·M(training)^-1 with M^-1 taken as M^H over half the power of M, the stored updates are discarded and the QPSK rate is turned by the same inverse. The new weights are moved by the sampling advance of rk_tr between the two tags, a linear phase across the bins. The budget counts the settling and the CPR latency.
-     - Built. The tracker keeps the applied matrix of the last 64 tags (``rk_mimo_trk_preset`` behind ``rk_ram``), captures the inverse ``M^H / (P/2)`` of the training block's matrix on a first detection, and on the swap tag takes the matrix of the block four tags back times that inverse, with the QPSK rate of the block 20 tags back turned by the same inverse (``doc/mimo.rst``). The blind writes are not held, because the study found that holding them gains at most 0.03 dB and keeping the QPSK rate lets the output drift away in the next window. ``dv/unit/mimo`` case ``preset`` passes in both builds with every block equal to the model. In floating point the built form puts the error power of the first 64 blocks after a swap at ``r + 576`` under 1 Mrad/s at 0.88 to 0.95 times that before it, against 1.8 to 6.0 times with the identity, on the channel of the top-level H path cases in DP-QPSK at 12 and 7.33 dB and DP-16QAM at 13.90 dB (``make hest-study``, variant ``preset_built``). The timing advance is not built. With the sampling moving by 0.27 interpolants the preset alone leaves 1.47 to 3.10 times the error power, and the preset with the advance known 0.75 to 0.88 times. In the reduced build every LLR equals the model in all 25 top-level cases of the ``ci`` group (``make test``), including ``hest_acq``, whose training-derived swap is now preset, and the four that failed before (``clip_los``, ``pdl_reset``, ``resp_2g``, ``tap_read``) still fail as listed. ``hest_acq_swap`` and ``joint_swap_live`` (``make full``) stay listed as known issues, and both got worse with the preset. In ``hest_acq_swap`` the decision error power of the first window after the swap is 3.2 times that before it (3.1 with the identity) and equalizer lock falls 9 blocks after the swap, where it held before, which fits the study's 1.47 to 3.10 times for the preset without the timing advance. In ``joint_swap_live`` the outputs with a wrong quarter turn rose from X 242 and Y 231 to X 288 and Y 270 of 1066 locked blocks, and after the joint swap from X 13 and Y 6 to X 105 and Y 80 of 424. The cause has not been traced.
+     - Built. The tracker keeps the applied matrix of the last 64 tags (``rk_mimo_trk_preset`` behind ``rk_ram``), captures the inverse ``M^H / (P/2)`` of the training block's matrix on a first detection, and on the swap tag takes the matrix of the block four tags back times that inverse, with the QPSK rate of the block 20 tags back turned by the same inverse (``doc/mimo.rst``). The blind writes are not held, because the study found that holding them gains at most 0.03 dB and keeping the QPSK rate lets the output drift away in the next window. ``dv/unit/mimo`` case ``preset`` passes in both builds with every block equal to the model. In floating point the built form puts the error power of the first 64 blocks after a swap at ``r + 576`` under 1 Mrad/s at 0.88 to 0.95 times that before it, against 1.8 to 6.0 times with the identity, on the channel of the top-level H path cases in DP-QPSK at 12 and 7.33 dB and DP-16QAM at 13.90 dB (``make hest-study``, variant ``preset_built``). With the sampling moving by 0.27 interpolants the preset alone leaves 1.47 to 3.10 times the error power, and the preset with the advance known 0.75 to 0.88 times. In the reduced build every LLR equals the model in all 25 top-level cases of the ``ci`` group (``make test``), including ``hest_acq``, whose training-derived swap is now preset, and the four that failed before (``clip_los``, ``pdl_reset``, ``resp_2g``, ``tap_read``) still fail as listed. ``hest_acq_swap`` and ``joint_swap_live`` (``make full``) stay listed as known issues, and both got worse with the preset. In ``hest_acq_swap`` the decision error power of the first window after the swap is 3.2 times that before it (3.1 with the identity) and equalizer lock falls 9 blocks after the swap, where it held before, which fits the study's 1.47 to 3.10 times for the preset without the timing advance. With the timing turn of DR-28 the ratio is 1.29 and equalizer lock holds through the swap. In ``joint_swap_live`` the outputs with a wrong quarter turn rose from X 242 and Y 231 to X 288 and Y 270 of 1066 locked blocks, and after the joint swap from X 13 and Y 6 to X 105 and Y 80 of 424. The cause has not been traced.
    * - DR-24
      - A weight of P/(P + s) per bin does not cure the lock loss after the training-derived swap. For a near-unitary channel the pair weights are already the matched-filter weights of the root-raised-cosine pulse, so the change is a uniform scale of about 0.94 at Es/N0 12 dB. The estimation noise of the training fit, about 2L/240 of the signal (-10.8 dB for 10 lags), lies above the -12 dB noise and fits the measurement.
      - Serious
@@ -151,7 +151,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - With the line clock 400 ppm slow the NCO advances 0.064 interpolant per block, 8.3 interpolants between a training and a swap 130 blocks later, almost all of it the clock offset that the interpolant stream already follows. A linear phase from the NCO would move the output by about six symbols, and taken modulo one it is still wrong by up to half an interpolant.
      - Serious
      - rk_tr reports its filtered, unwrapped Godard timing phase by tag, and the H path applies the difference of that phase between the training tag and the swap tag as a linear phase across the bins.
-     - rk_tr reports the filtered, unwrapped phase of its Godard sum for every block (``rk_tr_report``), equal to ``rk_model.tr`` in every report of ``dv/unit/tr`` in both builds (1,200 reports in ``long400`` at full width), with the order of the reports asserted in ``rk_tr_chk``. The turn of the training-derived weights by the difference of two reports is specified in ``doc/upd.rst`` and modelled, and not built in the H path. With the turn switched on by hand in the bit-exact model the error power ratio after the swap falls from 3.20 to 1.29 in ``hest_acq_swap``, which leaves a further loss that has not been traced. ``hest_ppm_p``, ``hest_ppm_m`` and ``hest_pull`` (``make full``) fail as listed.
+     - rk_tr reports the filtered, unwrapped phase of its Godard sum for every block (``rk_tr_report``), equal to ``rk_model.tr`` in every report of ``dv/unit/tr`` in both builds (1,200 reports in ``long400`` at full width), with the order of the reports asserted in ``rk_tr_chk``. ``rk_upd_hest_advance`` keeps the reports of the last 64 blocks and turns the training-derived weights by the difference of two reports (``doc/upd.rst``), and rk_rx passes the report to rk_upd. The cases ``turn`` and ``report_miss`` of ``dv/unit/hest`` check the turn and the drop on a missing report in both builds, with every weight equal to the model. In ``hest_acq_swap`` (``make full``) every LLR equals the model with the turn, equalizer lock holds through the swap, and the error power ratio after the swap falls from 3.20 to 1.29, which leaves a further loss that has not been traced. ``hest_ppm_p``, ``hest_ppm_m`` and ``hest_pull`` (``make full``) have not been run with the turn.
    * - DR-29
      - A false detection at block D takes frame lock until its confirmation fails at D + 134 or later. Meanwhile about 17 updates take the known-symbol error at false positions with the carrier phase of a random frequency word, so the mean gradient leaks the weights toward zero, and the withdrawal leaves these weights and the word in place. Mode-dependent effect points can also land a decision-directed update after a later blind one.
      - Moderate

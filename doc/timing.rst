@@ -36,6 +36,7 @@ The figures come from several runs of ``SYN_JOBS=1 SYN_BOX_JOBS=1 SYN_TIMEOUT=54
    "rk_upd_grad, rk_upd_intake, rk_upd_write", "reduced", "+197.1, +959.6, +957.0 ps", "register to register"
    "rk_upd_hest", "reduced", "+191.2 ps", "rk_upd_hest_corr, rk_upd_hest_comb, rk_upd_hest_fwd, rk_upd_ring and rk_sync_cordic as black boxes, rk_upd_hest_fit flattened. The worst path is a product inside rk_upd_hest_fit. The paths into rk_upd_hest_fit have +1132.2 ps and those out of it +1221.4 ps (``syn/crossing.tcl`` on the netlist of the line)"
    "rk_upd_hest_fit", "reduced", "+198.5 ps", "register to register. It is -106.6 ps through its ports with the standard 400 ps input delay, and those paths meet 1.870 ns inside rk_upd_hest (above)"
+   "rk_upd_hest_advance", "reduced", "+147.1 ps", "register to register (``SYN_UNITS=rk_upd_hest_advance make synth``), 136,673 cells, with its store of 64 reports as flip-flops. The worst path is a product of the turn. rk_upd_hest_comb, rk_upd_hest and rk_upd were not rerun with the ports of the turn"
    "rk_mimo", "reduced", "+354.3 ps", "rk_mimo_bank, rk_mimo_bfly, rk_mimo_rebeat, rk_mimo_trk and the inverse rk_fft as black boxes through the models of their own lines"
    "rk_upd_hest_corr", "reduced", "+208.4 ps", "register to register, +140.4 ps with its ports"
    "rk_upd_gstore", "reduced", "+359.9 ps", "the gradient store behind rk_ram (four-word model +1594.5 ps), judged through its ports"

@@ -728,11 +728,11 @@ The study does not run a timing loop, so a line at ±200 ppm and a loop that is 
 Status of the H path
 ^^^^^^^^^^^^^^^^^^^^
 
-The H path is built as ``rk_upd_hest`` with the ring (``rk_upd_ring``, ``rk_upd_turn``, ``rk_ram``), the correlation (``rk_upd_hest_corr``), the least-squares fit (``rk_upd_hest_fit``), the forward step (``rk_upd_hest_fwd``), the combination (``rk_upd_hest_comb``) and the timing turn (``rk_upd_hest_advance``), and rk_upd instantiates it with its own 256-point module. rk_rx passes the timing phase report of rk_tr (``rk_tr_report``) to it. Its unit test passes in both builds with every ``H`` and weight equal to the model, with a turn of zero and with one that is not (see the H path unit test).
+The H path is built as ``rk_upd_hest`` with the ring (``rk_upd_ring``, ``rk_upd_turn``, ``rk_ram``), the correlation (``rk_upd_hest_corr``), the least-squares fit (``rk_upd_hest_fit``), the forward step (``rk_upd_hest_fwd``), the combination (``rk_upd_hest_comb``) and the timing turn (``rk_upd_hest_advance``), and rk_upd instantiates it with its own 256-point module. rk_rx passes the timing phase report of rk_tr (``rk_tr_report``) to it. Its unit test passes in both builds with every ``H`` and weight equal to the model, with a turn of zero and with one that is not (see the H path unit test). In the reduced build ``make top-hest_acq`` gives every LLR equal to the model with the turn. In ``make top-pdl_fold`` every compared LLR and all 1,024 weights read after the swap equal the model, but its check of ``W H`` against the identity does not take the turn out of the weights, so the case fails and is listed as a known issue.
 
 ``rk_model.tr`` forms the timing phase report, ``rk_model.upd`` keeps the reports of the last 64 blocks and ``rk_model.hest.new_weights`` turns the weights by their difference. The chain runs with the turn switched on (``upd.HEST_TIMING_TURN``), as the RTL builds it. The frame of the tracker preset (``doc/mimo.rst``) is specified and modelled but not built. ``rk_model.mimo.preset_frame`` gives the preset in the frame of ``G``, and the chain runs with it switched off (``mimo.PRESET_FRAME``), so it stays equal to the RTL. rk_sync does not measure ``G`` and rk_mimo_trk_preset does not apply it. ``make model-test`` checks the report against the Godard phase, the turn against its float form, the angle of ``G`` against the phase between two outputs and the frame against ``G_s^-1 Q G``.
 
-With the timing turn, the bit-exact model of ``hest_acq_swap`` reports a difference of 924 (-0.30 interpolants), and the decision error power of the first window after the swap falls from 3.20 to 1.29 times that of the window before it. Its training at block 86 falls in the pull-in of the timing loop, where the unfiltered Godard phase moved about 100 units per block over the 20 blocks before it. With the reports of blocks ``r`` and ``r + P_H - 64`` themselves the filter lag made the difference 1394 and the ratio 2.00, and a difference forced to 868 (the mean of the unfiltered phase over 16 blocks around ``r`` and around the swap) gives 1.29, 600 gives 1.53 and 1100 gives 1.42. In ``hest_ref_qpsk`` the difference is -228 and the ratio 1.19 against 1.18 without the turn, and in ``hest_ref_16qam`` -116 and 1.14 against 1.22, so the remaining loss of all three cases has a further cause that these runs did not find. ``rk_model.sync`` measures ``G`` with the peak of each first detection (``frame_angle``) and the chain passes it to the capture. ``G`` is matched in all three cases, with angles of 1 (``hest_acq_swap``), 11 and -2 (``hest_ref_qpsk``) and -1 and -1 (``hest_ref_16qam``) in 2^-10 cycles, at most 0.07 rad, and the preset in its frame with the timing turn gives 1.29, 1.19 and 1.14, the same as the turn alone, because the blind tracker of these cases starts at the identity. A measurement by hand from the tracker outputs over each training gives the same angles.
+With the timing turn, ``hest_acq_swap`` reports a difference of 924 (-0.30 interpolants), equalizer lock holds through the swap, and the decision error power of the first window after the swap falls from 3.20 to 1.29 times that of the window before it (``make top-hest_acq_swap``, every LLR equal to the model in the reduced build). Its training at block 86 falls in the pull-in of the timing loop, where the unfiltered Godard phase moved about 100 units per block over the 20 blocks before it. With the reports of blocks ``r`` and ``r + P_H - 64`` themselves the filter lag made the difference 1394 and the ratio 2.00, and a difference forced to 868 (the mean of the unfiltered phase over 16 blocks around ``r`` and around the swap) gives 1.29, 600 gives 1.53 and 1100 gives 1.42. In ``hest_ref_qpsk`` the difference is -228 and the ratio 1.19 against 1.18 without the turn, and in ``hest_ref_16qam`` -116 and 1.14 against 1.22 (``make top-hest_ref_qpsk`` and ``make top-hest_ref_16qam``, every LLR equal to the model), so the remaining loss of all three cases has a further cause that these runs did not find. ``rk_model.sync`` measures ``G`` with the peak of each first detection (``frame_angle``) and the chain passes it to the capture. ``G`` is matched in all three cases, with angles of 1 (``hest_acq_swap``), 11 and -2 (``hest_ref_qpsk``) and -1 and -1 (``hest_ref_16qam``) in 2^-10 cycles, at most 0.07 rad, and the preset in its frame with the timing turn gives 1.29, 1.19 and 1.14, the same as the turn alone, because the blind tracker of these cases starts at the identity. A measurement by hand from the tracker outputs over each training gives the same angles.
 
 Verification bounds
 ^^^^^^^^^^^^^^^^^^^
