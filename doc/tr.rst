@@ -182,7 +182,7 @@ For every CD block ``t`` sampled with ``hold`` low, with ``Gn[t]`` the normalize
 
 The Godard phase turns by -0.75 cycles for every interpolant that the sampling moves later on the signal, so ``U`` falls by 3072 for each such interpolant, and a difference of reports is the advance of the interpolants against the signal. Note that a half-symbol step moves ``U`` by half a cycle, which the unwrap cannot tell from a turn of the other sign, and the report does not yet add the steps.
 
-``rk_tr_report`` inside ``rk_tr_ted`` forms the report from the registered ``Gn`` of each block. It filters with one three-operand add, normalizes, takes the half turn, runs one CORDIC iteration per stage and then the difference and the unwrap in two more stages, so the report leaves 15 cycles after ``Gn``. rk_rx passes it to the H path of rk_upd (``phase_*``).
+``rk_tr_report`` inside ``rk_tr_ted`` forms the report from the registered ``Gn`` of each block. It filters with one three-operand add, normalizes, takes the half turn, runs one CORDIC iteration per stage and then the difference and the unwrap in two more stages, so the report leaves 15 cycles after ``Gn``. rk_rx passes it to the H path of rk_upd (``tr_phase_*``).
 
 The model (``rk_model.tr``, ``Tr.report``) is checked by ``test_timing_phase_report_unwraps_the_godard_phase`` and ``test_timing_phase_report_follows_the_sampling_phase`` (``make model-test``). The unit test compares every report of the cases with a synthetic CD stream with the model, in order, by tag and value (``phase.hex`` from ``gen.py``). The closed-loop and overflow cases have no model CD stream and print that their reports are not compared. The checker ``rk_tr_chk`` asserts that every report carries the tag after that of the report before it.
 

@@ -193,7 +193,7 @@ rk_upd
    ``hi_valid`` ``hi_id`` ``hi_singular``, in, 2/16/2, Inverses from rk_cdiv
    ``hi_re`` ``hi_im``, in, 2*4*COEF, Inverse entries per engine
 
-The H path adds the detection report and peak of rk_sync (``det_*``), the timing phase report of rk_tr (``phase_*``), ``cfg_hest_en``, ``swap_train`` and ``hest_drop``, which ``doc/upd.rst`` lists.
+The H path adds the detection report and peak of rk_sync (``det_*``), the timing phase report of rk_tr (``tr_phase_*``), ``cfg_hest_en``, ``swap_train`` and ``hest_drop``, which ``doc/upd.rst`` lists.
 
 rk_cdiv
 -------

@@ -405,9 +405,9 @@ The H path adds these ports to the list in ``doc/units.rst``. The ``det_*`` port
    ``det_peak_valid``, in, 1, One-cycle pulse when rk_sync presents the peak of a first detection
    ``det_peak_tag``, in, 8, ``det_tag`` of the first detection that the peak belongs to
    ``det_peak``, in, 26, "Normalized peak ``P`` of rk_sync's coarse estimate, real part in bits 25 to 13"
-   ``phase_valid``, in, 1, One-cycle pulse with the timing phase report of a CD block from rk_tr
-   ``phase_tag``, in, 8, Tag of the CD block of the report
-   ``phase``, in, 20, "Filtered and unwrapped Godard phase ``U`` of the block (``doc/tr.rst``)"
+   ``tr_phase_valid``, in, 1, One-cycle pulse with the timing phase report of a CD block from rk_tr
+   ``tr_phase_tag``, in, 8, Tag of the CD block of the report
+   ``tr_phase``, in, 20, "Filtered and unwrapped Godard phase ``U`` of the block (``doc/tr.rst``)"
    ``swap_train``, out, 1, "With ``swap_req``, the swap carries training-derived weights, so rk_mimo resets its tracker at the swap tag"
    ``hest_drop``, out, 1, Pulse when an estimate is abandoned
    ``singular``, out, 2, "Flagged bins of an estimate, passed on two per cycle from its write block"

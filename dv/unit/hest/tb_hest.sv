@@ -131,9 +131,9 @@ module tb_hest #(
       .det_peak_valid(det_peak_valid),
       .det_peak_tag (det_peak_tag),
       .det_peak     (det_peak),
-      .phase_valid  (phase_valid),
-      .phase_tag    (phase_tag),
-      .phase        (phase),
+      .tr_phase_valid(phase_valid),
+      .tr_phase_tag (phase_tag),
+      .tr_phase     (phase),
       .fft_req      (fft_req),
       .fft_grant    (1'b1),
       .fft_s_valid  (fft_s_valid),
@@ -592,8 +592,12 @@ module tb_hest #(
         end
       end else begin
 
-      // The turn must be written back before the write block
+      // Check that the turn was written back ahead of the write block
       if (turn_cycle < 0) $fatal(1, "tb_hest: no timing turn");
+      if (turn_cycle >= window_cycle) begin
+        $fatal(1, "tb_hest: timing turn written back in cycle %0d, not before the write block in cycle %0d",
+               turn_cycle, window_cycle);
+      end
       $display("tb_hest: timing turn done %0d cycles before the write block", window_cycle - turn_cycle);
 
       // One swap on block r + P - 1, all bins sent and all writes done
