@@ -253,12 +253,12 @@ Events
 
    ``freeze`` (from the register or a loss of signal), As in the first-order loop, "Held. Updates formed while frozen still add ``W`` but do not change it"
    Row exchange (``RK_EP_EXCHANGE``), As in the first-order loop, "QPSK trades rows like ``A``. 16QAM trades ``p`` with ``q`` and negates ``a``, which is the same exchange of the output rows"
-   Training-derived swap, "Preset, or identity without a capture, and discarded", "QPSK turned by the preset, otherwise kept"
+   Training-derived swap, "Preset, or identity without a capture, and discarded", "Turned by the preset (QPSK by the inverse, 16QAM into the frame), otherwise kept"
    Firmware weight swap, Unchanged, Kept
    Commit that changes the mode, Unchanged, "Kept, and the components that the new mode does not use hold"
    ``rst_n`` or the datapath reset, Identity and cleared, Zero
 
-The channel goes on turning at the same speed across a training-derived swap, so the rate is not cleared there. The QPSK rate is a matrix step in the frame of the old weights and is turned with the preset below, while the 16QAM rate acts through the product with ``R`` and is kept. A firmware swap leaves the tracker and its rate alone in both loops.
+The channel goes on turning at the same speed across a training-derived swap, so the rate is not cleared there. The QPSK rate is a matrix step in the frame of the old weights and is turned with the preset below. The 16QAM rate acts through the product with ``R``, so only the frame of the new weights moves it. A firmware swap leaves the tracker and its rate alone in both loops.
 
 Arithmetic
 """"""""""
@@ -300,7 +300,7 @@ In 16QAM the rate holds the four skew values ``Wp``, ``Wq``, ``Wa`` and ``Wb`` i
    ``P'`` ``Q'`` ``Ar'`` ``Br'``, 25, 18, exact
    ``U``, 20, 18, saturated
 
-At a row exchange the rate is traded before the update of the exchange block is formed. The QPSK rate trades rows like ``A``. The 16QAM rate trades ``Wp`` with ``Wq`` and replaces ``Wa`` by ``sat_24(-Wa)``, and its other components hold. A training-derived swap turns the QPSK rate as given below and keeps the 16QAM rate, and a commit that changes the mode leaves it as it stands.
+At a row exchange the rate is traded before the update of the exchange block is formed. The QPSK rate trades rows like ``A``. The 16QAM rate trades ``Wp`` with ``Wq`` and replaces ``Wa`` by ``sat_24(-Wa)``, and its other components hold. A training-derived swap turns both rates as given below, and a commit that changes the mode leaves it as it stands.
 
 ``test_bit_exact_second_order_tracker_follows_the_float_one`` in ``dv/model/tests/test_float.py`` (``make model-test``) feeds the same clean symbols, turning at the rate of the targets, to the tracker of both models for 1200 blocks, with row exchanges at blocks 100 and 500 and a freeze of blocks 700 to 739. The bit-exact matrix stays within 0.00041 of the float one per component in DP-QPSK at shift 5 and within 0.00062 in DP-16QAM at shift 3. The mixing left over the last 200 blocks is 0.0125 rad in DP-QPSK in both models, and 0.0197 rad (float) and 0.0195 rad (bit-exact) in DP-16QAM, against 0.098 rad and 0.048 rad for the first-order loop.
 
@@ -343,19 +343,30 @@ Otherwise the tracker is set to identity, the updates are discarded and the rate
 
 The matrix and the rate are turned in the frame of the blind outputs, while the new weights put each sequence on its own output at a common phase. The preset is therefore taken in the frame of the new weights, ``G_s^-1 Q G``, where ``G`` is the blind response at the training (which output carries which sequence, and the phase of each) and ``G_s`` is ``G`` after the row exchange that a crossed detection requests. Without this the preset turns the wrong way on crossed outputs and puts the wrong phase on the cross terms whenever the two outputs settled at different phases (``doc/upd.rst``, "Timing advance at the swap", gives the study).
 
-rk_sync measures ``G`` at the peak of every first detection and passes it with the peak: the pairing bit ``x`` of the detection (1 when crossed) and the angle ``a`` of the correlation between the two outputs over the training, in 10 bits of 2^-10 cycles,
+rk_sync measures ``G`` with the peak of every first detection and presents it after the peak on its own strobe (``det_frame_*``, ``doc/sync.rst``): the pairing bit ``x`` of the detection (1 when crossed) and the angle ``a`` of the correlation between the two outputs over the training, in 10 bits of 2^-10 cycles,
 
 * ``c = sum over the 240 training symbols of o_X(n) conj(o_Y(n)) conj(T_X'(n)) T_Y'(n)``
 
-where ``o_X`` and ``o_Y`` are the reduced symbols ``r`` that rk_sync's peak reads from its delay line, the training symbols are ±1 per dimension and ``T_X'`` and ``T_Y'`` are the sequences that outputs X and Y carry (``T_X`` and ``T_Y`` when matched, ``T_Y`` and ``T_X`` when crossed). The sum is exact, ``c`` is shifted like the peak until both parts fit 13 bits, and ``a = rnd_8(angle(c)) mod 1024`` with the 18-step CORDIC of rk_sync (2^-18 cycles). The carrier and the common phase cancel in the product, so ``a`` is the phase of output X less that of output Y. The capture holds ``x`` and ``a`` of its detection. With ``turn_W(v, a)`` the rotation of ``v`` forward by ``a`` with the table and the quarter turns of rk_cpr (``doc/upd.rst``, carrier route), rounded by ``rnd_12`` and saturated to ``W`` bits, and ``-a`` taken modulo 1024, the preset uses in place of ``Q`` and ``V``:
+where ``o_X`` and ``o_Y`` are the reduced symbols ``r`` that rk_sync's peak reads from its delay line, the training symbols are ±1 per dimension and ``T_X'`` and ``T_Y'`` are the sequences that outputs X and Y carry (``T_X`` and ``T_Y`` when matched, ``T_Y`` and ``T_X`` when crossed). The sum is exact, ``c`` is shifted like the peak until both parts fit 13 bits, and ``a = rnd_8(angle(c)) mod 1024`` with the 18-step CORDIC of rk_sync (2^-18 cycles). The carrier and the common phase cancel in the product, so ``a`` is the phase of output X less that of output Y. The capture holds ``x`` and ``a`` of its detection.
+
+The frame is folded into the inverse, because at full width the accumulator has no spare cycle to turn ``Q`` after it is formed. Because ``G_s`` is diagonal up to the exchange, row ``r`` of ``G_s^-1 R N G`` is row ``r`` of ``R`` times ``N G`` divided by the entry of ``G_s`` on that row, so each row of the products takes its own inverse. With ``u = exp(j 2 pi a / 1024)`` formed from the table and the quarter turns of rk_cpr (``C`` and ``S`` of the carrier route in ``doc/upd.rst``) and ``turn(v, u) = sat_14(rnd_12(v u))``, with the complex product exact before the rounding, four components of ``N`` are turned:
+
+* ``T_xx = turn(N_xx, u)`` and ``T_yx = turn(N_yx, u)``
+* ``T_xy = turn(N_xy, conj(u))`` and ``T_yy = turn(N_yy, conj(u))``
+
+Row x of ``Q`` and ``V`` then takes ``N_x`` in place of ``N``, and row y takes ``N_y``:
 
 .. csv-table::
-   :header: Pairing, xx, xy, yx, yy
+   :header: Pairing, "``N_x`` (xx, xy, yx, yy)", "``N_y`` (xx, xy, yx, yy)"
 
-   "Matched, ``x`` = 0", ``Q_xx``, "``turn(Q_xy, -a)``", "``turn(Q_yx, a)``", ``Q_yy``
-   "Crossed, ``x`` = 1", ``Q_xy``, "``turn(Q_xx, a)``", "``turn(Q_yy, -a)``", ``Q_yx``
+   "Matched, ``x`` = 0", "``N_xx``, ``T_xy``, ``N_yx``, ``T_yy``", "``T_xx``, ``N_xy``, ``T_yx``, ``N_yy``"
+   "Crossed, ``x`` = 1", "``N_xy``, ``T_xx``, ``N_yy``, ``T_yx``", "``T_xy``, ``N_xx``, ``T_yy``, ``N_yx``"
 
-with ``W`` = 20 for ``Q`` and 24 for ``V``. The 16QAM rate is a skew matrix that acts from the left, so it moves to ``G_s^-1 W G_s``. Its off-diagonal component turns by ``-a`` when matched and by ``a`` when crossed, and its diagonal components hold. A capture without ``G`` (a detection without a peak) takes no preset, because its estimate is dropped for want of a frequency word. The frame is modelled in ``rk_model.mimo`` (``preset_frame``, checked by ``test_preset_frame_turns_in_the_frame_of_the_new_weights``) and ``rk_model.sync`` (``frame_angle``, checked by ``test_frame_angle_measures_the_phase_between_the_outputs``), and it is switched off in the chain (``PRESET_FRAME``), because the RTL of rk_sync does not measure ``G`` yet and rk_mimo_trk_preset does not apply it.
+The 16QAM rate is a skew matrix that acts from the left, so it moves to ``G_s^-1 W G_s``. Its diagonal components hold, and its off-diagonal component ``Wa + jWb`` becomes ``sat_24(rnd_12((Wa + jWb) u'))`` with ``u' = conj(u)`` when matched and ``u' = u`` when crossed. This turned rate is formed with ``V`` from the rate that the update of block ``s - 20`` leaves, and in 16QAM the update of block ``s`` uses its ``Wp``, ``Wq``, ``Wa`` and ``Wb`` in place of those of ``W(s')``, like ``V`` in QPSK. The rate steps of blocks ``s - 19`` to ``s - 1`` are then lost in both modes.
+
+A capture without ``G`` (a detection without a peak) takes no preset, because its estimate is dropped for want of a frequency word. ``G`` reaches rk_mimo after the peak, up to about 90 cycles after the detection report, and the inverse is turned 5 cycles after ``det_frame_valid`` for a capture of the same tag. ``Q`` and ``V`` are formed only from then on, so they wait for the next blocks with tags ``r + 60`` and ``r + 44``. At full width the first of these blocks can pass the tracker before ``G`` arrives. The swap at ``r + 576`` uses the products of blocks ``r + 572`` and ``r + 556``, formed long after ``G``, in both builds, while a swap at ``r + 64``, which only a unit test makes, takes the preset only if ``G`` arrives before block ``r + 44`` reaches the tracker.
+
+The frame is modelled in ``rk_model.mimo`` (``frame_inverse`` and ``frame_skew``, checked against ``G_s^-1 R N G`` by ``test_preset_frame_turns_in_the_frame_of_the_new_weights``) and ``rk_model.sync`` (``frame_angle``, checked by ``test_frame_angle_measures_the_phase_between_the_outputs``), and the chain applies it (``PRESET_FRAME``).
 
 The matrix four tags back and the rate 20 tags back give the full-width pipeline its time, because a block can reach the tracker every cycle there. The updates of blocks ``s - 3`` to ``s - 1`` and the rate steps of blocks ``s - 19`` to ``s - 1`` are lost. The tags are the same in both builds. Note that a row exchange on blocks ``s - 19`` to ``s - 1`` is not applied to ``V``, so the QPSK rate then keeps the old row order after the swap. At the top level such an exchange cannot arise while the trainings keep one frame grid. An exchange lands 32 blocks after the block that ends a crossed training, and the swap 576 blocks after a training block, so modulo a frame of 128 blocks the exchange comes 30 or 31 blocks before the swap. Only a unit test can place it closer.
 
@@ -364,6 +375,7 @@ The matrix four tags back and the rate 20 tags back give the full-width pipeline
 
    ``P``, 30, 24, exact
    ``N``, 14, 12, saturated
+   ``T``, 14, 12, saturated
    ``Q``, 20, 18, saturated
    ``V``, 24, 26, saturated
 
@@ -478,7 +490,7 @@ Shadow writes (wide and single, one pair on the same word, one write during the 
 
 The ``qam16`` case runs the same stream in 16QAM mode from reset. Its first 200 blocks carry DP-16QAM (levels ±256 and ±768) under the same rotation, with ``cfg_trk_shift`` at 5 and ``cfg_eq_lock_thresh`` at 0x1800, so they exercise the constant-modulus error of 16QAM, the rotation update and the 16QAM block power. Its row exchanges trade and negate the 16QAM rate, and the freeze holds it.
 
-The ``preset`` case runs the stream of the first case with detection reports and training-derived swaps. The first detection of block 100 is reported after block 110, a confirmation after block 130 and a first detection of block 120 after block 190, when its store entry has been overwritten. The first swap, at block 164, is training-derived and brings in the applied matrix of block 100 on every bin, so the tracker is preset. The swap at block 254, on the block of the third row exchange, is training-derived without a capture and sets the tracker to identity. The tone check passes the tones through the weights in use.
+The ``preset`` case runs the stream of the first case with detection reports and training-derived swaps. The first detection of block 100 is reported after block 110, its blind response (crossed, ``a`` = 300) and a confirmation after block 130, and a first detection of block 120 after block 190, when its store entry has been overwritten. The first swap, at block 164, is training-derived and brings in ``G^-1 M`` on every bin, with ``M`` the applied matrix of block 100, so the tracker is preset in the frame of ``G``. The first row exchange of this case lands on block 134, where the crossed detection of the training asks for it. The swap at block 254, on the block of the third row exchange, is training-derived without a capture and sets the tracker to identity. The tone check passes the tones through the weights in use.
 
 All cases run the second-order loop of the model. The rate is not visible at the ports, so it is checked through ``m_trk_*`` of every later block. The saturation of ``W`` and the most negative ``Wa`` at an exchange are not reached by these streams.
 
@@ -507,5 +519,5 @@ Results
    Full width, ``scripts/run_test.sh dv/unit/mimo 160 1``, "Pass (same figures, ``t_*`` and ``m_*`` identical to the reduced build)"
    "Reduced width, ``qam16``", ``scripts/run_test.sh dv/unit/mimo 16 4 qam16``, "Pass (284 blocks exact, dispersion from 0.253 to 0.087)"
    "Full width, ``qam16``", ``scripts/run_test.sh dv/unit/mimo 160 1 qam16``, "Pass (same figures, ``t_*`` and ``m_*`` identical to the reduced build)"
-   "Reduced width, ``preset``", ``scripts/run_test.sh dv/unit/mimo 16 4 preset``, "Pass (284 blocks exact, tracker preset at block 164 and set to identity at block 254, dispersion 0.066 over the 8 blocks before the preset swap and 0.120 over the 8 from it on)"
+   "Reduced width, ``preset``", ``scripts/run_test.sh dv/unit/mimo 16 4 preset``, "Pass (284 blocks exact, tracker preset in the crossed frame of ``G`` at block 164 and set to identity at block 254, dispersion 0.066 over the 8 blocks before the preset swap, 0.129 over the 8 from it on and 0.134 over the last 20 rotated blocks)"
    "Full width, ``preset``", ``scripts/run_test.sh dv/unit/mimo 160 1 preset``, "Pass (same figures, ``t_*`` and ``m_*`` identical to the reduced build)"

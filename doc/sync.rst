@@ -146,6 +146,20 @@ The delay line holds the reduced symbols ``r`` of both outputs (32 bits per symb
 
 The peak follows ``det_valid`` by at most 52 cycles at full width and 61 at reduced width (the latency table below). At full width it therefore arrives at most 67 blocks after the block that holds the last training symbol. ``check.py`` checks the bound of the build it runs.
 
+Blind response
+--------------
+
+Every measured first detection also gives the blind response ``G`` that the tracker preset of rk_mimo takes, the pairing bit and the angle ``a`` between the two outputs over the training (``doc/mimo.rst``, "Preset at a training-derived swap", gives the sum ``c`` and the rounding). The second peak correlator forms ``c`` in the same pass as the peak, 16 training symbols per cycle, with output Y turned by the quarter turn ``T_X conj(T_Y) / 2`` (its conjugate when the detection is crossed), whose codes ``rtl/rk_sync_tab.vh`` holds beside those of ``D``. ``c`` is shifted like the peak, and a third ``rk_sync_cordic`` takes its angle.
+
+.. csv-table::
+   :header: Port, Width, Meaning
+
+   ``det_frame_valid``, 1, One-cycle pulse when the blind response of a first detection is presented
+   ``det_frame_tag``, TAG, ``det_tag`` of the first detection that the response belongs to
+   ``det_frame``, 11, "Pairing in bit 10 (1 when crossed) and ``a`` in bits 9 to 0, in 2^-10 cycles"
+
+The response has its own strobe, so the peak keeps its timing for rk_upd. It follows the peak by 7 to 32 cycles in both builds, because the shift of ``c`` takes up to 12 cycles and the angle 20.
+
 Frame position outputs
 ----------------------
 
@@ -226,7 +240,7 @@ rk_sync registers its inputs once and passes them to three submodules. The searc
    ``rk_sync``, Input registers and the connections between the submodules
    ``rk_sync_search``, "Reduction to five bits, differential signs, the summed correlation and the matched and crossed correlations (one ``rk_sync_corr`` for the summed signs and one per output, each against both sequences, with an ``rk_sync_count`` tree per part, sequence and end position), the detection rule, the first detection of each beat and the merge into one result per block"
    ``rk_sync_lock``, "Restart and hold flags by tag (``rk_tag_flags``), the lock state machine with the near test of the confirmation, the queue of three frame decisions with the tags of the last two, the guard of the first-detection word, the detection report and the row exchange request"
-   ``rk_sync_freq``, "The delay line (``rk_sync_line`` with ``rk_ram``), the peak at the expected position and the peak of a first detection (two ``rk_sync_peak``), the normalization of the latter, the pilot sum (``rk_sync_fine``), both CORDIC angles (two ``rk_sync_cordic``) and the frequency word (``rk_sync_word``)"
+   ``rk_sync_freq``, "The delay line (``rk_sync_line`` with ``rk_ram``), the peak at the expected position and the peak of a first detection with its blind response (two ``rk_sync_peak``), the normalization of the latter two, the pilot sum (``rk_sync_fine``), the three CORDIC angles (three ``rk_sync_cordic``) and the frequency word (``rk_sync_word``)"
 
 The peak of a measured first detection goes to the coarse CORDIC when rk_sync_lock marked it for a word, and its word tag is the detection tag plus 96. The coarse estimate of a confirmation starts when the peak and the confirming result of the same tag have both arrived, in either order. rk_sync_freq raises ``coarse_start`` for this, and rk_sync_lock ends its wait on the same edge. The assertions on the ports are bound to rk_sync (``dv/checkers/rk_sync_chk.sv``), and the assertion on the depth of the decision queue is bound to rk_sync_lock (``dv/checkers/rk_sync_lock_chk.sv``).
 
@@ -247,6 +261,7 @@ Latency
    ``P`` to coarse ``freq_upd`` (the match comes earlier), 23
    "``det_valid`` of a measured first detection to its ``det_peak_valid``", "at most 52 (full width) or 61 (reduced width)"
    "``det_valid`` of a first detection with a word to its ``freq_upd``", "at most the peak latency above plus 23"
+   "``det_peak_valid`` to ``det_frame_valid`` of the same detection", at most 32
    Last beat of frame block 127 to fine ``freq_upd``, 60
 
 The lock decision is applied to the frame outputs at block ``t + 24`` by tag. At full width the coarse word of a confirmation is presented at most 55 blocks after its block and the fine word 60 blocks after frame block 127, both before their effect point of 64 blocks, and the word of a first detection at most 90 blocks after its block (15 + 52 + 23), before its effect point of 96 blocks. ``check.py`` checks in both builds that every word is presented before its block.
@@ -254,7 +269,7 @@ The lock decision is applied to the frame outputs at block ``t + 24`` by tag. At
 Verification
 ------------
 
-The unit test in ``dv/unit/sync`` drives symbol streams with 16QAM data (QPSK in ``level``), QPSK training and pilots, 200 kHz combined linewidth and AWGN at Es/N0 = 16 dB unless stated, with random gaps between beats. ``check.py`` derives the expected changes of ``frame_lock`` and ``frame_conf``, counter events, detection reports, exchange tags and word tags from the frame layout of the stimulus by the rules of this page, checks every word against the true offset, that it comes before its block, and the report latency against 15 edges, and compares all of them with ``rk_model.sync``. The detection peaks, with their tags and both parts, are compared with the model as well. You run a case with ``scripts/run_test.sh dv/unit/sync 16 4 [CASE]``.
+The unit test in ``dv/unit/sync`` drives symbol streams with 16QAM data (QPSK in ``level``), QPSK training and pilots, 200 kHz combined linewidth and AWGN at Es/N0 = 16 dB unless stated, with random gaps between beats. ``check.py`` derives the expected changes of ``frame_lock`` and ``frame_conf``, counter events, detection reports, exchange tags and word tags from the frame layout of the stimulus by the rules of this page, checks every word against the true offset, that it comes before its block, and the report latency against 15 edges, and compares all of them with ``rk_model.sync``. The detection peaks, with their tags and both parts, and the blind responses are compared with the model as well. Every response must follow its peak within 32 cycles, carry the pairing of its training in the frame layout and, outside ``mixed``, lie within 8 units of 2^-10 cycles of the phase between the two streams of the stimulus. You run a case with ``scripts/run_test.sh dv/unit/sync 16 4 [CASE]``.
 
 .. csv-table::
    :header: Case, Frame start, Offset, What it covers
@@ -272,6 +287,7 @@ The unit test in ``dv/unit/sync`` drives symbol streams with 16QAM data (QPSK in
    ``mixed``, symbol 55, 2.5 GHz, "both outputs turned by 45 degrees up to the start of frame 1, so each carries both trainings, first detection on the mixed training and lock on the second"
    ``conf_hold``, symbol 33, −0.9 GHz, "5 held blocks from block 60 of frame 0, between the first detection and its confirmation: the unconfirmed lock withdrawn and counted as a loss, lock again at the next training and confirmed one frame later"
    ``conf_restart``, symbol 101, 1.9 GHz, "a restart flag on block 64 of frame 0, between the first detection and its confirmation, with the outcome of ``conf_hold``"
+   ``phase``, symbol 44, −1.1 GHz, "the outputs of ``exchange`` with the Y stream turned by 2.0 rad against the X stream, so the crossed first detection carries an angle of 326 units of 2^-10 cycles"
 
 The coarse word must lie within 2^23/240 (34952) of the true offset and every fine word within 1000 (7.6 MHz).
 
@@ -293,7 +309,11 @@ At 45 degrees either pairing is right, so ``check.py`` takes the pairing of a mi
    ``mixed``, 16/4, "pass (the mixed training taken as a matched first detection with a coarse word 5144 from the true offset, lock at block 29, confirmed at block 157 with a coarse word 360 from the true offset)"
    ``conf_hold``, 16/4, "pass (lock at block 33, withdrawn at block 91, lock again at block 161 and confirmed at block 289)"
    ``conf_restart``, 16/4, "pass (lock at block 31, withdrawn at block 93, lock again at block 159 and confirmed at block 287)"
-   Every case above, 160/1, "pass, with every detection report, exchange request, peak, word, change of ``frame_lock`` and ``frame_conf`` and counter event equal in content and order to the 16/4 run (``compare_builds.py``), and every peak 40 to 48 cycles after its report"
+   ``phase``, 16/4, "pass (crossed first detection with its exchange requested for tag 39 and a blind response of 324 units, 1.9 units from the 2.0 rad of the stimulus, lock at block 31 and confirmed at block 159)"
+   Every case above but ``phase``, 160/1, "pass, with every detection report, exchange request, peak, word, change of ``frame_lock`` and ``frame_conf`` and counter event equal in content and order to the 16/4 run (``compare_builds.py``), and every peak 40 to 48 cycles after its report. Not run again since the blind response was added"
+   ``phase``, 160/1, "pass, with every event and the blind response equal in content and order to the 16/4 run (``compare_builds.py``), the peak 43 cycles after its report and the response 20 cycles after the peak"
+
+The 26 blind responses of these cases at 16/4 all equal the model, follow their peak by 20 or 21 cycles and, outside ``mixed``, lie at most 5 units of 2^-10 cycles from the phase between the two streams of the stimulus.
 
 You compare the two builds of a case with ``python3 dv/unit/sync/compare_builds.py --reduced OUT16 --full OUT160``, where each argument is the output folder of ``scripts/run_test.sh``. The full-width testbench build took 641 s of wall time and 240 s of CPU on the shared machine (``scripts/run_test.sh``), and an earlier build peaked at 2.2 GB in Verilator (``/usr/bin/time``).
 

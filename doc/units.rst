@@ -16,10 +16,10 @@ The units of ``rk_rx`` and the modules inside them are listed below in datapath 
    "rk_tr", "rk_tr_farrow (four per interpolant), rk_tr_ted (rk_tr_godard with rk_tr_sum8, rk_tr_norm, rk_tr_acq with rk_tr_norm, rk_tr_pi, rk_tr_report with rk_tr_norm)"
    "rk_cdc", "rk_fft (two), rk_cmul"
    "rk_fft", "rk_fft_outer (rk_fft_bfly4), rk_fft_core (rk_fft_bfly3, rk_fft_bfly4, rk_fft_twiddle), rk_fft_twiddle (rk_fft_cmul), with rk_fft_sat in the butterflies"
-   "rk_mimo", "rk_mimo_bank, rk_mimo_bfly (rk_mimo_dot, rk_mimo_csa), rk_fft (two), rk_mimo_rebeat, rk_mimo_trk (rk_mimo_sym, rk_mimo_trk_grad, rk_mimo_trk_leak, rk_mimo_trk_rate with rk_mimo_trk_rows, rk_mimo_csa)"
+   "rk_mimo", "rk_mimo_bank, rk_mimo_bfly (rk_mimo_dot, rk_mimo_csa), rk_fft (two), rk_mimo_rebeat, rk_mimo_trk (rk_mimo_sym, rk_mimo_trk_grad, rk_mimo_trk_leak, rk_mimo_trk_rate with rk_mimo_trk_rows, rk_mimo_csa, rk_mimo_trk_preset with rk_ram, rk_recip, rk_mimo_trk_frame and rk_mimo_trk_turn)"
    "rk_upd", "rk_upd_intake (rk_upd_queue, rk_upd_err), rk_upd_transform (rk_upd_espec with rk_fft, two rk_upd_queue, rk_upd_grad, rk_upd_taps, rk_fft, rk_upd_gstore), rk_upd_write (rk_upd_queue), rk_fft, rk_upd_hest (rk_upd_ring with rk_upd_turn and rk_ram, rk_upd_hest_corr, rk_upd_hest_fit, rk_upd_hest_fwd, rk_upd_hest_comb, rk_sync_cordic)"
    "rk_cdiv", "rk_cdiv_engine (two, each with rk_recip)"
-   "rk_sync", "rk_sync_search (two rk_sync_corr with rk_sync_count), rk_sync_lock (rk_tag_flags), rk_sync_freq (rk_sync_line with rk_ram, rk_sync_peak (two), rk_sync_fine, rk_sync_cordic, rk_sync_word)"
+   "rk_sync", "rk_sync_search (two rk_sync_corr with rk_sync_count), rk_sync_lock (rk_tag_flags), rk_sync_freq (rk_sync_line with rk_ram, rk_sync_peak (two), rk_sync_fine, rk_sync_cordic (three), rk_sync_word)"
    "rk_cpr", "rk_cpr_derotate, rk_cpr_history, rk_cpr_bps (two, with rk_cpr_rotate, rk_cpr_metric, rk_cpr_window_bank, rk_cpr_window and rk_cpr_argmin), rk_cpr_unwrap (two), rk_cpr_slip (two, with rk_cpr_slip_start), rk_cpr_line (rk_ram, two rk_cpr_line_fix), rk_rebeat"
    "rk_demap", "none"
    "rk_ctl", "rk_ctl_axil, rk_ctl_regs, rk_ctl_tags, rk_ctl_cfg, rk_ctl_tap, rk_ctl_mon (rk_ctl_mon_err, rk_ctl_mon_norm, rk_ctl_mon_scale and rk_recip, two of each), rk_ctl_cd_store, rk_ctl_status (rk_ctl_counter)"
@@ -140,6 +140,7 @@ rk_mimo
    ``freeze``, in, 1, Freeze the tracker
    ``exchange_valid`` ``exchange_tag``, in, 1/TAG, Row exchange of the tracker from rk_sync
    ``det_valid`` ``det_confirm`` ``det_tag``, in, 1/1/TAG, "Detection report from rk_sync, whose first detections capture the tracker matrix of the training block"
+   ``det_frame_valid`` ``det_frame_tag`` ``det_frame``, in, 1/TAG/11, "Blind response of a first detection from rk_sync, which sets the frame of the preset"
    ``w_wr_valid`` ``w_wr_entry`` ``w_wr_beat``, in, 1/2/2, Wide shadow write from rk_upd
    ``w_wr_re`` ``w_wr_im``, in, BF*COEF, Shadow weights of one entry for the bins of one beat
    ``w_one_valid`` ``w_one_bin`` ``w_one_entry``, in, 1/8/2, Single shadow write from rk_ctl
@@ -235,6 +236,9 @@ rk_sync
    ``det_peak_valid``, out, 1, Pulse when the peak of a first detection is presented
    ``det_peak_tag``, out, TAG, ``det_tag`` of the first detection that the peak belongs to
    ``det_peak``, out, 26, "Normalized peak, real part in bits 25 to 13, imaginary part in bits 12 to 0"
+   ``det_frame_valid``, out, 1, Pulse when the blind response of a first detection is presented
+   ``det_frame_tag``, out, TAG, ``det_tag`` of the first detection that the response belongs to
+   ``det_frame``, out, 11, "Blind response, the pairing (1 when crossed) in bit 10 and the angle in bits 9 to 0"
    ``freq_word``, out, 21, Frequency word
    ``freq_tag``, out, TAG, Block at which ``freq_word`` takes effect
    ``freq_upd``, out, 1, Pulse when a new ``freq_word`` and ``freq_tag`` are presented

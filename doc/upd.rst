@@ -637,7 +637,7 @@ The steps end by block ``r + 502``. The ring read and the time transforms end lo
 Tracker preset at the swap
 """"""""""""""""""""""""""
 
-The RTL and both models preset the tracker at the training-derived swap as ``doc/mimo.rst`` specifies ("Preset at a training-derived swap"), apart from the frame of the blind response, which the RTL does not build yet. The built form takes the matrix of the block four tags before the swap and the rate of the block 20 tags before it (variant ``preset_built``). The other variants of the study below take the matrix and rate of the swap block itself unless their name says otherwise.
+The RTL and both models preset the tracker at the training-derived swap as ``doc/mimo.rst`` specifies ("Preset at a training-derived swap"), in the frame of the blind response. The built form takes the matrix of the block four tags before the swap and the rate of the block 20 tags before it (variant ``preset_built``). The other variants of the study below take the matrix and rate of the swap block itself unless their name says otherwise.
 
 The weights of a training undo the channel as it stood at block ``r``. If the fit were perfect they would equal ``M(r) W``, the product of the tracker matrix ``M(r)`` applied to the training block and the weights in use then. Over the 576 blocks to the swap the polarization turns by about 1.1 rad at 1 Mrad/s, and the tracker follows it. With the tracker at identity after the swap, the new weights meet a channel that has turned since the training. The preset keeps the turn that the tracker has followed. At the swap block ``s`` the accumulator becomes
 
@@ -722,7 +722,9 @@ Status of the H path
 
 The H path is built as ``rk_upd_hest`` with the ring (``rk_upd_ring``, ``rk_upd_turn``, ``rk_ram``), the correlation (``rk_upd_hest_corr``), the least-squares fit (``rk_upd_hest_fit``), the forward step (``rk_upd_hest_fwd``) and the combination (``rk_upd_hest_comb``), and rk_upd instantiates it with its own 256-point module. Its unit test passes in both builds with every ``H`` and weight equal to the model (see the H path unit test).
 
-The timing turn (see "Timing advance at the swap") and the frame of the tracker preset (``doc/mimo.rst``) are specified and modelled but not built. ``rk_model.tr`` forms the timing phase report, ``rk_model.upd`` keeps the reports of the last 64 blocks and ``rk_model.hest.new_weights`` turns the weights by their difference, and ``rk_model.mimo.preset_frame`` gives the preset in the frame of ``G``. The chain runs with both switched off (``upd.HEST_TIMING_TURN`` and ``mimo.PRESET_FRAME``), so it stays equal to the RTL. rk_tr forms the report (``rk_tr_report``), but rk_rx does not pass it on, rk_upd_hest has no store of the reports and no turn pass, rk_sync does not measure ``G`` and rk_mimo_trk_preset does not apply it. ``make model-test`` checks the report against the Godard phase, the turn against its float form, the angle of ``G`` against the phase between two outputs and the frame against ``G_s^-1 Q G``.
+The timing turn (see "Timing advance at the swap") is specified and modelled but not built. ``rk_model.tr`` forms the timing phase report, ``rk_model.upd`` keeps the reports of the last 64 blocks and ``rk_model.hest.new_weights`` turns the weights by their difference. The chain runs with it switched off (``upd.HEST_TIMING_TURN``), so it stays equal to the RTL. rk_tr forms the report (``rk_tr_report``), but rk_rx does not pass it on, and rk_upd_hest has no store of the reports and no turn pass. ``make model-test`` checks the report against the Godard phase and the turn against its float form.
+
+The frame of the tracker preset (``doc/mimo.rst``) is built. rk_sync measures ``G`` with the peak of every first detection (``rk_sync_peak`` and a third ``rk_sync_cordic``), rk_rx passes it to rk_mimo, and rk_mimo_trk_preset folds it into one inverse per row (``rk_mimo_trk_frame``). The chain applies it (``mimo.PRESET_FRAME``), and ``make model-test`` checks the angle of ``G`` against the phase between two outputs and the folded preset against ``G_s^-1 R N G``. The unit tests of rk_sync and rk_mimo compare every ``G`` and every preset with the model. ``hest_acq`` and ``hest_cross`` gave every LLR equal to the model in the reduced build (``make top-hest_acq`` and ``make top-hest_cross``). In ``hest_cross`` the decision error power of the first window after the swap is 1.36 times that of the window before it and equalizer lock falls 8 blocks after the swap, while output Y leaves with a wrong quarter turn in 5 of 625 judged blocks and output X in none.
 
 With the timing turn switched on by hand (the top-level generator run with ``upd.HEST_TIMING_TURN`` set, outside any target), the bit-exact model of ``hest_acq_swap`` reports a difference of 924 (-0.30 interpolants), and the decision error power of the first window after the swap falls from 3.20 to 1.29 times that of the window before it. Its training at block 86 falls in the pull-in of the timing loop, where the unfiltered Godard phase moved about 100 units per block over the 20 blocks before it. With the reports of blocks ``r`` and ``r + P_H - 64`` themselves the filter lag made the difference 1394 and the ratio 2.00, and a difference forced to 868 (the mean of the unfiltered phase over 16 blocks around ``r`` and around the swap) gives 1.29, 600 gives 1.53 and 1100 gives 1.42. In ``hest_ref_qpsk`` the difference is -228 and the ratio 1.19 against 1.18 without the turn, and in ``hest_ref_16qam`` -116 and 1.14 against 1.22, so the remaining loss of all three cases has a further cause that these runs did not find. ``rk_model.sync`` measures ``G`` with the peak of each first detection (``frame_angle``) and the chain passes it to the capture. ``G`` is matched in all three cases, with angles of 1 (``hest_acq_swap``), 11 and -2 (``hest_ref_qpsk``) and -1 and -1 (``hest_ref_16qam``) in 2^-10 cycles, at most 0.07 rad, and the preset in its frame with the timing turn gives 1.29, 1.19 and 1.14, the same as the turn alone, because the blind tracker of these cases starts at the identity. A measurement by hand from the tracker outputs over each training gives the same angles.
 

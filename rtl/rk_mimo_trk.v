@@ -23,6 +23,9 @@ module rk_mimo_trk #(
     input  wire                                               det_valid,
     input  wire                                               det_confirm,
     input  wire [                              `RK_TAG_W-1:0] det_tag,
+    input  wire                                               frame_valid,
+    input  wire [                              `RK_TAG_W-1:0] frame_tag,
+    input  wire [                                       10:0] frame,
     input  wire                                               exchange_valid,
     input  wire [                              `RK_TAG_W-1:0] exchange_tag,
     output wire                                               m_valid,
@@ -176,6 +179,7 @@ module rk_mimo_trk #(
   wire                         preset_rate_valid;
   wire [ COMPONENTS*ACC_W-1:0] preset_acc;
   wire [COMPONENTS*STEP_W-1:0] preset_rate;
+  wire [         4*STEP_W-1:0] preset_skew;
   wire [COMPONENTS*STEP_W-1:0] rate;
 
   // Step the matrix once per block
@@ -409,6 +413,7 @@ module rk_mimo_trk #(
       .exchange    (`RK_TRK_EXCHANGE(11)),
       .preset      (`RK_TRK_PRESET_RATE(11)),
       .preset_rate (preset_rate),
+      .preset_skew (preset_skew),
       .current_rate(rate),
       .qam16_late  (`RK_TRK_QAM16(12)),
       .step        (step),
@@ -425,6 +430,9 @@ module rk_mimo_trk #(
       .det_valid        (det_valid),
       .det_confirm      (det_confirm),
       .det_tag          (det_tag),
+      .frame_valid      (frame_valid),
+      .frame_tag        (frame_tag),
+      .frame            (frame),
       .store_valid      (block_start_reg),
       .store_tag        (block_tag_reg),
       .store_matrix     (r_next),
@@ -438,7 +446,8 @@ module rk_mimo_trk #(
       .preset           (preset),
       .preset_rate_valid(preset_rate_valid),
       .preset_acc       (preset_acc),
-      .preset_rate      (preset_rate)
+      .preset_rate      (preset_rate),
+      .preset_skew      (preset_skew)
   );
 
   // Write the update into the slot of its tag, one cycle before block tag + 16 can read it.

@@ -8,6 +8,9 @@ module rk_mimo_trk_preset (
     input  wire                    det_valid,
     input  wire                    det_confirm,
     input  wire [   `RK_TAG_W-1:0] det_tag,
+    input  wire                    frame_valid,
+    input  wire [   `RK_TAG_W-1:0] frame_tag,
+    input  wire [            10:0] frame,
     input  wire                    store_valid,
     input  wire [   `RK_TAG_W-1:0] store_tag,
     input  wire [8*`RK_COEF_W-1:0] store_matrix,
@@ -21,7 +24,8 @@ module rk_mimo_trk_preset (
     output wire                    preset,
     output wire                    preset_rate_valid,
     output wire [        8*20-1:0] preset_acc,
-    output wire [        8*24-1:0] preset_rate
+    output wire [        8*24-1:0] preset_rate,
+    output wire [        4*24-1:0] preset_skew
 );
 
   localparam COEF_W = `RK_COEF_W;
@@ -38,6 +42,8 @@ module rk_mimo_trk_preset (
   localparam [TAG_W-1:0] AHEAD = 64;
   localparam [TAG_W-1:0] PRODUCT_AHEAD = AHEAD - 4;
   localparam [TAG_W-1:0] RATE_AHEAD = AHEAD - 20;
+  localparam [COEF_W-1:0] ONE = 1 << 12;
+  localparam [COEF_W-1:0] ZERO = 0;
 
   // Place re and im of each entry side by side, as the accumulator does
   function [COMPONENTS*COEF_W-1:0] interleave;
@@ -278,13 +284,63 @@ module rk_mimo_trk_preset (
     end
   end
 
+  // Turn the inverse into the frame of the blind response that rk_sync measured
+  reg                 frame_start_reg;
+  reg  [   TAG_W-1:0] frame_tag_reg;
+  reg                 frame_cross_reg;
+  reg  [         9:0] frame_angle_reg;
+  reg                 frame_ready_reg;
+  wire                frame_done;
+  wire [MATRIX_W-1:0] inverse_x;
+  wire [MATRIX_W-1:0] inverse_y;
+  wire [2*COEF_W-1:0] skew_unit;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frame_start_reg <= 1'b0;
+    end else begin
+      frame_start_reg <= frame_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (frame_valid) begin
+      frame_tag_reg   <= frame_tag;
+      frame_cross_reg <= frame[10];
+      frame_angle_reg <= frame[9:0];
+    end
+  end
+
+  rk_mimo_trk_frame u_frame (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (frame_start_reg),
+      .crossed  (frame_cross_reg),
+      .angle    (frame_angle_reg),
+      .inverse  (inverse_reg),
+      .done     (frame_done),
+      .n_x      (inverse_x),
+      .n_y      (inverse_y),
+      .skew_unit(skew_unit)
+  );
+
+  // The frame comes long after the capture, so the products wait for it
+  always @(posedge clk) begin
+    if (!rst_n || restart || scaled_valid_reg) begin
+      frame_ready_reg <= 1'b0;
+    end else if (frame_done && capture_reg && (frame_tag_reg == capture_tag_reg)) begin
+      frame_ready_reg <= 1'b1;
+    end
+  end
+
   // Take the matrix of the block four tags before the swap and the rate of the block 20 tags before
   reg  product_take_reg;
   reg  product_sum_reg;
   reg  rate_take_reg;
   reg  rate_sum_reg;
-  wire product_hit = capture_reg && store_valid && (store_tag == capture_tag_reg + PRODUCT_AHEAD);
-  wire rate_hit = capture_reg && rate_last && (rate_tag == capture_tag_reg + RATE_AHEAD);
+  wire held = capture_reg && frame_ready_reg;
+  wire product_hit = held && store_valid && (store_tag == capture_tag_reg + PRODUCT_AHEAD);
+  wire rate_hit = held && rate_last && (rate_tag == capture_tag_reg + RATE_AHEAD);
 
   always @(posedge clk) begin
     if (!rst_n || restart || scaled_valid_reg) begin
@@ -328,7 +384,8 @@ module rk_mimo_trk_preset (
       .sum_en(product_take_reg),
       .out_en(product_sum_reg),
       .x     (interleave(r_re, r_im)),
-      .n     (inverse_reg),
+      .n_x   (inverse_x),
+      .n_y   (inverse_y),
       .out   (preset_acc)
   );
 
@@ -341,9 +398,35 @@ module rk_mimo_trk_preset (
       .sum_en(rate_take_reg),
       .out_en(rate_sum_reg),
       .x     (rate),
-      .n     (inverse_reg),
+      .n_x   (inverse_x),
+      .n_y   (inverse_y),
       .out   (preset_rate)
   );
+
+  // Turn the off-diagonal component of the 16QAM skew rate with the same rate
+  // The real parts of xx, yx and yy are not skew values
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [8*24-1:0] skew_turned;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  rk_mimo_trk_turn #(
+      .X_W  (24),
+      .SHIFT(12),
+      .OUT_W(24)
+  ) u_skew (
+      .clk   (clk),
+      .sum_en(rate_take_reg),
+      .out_en(rate_sum_reg),
+      .x     (rate),
+      .n_x   ({skew_unit, ZERO, ZERO, ZERO, ZERO, ZERO, ONE}),
+      .n_y   ({ZERO, ONE, ZERO, ZERO, ZERO, ZERO, ZERO, ONE}),
+      .out   (skew_turned)
+  );
+
+  // Keep the skew values p, a, b and q, which sit in xx im, xy re, xy im and yy im
+  assign preset_skew = {
+    skew_turned[7*24+:24], skew_turned[3*24+:24], skew_turned[2*24+:24], skew_turned[1*24+:24]
+  };
 
   // Preset a training swap on the tag 64 after the captured training block
   assign preset = capture_reg && product_ready_reg && (restart_tag == capture_tag_reg + AHEAD);

@@ -11,6 +11,7 @@ module rk_mimo_trk_rate (
     input  wire                    exchange,
     input  wire                    preset,
     input  wire [        8*24-1:0] preset_rate,
+    input  wire [        4*24-1:0] preset_skew,
     input  wire                    qam16_late,
     input  wire [        8*24-1:0] step,
     input  wire [        8*12-1:0] leak,
@@ -54,13 +55,15 @@ module rk_mimo_trk_rate (
     end
   endgenerate
 
-  // Rate as the block uses it, after an exchange of the block
+  // Rate as the block uses it, after an exchange or a preset of the block
   // The 16QAM exchange negates a. sat_24(-a) is ~a + 1 except at the most negative a, and the
   // rounding of -a by 8 is ~(a >> 8) + 1 less the carry of a + 127, which a compare gives.
-  wire [RATE_W-1:0] rate_p = exchange ? rate[STEP_Q] : rate[STEP_P];
-  wire [RATE_W-1:0] rate_q = exchange ? rate[STEP_P] : rate[STEP_Q];
-  wire [RATE_W-1:0] rate_a = rate[STEP_A];
-  wire [RATE_W-1:0] rate_b = rate[STEP_B];
+  wire [RATE_W-1:0] rate_p = preset ? preset_skew[0*RATE_W+:RATE_W] :
+      (exchange ? rate[STEP_Q] : rate[STEP_P]);
+  wire [RATE_W-1:0] rate_q = preset ? preset_skew[3*RATE_W+:RATE_W] :
+      (exchange ? rate[STEP_P] : rate[STEP_Q]);
+  wire [RATE_W-1:0] rate_a = preset ? preset_skew[1*RATE_W+:RATE_W] : rate[STEP_A];
+  wire [RATE_W-1:0] rate_b = preset ? preset_skew[2*RATE_W+:RATE_W] : rate[STEP_B];
   wire negate_a = exchange && qam16;
   wire rate_a_most_negative = rate_a == {1'b1, {(RATE_W - 1) {1'b0}}};
   wire rate_a_low_half = rate_a[RATE_SHIFT-1:0] <= 8'd128;
@@ -89,7 +92,8 @@ module rk_mimo_trk_rate (
       wire [RATE_W-1:0] qpsk_rate = preset ? preset_rate[component*RATE_W+:RATE_W] :
           (exchange ? rate[component^4] : rate[component]);
       wire [RATE_W-1:0] skew_rate = (component == STEP_P) ? rate_p :
-          ((component == STEP_Q) ? rate_q : rate[component]);
+          ((component == STEP_Q) ? rate_q : ((component == STEP_A) ? rate_a :
+          ((component == STEP_B) ? rate_b : rate[component])));
       wire negate = (component == STEP_A) && negate_a;
       wire [RATE_W-1:0] base = qam16 ? (negate ? ~skew_rate : skew_rate) : qpsk_rate;
       wire base_one = negate && !rate_a_most_negative;

@@ -11,7 +11,8 @@ module rk_mimo_trk_turn #(
     input  wire                    sum_en,
     input  wire                    out_en,
     input  wire [       8*X_W-1:0] x,
-    input  wire [8*`RK_COEF_W-1:0] n,
+    input  wire [8*`RK_COEF_W-1:0] n_x,
+    input  wire [8*`RK_COEF_W-1:0] n_y,
     output reg  [     8*OUT_W-1:0] out
 );
 
@@ -38,7 +39,8 @@ module rk_mimo_trk_turn #(
       wire [SUM_W-1:0] sum;
       wire [SUM_W-1:0] carry;
 
-      // Form x(row, k) n(k, column) for k = 0 and 1, four real products per component
+      // Form x(row, k) n(k, column) for k = 0 and 1, four real products per component, with
+      // the inverse of the row
       for (product = 0; product < 4; product = product + 1) begin : g_product
         localparam K = product / 2;
         localparam X_IMAG = product % 2;
@@ -54,7 +56,7 @@ module rk_mimo_trk_turn #(
             .INVERT(INVERT ? 1 : 0)
         ) u_rows (
             .multiplicand(x[X_INDEX*X_W+:X_W]),
-            .multiplier  (n[N_INDEX*COEF_W+:COEF_W]),
+            .multiplier  ((ROW == 0) ? n_x[N_INDEX*COEF_W+:COEF_W] : n_y[N_INDEX*COEF_W+:COEF_W]),
             .rows        (terms[product*COEF_W*SUM_W+:COEF_W*SUM_W])
         );
       end

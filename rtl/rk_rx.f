@@ -60,6 +60,7 @@ rtl/rk_mimo_trk_preset.v
 rtl/rk_mimo_trk_rate.v
 rtl/rk_mimo_trk_rows.v
 rtl/rk_mimo_trk_turn.v
+rtl/rk_mimo_trk_frame.v
 rtl/rk_mul.v
 rtl/rk_rebeat.v
 rtl/rk_recip.v

@@ -287,6 +287,9 @@ module rk_rx #(
   wire                              sync_det_peak_valid;
   wire [                 TAG_W-1:0] sync_det_peak_tag;
   wire [                      25:0] sync_det_peak;
+  wire                              sync_det_frame_valid;
+  wire [                 TAG_W-1:0] sync_det_frame_tag;
+  wire [                      10:0] sync_det_frame;
   wire                              upd_busy;
   wire                              upd_update_event;
   wire [                       1:0] upd_h_valid;
@@ -658,6 +661,9 @@ module rk_rx #(
       .det_valid         (sync_det_valid),
       .det_confirm       (sync_det_confirm),
       .det_tag           (sync_det_tag),
+      .det_frame_valid   (sync_det_frame_valid),
+      .det_frame_tag     (sync_det_frame_tag),
+      .det_frame         (sync_det_frame),
       .w_wr_valid        (upd_w_wr_valid),
       .w_wr_entry        (upd_w_wr_entry),
       .w_wr_beat         (upd_w_wr_beat),
@@ -734,6 +740,9 @@ module rk_rx #(
       .det_peak_valid  (sync_det_peak_valid),
       .det_peak_tag    (sync_det_peak_tag),
       .det_peak        (sync_det_peak),
+      .det_frame_valid (sync_det_frame_valid),
+      .det_frame_tag   (sync_det_frame_tag),
+      .det_frame       (sync_det_frame),
       .freq_word       (sync_freq_word),
       .freq_tag        (sync_freq_tag),
       .freq_upd        (sync_freq_upd)

@@ -38,6 +38,9 @@ module rk_sync_freq #(
     output reg                     det_peak_valid,
     output reg  [   `RK_TAG_W-1:0] det_peak_tag,
     output reg  [            25:0] det_peak,
+    output reg                     det_frame_valid,
+    output reg  [   `RK_TAG_W-1:0] det_frame_tag,
+    output reg  [            10:0] det_frame,
     output wire [  `RK_FREQ_W-1:0] freq_word,
     output reg  [   `RK_TAG_W-1:0] freq_tag,
     output reg                     freq_upd
@@ -114,17 +117,22 @@ module rk_sync_freq #(
       .done       (peak_done),
       .done_tag   (peak_tag),
       .peak_re    (peak_re),
-      .peak_im    (peak_im)
+      .peak_im    (peak_im),
+      .frame_re   (),
+      .frame_im   ()
   );
 
   // Correlate the replayed training of a first detection
   wire        first_done;
   wire [25:0] first_re;
   wire [25:0] first_im;
+  wire [25:0] frame_re;
+  wire [25:0] frame_im;
 
   rk_sync_peak #(
       .SY         (SY),
-      .BLOCK_BEATS(BLOCK_BEATS)
+      .BLOCK_BEATS(BLOCK_BEATS),
+      .FRAME      (1)
   ) u_first_peak (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -139,7 +147,9 @@ module rk_sync_freq #(
       .done       (first_done),
       .done_tag   (),
       .peak_re    (first_re),
-      .peak_im    (first_im)
+      .peak_im    (first_im),
+      .frame_re   (frame_re),
+      .frame_im   (frame_im)
   );
 
   // The peak and the confirming result can come in either order
@@ -210,6 +220,79 @@ module rk_sync_freq #(
           normalize_re_reg <= {normalize_re_reg[25], normalize_re_reg[25:1]};
           normalize_im_reg <= {normalize_im_reg[25], normalize_im_reg[25:1]};
         end
+      end
+    end
+  end
+
+  // Normalize the frame correlation of a first detection like its peak
+  reg frame_busy_reg;
+  reg [25:0] frame_re_reg;
+  reg [25:0] frame_im_reg;
+  reg [TAG_W-1:0] frame_tag_reg;
+  reg frame_cross_reg;
+  reg frame_start_reg;
+
+  wire frame_re_fits = (&frame_re_reg[25:12]) | ~(|frame_re_reg[25:12]);
+  wire frame_im_fits = (&frame_im_reg[25:12]) | ~(|frame_im_reg[25:12]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frame_busy_reg  <= 1'b0;
+      frame_start_reg <= 1'b0;
+      frame_re_reg    <= 26'd0;
+      frame_im_reg    <= 26'd0;
+      frame_tag_reg   <= {TAG_W{1'b0}};
+      frame_cross_reg <= 1'b0;
+    end else begin
+      frame_start_reg <= 1'b0;
+      if (first_done) begin
+        frame_busy_reg  <= 1'b1;
+        frame_re_reg    <= frame_re;
+        frame_im_reg    <= frame_im;
+        frame_tag_reg   <= first_ref;
+        frame_cross_reg <= first_cross;
+      end else if (frame_busy_reg) begin
+        if (frame_re_fits && frame_im_fits) begin
+          frame_busy_reg  <= 1'b0;
+          frame_start_reg <= 1'b1;
+        end else begin
+          frame_re_reg <= {frame_re_reg[25], frame_re_reg[25:1]};
+          frame_im_reg <= {frame_im_reg[25], frame_im_reg[25:1]};
+        end
+      end
+    end
+  end
+
+  // Take the angle of the frame correlation to 2^-10 cycles
+  wire        frame_done;
+  wire [17:0] frame_angle;
+  // The bits below the rounding point are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [17:0] frame_rounded = frame_angle + 18'd128;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  rk_sync_cordic #(
+      .IN_W(13)
+  ) u_frame_angle (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(frame_start_reg),
+      .in_x (frame_re_reg[12:0]),
+      .in_y (frame_im_reg[12:0]),
+      .done (frame_done),
+      .angle(frame_angle)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      det_frame_valid <= 1'b0;
+      det_frame_tag <= {TAG_W{1'b0}};
+      det_frame <= 11'd0;
+    end else begin
+      det_frame_valid <= frame_done;
+      if (frame_done) begin
+        det_frame_tag <= frame_tag_reg;
+        det_frame <= {frame_cross_reg, frame_rounded[17:8]};
       end
     end
   end

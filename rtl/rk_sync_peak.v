@@ -4,8 +4,9 @@
 `include "rk_sync_tab.vh"
 
 module rk_sync_peak #(
-    parameter SY = 120,
-    parameter BLOCK_BEATS = 1
+    parameter SY          = 120,
+    parameter BLOCK_BEATS = 1,
+    parameter FRAME       = 0
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -20,7 +21,9 @@ module rk_sync_peak #(
     output reg              done,
     output reg  [      7:0] done_tag,
     output reg  [     25:0] peak_re,
-    output reg  [     25:0] peak_im
+    output reg  [     25:0] peak_im,
+    output wire [     25:0] frame_re,
+    output wire [     25:0] frame_im
 );
 
   localparam R_W = 8;
@@ -37,6 +40,8 @@ module rk_sync_peak #(
   localparam [1:0] LAST_BEAT = (BLOCK_BEATS == 4) ? 2'd3 : 2'd0;
   localparam [479:0] DIFF_X = `RK_SYNC_PEAK_X;
   localparam [479:0] DIFF_Y = `RK_SYNC_PEAK_Y;
+  localparam [479:0] FRAME_CODES = `RK_SYNC_FRAME;
+  localparam FRAME_LEVELS = 4;
 
   localparam [1:0] IDLE = 2'd0;
   localparam [1:0] SKIP = 2'd1;
@@ -53,6 +58,17 @@ module rk_sync_peak #(
       for (step = 0; step < STEPS; step = step + 1) begin
         n = LANES * step + lane + LAG;
         if (n < 240) lane_codes[step*2+:2] = codes[n*2+:2];
+      end
+    end
+  endfunction
+
+  // Codes of one lane of the frame angle, lane j of step c holding training symbol 16c + j
+  function [2*STEPS-1:0] frame_lane_codes;
+    input integer lane;
+    integer step;
+    begin
+      for (step = 0; step < STEPS; step = step + 1) begin
+        frame_lane_codes[step*2+:2] = FRAME_CODES[(LANES*step+lane)*2+:2];
       end
     end
   endfunction
@@ -333,5 +349,151 @@ module rk_sync_peak #(
       peak_im <= next_im;
     end
   end
+
+  // Correlate the two outputs of every training symbol for the frame angle
+  // Output Y is turned by T_X conj(T_Y) / 2, or by its conjugate when crossed, so that each term is
+  // o_X conj(o_Y) conj(T_X') T_Y' / 2. The sum is doubled on the way out.
+  generate
+    if (FRAME == 1) begin : g_frame
+      reg [LANES*2*R_W-1:0] frame_x_reg;
+      reg [LANES*2*(R_W+1)-1:0] frame_y_reg;
+      reg [LANES*4*PRODUCT_W-1:0] frame_product_reg;
+      reg [LANES*2*TERM_W-1:0] frame_term_reg;
+
+      for (n = 0; n < LANES; n = n + 1) begin : g_frame_lane
+        localparam [2*STEPS-1:0] CODES = frame_lane_codes(n);
+        wire [ENTRY_W-1:0] entry = head[({1'b0, fine_reg}+n)*ENTRY_W+:ENTRY_W];
+        wire [1:0] matched_code = CODES[step_reg*2+:2];
+        wire [1:0] code = watch_cross ? 2'd0 - matched_code : matched_code;
+        wire signed [R_W:0] oy_re = {entry[R_W+R_W-1], entry[R_W+:R_W]};
+        wire signed [R_W:0] oy_im = {entry[R_W-1], entry[0+:R_W]};
+        reg signed [R_W:0] turned_re;
+        reg signed [R_W:0] turned_im;
+
+        always @(*) begin
+          case (code)
+            2'd0: begin
+              turned_re = oy_re;
+              turned_im = oy_im;
+            end
+            2'd1: begin
+              turned_re = -oy_im;
+              turned_im = oy_re;
+            end
+            2'd2: begin
+              turned_re = -oy_re;
+              turned_im = -oy_im;
+            end
+            default: begin
+              turned_re = oy_im;
+              turned_im = -oy_re;
+            end
+          endcase
+        end
+
+        // Register the multiplier inputs, output X cleared outside the pass
+        always @(posedge clk) begin
+          frame_x_reg[n*2*R_W+:2*R_W] <= (state_reg == RUN) ? entry[2*R_W+:2*R_W] :
+              {(2 * R_W) {1'b0}};
+          frame_y_reg[n*2*(R_W+1)+:2*(R_W+1)] <= {turned_re, turned_im};
+        end
+
+        // Multiply
+        wire signed [R_W-1:0] ox_re = frame_x_reg[n*2*R_W+R_W+:R_W];
+        wire signed [R_W-1:0] ox_im = frame_x_reg[n*2*R_W+:R_W];
+        wire signed [R_W:0] ty_re = frame_y_reg[n*2*(R_W+1)+(R_W+1)+:R_W+1];
+        wire signed [R_W:0] ty_im = frame_y_reg[n*2*(R_W+1)+:R_W+1];
+        wire signed [PRODUCT_W-1:0] rr = ox_re * ty_re;
+        wire signed [PRODUCT_W-1:0] ii = ox_im * ty_im;
+        wire signed [PRODUCT_W-1:0] ir = ox_im * ty_re;
+        wire signed [PRODUCT_W-1:0] ri = ox_re * ty_im;
+
+        always @(posedge clk) begin
+          frame_product_reg[n*4*PRODUCT_W+:4*PRODUCT_W] <= {rr, ii, ir, ri};
+        end
+
+        // Form o_X conj(o_Y)
+        wire signed [PRODUCT_W-1:0] p_rr = frame_product_reg[n*4*PRODUCT_W+3*PRODUCT_W+:PRODUCT_W];
+        wire signed [PRODUCT_W-1:0] p_ii = frame_product_reg[n*4*PRODUCT_W+2*PRODUCT_W+:PRODUCT_W];
+        wire signed [PRODUCT_W-1:0] p_ir = frame_product_reg[n*4*PRODUCT_W+PRODUCT_W+:PRODUCT_W];
+        wire signed [PRODUCT_W-1:0] p_ri = frame_product_reg[n*4*PRODUCT_W+:PRODUCT_W];
+
+        always @(posedge clk) begin
+          frame_term_reg[n*2*TERM_W+TERM_W+:TERM_W] <= p_rr + p_ii;
+          frame_term_reg[n*2*TERM_W+:TERM_W] <= p_ir - p_ri;
+        end
+      end
+
+      // Add the 16 terms, one level per stage
+      for (level = 0; level < FRAME_LEVELS; level = level + 1) begin : g_frame_tree
+        localparam NEXT = LANES >> (level + 1);
+        localparam IN_W = TERM_W + level;
+        localparam OUT_W = IN_W + 1;
+        wire [2*NEXT*2*IN_W-1:0] terms;
+        reg  [ NEXT*2*OUT_W-1:0] sum_reg;
+
+        if (level == 0) begin : g_first
+          assign terms = frame_term_reg;
+        end else begin : g_next
+          assign terms = g_frame_tree[level-1].sum_reg;
+        end
+
+        for (n = 0; n < NEXT; n = n + 1) begin : g_node
+          wire signed [IN_W-1:0] left_re = terms[(2*n)*2*IN_W+IN_W+:IN_W];
+          wire signed [IN_W-1:0] left_im = terms[(2*n)*2*IN_W+:IN_W];
+          wire signed [IN_W-1:0] right_re = terms[(2*n+1)*2*IN_W+IN_W+:IN_W];
+          wire signed [IN_W-1:0] right_im = terms[(2*n+1)*2*IN_W+:IN_W];
+
+          always @(posedge clk) begin
+            sum_reg[n*2*OUT_W+OUT_W+:OUT_W] <= left_re + right_re;
+            sum_reg[n*2*OUT_W+:OUT_W] <= left_im + right_im;
+          end
+        end
+      end
+
+      // Wait one stage more to meet the step controls of the peak tree
+      localparam FRAME_STEP_W = TERM_W + FRAME_LEVELS;
+      reg [2*FRAME_STEP_W-1:0] frame_step_reg;
+      reg signed [SUM_W-1:0] frame_acc_re_reg;
+      reg signed [SUM_W-1:0] frame_acc_im_reg;
+      reg signed [SUM_W-2:0] frame_re_reg;
+      reg signed [SUM_W-2:0] frame_im_reg;
+
+      always @(posedge clk) begin
+        frame_step_reg <= g_frame_tree[FRAME_LEVELS-1].sum_reg;
+      end
+
+      wire signed [FRAME_STEP_W-1:0] frame_step_re = frame_step_reg[FRAME_STEP_W+:FRAME_STEP_W];
+      wire signed [FRAME_STEP_W-1:0] frame_step_im = frame_step_reg[0+:FRAME_STEP_W];
+      wire signed [SUM_W-1:0] frame_wide_re = {
+        {(SUM_W - FRAME_STEP_W) {frame_step_re[FRAME_STEP_W-1]}}, frame_step_re
+      };
+      wire signed [SUM_W-1:0] frame_wide_im = {
+        {(SUM_W - FRAME_STEP_W) {frame_step_im[FRAME_STEP_W-1]}}, frame_step_im
+      };
+      wire signed [SUM_W-1:0] frame_next_re = step_first ? frame_wide_re :
+          frame_acc_re_reg + frame_wide_re;
+      wire signed [SUM_W-1:0] frame_next_im = step_first ? frame_wide_im :
+          frame_acc_im_reg + frame_wide_im;
+
+      always @(posedge clk) begin
+        if (step_valid) begin
+          frame_acc_re_reg <= frame_next_re;
+          frame_acc_im_reg <= frame_next_im;
+        end
+        if (step_valid && step_last) begin
+          frame_re_reg <= frame_next_re[SUM_W-2:0];
+          frame_im_reg <= frame_next_im[SUM_W-2:0];
+        end
+      end
+
+      // The sum of 240 terms fits 24 bits, so the doubled value fits the port
+      assign frame_re = {frame_re_reg, 1'b0};
+      assign frame_im = {frame_im_reg, 1'b0};
+    end else begin : g_no_frame
+      assign frame_re = 26'd0;
+      assign frame_im = 26'd0;
+    end
+  endgenerate
 
 endmodule

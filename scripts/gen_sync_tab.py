@@ -39,6 +39,19 @@ def differential_codes(pol, lag=1):
     return codes
 
 
+def frame_codes():
+    # Code r stands for j^r = T_X[n] conj(T_Y[n]) / 2, the turn of output Y against output X in the frame angle
+    x_pairs = symbols("X")
+    y_pairs = symbols("Y")
+    codes = []
+    for n in range(TRAIN_SYMBOLS):
+        a = complex(level(x_pairs[n][0]), level(x_pairs[n][1]))
+        b = complex(level(y_pairs[n][0]), level(y_pairs[n][1]))
+        d = a * b.conjugate() / 2
+        codes.append({1: 0, 1j: 1, -1: 2, -1j: 3}[complex(round(d.real), round(d.imag))])
+    return codes
+
+
 def reference_codes(pol):
     pairs = symbols(pol)
     refs = [pairs[0], pairs[120]] + pairs[240:240 + 126]
@@ -54,6 +67,7 @@ def tables():
         ("RK_SYNC_DIFF_Y", packed(differential_codes("Y"), 2)),
         ("RK_SYNC_PEAK_X", packed(differential_codes("X", PEAK_LAG), 2)),
         ("RK_SYNC_PEAK_Y", packed(differential_codes("Y", PEAK_LAG), 2)),
+        ("RK_SYNC_FRAME", packed(frame_codes(), 2)),
         ("RK_SYNC_REF_X", packed(reference_codes("X"), 2)),
         ("RK_SYNC_REF_Y", packed(reference_codes("Y"), 2)),
     ]

@@ -19,6 +19,9 @@ module rk_sync_chk #(
     input logic       det_confirm,
     input logic       det_drop,
     input logic       det_peak_valid,
+    input logic [7:0] det_peak_tag,
+    input logic       det_frame_valid,
+    input logic [7:0] det_frame_tag,
     input logic       exchange_valid
 );
 
@@ -92,6 +95,27 @@ module rk_sync_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) det_peak_valid |=> !det_peak_valid)
   else $error("rk_sync: det_peak_valid longer than one cycle");
 
+  // Every blind response follows the peak of its own detection, once
+  logic       response_open;
+  logic [7:0] response_tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      response_open <= 1'b0;
+      response_tag  <= 8'd0;
+    end else if (det_peak_valid) begin
+      response_open <= 1'b1;
+      response_tag  <= det_peak_tag;
+    end else if (det_frame_valid) begin
+      response_open <= 1'b0;
+    end
+  end
+
+  response_after_peak :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      det_frame_valid |-> response_open && det_frame_tag == response_tag)
+  else $error("rk_sync: blind response without the peak of its detection");
+
   exchange_with_first :
   assert property (@(posedge clk) disable iff (!rst_n)
       exchange_valid |-> det_valid && !det_confirm)
@@ -117,6 +141,9 @@ bind rk_sync rk_sync_chk #(
     .frame_miss_event(frame_miss_event),
     .frame_loss_event(frame_loss_event),
     .freq_upd        (freq_upd),
+    .det_peak_tag    (det_peak_tag),
+    .det_frame_valid (det_frame_valid),
+    .det_frame_tag   (det_frame_tag),
     .det_valid       (det_valid),
     .det_sym         (det_sym),
     .det_confirm     (det_confirm),

@@ -289,21 +289,25 @@ def qam16_second_order(sums, r_re, r_im, w_re, w_im, freeze, trk_shift):
     return u_re, u_im, w_re, w_im
 
 
-def matrix_product(a_re, a_im, b_re, b_im):
-    """Exact 2x2 complex product A B, (re, im) of shape (4,) in the order xx xy yx yy."""
+def matrix_product(a_re, a_im, b_re, b_im, by_re=None, by_im=None):
+    """Exact 2x2 complex product A B, (re, im) of shape (4,) in the order xx xy yx yy.
+
+    With ``by_re``/``by_im`` row y of A takes that matrix in place of B.
+    """
     a_re = [int(v) for v in fixed.as_int(a_re)]
     a_im = [int(v) for v in fixed.as_int(a_im)]
-    b_re = [int(v) for v in fixed.as_int(b_re)]
-    b_im = [int(v) for v in fixed.as_int(b_im)]
+    rights = [(b_re, b_im), (b_re, b_im) if by_re is None else (by_re, by_im)]
     out_re = np.zeros(ENTRIES, dtype=np.int64)
     out_im = np.zeros(ENTRIES, dtype=np.int64)
     for row in range(2):
+        r_re = [int(v) for v in fixed.as_int(rights[row][0])]
+        r_im = [int(v) for v in fixed.as_int(rights[row][1])]
         for column in range(2):
             entry = 2 * row + column
             for k in range(2):
                 left, right = 2 * row + k, 2 * k + column
-                out_re[entry] += a_re[left] * b_re[right] - a_im[left] * b_im[right]
-                out_im[entry] += a_re[left] * b_im[right] + a_im[left] * b_re[right]
+                out_re[entry] += a_re[left] * r_re[right] - a_im[left] * r_im[right]
+                out_im[entry] += a_re[left] * r_im[right] + a_im[left] * r_re[right]
     return out_re, out_im
 
 
@@ -327,55 +331,72 @@ def preset_inverse(m_re, m_im):
     return n_re, n_im
 
 
-def preset_matrix(r_re, r_im, n_re, n_im):
-    """Preset accumulator sat_20(rnd_6(R N)) from an applied matrix R and the inverse N."""
-    full_re, full_im = matrix_product(r_re, r_im, n_re, n_im)
+def preset_matrix(r_re, r_im, n_re, n_im, ny_re=None, ny_im=None):
+    """Preset accumulator sat_20(rnd_6(R N)) from an applied matrix R and the inverse N (row y by N_y if given)."""
+    full_re, full_im = matrix_product(r_re, r_im, n_re, n_im, ny_re, ny_im)
     return fixed.rsat(full_re, PRESET_SHIFT, TRK_W), fixed.rsat(full_im, PRESET_SHIFT, TRK_W)
 
 
-def preset_rate(w_re, w_im, n_re, n_im):
-    """Turned rate sat_24(rnd_12(W N))."""
-    full_re, full_im = matrix_product(w_re, w_im, n_re, n_im)
+def preset_rate(w_re, w_im, n_re, n_im, ny_re=None, ny_im=None):
+    """Turned rate sat_24(rnd_12(W N)), row y by N_y if given."""
+    full_re, full_im = matrix_product(w_re, w_im, n_re, n_im, ny_re, ny_im)
     return fixed.rsat(full_re, PRESET_RATE_SHIFT, RATE_W), fixed.rsat(full_im, PRESET_RATE_SHIFT, RATE_W)
 
 
-# The frame of the blind response at the training is specified (doc/mimo.rst, "Preset at a training-derived
-# swap") and modelled, but rk_sync does not measure it and the RTL does not apply it yet
-PRESET_FRAME = False
+# The preset is taken in the frame of the blind response G that rk_sync measures at the training
+PRESET_FRAME = True
 FRAME_C = np.floor(4096 * np.cos(2 * np.pi * np.arange(256) / 1024) + 0.5).astype(np.int64)
 FRAME_S = np.floor(4096 * np.sin(2 * np.pi * np.arange(256) / 1024) + 0.5).astype(np.int64)
 
 
-def frame_turn(v_re, v_im, angle, width):
-    """``v`` turned forward by ``angle`` (2^-10 cycles) with the rotation table of rk_cpr, to ``width`` bits."""
+def frame_unit(angle):
+    """exp(j 2 pi angle / 1024) as (c, s) with 12 fraction bits, from the rotation table and quarter turns of rk_cpr."""
     a = int(angle) & 1023
-    re, im = int(v_re), int(v_im)
-    for _ in range(a >> 8):
-        re, im = fixed.sat(-im, width), re
     c, s = int(FRAME_C[a & 255]), int(FRAME_S[a & 255])
-    return fixed.rsat(re * c - im * s, 12, width), fixed.rsat(re * s + im * c, 12, width)
+    for _ in range(a >> 8):
+        c, s = -s, c
+    return c, s
 
 
-def preset_frame(q_re, q_im, crossed, angle, width):
-    """G_s^-1 Q G of a preset matrix or QPSK rate, for the pairing and angle that rk_sync measured."""
-    q_re = [int(v) for v in fixed.as_int(q_re)]
-    q_im = [int(v) for v in fixed.as_int(q_im)]
-    out = [(q_re[e], q_im[e]) for e in range(ENTRIES)]
+def frame_turn(v_re, v_im, unit, width):
+    """``v`` times the unit vector ``unit``, rounded by 12 bits and saturated to ``width`` bits."""
+    c, s = unit
+    v_re, v_im = int(v_re), int(v_im)
+    return int(fixed.rsat(v_re * c - v_im * s, 12, width)), int(fixed.rsat(v_re * s + v_im * c, 12, width))
+
+
+def frame_inverse(n_re, n_im, crossed, angle):
+    """Inverses (N_x, N_y) of rows x and y of the preset products, so that R N_row gives G_s^-1 (R N) G.
+
+    Four components of N are turned, N_xx and N_yx forward by the angle and N_xy and N_yy back by it.
+    Returns (nx_re, nx_im, ny_re, ny_im).
+    """
+    plus = frame_unit(angle)
+    minus = (plus[0], -plus[1])
+    n = [(int(n_re[e]), int(n_im[e])) for e in range(ENTRIES)]
+    t_xx = frame_turn(*n[XX], plus, 14)
+    t_yx = frame_turn(*n[YX], plus, 14)
+    t_xy = frame_turn(*n[XY], minus, 14)
+    t_yy = frame_turn(*n[YY], minus, 14)
     if crossed:
-        out[XX], out[YY] = (q_re[XY], q_im[XY]), (q_re[YX], q_im[YX])
-        out[XY] = frame_turn(q_re[XX], q_im[XX], angle, width)
-        out[YX] = frame_turn(q_re[YY], q_im[YY], -angle, width)
+        rows = ([n[XY], t_xx, n[YY], t_yx], [t_xy, n[XX], t_yy, n[YX]])
     else:
-        out[XY] = frame_turn(q_re[XY], q_im[XY], -angle, width)
-        out[YX] = frame_turn(q_re[YX], q_im[YX], angle, width)
-    return (np.array([v[0] for v in out], dtype=np.int64), np.array([v[1] for v in out], dtype=np.int64))
+        rows = ([n[XX], t_xy, n[YX], t_yy], [t_xx, n[XY], t_yx, n[YY]])
+    out = []
+    for row in rows:
+        out += [np.array([v[0] for v in row], dtype=np.int64), np.array([v[1] for v in row], dtype=np.int64)]
+    return tuple(out)
 
 
-def preset_frame_skew(w_re, w_im, crossed, angle):
-    """16QAM skew rate moved to G_s^-1 W G_s: the off-diagonal component turns, the diagonal holds."""
+def frame_skew(w_re, w_im, crossed, angle):
+    """16QAM skew rate moved to G_s^-1 W G_s: the off-diagonal component turns back by the angle, or
+    forward when crossed, and the diagonal holds."""
+    unit = frame_unit(angle)
+    if not crossed:
+        unit = (unit[0], -unit[1])
     w_re = fixed.as_int(w_re).copy()
     w_im = fixed.as_int(w_im).copy()
-    w_re[XY], w_im[XY] = frame_turn(w_re[XY], w_im[XY], angle if crossed else -angle, RATE_W)
+    w_re[XY], w_im[XY] = frame_turn(w_re[XY], w_im[XY], unit, RATE_W)
     return w_re, w_im
 
 
@@ -445,9 +466,9 @@ class Mimo:
         self.rate_re, self.rate_im = rate_zero()
         self.store = [None] * PRESET_STORE
         self.captured = None
-        self.frame = None
         self.preset_acc = None
         self.preset_rate = None
+        self.preset_skew = None
         self.powers = []
         self.blocks = 0
         self.eq_lock = False
@@ -493,14 +514,18 @@ class Mimo:
         ``frame`` is the blind response that rk_sync measured, (crossed, angle), or None.
         """
         tag = int(tag) & 0xFF
-        self.frame = frame if PRESET_FRAME else None
         entry = self.store[tag % PRESET_STORE]
         inverse = None
         if entry is not None and entry[0] == tag:
             inverse = preset_inverse(entry[1], entry[2])
-        self.captured = None if inverse is None or (PRESET_FRAME and frame is None) else (tag, inverse)
+        self.captured = None
+        if inverse is not None and not PRESET_FRAME:
+            self.captured = (tag, inverse + inverse, None)
+        elif inverse is not None and frame is not None:
+            self.captured = (tag, frame_inverse(*inverse, *frame), frame)
         self.preset_acc = None
         self.preset_rate = None
+        self.preset_skew = None
 
     def commit(self, tag, qam16, scale):
         self.commits.add(tag, (bool(qam16), scale))
@@ -538,14 +563,11 @@ class Mimo:
                 turned_rate = self.preset_rate
                 preset = True
 
-                # Take the preset in the frame of the new weights
-                if self.frame is not None:
-                    crossed, angle = self.frame
-                    self.acc_re, self.acc_im = preset_frame(self.acc_re, self.acc_im, crossed, angle, TRK_W)
-                    if turned_rate is not None and not self.qam16:
-                        turned_rate = preset_frame(*turned_rate, crossed, angle, RATE_W)
-                    elif self.qam16:
-                        self.rate_re, self.rate_im = preset_frame_skew(self.rate_re, self.rate_im, crossed, angle)
+                # Move the 16QAM skew rate into the frame of the new weights
+                if self.qam16 and self.preset_skew is not None:
+                    skew_re, skew_im = self.preset_skew
+                    self.rate_re[XY] = skew_re[XY]
+                    self.rate_im[[XX, XY, YY]] = skew_im[[XX, XY, YY]]
             else:
                 self.acc_re, self.acc_im = trk_identity()
             self.slots_re[...] = 0
@@ -553,6 +575,7 @@ class Mimo:
             self.captured = None
             self.preset_acc = None
             self.preset_rate = None
+            self.preset_skew = None
             exchange = False
 
         # Exchange the tracker rows with their pending updates
@@ -608,6 +631,8 @@ class Mimo:
         self.slots_im[slot] = u_im
         if self.captured is not None and (self.captured[0] + PRESET_AHEAD - PRESET_RATE_BACK - tag) % 256 == 0:
             self.preset_rate = preset_rate(self.rate_re, self.rate_im, *self.captured[1])
+            if self.captured[2] is not None:
+                self.preset_skew = frame_skew(self.rate_re, self.rate_im, *self.captured[2])
 
         # Evaluate the lock window
         lock_x = lock_error(zx_re, zx_im, self.qam16)

@@ -19,7 +19,18 @@ def hest_run():
     model = chain.Chain(cfg={"upd_cfg_hest_en": 1}, cd_bank0=(zeros, zeros), cd_bank1=coefficients,
                         record=("cdc", "mimo", "status"))
     events = [dict(at=0, kind="commit", tag=0, values={}), dict(at=0, kind="cd_swap", tag=0)]
+
+    # Keep the blind response that each capture takes
+    captures = []
+    take = model.mimo.capture
+
+    def capture(tag, frame=None):
+        captures.append((tag, frame))
+        take(tag, frame)
+
+    model.mimo.capture = capture
     records = model.run(*tx.adc, events=events)
+    records["captures"] = captures
     print(f"hest: {len(records['status'])} blocks", flush=True)
     return records
 
@@ -91,12 +102,17 @@ def test_training_swap_presets_tracker(hest_run):
     print(f"hest: training block at index {start}, lock at {first}, swap at {swap}")
     assert status[swap]["mimo_swap_done"] and status[swap]["tag"] == (ref + hest.EP_HEST) & 0xFF
 
-    # Expect the matrix of the block four tags back, turned by the inverse of the training matrix
+    # Expect the matrix of the block four tags back, turned by the inverse of the training matrix in the
+    # frame of the blind response
     blocks = hest_run["mimo"]
     inverse = mimo.preset_inverse(blocks[start]["trk_re"], blocks[start]["trk_im"])
     assert inverse is not None
+    frame = [frame for tag, frame in hest_run["captures"] if tag == ref][-1]
+    print(f"hest: blind response of the training {frame}")
+    assert frame is not None
+    rows = mimo.frame_inverse(*inverse, *frame)
     back = blocks[swap - mimo.PRESET_BACK]
-    expected = mimo.trk_matrix(*mimo.preset_matrix(back["trk_re"], back["trk_im"], *inverse))
+    expected = mimo.trk_matrix(*mimo.preset_matrix(back["trk_re"], back["trk_im"], *rows))
     print(f"hest: tracker at the swap {blocks[swap]['trk_re'].tolist()} {blocks[swap]['trk_im'].tolist()}")
     assert blocks[swap]["trk_re"].tolist() == expected[0].tolist()
     assert blocks[swap]["trk_im"].tolist() == expected[1].tolist()

@@ -348,21 +348,38 @@ def test_second_order_exchange_trades_the_rate():
 
 
 def test_preset_frame_turns_in_the_frame_of_the_new_weights():
-    # G^-1 Q G for matched outputs at phases 0.7 and -1.9 rad, and for crossed outputs after the row exchange
+    # G_s^-1 R N G for matched outputs at phases 0.7 and -1.9 rad, and for crossed outputs after the row exchange
     rng = np.random.default_rng(7)
-    q = rng.normal(0, 2 ** 17, (2, 2)) + 1j * rng.normal(0, 2 ** 17, (2, 2))
-    q_re = np.round(q.real).astype(np.int64).ravel()
-    q_im = np.round(q.imag).astype(np.int64).ravel()
+    turn = np.exp(1j * 0.9)
+    r = np.array([[np.cos(0.5), np.sin(0.5) * turn], [-np.sin(0.5) / turn, np.cos(0.5)]]) * 0.95
+    r_re = np.round(4096 * r.real).astype(np.int64).ravel()
+    r_im = np.round(4096 * r.imag).astype(np.int64).ravel()
+    n = rng.normal(0, 0.5, (2, 2)) + 1j * rng.normal(0, 0.5, (2, 2))
+    n_re = np.round(4096 * n.real).astype(np.int64).ravel()
+    n_im = np.round(4096 * n.imag).astype(np.int64).ravel()
+    product = (r_re + 1j * r_im).reshape(2, 2) @ (n_re + 1j * n_im).reshape(2, 2) / 64
+    w = rng.normal(0, 2 ** 20, 4) + 1j * rng.normal(0, 2 ** 20, 4)
+    w_re = np.round(w.real).astype(np.int64)
+    w_im = np.round(w.imag).astype(np.int64)
     alpha, beta = 0.7, -1.9
     angle = int(round((alpha - beta) / (2 * np.pi) * 1024)) % 1024
     delta = 2 * np.pi * angle / 1024
     matched = np.diag([np.exp(1j * alpha), np.exp(1j * (alpha - delta))])
     crossed = np.array([[0, np.exp(1j * alpha)], [np.exp(1j * (alpha - delta)), 0]])
     for flag, g in ((False, matched), (True, crossed)):
-        expected = np.linalg.inv(g[::-1] if flag else g) @ (q_re + 1j * q_im).reshape(2, 2) @ g
-        out_re, out_im = mimo.preset_frame(q_re, q_im, flag, angle, mimo.TRK_W)
+        g_s = g[::-1] if flag else g
+        expected = np.linalg.inv(g_s) @ product @ g
+        rows = mimo.frame_inverse(n_re, n_im, flag, angle)
+        out_re, out_im = mimo.preset_matrix(r_re, r_im, *rows)
         error = np.max(np.abs(out_re + 1j * out_im - expected.ravel()))
         print(f"mimo: preset frame {'crossed' if flag else 'matched'} within {error:.2f} LSB", flush=True)
 
-        # The table holds 12 fraction bits, so allow 2^-13 of the unit matrix of 18 fraction bits
-        assert error < 32
+        # Each turned component of N is rounded to 12 fraction bits, so allow 2^-11 of the unit at 18
+        assert error < 128
+
+        # The skew rate turns only its off-diagonal component
+        skew = np.array([[1j * w[0], w[1]], [-np.conj(w[1]), 1j * w[3]]])
+        moved = np.linalg.inv(g_s) @ skew @ g_s
+        skew_re, skew_im = mimo.frame_skew(w_re, w_im, flag, angle)
+        assert abs(skew_re[mimo.XY] + 1j * skew_im[mimo.XY] - moved[0, 1]) < 2 ** 9
+        assert np.array_equal(skew_im[[mimo.XX, mimo.YY]], w_im[[mimo.XX, mimo.YY]])

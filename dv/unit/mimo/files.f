@@ -24,5 +24,6 @@ rtl/rk_ram.v
 rtl/rk_mimo_trk_rate.v
 rtl/rk_mimo_trk_rows.v
 rtl/rk_mimo_trk_turn.v
+rtl/rk_mimo_trk_frame.v
 rtl/rk_mimo.v
 dv/checkers/rk_mimo_chk.sv

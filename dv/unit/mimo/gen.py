@@ -19,7 +19,8 @@ HEAD = ["valid", "beat", "tag", "swap_pend", "swap_tag", "commit_pend", "commit_
         "cfg_qam16", "cfg_scale", "freeze", "trk_shift", "thresh", "wr_valid", "wr_entry",
         "wr_beat", "one_valid", "one_bin", "one_entry", "one_re", "one_im", "rd_valid",
         "rd_entry", "rd_beat", "tap_valid", "tap_bin", "tap_entry", "rst_n", "exchange_valid",
-        "exchange_tag", "swap_train", "det_valid", "det_confirm", "det_tag"]
+        "exchange_tag", "swap_train", "det_valid", "det_confirm", "det_tag",
+        "frame_valid", "frame_tag", "frame"]
 COL = {name: i for i, name in enumerate(HEAD)}
 
 TRACK_BLOCKS = 200
@@ -32,11 +33,15 @@ TONE_BINS = (20, 100, 140, 230)
 TONE_AMPLITUDE = 8000
 RESET_CYCLES = 8
 
-# The preset case reports the training at block 100, swaps in the tracker matrix of that block as the
-# weights on its training swap at block 164, and later makes a training swap with no capture held.
+# The preset case reports the training at block 100 and its blind response G after block 130, swaps in
+# G^-1 times the tracker matrix of that block as the weights on its training swap at block 164, and
+# later makes a training swap with no capture held. G is crossed, so it exchanges the outputs.
 PRESET_TRAINING = 100
 PRESET_REPORT = 110
 PRESET_CONFIRM = 130
+PRESET_RESPONSE = 130
+PRESET_CROSSED = True
+PRESET_ANGLE = 300
 PRESET_STALE = 120
 PRESET_STALE_REPORT = 190
 
@@ -64,13 +69,17 @@ def exchange(rng):
 
 
 def training_weights(plan, tags, training, trk_shift, thresh):
-    """Weights equal to the tracker matrix of the training block on every bin."""
+    """Weights G^-1 M on every bin, with M the tracker matrix of the training block and G its blind response."""
     model = mimo.Mimo(qam16=False, scale=0x55, trk_shift=trk_shift, eq_lock_thresh=thresh)
     for index in range(training + 1):
         result = model.process(tags[index], *plan[index][1])
-    w_re = np.repeat(result["trk_re"][:, None], 256, axis=1)
-    w_im = np.repeat(result["trk_im"][:, None], 256, axis=1)
-    print(f"gen: weights of the training swap set to the tracker matrix of block {training}")
+    matrix = (result["trk_re"] + 1j * result["trk_im"]).reshape(2, 2)
+    turn = np.exp(-2j * np.pi * PRESET_ANGLE / 1024)
+    response = np.array([[0, 1], [turn, 0]]) if PRESET_CROSSED else np.diag([1, turn])
+    weights = (np.linalg.inv(response) @ matrix).ravel()
+    w_re = np.repeat(np.round(weights.real).astype(np.int64)[:, None], 256, axis=1)
+    w_im = np.repeat(np.round(weights.imag).astype(np.int64)[:, None], 256, axis=1)
+    print(f"gen: weights of the training swap set to G^-1 times the tracker matrix of block {training}")
     return w_re, w_im
 
 
@@ -239,6 +248,12 @@ def main():
         row[COL["det_valid"]] = 1
         row[COL["det_confirm"]] = confirm
         row[COL["det_tag"]] = tags[training]
+    frame = (PRESET_CROSSED, PRESET_ANGLE)
+    if preset:
+        row = stim[in_cycle[PRESET_RESPONSE] + lat_t + 2]
+        row[COL["frame_valid"]] = 1
+        row[COL["frame_tag"]] = tags[PRESET_TRAINING]
+        row[COL["frame"]] = 1024 * int(frame[0]) + frame[1]
     stim[in_cycle[commit_block - 4]:in_cycle[commit_block] + 1, COL["commit_pend"]] = 1
     stim[in_cycle[commit_block - 4]:in_cycle[commit_block] + 1, COL["commit_tag"]] = tags[
         commit_block]
@@ -248,6 +263,9 @@ def main():
     # Row exchanges while tracking, inside the freeze and on the block of a swap, each requested
     # shortly before its block reaches the tracker, so the updates of earlier blocks are in flight
     exchanges = [TRACK_BLOCKS - 50, freeze_blocks[2], swap_second]
+    if preset:
+        # The crossed detection of the training asks for its exchange 32 blocks after its last block
+        exchanges[0] = PRESET_TRAINING + 2 + 32
     for block in exchanges:
         row = stim[in_cycle[block] + lat_t - 8]
         row[COL["exchange_valid"]] = 1
@@ -328,7 +346,7 @@ def main():
             model.swap(tags[index], train=index in train_swaps)
         for block, training, confirm in reports:
             if index == block + 1 and not confirm:
-                model.capture(tags[training])
+                model.capture(tags[training], frame=frame if training == PRESET_TRAINING else None)
         if index == commit_block:
             model.commit(tags[index], True, 0x56)
         if index in exchanges:

@@ -12,7 +12,7 @@ module tb_mimo #(
   localparam SY = 120 / BLOCK_BEATS;
   localparam LATENCY_T = (BLOCK_BEATS == 1) ? 26 : 32;
   localparam LATENCY_M = LATENCY_T + 5;
-  localparam HEAD = 33;
+  localparam HEAD = 36;
   localparam COLS = HEAD + 6 * BF;
   localparam MAX_CYCLES = 2400;
   localparam WATCHDOG = 20000;
@@ -51,6 +51,9 @@ module tb_mimo #(
   localparam C_DET_VALID = 30;
   localparam C_DET_CONFIRM = 31;
   localparam C_DET_TAG = 32;
+  localparam C_FRAME_VALID = 33;
+  localparam C_FRAME_TAG = 34;
+  localparam C_FRAME = 35;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -74,6 +77,9 @@ module tb_mimo #(
   logic det_valid = 1'b0;
   logic det_confirm = 1'b0;
   logic [7:0] det_tag = '0;
+  logic det_frame_valid = 1'b0;
+  logic [7:0] det_frame_tag = '0;
+  logic [10:0] det_frame = '0;
   logic w_wr_valid = 1'b0;
   logic [1:0] w_wr_entry = '0;
   logic [1:0] w_wr_beat = '0;
@@ -138,6 +144,9 @@ module tb_mimo #(
       .det_valid         (det_valid),
       .det_confirm       (det_confirm),
       .det_tag           (det_tag),
+      .det_frame_valid   (det_frame_valid),
+      .det_frame_tag     (det_frame_tag),
+      .det_frame         (det_frame),
       .w_wr_valid        (w_wr_valid),
       .w_wr_entry        (w_wr_entry),
       .w_wr_beat         (w_wr_beat),
@@ -231,6 +240,13 @@ module tb_mimo #(
     det_tag = stim[row][C_DET_TAG][7:0];
     if (det_valid) begin
       $display("tb_mimo: detection of tag %0d reported, confirm %0d", det_tag, det_confirm);
+    end
+    det_frame_valid = stim[row][C_FRAME_VALID][0];
+    det_frame_tag = stim[row][C_FRAME_TAG][7:0];
+    det_frame = stim[row][C_FRAME][10:0];
+    if (det_frame_valid) begin
+      $display("tb_mimo: blind response of tag %0d reported, crossed %0d angle %0d", det_frame_tag,
+               det_frame[10], det_frame[9:0]);
     end
     cfg_trk_shift = stim[row][C_SHIFT][3:0];
     cfg_eq_lock_thresh = stim[row][C_THRESH][15:0];

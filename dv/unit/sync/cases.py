@@ -7,7 +7,8 @@
 # placed at the given symbol count before the first frame. A swap exchanges the
 # outputs throughout, an exchange only up to the block at which the tracker would
 # exchange its rows after the first crossed training. Mixed frames carry both
-# outputs turned by 45 degrees, (X + Y) / sqrt(2) and (Y - X) / sqrt(2).
+# outputs turned by 45 degrees, (X + Y) / sqrt(2) and (Y - X) / sqrt(2). A phase in rad turns the
+# Y stream against the X stream before the outputs are exchanged.
 CASES = {
     "lock": dict(frame_sym=37, ref_tag=5, freq=1.5e9, frames=10,
                  training=[True] * 4 + [False] * 3 + [True] * 3),
@@ -26,6 +27,8 @@ CASES = {
                       false_copy=128 * 120 + 3000),
     "mixed": dict(frame_sym=55, ref_tag=3, freq=2.5e9, frames=4, training=[True] * 4, mixed=1),
     "conf_hold": dict(frame_sym=33, ref_tag=7, freq=-0.9e9, frames=4, training=[True] * 4, hold=(0, 60, 5)),
+    "phase": dict(frame_sym=44, ref_tag=5, freq=-1.1e9, frames=4, training=[True] * 4, exchange=True,
+                  phase=2.0),
     "conf_restart": dict(frame_sym=101, ref_tag=5, freq=1.9e9, frames=4, training=[True] * 4, restart=[0]),
 }
 
@@ -42,6 +45,9 @@ FINE_BOUND = 1000
 REPORT_LATENCY = 15
 # Cycles from det_valid of a first detection to its det_peak_valid, by BLOCK_BEATS
 PEAK_LATENCY = {1: 52, 4: 61}
+# Cycles from det_peak_valid to det_frame_valid, and the bound of the frame angle in 2^-10 cycles
+RESPONSE_LATENCY = 32
+RESPONSE_BOUND = 8
 
 
 def setting(case, key, default=None):

@@ -3,6 +3,7 @@
 
 import argparse
 import json
+import math
 import sys
 from pathlib import Path
 
@@ -193,7 +194,7 @@ def main():
         print(f"check: mixed trainings crossed in blocks {expect['mixed_crossed']}")
     want = expected_events(expect)
     seen = {"lock": [], "conf": [], "frame": [], "miss": [], "loss": [], "freq": [], "det": [], "drop": [],
-            "peak": [], "end": [], "exchange": []}
+            "peak": [], "end": [], "exchange": [], "response": []}
     for line in open(out / "events.txt"):
         fields = line.split()
         seen[fields[0]].append([int(v) for v in fields[1:]])
@@ -262,6 +263,28 @@ def main():
         if max(peak_latencies) > bound:
             failures.append(f"peak latency {max(peak_latencies)} over {bound}")
 
+    # Blind response of every peak, its pairing from the frame layout and its angle from the stimulus
+    print(f"check: {len(seen['response'])} blind responses for {len(seen['peak'])} peaks")
+    if len(seen["response"]) != len(seen["peak"]):
+        failures.append(f"{len(seen['response'])} blind responses for {len(seen['peak'])} peaks")
+    turn = expect.get("phase", 0.0) * 1024 / (2 * math.pi)
+    for tag, crossed, angle, _, cycle in seen["response"]:
+        peaks = [v[4] for v in seen["peak"] if v[0] == tag and v[4] < cycle]
+        if not peaks or cycle - max(peaks) > cases.RESPONSE_LATENCY:
+            failures.append(f"blind response for tag {tag} not within {cases.RESPONSE_LATENCY} cycles of its peak")
+            continue
+        # The report comes within 15 blocks of its training, well ahead of the exchange block
+        block = next(v[3] for v in seen["det"] if v[1] == tag and v[2] == 0)
+        exchanged = expect["exchange_block"] is not None and block < expect["exchange_block"]
+        want_crossed = int(bool(expect["swap"]) != exchanged)
+        error = (angle - (turn if want_crossed else -turn) + 512) % 1024 - 512
+        print(f"check: blind response tag {tag} crossed {crossed} angle {angle}, "
+              f"{cycle - max(peaks)} cycles after its peak, angle error {error:.1f}")
+        if crossed != want_crossed:
+            failures.append(f"blind response for tag {tag} crossed {crossed}, expected {want_crossed}")
+        if expect["mixed_end"] <= expect["start"] and abs(error) > cases.RESPONSE_BOUND:
+            failures.append(f"blind response angle {angle} for tag {tag} off by {error:.1f}")
+
     # Row exchanges requested on crossed trainings
     got_exchange = [v[0] for v in seen["exchange"]]
     print(f"check: exchange tags {got_exchange}, expected {want['exchange']}")
@@ -291,7 +314,7 @@ def main():
     mine = {"lock": got_lock, "conf": got_conf, "frame": len(seen["frame"]), "miss": len(seen["miss"]),
             "loss": len(seen["loss"]), "freq": [(v[0], v[1]) for v in seen["freq"]],
             "det": got_det, "drop": len(seen["drop"]), "peak": [tuple(v[:3]) for v in seen["peak"]],
-            "exchange": got_exchange}
+            "exchange": got_exchange, "response": [tuple(v[:3]) for v in seen["response"]]}
     for key in mine:
         if mine[key] != model[key]:
             failures.append(f"{key} differs from rk_model.sync: {mine[key]} against {model[key]}")

@@ -15,6 +15,7 @@ CONTENT = {
     "loss": (slice(0, 0), slice(0, 0), 1),
     "det": (slice(1, 4), slice(0, 0), 4),
     "peak": (slice(1, 4), slice(0, 0), 4),
+    "response": (slice(1, 4), slice(0, 0), 4),
     "drop": (slice(0, 0), slice(0, 0), 1),
     "exchange": (slice(1, 2), slice(0, 0), 2),
     "freq": (slice(1, 3), slice(0, 0), 3),

@@ -76,6 +76,12 @@ def main():
         streams["y"][ahead] = (y - x) / np.sqrt(2)
         print(f"gen: outputs mixed by 45 degrees up to symbol {mixed_end}")
 
+    # Turn the Y stream against the X stream
+    turn = cases.setting(name, "phase", 0.0)
+    if turn:
+        streams["y"] = streams["y"] * np.exp(1j * turn)
+        print(f"gen: Y stream turned by {turn} rad against X")
+
     # Level and offset change at frame starts, before the first frame they take the first entry
     position = np.arange(count)
     frame_of = np.clip((position - start) // FRAME, 0, frames - 1)
@@ -126,7 +132,7 @@ def main():
     expect = dict(start=start, frames=frames, training=case["training"], swap=swap, freq=offsets,
                   blocks=count // BLOCK, restarts=restarts, holds=holds,
                   false_copy=None if copy is None else start - copy, exchange_block=exchange_block,
-                  mixed_end=mixed_end)
+                  mixed_end=mixed_end, phase=turn)
     (out / "expect.json").write_text(json.dumps(expect))
     print(f"gen: wrote {beats} beats to {out}/in.hex")
     return 0

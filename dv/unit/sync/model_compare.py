@@ -21,7 +21,7 @@ def model_events(out, settings):
     model = model_sync.Sync(thresh=settings.THRESH, miss_limit=settings.MISS_LIMIT)
     lock = conf = False
     found = {"conf": [], "lock": [], "frame": 0, "miss": 0, "loss": 0, "freq": [], "det": [], "drop": 0, "peak": [],
-             "exchange": []}
+             "exchange": [], "response": []}
     for block in range(columns.shape[1] // BLOCK):
         part = slice(block * BLOCK, (block + 1) * BLOCK)
         result = model.process(block & 0xFF, *(columns[k][part] for k in range(4)),
@@ -42,6 +42,7 @@ def model_events(out, settings):
         if result["det_peak"] is not None:
             peak = result["det_peak"]
             found["peak"].append((int(peak["tag"]), *(int(v) for v in peak["peak"])))
+            found["response"].append((int(peak["tag"]), int(peak["frame"][0]), int(peak["frame"][1])))
         if result["exchange"] is not None:
             found["exchange"].append(int(result["exchange"]))
         if result["freq"] is not None:

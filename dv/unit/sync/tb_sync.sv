@@ -42,6 +42,9 @@ module tb_sync #(
   wire det_peak_valid;
   wire [7:0] det_peak_tag;
   wire [25:0] det_peak;
+  wire det_frame_valid;
+  wire [7:0] det_frame_tag;
+  wire [10:0] det_frame;
   wire [20:0] freq_word;
   wire [7:0] freq_tag;
   wire freq_upd;
@@ -102,6 +105,9 @@ module tb_sync #(
       .det_peak_valid  (det_peak_valid),
       .det_peak_tag    (det_peak_tag),
       .det_peak        (det_peak),
+      .det_frame_valid (det_frame_valid),
+      .det_frame_tag   (det_frame_tag),
+      .det_frame       (det_frame),
       .freq_word       (freq_word),
       .freq_tag        (freq_tag),
       .freq_upd        (freq_upd)
@@ -151,6 +157,12 @@ module tb_sync #(
                 peak_part(det_peak, 0), block_in, cycle);
         $display("tb_sync: detection peak tag %0d (%0d, %0d) at block %0d", det_peak_tag,
                  peak_part(det_peak, 13), peak_part(det_peak, 0), block_in);
+      end
+      if (det_frame_valid) begin
+        $fwrite(event_file, "response %0d %0d %0d %0d %0d\n", det_frame_tag, det_frame[10],
+                det_frame[9:0], block_in, cycle);
+        $display("tb_sync: blind response tag %0d crossed %0d angle %0d at block %0d",
+                 det_frame_tag, det_frame[10], det_frame[9:0], block_in);
       end
       if (exchange_valid) begin
         $fwrite(event_file, "exchange %0d %0d\n", exchange_tag, block_in);
