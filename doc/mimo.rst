@@ -364,7 +364,7 @@ Row x of ``Q`` and ``V`` then takes ``N_x`` in place of ``N``, and row y takes `
 
 The 16QAM rate is a skew matrix that acts from the left, so it moves to ``G_s^-1 W G_s``. Its diagonal components hold, and its off-diagonal component ``Wa + jWb`` becomes ``sat_24(rnd_12((Wa + jWb) u'))`` with ``u' = conj(u)`` when matched and ``u' = u`` when crossed. This turned rate is formed with ``V`` from the rate that the update of block ``s - 20`` leaves, and in 16QAM the update of block ``s`` uses its ``Wp``, ``Wq``, ``Wa`` and ``Wb`` in place of those of ``W(s')``, like ``V`` in QPSK. The rate steps of blocks ``s - 19`` to ``s - 1`` are then lost in both modes.
 
-A capture without ``G`` (a detection without a peak) takes no preset, because its estimate is dropped for want of a frequency word. ``G`` reaches rk_mimo after the peak, up to about 90 cycles after the detection report, and the inverse is turned 5 cycles after ``det_frame_valid`` for a capture of the same tag. ``Q`` and ``V`` are formed only from then on, so they wait for the next blocks with tags ``r + 60`` and ``r + 44``. At full width the first of these blocks can pass the tracker before ``G`` arrives. The swap at ``r + 576`` uses the products of blocks ``r + 572`` and ``r + 556``, formed long after ``G``, in both builds, while a swap at ``r + 64``, which only a unit test makes, takes the preset only if ``G`` arrives before block ``r + 44`` reaches the tracker.
+A capture without ``G`` (a detection without a peak) takes no preset, because its estimate is dropped for want of a frequency word. ``G`` reaches rk_mimo after the peak, at most 84 cycles (full width) or 93 cycles (reduced width) after the detection report, and the inverse is turned 5 cycles after ``det_frame_valid`` for a capture of the same tag. ``Q`` and ``V`` are formed only from then on, so they wait for the next blocks with tags ``r + 60`` and ``r + 44``. At full width the first of these blocks can pass the tracker before ``G`` arrives. The swap at ``r + 576`` uses the products of blocks ``r + 572`` and ``r + 556``, formed long after ``G``, in both builds, while a swap at ``r + 64``, which only a unit test makes, takes the preset only if ``G`` arrives before block ``r + 44`` reaches the tracker.
 
 The frame is modelled in ``rk_model.mimo`` (``frame_inverse`` and ``frame_skew``, checked against ``G_s^-1 R N G`` by ``test_preset_frame_turns_in_the_frame_of_the_new_weights``) and ``rk_model.sync`` (``frame_angle``, checked by ``test_frame_angle_measures_the_phase_between_the_outputs``), and the chain applies it (``PRESET_FRAME``).
 
