@@ -520,4 +520,4 @@ Results
    "Reduced width, ``qam16``", ``scripts/run_test.sh dv/unit/mimo 16 4 qam16``, "Pass (284 blocks exact, dispersion from 0.253 to 0.087)"
    "Full width, ``qam16``", ``scripts/run_test.sh dv/unit/mimo 160 1 qam16``, "Pass (same figures, ``t_*`` and ``m_*`` identical to the reduced build)"
    "Reduced width, ``preset``", ``scripts/run_test.sh dv/unit/mimo 16 4 preset``, "Pass (284 blocks exact, tracker preset in the crossed frame of ``G`` at block 164 and set to identity at block 254, dispersion 0.066 over the 8 blocks before the preset swap, 0.129 over the 8 from it on and 0.134 over the last 20 rotated blocks)"
-   "Full width, ``preset``", ``scripts/run_test.sh dv/unit/mimo 160 1 preset``, "Pass (same figures, ``t_*`` and ``m_*`` identical to the reduced build)"
+   "Full width, ``preset``", ``scripts/run_test.sh dv/unit/mimo 160 1 preset``, "Pass (same figures, ``t_*`` and ``m_*`` identical to the reduced build, with the preset in the frame of ``G``)"
