@@ -20,6 +20,7 @@ import rk_ber  # noqa: E402
 import rk_channel as channel  # noqa: E402
 import rk_float  # noqa: E402
 import rk_ideal  # noqa: E402
+from rk_model import hest  # noqa: E402
 
 MAX_REPORTS = 10
 COMMAND = re.compile(r"command (\w+) segment (\d+) tags ([0-9a-f]{6,8}) block (\d+) seen (\d+) at (\d+)")
@@ -1739,8 +1740,12 @@ def check_fold(out, lines, limit):
     print(f"fold pairs: {differ} of 1024 active weights differ from the model's training-derived bank", flush=True)
     ok &= differ == 0
 
-    # Folded sum of the weights read with the model's H, 2^-9 of identity
+    # Folded sum of the weights read with the model's H, 2^-9 of identity, with the timing turn taken out
     weights = read_weights(out / "weights.txt")
+    advance = int(model["all_advance"][chosen]) if "all_advance" in model else -1
+    if advance >= 0:
+        weights = weights * np.exp(-2j * np.pi * hest.timing_index(advance) / 1024.0)[:, None, None]
+        print(f"fold pairs: timing turn of the estimate taken out (report difference {advance})", flush=True)
     h = (model["all_h_re"][chosen] + 1j * model["all_h_im"][chosen]).reshape(256, 2, 2) / 4096.0
     products = weights @ h
     eye = np.eye(2)

@@ -747,7 +747,7 @@ def capture_estimates():
 
     def new_weights(h_re, h_im, previous_re, previous_im, **options):
         result = original(h_re, h_im, previous_re, previous_im, **options)
-        kept.append((current[0], np.array(h_re), np.array(h_im), result))
+        kept.append((current[0], np.array(h_re), np.array(h_im), result, options.get("advance")))
         return result
 
     chain.Chain._block = counted_block
@@ -882,7 +882,7 @@ def estimate_swaps(records, kept):
     """Block of the swap that carried the weights of each estimate, -1 for an estimate never swapped in."""
     swaps = [index for index, entry in enumerate(records["status"]) if entry["mimo_swap_done"]]
     blocks = []
-    for _, _, _, (w_re, w_im, _) in kept:
+    for _, _, _, (w_re, w_im, _), _ in kept:
         block = -1
         for index, (bank_re, bank_im) in zip(swaps, records["weights"][1:]):
             if np.array_equal(np.asarray(bank_re), w_re) and np.array_equal(np.asarray(bank_im), w_im):
@@ -901,7 +901,7 @@ def save_estimate(path, records, kept):
         np.savez_compressed(path, swap_block=-1)
         return -1
     swaps, blocks = estimate_swaps(records, kept)
-    _, h_re, h_im, (w_re, w_im, flags) = kept[-1]
+    _, h_re, h_im, (w_re, w_im, flags), _ = kept[-1]
     np.savez_compressed(path, swap_block=blocks[-1], h_re=h_re, h_im=h_im, w_re=w_re, w_im=w_im, flags=flags,
                         all_formed=np.array([entry[0] for entry in kept]), all_swaps=np.array(blocks),
                         all_h_re=np.stack([entry[1] for entry in kept]),
@@ -909,6 +909,7 @@ def save_estimate(path, records, kept):
                         all_w_re=np.stack([entry[3][0] for entry in kept]),
                         all_w_im=np.stack([entry[3][1] for entry in kept]),
                         all_flags=np.stack([entry[3][2] for entry in kept]),
+                        all_advance=np.array([-1 if entry[4] is None else int(entry[4]) for entry in kept]),
                         model_swaps=np.array(swaps, dtype=np.int64),
                         llr_delay=len(records["status"]) - len(records["llr"]))
     return blocks[-1]
