@@ -1385,6 +1385,86 @@ def check_hest_swap(out, events, swap=None):
     return held and lower
 
 
+# Windows of the swap judgment in LLR blocks, the windows before it that set the reference, and the Poisson
+# bound on the error count of a window after it
+SWAP_WINDOW = 64
+SWAP_REFERENCE_WINDOWS = 2
+SWAP_SIGMA = 3.0
+SWAP_POWER_MARGIN = 1.03
+
+
+def check_swap_windows(lines, blocks, out, config):
+    """BER, error power and locks before and after a training-derived swap on converged blind weights.
+
+    Every window after the swap must stay within SWAP_SIGMA Poisson deviations (plus SWAP_SIGMA errors) of the
+    BER of the reference windows before it, on each output. The error power of the first noise window after it
+    may exceed the last one before it by SWAP_POWER_MARGIN, the spread of a 64-block estimate.
+    """
+    path = out / "model_hest.npz"
+    if not path.exists():
+        print("swap windows: model_hest.npz is missing")
+        return False
+    model = np.load(path)
+    swaps = [int(block) for block in model["all_swaps"]] if "all_swaps" in model else []
+    if not swaps or swaps[0] < 0:
+        print("swap windows: the model made no training-derived swap")
+        return False
+    swap = swaps[0]
+    llr_swap = swap - int(model["llr_delay"])
+    tx = load_channel(out, config)
+    ok = True
+
+    # Count the BER of every window
+    first = llr_swap - SWAP_REFERENCE_WINDOWS * SWAP_WINDOW
+    if first < 0:
+        print(f"swap windows: swap at LLR block {llr_swap} leaves no reference windows")
+        return False
+    rates = []
+    for begin in range(first, len(blocks) - SWAP_WINDOW + 1, SWAP_WINDOW):
+        rate = span_ber(blocks, tx, config, begin, begin + SWAP_WINDOW)
+        rates.append((begin, rate))
+        text = "no payload" if rate is None else f"{rate[0]:.2e} {rate[1]:.2e}"
+        print(f"swap windows: LLR blocks {begin} to {begin + SWAP_WINDOW - 1}, BER X Y {text}", flush=True)
+    reference = [rate for begin, rate in rates if begin < llr_swap]
+    after = [(begin, rate) for begin, rate in rates if begin >= llr_swap]
+    if any(rate is None for rate in reference) or not after:
+        print("swap windows: a reference window holds no payload, or no window follows the swap")
+        return False
+
+    # Judge each window after the swap against the reference
+    bits = SWAP_WINDOW * channel.BLOCK_SYMBOLS * channel.bits_per_symbol(config.modulation)
+    base = np.mean(reference, axis=0)
+    expected = base * bits
+    limit = (expected + SWAP_SIGMA * np.sqrt(expected) + SWAP_SIGMA) / bits
+    worse = [begin for begin, rate in after if rate is None or np.any(rate > limit)]
+    ok &= not worse
+    print(f"swap windows: swap at block {swap} (LLR block {llr_swap}), reference BER X Y {base[0]:.2e} "
+          f"{base[1]:.2e}, limit {limit[0]:.2e} {limit[1]:.2e}, " +
+          (f"{len(worse)} of {len(after)} windows after it ABOVE, the first from LLR block {worse[0]}" if worse
+           else f"all {len(after)} windows after it within"), flush=True)
+
+    # Compare the error power around the swap
+    windows = noise_windows(out)
+    before = [power for end, power in windows if end < swap]
+    later = [power for end, power in windows if end - 63 >= swap]
+    if not before or not later:
+        print("swap windows: no whole noise window on one side of the swap")
+        return False
+    ratio = later[0] / before[-1]
+    ok &= ratio <= SWAP_POWER_MARGIN
+    print(f"swap windows: decision error power {before[-1]} before and {later[0]} after the swap (model), ratio "
+          f"{ratio:.3f}, limit {SWAP_POWER_MARGIN}" + ("" if ratio <= SWAP_POWER_MARGIN else " EXCEEDED"), flush=True)
+
+    # Check the swap and loss counters
+    text = "\n".join(lines)
+    seen = {name: int(value) for name, value in re.findall(r"(?:counter|monitor) (\w+) (\d+)", text)}
+    for name, wanted in (("CNT_SWAP_TRAIN", 1), ("eq_loss", 0), ("frame_loss", 0)):
+        value = seen.get(name)
+        ok &= value == wanted
+        print(f"swap windows: {name} {value}, {wanted} wanted" + ("" if value == wanted else " DIFFER"), flush=True)
+    return ok
+
+
 def read_update_log(out):
     path = out / "model_upd_rerun.json"
     if not path.exists():
@@ -2528,6 +2608,8 @@ def main():
         ok &= check_hest_swap(out, model_events, swap)
     if entry.get("upd_record") and entry.get("hest_swap"):
         ok &= check_hest_stimulus(out, entry, model_events, swap)
+    if entry.get("swap_judge"):
+        ok &= check_swap_windows(lines, segments[last], out, config)
     if entry.get("upd_record") and not entry.get("hest_swap"):
         ok &= check_update_routes(out, entry)
     if "training_position" in entry:

@@ -395,6 +395,14 @@ for entry in HEST_CASES.values():
     entry.update(hest_swap=1, upd_record=1)
 CASES.update(HEST_CASES)
 
+# Training-derived swap on a static line 248 ppm slow, clean and with strong PDL, at the reset settings apart
+# from UPD_CFG.HEST_EN. The blind weights are converged at the swap, so it must leave BER and locks as they were.
+SWAP_LINE = dict(modulation="qpsk", ppm=-248.0, retardance=0.006, cd_memory=0.0, seed=1)
+CASES["hest_swap_clean"] = dict(channel=dict(SWAP_LINE, esn0_db=12.0, rotation=0.718), blocks=10 * FRAME,
+                                qam16=0, hest=1, hest_swap=1, swap_judge=1)
+CASES["hest_swap_pdl"] = dict(channel=dict(SWAP_LINE, esn0_db=14.0, rotation=0.44, pdl_db=10.0), blocks=10 * FRAME,
+                              qam16=0, hest=1, hest_swap=1, swap_judge=1)
+
 # Tracker preset against a second first detection in flight: the channel and placement of det_in_flight, run
 # past the training-derived swap and judged by the swap rule
 CASES["preset_in_flight"] = dict(CASES["det_in_flight"], blocks=8 * FRAME, hest_swap=1, upd_record=1,
