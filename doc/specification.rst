@@ -131,7 +131,7 @@ rk_upd judges its update lock on rk_cpr's stream ahead of the slip delay line, o
 * each polarization has at most 8 pilot bit errors in the window, counted as for ``LIVE.CPR_LOCK`` (``doc/ctl.rst``)
 * the decision error power ``sum |c - r|^2`` over both polarizations and every symbol of the window is below ``N E / G``, with ``N`` the number of symbols, ``E`` the symbol energy (654368 for QPSK and 655360 for 16QAM) and ``G`` = 2 for QPSK and 8 for 16QAM
 
-The first two conditions are the CPR lock, taken 28 blocks earlier than rk_ctl's. The third is the equalizer lock judged against rk_cpr's decisions. It does not release mixed DP-16QAM outputs, whose decision error stays small (``doc/upd.rst``), and the pilot count is then what releases the lock. The update lock ``U(s)`` of snapshot ``s`` is the result of the window that holds tag ``s - 80``, which is the last window that ended 17 or more blocks before block ``s``, and 0 after a reset. The 17 blocks cover the latency of the sum over a window at full width, where a block arrives every cycle. In mode 2 the update therefore switches to the decision-directed error at the first snapshot 17 or more blocks after a locked window and back at the first snapshot 17 or more blocks after a window that is not.
+The first two conditions are the CPR lock, taken 28 blocks earlier than rk_ctl's. The third is the equalizer lock judged against rk_cpr's decisions. It does not release mixed DP-16QAM outputs, whose decision error stays small (``doc/upd.rst``), and the pilot count is then what releases the lock. The update lock ``U(s)`` of snapshot ``s`` is the result of the window that holds tag ``s - 80``, which is the last window that ended 17 or more blocks before block ``s``, and 0 after a reset. The 17 blocks cover the latency of the sum over a window at full width, where a block arrives every cycle. In mode 2 the update therefore switches to the decision-directed error at the first snapshot 17 or more blocks after a locked window and back at the first snapshot 17 or more blocks after a window that is not. The window results are formed in every mode, because the H path also reads them (see the acquisition budget).
 
 Events on block tags
 --------------------
@@ -205,7 +205,7 @@ Without ``UPD_CFG.HEST_EN`` the weights converge by blind adaptation while the f
    "rk_cpr and the monitor at full width (68 + 18)", 86, 948
    Pipeline from the ADC to the rk_mimo output, 74, 1022
 
-DP-16QAM equalizer lock from the training-derived weights therefore comes no earlier than block 1022 at the status port, 510 blocks after the target, and later if the tracker needs more than one correction to settle after the swap. The training-derived weights are therefore not part of the acquisition budget. Equalizer lock comes from blind convergence, by 131.8 blocks in DP-QPSK and 367.6 blocks in DP-16QAM with the full-width latency in the acquisition cases, and the training-derived swap improves the weights later. The top-level acquisition cases print the blocks to frame lock and to equalizer lock of their own training position. A reduced-build case adds the full-width pipeline of 74 blocks, and in DP-16QAM 58 more for rk_cpr's pipeline of 39 cycles and one beat and the 18 cycles of the monitor. The reduced build already holds the delay line of rk_cpr (28 blocks), and its own share of the pipelines stays in the count as margin.
+DP-16QAM equalizer lock from the training-derived weights therefore comes no earlier than block 1022 at the status port, 510 blocks after the target, and later if the tracker needs more than one correction to settle after the swap. The training-derived weights are therefore not part of the acquisition budget. Equalizer lock comes from blind convergence, by 131.8 blocks in DP-QPSK and 367.6 blocks in DP-16QAM with the full-width latency in the acquisition cases, and the training-derived swap improves the weights later only where the blind weights have not converged. A swap that replaces converged blind weights must not leave the link worse than it was and must never lose a lock on a clean line. The training-derived weights are worse than converged blind weights in every measured case, so at its write block ``r + 568`` rk_upd reads the update lock of the window that holds tag ``r + 408``. If that window is locked, the estimate ends without a swap, the blind weights stay in use and the search starts again (``doc/upd.rst``). The top-level acquisition cases print the blocks to frame lock and to equalizer lock of their own training position. A reduced-build case adds the full-width pipeline of 74 blocks, and in DP-16QAM 58 more for rk_cpr's pipeline of 39 cycles and one beat and the 18 cycles of the monitor. The reduced build already holds the delay line of rk_cpr (28 blocks), and its own share of the pipelines stays in the count as margin.
 
 The H path derives its taps from the training derotated by the word of the detection peak, and multiplies them by exp(+jωt), with ω that word and t the tap's lag, before it transforms them to H(k), because rk_mimo applies its weights ahead of rk_cpr's derotation. rk_sync measures the word over the detected training itself, from a delay line of 32 blocks addressed by tag, which covers its report latency plus the three training blocks at full width (``doc/sync.rst``). The H ring in rk_upd holds every consecutive block from the CD output for the worst full-width latency of rk_sync's detection report plus three blocks, addressed by tag (``doc/upd.rst`` gives the storage budget). If rk_sync finds no confirming detection within one symbol of the same position one frame after the first, or a loss of signal, an elastic restart or a repeated timing preset comes first, the estimate is dropped before its weights are written (``det_drop``), frame lock falls and the search starts again.
 

@@ -407,13 +407,13 @@ The H path adds these ports to the list in ``doc/units.rst``. The ``det_*`` port
    ``det_peak_tag``, in, 8, ``det_tag`` of the first detection that the peak belongs to
    ``det_peak``, in, 26, "Normalized peak ``P`` of rk_sync's coarse estimate, real part in bits 25 to 13"
    ``swap_train``, out, 1, "With ``swap_req``, the swap carries training-derived weights, so rk_mimo resets its tracker at the swap tag"
-   ``hest_drop``, out, 1, Pulse when an estimate is abandoned
+   ``hest_drop``, out, 1, "Pulse when an estimate is abandoned or refused, so it ends without a swap"
    ``singular``, out, 2, "Flagged bins of an estimate, passed on two per cycle from its write block"
 
 Report and blocks read back
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The H path searches after a reset. A report is a ``det_valid`` pulse that arrives while the path is searching and idle, with ``cfg_hest_en`` = 1 and ``report_freeze`` low in that cycle. rk_rx drives ``report_freeze`` with the firmware freeze of block ``det_tag``, looked up by tag (``doc/specification.rst``), so a report is taken or refused by the freeze of its own training block in both builds. The loss-of-signal flag is left out, because the detected block itself is never flagged. A report ends the search. The search starts again when rk_sync pulses ``det_drop``, when ``frame_lock`` falls on the ``p_*`` stream (sampled with beat 0 of every block), or when an estimate ends without a swap. A successful swap therefore holds the training weights until frame lock is lost.
+The H path searches after a reset. A report is a ``det_valid`` pulse that arrives while the path is searching and idle, with ``cfg_hest_en`` = 1 and ``report_freeze`` low in that cycle. rk_rx drives ``report_freeze`` with the firmware freeze of block ``det_tag``, looked up by tag (``doc/specification.rst``), so a report is taken or refused by the freeze of its own training block in both builds. The loss-of-signal flag is left out, because the detected block itself is never flagged. A report ends the search. The search starts again when rk_sync pulses ``det_drop``, when ``frame_lock`` falls on the ``p_*`` stream (sampled with beat 0 of every block), or when an estimate ends without a swap, which includes an estimate refused because the blind weights have converged (see the swap below). A successful swap therefore holds the training weights until frame lock is lost.
 
 A ``det_drop`` pulse also frees the path in its own cycle (see the abort below), so a ``det_valid`` in the same cycle is a report. rk_sync asserts both together when a new first detection replaces a pending one.
 
@@ -579,12 +579,22 @@ The training-derived update takes effect at block ``r + P_H``, with ``P_H`` = 57
 #. ``swap_req`` and ``swap_train`` are high for the one cycle that carries beat 0 of block ``r + P_H - 1`` on ``cd_*``, so rk_ctl gives the swap the tag ``r + P_H``.
 #. rk_mimo sets its tracker to identity at the block with that tag, without folding the old tracker into the weights, and drops the tracker updates of earlier blocks that are still in its pipeline. This keeps the training weights from inheriting a tracker rotation that could settle with X and Y exchanged.
 #. The blind path takes no snapshot of a block ``r + P_H - 127`` to ``r + P_H - 1``. Its last update is then swapped in at block ``r + P_H - 8`` at the latest, before the training weights are written, and its first update after the swap is measured on the training weights.
+#. If the update lock holds for the window that contains tag ``r + P_H - 168`` when block ``r + P_H - 8`` arrives, the estimate is refused, as described under "Converged blind weights" below.
 #. If ``freeze`` is high at the start of a block, a block read back from the H ring is missing, or the weights are not ready when block ``r + P_H - 8`` arrives (which includes a peak that never came), the estimate is dropped and ``hest_drop`` pulses. The path then writes nothing and requests no swap, the blind snapshots are no longer stopped, and the path stays busy until block ``r + P_H - 1`` so that the next report is taken at the same block in both builds.
 #. If ``det_drop`` pulses, the estimate is abandoned at once (see the abort below).
 
 A false first detection is therefore withdrawn before its weights go live. Its ``det_drop`` arrives one frame after the detection plus the report latency (at most block ``r + 188`` at full width), well ahead of the write at ``r + P_H - 8``.
 
 At full width, with cycle 0 carrying block ``r + P_H - 8``, the writes fall in cycles 2 to 5, also when a blind swap at that block (step 4) keeps ``swap_pend`` high in cycles 0 and 1. They are therefore done one cycle before the request block in cycle 7. At reduced width the window lasts at least 28 cycles.
+
+Converged blind weights
+"""""""""""""""""""""""
+
+A training-derived swap must never replace blind weights that have converged. At the write block ``t = r + P_H - 8`` the path therefore reads the update lock result of the window that contains tag ``t - 160``, from the four results that ``rk_upd_carrier`` keeps by tag bits 7 and 6. If that window is locked, the estimate is refused. No weight is written, no swap is requested, no flagged bin is passed on to ``singular``, and ``hest_drop`` pulses. The blind snapshots are no longer stopped from that block on, and the search starts again at block ``r + P_H - 1``, as for any estimate that ends without a swap. The window result is formed from every block of rk_cpr's stream ahead of the line in every ``ERR_MODE``, and only the decision-directed error of code 2 depends on the code, so the rule acts the same in every mode.
+
+The distance of 160 tags makes the result complete at full width, where one block arrives every cycle. The window that contains tag ``t - 160`` ends by tag ``t - 97``. That block leaves rk_cpr ahead of the line 69 cycles after its beat 0 on ``cd_*`` (31 in rk_mimo and 38 in rk_cpr), and the window sum is ready 14 cycles later, so the result is in 13 blocks before block ``t``. A timing stuff only delays later blocks, and at reduced width the same cycles span fewer blocks. The slot of that window is next written by the window that contains tag ``t + 96``, so both builds read the same result. The rule of the 80 tags, which the blind snapshots use, would read a window that is still summing at full width.
+
+The update lock holds only after confirmed frame lock, with at most 8 pilot bit errors per polarization and a decision error power below the bound of the mode over the whole window (``doc/specification.rst``). An estimate whose training came before the blind equalizer converged therefore still replaces blind weights that have not yet locked, and an estimate of a link that locked in the meantime is refused. The blind snapshots of blocks ``r + P_H - 127`` to ``r + P_H - 9`` are lost in either case, so a refused estimate delays the blind update by 15 snapshots. No register counts a refusal. rk_rx leaves ``hest_drop`` unconnected, and a refusal is seen as an estimate without ``CNT_SWAP_TRAIN`` and without ``CNT_SINGULAR``.
 
 Abort on a drop
 """""""""""""""
@@ -723,7 +733,7 @@ The study does not run a timing loop, so a line at ±200 ppm and a loop that is 
 Status of the H path
 ^^^^^^^^^^^^^^^^^^^^
 
-The H path is built as ``rk_upd_hest`` with the ring (``rk_upd_ring``, ``rk_upd_turn``, ``rk_ram``), the correlation (``rk_upd_hest_corr``), the least-squares fit (``rk_upd_hest_fit``), the forward step (``rk_upd_hest_fwd``) and the combination (``rk_upd_hest_comb``), and rk_upd instantiates it with its own 256-point module. Its unit test passes in both builds with every ``H`` and weight equal to the model (see the H path unit test).
+The H path is built as ``rk_upd_hest`` with the ring (``rk_upd_ring``, ``rk_upd_turn``, ``rk_ram``), the correlation (``rk_upd_hest_corr``), the least-squares fit (``rk_upd_hest_fit``), the forward step (``rk_upd_hest_fwd``) and the combination (``rk_upd_hest_comb``), and rk_upd instantiates it with its own 256-point module. Its unit test passes in both builds with every ``H`` and weight equal to the model (see the H path unit test). The refusal of an estimate on converged blind weights is built in ``rk_upd_hest``, which reads the window results of ``rk_upd_carrier`` (``lock_results``), and in ``rk_model.upd`` (``UpdateLock.converged``, and ``hest_refuse`` in the block result of ``Upd``). ``rk_float`` does not run the H path.
 
 The timing turn (see "Timing advance at the swap") and the frame of the tracker preset (``doc/mimo.rst``) are specified and modelled but not built. ``rk_model.tr`` forms the timing phase report, ``rk_model.upd`` keeps the reports of the last 64 blocks and ``rk_model.hest.new_weights`` turns the weights by their difference, and ``rk_model.mimo.preset_frame`` gives the preset in the frame of ``G``. The chain runs with both switched off (``upd.HEST_TIMING_TURN`` and ``mimo.PRESET_FRAME``), so it stays equal to the RTL. rk_tr forms the report (``rk_tr_report``), but rk_rx does not pass it on, rk_upd_hest has no store of the reports and no turn pass, rk_sync does not measure ``G`` and rk_mimo_trk_preset does not apply it. ``make model-test`` checks the report against the Godard phase, the turn against its float form, the angle of ``G`` against the phase between two outputs and the frame against ``G_s^-1 Q G``.
 
@@ -752,7 +762,7 @@ Storage
    Tap ring, 16, "``q`` of four entries, 13 lags", tag bits 6 to 3
    Gradient store, 8, "``P`` of four entries, 256 bins", "tag bits 5 to 3, of ``s + 48`` for a carrier job"
    Tracker matrix store, 8, "``R`` of a carrier snapshot", tag bits 5 to 3
-   Update lock results, 4, "Result of one window of 64 tags", tag bits 7 and 6
+   Update lock results, 4, "Result of one window of 64 tags, read by the carrier snapshots and by the H path", tag bits 7 and 6
    H ring, 128 / 64, "Both CD spectra and the tag of one block, 256 bins", tag bits 6 to 0 (full) or 5 to 0 (reduced)
    Combination store, 1, "New weights of four entries, 256 bins", none
 
@@ -820,4 +830,6 @@ The unit test in ``dv/unit/hest`` runs the H path (``rk_upd_hest``) with its own
 
 The case ``blind_swap`` adds a blind swap at block ``r + P_H - 8``, the write block of the estimate, with the training at block 40, a multiple of 8. The testbench raises ``swap_pend`` the cycle after block ``r + P_H - 9`` and clears it two cycles after the swap, as rk_ctl does, and the active bank then holds a fixed blind bank in place of the identity. Every check above applies, with the previous weights taken from that bank. No shadow write may fall while ``swap_pend`` is high, and every shadow write must take a read made after the swap.
 
-The case ``ring`` checks the H ring alone. Blocks arrive with random gaps, reads at distances up to the worst report latency must return the stored spectra in time order, and reads beyond the ring must miss. The cases ``f0_o0`` to ``f119_o4`` set ``frame_sym`` to 0, 48, 100 or 119 and the offset to 0, 2 or 4 GHz, so the three tables of the fit are all used, and the default case is ``frame_sym`` 48 at 2 GHz. In ``retrain`` and ``retrain_mid`` the training lies at block 168 or 100, and a false detection of block 40 over blocks without a training is reported at block 90 with its own peak at block 142. rk_sync drops it at block 218 or 150 and reports the training in the same cycle. The drop meets the false estimate in its correlation (``retrain`` at full width and ``retrain_mid`` at reduced width), in its angle (``retrain_mid`` at full width) and while its weights wait for their write block (``retrain`` at reduced width). Without the abort the path would stay busy until block 615 and refuse the training. You run a case with ``scripts/run_test.sh dv/unit/hest 16 4 [CASE]`` or ``160 1``. ``make test`` runs ``f119_o0``, ``f48_o2``, ``f100_o4``, ``drop``, ``retrain`` and ``retrain_mid`` in the reduced build and ``blind_swap`` in both builds, and ``make full`` runs the six at full width and ``ring`` in both builds.
+The case ``converged`` drives ``lock_results`` with only the window that the write block reads locked, and every other case with only that window not locked. In ``converged`` the estimate must end with one ``hest_drop``, no shadow write, no swap, no flagged bin on ``singular`` and no hold of the blind snapshots.
+
+The case ``ring`` checks the H ring alone. Blocks arrive with random gaps, reads at distances up to the worst report latency must return the stored spectra in time order, and reads beyond the ring must miss. The cases ``f0_o0`` to ``f119_o4`` set ``frame_sym`` to 0, 48, 100 or 119 and the offset to 0, 2 or 4 GHz, so the three tables of the fit are all used, and the default case is ``frame_sym`` 48 at 2 GHz. In ``retrain`` and ``retrain_mid`` the training lies at block 168 or 100, and a false detection of block 40 over blocks without a training is reported at block 90 with its own peak at block 142. rk_sync drops it at block 218 or 150 and reports the training in the same cycle. The drop meets the false estimate in its correlation (``retrain`` at full width and ``retrain_mid`` at reduced width), in its angle (``retrain_mid`` at full width) and while its weights wait for their write block (``retrain`` at reduced width). Without the abort the path would stay busy until block 615 and refuse the training. You run a case with ``scripts/run_test.sh dv/unit/hest 16 4 [CASE]`` or ``160 1``. ``make test`` runs ``f119_o0``, ``f48_o2``, ``f100_o4``, ``drop``, ``retrain`` and ``retrain_mid`` in the reduced build and ``blind_swap`` and ``converged`` in both builds, and ``make full`` runs the six at full width and ``ring`` in both builds.

@@ -144,10 +144,7 @@ module rk_upd #(
   wire [          2:0] write_slot;
   wire [         31:0] carrier_jobs;
   wire [         31:0] cancel_jobs;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Window results of the update lock, read by the bound checker
   wire [          3:0] lock_results;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [          3:0] step_mu_shift;
   wire                 blind_busy;
   wire                 blind_swap_req;
@@ -337,6 +334,7 @@ module rk_upd #(
       .p_valid       (p_valid),
       .p_beat        (p_beat),
       .frame_lock    (frame_lock),
+      .lock_results  (lock_results),
       .det_valid     (det_valid),
       .det_sym       (det_sym),
       .det_tag       (det_tag),

@@ -20,6 +20,7 @@ module rk_upd_hest #(
     input  wire                          p_valid,
     input  wire [                   1:0] p_beat,
     input  wire                          frame_lock,
+    input  wire [                   3:0] lock_results,
     input  wire                          det_valid,
     input  wire [                   6:0] det_sym,
     input  wire [                   7:0] det_tag,
@@ -81,6 +82,7 @@ module rk_upd_hest #(
   localparam [9:0] REQUEST_DISTANCE = EFFECT - 10'd1;
   localparam [9:0] WINDOW_DISTANCE = EFFECT - 10'd8;
   localparam [9:0] STOP_DISTANCE = EFFECT - 10'd127;
+  localparam [7:0] LOCK_DELAY = 8'd160;
   localparam [7:0] SCALE_TIME = 8'h55;
   localparam [7:0] SCALE_FORWARD = 8'h00;
   localparam [2:0] GRANT_CYCLES = 3'd4;
@@ -128,6 +130,8 @@ module rk_upd_hest #(
   wire                 request_block;
   wire                 late;
   wire                 lock_lost;
+  wire [    TAG_W-1:0] lock_tag;
+  wire                 converged;
   wire                 cordic_done;
   wire [         17:0] cordic_angle;
   wire [         20:0] word_next;
@@ -326,6 +330,12 @@ module rk_upd_hest #(
   assign request_block = block_start && (state_reg != IDLE) && (block_distance == REQUEST_DISTANCE);
   assign late = (window_block && (state_reg != WAIT)) || (request_block && (state_reg != ARMED));
 
+  // Keep converged blind weights
+  // The window of tag t - 160 is read at write block t, because at full width the window sum of
+  // rk_upd_carrier trails cd_* by more than 80 blocks.
+  assign lock_tag = cd_tag - LOCK_DELAY;
+  assign converged = window_block && lock_results[lock_tag[7:6]];
+
   always @(posedge clk) begin
     if (report) begin
       distance_reg <= {2'b00, (block_start ? cd_tag : last_tag_reg) - det_tag};
@@ -344,8 +354,8 @@ module rk_upd_hest #(
       drop            <= 1'b0;
     end else begin
       drop <= 1'b0;
-      if ((state_reg != IDLE) && !dropped_reg && ((block_start && freeze) || late || det_drop ||
-                                                  (time_live && !ring_hit))) begin
+      if ((state_reg != IDLE) && !dropped_reg && ((block_start && freeze) || late || converged ||
+                                                  det_drop || (time_live && !ring_hit))) begin
         dropped_reg <= 1'b1;
         drop        <= 1'b1;
       end
@@ -392,7 +402,7 @@ module rk_upd_hest #(
             end
           end
           WAIT: begin
-            if (window_block && !dropped_reg) begin
+            if (window_block && !dropped_reg && !converged) begin
               state_reg <= WRITE;
             end
           end
@@ -591,7 +601,8 @@ module rk_upd_hest #(
   // because a blind swap at this block keeps swap_pend high for two cycles and the full-width
   // window has only seven. A write is still held under swap_pend and its read repeated, so every
   // write takes a read made after the swap.
-  assign write_start = (state_reg == WAIT) && window_block && !dropped_reg && !freeze && !det_drop;
+  assign write_start = (state_reg == WAIT) && window_block && !dropped_reg && !converged && !freeze &&
+      !det_drop;
   assign write_run = (state_reg == WRITE) || write_start;
   assign issue = write_run && !dropped_reg && !suppress && (issue_count_reg <= {1'b0, SET_LAST});
   assign suppress = wr_valid_reg && swap_pend;
@@ -661,7 +672,7 @@ module rk_upd_hest #(
     if (!rst_n) begin
       flag_drain_reg <= 9'd0;
       singular       <= 2'b00;
-    end else if ((state_reg == WAIT) && window_block && !dropped_reg && !abort) begin
+    end else if ((state_reg == WAIT) && window_block && !dropped_reg && !converged && !abort) begin
       flag_drain_reg <= flag_count_reg;
       singular       <= 2'b00;
     end else if (flag_drain_reg >= 9'd2) begin

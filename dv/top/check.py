@@ -1393,23 +1393,32 @@ SWAP_SIGMA = 3.0
 SWAP_POWER_MARGIN = 1.03
 
 
-def check_swap_windows(lines, blocks, out, config):
-    """BER, error power and locks before and after a training-derived swap on converged blind weights.
+def check_swap_windows(lines, blocks, out, config, events):
+    """BER, error power and locks from a training-derived estimate on converged blind weights to the end of the run.
 
-    Every window after the swap must stay within SWAP_SIGMA Poisson deviations (plus SWAP_SIGMA errors) of the
-    BER of the reference windows before it, on each output. The error power of the first noise window after it
-    may exceed the last one before it by SWAP_POWER_MARGIN, the spread of a 64-block estimate.
+    The estimate is either swapped in or refused at its write block under the update lock. From that block on,
+    every window must stay within SWAP_SIGMA Poisson deviations (plus SWAP_SIGMA errors) of the BER of the
+    reference windows before it, on each output, and every noise window may exceed the last one before it by
+    SWAP_POWER_MARGIN, the spread of a 64-block estimate. Frame and equalizer lock of the model, which the hardware
+    follows in every counter, must hold from the block before it to the end of the compared run, and
+    CNT_SWAP_TRAIN counts the swap only if the model took it.
     """
     path = out / "model_hest.npz"
     if not path.exists():
         print("swap windows: model_hest.npz is missing")
         return False
     model = np.load(path)
-    swaps = [int(block) for block in model["all_swaps"]] if "all_swaps" in model else []
-    if not swaps or swaps[0] < 0:
-        print("swap windows: the model made no training-derived swap")
+    swaps = [int(block) for block in model["all_swaps"] if block >= 0] if "all_swaps" in model else []
+    refused = [int(block) for block in model["refused"]] if "refused" in model else []
+    if swaps:
+        swap, taken = swaps[0], 1
+        print(f"swap windows: training-derived swap TAKEN at block {swap}", flush=True)
+    elif refused:
+        swap, taken = refused[0], 0
+        print(f"swap windows: training-derived swap REFUSED under the update lock at block {swap}", flush=True)
+    else:
+        print("swap windows: the model neither took nor refused a training-derived swap")
         return False
-    swap = swaps[0]
     llr_swap = swap - int(model["llr_delay"])
     tx = load_channel(out, config)
     ok = True
@@ -1417,7 +1426,7 @@ def check_swap_windows(lines, blocks, out, config):
     # Count the BER of every window
     first = llr_swap - SWAP_REFERENCE_WINDOWS * SWAP_WINDOW
     if first < 0:
-        print(f"swap windows: swap at LLR block {llr_swap} leaves no reference windows")
+        print(f"swap windows: block {swap} (LLR block {llr_swap}) leaves no reference windows")
         return False
     rates = []
     for begin in range(first, len(blocks) - SWAP_WINDOW + 1, SWAP_WINDOW):
@@ -1428,40 +1437,52 @@ def check_swap_windows(lines, blocks, out, config):
     reference = [rate for begin, rate in rates if begin < llr_swap]
     after = [(begin, rate) for begin, rate in rates if begin >= llr_swap]
     if any(rate is None for rate in reference) or not after:
-        print("swap windows: a reference window holds no payload, or no window follows the swap")
+        print("swap windows: a reference window holds no payload, or no window follows the block")
         return False
 
-    # Judge each window after the swap against the reference
+    # Judge each window after the block against the reference
     bits = SWAP_WINDOW * channel.BLOCK_SYMBOLS * channel.bits_per_symbol(config.modulation)
     base = np.mean(reference, axis=0)
     expected = base * bits
     limit = (expected + SWAP_SIGMA * np.sqrt(expected) + SWAP_SIGMA) / bits
     worse = [begin for begin, rate in after if rate is None or np.any(rate > limit)]
     ok &= not worse
-    print(f"swap windows: swap at block {swap} (LLR block {llr_swap}), reference BER X Y {base[0]:.2e} "
+    print(f"swap windows: block {swap} (LLR block {llr_swap}), reference BER X Y {base[0]:.2e} "
           f"{base[1]:.2e}, limit {limit[0]:.2e} {limit[1]:.2e}, " +
           (f"{len(worse)} of {len(after)} windows after it ABOVE, the first from LLR block {worse[0]}" if worse
            else f"all {len(after)} windows after it within"), flush=True)
 
-    # Compare the error power around the swap
+    # Compare every noise window after the block with the last one before it
     windows = noise_windows(out)
     before = [power for end, power in windows if end < swap]
     later = [power for end, power in windows if end - 63 >= swap]
     if not before or not later:
-        print("swap windows: no whole noise window on one side of the swap")
+        print("swap windows: no whole noise window on one side of the block")
         return False
-    ratio = later[0] / before[-1]
-    ok &= ratio <= SWAP_POWER_MARGIN
-    print(f"swap windows: decision error power {before[-1]} before and {later[0]} after the swap (model), ratio "
-          f"{ratio:.3f}, limit {SWAP_POWER_MARGIN}" + ("" if ratio <= SWAP_POWER_MARGIN else " EXCEEDED"), flush=True)
+    ratios = [power / before[-1] for power in later]
+    high = [ratio for ratio in ratios if ratio > SWAP_POWER_MARGIN]
+    ok &= not high
+    print(f"swap windows: decision error power {before[-1]} before the block and {later[0]} to {later[-1]} in the "
+          f"{len(later)} windows after it (model), ratios {min(ratios):.3f} to {max(ratios):.3f}, limit "
+          f"{SWAP_POWER_MARGIN}" + (f", {len(high)} EXCEEDED" if high else ""), flush=True)
 
-    # Check the swap and loss counters
+    # Check that no lock falls from the block on
+    end = len(blocks) + int(model["llr_delay"])
+    for name in ("frame_lock", "eq_lock"):
+        held = events["block"][name][swap - 1:end]
+        fall = first_block(held == 0)
+        ok &= bool(np.all(held == 1))
+        print(f"swap windows: {name} of the model " + ("held from the block before it to the end of the run"
+              if np.all(held == 1) else f"NOT HELD, first low {fall - 1} blocks after it"), flush=True)
+
+    # Check the training swap counter, and print the loss counters, which the event counters judge
     text = "\n".join(lines)
     seen = {name: int(value) for name, value in re.findall(r"(?:counter|monitor) (\w+) (\d+)", text)}
-    for name, wanted in (("CNT_SWAP_TRAIN", 1), ("eq_loss", 0), ("frame_loss", 0)):
-        value = seen.get(name)
-        ok &= value == wanted
-        print(f"swap windows: {name} {value}, {wanted} wanted" + ("" if value == wanted else " DIFFER"), flush=True)
+    value = seen.get("CNT_SWAP_TRAIN")
+    ok &= value == taken
+    print(f"swap windows: CNT_SWAP_TRAIN {value}, {taken} wanted" + ("" if value == taken else " DIFFER") +
+          f", CNT_FRAME_LOSS {seen.get('frame_loss')}, CNT_EQ_LOSS {seen.get('eq_loss')} (the datapath stop at "
+          f"the end of the run drops a held equalizer lock)", flush=True)
     return ok
 
 
@@ -2603,13 +2624,13 @@ def main():
         ok &= check_lock_gap(commands, model_events)
 
     # Training-derived swap, missed detection, fold pairs, quadrants and relock
-    if entry.get("hest_swap"):
+    if entry.get("hest_swap") and not entry.get("swap_judge"):
         swap = first_swap(out, len(segments[last])) if entry.get("upd_record") else None
         ok &= check_hest_swap(out, model_events, swap)
     if entry.get("upd_record") and entry.get("hest_swap"):
         ok &= check_hest_stimulus(out, entry, model_events, swap)
     if entry.get("swap_judge"):
-        ok &= check_swap_windows(lines, segments[last], out, config)
+        ok &= check_swap_windows(lines, segments[last], out, config, model_events)
     if entry.get("upd_record") and not entry.get("hest_swap"):
         ok &= check_update_routes(out, entry)
     if "training_position" in entry:

@@ -257,10 +257,12 @@ entry["missed_block"] = MISSED_BLOCK
 ADAPTATION["acq_qpsk_miss"] = entry
 
 # Strong polarization-dependent loss, run until just after the training-derived swap. The weights are read
-# before the first blind update measured after the swap can take effect.
+# before the first blind update measured after the swap can take effect. With SYNC_CFG.MISS_LIMIT 1 the training
+# of block 588 is left out, so frame lock falls in the window that the write block reads. The update lock then
+# does not hold there and the swap is taken on converged blind weights.
 entry = acquisition("qpsk", 15, 60, pdl_db=10.0, rotation=0.5, retardance=0.3, esn0_db=12.0,
-                    blocks=ACQ_BLOCK + 576 + 40, weights=1)
-entry["fold_check"] = 1
+                    blocks=ACQ_BLOCK + 576 + 40, weights=1, blank_trainings=(4,))
+entry.update(fold_check=1, miss_limit=1)
 ADAPTATION["pdl_fold"] = entry
 
 # Firmware weight swaps with adaptation running before and after: freeze, W_DATA writes, swap, resume.
@@ -746,7 +748,8 @@ def capture_estimates():
 
 
 # Keys of rk_upd's block result that every model gives, so any other key names the route or error of a snapshot
-UPD_RESULT_KEYS = ("tag", "snapshot", "write", "update_event", "swap_req", "swap_train", "hest_drop")
+UPD_RESULT_KEYS = ("tag", "snapshot", "write", "update_event", "swap_req", "swap_train", "hest_drop",
+                   "hest_refuse")
 
 
 def output_pairing(outputs, tag, sym):
@@ -873,10 +876,14 @@ def save_estimate(path, records, kept):
     """Every estimate with the block that formed it and the block of its swap, the last one also alone.
 
     swap_block is the swap of the last estimate (-1 if none). The LLR stream trails the model blocks by
-    llr_delay, so a check can find the estimates that came before a given LLR block.
+    llr_delay, so a check can find the estimates that came before a given LLR block. refused holds the write
+    blocks at which the update lock ended an estimate without a swap.
     """
+    refused = np.array([index for index, entry in enumerate(records["status"]) if entry.get("hest_refuse")],
+                       dtype=np.int64)
     if not kept:
-        np.savez_compressed(path, swap_block=-1)
+        np.savez_compressed(path, swap_block=-1, refused=refused,
+                            llr_delay=len(records["status"]) - len(records["llr"]))
         return -1
     swaps, blocks = estimate_swaps(records, kept)
     _, h_re, h_im, (w_re, w_im, flags) = kept[-1]
@@ -887,7 +894,7 @@ def save_estimate(path, records, kept):
                         all_w_re=np.stack([entry[3][0] for entry in kept]),
                         all_w_im=np.stack([entry[3][1] for entry in kept]),
                         all_flags=np.stack([entry[3][2] for entry in kept]),
-                        model_swaps=np.array(swaps, dtype=np.int64),
+                        model_swaps=np.array(swaps, dtype=np.int64), refused=refused,
                         llr_delay=len(records["status"]) - len(records["llr"]))
     return blocks[-1]
 

@@ -234,6 +234,7 @@ class Chain:
             self.mimo.load_shadow(*adapt["write"])
         status["update_event"] = adapt["update_event"]
         status["hest_drop"] = adapt["hest_drop"]
+        status["hest_refuse"] = adapt["hest_refuse"]
         if adapt["swap_req"] and not self.mimo.swaps.pending():
             self.mimo.swap((tag + 1) & 0xFF, train=adapt["swap_train"])
 

@@ -14,6 +14,7 @@ SWAP_REQ_AFTER_CARRIER = 167
 EP_UPD_CARRIER = 168
 ROUTE_GAP = EP_UPD_CARRIER - EP_UPD
 LOCK_DELAY = 80
+HEST_LOCK_DELAY = 160
 ERROR_SCALE = 0x44
 TAP_SCALE = 0x5A
 SPAN_SCALE = 0x00
@@ -164,6 +165,11 @@ class UpdateLock:
         before block s."""
         return self.results[((int(tag) - LOCK_DELAY) & 0xFF) >> 6]
 
+    def converged(self, tag):
+        """Lock that the H path reads at its write block ``tag``: the result of the window that holds tag
+        ``tag - 160``, which is complete at full width by then."""
+        return self.results[((int(tag) - HEST_LOCK_DELAY) & 0xFF) >> 6]
+
     def block(self, tag, symbols, codes, frame_lock, frame_sym, frame_ref_tag, qam16, frame_conf=None):
         from . import ctl
 
@@ -295,13 +301,15 @@ class Upd:
     (this block started one), ``write`` ((re, im) written into the shadow
     bank during this block, or None), ``update_event``, ``swap_req``
     (rk_ctl gives the swap the tag of the next block), ``swap_train`` (the
-    swap carries training-derived weights) and ``hest_drop``.
+    swap carries training-derived weights), ``hest_drop`` and ``hest_refuse`` (the estimate ends without a
+    swap at its write block because the update lock holds).
 
     :meth:`detection` takes each rk_sync result with its detection report
     and peak. While searching, a detection starts an H estimate from the CD
     spectra of blocks r to r + 2. The estimate is formed when the peak with
     tag r arrives, written at block r + P - 8 and swapped in at block r + P
-    (``hest.EP_HEST``). Without that peak by block r + P - 8 it is dropped.
+    (``hest.EP_HEST``). Without that peak by block r + P - 8 it is dropped, and so it is when the update
+    lock read at that block (:meth:`UpdateLock.converged`) holds.
     A drop report abandons the estimate at once, and the same result can start
     the next one. :meth:`lock` takes ``frame_lock`` of each p_* block, and a
     falling lock restarts the search.
@@ -410,6 +418,12 @@ class Upd:
         if count == hest.EP_HEST - 8 and not state["drop"] and state["h"] is None:
             state["drop"] = True
             out["hest_drop"] = True
+
+        # Keep converged blind weights, so the estimate ends without a swap
+        if count == hest.EP_HEST - 8 and not state["drop"] and self.update_lock.converged(tag):
+            state["drop"] = True
+            out["hest_drop"] = True
+            out["hest_refuse"] = True
         advance = None
         if count == hest.EP_HEST - 8 and not state["drop"] and self.timing_turn:
             swap_phase = self._phase_of((state["ref"] + hest.EP_HEST - hest.PHASE_BACK + hest.PHASE_LAG) & 0xFF)
@@ -438,7 +452,7 @@ class Upd:
                 freeze=False, qam16=False, mu_shift=10, active=None, err_mode=ERR_CONST):
         tag = int(tag) & 0xFF
         out = {"tag": tag, "snapshot": False, "write": None, "update_event": False, "swap_req": False,
-               "swap_train": False, "hest_drop": False}
+               "swap_train": False, "hest_drop": False, "hest_refuse": False}
 
         # Keep the CD spectrum for an estimate
         self.ring[tag] = {"x_re": np.array(x_re), "x_im": np.array(x_im),

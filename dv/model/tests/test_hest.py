@@ -9,8 +9,7 @@ from rk_model import chain, cpr, frame, hest, mimo, upd
 ROTATION = 0.3
 
 
-@pytest.fixture(scope="module")
-def hest_run():
+def run_chain():
     config = rk_channel.ChannelConfig(modulation="qpsk", pulse="rrc", esn0_db=20.0, cd_memory=0.0,
                                       frame_offset=3000, symbols=800 * 120, seed=5, rotation=ROTATION)
     tx = rk_channel.generate(config)
@@ -22,6 +21,32 @@ def hest_run():
     records = model.run(*tx.adc, events=events)
     print(f"hest: {len(records['status'])} blocks", flush=True)
     return records
+
+
+@pytest.fixture(scope="module")
+def hest_run():
+    # Read the update lock as never held, so the estimate on converged blind weights is swapped in
+    with pytest.MonkeyPatch.context() as patch:
+        patch.setattr(upd.UpdateLock, "converged", lambda self, tag: False)
+        return run_chain()
+
+
+@pytest.fixture(scope="module")
+def locked_run():
+    return run_chain()
+
+
+def test_update_lock_refuses_the_swap(locked_run):
+    status = locked_run["status"]
+    first = next(index for index, entry in enumerate(status) if entry["frame_conf"])
+    ref = (status[first]["frame_ref_tag"] - 128) & 0xFF
+    start = next(index for index in range(first) if status[index]["tag"] == ref and first - index < 256)
+    refused = [index for index, entry in enumerate(status) if entry.get("hest_refuse")]
+    print(f"hest: training block at index {start}, refused at {refused}")
+    assert refused[:1] == [start + hest.EP_HEST - 8]
+    assert not any(entry["mimo_swap_done"] for entry in status[start:start + hest.EP_HEST + 8]
+                   if entry["tag"] == (ref + hest.EP_HEST) & 0xFF)
+    assert status[refused[0]]["hest_drop"]
 
 
 def test_tables():

@@ -91,6 +91,9 @@ def main():
     if params["drop_distance"] and not params.get("false_back"):
         print("check: drop case, checked in the testbench")
         return
+    if params.get("converged"):
+        print("check: converged case, checked in the testbench")
+        return
     failures = []
 
     # H against the reference of the page

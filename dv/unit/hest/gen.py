@@ -10,7 +10,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import hest_ref  # noqa: E402
-from rk_model import hest, sync  # noqa: E402
+from rk_model import hest, sync, upd  # noqa: E402
 
 REF_TAG = 40
 REPORT_DISTANCE = 50
@@ -38,6 +38,10 @@ for sym in (0, 48, 100, 119):
 # the write block of the estimate. This case swaps in a blind bank there.
 CASES["blind_swap"] = (48, 2e9, 0, 0)
 BLIND_SWAP_CASES = ("blind_swap",)
+
+# The update lock holds in the window that the write block reads, so the estimate ends without a swap
+CASES["converged"] = (48, 2e9, 0, 0)
+CONVERGED_CASES = ("converged",)
 
 
 def main():
@@ -80,10 +84,13 @@ def main():
                   "ref_tag": ref_tag, "first_block": ref_tag - 2,
                   "report_distance": REPORT_DISTANCE, "drop_distance": drop_distance,
                   "peak": peak, "peak_distance": PEAK_DISTANCE, "false_back": false_back,
-                  "blind_swap": int(args.case in BLIND_SWAP_CASES)}
+                  "blind_swap": int(args.case in BLIND_SWAP_CASES),
+                  "converged": int(args.case in CONVERGED_CASES)}
         print(f"gen: wrote {STORED_BLOCKS} blocks from tag {ref_tag - 2}")
         if params["blind_swap"]:
             print(f"gen: blind swap at block {ref_tag + hest.EP_HEST - 8}")
+        if params["converged"]:
+            print(f"gen: update lock held in the window of tag {(ref_tag + hest.EP_HEST - 8 - upd.HEST_LOCK_DELAY) % 256}")
         if false_back:
             print(f"gen: false detection at block {ref_tag - false_back}, dropped at block "
                   f"{ref_tag - false_back + drop_distance}")
@@ -95,7 +102,7 @@ def main():
                      f"{REPORT_DISTANCE} {params.get('drop_distance', 0)} "
                      f"{params.get('peak', (0, 0))[0]} {params.get('peak', (0, 0))[1]} "
                      f"{params.get('peak_distance', 0)} {params.get('false_back', 0)} {FALSE_SYM} "
-                     f"{params.get('blind_swap', 0)}\n")
+                     f"{params.get('blind_swap', 0)} {params.get('converged', 0)}\n")
 
 
 if __name__ == "__main__":

@@ -67,6 +67,7 @@ module tb_hest #(
   reg p_valid;
   reg [1:0] p_beat;
   reg frame_lock;
+  reg [3:0] lock_results;
   reg det_valid;
   reg [6:0] det_sym;
   reg [7:0] det_tag;
@@ -121,6 +122,7 @@ module tb_hest #(
       .p_valid      (p_valid),
       .p_beat       (p_beat),
       .frame_lock   (frame_lock),
+      .lock_results (lock_results),
       .det_valid    (det_valid),
       .det_sym      (det_sym),
       .det_tag      (det_tag),
@@ -223,6 +225,8 @@ module tb_hest #(
   integer false_sym;
   integer false_tag;
   integer drop_base;
+  integer converged;
+  integer lock_slot;
   reg recording;
   integer h_file;
   integer w_file;
@@ -575,8 +579,17 @@ module tb_hest #(
       $fclose(flag_file);
       $display("tb_hest: %0d flagged bins, %0d training swaps", flag_count, train_count);
 
-      // A dropped estimate writes nothing and requests no swap
-      if (drop_distance > 0 && false_back == 0) begin
+      // A converged blind bank keeps its weights, so the estimate ends at its write block
+      if (converged != 0) begin
+        if (drop_count != 1) $fatal(1, "tb_hest: %0d drops under the update lock, expected 1", drop_count);
+        if (swap_count != 0 || w_count != 0 || flag_count != 0) begin
+          $fatal(1, "tb_hest: refused estimate made %0d swaps, %0d writes and %0d flags", swap_count,
+                 w_count, flag_count);
+        end
+        if (hold) $fatal(1, "tb_hest: blind snapshots still held after the refusal");
+        $display("PASS tb_hest: estimate refused under the update lock of window %0d, no write and no swap",
+                 lock_slot);
+      end else if (drop_distance > 0 && false_back == 0) begin
         if (drop_count != 1) $fatal(1, "tb_hest: %0d drops, expected 1", drop_count);
         if (swap_count != 0 || w_count != 0) begin
           $fatal(1, "tb_hest: dropped estimate made %0d swaps and %0d writes", swap_count, w_count);
@@ -626,10 +639,10 @@ module tb_hest #(
     if (!$value$plusargs("out=%s", out_dir)) out_dir = ".";
     params = $fopen({out_dir, "/params.txt"}, "r");
     if (params == 0) $fatal(1, "tb_hest: no params.txt in %s", out_dir);
-    status = $fscanf(params, "%d %d %d %d %d %d %d %d %d %d %d %d %d", mode, est_sym, est_word,
+    status = $fscanf(params, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d", mode, est_sym, est_word,
                      ref_tag, first_block, report_distance, drop_distance, peak_re, peak_im,
-                     peak_distance, false_back, false_sym, blind_flag);
-    if (status != 13) $fatal(1, "tb_hest: params.txt has %0d fields", status);
+                     peak_distance, false_back, false_sym, blind_flag, converged);
+    if (status != 14) $fatal(1, "tb_hest: params.txt has %0d fields", status);
     blind_swap = blind_flag != 0;
     $fclose(params);
 
@@ -641,6 +654,11 @@ module tb_hest #(
     p_valid = 1'b0;
     p_beat = 2'd0;
     frame_lock = 1'b0;
+
+    // Set every window result but the one that the write block reads, or only that one
+    lock_slot = ((ref_tag + EFFECT - 8 - 160) % 256) / 64;
+    lock_results = 4'b0001 << lock_slot;
+    if (converged == 0) lock_results = ~lock_results;
     det_valid = 1'b0;
     det_sym = 7'd0;
     det_tag = 8'd0;
