@@ -733,7 +733,7 @@ The study does not run a timing loop, so a line at ±200 ppm and a loop that is 
 Status of the H path
 ^^^^^^^^^^^^^^^^^^^^
 
-The H path is built as ``rk_upd_hest`` with the ring (``rk_upd_ring``, ``rk_upd_turn``, ``rk_ram``), the correlation (``rk_upd_hest_corr``), the least-squares fit (``rk_upd_hest_fit``), the forward step (``rk_upd_hest_fwd``) and the combination (``rk_upd_hest_comb``), and rk_upd instantiates it with its own 256-point module. Its unit test passes in both builds with every ``H`` and weight equal to the model (see the H path unit test). The refusal of an estimate on converged blind weights is built in ``rk_upd_hest``, which reads the window results of ``rk_upd_carrier`` (``lock_results``), and in ``rk_model.upd`` (``UpdateLock.converged``, and ``hest_refuse`` in the block result of ``Upd``). ``rk_float`` does not run the H path.
+The H path is built as ``rk_upd_hest`` with the ring (``rk_upd_ring``, ``rk_upd_turn``, ``rk_ram``), the correlation (``rk_upd_hest_corr``), the least-squares fit (``rk_upd_hest_fit``), the forward step (``rk_upd_hest_fwd``) and the combination (``rk_upd_hest_comb``), and rk_upd instantiates it with its own 256-point module. Its unit test passes in both builds with every ``H`` and weight equal to the model (see the H path unit test). The refusal of an estimate on converged blind weights is built in ``rk_upd_hest``, which reads the window results of ``rk_upd_carrier`` (``lock_results``), and in ``rk_model.upd`` (``UpdateLock.converged``, and ``hest_refuse`` in the block result of ``Upd``). ``rk_float`` does not run the H path. At the top level ``hest_swap_clean`` and ``hest_swap_pdl`` (``make top-hest_swap_clean`` and ``make top-hest_swap_pdl``) refuse their estimates at block 654 and keep BER, error power and both locks through the rest of the run, ``hest_acq`` refuses at block 654 with every LLR equal to the model, and ``pdl_fold`` takes its swap at block 780 because its stimulus drops frame lock in the window that the write block reads. After a refusal the search starts again. In ``hest_acq`` the model takes the next report at block 728 and drops that estimate at block 782, which was not traced further.
 
 The timing turn (see "Timing advance at the swap") and the frame of the tracker preset (``doc/mimo.rst``) are specified and modelled but not built. ``rk_model.tr`` forms the timing phase report, ``rk_model.upd`` keeps the reports of the last 64 blocks and ``rk_model.hest.new_weights`` turns the weights by their difference, and ``rk_model.mimo.preset_frame`` gives the preset in the frame of ``G``. The chain runs with both switched off (``upd.HEST_TIMING_TURN`` and ``mimo.PRESET_FRAME``), so it stays equal to the RTL. rk_tr forms the report (``rk_tr_report``), but rk_rx does not pass it on, rk_upd_hest has no store of the reports and no turn pass, rk_sync does not measure ``G`` and rk_mimo_trk_preset does not apply it. ``make model-test`` checks the report against the Godard phase, the turn against its float form, the angle of ``G`` against the phase between two outputs and the frame against ``G_s^-1 Q G``.
 
