@@ -130,7 +130,10 @@ module rk_upd_hest #(
   wire                 request_block;
   wire                 late;
   wire                 lock_lost;
+  // Only the window bits of the tag are read
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [    TAG_W-1:0] lock_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                 converged;
   wire                 cordic_done;
   wire [         17:0] cordic_angle;
