@@ -93,6 +93,8 @@ def main():
         return
     if params["phase_missing"] >= 0:
         print("check: missing report case, checked in the testbench")
+    if params.get("converged"):
+        print("check: converged case, checked in the testbench")
         return
     failures = []
 
