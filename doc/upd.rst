@@ -416,7 +416,7 @@ The H path adds these ports to the list in ``doc/units.rst``. The ``det_*`` port
 Report and blocks read back
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The H path searches after a reset. A report is a ``det_valid`` pulse that arrives while the path is searching and idle, with ``cfg_hest_en`` = 1 and ``report_freeze`` low in that cycle. rk_rx drives ``report_freeze`` with the firmware freeze of block ``det_tag``, looked up by tag (``doc/specification.rst``), so a report is taken or refused by the freeze of its own training block in both builds. The loss-of-signal flag is left out, because the detected block itself is never flagged. A report ends the search. The search starts again when rk_sync pulses ``det_drop``, when ``frame_lock`` falls on the ``p_*`` stream (sampled with beat 0 of every block), or when an estimate ends without a swap, which includes an estimate refused because the blind weights have converged (see the swap below). A successful swap therefore holds the training weights until frame lock is lost.
+The H path searches after a reset. A report is a ``det_valid`` pulse that arrives while the path is searching and idle, with ``cfg_hest_en`` = 1 and ``report_freeze`` low in that cycle. rk_rx drives ``report_freeze`` with the firmware freeze of block ``det_tag``, looked up by tag (``doc/specification.rst``), so a report is taken or refused by the freeze of its own training block in both builds. The loss-of-signal flag is left out, because the detected block itself is never flagged. A report ends the search. The search starts again when rk_sync pulses ``det_drop``, when ``frame_lock`` falls on the ``p_*`` stream (sampled with beat 0 of every block), or when an estimate is dropped without a swap. A successful swap therefore holds the training weights until frame lock is lost, and an estimate refused because the blind weights have converged (see the swap below) holds the search off in the same way.
 
 A ``det_drop`` pulse also frees the path in its own cycle (see the abort below), so a ``det_valid`` in the same cycle is a report. rk_sync asserts both together when a new first detection replaces a pending one.
 
@@ -593,7 +593,7 @@ At full width, with cycle 0 carrying block ``r + P_H - 8``, the writes fall in c
 Converged blind weights
 """""""""""""""""""""""
 
-A training-derived swap must never replace blind weights that have converged. At the write block ``t = r + P_H - 8`` the path therefore reads the update lock result of the window that contains tag ``t - 160``, from the four results that ``rk_upd_carrier`` keeps by tag bits 7 and 6. If that window is locked, the estimate is refused. No weight is written, no swap is requested, no flagged bin is passed on to ``singular``, and ``hest_drop`` pulses. The blind snapshots are no longer stopped from that block on, and the search starts again at block ``r + P_H - 1``, as for any estimate that ends without a swap. The window result is formed from every block of rk_cpr's stream ahead of the line in every ``ERR_MODE``, and only the decision-directed error of code 2 depends on the code, so the rule acts the same in every mode.
+A training-derived swap must never replace blind weights that have converged. At the write block ``t = r + P_H - 8`` the path therefore reads the update lock result of the window that contains tag ``t - 160``, from the four results that ``rk_upd_carrier`` keeps by tag bits 7 and 6. If that window is locked, the estimate is refused. No weight is written, no swap is requested, no flagged bin is passed on to ``singular``, and ``hest_drop`` pulses. The blind snapshots are no longer stopped from that block on. The search does not start again until ``frame_lock`` falls or rk_sync pulses ``det_drop``, so the blind update loses the snapshots of one estimate per frame lock and not of every later training. The window result is formed from every block of rk_cpr's stream ahead of the line in every ``ERR_MODE``, and only the decision-directed error of code 2 depends on the code, so the rule acts the same in every mode.
 
 The distance of 160 tags makes the result complete at full width, where one block arrives every cycle. The window that contains tag ``t - 160`` ends by tag ``t - 97``. That block leaves rk_cpr ahead of the line 69 cycles after its beat 0 on ``cd_*`` (31 in rk_mimo and 38 in rk_cpr), and the window sum is ready 14 cycles later, so the result is in 13 blocks before block ``t``. A timing stuff only delays later blocks, and at reduced width the same cycles span fewer blocks. The slot of that window is next written by the window that contains tag ``t + 96``, so both builds read the same result. The rule of the 80 tags, which the blind snapshots use, would read a window that is still summing at full width.
 
@@ -741,7 +741,7 @@ The study does not run a timing loop, so a line at ±200 ppm and a loop that is 
 Status of the H path
 ^^^^^^^^^^^^^^^^^^^^
 
-The H path is built as ``rk_upd_hest`` with the ring (``rk_upd_ring``, ``rk_upd_turn``, ``rk_ram``), the correlation (``rk_upd_hest_corr``), the least-squares fit (``rk_upd_hest_fit``), the forward step (``rk_upd_hest_fwd``), the combination (``rk_upd_hest_comb``) and the timing turn (``rk_upd_hest_advance``), and rk_upd instantiates it with its own 256-point module. rk_rx passes the timing phase report of rk_tr (``rk_tr_report``) to it. Its unit test passes in both builds with every ``H`` and weight equal to the model, with a turn of zero and with one that is not (see the H path unit test). In the reduced build ``make top-hest_acq`` gives every LLR equal to the model with the turn. The refusal of an estimate on converged blind weights is built in ``rk_upd_hest``, which reads the window results of ``rk_upd_carrier`` (``lock_results``), and in ``rk_model.upd`` (``UpdateLock.converged``, and ``hest_refuse`` in the block result of ``Upd``). ``rk_float`` does not run the H path. At the top level ``hest_swap_clean`` and ``hest_swap_pdl`` (``make top-hest_swap_clean`` and ``make top-hest_swap_pdl``) refuse their estimates at block 654 and keep BER, error power and both locks through the rest of the run, ``hest_acq`` refuses at block 654 with every LLR equal to the model, and ``pdl_fold`` takes its swap at block 780 because its stimulus drops frame lock in the window that the write block reads. After a refusal the search starts again. In ``hest_acq`` the model takes the next report at block 728 and drops that estimate at block 782, which was not traced further.
+The H path is built as ``rk_upd_hest`` with the ring (``rk_upd_ring``, ``rk_upd_turn``, ``rk_ram``), the correlation (``rk_upd_hest_corr``), the least-squares fit (``rk_upd_hest_fit``), the forward step (``rk_upd_hest_fwd``), the combination (``rk_upd_hest_comb``) and the timing turn (``rk_upd_hest_advance``), and rk_upd instantiates it with its own 256-point module. rk_rx passes the timing phase report of rk_tr (``rk_tr_report``) to it. Its unit test passes in both builds with every ``H`` and weight equal to the model, with a turn of zero and with one that is not (see the H path unit test). In the reduced build ``make top-hest_acq`` gives every LLR equal to the model with the turn. The refusal of an estimate on converged blind weights is built in ``rk_upd_hest``, which reads the window results of ``rk_upd_carrier`` (``lock_results``), and in ``rk_model.upd`` (``UpdateLock.converged``, and ``hest_refuse`` in the block result of ``Upd``). ``rk_float`` does not run the H path. At the top level ``hest_swap_clean`` and ``hest_swap_pdl`` (``make top-hest_swap_clean`` and ``make top-hest_swap_pdl``) refuse their estimates at block 654 and keep BER, error power and both locks through the rest of the run, ``hest_acq`` refuses at block 654 with every LLR equal to the model, and ``pdl_fold`` takes its swap at block 780 because its stimulus drops frame lock in the window that the write block reads. After a refusal the search stays off until frame lock falls.
 
 ``rk_model.tr`` forms the timing phase report, ``rk_model.upd`` keeps the reports of the last 64 blocks and ``rk_model.hest.new_weights`` turns the weights by their difference. The chain runs with the turn switched on (``upd.HEST_TIMING_TURN``), as the RTL builds it. ``make model-test`` checks the report against the Godard phase and the turn against its float form.
 

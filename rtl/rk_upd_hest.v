@@ -117,6 +117,7 @@ module rk_upd_hest #(
   reg  [          9:0] distance_reg;
   reg  [          2:0] grant_count_reg;
   reg                  dropped_reg;
+  reg                  refused_reg;
   reg                  time_done_reg;
   reg                  cordic_start_reg;
   reg                  angle_live_reg;
@@ -247,7 +248,7 @@ module rk_upd_hest #(
       search_reg <= 1'b1;
     end else if (report) begin
       search_reg <= 1'b0;
-    end else if (det_drop || lock_lost || (request_block && dropped_reg)) begin
+    end else if (det_drop || lock_lost || (request_block && dropped_reg && !refused_reg)) begin
       search_reg <= 1'b1;
     end
   end
@@ -370,10 +371,19 @@ module rk_upd_hest #(
       state_reg       <= IDLE;
       grant_count_reg <= 3'd0;
       dropped_reg     <= 1'b0;
+      refused_reg     <= 1'b0;
       time_done_reg   <= 1'b0;
       drop            <= 1'b0;
     end else begin
       drop <= 1'b0;
+
+      // Mark a refusal on converged weights, which keeps the search off until frame lock falls
+      if (report) begin
+        refused_reg <= 1'b0;
+      end else if (converged && !dropped_reg && !freeze && (state_reg == WAIT) && !det_drop) begin
+        refused_reg <= 1'b1;
+      end
+
       if ((state_reg != IDLE) && !dropped_reg && ((block_start && freeze) || late || converged ||
                                                   det_drop || (time_live && !ring_hit))) begin
         dropped_reg <= 1'b1;
@@ -656,8 +666,8 @@ module rk_upd_hest #(
   // because a blind swap at this block keeps swap_pend high for two cycles and the full-width
   // window has only seven. A write is still held under swap_pend and its read repeated, so every
   // write takes a read made after the swap.
-  assign write_start = (state_reg == WAIT) && window_block && !dropped_reg && !converged && !freeze &&
-      !det_drop;
+  assign write_start = (state_reg == WAIT) && window_block && !dropped_reg && !converged && turned &&
+      !freeze && !det_drop;
   assign write_run = (state_reg == WRITE) || write_start;
   assign issue = write_run && !dropped_reg && !suppress && (issue_count_reg <= {1'b0, SET_LAST});
   assign suppress = wr_valid_reg && swap_pend;
@@ -727,7 +737,7 @@ module rk_upd_hest #(
     if (!rst_n) begin
       flag_drain_reg <= 9'd0;
       singular       <= 2'b00;
-    end else if ((state_reg == WAIT) && window_block && !dropped_reg && !converged && !abort) begin
+    end else if ((state_reg == WAIT) && window_block && !dropped_reg && !converged && turned && !abort) begin
       flag_drain_reg <= flag_count_reg;
       singular       <= 2'b00;
     end else if (flag_drain_reg >= 9'd2) begin

@@ -422,6 +422,7 @@ class Upd:
         # Keep converged blind weights, so the estimate ends without a swap
         if count == hest.EP_HEST - 8 and not state["drop"] and self.update_lock.converged(tag):
             state["drop"] = True
+            state["refused"] = True
             out["hest_drop"] = True
             out["hest_refuse"] = True
         advance = None
@@ -443,7 +444,7 @@ class Upd:
             if not state["drop"]:
                 out["swap_req"] = True
                 out["swap_train"] = True
-            else:
+            elif not state.get("refused"):
                 self.search = True
             self.estimate = None
         return state["drop"] is False and count >= hest.EP_HEST - 127
