@@ -93,6 +93,7 @@ def main():
         return
     if params["phase_missing"] >= 0:
         print("check: missing report case, checked in the testbench")
+        return
     if params.get("converged"):
         print("check: converged case, checked in the testbench")
         return
