@@ -1122,7 +1122,7 @@ def main():
         if estimates:
             save_estimate(out / "model_hest.npz", model_blocks.records, kept)
             _, swaps = estimate_swaps(model_blocks.records, kept)
-            for (formed, _, _, (_, _, flags)), swap in zip(kept, swaps):
+            for (formed, _, _, (_, _, flags), _), swap in zip(kept, swaps):
                 print(f"model: training-derived estimate formed at block {formed} with {int(np.sum(flags))} flagged "
                       f"bins, " + (f"swapped in at block {swap}" if swap >= 0 else "never swapped in"), flush=True)
         if CASES[args.case].get("upd_record"):
