@@ -1843,8 +1843,8 @@ def check_fold(out, lines, limit):
 
     # Folded sum of the weights read with the model's H, 2^-9 of identity, with the timing turn taken out
     weights = read_weights(out / "weights.txt")
-    advance = int(model["all_advance"][chosen]) if "all_advance" in model else -1
-    if advance >= 0:
+    if "all_turned" in model and bool(model["all_turned"][chosen]):
+        advance = int(model["all_advance"][chosen])
         weights = weights * np.exp(-2j * np.pi * hest.timing_index(advance) / 1024.0)[:, None, None]
         print(f"fold pairs: timing turn of the estimate taken out (report difference {advance})", flush=True)
     h = (model["all_h_re"][chosen] + 1j * model["all_h_im"][chosen]).reshape(256, 2, 2) / 4096.0

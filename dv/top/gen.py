@@ -924,7 +924,8 @@ def save_estimate(path, records, kept):
                         all_w_re=np.stack([entry[3][0] for entry in kept]),
                         all_w_im=np.stack([entry[3][1] for entry in kept]),
                         all_flags=np.stack([entry[3][2] for entry in kept]),
-                        all_advance=np.array([-1 if entry[4] is None else int(entry[4]) for entry in kept]),
+                        all_advance=np.array([0 if entry[4] is None else int(entry[4]) for entry in kept]),
+                        all_turned=np.array([entry[4] is not None for entry in kept]),
                         model_swaps=np.array(swaps, dtype=np.int64), refused=refused,
                         llr_delay=len(records["status"]) - len(records["llr"]))
     return blocks[-1]
