@@ -146,7 +146,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - The blind equalizer settles at a response G at the training (a permutation with a phase per output), while the training-derived weights give a response near I. The turn M(swap)·M(training)^-1 that the tracker followed in the frame of G is then applied in the wrong frame. On crossed outputs the preset turns the wrong way and leaves about 0.49 rad of mixing at 1 Mrad/s, and with different phases on the two outputs the cross terms take the wrong phase.
      - Serious
      - The preset is G^-1·M(swap)·M(training)^-1·G, with G from rk_sync's measurement at the detection. It belongs to the training-derived swap and is dropped whenever that swap is.
-     - Specified in ``doc/mimo.rst`` and modelled (``rk_model.mimo.preset_frame``, ``rk_model.sync.frame_angle``), off in the chain because the RTL does not build it yet: rk_sync does not measure G and rk_mimo_trk_preset does not apply the frame. In floating point the preset with the frame and the timing turn puts the error power after the swap at 0.81 to 0.95 times that before it for matched, crossed and phase-shifted starts in both modes, and 2.3 to 18 times with only one of the two fixes (``make hest-study``). ``hest_cross`` (``make test``) and ``hest_phase`` (``make full``) run the two failing cases of this row and fail as listed, at 1.39 and 1.25 times the error power before the swap.
+     - Built. rk_sync measures G with the peak of every first detection (``rk_sync_peak`` and a third ``rk_sync_cordic``), and rk_mimo_trk_preset folds it into one inverse per row (``rk_mimo_trk_frame``), equal to ``rk_model.mimo`` in the rk_sync and rk_mimo unit tests in both builds (case ``phase`` of ``dv/unit/sync``, case ``preset`` of ``dv/unit/mimo``). In floating point the preset with the frame and the timing turn puts the error power after the swap at 0.81 to 0.95 times that before it for matched, crossed and phase-shifted starts in both modes, and 2.3 to 18 times with only one of the two fixes (``make hest-study``). With the frame built, ``hest_cross`` read 1.36 times the error power before the swap. Under the refusal of DR-31 its estimate is now refused, so the frame is exercised at the top level only where the swap is taken.
    * - DR-28
      - With the line clock 400 ppm slow the NCO advances 0.064 interpolant per block, 8.3 interpolants between a training and a swap 130 blocks later, almost all of it the clock offset that the interpolant stream already follows. A linear phase from the NCO would move the output by about six symbols, and taken modulo one it is still wrong by up to half an interpolant.
      - Serious
@@ -162,3 +162,18 @@ The architecture was reviewed before design work by working concrete cases throu
      - Moderate
      - Stores are classified by their port bits per cycle at full width. Flip-flops serve stores read across all entries each beat, and wide banks behind the RAM wrapper serve stores of a block per cycle, with width, depth and ports in the specification. The measurement at the detection reads the training's blocks at one block per cycle, and its read time counts in the report latency and the acquisition budget.
      - The specification gives the width, depth and ports per cycle of every store behind ``rk_ram`` at full width (Memories). The measurement at the peak read from the delay line a block per cycle is not built, so rk_sync_freq still holds two ``rk_sync_peak`` flip-flop copies of the training window (known issue).
+   * - DR-31
+     - A static DP-QPSK line at 12 dB with its clock 248 ppm slow and a polarization turn of 0.718 rad locks the blind equalizer by block 313. The training-derived swap at block 662 replaces the converged blind weights with weights and a tracker preset that are worse, and the BER rises from 4e-4 to 0.24 to 0.51 with equalizer lock lost. With 10 dB of PDL the same happens.
+     - Serious
+     - An estimate is refused at its write block when the update lock of the window that holds tag ``r + 408`` holds, and the search then waits for frame lock to fall, so converged blind weights are never replaced.
+     - Built in ``rk_upd_hest`` from the window results of ``rk_upd_carrier``. ``hest_swap_clean`` and ``hest_swap_pdl`` (``make test``) keep BER, error power and both locks after the refused estimate, and case ``converged`` of ``dv/unit/hest`` passes in both builds. The cause in the estimate and the preset is not mended (README, known issues).
+   * - DR-32
+     - At full width a slip decision reaches rk_cpr_unwrap several blocks after its own block. A decision that replaces a pending offset less than that many blocks before its effect block arrives after the pending offset was applied, so the slip stage and the unwrap disagree on the offset, a slip is decided that the rule does not give and the output leaves a quarter turn off.
+     - Serious
+     - No decision replaces another. Every decision takes effect at its own block ``t + 32`` in order, from a queue of 16 offsets per polarization, and the slip stage reads the offset that travels with the block.
+     - Case ``step_pair`` of ``dv/unit/cpr`` (two decisions 26 blocks apart in groups of two, beats back to back) equals the model and the reduced build at full width (``make full``) and runs in the reduced build in ``make test``. ``rk_cpr_chk`` asserts that the queue never overflows.
+   * - DR-33
+     - The first lock-check window of Track ends negative at block ``t`` and steps the timing phase at entry ``t + 50``, but the 50 results queued before the step go on turning the phase the old way, so a phase just past 90 degrees ends past 90 degrees on the other side and the pull-in check repeats a preset that was within range.
+     - Serious
+     - The results of blocks ``t + 1`` to ``t + 50`` take ``-Im(Gn)``, the next window starts with block ``t + 101``, and a hold starts a new window.
+     - Cases ``unstable`` and ``holdstep`` of ``dv/unit/tr`` in both builds (``make test``) and the model tests. The top-level case ``tr_step_clean`` runs a clean line with the Godard phase at 90.1 degrees at the first block of Track.
