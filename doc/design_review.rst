@@ -156,7 +156,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - A false detection at block D takes frame lock until its confirmation fails at D + 134 or later. Meanwhile about 17 updates take the known-symbol error at false positions with the carrier phase of a random frequency word, so the mean gradient leaks the weights toward zero, and the withdrawal leaves these weights and the word in place. Mode-dependent effect points can also land a decision-directed update after a later blind one.
      - Moderate
      - Everything that needs a trusted frame position (known-symbol error, fine frequency, pilot slip decisions, the decision-directed switch, the pilot error count) waits for the confirmation, and before it the update takes the blind error. A failed confirmation, a loss of signal or a datapath reset closes the detection and drops its H estimate. At a switch of error mode no update of the new mode lands before the last one of the old, by the rule of doc/upd.rst.
-     - Built. Frame lock is taken at the first detection and ``frame_conf`` at the confirmation, within one symbol of the first position. The fine frequency, rk_cpr's pilot slip decisions and CPR lock, the pilot error count and the carrier route of rk_upd (known-symbol and decision-directed errors) key on ``frame_conf``, and before it rk_cpr derotates by the coarse word of the detection's own peak. A failed confirmation, a loss of signal, an elastic restart or a repeated timing preset drops the lock 24 blocks later by tag, counts it in ``CNT_FRAME_LOSS`` and sends ``det_drop``. A datapath reset clears the lock without a count, because it is not bound to a tag (``doc/sync.rst``). The route change of rk_upd keeps every update in snapshot order by the skip rule of ``doc/upd.rst``. ``dv/unit/sync`` cases ``conf_hold`` and ``conf_restart`` and ``dv/unit/upd`` case ``switch`` pass in both builds. At the top level ``false_det`` (``make test``) withdraws the lock of a decoy after 128 blocks with one counted loss, no fine word, pilot slip decision or pilot error from its position, the equalizer streams, the frame position and the frequency words equal to the model across the withdrawal, and the next training locked at 441.7 blocks. ``dprst_detect`` (a datapath reset between a detection and its confirmation) and ``dd_route_los`` pass in ``make test``, and ``los_detect`` (a loss of signal between a detection and its confirmation) has every LLR and event equal to the model but fails on quarter turns late in the run (known issue).
+     - Built. Frame lock is taken at the first detection and ``frame_conf`` at the confirmation, within one symbol of the first position. The fine frequency, rk_cpr's pilot slip decisions and CPR lock, the pilot error count and the carrier route of rk_upd (known-symbol and decision-directed errors) key on ``frame_conf``, and before it rk_cpr derotates by the coarse word of the detection's own peak. A failed confirmation, a loss of signal, an elastic restart or a repeated timing preset drops the lock 24 blocks later by tag, counts it in ``CNT_FRAME_LOSS`` and sends ``det_drop``. A datapath reset clears the lock without a count, because it is not bound to a tag (``doc/sync.rst``). The route change of rk_upd keeps every update in snapshot order by the skip rule of ``doc/upd.rst``. ``dv/unit/sync`` cases ``conf_hold`` and ``conf_restart`` and ``dv/unit/upd`` case ``switch`` pass in both builds. At the top level ``false_det`` (``make test``) withdraws the lock of a decoy after 128 blocks with one counted loss, no fine word, pilot slip decision or pilot error from its position, the equalizer streams, the frame position and the frequency words equal to the model across the withdrawal, and the next training locked at 441.7 blocks. ``dprst_detect`` (a datapath reset between a detection and its confirmation) and ``dd_route_los`` pass in ``make test``, and ``los_detect`` (a loss of signal between a detection and its confirmation) passes with every LLR and event equal to the model and no wrong quarter turn.
    * - DR-30
      - At full width rk_sync's delay line is written with both outputs of a block every cycle. A measurement that reads the 240 training symbols eight at a time takes 30 blocks, more than the line holds, and a report latency of 24 becomes 37 or more.
      - Moderate
