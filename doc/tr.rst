@@ -87,7 +87,7 @@ The loop moves through four states. The ``cfg_*`` inputs are sampled once per CD
    Wait, "reset, overflow, end of a hold outside Track, repeat of the preset", "Ignore blocks until the tag equals the start tag ``t0``, then go to Acquire with that block as the first."
    Acquire, from Wait, "Average the phase step over ``2^a`` blocks (``a`` = ``cfg_acq_log2`` sampled at ``t0``). At the last block ``t1 = t0 + 2^a`` write the preset to entry ``t1 + 50`` and go to Settle."
    Settle, from Acquire, "Ignore blocks until the tag equals ``t1 + 50``, then go to Track with that block as the first."
-   Track, from Settle, "Update the PI loop and write ``delta`` to entry ``t + 50``. A preset that missed is repeated through Wait (see Pull-in check)."
+   Track, from Settle, "Update the PI loop and write ``delta`` to entry ``t + 50``. A preset that missed is repeated through Wait (see Missed preset)."
 
 After the datapath reset the start tag is 0 and ``delta`` is 0. After an overflow it is the tag of block ``r``, and the integrator is cleared. A hold only stops updates, so ``delta`` keeps its last value while ``hold`` is high.
 
@@ -138,9 +138,11 @@ Half-symbol step
 
 The Godard detector has a stable point at the phase 0 of ``G`` and an unstable point at 180°, where ``err`` and the detector gain are near zero. The phase of ``G`` turns by 360° for one symbol of timing, so half a symbol moves it from one point to the other. On some lines the timing phase at the start of Track lies near the unstable point (the dispersion of the CD table at a large carrier offset can set it there), and the PI loop then takes several hundred blocks to pull in, because the phase moves at no more than about ``K/32`` units of ``delta``. A lock check in Track moves the interpolants by half a symbol instead.
 
-The check sums ``Re(Gn)`` over windows of 16 tracked blocks (exact, 18 bits). The first window starts with the first block of Track, and held blocks are not counted. When the sum of a window is negative at its 16th block ``t``, the result of block ``t`` (entry ``t + 50``) carries a half-symbol step. Otherwise the next window starts with the next tracked block. The step does not change ``delta`` or the integrator.
+The check sums ``Re(Gn) + Im(Gn)`` and ``Re(Gn) - Im(Gn)`` over windows of 16 tracked blocks (exact, 19 bits each). The first window starts with the first block of Track, and held blocks are not counted. A window is negative when both sums are negative at its 16th block ``t``. That holds exactly when ``sum Re(Gn) + |sum Im(Gn)| < 0``, which means that the phase of the sum of ``Gn`` over the window lies more than 135° from lock. The first negative window of a Track makes a half-symbol step on the result of block ``t`` (entry ``t + 50``). After any other window the next window starts with the next tracked block. The step does not change ``delta`` or the integrator.
 
-Blocks ``t + 1`` to ``t + 50`` are measured before the step takes effect, but their results act after it, when ``G`` has turned by half a turn. Their error is therefore taken as ``-Im(Gn)``, both in the integrator and in the proportional path. With ``+Im(Gn)`` these results would go on turning the phase the way it turned before the step, and a phase that was just past 90° would end up past 90° on the other side, where the next window ends negative again.
+A step is decided 50 blocks before it acts, and near 90° the phase can move by tens of degrees in that time through the preset error and the loop's corrections. A window just past 90° therefore cannot tell whether a step will help. The detector pulls hardest near 90°, so the loop needs no step there. Beyond 135° the pull is weak and the phase cannot move back past 90° before the step acts.
+
+Blocks ``t + 1`` to ``t + 50`` are measured before the step takes effect, but their results act after it, when ``G`` has turned by half a turn. Their error is therefore taken as ``-Im(Gn)``, both in the integrator and in the proportional path. With ``+Im(Gn)`` these results would go on turning the phase the way it turned before the step, away from the new lock point.
 
 After a step the check ignores the blocks up to and including ``t + 100``, and the next window starts with the first tracked block from ``t + 101`` on. Block ``t + 101`` is the first one measured after the results of blocks measured after the step have started to act. These block numbers count every CD block, held or not, and the start of Track ends the wait.
 
@@ -150,20 +152,20 @@ A block ``m`` that takes a queue entry carrying the step adds
 
 to the NCO advance after its last interpolant. 11184811 is ``round(2^25/3)``, two thirds of a sample, which is half a symbol at 4/3 samples per symbol. Because the step takes the sign of ``delta``, ``S[m+1] - S[m]`` is 0 or +1 for ``delta[m] >= 0`` and 0 or -1 otherwise, so a block never both stuffs and slips, and the events of both builds agree. A block that takes no entry, or starts after an overflow, has ``h[m] = 0``.
 
-Pull-in check
+Missed preset
 ^^^^^^^^^^^^^
 
-The PI loop pulls in only when the preset lands within about ``K/32`` units of the line. A preset further off leaves the timing phase turning, and the lock check then finds a window near the unstable point every few hundred blocks. A half-symbol step cannot remove a frequency error, so once the loop has had its time to pull in, a negative window repeats the preset instead of stepping.
-
-The pull-in time covers the first ``cfg_gear_blocks + 64`` tracked blocks, counted as for the gear. A window of the lock check whose sum is negative, and whose 16th block ``t`` is tracked block ``n``, acts as follows:
+The PI loop pulls in only when the preset lands within about ``K/32`` units of the line. A preset further off leaves the timing phase turning, and the lock check then finds a negative window every few hundred blocks. A half-symbol step cannot remove a frequency error. A negative window after the step of a Track shows that the loop did not hold the line, so the preset is repeated instead. A negative window whose 16th block is ``t`` acts as follows:
 
 .. csv-table::
-   :header: Tracked block n, Action
+   :header: Earlier step in this Track, Action
 
-   ``n <= cfg_gear_blocks + 64``, "Half-symbol step on the result of block ``t``"
-   ``n > cfg_gear_blocks + 64``, "No step. Block ``t + 2`` repeats the preset"
+   No, "Half-symbol step on the result of block ``t``"
+   Yes, "No step. Block ``t + 2`` repeats the preset"
 
-Block ``t + 1`` is tracked as usual and starts the next window. Block ``t + 2`` makes no PI update. It writes the held integrator ``floor(integ / 2^16)`` to entry ``t + 52`` and sends the loop to Wait with the start tag ``t + 52``, exactly as the end of a hold outside Track does, and it asserts ``repeat_event`` for one cycle. The integrator is kept. Acquisition then measures the remaining step with ``a`` sampled again at its first block, and the new preset starts from ``floor(integ / 2^16)``. Track starts afresh, with the gear, the lock check and the pull-in time counted from its first block, so a repeated preset that misses again is repeated again.
+Block ``t + 1`` is tracked as usual and starts the next window. Block ``t + 2`` makes no PI update. It writes the held integrator ``floor(integ / 2^16)`` to entry ``t + 52`` and sends the loop to Wait with the start tag ``t + 52``, exactly as the end of a hold outside Track does, and it asserts ``repeat_event`` for one cycle. The integrator is kept. Acquisition then measures the remaining step with ``a`` sampled again at its first block, and the new preset starts from ``floor(integ / 2^16)``.
+
+A Track starts afresh at every entry to Track, after the datapath reset, an overflow, a repeat or the restart of an acquisition that a hold ended. Its first negative window steps again, so a repeated preset that misses again is stepped once and then repeated again. A hold inside Track keeps the step of the Track. The gear plays no part in the check.
 
 The decision waits two blocks because at full width block ``t + 1`` can reach the loop state in the cycle after block ``t``, before the window sum is known. A repeat leaves ``delta`` at the held integrator from block ``t + 52`` until the new preset takes effect, so the loop runs without correction for ``2^a + 102`` blocks after block ``t``, which is 134 blocks at the reset ``ACQ_LOG2`` and 230 blocks at 7.
 
@@ -202,7 +204,7 @@ Detector RTL
    ``rk_tr_acq``, "Four-block history, phase step products, the accumulator ``A`` with its normalization, the CORDIC and the limited preset"
    ``rk_tr_pi``, "Gear selection, the integrator with its clamp and the clamped ``delta`` of Track"
 
-The lock check sits in ``rk_tr_ted`` itself, on the registered ``Gn``, and its flag travels with the result through the queue. The wait after a step is a count of CD blocks, held ones included, and not a tag compare, so a hold over block ``t + 101`` cannot stretch it to the next turn of the tags. The error then passes one more register, where its sign is turned for the blocks ``t + 1`` to ``t + 50``, so the PI loop runs one stage behind the check. The error is 15 bits wide there because ``-Im(Gn)`` reaches 8192. The pull-in check registers the end of the pull-in time with the block action and keeps a pending repeat with its tag ``t + 2`` for the loop state, so the repeat needs no path back from the window sum in the same cycle. ``rk_tr`` adds the signed half-symbol step to the NCO step of an entry when the entry is loaded into the queue head, so the phase adder of the NCO stays a two-input add and only picks the step of the last beat through one more multiplexer.
+The lock check sits in ``rk_tr_ted`` itself, on the registered ``Gn``, and its flag travels with the result through the queue. The wait after a step is a count of CD blocks, held ones included, and not a tag compare, so a hold over block ``t + 101`` cannot stretch it to the next turn of the tags. The sums ``Re(Gn) + Im(Gn)`` and ``Re(Gn) - Im(Gn)`` are formed after the normalization and registered with ``Gn``, so each running sum of the check is one adder and a sign. The error then passes one more register, where its sign is turned for the blocks ``t + 1`` to ``t + 50``, so the PI loop runs one stage behind the check. The error is 15 bits wide there because ``-Im(Gn)`` reaches 8192. A flag keeps the step of the Track and is cleared with the first block of Track. A repeat is kept pending with its tag ``t + 2`` for the loop state, so the repeat needs no path back from the window sum in the same cycle. At full width block ``t + 1`` can reach the check in the cycle after block ``t``, and the wait count and the step flag are updated in that cycle, so its error and its window take the decision of block ``t``. ``rk_tr`` adds the signed half-symbol step to the NCO step of an entry when the entry is loaded into the queue head, so the phase adder of the NCO stays a two-input add and only picks the step of the last beat through one more multiplexer.
 
 Output and events
 -----------------
@@ -255,7 +257,7 @@ The testbench in ``dv/unit/tr`` drives samples from ``gen.py`` (raised-cosine QP
    ``pull400n`` ``pullm400n``, reduced width, "Closed loop through ``rk_cdc`` with identity coefficients from ±400 ppm at the reset values of ``TR_CFG`` (narrow gear only), mean step error over 64 blocks within 450 (27 ppm) in the first window after one frame and within 150 (9 ppm) in the last window of 1250 blocks, no repeated preset"
    ``pull400`` ``pullm400``, reduced width, "The same with ``GEAR_BLOCKS`` at 128, so the wide gear at its reset gains serves the first 128 tracked blocks and the gear switch is covered"
 
-The synthetic CD stream arrives 22 cycles (full width) or 27 cycles (reduced width) after each output block, the rk_cdc latency, so the full-width cases also check that every loop result is in time. The closed loop runs only in the reduced build because the full-width transforms take too long to build for every case. The model test ``test_half_step`` checks the window, the wait after a step and the sign rule of the NCO advance, and ``test_repeat`` checks that a window after the pull-in time repeats the preset two blocks later, that a held block drops the repeat, that the wide gear moves the end of the pull-in time, and that a hold drops the window in progress and ends the wait. ``test_step_just_past_the_unstable_half`` starts Track at 96.8° on a 136 ppm line, checks that the step is not followed by a repeat and that ``G`` settles, and checks that exactly the 50 blocks after the step decision turn the sign of the error. Every case drives ``s_los`` from a fixed pattern of input groups (runs of 37 groups, every third run flagged) and checks ``m_los`` of every block against the group of its first base sample. Mid-run changes of the cfg inputs are not covered.
+The synthetic CD stream arrives 22 cycles (full width) or 27 cycles (reduced width) after each output block, the rk_cdc latency, so the full-width cases also check that every loop result is in time. The closed loop runs only in the reduced build because the full-width transforms take too long to build for every case. The model test ``test_half_step`` checks the window, the bound at 135°, the wait after a step and the sign rule of the NCO advance. ``test_repeat`` checks that the next negative window after a step repeats the preset two blocks later, that the next Track steps again, that a held block drops the repeat, that the gear does not move the check, and that a hold drops the window in progress, ends the wait and keeps the step. ``test_no_step_near_90_degrees`` starts Track at about 92° on a 136 ppm line with the preset 125 units off toward lock, and at 96.8° with the preset on the line, and checks that neither steps nor repeats and that ``G`` settles. ``test_step_then_repeat_on_a_missed_preset`` misses the line by 755 units and checks one step, one repeat and a settled ``G``. ``test_turned_error_after_a_step`` checks that exactly the 50 blocks after the step decision turn the sign of the error. Every case drives ``s_los`` from a fixed pattern of input groups (runs of 37 groups, every third run flagged) and checks ``m_los`` of every block against the group of its first base sample. Mid-run changes of the cfg inputs are not covered.
 
 Pull-in study
 -------------
