@@ -18,7 +18,6 @@ CHECK_BLOCKS = 16
 STEP_WAIT = 2 * EP_TR
 HALF_STEP = 11184811
 REPEAT_LAG = 2
-PULL_WINDOWS = 4
 WAIT, ACQUIRE, SETTLE, TRACK = "WAIT", "ACQUIRE", "SETTLE", "TRACK"
 TED_BINS = np.arange(128, 192)
 REPORT_SHIFT = 5
@@ -188,7 +187,6 @@ class Tr:
         self.search = False
         self.restart_next = False
         self.repeats = 0
-        self.pull_windows = PULL_WINDOWS
         self._loop_reset(0)
         self.held = False
         self.group_los = []
@@ -207,8 +205,10 @@ class Tr:
         self._check_reset()
 
     def _check_reset(self):
-        self.check_sum = 0
+        self.check_plus = 0
+        self.check_minus = 0
         self.check_count = 0
+        self.stepped = False
         self.check_wait = 0
         self.block_wait = 0
         self.repeat_tag = None
@@ -314,7 +314,8 @@ class Tr:
         # Track resumes on its held state with a new window, and an unfinished acquisition starts again
         if self.held:
             self.held = False
-            self.check_sum = 0
+            self.check_plus = 0
+            self.check_minus = 0
             self.check_count = 0
             if self.state != TRACK:
                 self._loop_reset((tag + EP_TR) & 0xFF, keep_integ=True)
@@ -359,29 +360,36 @@ class Tr:
             self.integ = clamp(self.integ + (err << (16 - ki)), DELTA_MAX << 16)
             prop = err << (19 - kp)
             result = self._queue(tag, clamp((self.integ + prop) >> 16, DELTA_MAX))
-            self._check(tag, gn[0])
+            self._check(tag, gn)
         self.history = (self.history + [gn])[-ACQ_LAG:]
         return result
 
-    def _check(self, tag, real):
+    def _check(self, tag, gn):
         # Skip the blocks up to the first one measured after the loop acted on the step
         if self.block_wait:
             return
 
-        # Step by half a symbol when the window sits nearer the unstable point, or repeat the preset once
-        # the loop had its time to pull in
-        self.check_sum += int(real)
+        # Sum Re + Im and Re - Im over the window
+        self.check_plus += int(gn[0]) + int(gn[1])
+        self.check_minus += int(gn[0]) - int(gn[1])
         self.check_count += 1
         if self.check_count < CHECK_BLOCKS:
             return
-        late = self.tracked > int(self.cfg["gear_blocks"]) + CHECK_BLOCKS * self.pull_windows
-        if self.check_sum < 0 and late:
+
+        # A window more than 135 degrees from lock steps once per Track and repeats the preset after that
+        if self.check_plus < 0 and self.check_minus < 0:
+            self._negative_window(tag)
+        self.check_plus = 0
+        self.check_minus = 0
+        self.check_count = 0
+
+    def _negative_window(self, tag):
+        if self.stepped:
             self.repeat_tag = (tag + REPEAT_LAG) & 0xFF
-        elif self.check_sum < 0:
+        else:
             self.half_queue[(tag + EP_TR) & 0xFF] = True
             self.check_wait = STEP_WAIT
-        self.check_sum = 0
-        self.check_count = 0
+            self.stepped = True
 
     def _queue(self, tag, delta, search=True):
         # Blocks from a preset on carry the search flag, and a restart of acquisition clears it

@@ -210,6 +210,18 @@ def test_half_step():
     print(f"tr: Track from block {first}, half-symbol steps queued at blocks {sorted(steps)}")
     assert steps == {step_block: {(step_block + tr.EP_TR) & 0xFF}}
 
+    # Check the bound of a negative window at 135 degrees from lock
+    for degrees, stepped in ((130.0, False), (-130.0, False), (140.0, True), (-140.0, True)):
+        unit = tr.Tr(cfg={"acq_log2": 2})
+        spectrum = np.zeros((4, 256), dtype=np.int64)
+        spectrum[0, 128:192] = np.round(800 * np.cos(np.radians(degrees)))
+        spectrum[1, 128:192] = np.round(800 * np.sin(np.radians(degrees)))
+        spectrum[0, 64:128] = 800
+        for block in range(step_block + 1):
+            unit.feedback(block, *spectrum)
+        print(f"tr: G at {degrees:.0f} deg, step queued {bool(unit.half_queue)}")
+        assert bool(unit.half_queue) == stepped
+
     # Check the NCO advance of a stepped block against the sign of delta
     for delta in (300, -300, 0):
         unit = tr.Tr()
@@ -260,7 +272,7 @@ def run_unstable(cfg, holds=(), count=260):
 
 
 def test_repeat():
-    # Step in the first window of Track, then repeat the preset two blocks after the first late window
+    # Step in the first window of Track, then repeat the preset two blocks after the next negative window
     first = 4 + tr.EP_TR
     step_block = first + tr.CHECK_BLOCKS - 1
     late_block = step_block + tr.STEP_WAIT + tr.CHECK_BLOCKS
@@ -268,24 +280,30 @@ def test_repeat():
     repeat_block = late_block + tr.REPEAT_LAG
     print(f"tr: Track from block {first}, steps at {steps}, repeats at {[entry[0] for entry in repeats]}")
     assert steps == [step_block]
-    assert late_block - first + 1 > tr.CHECK_BLOCKS * tr.PULL_WINDOWS
     assert repeats[0][0] == repeat_block
     effect = (repeat_block + tr.EP_TR) & 0xFF
     _, result, held, state, start = repeats[0]
     assert result == (effect, held) and state == tr.WAIT and start == effect
 
+    # Check that the new Track steps again in its first window
+    second = effect + 4 + tr.EP_TR
+    _, steps, repeats = run_unstable({"acq_log2": 2}, count=second + tr.CHECK_BLOCKS + 8)
+    print(f"tr: second Track from block {second}, steps at {steps}")
+    assert steps == [step_block, second + tr.CHECK_BLOCKS - 1] and len(repeats) == 1
+
     # A held block drops the pending repeat
     _, _, repeats = run_unstable({"acq_log2": 2}, holds={repeat_block - 1})
     assert not repeats or repeats[0][0] > repeat_block
 
-    # The wide gear moves the end of the pull-in time
+    # The gear does not move the check
     _, steps, repeats = run_unstable({"acq_log2": 2, "gear_blocks": 128})
-    assert steps[:2] == [step_block, late_block] and not repeats
+    assert steps == [step_block] and repeats[0][0] == repeat_block
 
-    # A hold over the end of the wait starts the next window with the first block after it
+    # A hold over the end of the wait keeps the step, and the first window after it repeats
     hold_end = step_block + tr.STEP_WAIT + 10
-    _, _, repeats = run_unstable({"acq_log2": 2}, holds=range(step_block + 40, hold_end))
+    _, steps, repeats = run_unstable({"acq_log2": 2}, holds=range(step_block + 40, hold_end))
     print(f"tr: hold to block {hold_end - 1}, repeats at {[entry[0] for entry in repeats]}")
+    assert steps == [step_block]
     assert repeats and repeats[0][0] == hold_end + tr.CHECK_BLOCKS - 1 + tr.REPEAT_LAG
 
     # A hold inside a window drops the blocks of the window before it
@@ -294,27 +312,34 @@ def test_repeat():
     assert repeats and repeats[0][0] == hold_start + 3 + tr.CHECK_BLOCKS - 1 + tr.REPEAT_LAG
 
 
-def run_line(ppm, start, count, noise=0.0):
-    """Loop on a spectrum that turns by the line step less the loop's own step and half a turn after a step."""
+def run_line(ppm, start, count, bias=0.0):
+    """Loop on a spectrum that turns by the line step less the loop's own step and half a turn after a step.
+
+    The line turns ``bias`` ppm faster over the first acquisition window, which moves the preset off the line.
+    """
     unit = tr.Tr()
-    rng = np.random.default_rng(12)
     turn = 240 * np.pi * 2.0 ** -24
     step = 240 * np.pi * ppm * 1e-6
+    extra = 240 * np.pi * bias * 1e-6
+    window = 1 << tr.DEFAULT_CFG["acq_log2"]
     applied = {}
     halves = set()
     angles = []
     track = None
+    preset = None
     delta = 0
     angle = start
     for block in range(count):
         delta = applied.get(block, delta)
         spectrum = np.zeros((4, 256), dtype=np.int64)
-        spectrum[0, 128:192] = np.round(3000 * np.cos(angle) + noise * rng.standard_normal())
-        spectrum[1, 128:192] = np.round(3000 * np.sin(angle) + noise * rng.standard_normal())
+        spectrum[0, 128:192] = np.round(3000 * np.cos(angle))
+        spectrum[1, 128:192] = np.round(3000 * np.sin(angle))
         spectrum[0, 64:128] = 3000
         queued = {tag for tag, half in unit.half_queue.items() if half}
         state = unit.state
         result = unit.feedback(block & 0xFF, *spectrum)
+        if state == tr.ACQUIRE and unit.state == tr.SETTLE and preset is None:
+            preset = result[1]
         if state != tr.TRACK and unit.state == tr.TRACK and track is None:
             track = (block, np.degrees(angle) % 360)
         if {tag for tag, half in unit.half_queue.items() if half} - queued:
@@ -322,20 +347,43 @@ def run_line(ppm, start, count, noise=0.0):
         if result is not None:
             applied[block + tr.EP_TR] = result[1]
         angles.append(angle)
-        angle += step - turn * delta + (np.pi if block in halves else 0.0)
-    return unit, track, sorted(block - tr.EP_TR for block in halves), np.array(angles)
+        angle += step - turn * delta + (np.pi if block in halves else 0.0) + (extra if block <= window else 0.0)
+    line = ppm * 1e-6 * 2.0 ** 24
+    print(f"tr: preset {preset} on a line at {line:.0f}, Track from block {track[0]} at {track[1]:.1f} deg, "
+          f"steps at {sorted(block - tr.EP_TR for block in halves)}, {unit.repeats} repeats")
+    return unit, track, sorted(block - tr.EP_TR for block in halves), np.array(angles), preset - line
 
 
-def test_step_just_past_the_unstable_half():
-    # Start Track with G just past 90 degrees on a 136 ppm line, so the first window steps
-    unit, track, steps, angles = run_line(136.0, np.radians(335.0), 1200)
-    settled = np.degrees(np.angle(np.mean(np.exp(1j * angles[-200:]))))
-    print(f"tr: Track from block {track[0]} at {track[1]:.1f} deg, steps at {steps}, {unit.repeats} repeats, "
-          f"settled at {settled:.1f} deg")
+def settled_angle(angles):
+    return np.degrees(np.angle(np.mean(np.exp(1j * angles[-200:]))))
+
+
+def test_no_step_near_90_degrees():
+    # Start Track at 93 degrees with the preset off toward lock, as the clean 136 ppm top-level line does
+    unit, track, steps, angles, miss = run_line(136.0, np.radians(320.0), 1500, bias=7.0)
+    settled = settled_angle(angles)
+    print(f"tr: preset {miss:.0f} units off the line, settled at {settled:.1f} deg")
+    assert 90.0 < track[1] < 100.0 and 80 < miss < 160
+    assert steps == [] and unit.repeats == 0 and abs(settled) < 45.0
+
+    # Start Track at 96.8 degrees with a preset on the line
+    unit, track, steps, angles, _ = run_line(136.0, np.radians(335.0), 1200)
+    settled = settled_angle(angles)
+    print(f"tr: settled at {settled:.1f} deg")
     assert 90.0 < track[1] < 100.0
-    assert steps == [track[0] + tr.CHECK_BLOCKS - 1]
-    assert unit.repeats == 0 and abs(settled) < 15.0
+    assert steps == [] and unit.repeats == 0 and abs(settled) < 15.0
 
+
+def test_step_then_repeat_on_a_missed_preset():
+    # Miss the line by about 750 units, so G spins through the unstable point
+    unit, track, steps, angles, miss = run_line(136.0, np.radians(200.0), 1500, bias=45.0)
+    settled = settled_angle(angles)
+    print(f"tr: preset {miss:.0f} units off the line, settled at {settled:.1f} deg")
+    assert miss > 600 and abs(track[1]) < 45.0
+    assert len(steps) == 1 and unit.repeats == 1 and abs(settled) < 15.0
+
+
+def test_turned_error_after_a_step():
     # Check that the blocks measured before the step act on G turned by half a turn
     unit = tr.Tr(cfg={"acq_log2": 2})
     spectrum = np.zeros((4, 256), dtype=np.int64)
