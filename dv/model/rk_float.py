@@ -175,7 +175,6 @@ class Tr:
         self.held = False
         self.group_los = []
         self.repeats = 0
-        self.pull_windows = tr.PULL_WINDOWS
         self._loop_reset(0)
 
     def _loop_reset(self, start_tag, keep_integ=False):
@@ -189,8 +188,10 @@ class Tr:
         self._check_reset()
 
     def _check_reset(self):
-        self.check_sum = 0.0
+        self.check_plus = 0.0
+        self.check_minus = 0.0
         self.check_count = 0
+        self.stepped = False
         self.check_wait = 0
         self.block_wait = 0
         self.repeat_tag = None
@@ -274,7 +275,8 @@ class Tr:
             return
         if self.held:
             self.held = False
-            self.check_sum = 0.0
+            self.check_plus = 0.0
+            self.check_minus = 0.0
             self.check_count = 0
             if self.state != tr.TRACK:
                 self._loop_reset((tag + tr.EP_TR) & 0xFF, keep_integ=True)
@@ -328,28 +330,31 @@ class Tr:
             self.integ = float(np.clip(self.integ + error * 2.0 ** (16 - ki), -limit, limit))
             proportional = error * 2.0 ** (19 - kp)
             self._queue(tag, float(np.clip((self.integ + proportional) / 2.0 ** 16, -tr.DELTA_MAX, tr.DELTA_MAX)))
-            self._check(tag, gn.real)
+            self._check(tag, gn)
         self.history = (self.history + [gn])[-tr.ACQ_LAG:]
 
-    def _check(self, tag, real):
-        # Step by half a symbol when a window of blocks sits nearer the unstable point
+    def _check(self, tag, gn):
+        # Step by half a symbol on the first window beyond 135 degrees, and repeat the preset on the next
         if self.block_wait:
             return
-        self.check_sum += real
+        self.check_plus += gn.real + gn.imag
+        self.check_minus += gn.real - gn.imag
         self.check_count += 1
         if self.check_count < tr.CHECK_BLOCKS:
             return
-        if self.check_sum < 0 and self._pulled_in():
-            self.repeat_tag = (tag + tr.REPEAT_LAG) & 0xFF
-        elif self.check_sum < 0:
-            self.half_queue[(tag + tr.EP_TR) & 0xFF] = True
-            self.check_wait = tr.STEP_WAIT
-        self.check_sum = 0.0
+        if self.check_plus < 0 and self.check_minus < 0:
+            self._negative_window(tag)
+        self.check_plus = 0.0
+        self.check_minus = 0.0
         self.check_count = 0
 
-    def _pulled_in(self):
-        # The pull-in time of the loop is over
-        return self.tracked > int(self.cfg["gear_blocks"]) + tr.CHECK_BLOCKS * self.pull_windows
+    def _negative_window(self, tag):
+        if self.stepped:
+            self.repeat_tag = (tag + tr.REPEAT_LAG) & 0xFF
+        else:
+            self.half_queue[(tag + tr.EP_TR) & 0xFF] = True
+            self.check_wait = tr.STEP_WAIT
+            self.stepped = True
 
     def _queue(self, tag, delta, search=True):
         self.queue[(tag + tr.EP_TR) & 0xFF] = delta
