@@ -22,7 +22,9 @@ CASES = {
                  hold=((10, 20), (220, 270)), follow=True),
     'repeat': dict(symbols=80000, ppm=0.0, rotation=300.0, freeze=False, check=600, noise=500, follow=True,
                    miss=40.0),
-    'unstable': dict(symbols=80000, ppm=0.0, rotation=136.0, freeze=False, check=600, follow=True, start=335.0),
+    'unstable': dict(symbols=80000, ppm=0.0, rotation=136.0, freeze=False, check=600, follow=True, start=18.0),
+    'ninety': dict(symbols=80000, ppm=0.0, rotation=136.0, freeze=False, check=600, follow=True, start=322.0,
+                   miss=7.0),
     'holdstep': dict(symbols=80000, ppm=0.0, rotation=300.0, freeze=False, check=600, noise=500, follow=True,
                      miss=40.0, start=180.0, hold=((140, 210),)),
     'long0': dict(symbols=1000000, ppm=0.0, rotation=None, freeze=False, check=100),
@@ -123,16 +125,20 @@ def following_cd_blocks(count, rotation_rad, holds, noise, rng, miss_rad=0.0, st
 
 
 def run_loop(cd, holds, count):
-    """Loop results of the CD blocks and the number of repeated presets."""
+    """Loop results of the CD blocks and the blocks that repeat the preset."""
     loop = tr_ref.Loop()
     results = []
+    repeats = []
     re, im, ref = cd
     for t in range(count):
         g_re, g_im = re[t] * ref[t], im[t] * ref[t]
+        before = loop.repeats
         result = loop.block(t, g_re, g_im, holds[t])
         if result is not None:
             results.append(result)
-    return results, loop.repeats
+        if loop.repeats != before:
+            repeats.append(t)
+    return results, repeats
 
 
 def compare_with_model(samples, cd, holds, out, moves, groups, flags, repeats):
@@ -229,18 +235,22 @@ def main():
             cd = cd_blocks(blocks + 1, rotation, case.get('noise', 0.0), np.random.default_rng(11))
 
     if cd is None:
-        results, repeats = [], 0
+        results, repeat_blocks = [], []
     else:
-        results, repeats = run_loop(cd, holds, blocks + 1)
+        results, repeat_blocks = run_loop(cd, holds, blocks + 1)
+    repeats = len(repeat_blocks)
     deltas = tr_ref.apply_results(results, usable // 160 + 2)
     print(f'gen: {len(results)} loop results, {repeats} repeated presets, delta at the end {deltas[-1]}')
+    if repeats:
+        print(f'gen: preset repeated at blocks {repeat_blocks}')
 
     expect_overflow = args.case == 'overflow'
     if expect_overflow or closed:
         out, moves = np.zeros((0, 4, 160), np.int64), []
     else:
         out, moves = tr_ref.interpolate(samples, deltas, halves=tr_ref.half_blocks(results))
-    print(f'gen: {len(tr_ref.half_blocks(results))} half-symbol steps')
+    steps = sorted(block - tr_ref.EFFECT for block in tr_ref.half_blocks(results))
+    print(f'gen: {len(steps)} half-symbol steps, decided at blocks {steps}')
     print(f'gen: model gives {len(moves)} blocks, {moves.count(1)} stuffs, {moves.count(-1)} slips')
     groups = group_flags(usable // 160 + 1)
     flags = block_flags(moves, groups)

@@ -7,7 +7,6 @@ DELTA_MAX = 8389
 EFFECT = 50
 LAG = 4
 WINDOW = 16
-PULL = 64
 STEP_WAIT = 100
 REPEAT_LAG = 2
 HALF = 11184811
@@ -185,23 +184,27 @@ class Loop:
         self.integ = max(-limit, min(limit, self.integ + (err << (16 - ki))))
         prop = err << (19 - kp)
         delta = max(-DELTA_MAX, min(DELTA_MAX, (self.integ + prop) >> 16))
-        return (block + EFFECT, delta, self.check(block, gn[0], since))
+        return (block + EFFECT, delta, self.check(block, gn, since))
 
-    def check(self, block, real, since):
+    def check(self, block, gn, since):
         """Lock check of the page: True when this block's result carries a half-symbol step."""
         if since is not None and since <= STEP_WAIT:
             return False
-        self.window.append(real)
+        self.window.append(gn)
         if len(self.window) < WINDOW:
             return False
-        step = sum(self.window) < 0
+        plus = sum(re + im for re, im in self.window)
+        minus = sum(re - im for re, im in self.window)
         self.window = []
-        if step and self.track > self.gear_blocks + PULL:
+        if plus >= 0 or minus >= 0:
+            return False
+
+        # Only the first negative window of a Track steps, and any later one repeats the preset
+        if self.step is not None:
             self.repeat = block + REPEAT_LAG
             return False
-        if step:
-            self.step = block
-        return step
+        self.step = block
+        return True
 
 
 def half_blocks(results):
