@@ -204,7 +204,7 @@ Detector RTL
    ``rk_tr_acq``, "Four-block history, phase step products, the accumulator ``A`` with its normalization, the CORDIC and the limited preset"
    ``rk_tr_pi``, "Gear selection, the integrator with its clamp and the clamped ``delta`` of Track"
 
-The lock check sits in ``rk_tr_ted`` itself, on the registered ``Gn``, and its flag travels with the result through the queue. The wait after a step is a count of CD blocks, held ones included, and not a tag compare, so a hold over block ``t + 101`` cannot stretch it to the next turn of the tags. The sums ``Re(Gn) + Im(Gn)`` and ``Re(Gn) - Im(Gn)`` are formed after the normalization and registered with ``Gn``, so each running sum of the check is one adder and a sign. The error then passes one more register, where its sign is turned for the blocks ``t + 1`` to ``t + 50``, so the PI loop runs one stage behind the check. The error is 15 bits wide there because ``-Im(Gn)`` reaches 8192. A flag keeps the step of the Track and is cleared with the first block of Track. A repeat is kept pending with its tag ``t + 2`` for the loop state, so the repeat needs no path back from the window sum in the same cycle. At full width block ``t + 1`` can reach the check in the cycle after block ``t``, and the wait count and the step flag are updated in that cycle, so its error and its window take the decision of block ``t``. ``rk_tr`` adds the signed half-symbol step to the NCO step of an entry when the entry is loaded into the queue head, so the phase adder of the NCO stays a two-input add and only picks the step of the last beat through one more multiplexer.
+The lock check sits in ``rk_tr_ted`` itself, on the registered ``Gn``, and its flag travels with the result through the queue. The wait after a step is a count of CD blocks, held ones included, and not a tag compare, so a hold over block ``t + 101`` cannot stretch it to the next turn of the tags. Each running sum of the check adds ``Re(Gn)`` and ``Im(Gn)`` or ``-Im(Gn)`` to its register in one three-operand add, and the check takes its sign. The error then passes one more register, where its sign is turned for the blocks ``t + 1`` to ``t + 50``, so the PI loop runs one stage behind the check. The error is 15 bits wide there because ``-Im(Gn)`` reaches 8192. A flag keeps the step of the Track and is cleared with the first block of Track. A repeat is kept pending with its tag ``t + 2`` for the loop state, so the repeat needs no path back from the window sum in the same cycle. At full width block ``t + 1`` can reach the check in the cycle after block ``t``. The wait count and the step flag are registered in the cycle of the check of block ``t``, so block ``t + 1`` takes its decision. ``rk_tr`` adds the signed half-symbol step to the NCO step of an entry when the entry is loaded into the queue head, so the phase adder of the NCO stays a two-input add and only picks the step of the last beat through one more multiplexer.
 
 Output and events
 -----------------
@@ -248,9 +248,10 @@ The testbench in ``dv/unit/tr`` drives samples from ``gen.py`` (raised-cosine QP
    ``preset``, both, "A synthetic CD spectrum rotating at a chosen rate, acquisition preset, first stuff in block 154, interpolants and moves bit for bit over 600 blocks"
    ``presetn``, both, "A synthetic CD spectrum rotating at 300 ppm with noise of standard deviation 1000 on each part against an amplitude of 3000, which makes the preset depend on the four-block lag, interpolants and moves bit for bit over 300 blocks"
    ``hold``, both, "A CD spectrum that turns by a 300 ppm line less the loop's own step, with the noise of ``presetn`` and ``hold`` on the CD blocks 10 to 19 (in Acquire) and 220 to 269 (in Track). Acquisition restarts at block 70 from the held integrator, block 217 ends with a half-symbol step, and Track resumes at block 270. Interpolants and moves bit for bit over 450 blocks"
-   ``repeat``, both, "The spectrum of ``hold`` with noise of 500 and no hold, turned 40 ppm faster over the first acquisition window, so the first preset lands 756 units off the line. The pull-in check repeats the preset at block 163 and the second preset lands 95 units off. ``repeat_event`` counted against the reading of this page, interpolants and moves bit for bit over 600 blocks"
-   ``unstable``, both, "A noise-free spectrum that follows the loop on a 136 ppm line and starts Track (block 82) with ``G`` at 96.8°, just past 90°. The first window (blocks 82 to 97) ends negative, block 147 ends with a half-symbol step, no preset is repeated and ``G`` settles. Interpolants and moves bit for bit over 600 blocks"
+   ``repeat``, both, "The spectrum of ``hold`` with noise of 500 and no hold, turned 40 ppm faster over the first acquisition window, so the first preset lands 756 units off the line. ``G`` turns, block 227 ends with a half-symbol step, the next negative window repeats the preset at block 295, and the second preset lands 48 units off. ``repeat_event`` counted against the reading of this page, interpolants and moves bit for bit over 600 blocks"
+   ``unstable``, both, "A noise-free spectrum that follows the loop on a 136 ppm line and starts Track (block 82) with ``G`` at 139.8°, just past 135°. The first window (blocks 82 to 97) ends negative, block 147 ends with a half-symbol step, no preset is repeated and ``G`` settles. Interpolants and moves bit for bit over 600 blocks"
    ``holdstep``, both, "The spectrum of ``repeat`` starting at 180°, so the first window (blocks 82 to 97) ends negative and block 147 ends with a half-symbol step, with ``hold`` on the CD blocks 140 to 209, over the end of the wait after the step. The window 210 to 225 ends negative and block 227 repeats the preset. Interpolants, moves and ``repeat_event`` checked as in ``repeat``"
+   ``ninety``, both, "A noise-free spectrum that follows the loop on a 136 ppm line and turns 7 ppm faster over the first acquisition window, so Track starts (block 82) with ``G`` at 93.4° and the preset 125 units off the line toward lock. No window ends negative, so there is no step and no repeat. Interpolants, moves and ``repeat_event`` checked as in ``repeat``"
    ``long0``, both, "10^6 symbols at 0 ppm, exact accounting"
    ``long400``, both, "10^6 symbols with the symbol clock 400 ppm slow and a matching preset, exact accounting and moves"
    ``overflow``, full width, "A held step of -500 ppm (a line beyond the clock contract), one overflow with ``ovf_event`` and ``restart``, exact accounting"

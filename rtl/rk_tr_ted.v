@@ -49,14 +49,13 @@ module rk_tr_ted #(
   localparam LAG = 4;
   localparam [15:0] LAG_COUNT = LAG;
   localparam RES = 9;
-  localparam CHECK_W = 18;
+  localparam CHECK_W = 19;
   localparam [3:0] CHECK_LAST = 4'd15;
   localparam [6:0] STEP_WAIT = 7'd100;
   localparam [6:0] STEP_TURN = 7'd50;
   localparam ERR_W = GN_W + 1;
   localparam [TAG_W-1:0] REPEAT_LAG = 2;
   localparam [TAG_W-1:0] REPEAT_AFTER = REPEAT_LAG - EFFECT;
-  localparam [8:0] PULL_BLOCKS = 9'd64;
 
   // Loop states
   localparam [1:0] ST_WAIT = 2'd0;
@@ -131,7 +130,6 @@ module rk_tr_ted #(
   reg              repeat_now;
 
   wire [     15:0] acq_length = 16'd1 << acq_log2_reg;
-  wire [      8:0] pull_end = {1'b0, cfg_gear_blocks} + PULL_BLOCKS;
 
   always @* begin
     state_next       = state_reg;
@@ -236,7 +234,6 @@ module rk_tr_ted #(
 
   reg [2:0] action_reg[1:PIPE-1];
   reg track_first_reg;
-  reg pulled_reg;
   reg accumulate_reg;
   reg [TAG_W-1:0] tag_reg[1:PIPE-1];
 
@@ -247,12 +244,10 @@ module rk_tr_ted #(
       end
       accumulate_reg  <= 1'b0;
       track_first_reg <= 1'b0;
-      pulled_reg      <= 1'b0;
     end else begin
       action_reg[1]   <= action;
       accumulate_reg  <= accumulate;
       track_first_reg <= track_first;
-      pulled_reg      <= track_count_next > pull_end;
       for (action_stage = 2; action_stage < PIPE; action_stage = action_stage + 1) begin
         action_reg[action_stage] <= action_reg[action_stage-1];
       end
@@ -322,31 +317,49 @@ module rk_tr_ted #(
   // Lock check
 
   reg [3:0] check_count_reg;
-  reg signed [CHECK_W-1:0] check_sum_reg;
+  reg signed [CHECK_W-1:0] check_plus_reg;
+  reg signed [CHECK_W-1:0] check_minus_reg;
+  reg stepped_reg;
   reg [6:0] step_left_reg;
   reg half_reg[2:RES];
 
   wire check_block = action_reg[1] == ACT_TRACK;
   wire check_held = report_valid_reg && report_hold_reg;
   wire [3:0] check_count = track_first_reg ? 4'd0 : check_count_reg;
-  wire signed [CHECK_W-1:0] check_base = track_first_reg ? {CHECK_W{1'b0}} : check_sum_reg;
+  wire signed [CHECK_W-1:0] plus_base = track_first_reg ? {CHECK_W{1'b0}} : check_plus_reg;
+  wire signed [CHECK_W-1:0] minus_base = track_first_reg ? {CHECK_W{1'b0}} : check_minus_reg;
+  wire stepped = !track_first_reg && stepped_reg;
   wire [6:0] step_left = track_first_reg ? 7'd0 : step_left_reg;
   wire check_skip = step_left != 7'd0;
   wire check_turn = step_left > STEP_TURN;
-  wire signed [CHECK_W-1:0] check_real = {{(CHECK_W - GN_W) {gn_re_reg[GN_W-1]}}, gn_re_reg};
-  wire signed [CHECK_W-1:0] check_sum = check_base + check_real;
+  wire signed [CHECK_W-1:0] check_re = {{(CHECK_W - GN_W) {gn_re_reg[GN_W-1]}}, gn_re_reg};
+  wire signed [CHECK_W-1:0] check_im = {{(CHECK_W - GN_W) {gn_im_reg[GN_W-1]}}, gn_im_reg};
+  wire signed [CHECK_W-1:0] check_plus = plus_base + check_re + check_im;
+  wire signed [CHECK_W-1:0] check_minus = minus_base + check_re - check_im;
   wire check_end = check_block && !check_skip && check_count == CHECK_LAST;
-  wire check_half = check_end && check_sum[CHECK_W-1] && !pulled_reg;
-  wire check_repeat = check_end && check_sum[CHECK_W-1] && pulled_reg;
+  wire check_negative = check_end && check_plus[CHECK_W-1] && check_minus[CHECK_W-1];
+  wire check_half = check_negative && !stepped;
+  wire check_repeat = check_negative && stepped;
 
-  // Sum the real part over each window of tracked blocks, and drop the window on a held block
+  // Sum Re + Im and Re - Im over each window of tracked blocks, and drop the window on a held block
   always @(posedge clk) begin
     if (!rst_n || restart_req || check_held) begin
       check_count_reg <= 4'd0;
-      check_sum_reg   <= {CHECK_W{1'b0}};
+      check_plus_reg  <= {CHECK_W{1'b0}};
+      check_minus_reg <= {CHECK_W{1'b0}};
     end else if (check_block && !check_skip) begin
       check_count_reg <= check_end ? 4'd0 : check_count + 4'd1;
-      check_sum_reg   <= check_end ? {CHECK_W{1'b0}} : check_sum;
+      check_plus_reg  <= check_end ? {CHECK_W{1'b0}} : check_plus;
+      check_minus_reg <= check_end ? {CHECK_W{1'b0}} : check_minus;
+    end
+  end
+
+  // Allow one step per Track, and keep it over a hold
+  always @(posedge clk) begin
+    if (!rst_n || restart_req) begin
+      stepped_reg <= 1'b0;
+    end else if (check_block) begin
+      stepped_reg <= stepped || check_half;
     end
   end
 
