@@ -1,5 +1,7 @@
 """Frame training and pilots"""
 
+from functools import lru_cache
+
 import numpy as np
 
 LFSR_WIDTH = 15
@@ -27,8 +29,12 @@ def lfsr_bits(seed, count):
     return out
 
 
+@lru_cache(maxsize=None)
 def _bits(pol):
-    return lfsr_bits(SEEDS[pol.lower()], 2 * (TRAIN_SYMBOLS + PILOTS))
+    # Keep one read-only copy per polarization, because the model asks for the pilots on every block
+    bits = lfsr_bits(SEEDS[pol.lower()], 2 * (TRAIN_SYMBOLS + PILOTS))
+    bits.flags.writeable = False
+    return bits
 
 
 def sequence_bits(pol):
