@@ -5,6 +5,7 @@ import fcntl
 import hashlib
 import json
 import os
+import pickle
 import shutil
 import sys
 import time
@@ -656,7 +657,7 @@ def steer_stuff(config, plan, controls, attempts=3, event="stuff_event"):
     each move is checked with a new model run.
     """
     for attempt in range(attempts):
-        tx = channel.generate(config)
+        tx = channel_output(config)
         blocks = model_blocks(tx.adc, controls, [], record=("llr", "groups"))
         status = model_blocks.status
         landed = stuffs_on_training(blocks, status, plan["blocks"], event)
@@ -684,23 +685,26 @@ def steer_stuff(config, plan, controls, attempts=3, event="stuff_event"):
 def expect_lines(blocks, block_beats):
     """Per beat: block beat sof sof_pos qam16 llr_x llr_y, as the LLR sink reads them."""
     sy = 120 // block_beats
-    digits = sy * 20 // 4
+    hex_digits = np.frombuffer(b"0123456789abcdef", dtype=np.uint8)
+    shifts = np.array([16, 12, 8, 4, 0])
+
+    # Pack each symbol into 20 bits, 5 hex digits, with symbol 0 at the low end of its beat
+    words = {}
+    for pol in ("x", "y"):
+        llrs = np.array([np.asarray(block[f"llr_{pol}"], dtype=np.int64) for block in blocks]).reshape(-1, 120, 4)
+        packed = ((llrs & 0x1F) << np.array([0, 5, 10, 15])).sum(axis=-1)
+        packed = packed.reshape(len(blocks), block_beats, sy)[:, :, ::-1]
+        text = hex_digits[(packed[..., None] >> shifts) & 0xF].reshape(len(blocks), block_beats, sy * 5)
+        words[pol] = text
+
     lines = []
     for index, block in enumerate(blocks):
-        x = np.asarray(block["llr_x"], dtype=np.int64).reshape(120, 4) & 0x1F
-        y = np.asarray(block["llr_y"], dtype=np.int64).reshape(120, 4) & 0x1F
         sof, position = block["sof"], block["sof_pos"]
         for beat in range(block_beats):
-            words = []
-            for llrs in (x, y):
-                value = 0
-                for symbol in range(sy):
-                    for j in range(4):
-                        value |= int(llrs[beat * sy + symbol, j]) << (20 * symbol + 5 * j)
-                words.append(f"{value:0{digits}x}")
             here = int(sof) and beat * sy <= position < (beat + 1) * sy
             lines.append(f"{index} {beat} {int(here)} {position - beat * sy if here else 0} "
-                         f"{int(block['qam16'])} {words[0]} {words[1]}")
+                         f"{int(block['qam16'])} {words['x'][index, beat].tobytes().decode()} "
+                         f"{words['y'][index, beat].tobytes().decode()}")
     return lines
 
 
@@ -946,11 +950,16 @@ def first_events(status):
     return dict(detection=detection, training=training, confirm=confirm, lock=first("frame_lock"))
 
 
-def place_events(name, config, controls):
-    """Channel and plan changes that put the event of a placed case where the model acquires the plain channel."""
+def place_events(name, config, controls, record=("llr",)):
+    """Channel and plan changes that put the event of a placed case where the model acquires the plain channel.
+
+    The plain run is kept in place_events.plain as (config, tx, records), for a case whose placement leaves the
+    channel as it is.
+    """
     kind = CASES[name]["place"]
-    tx = channel.generate(config)
-    blocks = model_blocks(tx.adc, controls, [], record=("llr",))
+    tx = channel_output(config)
+    blocks = model_blocks(tx.adc, controls, [], record=record)
+    place_events.plain = (config, tx, model_blocks.records)
     found = first_events(model_blocks.status)
     print(f"{name}: plain channel, model first detection at block {found['detection']} (training block "
           f"{found['training']}), confirmation at {found['confirm']}, frame lock at {found['lock']}", flush=True)
@@ -997,6 +1006,41 @@ def place_events(name, config, controls):
     raise SystemExit(f"{name}: unknown placement {kind}")
 
 
+def model_sources_digest():
+    """Hash of the model sources, which every cached run depends on."""
+    digest = hashlib.sha256()
+    sources = sorted((ROOT / "dv" / "model").rglob("*.py")) + [Path(__file__).resolve()]
+    for path in sources:
+        if "tests" not in path.parts:
+            digest.update(path.read_bytes())
+    return digest.hexdigest()
+
+
+def channel_output(config):
+    """channel.generate(config), shared through VECTOR_CACHE by the cases with the same channel."""
+    cache_root = os.environ.get("VECTOR_CACHE")
+    if not cache_root:
+        return channel.generate(config)
+
+    # Hold the lock while generating, so a case on the same channel waits instead of repeating the work
+    key = hashlib.sha256((repr(asdict(config)) + model_sources_digest()).encode()).hexdigest()[:16]
+    folder = Path(cache_root) / "channels"
+    folder.mkdir(parents=True, exist_ok=True)
+    path = folder / f"{key}.pkl"
+    with open(folder / f"{key}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if path.exists():
+            print(f"channel: reused from {path}", flush=True)
+            with open(path, "rb") as handle:
+                return pickle.load(handle)
+        tx = channel.generate(config)
+        staging = path.with_suffix(".tmp")
+        with open(staging, "wb") as handle:
+            pickle.dump(tx, handle, protocol=pickle.HIGHEST_PROTOCOL)
+        staging.rename(path)
+        return tx
+
+
 def write_lines(path, lines):
     path.write_text("\n".join(lines) + "\n")
 
@@ -1018,10 +1062,7 @@ def model_key(config, controls, plan, args):
     # The estimate kept for the checks depends on the length of the run
     if CASES[args.case].get("hest_swap") or CASES[args.case].get("fold_check"):
         digest.update(repr(plan["blocks"] + plan["event_block"]).encode())
-    sources = sorted((ROOT / "dv" / "model").rglob("*.py")) + [Path(__file__).resolve()]
-    for path in sources:
-        if "tests" not in path.parts:
-            digest.update(path.read_bytes())
+    digest.update(model_sources_digest().encode())
     return digest.hexdigest()[:16]
 
 
@@ -1089,30 +1130,44 @@ def main():
             print(f"gen done in {time.time() - started:.0f} s", flush=True)
             return 0
 
+    # Choose the model records before the placement run, so that run can stand for the main one
+    estimates = CASES[args.case].get("hest_swap") or CASES[args.case].get("fold_check")
+    record = ("llr", "groups", "weights", "trk") if plan["tap_read"] else ("llr", "groups")
+    if CASES[args.case].get("slips"):
+        record += ("cpr",)
+    if estimates:
+        record += ("weights",)
+    if CASES[args.case].get("withdraw"):
+        record += ("mimo", "cpr")
+    hooked = estimates or CASES[args.case].get("upd_record")
+
     placed = {}
+    plain = None
     if CASES[args.case].get("place"):
-        config, placed = place_events(args.case, config, controls)
+        config, placed = place_events(args.case, config, controls, record)
         plan.update(placed)
+        plain = place_events.plain
         print(f"placed: {placed}, channel {CASES[args.case]['place']} {config.los or config.blank_trainings or ''}",
               flush=True)
 
-    estimates = CASES[args.case].get("hest_swap") or CASES[args.case].get("fold_check")
     if plan["stuff_on_training"]:
         config, tx, blocks, status = steer_stuff(config, plan, controls,
                                                  event=CASES[args.case].get("train_event", "stuff_event"))
     else:
-        tx = channel.generate(config)
-        record = ("llr", "groups", "weights", "trk") if plan["tap_read"] else ("llr", "groups")
-        if CASES[args.case].get("slips"):
-            record += ("cpr",)
-        if estimates:
-            kept = capture_estimates()
-            record += ("weights",)
-        if CASES[args.case].get("withdraw"):
-            record += ("mimo", "cpr")
-        if CASES[args.case].get("upd_record"):
-            update_log = record_update_route()
-        blocks = model_blocks(tx.adc, controls, [], record=record)
+        if plain is not None and plain[0] == config and not hooked:
+            # Take the placement run as the main run, because the placement left the channel as it was
+            tx = plain[1]
+            model_blocks.records = plain[2]
+            model_blocks.status = plain[2]["status"]
+            blocks = plain[2]["llr"]
+            print("model: the placement run on the same channel is the main run", flush=True)
+        else:
+            tx = channel_output(config)
+            if estimates:
+                kept = capture_estimates()
+            if CASES[args.case].get("upd_record"):
+                update_log = record_update_route()
+            blocks = model_blocks(tx.adc, controls, [], record=record)
         if plan["flow"] == FLOW_MATCHED_SWAP:
             read, word, swap = plan_matched_swap(model_blocks.status, len(blocks))
             plan.update(mf_read_block=read, mf_freq_word=word, mf_swap_block=swap)
