@@ -57,6 +57,8 @@ Vectors and model runs
 
 Each testbench folder holds ``gen.py``, which writes the vectors of a case from the bit-exact model, and usually ``check.py``, which compares the simulation's output files. Top-level cases whose channel and bring-up registers are the same share one run of the model. The first of them stores its vectors in ``build/model_runs``, under a hash of the channel settings, the registers and the model's sources, and the others copy them. In the ``ci`` group ``awgn_16qam``, ``rst_mid``, ``dprst_mid``, ``cd_swap`` and ``commit`` share one run, and ``mimo_swap`` and ``joint_swap`` another. A mutant row copies the vectors of its unit's own run of the same case.
 
+Cases with the same channel settings but other registers share the generated channel instead. The first of them stores it in ``build/model_runs/channels`` under a hash of the settings and the model's sources, and the others wait for it and load it. A placed case whose placement leaves the channel unchanged (``dprst_detect``, ``freeze_take`` and ``freeze_refuse``) takes its placement run of the model as its main run, so it runs the model once.
+
 The model run of ``awgn_qpsk`` (1,279 blocks) takes about 27 CPU-seconds, of which 7 in the channel generator and most of the rest in the bit-exact chain.
 
 In the queue a vector job (``VECTORS_ONLY=1``) writes the vectors of a top-level case and a stamp of the queue. The case's own run then takes them without running the model again, and a run outside the queue always writes its own.
