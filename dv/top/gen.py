@@ -1033,7 +1033,8 @@ def channel_output(config):
             print(f"channel: reused from {path}", flush=True)
             with open(path, "rb") as handle:
                 return pickle.load(handle)
-        tx = channel.generate(config)
+        # Leave out the field and the symbols, which the vectors never use, to keep the cache small
+        tx = replace(channel.generate(config), field=None, symbols=None)
         staging = path.with_suffix(".tmp")
         with open(staging, "wb") as handle:
             pickle.dump(tx, handle, protocol=pickle.HIGHEST_PROTOCOL)
