@@ -86,6 +86,11 @@ finish() {
 
 echo "== $label: LANE_SAMPLES=$lanes BLOCK_BEATS=$beats${BUILD_ONLY:+, build only}${VECTORS_ONLY:+, vectors only}"
 
+# Keep the generators and checks on one BLAS thread. OpenBLAS otherwise starts a thread
+# per core, and they spin after every small product, which doubles the CPU seconds of
+# merely importing numpy and scipy.
+export OPENBLAS_NUM_THREADS=${OPENBLAS_NUM_THREADS:-1}
+
 # Vectors from the model. Top-level cases with the same model run share it
 # through a cache in the build folder. A vector job of the same queue
 # (VECTORS_ONLY, with the same RUN_STAMP) may have written them already.
