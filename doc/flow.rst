@@ -61,6 +61,8 @@ Cases with the same channel settings but other registers share the generated cha
 
 The model run of ``awgn_qpsk`` (1,279 blocks) takes about 27 CPU-seconds, of which 7 in the channel generator and most of the rest in the bit-exact chain.
 
+``scripts/run_test.sh`` runs the generators and checks with ``OPENBLAS_NUM_THREADS=1`` unless you set it. With one OpenBLAS thread per core the idle threads spin after every small product, and importing numpy and scipy alone then takes about 3 CPU-seconds instead of 1.5.
+
 In the queue a vector job (``VECTORS_ONLY=1``) writes the vectors of a top-level case and a stamp of the queue. The case's own run then takes them without running the model again, and a run outside the queue always writes its own.
 
 Lint and elaboration
