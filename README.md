@@ -38,7 +38,7 @@ Rockford-DSP is the receive DSP of a pluggable coherent transceiver. The block `
 - Identity override of the equalizer after either reset, a self-clearing datapath reset, and a CD store that neither reset clears (its coefficients are undefined after the hardware reset until loaded).
 - Performance monitor in rk_ctl: Es/N0 and decision error power per polarization over 64-block windows, pilot BER per polarization over 256-block windows, frame, equalizer and CPR lock live and sticky (in DP-16QAM equalizer lock is judged from the spread of the output power about the Godard radius over windows of 32 tags, which needs no carrier phase and releases an output at half gain or mixed), and saturating counters of frame and equalizer lock losses, pilot bit errors, blind and training-derived weight swaps and LLR blocks. The window's noise estimate drives the demapper scale of each polarization through rk_recip, 48 blocks after the window, unless `MODE.NOISE_OVR` selects `NOISE_SCALE` (its reset value).
 - Tap readout through `TAP_ADDR` and `TAP_DATA` of every active equalizer weight, both CD coefficient banks and the tracker matrix, with the swap generation of each weight read and a flag when a readout meets a weight swap.
-- Timing recovery with a six-tap cubic Farrow interpolator whose coefficients are fitted over the occupied band (`scripts/gen_tr_farrow.py`), feed-forward acquisition and a PI loop that acts 50 blocks after the block it measured. A lock check steps the timing phase by half a symbol when the Godard detector sits near its unstable point, the results already queued from blocks measured before the step take the turned error, and a pull-in check repeats a preset that missed the line (`CNT_TR_REPEAT`). The unit reports the filtered, unwrapped phase of its Godard sum for every block, and the H path turns the training-derived weights by the advance between the reports of blocks r + 32 and r + 512 (doc/upd.rst).
+- Timing recovery with a six-tap cubic Farrow interpolator whose coefficients are fitted over the occupied band (`scripts/gen_tr_farrow.py`), feed-forward acquisition and a PI loop that acts 50 blocks after the block it measured. A lock check steps the timing phase by half a symbol when the Godard sum of a 16-block window lies more than 135 degrees from lock, the results already queued from blocks measured before the step take the turned error, and a second such window in the same Track repeats a preset that missed the line (`CNT_TR_REPEAT`). The unit reports the filtered, unwrapped phase of its Godard sum for every block, and the H path turns the training-derived weights by the advance between the reports of blocks r + 32 and r + 512 (doc/upd.rst).
 - Frame search on the signs of the differential products of both outputs summed, which no mixing of the outputs changes and which does not depend on the signal level, from the effect point of the timing preset on, with the pairing of outputs and sequences from the correlation of each output. Frame lock is declared at the first detection and confirmed by the training one frame later, within one symbol of it. A confirmed-lock flag (`frame_conf`) beside frame lock holds back the fine frequency, the pilot slip decisions and the pilot error count until the confirmation. A detection report goes out on every training found, and a drop, a counted frame loss and the fall of lock follow when the confirmation does not come. Both equalizer outputs pass a 32-block delay line by tag (`rk_sync_line`, behind `rk_ram`), so the coarse frequency of a first detection is measured over its own training, from products of symbols four apart, and reaches the H path 40 to 48 cycles after the report at full width. The fine frequency comes from the reference symbol of every block (training and pilots), and blocks flagged for loss of signal or an elastic restart stay out of its sum.
 - Blind adaptation of the equalizer weights and the polarization tracker on a constant-modulus or, in DP-16QAM, a radius-directed error (`UPD_CFG.ERR_MODE`). The tracker is a second-order loop: a rate matrix, fed by a step 2^-8 of the proportional one, is added every block, so a rotation at constant speed leaves no steady lag, and its leak pulls the matrix toward the nearest unitary matrix rather than toward identity (doc/mimo.rst). In DP-16QAM the tracker keeps only the rotation part of its update and leaves the gain to the weights.
 - Under the confirmed frame lock the weight update takes its error from rk_cpr's corrected symbols ahead of the slip delay line, turned back by the carrier phase: the known symbol on training and pilots, and in `UPD_CFG.ERR_MODE` 2 the decision-directed error under an update lock judged over 64-block windows. Such an update takes effect 168 blocks after its snapshot instead of 120, and a skip rule keeps the updates of both routes in snapshot order.
@@ -112,7 +112,7 @@ All figures were measured with the fixed seeds of the tests, in the reduced buil
 | Long runs at the reference Es/N0 with the 1 Mrad/s rotation, on an earlier RTL | DP-QPSK (6,656 blocks) windows 1.45e-2 to 2.08e-2 against 1.76e-2, 0.7 slips per 10^6 symbols. DP-16QAM (4,608 blocks) 1.66e-2 to 2.17e-2 against 2.13e-2, 8.1 slips per 10^6. Locks held, every LLR equal to the model | every 256-block window within twice the BER of the point | `make full` (`top.slip_qpsk`, `slip_16qam`) |
 | Throughput, 10^6 symbols per polarization at +200 and -200 ppm, on an earlier RTL | no dropped sample, stuffs and slips equal to the model, every LLR equal to the model | zero dropped samples, exact count | `make full` (`top.thru_p200`, `thru_m200`) |
 | Full-width top level (160 lanes, one beat per block), on an earlier RTL | 262 LLR blocks equal to the model and 256 equal to the reduced run, counters and status equal | both builds bit-identical | `make full` (`top.full_width` at 16 and 160) |
-| rk_tr | 10^6 symbols at 0 and 400 ppm slow at full width without a lost interpolant, pull-in from ±400 ppm, interpolator in-band error -31.9 dB, phase margins 63 and 51 degrees (narrow gear), 40 and 37 (wide gear). The half-symbol step, the repeated preset and the Godard phase report equal to the model in both builds, also with Track starting just past the unstable point (`unstable`) and a hold over the end of the wait after a step (`holdstep`) | exact count at ±200 ppm, in-band error -26 dB (doc/tr.rst) | `make test` (`tr.*`) |
+| rk_tr | 10^6 symbols at 0 and 400 ppm slow at full width without a lost interpolant, pull-in from ±400 ppm, interpolator in-band error -31.9 dB, phase margins 63 and 51 degrees (narrow gear), 40 and 37 (wide gear). The half-symbol step, the repeated preset and the Godard phase report equal to the model in both builds, also with Track starting past 135 degrees (`unstable`), at 93 degrees with the preset off toward lock and no step (`ninety`), and with a hold over the end of the wait after a step (`holdstep`) | exact count at ±200 ppm, in-band error -26 dB (doc/tr.rst) | `make test` (`tr.*`) |
 | rk_sync, thirteen cases, both builds | lock at the first detection, confirmation, withdrawal on a failed confirmation, a hold and a restart, every lock change, report, exchange request, peak and word equal to the model, full width equal to the reduced build. False detection at most 1.6e-15 per frame of random data at the reset threshold | every event equal to the model | `make test` (`sync.*`), `make full` (`sync` at 160), `python3 dv/unit/sync/probability.py` |
 | rk_fft, rk_cdiv, H path, tracker preset, rk_cpr, rk_ingest, rk_ctl, rk_demap | each unit equal to its model in both builds: rk_fft within 0.43 of its bound, rk_cdiv worst max\|WH - I\| 2^-10.47, H within 0.027 rms of the channel, injected carrier steps counted once with at most one damaged block, rk_ingest clamp and loop bounds reached (`ingest.clamp`, `ingest.saturate`). The phase search slips at the QPSK threshold (known issue) | as in each unit page | `make test` |
 | Formal proofs | 9 properties: 8 unbounded proofs, the rk_cpr slip start queue bounded to depth 36, none failed | every property proved | `make formal` |
