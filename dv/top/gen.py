@@ -432,6 +432,12 @@ CASES["tr_step_clean"] = dict(channel=dict(modulation="qpsk", esn0_db=9.0, cd_me
                                            timing_phase=42.0, frame_offset=-5405 % channel.FRAME_SYMBOLS),
                               blocks=5 * FRAME, qam16=0, freeze=1, tr_settle=1)
 
+# The line of tr_step_clean 136 ppm fast on seed 7, which leaves the symbol clock 59 ppm slow against the
+# converter. The Godard phase at the first block of Track is -116.6 degrees in the model, so the first lock-check
+# window (-114.3 degrees) ends with a negative real sum but lies within 135 degrees of lock.
+CASES["tr_step_fast"] = dict(CASES["tr_step_clean"], channel=dict(CASES["tr_step_clean"]["channel"], ppm=136.0,
+                                                                    seed=7, timing_phase=42.1))
+
 # Decision-directed error under HEST_EN (UPD_CFG 0x0518005A) on a turned line, a firmware freeze of 27 blocks
 # and then a loss of signal that drops frame lock, so both the first lock and the relock run a frame without
 # confirmation. The model's record of every carrier job is judged against the confirmed lock of its window.
