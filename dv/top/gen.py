@@ -426,15 +426,16 @@ CASES["dd_route_los"] = dict(channel=dict(modulation="qpsk", esn0_db=9.0, los=((
                        blocks=6 * FRAME, qam16=0, err_mode=2)
 
 # Clean line 136 ppm slow with the adaptation frozen, its timing phase placed so that the Godard phase at the
-# first block of Track lies just past 90 degrees (90.1 degrees in the model), so that the first lock-check
-# window of Track ends negative. Delay and frame start found by a model sweep of that phase.
+# first block of Track lies just past 90 degrees (90.1 degrees in the model). The first lock-check window then
+# sums Re(Gn) to -1481 but lies within 135 degrees of lock. Delay and frame start found by a model sweep of that
+# phase.
 CASES["tr_step_clean"] = dict(channel=dict(modulation="qpsk", esn0_db=9.0, cd_memory=0.0, ppm=-136.0,
                                            timing_phase=42.0, frame_offset=-5405 % channel.FRAME_SYMBOLS),
                               blocks=5 * FRAME, qam16=0, freeze=1, tr_settle=1)
 
 # The line of tr_step_clean 136 ppm fast on seed 7, which leaves the symbol clock 59 ppm slow against the
-# converter. The Godard phase at the first block of Track is -116.6 degrees in the model, so the first lock-check
-# window (-114.3 degrees) ends with a negative real sum but lies within 135 degrees of lock.
+# converter. The Godard phase at the first block of Track is -116.6 degrees in the model, and the first lock-check
+# window sums Re(Gn) to -44353 at -114.3 degrees, within 135 degrees of lock.
 CASES["tr_step_fast"] = dict(CASES["tr_step_clean"], channel=dict(CASES["tr_step_clean"]["channel"], ppm=136.0,
                                                                     seed=7, timing_phase=42.1))
 
