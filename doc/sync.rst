@@ -87,7 +87,7 @@ A result is near the expected position when it is a matched detection at most on
 
 A first detection is a matched result, or a crossed result while no exchange is pending, in SEARCH or CONFIRM, that is not near and that comes when at most one frame decision was made on the 23 blocks before it. The last rule bounds the queue of decisions at three. A result that fails it counts as a block without a detection, which can only happen within 23 blocks after a lock that fell and a new detection, and then costs one frame. In LOCK, results other than the match are ignored and not reported. A limit of 0 behaves like 1.
 
-The confirming training may lie one symbol away from the first, because the timing loop is still pulling in over that frame. The search starts at the effect point of the timing preset (see below). A preset within the pull-in range of the PI loop leaves a frequency error below about ``K/32`` = 256 units of ``delta`` in the wide gear as in the narrow one, because both share the proportional gain that sets that range (``doc/tr.rst``), which moves the interpolants by at most 256 × 20480 / 2^24 = 0.31 interpolants, or 0.23 symbols, over the 128 blocks of a frame. The lock check of the timing loop adds at most one half-symbol step in a Track, and a later window near the unstable point repeats the preset, which drops the lock. The training therefore moves by at most 0.73 symbols, which the decision of the equalizer output can round to one symbol. A confirmation at a moved position confirms the lock at the confirming position, so ``frame_sym`` and ``frame_ref_tag`` move by one symbol with ``frame_conf``. The coarse word of the confirmation is measured at the expected position only, so a moved confirmation gives none, and the word of the first detection stays in use until the fine word. In LOCK the position is exact.
+The confirming training may lie one symbol away from the first, because the timing loop is still pulling in over that frame. The search starts at the effect point of the timing preset (see below). A preset within the pull-in range of the PI loop leaves a frequency error below about ``K/32`` = 256 units of ``delta`` in the wide gear as in the narrow one, because both share the proportional gain that sets that range (``doc/tr.rst``), which moves the interpolants by at most 256 × 20480 / 2^24 = 0.31 interpolants, or 0.23 symbols, over the 128 blocks of a frame. The lock check of the timing loop adds at most one half-symbol step in a Track, and any later action of the check repeats the preset, which drops the lock. The training therefore moves by at most 0.73 symbols, which the decision of the equalizer output can round to one symbol. A confirmation at a moved position confirms the lock at the confirming position, so ``frame_sym`` and ``frame_ref_tag`` move by one symbol with ``frame_conf``. The coarse word of the confirmation is measured at the expected position only, so a moved confirmation gives none, and the word of the first detection stays in use until the fine word. In LOCK the position is exact.
 
 Crossed results are used in SEARCH and CONFIRM. In LOCK, and while an exchange is pending, a crossed result counts as a block without a detection. An exchange is pending from its request until the result of block ``t + 32`` (the exchange block) has arrived, and that result may already request the next one. Because rk_mimo applies the exchange ahead of the confirming training, a crossed first detection is confirmed on the matched outputs one frame later. A crossed result in the block ``x_tag`` replaces the pending first detection like any other, because while the outputs are still mixed the pairing can change from one training to the next. When the confirmation does not come, ``det_drop`` follows as for any first detection and the outputs stay in their new order.
 

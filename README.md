@@ -38,7 +38,7 @@ Rockford-DSP is the receive DSP of a pluggable coherent transceiver. The block `
 - Identity override of the equalizer after either reset, a self-clearing datapath reset, and a CD store that neither reset clears (its coefficients are undefined after the hardware reset until loaded).
 - Performance monitor in rk_ctl: Es/N0 and decision error power per polarization over 64-block windows, pilot BER per polarization over 256-block windows, frame, equalizer and CPR lock live and sticky (in DP-16QAM equalizer lock is judged from the spread of the output power about the Godard radius over windows of 32 tags, which needs no carrier phase and releases an output at half gain or mixed), and saturating counters of frame and equalizer lock losses, pilot bit errors, blind and training-derived weight swaps and LLR blocks. The window's noise estimate drives the demapper scale of each polarization through rk_recip, 48 blocks after the window, unless `MODE.NOISE_OVR` selects `NOISE_SCALE` (its reset value).
 - Tap readout through `TAP_ADDR` and `TAP_DATA` of every active equalizer weight, both CD coefficient banks and the tracker matrix, with the swap generation of each weight read and a flag when a readout meets a weight swap.
-- Timing recovery with a six-tap cubic Farrow interpolator whose coefficients are fitted over the occupied band (`scripts/gen_tr_farrow.py`), feed-forward acquisition and a PI loop that acts 50 blocks after the block it measured. A lock check steps the timing phase by half a symbol when the Godard sum of a 16-block window lies more than 135 degrees from lock, the results already queued from blocks measured before the step take the turned error, and a second such window in the same Track repeats a preset that missed the line (`CNT_TR_REPEAT`). The unit reports the filtered, unwrapped phase of its Godard sum for every block, and the H path turns the training-derived weights by the advance between the reports of blocks r + 32 and r + 512 (doc/upd.rst).
+- Timing recovery with a six-tap cubic Farrow interpolator whose coefficients are fitted over the occupied band (`scripts/gen_tr_farrow.py`), feed-forward acquisition and a PI loop that acts 50 blocks after the block it measured. A lock check steps the timing phase by half a symbol when the Godard sum of a 16-block window lies more than 135 degrees from lock, the results already queued from blocks measured before the step take the turned error, and a pull-in check repeats a preset that missed the line (`CNT_TR_REPEAT`): a second such window, or a window more than 90 degrees from lock once the loop has had `GEAR_BLOCKS` + 192 tracked blocks to pull in. The unit reports the filtered, unwrapped phase of its Godard sum for every block, and the H path turns the training-derived weights by the advance between the reports of blocks r + 32 and r + 512 (doc/upd.rst).
 - Frame search on the signs of the differential products of both outputs summed, which no mixing of the outputs changes and which does not depend on the signal level, from the effect point of the timing preset on, with the pairing of outputs and sequences from the correlation of each output. Frame lock is declared at the first detection and confirmed by the training one frame later, within one symbol of it. A confirmed-lock flag (`frame_conf`) beside frame lock holds back the fine frequency, the pilot slip decisions and the pilot error count until the confirmation. A detection report goes out on every training found, and a drop, a counted frame loss and the fall of lock follow when the confirmation does not come. Both equalizer outputs pass a 32-block delay line by tag (`rk_sync_line`, behind `rk_ram`), so the coarse frequency of a first detection is measured over its own training, from products of symbols four apart, and reaches the H path 40 to 48 cycles after the report at full width. The fine frequency comes from the reference symbol of every block (training and pilots), and blocks flagged for loss of signal or an elastic restart stay out of its sum.
 - Blind adaptation of the equalizer weights and the polarization tracker on a constant-modulus or, in DP-16QAM, a radius-directed error (`UPD_CFG.ERR_MODE`). The tracker is a second-order loop: a rate matrix, fed by a step 2^-8 of the proportional one, is added every block, so a rotation at constant speed leaves no steady lag, and its leak pulls the matrix toward the nearest unitary matrix rather than toward identity (doc/mimo.rst). In DP-16QAM the tracker keeps only the rotation part of its update and leaves the gain to the weights.
 - Under the confirmed frame lock the weight update takes its error from rk_cpr's corrected symbols ahead of the slip delay line, turned back by the carrier phase: the known symbol on training and pilots, and in `UPD_CFG.ERR_MODE` 2 the decision-directed error under an update lock judged over 64-block windows. Such an update takes effect 168 blocks after its snapshot instead of 120, and a skip rule keeps the updates of both routes in snapshot order.
