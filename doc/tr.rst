@@ -138,7 +138,7 @@ Half-symbol step
 
 The Godard detector has a stable point at the phase 0 of ``G`` and an unstable point at 180°, where ``err`` and the detector gain are near zero. The phase of ``G`` turns by 360° for one symbol of timing, so half a symbol moves it from one point to the other. On some lines the timing phase at the start of Track lies near the unstable point (the dispersion of the CD table at a large carrier offset can set it there), and the PI loop then takes several hundred blocks to pull in, because the phase moves at no more than about ``K/32`` units of ``delta``. A lock check in Track moves the interpolants by half a symbol instead.
 
-The check sums ``Re(Gn) + Im(Gn)`` and ``Re(Gn) - Im(Gn)`` over windows of 16 tracked blocks (exact, 19 bits each). The first window starts with the first block of Track, and held blocks are not counted. A window is negative when both sums are negative at its 16th block ``t``. That holds exactly when ``sum Re(Gn) + |sum Im(Gn)| < 0``, which means that the phase of the sum of ``Gn`` over the window lies more than 135° from lock. The first negative window of a Track makes a half-symbol step on the result of block ``t`` (entry ``t + 50``). After any other window the next window starts with the next tracked block. The step does not change ``delta`` or the integrator.
+The check sums ``Re(Gn) + Im(Gn)`` and ``Re(Gn) - Im(Gn)`` over windows of 16 tracked blocks (exact, 19 bits each). The first window starts with the first block of Track, and held blocks are not counted. A window is negative when both sums are negative at its 16th block ``t``. That holds exactly when ``sum Re(Gn) + |sum Im(Gn)| < 0``, which means that the phase of the sum of ``Gn`` over the window lies more than 135° from lock. Within the pull-in time (see Missed preset) the first negative window of a Track makes a half-symbol step on the result of block ``t`` (entry ``t + 50``). After any other window the next window starts with the next tracked block. The step does not change ``delta`` or the integrator.
 
 A step is decided 50 blocks before it acts, and near 90° the phase can move by tens of degrees in that time through the preset error and the loop's corrections. A window just past 90° therefore cannot tell whether a step will help. The detector pulls hardest near 90°, so the loop needs no step there. Beyond 135° the pull is weak and the phase cannot move back past 90° before the step acts.
 
@@ -155,17 +155,22 @@ to the NCO advance after its last interpolant. 11184811 is ``round(2^25/3)``, tw
 Missed preset
 ^^^^^^^^^^^^^
 
-The PI loop pulls in only when the preset lands within about ``K/32`` units of the line. A preset further off leaves the timing phase turning, and the lock check then finds a negative window every few hundred blocks. A half-symbol step cannot remove a frequency error. A negative window after the step of a Track shows that the loop did not hold the line, so the preset is repeated instead. A negative window whose 16th block is ``t`` acts as follows:
+The PI loop pulls in only when the preset lands within about ``K/32`` units of the line. A preset further off leaves the timing phase turning, or holds it between 90° and 135° from lock, where no window is negative. A half-symbol step cannot remove a frequency error, so the check repeats the preset instead.
+
+The pull-in time covers the first ``cfg_gear_blocks + 192`` tracked blocks, counted as for the gear. It covers the loop delay and the time the proportional path needs to bring a phase from 135° back under 90°. A phase that is still more than 90° from lock after that shows that the preset missed the line. The check also keeps the exact window sum of ``Re(Gn)``, which is negative when the phase of the sum of ``Gn`` lies more than 90° from lock. A window whose 16th block ``t`` is tracked block ``n`` acts as follows:
 
 .. csv-table::
-   :header: Earlier step in this Track, Action
+   :header: Tracked block n, Window, Earlier step in this Track, Action
 
-   No, "Half-symbol step on the result of block ``t``"
-   Yes, "No step. Block ``t + 2`` repeats the preset"
+   ``n <= cfg_gear_blocks + 192``, "Negative (beyond 135°)", No, "Half-symbol step on the result of block ``t``"
+   ``n <= cfg_gear_blocks + 192``, "Negative (beyond 135°)", Yes, "No step. Block ``t + 2`` repeats the preset"
+   ``n > cfg_gear_blocks + 192``, "Sum of ``Re(Gn)`` negative (beyond 90°)", Any, "No step. Block ``t + 2`` repeats the preset"
+
+Any other window leaves the loop as it is.
 
 Block ``t + 1`` is tracked as usual and starts the next window. Block ``t + 2`` makes no PI update. It writes the held integrator ``floor(integ / 2^16)`` to entry ``t + 52`` and sends the loop to Wait with the start tag ``t + 52``, exactly as the end of a hold outside Track does, and it asserts ``repeat_event`` for one cycle. The integrator is kept. Acquisition then measures the remaining step with ``a`` sampled again at its first block, and the new preset starts from ``floor(integ / 2^16)``.
 
-A Track starts afresh at every entry to Track, after the datapath reset, an overflow, a repeat or the restart of an acquisition that a hold ended. Its first negative window steps again, so a repeated preset that misses again is stepped once and then repeated again. A hold inside Track keeps the step of the Track. The gear plays no part in the check.
+A Track starts afresh at every entry to Track, after the datapath reset, an overflow, a repeat or the restart of an acquisition that a hold ended. The step flag is cleared and the pull-in time is counted again from the first block of Track, so a repeated preset that misses again is repeated again. A hold inside Track keeps the step of the Track.
 
 The decision waits two blocks because at full width block ``t + 1`` can reach the loop state in the cycle after block ``t``, before the window sum is known. A repeat leaves ``delta`` at the held integrator from block ``t + 52`` until the new preset takes effect, so the loop runs without correction for ``2^a + 102`` blocks after block ``t``, which is 134 blocks at the reset ``ACQ_LOG2`` and 230 blocks at 7.
 
@@ -204,7 +209,7 @@ Detector RTL
    ``rk_tr_acq``, "Four-block history, phase step products, the accumulator ``A`` with its normalization, the CORDIC and the limited preset"
    ``rk_tr_pi``, "Gear selection, the integrator with its clamp and the clamped ``delta`` of Track"
 
-The lock check sits in ``rk_tr_ted`` itself, on the registered ``Gn``, and its flag travels with the result through the queue. The wait after a step is a count of CD blocks, held ones included, and not a tag compare, so a hold over block ``t + 101`` cannot stretch it to the next turn of the tags. Each running sum of the check adds ``Re(Gn)`` and ``Im(Gn)`` or ``-Im(Gn)`` to its register in one three-operand add, and the check takes its sign. The error then passes one more register, where its sign is turned for the blocks ``t + 1`` to ``t + 50``, so the PI loop runs one stage behind the check. The error is 15 bits wide there because ``-Im(Gn)`` reaches 8192. A flag keeps the step of the Track and is cleared with the first block of Track. A repeat is kept pending with its tag ``t + 2`` for the loop state, so the repeat needs no path back from the window sum in the same cycle. At full width block ``t + 1`` can reach the check in the cycle after block ``t``. The wait count and the step flag are registered in the cycle of the check of block ``t``, so block ``t + 1`` takes its decision. ``rk_tr`` adds the signed half-symbol step to the NCO step of an entry when the entry is loaded into the queue head, so the phase adder of the NCO stays a two-input add and only picks the step of the last beat through one more multiplexer.
+The lock check sits in ``rk_tr_ted`` itself, on the registered ``Gn``, and its flag travels with the result through the queue. The wait after a step is a count of CD blocks, held ones included, and not a tag compare, so a hold over block ``t + 101`` cannot stretch it to the next turn of the tags. Each of the sums of ``Re(Gn) + Im(Gn)`` and ``Re(Gn) - Im(Gn)`` is kept in its own register with one three-operand add, and a third register keeps the sum of ``Re(Gn)``, so the check takes three signs and adds nothing in its path. The error then passes one more register, where its sign is turned for the blocks ``t + 1`` to ``t + 50``, so the PI loop runs one stage behind the check. The error is 15 bits wide there because ``-Im(Gn)`` reaches 8192. A flag keeps the step of the Track and is cleared with the first block of Track. The end of the pull-in time is registered with the block action from the tracked count, which is 9 bits wide and stops at 511, so it cannot wrap before ``255 + 192``. A repeat is kept pending with its tag ``t + 2`` for the loop state, so the repeat needs no path back from the window sum in the same cycle. At full width block ``t + 1`` can reach the check in the cycle after block ``t``. The wait count and the step flag are registered in the cycle of the check of block ``t``, so block ``t + 1`` takes its decision. ``rk_tr`` adds the signed half-symbol step to the NCO step of an entry when the entry is loaded into the queue head, so the phase adder of the NCO stays a two-input add and only picks the step of the last beat through one more multiplexer.
 
 Output and events
 -----------------

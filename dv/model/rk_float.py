@@ -334,7 +334,7 @@ class Tr:
         self.history = (self.history + [gn])[-tr.ACQ_LAG:]
 
     def _check(self, tag, gn):
-        # Step by half a symbol on the first window beyond 135 degrees, and repeat the preset on the next
+        # Step or repeat the preset on a window far from lock
         if self.block_wait:
             return
         self.check_plus += gn.real + gn.imag
@@ -342,19 +342,19 @@ class Tr:
         self.check_count += 1
         if self.check_count < tr.CHECK_BLOCKS:
             return
-        if self.check_plus < 0 and self.check_minus < 0:
-            self._negative_window(tag)
-        self.check_plus = 0.0
-        self.check_minus = 0.0
-        self.check_count = 0
-
-    def _negative_window(self, tag):
-        if self.stepped:
+        late = self.tracked > int(self.cfg["gear_blocks"]) + tr.PULL_BLOCKS
+        negative = self.check_plus < 0 and self.check_minus < 0
+        if late and self.check_plus + self.check_minus < 0:
             self.repeat_tag = (tag + tr.REPEAT_LAG) & 0xFF
-        else:
+        elif negative and self.stepped:
+            self.repeat_tag = (tag + tr.REPEAT_LAG) & 0xFF
+        elif negative:
             self.half_queue[(tag + tr.EP_TR) & 0xFF] = True
             self.check_wait = tr.STEP_WAIT
             self.stepped = True
+        self.check_plus = 0.0
+        self.check_minus = 0.0
+        self.check_count = 0
 
     def _queue(self, tag, delta, search=True):
         self.queue[(tag + tr.EP_TR) & 0xFF] = delta

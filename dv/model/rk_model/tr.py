@@ -18,6 +18,7 @@ CHECK_BLOCKS = 16
 STEP_WAIT = 2 * EP_TR
 HALF_STEP = 11184811
 REPEAT_LAG = 2
+PULL_BLOCKS = 192
 WAIT, ACQUIRE, SETTLE, TRACK = "WAIT", "ACQUIRE", "SETTLE", "TRACK"
 TED_BINS = np.arange(128, 192)
 REPORT_SHIFT = 5
@@ -376,20 +377,21 @@ class Tr:
         if self.check_count < CHECK_BLOCKS:
             return
 
-        # A window more than 135 degrees from lock steps once per Track and repeats the preset after that
-        if self.check_plus < 0 and self.check_minus < 0:
-            self._negative_window(tag)
-        self.check_plus = 0
-        self.check_minus = 0
-        self.check_count = 0
-
-    def _negative_window(self, tag):
-        if self.stepped:
+        # Within the pull-in time a window beyond 135 degrees steps once and then repeats the preset,
+        # after it a window beyond 90 degrees repeats the preset
+        late = self.tracked > int(self.cfg["gear_blocks"]) + PULL_BLOCKS
+        negative = self.check_plus < 0 and self.check_minus < 0
+        if late and self.check_plus + self.check_minus < 0:
             self.repeat_tag = (tag + REPEAT_LAG) & 0xFF
-        else:
+        elif negative and self.stepped:
+            self.repeat_tag = (tag + REPEAT_LAG) & 0xFF
+        elif negative:
             self.half_queue[(tag + EP_TR) & 0xFF] = True
             self.check_wait = STEP_WAIT
             self.stepped = True
+        self.check_plus = 0
+        self.check_minus = 0
+        self.check_count = 0
 
     def _queue(self, tag, delta, search=True):
         # Blocks from a preset on carry the search flag, and a restart of acquisition clears it

@@ -295,7 +295,7 @@ def test_repeat():
     _, _, repeats = run_unstable({"acq_log2": 2}, holds={repeat_block - 1})
     assert not repeats or repeats[0][0] > repeat_block
 
-    # The gear does not move the check
+    # The wide gear leaves the step and repeat within the pull-in time
     _, steps, repeats = run_unstable({"acq_log2": 2, "gear_blocks": 128})
     assert steps == [step_block] and repeats[0][0] == repeat_block
 
@@ -310,6 +310,42 @@ def test_repeat():
     hold_start = late_block - 4
     _, _, repeats = run_unstable({"acq_log2": 2}, holds=range(hold_start, hold_start + 3))
     assert repeats and repeats[0][0] == hold_start + 3 + tr.CHECK_BLOCKS - 1 + tr.REPEAT_LAG
+
+
+def run_fixed(degrees, cfg, count):
+    # Hold G at a fixed phase, so every window of the lock check sees it
+    unit = tr.Tr(cfg=cfg)
+    spectrum = np.zeros((4, 256), dtype=np.int64)
+    spectrum[0, 128:192] = np.round(800 * np.cos(np.radians(degrees)))
+    spectrum[1, 128:192] = np.round(800 * np.sin(np.radians(degrees)))
+    spectrum[0, 64:128] = 800
+    steps, repeats = [], []
+    for block in range(count):
+        queued = dict(unit.half_queue)
+        repeated = unit.repeats
+        unit.feedback(block, *spectrum)
+        if unit.half_queue != queued:
+            steps.append(block)
+        if unit.repeats != repeated:
+            repeats.append(block)
+    return steps, repeats
+
+
+def test_repeat_after_pull_in():
+    # Repeat on the first window past 90 degrees that ends after the pull-in time
+    first = 4 + tr.EP_TR
+    for gear in (0, 40):
+        late_window = (gear + tr.PULL_BLOCKS) // tr.CHECK_BLOCKS + 1
+        repeat_block = first + late_window * tr.CHECK_BLOCKS - 1 + tr.REPEAT_LAG
+        for degrees in (110.0, -110.0, 95.0):
+            steps, repeats = run_fixed(degrees, {"acq_log2": 2, "gear_blocks": gear}, repeat_block + 4)
+            print(f"tr: gear {gear}, G at {degrees:.0f} deg, steps at {steps}, repeats at {repeats}")
+            assert steps == [] and repeats == [repeat_block]
+
+    # Check that a window short of 90 degrees never repeats
+    steps, repeats = run_fixed(85.0, {"acq_log2": 2}, first + 600)
+    print(f"tr: G at 85 deg, steps at {steps}, repeats at {repeats}")
+    assert steps == [] and repeats == []
 
 
 def run_line(ppm, start, count, bias=0.0):
