@@ -253,10 +253,11 @@ The testbench in ``dv/unit/tr`` drives samples from ``gen.py`` (raised-cosine QP
    ``preset``, both, "A synthetic CD spectrum rotating at a chosen rate, acquisition preset, first stuff in block 154, interpolants and moves bit for bit over 600 blocks"
    ``presetn``, both, "A synthetic CD spectrum rotating at 300 ppm with noise of standard deviation 1000 on each part against an amplitude of 3000, which makes the preset depend on the four-block lag, interpolants and moves bit for bit over 300 blocks"
    ``hold``, both, "A CD spectrum that turns by a 300 ppm line less the loop's own step, with the noise of ``presetn`` and ``hold`` on the CD blocks 10 to 19 (in Acquire) and 220 to 269 (in Track). Acquisition restarts at block 70 from the held integrator, block 217 ends with a half-symbol step, and Track resumes at block 270. Interpolants and moves bit for bit over 450 blocks"
-   ``repeat``, both, "The spectrum of ``hold`` with noise of 500 and no hold, turned 40 ppm faster over the first acquisition window, so the first preset lands 756 units off the line. ``G`` turns, block 227 ends with a half-symbol step, the next negative window repeats the preset at block 295, and the second preset lands 48 units off. ``repeat_event`` counted against the reading of this page, interpolants and moves bit for bit over 600 blocks"
+   ``repeat``, both, "The spectrum of ``hold`` with noise of 500 and no hold, turned 40 ppm faster over the first acquisition window, so the first preset lands 756 units off the line. ``G`` turns, and block 227 ends with a half-symbol step. The first window after the wait (blocks 278 to 293, tracked blocks 197 to 212) lies more than 90° from lock after the pull-in time, so block 295 repeats the preset. The second preset lands 48 units off. ``repeat_event`` counted against the reading of this page, interpolants and moves bit for bit over 600 blocks"
    ``unstable``, both, "A noise-free spectrum that follows the loop on a 136 ppm line and starts Track (block 82) with ``G`` at 139.8°, just past 135°. The first window (blocks 82 to 97) ends negative, block 147 ends with a half-symbol step, no preset is repeated and ``G`` settles. Interpolants and moves bit for bit over 600 blocks"
-   ``holdstep``, both, "The spectrum of ``repeat`` starting at 180°, so the first window (blocks 82 to 97) ends negative and block 147 ends with a half-symbol step, with ``hold`` on the CD blocks 140 to 209, over the end of the wait after the step. The window 210 to 225 ends negative and block 227 repeats the preset. Interpolants, moves and ``repeat_event`` checked as in ``repeat``"
-   ``ninety``, both, "A noise-free spectrum that follows the loop on a 136 ppm line and turns 7 ppm faster over the first acquisition window, so Track starts (block 82) with ``G`` at 93.4° and the preset 125 units off the line toward lock. No window ends negative, so there is no step and no repeat. Interpolants, moves and ``repeat_event`` checked as in ``repeat``"
+   ``holdstep``, both, "The spectrum of ``repeat`` starting at 180°, so the first window (blocks 82 to 97) ends negative and block 147 ends with a half-symbol step, with ``hold`` on the CD blocks 140 to 209, over the end of the wait after the step. The window 210 to 225 ends negative within the pull-in time and block 227 repeats the preset. Interpolants, moves and ``repeat_event`` checked as in ``repeat``"
+   ``ninety``, both, "A noise-free spectrum that follows the loop on a 136 ppm line and turns 7 ppm faster over the first acquisition window, so Track starts (block 82) with ``G`` at 93.4° and the preset 125 units off the line toward lock. No window ends negative, and no window after the pull-in time lies more than 90° from lock, so there is no step and no repeat. Interpolants, moves and ``repeat_event`` checked as in ``repeat``"
+   ``stalled``, both, "A noise-free spectrum that follows the loop on a 136 ppm line and turns 12 ppm slower over the first acquisition window, so the first preset lands 201 units below the line and ``G`` stays between 105° and 133° from the start of Track (block 82) to block 289. No window of the pull-in time ends negative. The window 274 to 289 (tracked blocks 193 to 208) lies more than 90° from lock, and block 291 repeats the preset. The second preset lands 1 unit off, the new Track starts (block 423) with ``G`` at 145°, block 488 ends with a half-symbol step and ``G`` settles. Interpolants, moves and ``repeat_event`` checked as in ``repeat``"
    ``long0``, both, "10^6 symbols at 0 ppm, exact accounting"
    ``long400``, both, "10^6 symbols with the symbol clock 400 ppm slow and a matching preset, exact accounting and moves"
    ``overflow``, full width, "A held step of -500 ppm (a line beyond the clock contract), one overflow with ``ovf_event`` and ``restart``, exact accounting"

@@ -25,6 +25,7 @@ CASES = {
     'unstable': dict(symbols=80000, ppm=0.0, rotation=136.0, freeze=False, check=600, follow=True, start=18.0),
     'ninety': dict(symbols=80000, ppm=0.0, rotation=136.0, freeze=False, check=600, follow=True, start=322.0,
                    miss=7.0),
+    'stalled': dict(symbols=80000, ppm=0.0, rotation=136.0, freeze=False, check=600, follow=True, miss=-12.0),
     'holdstep': dict(symbols=80000, ppm=0.0, rotation=300.0, freeze=False, check=600, noise=500, follow=True,
                      miss=40.0, start=180.0, hold=((140, 210),)),
     'long0': dict(symbols=1000000, ppm=0.0, rotation=None, freeze=False, check=100),

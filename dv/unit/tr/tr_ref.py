@@ -9,6 +9,7 @@ LAG = 4
 WINDOW = 16
 STEP_WAIT = 100
 REPEAT_LAG = 2
+PULL = 192
 HALF = 11184811
 ATAN = [4369, 2579, 1363, 692, 347, 174, 87, 43, 22, 11]
 # Kernel table C[order][pair] of the page
@@ -193,13 +194,20 @@ class Loop:
         self.window.append(gn)
         if len(self.window) < WINDOW:
             return False
+        real = sum(re for re, _ in self.window)
         plus = sum(re + im for re, im in self.window)
         minus = sum(re - im for re, im in self.window)
         self.window = []
-        if plus >= 0 or minus >= 0:
+
+        # After the pull-in time a window beyond 90 degrees repeats the preset
+        if self.track > self.gear_blocks + PULL:
+            if real < 0:
+                self.repeat = block + REPEAT_LAG
             return False
 
-        # Only the first negative window of a Track steps, and any later one repeats the preset
+        # Within it the first window beyond 135 degrees steps, and any later one repeats the preset
+        if plus >= 0 or minus >= 0:
+            return False
         if self.step is not None:
             self.repeat = block + REPEAT_LAG
             return False
