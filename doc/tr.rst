@@ -209,7 +209,7 @@ Detector RTL
    ``rk_tr_acq``, "Four-block history, phase step products, the accumulator ``A`` with its normalization, the CORDIC and the limited preset"
    ``rk_tr_pi``, "Gear selection, the integrator with its clamp and the clamped ``delta`` of Track"
 
-The lock check sits in ``rk_tr_ted`` itself, on the registered ``Gn``, and its flag travels with the result through the queue. The wait after a step is a count of CD blocks, held ones included, and not a tag compare, so a hold over block ``t + 101`` cannot stretch it to the next turn of the tags. Each of the sums of ``Re(Gn) + Im(Gn)`` and ``Re(Gn) - Im(Gn)`` is kept in its own register with one three-operand add, and a third register keeps the sum of ``Re(Gn)``, so the check takes three signs and adds nothing in its path. The error then passes one more register, where its sign is turned for the blocks ``t + 1`` to ``t + 50``, so the PI loop runs one stage behind the check. The error is 15 bits wide there because ``-Im(Gn)`` reaches 8192. A flag keeps the step of the Track and is cleared with the first block of Track. The end of the pull-in time is registered with the block action from the tracked count, which is 9 bits wide and stops at 511, so it cannot wrap before ``255 + 192``. A repeat is kept pending with its tag ``t + 2`` for the loop state, so the repeat needs no path back from the window sum in the same cycle. At full width block ``t + 1`` can reach the check in the cycle after block ``t``. The wait count and the step flag are registered in the cycle of the check of block ``t``, so block ``t + 1`` takes its decision. ``rk_tr`` adds the signed half-symbol step to the NCO step of an entry when the entry is loaded into the queue head, so the phase adder of the NCO stays a two-input add and only picks the step of the last beat through one more multiplexer.
+The lock check sits in ``rk_tr_ted`` itself, on the registered ``Gn``, and its flag travels with the result through the queue. The wait after a step is a count of CD blocks, held ones included, and not a tag compare, so a hold over block ``t + 101`` cannot stretch it to the next turn of the tags. Each of the sums of ``Re(Gn) + Im(Gn)`` and ``Re(Gn) - Im(Gn)`` is kept in its own register with one three-operand add, and a third register keeps the sum of ``Re(Gn)``. The check takes the sign of each sum and does not add the first two. The error then passes one more register, where its sign is turned for the blocks ``t + 1`` to ``t + 50``, so the PI loop runs one stage behind the check. The error is 15 bits wide there because ``-Im(Gn)`` reaches 8192. A flag keeps the step of the Track and is cleared with the first block of Track. The end of the pull-in time is registered with the block action from the tracked count, which is 9 bits wide and stops at 511, so it cannot wrap before ``255 + 192``. A repeat is kept pending with its tag ``t + 2`` for the loop state, so the repeat needs no path back from the window sum in the same cycle. At full width block ``t + 1`` can reach the check in the cycle after block ``t``. The wait count and the step flag are registered in the cycle of the check of block ``t``, so block ``t + 1`` takes its decision. ``rk_tr`` adds the signed half-symbol step to the NCO step of an entry when the entry is loaded into the queue head, so the phase adder of the NCO stays a two-input add and only picks the step of the last beat through one more multiplexer.
 
 Output and events
 -----------------

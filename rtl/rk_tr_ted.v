@@ -56,6 +56,7 @@ module rk_tr_ted #(
   localparam ERR_W = GN_W + 1;
   localparam [TAG_W-1:0] REPEAT_LAG = 2;
   localparam [TAG_W-1:0] REPEAT_AFTER = REPEAT_LAG - EFFECT;
+  localparam [8:0] PULL_BLOCKS = 9'd192;
 
   // Loop states
   localparam [1:0] ST_WAIT = 2'd0;
@@ -130,6 +131,7 @@ module rk_tr_ted #(
   reg              repeat_now;
 
   wire [     15:0] acq_length = 16'd1 << acq_log2_reg;
+  wire [      8:0] pull_end = {1'b0, cfg_gear_blocks} + PULL_BLOCKS;
 
   always @* begin
     state_next       = state_reg;
@@ -234,6 +236,7 @@ module rk_tr_ted #(
 
   reg [2:0] action_reg[1:PIPE-1];
   reg track_first_reg;
+  reg pulled_reg;
   reg accumulate_reg;
   reg [TAG_W-1:0] tag_reg[1:PIPE-1];
 
@@ -244,10 +247,12 @@ module rk_tr_ted #(
       end
       accumulate_reg  <= 1'b0;
       track_first_reg <= 1'b0;
+      pulled_reg      <= 1'b0;
     end else begin
       action_reg[1]   <= action;
       accumulate_reg  <= accumulate;
       track_first_reg <= track_first;
+      pulled_reg      <= track_count_next > pull_end;
       for (action_stage = 2; action_stage < PIPE; action_stage = action_stage + 1) begin
         action_reg[action_stage] <= action_reg[action_stage-1];
       end
@@ -319,6 +324,7 @@ module rk_tr_ted #(
   reg [3:0] check_count_reg;
   reg signed [CHECK_W-1:0] check_plus_reg;
   reg signed [CHECK_W-1:0] check_minus_reg;
+  reg signed [CHECK_W-1:0] check_real_reg;
   reg stepped_reg;
   reg [6:0] step_left_reg;
   reg half_reg[2:RES];
@@ -328,6 +334,7 @@ module rk_tr_ted #(
   wire [3:0] check_count = track_first_reg ? 4'd0 : check_count_reg;
   wire signed [CHECK_W-1:0] plus_base = track_first_reg ? {CHECK_W{1'b0}} : check_plus_reg;
   wire signed [CHECK_W-1:0] minus_base = track_first_reg ? {CHECK_W{1'b0}} : check_minus_reg;
+  wire signed [CHECK_W-1:0] real_base = track_first_reg ? {CHECK_W{1'b0}} : check_real_reg;
   wire stepped = !track_first_reg && stepped_reg;
   wire [6:0] step_left = track_first_reg ? 7'd0 : step_left_reg;
   wire check_skip = step_left != 7'd0;
@@ -336,21 +343,25 @@ module rk_tr_ted #(
   wire signed [CHECK_W-1:0] check_im = {{(CHECK_W - GN_W) {gn_im_reg[GN_W-1]}}, gn_im_reg};
   wire signed [CHECK_W-1:0] check_plus = plus_base + check_re + check_im;
   wire signed [CHECK_W-1:0] check_minus = minus_base + check_re - check_im;
+  wire signed [CHECK_W-1:0] check_real = real_base + check_re;
   wire check_end = check_block && !check_skip && check_count == CHECK_LAST;
-  wire check_negative = check_end && check_plus[CHECK_W-1] && check_minus[CHECK_W-1];
+  wire check_negative = check_end && !pulled_reg && check_plus[CHECK_W-1] && check_minus[CHECK_W-1];
+  wire check_late = check_end && pulled_reg && check_real[CHECK_W-1];
   wire check_half = check_negative && !stepped;
-  wire check_repeat = check_negative && stepped;
+  wire check_repeat = (check_negative && stepped) || check_late;
 
-  // Sum Re + Im and Re - Im over each window of tracked blocks, and drop the window on a held block
+  // Sum Re + Im, Re - Im and Re over each window of tracked blocks, and drop the window on a held block
   always @(posedge clk) begin
     if (!rst_n || restart_req || check_held) begin
       check_count_reg <= 4'd0;
       check_plus_reg  <= {CHECK_W{1'b0}};
       check_minus_reg <= {CHECK_W{1'b0}};
+      check_real_reg  <= {CHECK_W{1'b0}};
     end else if (check_block && !check_skip) begin
       check_count_reg <= check_end ? 4'd0 : check_count + 4'd1;
       check_plus_reg  <= check_end ? {CHECK_W{1'b0}} : check_plus;
       check_minus_reg <= check_end ? {CHECK_W{1'b0}} : check_minus;
+      check_real_reg  <= check_end ? {CHECK_W{1'b0}} : check_real;
     end
   end
 
