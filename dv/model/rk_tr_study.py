@@ -18,11 +18,13 @@ from rk_model import chain as exact_chain  # noqa: E402
 from rk_model import tr  # noqa: E402
 
 CASES = ("tap_read", "freq_edge_m", "freq_in_m", "freq_edge_p", "freq_in_p", "acq_qpsk_p3_11", "acq_qpsk_1",
-         "acq_16qam_1", "awgn_qpsk", "awgn_16qam")
+         "acq_16qam_1", "awgn_qpsk", "awgn_16qam", "tr_step_clean")
 
-# The design steps the timing phase by half a symbol and repeats a preset that missed. The variants before
-# no_repeat leave both out and change the design before them in one respect, or two where the name joins them.
-# no_repeat, pull2 and pull8 keep the step and leave out the repeat or move its pull-in time.
+# The design steps the timing phase by half a symbol on the first window of a Track beyond 135 degrees and repeats
+# the preset on every later one. The variants before no_repeat leave out the lock check and change the design in
+# one respect, or two where the name joins them. no_repeat steps on every such window. check90 judges the window
+# on Re(Gn) alone, and pull4 does the same and steps in the first GEAR_BLOCKS + 64 tracked blocks, repeating only
+# after them.
 VARIANTS = {
     "no_step": {},
     "acq6": {"reset_acq_log2": 6},
@@ -31,18 +33,33 @@ VARIANTS = {
     "wide7_256": {"gear_blocks": 256, "kp_wide": 7},
     "fold": {"fold": True},
     "fold_acq7": {"fold": True, "reset_acq_log2": 7},
-    "no_repeat": {"half_step": True, "pull_windows": 10 ** 6},
-    "pull2": {"half_step": True, "pull_windows": 2},
-    "pull8": {"half_step": True, "pull_windows": 8},
+    "no_repeat": {"half_step": True, "rule": "step"},
+    "check90": {"half_step": True, "window": "real"},
+    "pull4": {"half_step": True, "window": "real", "rule": "pull"},
     "design": {"half_step": True},
     "design_acq7": {"half_step": True, "reset_acq_log2": 7},
 }
-EXACT_VARIANTS = ("no_step", "no_repeat", "design")
+EXACT_VARIANTS = ("no_step", "no_repeat", "check90", "pull4", "design")
+PULL_BLOCKS = 64
 
 # Lock of the timing phase: the angle of G, averaged over 16 blocks, within 45 degrees for the rest of the run
 LOCK_ANGLE = np.pi / 4
 LOCK_WINDOW = 16
 SWAP_BLOCK = 477
+
+
+def check_window(options, real, imag):
+    """Godard sum of one block as the lock check of a variant sees it."""
+    return (real, 0) if options.get("window") == "real" else (real, imag)
+
+
+def check_action(loop, options):
+    """Set the loop to step or to repeat on the negative window that follows."""
+    rule = options.get("rule")
+    if rule == "step":
+        loop.stepped = False
+    elif rule == "pull":
+        loop.stepped = loop.tracked > int(loop.cfg["gear_blocks"]) + PULL_BLOCKS
 
 
 class StudyTr(rk_float.Tr):
@@ -54,8 +71,6 @@ class StudyTr(rk_float.Tr):
         self.trace = []
         self.preset = None
         self.steps = 0
-        if "pull_windows" in options:
-            self.pull_windows = options["pull_windows"]
 
     def feedback(self, tag, x, y, hold=False):
         bins = tr.TED_BINS
@@ -69,11 +84,15 @@ class StudyTr(rk_float.Tr):
             self.preset = self.integ / 2.0 ** 16
         self.trace.append((state, gn))
 
-    def _check(self, tag, real):
+    def _check(self, tag, gn):
         if not self.options.get("half_step"):
             return
+        super()._check(tag, complex(*check_window(self.options, gn.real, gn.imag)))
+
+    def _negative_window(self, tag):
+        check_action(self, self.options)
         queued = len(self.half_queue)
-        super()._check(tag, real)
+        super()._negative_window(tag)
         self.steps += len(self.half_queue) > queued
 
     def _fold_update(self, tag, gn):
@@ -93,24 +112,64 @@ class StudyTr(rk_float.Tr):
 
 
 class ExactTr(tr.Tr):
-    """Bit-exact rk_tr without the half-symbol step, or with it and a count of the steps."""
+    """Bit-exact rk_tr with the lock check of a variant, which records G and the loop state of every CD block."""
 
     latest = None
-    half_step = True
-    pull = tr.PULL_WINDOWS
+    options = VARIANTS["design"]
 
     def reset(self):
         super().reset()
+        self.trace = []
+        self.preset = None
         self.steps = 0
-        self.pull_windows = ExactTr.pull
         ExactTr.latest = self
 
-    def _check(self, tag, real):
-        if not self.half_step:
+    def feedback(self, tag, x_re, x_im, y_re, y_im, hold=False, cfg=None):
+        state = self.state
+        result = super().feedback(tag, x_re, x_im, y_re, y_im, hold, cfg)
+        if state == tr.ACQUIRE and self.state == tr.SETTLE and self.preset is None:
+            self.preset = self.integ >> 16
+        self.trace.append((state, complex(*tr.normalize(*tr.godard(x_re, x_im, y_re, y_im)))))
+        return result
+
+    def _check(self, tag, gn):
+        if not self.options.get("half_step"):
             return
+        super()._check(tag, check_window(self.options, gn[0], gn[1]))
+
+    def _negative_window(self, tag):
+        check_action(self, self.options)
         queued = len(self.half_queue)
-        super()._check(tag, real)
+        super()._negative_window(tag)
         self.steps += len(self.half_queue) > queued
+
+
+def timing_lock(trace, blocks):
+    """Godard phase at the first tracked block, and the first block from which it stays locked."""
+    states = [state for state, _ in trace]
+    if tr.TRACK not in states:
+        return None, None, None
+    values = np.array([gn for _, gn in trace])
+    angles = np.angle(np.convolve(values, np.ones(LOCK_WINDOW), mode="full")[LOCK_WINDOW - 1:values.size])
+    first = states.index(tr.TRACK)
+    outside = np.flatnonzero(np.abs(angles[first:blocks - LOCK_WINDOW]) > LOCK_ANGLE)
+    pull_in = 0 if outside.size == 0 else int(outside[-1]) + 1
+    if first + pull_in >= blocks - LOCK_WINDOW:
+        return float(np.degrees(angles[first])), None, None
+    return float(np.degrees(angles[first])), pull_in, first + pull_in
+
+
+def frame_lock(status):
+    """First block with frame lock, the falls of frame lock, and the first block of the lock held to the end."""
+    locked = [bool(entry["frame_lock"]) for entry in status]
+    first = next((index for index, value in enumerate(locked) if value), None)
+    falls = sum(1 for index in range(1, len(locked)) if locked[index - 1] and not locked[index])
+    final = None
+    if locked and locked[-1]:
+        final = len(locked)
+        while final > 0 and locked[final - 1]:
+            final -= 1
+    return first, falls, final
 
 
 def run_exact(case, variant):
@@ -126,24 +185,25 @@ def run_exact(case, variant):
     # Swap the timing unit of the bit-exact chain for this run only
     start = time.time()
     design = exact_chain.tr.Tr
-    ExactTr.half_step = variant != "no_step"
-    ExactTr.pull = VARIANTS[variant].get("pull_windows", tr.PULL_WINDOWS)
+    ExactTr.options = VARIANTS[variant]
     exact_chain.tr.Tr = ExactTr
     try:
         blocks = gen.model_blocks(tx.adc, controls, [])
     finally:
         exact_chain.tr.Tr = design
-    status = gen.model_blocks.status
-    frame_lock = next((index for index, entry in enumerate(status) if entry["frame_lock"]), None)
+    loop = ExactTr.latest
+    status = gen.model_blocks.status[:plan["blocks"]]
     blocks = blocks[:plan["blocks"]]
+    start_angle, pull_in, lock = timing_lock(loop.trace, plan["blocks"])
+    first, falls, final = frame_lock(status)
     measured = check.hardware_ber(blocks, tx, config)
     own = check.polarization_ber(blocks, tx, config)
-    return dict(case=case, variant=variant, preset=None, start_angle=None, pull_in=None, timing_lock=None,
-                repeats=ExactTr.latest.repeats, frame_lock=frame_lock,
+    return dict(case=case, variant=variant, preset=loop.preset, start_angle=start_angle, pull_in=pull_in,
+                timing_lock=lock, repeats=loop.repeats, frame_lock=first, falls=falls, final=final,
                 ber=measured[0] / measured[1] if measured else None,
                 own=None if own is None else tuple(float(own[0][k, k]) for k in range(2)),
                 slips=sum(int(entry.get("cycle_slip", 0)) for entry in status),
-                steps=ExactTr.latest.steps, seconds=time.time() - start)
+                steps=loop.steps, seconds=time.time() - start)
 
 
 def run_case(case, variant):
@@ -155,7 +215,10 @@ def run_case(case, variant):
     config = gen.case_channel(case)
     tx = channel.generate(config)
     table = gen.cd_bank(config, plan)
-    cfg = {"mode_qam16": plan["qam16"], "noise_scale_value": plan["noise_scale"]}
+    cfg = {"mode_qam16": plan["qam16"], "noise_scale_value": plan["noise_scale"],
+           "ctrl_upd_freeze": plan["freeze"]}
+    if plan.get("gear_blocks"):
+        cfg["tr_cfg_gear_blocks"] = plan["gear_blocks"]
     if "reset_acq_log2" in options and not plan["acq_log2"]:
         cfg["tr_cfg_acq_log2"] = options["reset_acq_log2"]
     for name in ("gear_blocks", "kp_wide"):
@@ -174,30 +237,17 @@ def run_case(case, variant):
     records = chain.run(*tx.adc)
     blocks = records["llr"][:plan["blocks"]]
 
-    # Timing phase from the first tracked block on
-    states = [state for state, _ in chain.tr.trace]
-    values = np.array([gn for _, gn in chain.tr.trace])
-    angles = np.angle(np.convolve(values, np.ones(LOCK_WINDOW), mode="full")[LOCK_WINDOW - 1:values.size])
-    first = states.index(tr.TRACK) if tr.TRACK in states else None
-    start_angle = pull_in = timing_lock = None
-    if first is not None:
-        start_angle = float(np.degrees(angles[first]))
-        outside = np.flatnonzero(np.abs(angles[first:plan["blocks"] - LOCK_WINDOW]) > LOCK_ANGLE)
-        pull_in = 0 if outside.size == 0 else int(outside[-1]) + 1
-        if first + pull_in >= plan["blocks"]:
-            pull_in = None
-        else:
-            timing_lock = first + pull_in
-
+    start_angle, pull_in, lock = timing_lock(chain.tr.trace, plan["blocks"])
     status = records["status"][:plan["blocks"]]
-    frame_lock = next((index for index, entry in enumerate(status) if entry["frame_lock"]), None)
+    first, falls, final = frame_lock(status)
     measured = check.hardware_ber(blocks, tx, config, gen.BER_COUNT_BLOCK if firmware else 0)
-    ber = measured[0] / measured[1] if measured else None
     own = check.polarization_ber(blocks, tx, config)
-    slips = sum(int(entry.get("cycle_slip", 0)) for entry in status)
     return dict(case=case, variant=variant, preset=chain.tr.preset, start_angle=start_angle, pull_in=pull_in,
-                timing_lock=timing_lock, repeats=chain.tr.repeats, frame_lock=frame_lock, ber=ber, own=None if own is None else tuple(float(own[0][k, k]) for k in range(2)),
-                slips=slips, steps=chain.tr.steps, seconds=time.time() - start)
+                timing_lock=lock, repeats=chain.tr.repeats, frame_lock=first, falls=falls, final=final,
+                ber=measured[0] / measured[1] if measured else None,
+                own=None if own is None else tuple(float(own[0][k, k]) for k in range(2)),
+                slips=sum(int(entry.get("cycle_slip", 0)) for entry in status),
+                steps=chain.tr.steps, seconds=time.time() - start)
 
 
 def text(value, form):
@@ -209,7 +259,8 @@ def row(result):
     return (f"{result['case']:15s} {result['variant']:10s} {text(result['preset'], '8.1f')} "
             f"{text(result['start_angle'], '7.1f')} {text(result['pull_in'], '7d')} "
             f"{text(result['timing_lock'], '6d')} {result['repeats']:4d} "
-            f"{text(result['frame_lock'], '6d')} {text(result['ber'], '9.2e')} "
+            f"{text(result['frame_lock'], '6d')} {result['falls']:5d} {text(result['final'], '6d')} "
+            f"{text(result['ber'], '9.2e')} "
             f"{'-' if own is None else f'{own[0]:.3f}/{own[1]:.3f}':>11s} {result['slips']:6d} {result['steps']:5d}")
 
 
@@ -224,8 +275,8 @@ def main():
     if args.exact and not set(args.variants) <= set(EXACT_VARIANTS):
         parser.error("--exact runs only " + ", ".join(EXACT_VARIANTS))
 
-    print("case            variant      preset  angle0 pull-in   lock reps  frame       BER   X/Y own BER  slips steps",
-          flush=True)
+    print("case            variant      preset  angle0 pull-in   lock reps  frame falls  final       BER   X/Y own BER"
+          "  slips steps", flush=True)
     jobs = [(case, variant) for case in args.cases for variant in args.variants]
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
         for result in pool.map(run_exact if args.exact else run_case, *zip(*jobs)):
