@@ -144,19 +144,24 @@ class ExactTr(tr.Tr):
         self.steps += len(self.half_queue) > queued
 
 
-def timing_lock(trace, blocks):
-    """Godard phase at the first tracked block, and the first block from which it stays locked."""
+def timing_phase(trace, blocks):
+    """Godard phase at the first tracked block, the first block from which it stays locked, and the tracked blocks
+    that lie between 90 and 135 degrees from lock and beyond 135 degrees."""
     states = [state for state, _ in trace]
     if tr.TRACK not in states:
-        return None, None, None
+        return dict(start_angle=None, pull_in=None, timing_lock=None, near=0, far=0)
     values = np.array([gn for _, gn in trace])
     angles = np.angle(np.convolve(values, np.ones(LOCK_WINDOW), mode="full")[LOCK_WINDOW - 1:values.size])
     first = states.index(tr.TRACK)
-    outside = np.flatnonzero(np.abs(angles[first:blocks - LOCK_WINDOW]) > LOCK_ANGLE)
+    tracked = np.abs(angles[first:blocks - LOCK_WINDOW])
+    outside = np.flatnonzero(tracked > LOCK_ANGLE)
     pull_in = 0 if outside.size == 0 else int(outside[-1]) + 1
+    result = dict(start_angle=float(np.degrees(angles[first])), pull_in=pull_in, timing_lock=first + pull_in,
+                  near=int(np.count_nonzero((tracked > np.pi / 2) & (tracked <= 3 * np.pi / 4))),
+                  far=int(np.count_nonzero(tracked > 3 * np.pi / 4)))
     if first + pull_in >= blocks - LOCK_WINDOW:
-        return float(np.degrees(angles[first])), None, None
-    return float(np.degrees(angles[first])), pull_in, first + pull_in
+        result.update(pull_in=None, timing_lock=None)
+    return result
 
 
 def frame_lock(status):
@@ -194,12 +199,11 @@ def run_exact(case, variant):
     loop = ExactTr.latest
     status = gen.model_blocks.status[:plan["blocks"]]
     blocks = blocks[:plan["blocks"]]
-    start_angle, pull_in, lock = timing_lock(loop.trace, plan["blocks"])
     first, falls, final = frame_lock(status)
     measured = check.hardware_ber(blocks, tx, config)
     own = check.polarization_ber(blocks, tx, config)
-    return dict(case=case, variant=variant, preset=loop.preset, start_angle=start_angle, pull_in=pull_in,
-                timing_lock=lock, repeats=loop.repeats, frame_lock=first, falls=falls, final=final,
+    return dict(case=case, variant=variant, preset=loop.preset, **timing_phase(loop.trace, plan["blocks"]),
+                repeats=loop.repeats, frame_lock=first, falls=falls, final=final,
                 ber=measured[0] / measured[1] if measured else None,
                 own=None if own is None else tuple(float(own[0][k, k]) for k in range(2)),
                 slips=sum(int(entry.get("cycle_slip", 0)) for entry in status),
@@ -237,13 +241,12 @@ def run_case(case, variant):
     records = chain.run(*tx.adc)
     blocks = records["llr"][:plan["blocks"]]
 
-    start_angle, pull_in, lock = timing_lock(chain.tr.trace, plan["blocks"])
     status = records["status"][:plan["blocks"]]
     first, falls, final = frame_lock(status)
     measured = check.hardware_ber(blocks, tx, config, gen.BER_COUNT_BLOCK if firmware else 0)
     own = check.polarization_ber(blocks, tx, config)
-    return dict(case=case, variant=variant, preset=chain.tr.preset, start_angle=start_angle, pull_in=pull_in,
-                timing_lock=lock, repeats=chain.tr.repeats, frame_lock=first, falls=falls, final=final,
+    return dict(case=case, variant=variant, preset=chain.tr.preset, **timing_phase(chain.tr.trace, plan["blocks"]),
+                repeats=chain.tr.repeats, frame_lock=first, falls=falls, final=final,
                 ber=measured[0] / measured[1] if measured else None,
                 own=None if own is None else tuple(float(own[0][k, k]) for k in range(2)),
                 slips=sum(int(entry.get("cycle_slip", 0)) for entry in status),
@@ -258,7 +261,7 @@ def row(result):
     own = result["own"]
     return (f"{result['case']:15s} {result['variant']:10s} {text(result['preset'], '8.1f')} "
             f"{text(result['start_angle'], '7.1f')} {text(result['pull_in'], '7d')} "
-            f"{text(result['timing_lock'], '6d')} {result['repeats']:4d} "
+            f"{text(result['timing_lock'], '6d')} {result['near']:6d} {result['far']:5d} {result['repeats']:4d} "
             f"{text(result['frame_lock'], '6d')} {result['falls']:5d} {text(result['final'], '6d')} "
             f"{text(result['ber'], '9.2e')} "
             f"{'-' if own is None else f'{own[0]:.3f}/{own[1]:.3f}':>11s} {result['slips']:6d} {result['steps']:5d}")
@@ -275,8 +278,8 @@ def main():
     if args.exact and not set(args.variants) <= set(EXACT_VARIANTS):
         parser.error("--exact runs only " + ", ".join(EXACT_VARIANTS))
 
-    print("case            variant      preset  angle0 pull-in   lock reps  frame falls  final       BER   X/Y own BER"
-          "  slips steps", flush=True)
+    print("case            variant      preset  angle0 pull-in   lock 90-135  >135 reps  frame falls  final       BER"
+          "   X/Y own BER  slips steps", flush=True)
     jobs = [(case, variant) for case in args.cases for variant in args.variants]
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
         for result in pool.map(run_exact if args.exact else run_case, *zip(*jobs)):
