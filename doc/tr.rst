@@ -138,7 +138,7 @@ Half-symbol step
 
 The Godard detector has a stable point at the phase 0 of ``G`` and an unstable point at 180°, where ``err`` and the detector gain are near zero. The phase of ``G`` turns by 360° for one symbol of timing, so half a symbol moves it from one point to the other. On some lines the timing phase at the start of Track lies near the unstable point (the dispersion of the CD table at a large carrier offset can set it there), and the PI loop then takes several hundred blocks to pull in, because the phase moves at no more than about ``K/32`` units of ``delta``. A lock check in Track moves the interpolants by half a symbol instead.
 
-The check sums ``Re(Gn) + Im(Gn)`` and ``Re(Gn) - Im(Gn)`` over windows of 16 tracked blocks (exact, 19 bits each). The first window starts with the first block of Track, and held blocks are not counted. A window is negative when both sums are negative at its 16th block ``t``. That holds exactly when ``sum Re(Gn) + |sum Im(Gn)| < 0``, which means that the phase of the sum of ``Gn`` over the window lies more than 135° from lock. The first negative window of a Track makes a half-symbol step on the result of block ``t`` (entry ``t + 50``). After any other window the next window starts with the next tracked block. The step does not change ``delta`` or the integrator.
+The check sums ``Re(Gn) + Im(Gn)`` and ``Re(Gn) - Im(Gn)`` over windows of 16 tracked blocks (exact, 19 bits each). The first window starts with the first block of Track, and held blocks are not counted. A window is negative when both sums are negative at its 16th block ``t``. That holds exactly when ``sum Re(Gn) + |sum Im(Gn)| < 0``, which means that the phase of the sum of ``Gn`` over the window lies more than 135° from lock. Within the pull-in time (see Missed preset) the first negative window of a Track makes a half-symbol step on the result of block ``t`` (entry ``t + 50``). After any other window the next window starts with the next tracked block. The step does not change ``delta`` or the integrator.
 
 A step is decided 50 blocks before it acts, and near 90° the phase can move by tens of degrees in that time through the preset error and the loop's corrections. A window just past 90° therefore cannot tell whether a step will help. The detector pulls hardest near 90°, so the loop needs no step there. Beyond 135° the pull is weak and the phase cannot move back past 90° before the step acts.
 
@@ -155,17 +155,22 @@ to the NCO advance after its last interpolant. 11184811 is ``round(2^25/3)``, tw
 Missed preset
 ^^^^^^^^^^^^^
 
-The PI loop pulls in only when the preset lands within about ``K/32`` units of the line. A preset further off leaves the timing phase turning, and the lock check then finds a negative window every few hundred blocks. A half-symbol step cannot remove a frequency error. A negative window after the step of a Track shows that the loop did not hold the line, so the preset is repeated instead. A negative window whose 16th block is ``t`` acts as follows:
+The PI loop pulls in only when the preset lands within about ``K/32`` units of the line. A preset further off leaves the timing phase turning, or holds it between 90° and 135° from lock, where no window is negative. A half-symbol step cannot remove a frequency error, so the check repeats the preset instead.
+
+The pull-in time covers the first ``cfg_gear_blocks + 192`` tracked blocks, counted as for the gear. It covers the loop delay and the time the proportional path needs to bring a phase from 135° back under 90°. A phase that is still more than 90° from lock after that shows that the preset missed the line. The check also keeps the exact window sum of ``Re(Gn)``, which is negative when the phase of the sum of ``Gn`` lies more than 90° from lock. A window whose 16th block ``t`` is tracked block ``n`` acts as follows:
 
 .. csv-table::
-   :header: Earlier step in this Track, Action
+   :header: Tracked block n, Window, Earlier step in this Track, Action
 
-   No, "Half-symbol step on the result of block ``t``"
-   Yes, "No step. Block ``t + 2`` repeats the preset"
+   ``n <= cfg_gear_blocks + 192``, "Negative (beyond 135°)", No, "Half-symbol step on the result of block ``t``"
+   ``n <= cfg_gear_blocks + 192``, "Negative (beyond 135°)", Yes, "No step. Block ``t + 2`` repeats the preset"
+   ``n > cfg_gear_blocks + 192``, "Sum of ``Re(Gn)`` negative (beyond 90°)", Any, "No step. Block ``t + 2`` repeats the preset"
+
+Any other window leaves the loop as it is.
 
 Block ``t + 1`` is tracked as usual and starts the next window. Block ``t + 2`` makes no PI update. It writes the held integrator ``floor(integ / 2^16)`` to entry ``t + 52`` and sends the loop to Wait with the start tag ``t + 52``, exactly as the end of a hold outside Track does, and it asserts ``repeat_event`` for one cycle. The integrator is kept. Acquisition then measures the remaining step with ``a`` sampled again at its first block, and the new preset starts from ``floor(integ / 2^16)``.
 
-A Track starts afresh at every entry to Track, after the datapath reset, an overflow, a repeat or the restart of an acquisition that a hold ended. Its first negative window steps again, so a repeated preset that misses again is stepped once and then repeated again. A hold inside Track keeps the step of the Track. The gear plays no part in the check.
+A Track starts afresh at every entry to Track, after the datapath reset, an overflow, a repeat or the restart of an acquisition that a hold ended. The step flag is cleared and the pull-in time is counted again from the first block of Track, so a repeated preset that misses again is repeated again. A hold inside Track keeps the step of the Track.
 
 The decision waits two blocks because at full width block ``t + 1`` can reach the loop state in the cycle after block ``t``, before the window sum is known. A repeat leaves ``delta`` at the held integrator from block ``t + 52`` until the new preset takes effect, so the loop runs without correction for ``2^a + 102`` blocks after block ``t``, which is 134 blocks at the reset ``ACQ_LOG2`` and 230 blocks at 7.
 
@@ -204,7 +209,7 @@ Detector RTL
    ``rk_tr_acq``, "Four-block history, phase step products, the accumulator ``A`` with its normalization, the CORDIC and the limited preset"
    ``rk_tr_pi``, "Gear selection, the integrator with its clamp and the clamped ``delta`` of Track"
 
-The lock check sits in ``rk_tr_ted`` itself, on the registered ``Gn``, and its flag travels with the result through the queue. The wait after a step is a count of CD blocks, held ones included, and not a tag compare, so a hold over block ``t + 101`` cannot stretch it to the next turn of the tags. The sums ``Re(Gn) + Im(Gn)`` and ``Re(Gn) - Im(Gn)`` are formed after the normalization and registered with ``Gn``, so each running sum of the check is one adder and a sign. The error then passes one more register, where its sign is turned for the blocks ``t + 1`` to ``t + 50``, so the PI loop runs one stage behind the check. The error is 15 bits wide there because ``-Im(Gn)`` reaches 8192. A flag keeps the step of the Track and is cleared with the first block of Track. A repeat is kept pending with its tag ``t + 2`` for the loop state, so the repeat needs no path back from the window sum in the same cycle. At full width block ``t + 1`` can reach the check in the cycle after block ``t``, and the wait count and the step flag are updated in that cycle, so its error and its window take the decision of block ``t``. ``rk_tr`` adds the signed half-symbol step to the NCO step of an entry when the entry is loaded into the queue head, so the phase adder of the NCO stays a two-input add and only picks the step of the last beat through one more multiplexer.
+The lock check sits in ``rk_tr_ted`` itself, on the registered ``Gn``, and its flag travels with the result through the queue. The wait after a step is a count of CD blocks, held ones included, and not a tag compare, so a hold over block ``t + 101`` cannot stretch it to the next turn of the tags. Each of the sums of ``Re(Gn) + Im(Gn)`` and ``Re(Gn) - Im(Gn)`` is kept in its own register with one three-operand add, and a third register keeps the sum of ``Re(Gn)``, so the check takes three signs and adds nothing in its path. The error then passes one more register, where its sign is turned for the blocks ``t + 1`` to ``t + 50``, so the PI loop runs one stage behind the check. The error is 15 bits wide there because ``-Im(Gn)`` reaches 8192. A flag keeps the step of the Track and is cleared with the first block of Track. The end of the pull-in time is registered with the block action from the tracked count, which is 9 bits wide and stops at 511, so it cannot wrap before ``255 + 192``. A repeat is kept pending with its tag ``t + 2`` for the loop state, so the repeat needs no path back from the window sum in the same cycle. At full width block ``t + 1`` can reach the check in the cycle after block ``t``. The wait count and the step flag are registered in the cycle of the check of block ``t``, so block ``t + 1`` takes its decision. ``rk_tr`` adds the signed half-symbol step to the NCO step of an entry when the entry is loaded into the queue head, so the phase adder of the NCO stays a two-input add and only picks the step of the last beat through one more multiplexer.
 
 Output and events
 -----------------
@@ -248,9 +253,11 @@ The testbench in ``dv/unit/tr`` drives samples from ``gen.py`` (raised-cosine QP
    ``preset``, both, "A synthetic CD spectrum rotating at a chosen rate, acquisition preset, first stuff in block 154, interpolants and moves bit for bit over 600 blocks"
    ``presetn``, both, "A synthetic CD spectrum rotating at 300 ppm with noise of standard deviation 1000 on each part against an amplitude of 3000, which makes the preset depend on the four-block lag, interpolants and moves bit for bit over 300 blocks"
    ``hold``, both, "A CD spectrum that turns by a 300 ppm line less the loop's own step, with the noise of ``presetn`` and ``hold`` on the CD blocks 10 to 19 (in Acquire) and 220 to 269 (in Track). Acquisition restarts at block 70 from the held integrator, block 217 ends with a half-symbol step, and Track resumes at block 270. Interpolants and moves bit for bit over 450 blocks"
-   ``repeat``, both, "The spectrum of ``hold`` with noise of 500 and no hold, turned 40 ppm faster over the first acquisition window, so the first preset lands 756 units off the line. The pull-in check repeats the preset at block 163 and the second preset lands 95 units off. ``repeat_event`` counted against the reading of this page, interpolants and moves bit for bit over 600 blocks"
-   ``unstable``, both, "A noise-free spectrum that follows the loop on a 136 ppm line and starts Track (block 82) with ``G`` at 96.8°, just past 90°. The first window (blocks 82 to 97) ends negative, block 147 ends with a half-symbol step, no preset is repeated and ``G`` settles. Interpolants and moves bit for bit over 600 blocks"
-   ``holdstep``, both, "The spectrum of ``repeat`` starting at 180°, so the first window (blocks 82 to 97) ends negative and block 147 ends with a half-symbol step, with ``hold`` on the CD blocks 140 to 209, over the end of the wait after the step. The window 210 to 225 ends negative and block 227 repeats the preset. Interpolants, moves and ``repeat_event`` checked as in ``repeat``"
+   ``repeat``, both, "The spectrum of ``hold`` with noise of 500 and no hold, turned 40 ppm faster over the first acquisition window, so the first preset lands 756 units off the line. ``G`` turns, and block 227 ends with a half-symbol step. The first window after the wait (blocks 278 to 293, tracked blocks 197 to 212) lies more than 90° from lock after the pull-in time, so block 295 repeats the preset. The second preset lands 48 units off. ``repeat_event`` counted against the reading of this page, interpolants and moves bit for bit over 600 blocks"
+   ``unstable``, both, "A noise-free spectrum that follows the loop on a 136 ppm line and starts Track (block 82) with ``G`` at 139.8°, just past 135°. The first window (blocks 82 to 97) ends negative, block 147 ends with a half-symbol step, no preset is repeated and ``G`` settles. Interpolants and moves bit for bit over 600 blocks"
+   ``holdstep``, both, "The spectrum of ``repeat`` starting at 180°, so the first window (blocks 82 to 97) ends negative and block 147 ends with a half-symbol step, with ``hold`` on the CD blocks 140 to 209, over the end of the wait after the step. The window 210 to 225 ends negative within the pull-in time and block 227 repeats the preset. Interpolants, moves and ``repeat_event`` checked as in ``repeat``"
+   ``ninety``, both, "A noise-free spectrum that follows the loop on a 136 ppm line and turns 7 ppm faster over the first acquisition window, so Track starts (block 82) with ``G`` at 93.4° and the preset 125 units off the line toward lock. No window ends negative, and no window after the pull-in time lies more than 90° from lock, so there is no step and no repeat. Interpolants, moves and ``repeat_event`` checked as in ``repeat``"
+   ``stalled``, both, "A noise-free spectrum that follows the loop on a 136 ppm line and turns 12 ppm slower over the first acquisition window, so the first preset lands 201 units below the line and ``G`` stays between 105° and 133° from the start of Track (block 82) to block 289. No window of the pull-in time ends negative. The window 274 to 289 (tracked blocks 193 to 208) lies more than 90° from lock, and block 291 repeats the preset. The second preset lands 1 unit off, the new Track starts (block 423) with ``G`` at 145°, block 488 ends with a half-symbol step and ``G`` settles. Interpolants, moves and ``repeat_event`` checked as in ``repeat``"
    ``long0``, both, "10^6 symbols at 0 ppm, exact accounting"
    ``long400``, both, "10^6 symbols with the symbol clock 400 ppm slow and a matching preset, exact accounting and moves"
    ``overflow``, full width, "A held step of -500 ppm (a line beyond the clock contract), one overflow with ``ovf_event`` and ``restart``, exact accounting"
