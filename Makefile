@@ -200,15 +200,15 @@ eqlock-study:
 # Timing pull-in study on the top-level channels (doc/tr.rst), outside CI
 TR_STUDY_JOBS ?= 2
 TR_EXACT_CASES := tap_read freq_edge_m freq_in_m acq_qpsk_p3_11 freq_edge_p freq_in_p acq_qpsk_1 acq_16qam_1 awgn_qpsk awgn_16qam \
-  tr_step_clean acq_qpsk_worst acq_16qam_worst
+  tr_step_clean tr_step_fast acq_qpsk_worst acq_16qam_worst
 TR_BER_CASES := $(foreach point,a b c d e,ber_qpsk_$(point) ber_qpsk_static_$(point) ber_16qam_$(point) ber_16qam_static_$(point))
 
 tr-study:
 	@mkdir -p $(BUILD)
 	set -o pipefail; python3 dv/model/rk_tr_study.py --jobs $(TR_STUDY_JOBS) | tee $(BUILD)/tr_study.txt
-	set -o pipefail; python3 dv/model/rk_tr_study.py --exact --variants no_step no_repeat check90 pull4 design --cases $(TR_EXACT_CASES) \
+	set -o pipefail; python3 dv/model/rk_tr_study.py --exact --variants no_step no_repeat main_rule design --cases $(TR_EXACT_CASES) \
 	  --jobs $(TR_STUDY_JOBS) | tee $(BUILD)/tr_study_exact.txt
-	set -o pipefail; python3 dv/model/rk_tr_study.py --variants no_repeat pull4 design --cases $(TR_BER_CASES) \
+	set -o pipefail; python3 dv/model/rk_tr_study.py --variants no_repeat main_rule design --cases $(TR_BER_CASES) \
 	  --jobs $(TR_STUDY_JOBS) | tee $(BUILD)/tr_study_ber.txt
 
 # One unit or top-level test in both builds, for example make unit-fft

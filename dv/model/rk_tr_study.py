@@ -4,6 +4,7 @@ import argparse
 import sys
 import time
 from concurrent.futures import ProcessPoolExecutor
+from dataclasses import replace
 from pathlib import Path
 
 import numpy as np
@@ -20,11 +21,9 @@ from rk_model import tr  # noqa: E402
 CASES = ("tap_read", "freq_edge_m", "freq_in_m", "freq_edge_p", "freq_in_p", "acq_qpsk_p3_11", "acq_qpsk_1",
          "acq_16qam_1", "awgn_qpsk", "awgn_16qam", "tr_step_clean")
 
-# The design steps the timing phase by half a symbol on the first window of a Track beyond 135 degrees and repeats
-# the preset on every later one. The variants before no_repeat leave out the lock check and change the design in
-# one respect, or two where the name joins them. no_repeat steps on every such window. check90 judges the window
-# on Re(Gn) alone, and pull4 does the same and steps in the first GEAR_BLOCKS + 64 tracked blocks, repeating only
-# after them.
+# The variants before no_repeat leave out the lock check and change the design in one respect, or two where the
+# name joins them. no_repeat steps as the design does and never repeats the preset. main_rule judges every window on
+# the sum of Re(Gn), steps on each negative window of the first GEAR_BLOCKS + 64 tracked blocks and repeats after them.
 VARIANTS = {
     "no_step": {},
     "acq6": {"reset_acq_log2": 6},
@@ -33,14 +32,16 @@ VARIANTS = {
     "wide7_256": {"gear_blocks": 256, "kp_wide": 7},
     "fold": {"fold": True},
     "fold_acq7": {"fold": True, "reset_acq_log2": 7},
-    "no_repeat": {"half_step": True, "rule": "step"},
-    "check90": {"half_step": True, "window": "real"},
-    "pull4": {"half_step": True, "window": "real", "rule": "pull"},
+    "no_repeat": {"half_step": True, "rule": "no_repeat"},
+    "main_rule": {"half_step": True, "rule": "main"},
     "design": {"half_step": True},
     "design_acq7": {"half_step": True, "reset_acq_log2": 7},
 }
-EXACT_VARIANTS = ("no_step", "no_repeat", "check90", "pull4", "design")
-PULL_BLOCKS = 64
+EXACT_VARIANTS = ("no_step", "no_repeat", "main_rule", "design")
+MAIN_PULL_BLOCKS = 64
+
+# Channels that differ from a top-level case only in the line
+CHANNELS = {"tr_step_fast": ("tr_step_clean", {"ppm": 136.0, "seed": 7, "timing_phase": 42.1})}
 
 # Lock of the timing phase: the angle of G, averaged over 16 blocks, within 45 degrees for the rest of the run
 LOCK_ANGLE = np.pi / 4
@@ -48,18 +49,44 @@ LOCK_WINDOW = 16
 SWAP_BLOCK = 477
 
 
-def check_window(options, real, imag):
-    """Godard sum of one block as the lock check of a variant sees it."""
-    return (real, 0) if options.get("window") == "real" else (real, imag)
+def case_setup(gen, case):
+    """Plan and channel of a top-level case or of a study channel."""
+    base, line = CHANNELS.get(case, (case, {}))
+    return gen.case_plan(base), replace(gen.case_channel(base), **line)
 
 
-def check_action(loop, options):
-    """Set the loop to step or to repeat on the negative window that follows."""
-    rule = options.get("rule")
-    if rule == "step":
-        loop.stepped = False
-    elif rule == "pull":
-        loop.stepped = loop.tracked > int(loop.cfg["gear_blocks"]) + PULL_BLOCKS
+def main_check(loop, tag, real):
+    """Lock check of main on one tracked block, on the window sum of Re(Gn)."""
+    if loop.block_wait:
+        return
+    loop.check_plus += real
+    loop.check_count += 1
+    if loop.check_count < tr.CHECK_BLOCKS:
+        return
+
+    # Step on every negative window of the pull-in time and repeat the preset after it
+    if loop.check_plus < 0 and loop.tracked > int(loop.cfg["gear_blocks"]) + MAIN_PULL_BLOCKS:
+        loop.repeat_tag = (tag + tr.REPEAT_LAG) & 0xFF
+    elif loop.check_plus < 0:
+        loop.half_queue[(tag + tr.EP_TR) & 0xFF] = True
+        loop.check_wait = tr.STEP_WAIT
+    loop.check_plus = 0
+    loop.check_count = 0
+
+
+def check_variant(loop, design_check, tag, real):
+    """Run the lock check of a variant on one tracked block and count the half-symbol steps."""
+    if not loop.options.get("half_step"):
+        return
+    queued = len(loop.half_queue)
+    rule = loop.options.get("rule")
+    if rule == "main":
+        main_check(loop, tag, real)
+    else:
+        design_check()
+        if rule == "no_repeat":
+            loop.repeat_tag = None
+    loop.steps += len(loop.half_queue) > queued
 
 
 class StudyTr(rk_float.Tr):
@@ -85,15 +112,7 @@ class StudyTr(rk_float.Tr):
         self.trace.append((state, gn))
 
     def _check(self, tag, gn):
-        if not self.options.get("half_step"):
-            return
-        super()._check(tag, complex(*check_window(self.options, gn.real, gn.imag)))
-
-    def _negative_window(self, tag):
-        check_action(self, self.options)
-        queued = len(self.half_queue)
-        super()._negative_window(tag)
-        self.steps += len(self.half_queue) > queued
+        check_variant(self, lambda: super(StudyTr, self)._check(tag, gn), tag, gn.real)
 
     def _fold_update(self, tag, gn):
         # Beyond 90 degrees the error keeps growing to the unstable point instead of falling back to zero
@@ -133,15 +152,7 @@ class ExactTr(tr.Tr):
         return result
 
     def _check(self, tag, gn):
-        if not self.options.get("half_step"):
-            return
-        super()._check(tag, check_window(self.options, gn[0], gn[1]))
-
-    def _negative_window(self, tag):
-        check_action(self, self.options)
-        queued = len(self.half_queue)
-        super()._negative_window(tag)
-        self.steps += len(self.half_queue) > queued
+        check_variant(self, lambda: super(ExactTr, self)._check(tag, gn), tag, int(gn[0]))
 
 
 def timing_phase(trace, blocks):
@@ -181,8 +192,7 @@ def run_exact(case, variant):
     import check
     import gen
 
-    plan = gen.case_plan(case)
-    config = gen.case_channel(case)
+    plan, config = case_setup(gen, case)
     tx = channel.generate(config)
     cd_re, cd_im = gen.cd_bank(config, plan)
     controls = gen.bring_up_controls(plan, cd_re, cd_im)
@@ -215,8 +225,7 @@ def run_case(case, variant):
     import gen
 
     options = VARIANTS[variant]
-    plan = gen.case_plan(case)
-    config = gen.case_channel(case)
+    plan, config = case_setup(gen, case)
     tx = channel.generate(config)
     table = gen.cd_bank(config, plan)
     cfg = {"mode_qam16": plan["qam16"], "noise_scale_value": plan["noise_scale"],
@@ -269,7 +278,7 @@ def row(result):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--cases", nargs="+", default=list(CASES))
+    parser.add_argument("--cases", nargs="+", default=list(CASES), help="top-level cases or " + ", ".join(CHANNELS))
     parser.add_argument("--variants", nargs="+", default=list(VARIANTS), choices=list(VARIANTS))
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--exact", action="store_true",
