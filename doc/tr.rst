@@ -269,54 +269,80 @@ The synthetic CD stream arrives 22 cycles (full width) or 27 cycles (reduced wid
 Pull-in study
 -------------
 
-``make tr-study`` runs the floating-point model on the channels of ten top-level cases, first with the design and then with candidate changes to acquisition and to the loop, and then the bit-exact model without the half-symbol step, with the step alone (``no_repeat``) and with the design on the same channels. The tables of this section up to the repeat were measured before the pull-in check, so their design is ``no_repeat``. The candidates without the step were a longer preset average at reset (``acq7``: ``ACQ_LOG2`` of 7 where the case leaves the reset value of 5, which changes only ``tap_read``, ``awgn_qpsk`` and ``awgn_16qam``), a wide gear of ``kp`` 7 for the first 128 tracked blocks (``wide7``), and an error that keeps growing beyond 90° (``fold``, ``err = Im(Gn) + sign(Im(Gn))*|Re(Gn)|`` while ``Re(Gn) < 0``). The payload BER is counted as in the top-level check, from the first frame start to the end of the case.
+``make tr-study`` runs the floating-point model on the channels of ten top-level cases and of ``tr_step_clean``, once with the design and once with each candidate change to acquisition and to the loop. It then runs the bit-exact model on the same channels and a few more, and the floating-point model on the BER points. The candidates are the following:
+
+.. csv-table::
+   :header: Variant, Change against the design
+
+   ``no_step``, "No lock check, so no step and no repeat"
+   ``acq7``, "No lock check, and ``ACQ_LOG2`` of 7 where the case leaves the reset value of 5 (``tap_read``, ``awgn_qpsk``, ``awgn_16qam`` and ``tr_step_clean``)"
+   ``wide7``, "No lock check, and a wide gear of ``kp`` 7 for the first 128 tracked blocks"
+   ``fold``, "No lock check, and ``err = Im(Gn) + sign(Im(Gn))*|Re(Gn)|`` while ``Re(Gn) < 0``, an error that keeps growing beyond 90°"
+   ``no_repeat``, "The step of the design, and the preset is never repeated"
+   ``main_rule``, "The earlier lock check, which judges every window on the sum of ``Re(Gn)``, steps on every negative window of the first ``cfg_gear_blocks + 64`` tracked blocks and repeats the preset after them"
+
+The script also runs ``acq6``, ``wide7_256``, ``fold_acq7`` and ``design_acq7``, which the tables below leave out. The variants ``check90`` (a window of ``Re(Gn)`` alone under the step and repeat of the design), ``pull2``, ``pull8`` and ``pull4`` are no longer run, because the design judges the late windows on ``Re(Gn)`` itself and ``main_rule`` takes the place of ``pull4``.
+
+Every figure of this section comes from ``make tr-study`` on the lock check above. The payload BER is counted as in the top-level check, from the first frame start to the end of the case. Timing lock is the first block from which the phase of ``G``, averaged over 16 blocks, stays within 45° of lock to the end of the case. A dash means that it is not reached.
+
+Floating-point model
+^^^^^^^^^^^^^^^^^^^^
 
 .. csv-table:: Floating-point model, payload BER
-   :header: Case, Without the step, ``acq7``, ``wide7``, ``fold``, Design, Steps
+   :header: Case, ``no_step``, ``acq7``, ``wide7``, ``fold``, ``no_repeat``, ``main_rule``, Design, "Steps, repeats of the design"
 
-   ``tap_read``, 0.472, 2.95e-3, 6.63e-2, 0.118, 3.39e-2, 6
-   ``freq_edge_m``, 2.12e-2, 2.12e-2, 1.90e-2, 1.76e-2, 1.64e-2, 1
-   ``freq_in_m``, 1.90e-2, 1.90e-2, 2.01e-2, 1.95e-2, 1.62e-2, 1
-   ``freq_edge_p``, 2.16e-2, 2.16e-2, 2.12e-2, 2.13e-2, 2.16e-2, 0
-   ``freq_in_p``, 1.66e-2, 1.66e-2, 1.60e-2, 1.67e-2, 1.66e-2, 0
-   ``acq_qpsk_p3_11``, 0.323, 0.323, 3.33e-2, 0.157, 5.01e-2, 4
-   ``acq_qpsk_1``, 1.61e-2, 1.61e-2, 1.61e-2, 1.62e-2, 1.61e-2, 0
-   ``acq_16qam_1``, 2.22e-2, 2.22e-2, 2.17e-2, 2.22e-2, 2.22e-2, 0
-   ``awgn_qpsk``, 3.94e-3, 3.61e-3, 3.37e-3, 3.94e-3, 3.94e-3, 0
-   ``awgn_16qam``, 5.40e-3, 3.76e-3, 5.54e-3, 5.40e-3, 5.40e-3, 0
+   ``tap_read``, 0.445, 1.45e-2, 7.88e-2, 0.129, 0.445, 0.256, 0.196, "1, 1"
+   ``freq_edge_m``, 9.64e-2, 9.64e-2, 6.54e-2, 7.06e-2, 5.80e-2, 5.80e-2, 5.80e-2, "1, 0"
+   ``freq_in_m``, 0.152, 0.152, 7.73e-2, 3.81e-2, 5.50e-2, 5.50e-2, 5.50e-2, "1, 0"
+   ``freq_edge_p``, 6.30e-2, 6.30e-2, 3.52e-2, 6.28e-2, 6.30e-2, 6.30e-2, 6.30e-2, "0, 0"
+   ``freq_in_p``, 5.97e-2, 5.97e-2, 5.80e-2, 5.90e-2, 5.97e-2, 5.97e-2, 5.97e-2, "0, 0"
+   ``acq_qpsk_p3_11``, 0.294, 0.294, 4.54e-2, 0.193, 0.294, 0.377, 0.391, "1, 1"
+   ``acq_qpsk_1``, 1.60e-2, 1.60e-2, 3.01e-2, 1.60e-2, 1.60e-2, 1.60e-2, 1.60e-2, "0, 0"
+   ``acq_16qam_1``, 5.08e-2, 5.08e-2, 4.90e-2, 5.08e-2, 5.08e-2, 5.08e-2, 5.08e-2, "0, 0"
+   ``awgn_qpsk``, 4.76e-3, 1.79e-2, 3.35e-3, 4.74e-3, 4.76e-3, 4.76e-3, 4.76e-3, "0, 0"
+   ``awgn_16qam``, 1.72e-2, 1.83e-2, 1.77e-2, 1.72e-2, 1.72e-2, 1.72e-2, 1.72e-2, "0, 0"
+   ``tr_step_clean``, 8.21e-2, 6.20e-2, 9.64e-2, 8.19e-2, 8.21e-2, 0.229, 8.21e-2, "0, 0"
 
-On the -4 GHz channels the timing phase at the start of Track lies 161° from lock, and without the step the phase of ``G`` (averaged over 16 blocks) comes within 45° of lock and stays there only 344 (``freq_edge_m``) and 379 (``freq_in_m``) blocks later. With the step it does so after 133 and 60 blocks. The step does not bring frame lock earlier, though. In the bit-exact model both cases reach frame lock at block 487 with and without the step, one frame after the training that the other acquisition cases find, and in the floating-point model ``freq_in_m`` does the same while ``freq_edge_m`` locks at block 359 either way. The late frame lock of these cases therefore has a further cause, which this study did not find.
+The lock check acts only in ``tap_read``, ``freq_edge_m``, ``freq_in_m`` and ``acq_qpsk_p3_11``. In every other case the design gives the figures of ``no_step``. On the -4 GHz channels (``freq_edge_m``, ``freq_in_m``) the timing phase at the start of Track lies 161° from lock, and the step brings timing lock from blocks 523 and 558 to block 239. With the step ``freq_in_m`` also reaches frame lock one frame earlier, at block 359 against 487, while ``freq_edge_m`` locks at block 231 either way.
 
-``acq7`` locks ``tap_read`` but puts frame lock of both AWGN cases one frame later (block 369 against 241), so the reset value stays 5. ``wide7`` settles ``acq_qpsk_p3_11`` a little better than the step and also helps ``tap_read``, but it changes the reset gains that every case runs, and ``kp`` of 7 leaves about 22° of phase margin at the top of the ``K`` range (see PI loop). ``fold`` helps less than the step in every failing case.
+In ``tap_read`` and ``acq_qpsk_p3_11`` the first Track makes no step, because no window of the pull-in time lies beyond 135°, so ``no_repeat`` equals ``no_step`` there. The design repeats the preset after the pull-in time and steps in the next Track. ``tap_read`` then reaches timing lock at block 482 (468 with ``main_rule``) and keeps it, whereas ``acq_qpsk_p3_11`` never does with the design and does at block 644 with ``main_rule``. In ``tr_step_clean`` Track starts at 89.5°, and the design neither steps nor repeats. ``main_rule`` steps twice there and repeats once, and frame lock falls once and is held again from block 456.
 
-The floating-point model runs the lock check without the turned error and with a wait of 50 blocks after a step, so the tables above show the step in that form. The bit-exact model runs the lock check of this page, and its runs of the failing acquisition cases give the following figures (``no_repeat`` as the design column).
+``acq7`` locks ``tap_read`` but puts frame lock of both AWGN cases one frame later (block 241 against 113), so the reset value stays 5. ``wide7`` settles ``acq_qpsk_p3_11`` best of all variants, but it changes the reset gains that every case runs, doubles the BER of ``acq_qpsk_1``, and ``kp`` of 7 leaves about 22° of phase margin at the top of the ``K`` range (see PI loop). ``fold`` helps ``freq_in_m`` more than the step but leaves ``tap_read`` and ``acq_qpsk_p3_11`` near 0.13 to 0.19.
+
+Bit-exact model
+^^^^^^^^^^^^^^^
+
+The bit-exact runs take the variants ``no_step``, ``no_repeat``, ``main_rule`` and the design through the lock check of this page. ``tr_step_fast`` is the line of ``tr_step_clean`` 136 ppm fast on seed 7 with the timing phase 42.1, which the script defines as a study channel. Frame lock is the first block of the model's status with frame lock. "Held from" is the first block of the frame lock that holds to the end of the case.
 
 .. csv-table:: Bit-exact model
-   :header: Case, "Frame lock, without the step", "BER, without the step", "Frame lock, design", "BER, design", Steps
+   :header: Case, "Timing lock, ``no_step``", "Timing lock, design", "Frame lock, design", "Held from, design", "BER, ``no_step``", "BER, design", "Own BER X/Y, design", "Steps, repeats"
 
-   ``freq_edge_m``, 487, 1.70e-2, 359, 7.55e-2, 1
-   ``freq_in_m``, 487, 1.92e-2, 359, 3.66e-2, 1
-   ``acq_qpsk_p3_11``, 360, 0.262, 232, 9.33e-2, 3
+   ``tap_read``, ``-``, 482, 113, 497, 0.443, 0.146, 0.037/0.040, "1, 1"
+   ``freq_edge_m``, 525, 238, 359, 359, 3.59e-2, 7.55e-2, 0.017/0.017, "1, 0"
+   ``freq_in_m``, 510, 239, 359, 359, 6.25e-2, 3.66e-2, 0.017/0.017, "1, 0"
+   ``acq_qpsk_p3_11``, ``-``, 729, 232, 744, 0.252, 0.412, 0.176/0.174, "1, 1"
+   ``freq_edge_p``, 635, 635, 231, 231, 5.26e-2, 5.26e-2, 0.025/0.026, "0, 0"
+   ``freq_in_p``, 369, 369, 231, 231, 3.18e-2, 3.18e-2, 0.018/0.019, "0, 0"
+   ``acq_qpsk_1``, 179, 179, 231, 231, 5.89e-2, 5.89e-2, 0.016/0.017, "0, 0"
+   ``acq_16qam_1``, 179, 179, 231, 231, 4.96e-2, 4.96e-2, 0.022/0.022, "0, 0"
+   ``awgn_qpsk``, 195, 195, 113, 113, 1.56e-2, 1.56e-2, 0.005/0.005, "0, 0"
+   ``awgn_16qam``, 83, 83, 113, 113, 2.91e-2, 2.91e-2, 0.007/0.007, "0, 0"
+   ``tr_step_clean``, 514, 514, 200, 200, 2.89e-2, 2.89e-2, 0.011/0.011, "0, 0"
+   ``tr_step_fast``, 590, 590, 200, 200, 9.27e-3, 9.27e-3, 0.009/0.009, "0, 0"
+   ``acq_qpsk_worst``, 179, 179, 330, 330, 5.28e-2, 5.28e-2, 0.016/0.017, "0, 0"
+   ``acq_16qam_worst``, 179, 179, 330, 330, 5.75e-2, 5.75e-2, 0.022/0.022, "0, 0"
 
-Frame lock is given as the first block of the model's status with frame lock. The BER is counted from the first frame start, which the step moves 128 blocks earlier, so the BER columns are not comparable. The polarization BER, from the frames that the case judges, is 0.017 in both polarizations of ``freq_edge_m`` and ``freq_in_m`` with the step, and in ``acq_qpsk_p3_11`` it falls from 0.283 and 0.241 to 0.057 and 0.054. On the RTL (``make top-acq_qpsk_p3_11``, ``make top-freq_edge_m``, ``make top-freq_in_m``) every LLR equals the model. ``freq_edge_m`` and ``freq_in_m`` reach frame lock at 441.7 blocks with the full-width latency, with a payload BER of 7.55e-2 and 3.66e-2 at Es/N0 7.33 dB and a polarization BER between 1.69e-2 and 1.73e-2. ``acq_qpsk_p3_11`` reaches frame lock at 314.7 blocks, repeats its preset once, and fails on its quarter turns, with 8 (X) and 20 (Y) of 35 judged blocks under confirmed lock turned wrong against 3 and 4 counted slips.
+Without the lock check every case reaches frame lock at the same block as the design, and it holds frame lock to the end except in ``tap_read``, where it falls once and holds from block 1009. The step does not move frame lock in any case. In ``tr_step_clean``, ``tr_step_fast``, ``acq_qpsk_worst`` and ``acq_16qam_worst`` the design neither steps nor repeats, and ``no_repeat`` and ``main_rule`` give the figures of the design in every case but ``tap_read``, ``acq_qpsk_p3_11``, ``tr_step_clean`` and ``tr_step_fast``.
+
+The step halves the time to timing lock of ``freq_edge_m`` and ``freq_in_m`` and lowers their polarization BER from 0.022 to 0.017 and from 0.027 to 0.017 (X). The payload BER of ``freq_in_m`` falls with it, but that of ``freq_edge_m`` doubles, which this study did not trace. In ``tap_read`` the repeat and the step that follows bring timing lock at block 482, and frame lock falls once and is held again from block 497. ``acq_qpsk_p3_11`` repeats, steps and falls out of frame lock in the same way, and its payload BER rises from 0.252 to 0.412.
+
+``main_rule`` also repeats once and steps once in ``tap_read`` (timing lock at block 467, BER 0.148) and in ``acq_qpsk_p3_11`` (timing lock at block 643, BER 0.499). On the clean lines it acts where the design does not. In ``tr_step_clean`` it steps twice and repeats once, frame lock falls once and is held again from block 456, and the payload BER is 7.91e-2. In ``tr_step_fast`` it steps three times and repeats twice, and neither timing lock nor frame lock holds to the end (payload BER 0.497).
 
 Repeat of a missed preset
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The same target runs the design with the pull-in check against ``no_repeat``, and with a pull-in time of 32 (``pull2``) and 128 (``pull8``) tracked blocks after the gear. Timing lock below is the first block from which the phase of ``G``, averaged over 16 blocks, stays within 45° of lock to the end of the case.
+The presets that miss the line are 2971 units in ``tap_read`` and 3015 in ``acq_qpsk_p3_11`` (bit-exact model), against 3145 to 3401 in the other cases on the same line clock (every case of the table but ``tr_step_clean`` and ``tr_step_fast``). In both the phase is still more than 90° from lock after the pull-in time, so the design repeats the preset. The loop then runs without correction for 134 blocks in ``tap_read`` and 230 blocks in ``acq_qpsk_p3_11`` (``ACQ_LOG2`` of 7), and frame lock falls once in both cases.
 
-.. csv-table:: Floating-point model
-   :header: Case, Repeats, "Timing lock, ``no_repeat``", "Timing lock, design", "BER, ``no_repeat``", "BER, design"
+The BER points run with the firmware swap to the matched filter at block 477, where the reduced build makes it, and their BER is counted from block 512 as in ``make ber``. They are run in the floating-point model with ``no_repeat``, ``main_rule`` and the design. The lock check acts only in ``ber_qpsk_a``, whose preset of 3038 units misses the line as well. The design repeats the preset once and then steps once, which brings timing lock at block 706 against 1073 for ``no_repeat``. Frame lock falls once and is held again from block 743, and the BER from block 512 rises from 7.17e-2 to 0.288. ``main_rule`` gives the same figures. Every other BER point gives the same figures with all three variants.
 
-   ``tap_read``, 1, 1392, 468, 3.39e-2, 4.89e-2
-   ``freq_edge_m``, 0, 312, 312, 1.64e-2, 1.64e-2
-   ``freq_in_m``, 0, 239, 239, 1.62e-2, 1.62e-2
-   ``acq_qpsk_p3_11``, 1, 752, 698, 5.01e-2, 0.280
-
-``pull2`` and ``pull8`` give the figures of the design in every case, because no window ends negative between 32 and 128 tracked blocks. The repeat does not fire, and every figure equals ``no_repeat``, in ``awgn_qpsk``, ``awgn_16qam``, ``acq_qpsk_1``, ``acq_16qam_1``, ``freq_edge_p``, ``freq_in_p``, ``freq_edge_m`` and ``freq_in_m``. In ``tap_read`` the preset of 2966 units misses the line, the phase reaches the unstable point 240 tracked blocks later, and the repeat at block 275 brings timing lock 924 blocks earlier. The payload BER of the whole case rises because the 134 blocks without correction come after frame lock at block 241.
-
-``acq_qpsk_p3_11`` also misses its preset, and with ``ACQ_LOG2`` of 7 its repeat leaves the loop without correction for 230 blocks from block 355, which lands on the frames that the case judges.
-
-The BER points run with the firmware swap to the matched filter at block 477, where the reduced build makes it, and their BER is counted from block 512 as in ``make ber``. The repeat fires only in ``ber_qpsk_a``, whose preset of 3038 units misses the line as well. Its phase reaches the unstable point 288 tracked blocks into Track, so the repeat comes at block 469. The BER from block 512 is 0.117 with the repeat and 0.482 without it (three half-symbol steps), timing lock comes at block 803 against 1253, and both are far above the 1.41e-2 of theory at its Es/N0 of 6.83 dB. Every other BER point gives the same figures with and without the repeat.
-
-The bit-exact model (``design``) repeats once in ``tap_read``, with frame lock at block 113, a payload BER of 0.148 and a polarization BER of 0.035 and 0.037, against 4.85e-2, 0.028 and 0.030 for ``no_repeat``. In ``acq_qpsk_p3_11`` it repeats once with frame lock at block 232 and a polarization BER of 0.164 and 0.159. ``freq_edge_m`` and ``freq_in_m`` make no repeat and keep frame lock at block 359. ``acq_qpsk_1`` makes no step and no repeat and keeps frame lock at block 231. These figures come from ``rk_tr_study.py --exact`` (``make tr-study``). On the RTL (``make top-tap_read``) every LLR of ``tap_read`` equals the model, ``CNT_TR_REPEAT`` reads 1 as the model counts, and ``MON_SNR`` reads 9.59 and 9.57 dB on the 9 dB channel.
+This section holds model figures only. Run ``make top-CASE`` to compare a case with the RTL.
