@@ -4,6 +4,7 @@ import argparse
 import sys
 import time
 from concurrent.futures import ProcessPoolExecutor
+from dataclasses import replace
 from pathlib import Path
 
 import numpy as np
@@ -18,11 +19,11 @@ from rk_model import chain as exact_chain  # noqa: E402
 from rk_model import tr  # noqa: E402
 
 CASES = ("tap_read", "freq_edge_m", "freq_in_m", "freq_edge_p", "freq_in_p", "acq_qpsk_p3_11", "acq_qpsk_1",
-         "acq_16qam_1", "awgn_qpsk", "awgn_16qam")
+         "acq_16qam_1", "awgn_qpsk", "awgn_16qam", "tr_step_clean")
 
-# The design steps the timing phase by half a symbol and repeats a preset that missed. The variants before
-# no_repeat leave both out and change the design before them in one respect, or two where the name joins them.
-# no_repeat, pull2 and pull8 keep the step and leave out the repeat or move its pull-in time.
+# The variants before no_repeat leave out the lock check and change the design in one respect, or two where the
+# name joins them. no_repeat steps as the design does and never repeats the preset. main_rule judges every window on
+# the sum of Re(Gn), steps on each negative window of the first GEAR_BLOCKS + 64 tracked blocks and repeats after them.
 VARIANTS = {
     "no_step": {},
     "acq6": {"reset_acq_log2": 6},
@@ -31,18 +32,61 @@ VARIANTS = {
     "wide7_256": {"gear_blocks": 256, "kp_wide": 7},
     "fold": {"fold": True},
     "fold_acq7": {"fold": True, "reset_acq_log2": 7},
-    "no_repeat": {"half_step": True, "pull_windows": 10 ** 6},
-    "pull2": {"half_step": True, "pull_windows": 2},
-    "pull8": {"half_step": True, "pull_windows": 8},
+    "no_repeat": {"half_step": True, "rule": "no_repeat"},
+    "main_rule": {"half_step": True, "rule": "main"},
     "design": {"half_step": True},
     "design_acq7": {"half_step": True, "reset_acq_log2": 7},
 }
-EXACT_VARIANTS = ("no_step", "no_repeat", "design")
+EXACT_VARIANTS = ("no_step", "no_repeat", "main_rule", "design")
+MAIN_PULL_BLOCKS = 64
+
+# Channels that differ from a top-level case only in the line
+CHANNELS = {"tr_step_fast": ("tr_step_clean", {"ppm": 136.0, "seed": 7, "timing_phase": 42.1})}
 
 # Lock of the timing phase: the angle of G, averaged over 16 blocks, within 45 degrees for the rest of the run
 LOCK_ANGLE = np.pi / 4
 LOCK_WINDOW = 16
 SWAP_BLOCK = 477
+
+
+def case_setup(gen, case):
+    """Plan and channel of a top-level case or of a study channel."""
+    base, line = CHANNELS.get(case, (case, {}))
+    return gen.case_plan(base), replace(gen.case_channel(base), **line)
+
+
+def main_check(loop, tag, real):
+    """Lock check of main on one tracked block, on the window sum of Re(Gn)."""
+    if loop.block_wait:
+        return
+    loop.check_plus += real
+    loop.check_count += 1
+    if loop.check_count < tr.CHECK_BLOCKS:
+        return
+
+    # Step on every negative window of the pull-in time and repeat the preset after it
+    if loop.check_plus < 0 and loop.tracked > int(loop.cfg["gear_blocks"]) + MAIN_PULL_BLOCKS:
+        loop.repeat_tag = (tag + tr.REPEAT_LAG) & 0xFF
+    elif loop.check_plus < 0:
+        loop.half_queue[(tag + tr.EP_TR) & 0xFF] = True
+        loop.check_wait = tr.STEP_WAIT
+    loop.check_plus = 0
+    loop.check_count = 0
+
+
+def check_variant(loop, design_check, tag, real):
+    """Run the lock check of a variant on one tracked block and count the half-symbol steps."""
+    if not loop.options.get("half_step"):
+        return
+    queued = len(loop.half_queue)
+    rule = loop.options.get("rule")
+    if rule == "main":
+        main_check(loop, tag, real)
+    else:
+        design_check()
+        if rule == "no_repeat":
+            loop.repeat_tag = None
+    loop.steps += len(loop.half_queue) > queued
 
 
 class StudyTr(rk_float.Tr):
@@ -54,8 +98,6 @@ class StudyTr(rk_float.Tr):
         self.trace = []
         self.preset = None
         self.steps = 0
-        if "pull_windows" in options:
-            self.pull_windows = options["pull_windows"]
 
     def feedback(self, tag, x, y, hold=False):
         bins = tr.TED_BINS
@@ -69,12 +111,8 @@ class StudyTr(rk_float.Tr):
             self.preset = self.integ / 2.0 ** 16
         self.trace.append((state, gn))
 
-    def _check(self, tag, real):
-        if not self.options.get("half_step"):
-            return
-        queued = len(self.half_queue)
-        super()._check(tag, real)
-        self.steps += len(self.half_queue) > queued
+    def _check(self, tag, gn):
+        check_variant(self, lambda: super(StudyTr, self)._check(tag, gn), tag, gn.real)
 
     def _fold_update(self, tag, gn):
         # Beyond 90 degrees the error keeps growing to the unstable point instead of falling back to zero
@@ -93,32 +131,68 @@ class StudyTr(rk_float.Tr):
 
 
 class ExactTr(tr.Tr):
-    """Bit-exact rk_tr without the half-symbol step, or with it and a count of the steps."""
+    """Bit-exact rk_tr with the lock check of a variant, which records G and the loop state of every CD block."""
 
     latest = None
-    half_step = True
-    pull = tr.PULL_WINDOWS
+    options = VARIANTS["design"]
 
     def reset(self):
         super().reset()
+        self.trace = []
+        self.preset = None
         self.steps = 0
-        self.pull_windows = ExactTr.pull
         ExactTr.latest = self
 
-    def _check(self, tag, real):
-        if not self.half_step:
-            return
-        queued = len(self.half_queue)
-        super()._check(tag, real)
-        self.steps += len(self.half_queue) > queued
+    def feedback(self, tag, x_re, x_im, y_re, y_im, hold=False, cfg=None):
+        state = self.state
+        result = super().feedback(tag, x_re, x_im, y_re, y_im, hold, cfg)
+        if state == tr.ACQUIRE and self.state == tr.SETTLE and self.preset is None:
+            self.preset = self.integ >> 16
+        self.trace.append((state, complex(*tr.normalize(*tr.godard(x_re, x_im, y_re, y_im)))))
+        return result
+
+    def _check(self, tag, gn):
+        check_variant(self, lambda: super(ExactTr, self)._check(tag, gn), tag, int(gn[0]))
+
+
+def timing_phase(trace, blocks):
+    """Godard phase at the first tracked block, the first block from which it stays locked, and the tracked blocks
+    that lie between 90 and 135 degrees from lock and beyond 135 degrees."""
+    states = [state for state, _ in trace]
+    if tr.TRACK not in states:
+        return dict(start_angle=None, pull_in=None, timing_lock=None, near=0, far=0)
+    values = np.array([gn for _, gn in trace])
+    angles = np.angle(np.convolve(values, np.ones(LOCK_WINDOW), mode="full")[LOCK_WINDOW - 1:values.size])
+    first = states.index(tr.TRACK)
+    tracked = np.abs(angles[first:blocks - LOCK_WINDOW])
+    outside = np.flatnonzero(tracked > LOCK_ANGLE)
+    pull_in = 0 if outside.size == 0 else int(outside[-1]) + 1
+    result = dict(start_angle=float(np.degrees(angles[first])), pull_in=pull_in, timing_lock=first + pull_in,
+                  near=int(np.count_nonzero((tracked > np.pi / 2) & (tracked <= 3 * np.pi / 4))),
+                  far=int(np.count_nonzero(tracked > 3 * np.pi / 4)))
+    if first + pull_in >= blocks - LOCK_WINDOW:
+        result.update(pull_in=None, timing_lock=None)
+    return result
+
+
+def frame_lock(status):
+    """First block with frame lock, the falls of frame lock, and the first block of the lock held to the end."""
+    locked = [bool(entry["frame_lock"]) for entry in status]
+    first = next((index for index, value in enumerate(locked) if value), None)
+    falls = sum(1 for index in range(1, len(locked)) if locked[index - 1] and not locked[index])
+    final = None
+    if locked and locked[-1]:
+        final = len(locked)
+        while final > 0 and locked[final - 1]:
+            final -= 1
+    return first, falls, final
 
 
 def run_exact(case, variant):
     import check
     import gen
 
-    plan = gen.case_plan(case)
-    config = gen.case_channel(case)
+    plan, config = case_setup(gen, case)
     tx = channel.generate(config)
     cd_re, cd_im = gen.cd_bank(config, plan)
     controls = gen.bring_up_controls(plan, cd_re, cd_im)
@@ -126,24 +200,24 @@ def run_exact(case, variant):
     # Swap the timing unit of the bit-exact chain for this run only
     start = time.time()
     design = exact_chain.tr.Tr
-    ExactTr.half_step = variant != "no_step"
-    ExactTr.pull = VARIANTS[variant].get("pull_windows", tr.PULL_WINDOWS)
+    ExactTr.options = VARIANTS[variant]
     exact_chain.tr.Tr = ExactTr
     try:
         blocks = gen.model_blocks(tx.adc, controls, [])
     finally:
         exact_chain.tr.Tr = design
-    status = gen.model_blocks.status
-    frame_lock = next((index for index, entry in enumerate(status) if entry["frame_lock"]), None)
+    loop = ExactTr.latest
+    status = gen.model_blocks.status[:plan["blocks"]]
     blocks = blocks[:plan["blocks"]]
+    first, falls, final = frame_lock(status)
     measured = check.hardware_ber(blocks, tx, config)
     own = check.polarization_ber(blocks, tx, config)
-    return dict(case=case, variant=variant, preset=None, start_angle=None, pull_in=None, timing_lock=None,
-                repeats=ExactTr.latest.repeats, frame_lock=frame_lock,
+    return dict(case=case, variant=variant, preset=loop.preset, **timing_phase(loop.trace, plan["blocks"]),
+                repeats=loop.repeats, frame_lock=first, falls=falls, final=final,
                 ber=measured[0] / measured[1] if measured else None,
                 own=None if own is None else tuple(float(own[0][k, k]) for k in range(2)),
                 slips=sum(int(entry.get("cycle_slip", 0)) for entry in status),
-                steps=ExactTr.latest.steps, seconds=time.time() - start)
+                steps=loop.steps, seconds=time.time() - start)
 
 
 def run_case(case, variant):
@@ -151,11 +225,13 @@ def run_case(case, variant):
     import gen
 
     options = VARIANTS[variant]
-    plan = gen.case_plan(case)
-    config = gen.case_channel(case)
+    plan, config = case_setup(gen, case)
     tx = channel.generate(config)
     table = gen.cd_bank(config, plan)
-    cfg = {"mode_qam16": plan["qam16"], "noise_scale_value": plan["noise_scale"]}
+    cfg = {"mode_qam16": plan["qam16"], "noise_scale_value": plan["noise_scale"],
+           "ctrl_upd_freeze": plan["freeze"]}
+    if plan.get("gear_blocks"):
+        cfg["tr_cfg_gear_blocks"] = plan["gear_blocks"]
     if "reset_acq_log2" in options and not plan["acq_log2"]:
         cfg["tr_cfg_acq_log2"] = options["reset_acq_log2"]
     for name in ("gear_blocks", "kp_wide"):
@@ -174,30 +250,16 @@ def run_case(case, variant):
     records = chain.run(*tx.adc)
     blocks = records["llr"][:plan["blocks"]]
 
-    # Timing phase from the first tracked block on
-    states = [state for state, _ in chain.tr.trace]
-    values = np.array([gn for _, gn in chain.tr.trace])
-    angles = np.angle(np.convolve(values, np.ones(LOCK_WINDOW), mode="full")[LOCK_WINDOW - 1:values.size])
-    first = states.index(tr.TRACK) if tr.TRACK in states else None
-    start_angle = pull_in = timing_lock = None
-    if first is not None:
-        start_angle = float(np.degrees(angles[first]))
-        outside = np.flatnonzero(np.abs(angles[first:plan["blocks"] - LOCK_WINDOW]) > LOCK_ANGLE)
-        pull_in = 0 if outside.size == 0 else int(outside[-1]) + 1
-        if first + pull_in >= plan["blocks"]:
-            pull_in = None
-        else:
-            timing_lock = first + pull_in
-
     status = records["status"][:plan["blocks"]]
-    frame_lock = next((index for index, entry in enumerate(status) if entry["frame_lock"]), None)
+    first, falls, final = frame_lock(status)
     measured = check.hardware_ber(blocks, tx, config, gen.BER_COUNT_BLOCK if firmware else 0)
-    ber = measured[0] / measured[1] if measured else None
     own = check.polarization_ber(blocks, tx, config)
-    slips = sum(int(entry.get("cycle_slip", 0)) for entry in status)
-    return dict(case=case, variant=variant, preset=chain.tr.preset, start_angle=start_angle, pull_in=pull_in,
-                timing_lock=timing_lock, repeats=chain.tr.repeats, frame_lock=frame_lock, ber=ber, own=None if own is None else tuple(float(own[0][k, k]) for k in range(2)),
-                slips=slips, steps=chain.tr.steps, seconds=time.time() - start)
+    return dict(case=case, variant=variant, preset=chain.tr.preset, **timing_phase(chain.tr.trace, plan["blocks"]),
+                repeats=chain.tr.repeats, frame_lock=first, falls=falls, final=final,
+                ber=measured[0] / measured[1] if measured else None,
+                own=None if own is None else tuple(float(own[0][k, k]) for k in range(2)),
+                slips=sum(int(entry.get("cycle_slip", 0)) for entry in status),
+                steps=chain.tr.steps, seconds=time.time() - start)
 
 
 def text(value, form):
@@ -208,14 +270,15 @@ def row(result):
     own = result["own"]
     return (f"{result['case']:15s} {result['variant']:10s} {text(result['preset'], '8.1f')} "
             f"{text(result['start_angle'], '7.1f')} {text(result['pull_in'], '7d')} "
-            f"{text(result['timing_lock'], '6d')} {result['repeats']:4d} "
-            f"{text(result['frame_lock'], '6d')} {text(result['ber'], '9.2e')} "
+            f"{text(result['timing_lock'], '6d')} {result['near']:6d} {result['far']:5d} {result['repeats']:4d} "
+            f"{text(result['frame_lock'], '6d')} {result['falls']:5d} {text(result['final'], '6d')} "
+            f"{text(result['ber'], '9.2e')} "
             f"{'-' if own is None else f'{own[0]:.3f}/{own[1]:.3f}':>11s} {result['slips']:6d} {result['steps']:5d}")
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--cases", nargs="+", default=list(CASES))
+    parser.add_argument("--cases", nargs="+", default=list(CASES), help="top-level cases or " + ", ".join(CHANNELS))
     parser.add_argument("--variants", nargs="+", default=list(VARIANTS), choices=list(VARIANTS))
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--exact", action="store_true",
@@ -224,8 +287,8 @@ def main():
     if args.exact and not set(args.variants) <= set(EXACT_VARIANTS):
         parser.error("--exact runs only " + ", ".join(EXACT_VARIANTS))
 
-    print("case            variant      preset  angle0 pull-in   lock reps  frame       BER   X/Y own BER  slips steps",
-          flush=True)
+    print("case            variant      preset  angle0 pull-in   lock 90-135  >135 reps  frame falls  final       BER"
+          "   X/Y own BER  slips steps", flush=True)
     jobs = [(case, variant) for case in args.cases for variant in args.variants]
     with ProcessPoolExecutor(max_workers=args.jobs) as pool:
         for result in pool.map(run_exact if args.exact else run_case, *zip(*jobs)):
