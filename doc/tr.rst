@@ -345,4 +345,4 @@ The presets that miss the line are 2971 units in ``tap_read`` and 3015 in ``acq_
 
 The BER points run with the firmware swap to the matched filter at block 477, where the reduced build makes it, and their BER is counted from block 512 as in ``make ber``. They are run in the floating-point model with ``no_repeat``, ``main_rule`` and the design. The lock check acts only in ``ber_qpsk_a``, whose preset of 3038 units misses the line as well. The design repeats the preset once and then steps once, which brings timing lock at block 706 against 1073 for ``no_repeat``. Frame lock falls once and is held again from block 743, and the BER from block 512 rises from 7.17e-2 to 0.288. ``main_rule`` gives the same figures. Every other BER point gives the same figures with all three variants.
 
-This section holds model figures only. Run ``make top-CASE`` to compare a case with the RTL.
+On the RTL (``make top-tap_read``, ``top-acq_qpsk_p3_11``, ``top-freq_edge_m``, ``top-tr_step_clean`` and ``top-tr_step_fast``, reduced build) every LLR and counter of these cases equals the model.

@@ -113,6 +113,7 @@ All figures were measured with the fixed seeds of the tests, in the reduced buil
 | Throughput, 10^6 symbols per polarization at +200 and -200 ppm, on an earlier RTL | no dropped sample, stuffs and slips equal to the model, every LLR equal to the model | zero dropped samples, exact count | `make full` (`top.thru_p200`, `thru_m200`) |
 | Full-width top level (160 lanes, one beat per block), on an earlier RTL | 262 LLR blocks equal to the model and 256 equal to the reduced run, counters and status equal | both builds bit-identical | `make full` (`top.full_width` at 16 and 160) |
 | rk_tr | 10^6 symbols at 0 and 400 ppm slow at full width without a lost interpolant, pull-in from ±400 ppm, interpolator in-band error -31.9 dB, phase margins 63 and 51 degrees (narrow gear), 40 and 37 (wide gear). The half-symbol step, the repeated preset and the Godard phase report equal to the model in both builds, also with Track starting past 135 degrees (`unstable`), at 93 degrees with the preset off toward lock and no step (`ninety`), and with a hold over the end of the wait after a step (`holdstep`) | exact count at ±200 ppm, in-band error -26 dB (doc/tr.rst) | `make test` (`tr.*`) |
+| Timing lock check on clean DP-QPSK at 9 dB, 136 ppm slow (`tr_step_clean`, Godard phase 90 degrees at the first block of Track) and the same line 136 ppm fast on another seed (`tr_step_fast`, -117 degrees), on this RTL | every LLR and counter equal to the model, no step and no repeated preset, frame lock at 282.7 blocks with the full-width latency and held to the end, no wrong quarter turn under confirmed lock | no repeated preset and no frame loss on a preset within the pull-in range, frame lock within 512 blocks | `make test` (`top.tr_step_clean`, `tr_step_fast`) |
 | rk_sync, thirteen cases, both builds | lock at the first detection, confirmation, withdrawal on a failed confirmation, a hold and a restart, every lock change, report, exchange request, peak and word equal to the model, full width equal to the reduced build. False detection at most 1.6e-15 per frame of random data at the reset threshold | every event equal to the model | `make test` (`sync.*`), `make full` (`sync` at 160), `python3 dv/unit/sync/probability.py` |
 | rk_fft, rk_cdiv, H path, tracker preset, rk_cpr, rk_ingest, rk_ctl, rk_demap | each unit equal to its model in both builds: rk_fft within 0.43 of its bound, rk_cdiv worst max\|WH - I\| 2^-10.47, H within 0.027 rms of the channel, injected carrier steps counted once with at most one damaged block, rk_ingest clamp and loop bounds reached (`ingest.clamp`, `ingest.saturate`). The phase search slips at the QPSK threshold (known issue) | as in each unit page | `make test` |
 | Formal proofs | 9 properties: 8 unbounded proofs, the rk_cpr slip start queue bounded to depth 36, none failed | every property proved | `make formal` |
@@ -120,7 +121,7 @@ All figures were measured with the fixed seeds of the tests, in the reduced buil
 | Layout | rk_recip (7,206 cells), rk_cmul (13,095), rk_sync_cordic (3,790) and rk_tr_farrow (13,496): every net routed, no routing DRC violation, setup and hold met at WC and BC (worst BC hold +16.2 ps) | all routed and met at 1.870 ns | `make pnr` |
 | Deliberate test bugs, 37 rows | 28 killed and 9 proved equivalent, none waived and none surviving, every row on its line. Every proof runs at `LANE_SAMPLES` = 16, and row 37 holds only under its input rule (known issue) | every one killed or proved equivalent, at most two waived | `make test` (mutants step) |
 | CI time | clean clones of this tree with an empty HOME, both `134 passed, 0 failed` with 7 listed known issues failing, lint, elab and 9 proofs clean. 6 cores (`taskset -c 2-7`, beside the 2-core run): 37.9 minutes (2,274 s) and 220 CPU-minutes. 2 cores (`taskset -c 0,1`, beside the 6-core run for its first 38 minutes): 98.2 minutes (5,893 s) and 194 CPU-minutes. No run on 8 cores alone | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
-| Floating-point studies | loss budget DP-QPSK 0.68 dB and DP-16QAM 1.18 dB from theory (doc/budget.rst). Matched filter moved to the measured offset: 0.60 to 0.67 dB gain in DP-16QAM. Tracker preset with the blind response G and the timing turn of the weights: error power after the training-derived swap 0.81 to 0.95 times that before it, 2.3 to 18 times with only one of the two (doc/upd.rst). Half-symbol timing step: lock within 45 degrees 133 and 60 blocks into tracking at -4 and -3.88 GHz | reported | `make budget`, `make offset-study`, `make hest-study`, `make tr-study`, `make tracker-study`, `make upd-study` |
+| Floating-point studies | loss budget DP-QPSK 0.68 dB and DP-16QAM 1.18 dB from theory (doc/budget.rst). Matched filter moved to the measured offset: 0.60 to 0.67 dB gain in DP-16QAM. Tracker preset with the blind response G and the timing turn of the weights: error power after the training-derived swap 0.81 to 0.95 times that before it, 2.3 to 18 times with only one of the two (doc/upd.rst). Timing lock check: on the -4 GHz channels the half-symbol step brings timing lock from blocks 523 and 558 to 239 | reported | `make budget`, `make offset-study`, `make hest-study`, `make tr-study`, `make tracker-study`, `make upd-study` |
 
 ### Unit timing
 
@@ -141,7 +142,9 @@ Checks that were not run, and why:
 | Polarization at 45 degrees with the equalizer at identity | `pol45_identity` (`make full`) takes frame lock at 209.7 blocks, but its outputs stay mixed and equalizer lock comes at 753.9 blocks, against 512, and most locked blocks leave with a wrong quarter turn because the pilot slip decisions run on mixed outputs. |
 | First frame under an unconfirmed lock | Between the first detection and its confirmation the pilots do not correct rk_cpr's quarter turn, so the LLRs of that frame carry the phase search's quarter turn (BER 1.56e-2 in `awgn_qpsk` counted from the first frame start, 3.96e-3 from block 370). rk_demap's frame start follows the unconfirmed lock, so a FEC sees the frame starts of a false detection until it is withdrawn. A datapath reset clears frame lock without a count in `CNT_FRAME_LOSS`, because it is not bound to a tag. A confirmation moved by one symbol runs in the model tests only. |
 | Wrong quarter turns under confirmed lock | `tap_read` (after its repeated timing preset), `commit` (the FFT_SCALE commit doubles the DP-16QAM level), `acq_qpsk_p3_11` (output BER 0.18), `det_in_flight` and `joint_swap_live` leave more wrong quarter turns than two per counted slip, every LLR equal to the model (dv/known_issues.txt gives the figures). |
-| Half-symbol step while the loop already turns toward lock | `tr_step_clean` (`make test`, clean DP-QPSK at 9 dB, 136 ppm slow, Godard phase 90.1 degrees at the first block of Track) steps at entry 147 while the loop is already pulling the phase in, so the phase ends near -120 degrees, the pull-in check repeats the preset at block 215 and frame lock falls once and is regained at 410.8 blocks with the full-width latency, every LLR equal to the model. The turned error after a step removes the repeat when Track starts at 129 degrees. A lock-check window on Re(Gn) + \|Im(Gn)\| removed the repeat at every start phase from 18 to -164 degrees in the model, but left `tap_read` without timing lock, so it was not taken. |
+| Timing phase between 90 and 135 degrees | The lock check steps only on a window more than 135 degrees from lock, because a step is decided 50 blocks before it acts. A line whose Godard phase starts Track between 90 and 135 degrees therefore pulls in on the PI loop alone, which at the reset gains can take several hundred blocks, and if the phase is still past 90 degrees after the pull-in time the preset is repeated and frame lock falls. `make tr-study` gives the figures of the study cases (doc/tr.rst). The integral path at the reset gains is too slow to remove a preset error near the edge of the pull-in range within a few frames. |
+| Half-symbol step after the confirmation | A step decided late in the pull-in time can act after frame lock is confirmed. The training then moves by one symbol, the checks in LOCK miss it until frame lock falls after `SYNC_CFG.MISS_LIMIT` trainings, and rk_cpr decides its pilot slips on the wrong symbols in between. This was shown only with a step forced in the bit-exact model, and no case in CI runs it. |
+| BER alignment after a moved confirmation | The payload BER of the specification is aligned on the first frame start. When the confirming training lies one symbol from the first detection, as doc/sync.rst allows after a half-symbol step, that frame start is one symbol off and the count reads about 0.5, although the confirmed lock and every later frame start are right. The BER counts of the top-level check and of `make ber` align this way, while the polarization check aligns on the settled frame starts. |
 | Line at -200 ppm with the H path | `hest_ppm_m` (`make full`) slips a cycle every 8 blocks from block 371 with a payload BER of 0.39 to 0.50, misses three trainings and loses frame lock at block 846, also with `UPD_CFG.HEST_EN` off. The model's coarse word at lock reads 135 MHz low. Not traced. |
 | Training-derived weights worse than the blind ones | Before the refusal rule the training-derived swap left the decision error power 1.18 to 3.20 times that before it, and equalizer lock fell a few blocks after the swap, in `hest_ref_qpsk`, `hest_ref_16qam`, `hest_acq_swap`, `hest_phase`, `hest_ppm_p`, `hest_pull`, `preset_in_flight` and `preset_exchange` (`make full`), and on converged static links it broke the link (BER 0.24 to 0.51 after the swap, the channels of `hest_swap_clean` and `hest_swap_pdl`). In the bit-exact model the tracker preset assumes separated blind outputs and a tracker that is a multiple of a unitary matrix at the training, which does not hold before the blind equalizer has converged, and under PDL its inverse is wrong. The timing turn can also take the wrong Godard cycle over a run with many stuffs (a report difference of -0.89 interpolants against a true advance of +0.48 in `hest_swap_clean`). A preset formed from the response of the active weights, tried in the model only, kept lock but still read 1.69 to 1.80 times the error power. The H path therefore refuses an estimate when the update lock holds at its write block, and the swap is taken only where frame lock fell in the window that the write block reads (`pdl_fold`). The update lock shows a locked link, not converged weights: it held with the weights fixed at the identity under 10 dB of PDL. `hest_cross` has its estimate refused at block 772, so the crossed preset is exercised only in the rk_mimo unit test, and the case fails on its missing swap. The `make full` swap cases and `resp_2g`, `resp_4g` were not run again on this RTL. No register counts a refusal. |
 | `cpr.step`, `cpr.noslip` fail | With the 33-symbol window of the requirements the phase search slips a quadrant about once every five frames per polarization at the QPSK threshold, also in floating point. Every slip is counted once and corrected from its own block with at most one damaged block. |
