@@ -180,5 +180,5 @@ The architecture was reviewed before design work by working concrete cases throu
    * - DR-34
      - With the turned error in place, a clean DP-QPSK line at 9 dB and 136 ppm slow starts Track with the Godard phase at 90 degrees and the preset 116 units off toward lock. The first window sums Re(Gn) to -1481 and steps, but by the time the step acts 50 blocks later the phase has turned to 63 degrees, so it lands near -118 degrees. The next window falls after the pull-in time and repeats a preset that was within range, and frame lock falls.
      - Serious
-     - In the pull-in time a window steps only when its sum of Gn lies more than 135 degrees from lock (the sums of Re(Gn) + Im(Gn) and Re(Gn) - Im(Gn) both negative), once per Track, and a second such window repeats the preset. The pull-in time is ``GEAR_BLOCKS`` + 192 tracked blocks, the loop delay plus the time the proportional path needs to bring a phase from 135 degrees under 90 degrees, and after it a window more than 90 degrees from lock repeats the preset.
+     - In the pull-in time a window steps only when its sum of Gn lies more than 116.6 degrees from lock (the sums of 2 Re(Gn) + Im(Gn) and 2 Re(Gn) - Im(Gn) both negative), once per Track, and a second such window repeats the preset. The pull-in time is ``GEAR_BLOCKS`` + 192 tracked blocks, the loop delay plus the time the proportional path needs to bring a phase from that bound under 90 degrees, and after it a window more than 90 degrees from lock repeats the preset.
      - Cases ``ninety`` and ``stalled`` of ``dv/unit/tr`` in both builds and the model tests of ``test_tr.py`` (``make test``). The top-level cases ``tr_step_clean`` and ``tr_step_fast`` (the same line 136 ppm fast, seed 7) require no repeat and no frame loss.

@@ -138,9 +138,9 @@ Half-symbol step
 
 The Godard detector has a stable point at the phase 0 of ``G`` and an unstable point at 180°, where ``err`` and the detector gain are near zero. The phase of ``G`` turns by 360° for one symbol of timing, so half a symbol moves it from one point to the other. On some lines the timing phase at the start of Track lies near the unstable point (the dispersion of the CD table at a large carrier offset can set it there), and the PI loop then takes several hundred blocks to pull in, because the phase moves at no more than about ``K/32`` units of ``delta``. A lock check in Track moves the interpolants by half a symbol instead.
 
-The check sums ``Re(Gn) + Im(Gn)`` and ``Re(Gn) - Im(Gn)`` over windows of 16 tracked blocks (exact, 19 bits each). The first window starts with the first block of Track, and held blocks are not counted. A window is negative when both sums are negative at its 16th block ``t``. That holds exactly when ``sum Re(Gn) + |sum Im(Gn)| < 0``, which means that the phase of the sum of ``Gn`` over the window lies more than 135° from lock. Within the pull-in time (see Missed preset) the first negative window of a Track makes a half-symbol step on the result of block ``t`` (entry ``t + 50``). After any other window the next window starts with the next tracked block. The step does not change ``delta`` or the integrator.
+The check sums ``2 Re(Gn) + Im(Gn)`` and ``2 Re(Gn) - Im(Gn)`` over windows of 16 tracked blocks (exact, 20 bits each). The first window starts with the first block of Track, and held blocks are not counted. A window is negative when both sums are negative at its 16th block ``t``. That holds exactly when ``2 sum Re(Gn) + |sum Im(Gn)| < 0``, which means that the phase of the sum of ``Gn`` over the window lies more than 116.6° (180° less ``atan(2)``) from lock. Within the pull-in time (see Missed preset) the first negative window of a Track makes a half-symbol step on the result of block ``t`` (entry ``t + 50``). After any other window the next window starts with the next tracked block. The step does not change ``delta`` or the integrator.
 
-A step is decided 50 blocks before it acts, and near 90° the phase can move by tens of degrees in that time through the preset error and the loop's corrections. A window just past 90° therefore cannot tell whether a step will help. The detector pulls hardest near 90°, so the loop needs no step there. Beyond 135° the pull is weak and the phase cannot move back past 90° before the step acts.
+A step is decided 50 blocks before it acts, and near 90° the phase can move by tens of degrees in that time through the preset error and the loop's corrections. A window just past 90° therefore cannot tell whether a step will help. The detector pulls hardest near 90°, so the loop needs no step there. Beyond 116.6° the pull falls off and a phase that drifts away from lock rarely comes back past 90° before the step acts, while a bound of 135° would leave lines between the two bounds, such as ``hest_swap_clean`` at 130°, without a step until the pull-in time ends.
 
 Blocks ``t + 1`` to ``t + 50`` are measured before the step takes effect, but their results act after it, when ``G`` has turned by half a turn. Their error is therefore taken as ``-Im(Gn)``, both in the integrator and in the proportional path. With ``+Im(Gn)`` these results would go on turning the phase the way it turned before the step, away from the new lock point.
 
@@ -155,15 +155,15 @@ to the NCO advance after its last interpolant. 11184811 is ``round(2^25/3)``, tw
 Missed preset
 ^^^^^^^^^^^^^
 
-The PI loop pulls in only when the preset lands within about ``K/32`` units of the line. A preset further off leaves the timing phase turning, or holds it between 90° and 135° from lock, where no window is negative. A half-symbol step cannot remove a frequency error, so the check repeats the preset instead.
+The PI loop pulls in only when the preset lands within about ``K/32`` units of the line. A preset further off leaves the timing phase turning, or holds it between 90° and 116.6° from lock, where no window is negative. A half-symbol step cannot remove a frequency error, so the check repeats the preset instead.
 
-The pull-in time covers the first ``cfg_gear_blocks + 192`` tracked blocks, counted as for the gear. It covers the loop delay and the time the proportional path needs to bring a phase from 135° back under 90°. A phase that is still more than 90° from lock after that shows that the preset missed the line. The check also keeps the exact window sum of ``Re(Gn)``, which is negative when the phase of the sum of ``Gn`` lies more than 90° from lock. A window whose 16th block ``t`` is tracked block ``n`` acts as follows:
+The pull-in time covers the first ``cfg_gear_blocks + 192`` tracked blocks, counted as for the gear. It covers the loop delay and the time the proportional path needs to bring a phase from the bound of the step back under 90°. A phase that is still more than 90° from lock after that shows that the preset missed the line. The check also keeps the exact window sum of ``Re(Gn)``, which is negative when the phase of the sum of ``Gn`` lies more than 90° from lock. A window whose 16th block ``t`` is tracked block ``n`` acts as follows:
 
 .. csv-table::
    :header: Tracked block n, Window, Earlier step in this Track, Action
 
-   ``n <= cfg_gear_blocks + 192``, "Negative (beyond 135°)", No, "Half-symbol step on the result of block ``t``"
-   ``n <= cfg_gear_blocks + 192``, "Negative (beyond 135°)", Yes, "No step. Block ``t + 2`` repeats the preset"
+   ``n <= cfg_gear_blocks + 192``, "Negative (beyond 116.6°)", No, "Half-symbol step on the result of block ``t``"
+   ``n <= cfg_gear_blocks + 192``, "Negative (beyond 116.6°)", Yes, "No step. Block ``t + 2`` repeats the preset"
    ``n > cfg_gear_blocks + 192``, "Sum of ``Re(Gn)`` negative (beyond 90°)", Any, "No step. Block ``t + 2`` repeats the preset"
 
 Any other window leaves the loop as it is.
@@ -209,7 +209,7 @@ Detector RTL
    ``rk_tr_acq``, "Four-block history, phase step products, the accumulator ``A`` with its normalization, the CORDIC and the limited preset"
    ``rk_tr_pi``, "Gear selection, the integrator with its clamp and the clamped ``delta`` of Track"
 
-The lock check sits in ``rk_tr_ted`` itself, on the registered ``Gn``, and its flag travels with the result through the queue. The wait after a step is a count of CD blocks, held ones included, and not a tag compare, so a hold over block ``t + 101`` cannot stretch it to the next turn of the tags. Each of the sums of ``Re(Gn) + Im(Gn)`` and ``Re(Gn) - Im(Gn)`` is kept in its own register with one three-operand add, and a third register keeps the sum of ``Re(Gn)``. The check takes the sign of each sum and does not add the first two. The error then passes one more register, where its sign is turned for the blocks ``t + 1`` to ``t + 50``, so the PI loop runs one stage behind the check. The error is 15 bits wide there because ``-Im(Gn)`` reaches 8192. A flag keeps the step of the Track and is cleared with the first block of Track. The end of the pull-in time is registered with the block action from the tracked count, which is 9 bits wide and stops at 511, so it cannot wrap before ``255 + 192``. A repeat is kept pending with its tag ``t + 2`` for the loop state, so the repeat needs no path back from the window sum in the same cycle. At full width block ``t + 1`` can reach the check in the cycle after block ``t``. The wait count and the step flag are registered in the cycle of the check of block ``t``, so block ``t + 1`` takes its decision. ``rk_tr`` adds the signed half-symbol step to the NCO step of an entry when the entry is loaded into the queue head, so the phase adder of the NCO stays a two-input add and only picks the step of the last beat through one more multiplexer.
+The lock check sits in ``rk_tr_ted`` itself, on the registered ``Gn``, and its flag travels with the result through the queue. The wait after a step is a count of CD blocks, held ones included, and not a tag compare, so a hold over block ``t + 101`` cannot stretch it to the next turn of the tags. Each of the sums of ``2 Re(Gn) + Im(Gn)`` and ``2 Re(Gn) - Im(Gn)`` is kept in its own register with one three-operand add (the doubling is a wire shift), and a third register keeps the sum of ``Re(Gn)``. The check takes the sign of each sum and does not add the first two. The error then passes one more register, where its sign is turned for the blocks ``t + 1`` to ``t + 50``, so the PI loop runs one stage behind the check. The error is 15 bits wide there because ``-Im(Gn)`` reaches 8192. A flag keeps the step of the Track and is cleared with the first block of Track. The end of the pull-in time is registered with the block action from the tracked count, which is 9 bits wide and stops at 511, so it cannot wrap before ``255 + 192``. A repeat is kept pending with its tag ``t + 2`` for the loop state, so the repeat needs no path back from the window sum in the same cycle. At full width block ``t + 1`` can reach the check in the cycle after block ``t``. The wait count and the step flag are registered in the cycle of the check of block ``t``, so block ``t + 1`` takes its decision. ``rk_tr`` adds the signed half-symbol step to the NCO step of an entry when the entry is loaded into the queue head, so the phase adder of the NCO stays a two-input add and only picks the step of the last beat through one more multiplexer.
 
 Output and events
 -----------------
@@ -254,17 +254,17 @@ The testbench in ``dv/unit/tr`` drives samples from ``gen.py`` (raised-cosine QP
    ``presetn``, both, "A synthetic CD spectrum rotating at 300 ppm with noise of standard deviation 1000 on each part against an amplitude of 3000, which makes the preset depend on the four-block lag, interpolants and moves bit for bit over 300 blocks"
    ``hold``, both, "A CD spectrum that turns by a 300 ppm line less the loop's own step, with the noise of ``presetn`` and ``hold`` on the CD blocks 10 to 19 (in Acquire) and 220 to 269 (in Track). Acquisition restarts at block 70 from the held integrator, block 217 ends with a half-symbol step, and Track resumes at block 270. Interpolants and moves bit for bit over 450 blocks"
    ``repeat``, both, "The spectrum of ``hold`` with noise of 500 and no hold, turned 40 ppm faster over the first acquisition window, so the first preset lands 756 units off the line. ``G`` turns, and block 227 ends with a half-symbol step. The first window after the wait (blocks 278 to 293, tracked blocks 197 to 212) lies more than 90° from lock after the pull-in time, so block 295 repeats the preset. The second preset lands 48 units off. ``repeat_event`` counted against the reading of this page, interpolants and moves bit for bit over 600 blocks"
-   ``unstable``, both, "A noise-free spectrum that follows the loop on a 136 ppm line and starts Track (block 82) with ``G`` at 139.8°, just past 135°. The first window (blocks 82 to 97) ends negative, block 147 ends with a half-symbol step, no preset is repeated and ``G`` settles. Interpolants and moves bit for bit over 600 blocks"
+   ``unstable``, both, "A noise-free spectrum that follows the loop on a 136 ppm line and starts Track (block 82) with ``G`` at 139.8°, past the bound of the step. The first window (blocks 82 to 97) ends negative, block 147 ends with a half-symbol step, no preset is repeated and ``G`` settles. Interpolants and moves bit for bit over 600 blocks"
    ``holdstep``, both, "The spectrum of ``repeat`` starting at 180°, so the first window (blocks 82 to 97) ends negative and block 147 ends with a half-symbol step, with ``hold`` on the CD blocks 140 to 209, over the end of the wait after the step. The window 210 to 225 ends negative within the pull-in time and block 227 repeats the preset. Interpolants, moves and ``repeat_event`` checked as in ``repeat``"
    ``ninety``, both, "A noise-free spectrum that follows the loop on a 136 ppm line and turns 7 ppm faster over the first acquisition window, so Track starts (block 82) with ``G`` at 93.4° and the preset 125 units off the line toward lock. No window ends negative, and no window after the pull-in time lies more than 90° from lock, so there is no step and no repeat. Interpolants, moves and ``repeat_event`` checked as in ``repeat``"
-   ``stalled``, both, "A noise-free spectrum that follows the loop on a 136 ppm line and turns 12 ppm slower over the first acquisition window, so the first preset lands 201 units below the line and ``G`` stays between 105° and 133° from the start of Track (block 82) to block 289. No window of the pull-in time ends negative. The window 274 to 289 (tracked blocks 193 to 208) lies more than 90° from lock, and block 291 repeats the preset. The second preset lands 1 unit off, the new Track starts (block 423) with ``G`` at 145°, block 488 ends with a half-symbol step and ``G`` settles. Interpolants, moves and ``repeat_event`` checked as in ``repeat``"
+   ``stalled``, both, "A noise-free spectrum that follows the loop on a 136 ppm line and turns 8 ppm slower over the first acquisition window, so the first preset lands below the line and ``G`` stays between 86° and 103° from lock from the start of Track (block 82) to block 289. No window of the pull-in time ends negative. The window 274 to 289 (tracked blocks 193 to 208) lies more than 90° from lock, and block 291 repeats the preset. The new Track steps once (decided at block 438) and ``G`` settles. Interpolants, moves and ``repeat_event`` checked as in ``repeat``"
    ``long0``, both, "10^6 symbols at 0 ppm, exact accounting"
    ``long400``, both, "10^6 symbols with the symbol clock 400 ppm slow and a matching preset, exact accounting and moves"
    ``overflow``, full width, "A held step of -500 ppm (a line beyond the clock contract), one overflow with ``ovf_event`` and ``restart``, exact accounting"
    ``pull400n`` ``pullm400n``, reduced width, "Closed loop through ``rk_cdc`` with identity coefficients from ±400 ppm at the reset values of ``TR_CFG`` (narrow gear only), mean step error over 64 blocks within 450 (27 ppm) in the first window after one frame and within 150 (9 ppm) in the last window of 1250 blocks, no repeated preset"
    ``pull400`` ``pullm400``, reduced width, "The same with ``GEAR_BLOCKS`` at 128, so the wide gear at its reset gains serves the first 128 tracked blocks and the gear switch is covered"
 
-The synthetic CD stream arrives 22 cycles (full width) or 27 cycles (reduced width) after each output block, the rk_cdc latency, so the full-width cases also check that every loop result is in time. The closed loop runs only in the reduced build because the full-width transforms take too long to build for every case. The model test ``test_half_step`` checks the window, the bound at 135°, the wait after a step and the sign rule of the NCO advance. ``test_repeat`` checks that the next negative window after a step repeats the preset two blocks later, that the next Track steps again, that a held block drops the repeat, that the gear does not move the check, and that a hold drops the window in progress, ends the wait and keeps the step. ``test_no_step_near_90_degrees`` starts Track at about 92° on a 136 ppm line with the preset 125 units off toward lock, and at 96.8° with the preset on the line, and checks that neither steps nor repeats and that ``G`` settles. ``test_step_then_repeat_on_a_missed_preset`` misses the line by 755 units and checks one step, one repeat and a settled ``G``. ``test_turned_error_after_a_step`` checks that exactly the 50 blocks after the step decision turn the sign of the error. Every case drives ``s_los`` from a fixed pattern of input groups (runs of 37 groups, every third run flagged) and checks ``m_los`` of every block against the group of its first base sample. Mid-run changes of the cfg inputs are not covered.
+The synthetic CD stream arrives 22 cycles (full width) or 27 cycles (reduced width) after each output block, the rk_cdc latency, so the full-width cases also check that every loop result is in time. The closed loop runs only in the reduced build because the full-width transforms take too long to build for every case. The model test ``test_half_step`` checks the window, the bound at 116.6°, the wait after a step and the sign rule of the NCO advance. ``test_repeat`` checks that the next negative window after a step repeats the preset two blocks later, that the next Track steps again, that a held block drops the repeat, that the gear does not move the check, and that a hold drops the window in progress, ends the wait and keeps the step. ``test_no_step_near_90_degrees`` starts Track at about 92° on a 136 ppm line with the preset 125 units off toward lock, and at 96.8° with the preset on the line, and checks that neither steps nor repeats and that ``G`` settles. ``test_step_then_repeat_on_a_missed_preset`` misses the line by 755 units and checks one step, one repeat and a settled ``G``. ``test_turned_error_after_a_step`` checks that exactly the 50 blocks after the step decision turn the sign of the error. Every case drives ``s_los`` from a fixed pattern of input groups (runs of 37 groups, every third run flagged) and checks ``m_los`` of every block against the group of its first base sample. Mid-run changes of the cfg inputs are not covered.
 
 Pull-in study
 -------------
@@ -283,7 +283,7 @@ Pull-in study
 
 The script also runs ``acq6``, ``wide7_256``, ``fold_acq7`` and ``design_acq7``, which the tables below leave out. The variants ``check90`` (a window of ``Re(Gn)`` alone under the step and repeat of the design), ``pull2``, ``pull8`` and ``pull4`` are no longer run, because the design judges the late windows on ``Re(Gn)`` itself and ``main_rule`` takes the place of ``pull4``.
 
-Every figure of this section comes from ``make tr-study`` on the lock check above. The payload BER is counted as in the top-level check, from the first frame start to the end of the case. Timing lock is the first block from which the phase of ``G``, averaged over 16 blocks, stays within 45° of lock to the end of the case. A dash means that it is not reached.
+Every figure of this section comes from ``make tr-study`` on the lock check above, but with the bound of the step at 135° from lock, before it was moved to 116.6°. The study was not run again with the bound of 116.6°. The payload BER is counted as in the top-level check, from the first frame start to the end of the case. Timing lock is the first block from which the phase of ``G``, averaged over 16 blocks, stays within 45° of lock to the end of the case. A dash means that it is not reached.
 
 Floating-point model
 ^^^^^^^^^^^^^^^^^^^^
@@ -305,7 +305,7 @@ Floating-point model
 
 The lock check acts only in ``tap_read``, ``freq_edge_m``, ``freq_in_m`` and ``acq_qpsk_p3_11``. In every other case the design gives the figures of ``no_step``. On the -4 GHz channels (``freq_edge_m``, ``freq_in_m``) the timing phase at the start of Track lies 161° from lock, and the step brings timing lock from blocks 523 and 558 to block 239. With the step ``freq_in_m`` also reaches frame lock one frame earlier, at block 359 against 487, while ``freq_edge_m`` locks at block 231 either way.
 
-In ``tap_read`` and ``acq_qpsk_p3_11`` the first Track makes no step, because no window of the pull-in time lies beyond 135°, so ``no_repeat`` equals ``no_step`` there. The design repeats the preset after the pull-in time and steps in the next Track. ``tap_read`` then reaches timing lock at block 482 (468 with ``main_rule``) and keeps it, whereas ``acq_qpsk_p3_11`` never does with the design and does at block 644 with ``main_rule``. In ``tr_step_clean`` Track starts at 89.5°, and the design neither steps nor repeats. ``main_rule`` steps twice there and repeats once, and frame lock falls once and is held again from block 456.
+In ``tap_read`` and ``acq_qpsk_p3_11`` the first Track makes no step, because no window of the pull-in time lies beyond the bound of the step, so ``no_repeat`` equals ``no_step`` there. The design repeats the preset after the pull-in time and steps in the next Track. ``tap_read`` then reaches timing lock at block 482 (468 with ``main_rule``) and keeps it, whereas ``acq_qpsk_p3_11`` never does with the design and does at block 644 with ``main_rule``. In ``tr_step_clean`` Track starts at 89.5°, and the design neither steps nor repeats. ``main_rule`` steps twice there and repeats once, and frame lock falls once and is held again from block 456.
 
 ``acq7`` locks ``tap_read`` but puts frame lock of both AWGN cases one frame later (block 241 against 113), so the reset value stays 5. ``wide7`` settles ``acq_qpsk_p3_11`` best of all variants, but it changes the reset gains that every case runs, doubles the BER of ``acq_qpsk_1``, and ``kp`` of 7 leaves about 22° of phase margin at the top of the ``K`` range (see PI loop). ``fold`` helps ``freq_in_m`` more than the step but leaves ``tap_read`` and ``acq_qpsk_p3_11`` near 0.13 to 0.19.
 

@@ -49,7 +49,7 @@ module rk_tr_ted #(
   localparam LAG = 4;
   localparam [15:0] LAG_COUNT = LAG;
   localparam RES = 9;
-  localparam CHECK_W = 19;
+  localparam CHECK_W = 20;
   localparam [3:0] CHECK_LAST = 4'd15;
   localparam [6:0] STEP_WAIT = 7'd100;
   localparam [6:0] STEP_TURN = 7'd50;
@@ -341,8 +341,9 @@ module rk_tr_ted #(
   wire check_turn = step_left > STEP_TURN;
   wire signed [CHECK_W-1:0] check_re = {{(CHECK_W - GN_W) {gn_re_reg[GN_W-1]}}, gn_re_reg};
   wire signed [CHECK_W-1:0] check_im = {{(CHECK_W - GN_W) {gn_im_reg[GN_W-1]}}, gn_im_reg};
-  wire signed [CHECK_W-1:0] check_plus = plus_base + check_re + check_im;
-  wire signed [CHECK_W-1:0] check_minus = minus_base + check_re - check_im;
+  wire signed [CHECK_W-1:0] check_double = {check_re[CHECK_W-2:0], 1'b0};
+  wire signed [CHECK_W-1:0] check_plus = plus_base + check_double + check_im;
+  wire signed [CHECK_W-1:0] check_minus = minus_base + check_double - check_im;
   wire signed [CHECK_W-1:0] check_real = real_base + check_re;
   wire check_end = check_block && !check_skip && check_count == CHECK_LAST;
   wire check_negative = check_end && !pulled_reg && check_plus[CHECK_W-1] && check_minus[CHECK_W-1];
@@ -350,7 +351,7 @@ module rk_tr_ted #(
   wire check_half = check_negative && !stepped;
   wire check_repeat = (check_negative && stepped) || check_late;
 
-  // Sum Re + Im, Re - Im and Re over each window of tracked blocks, and drop the window on a held block
+  // Sum 2 Re + Im, 2 Re - Im and Re over each window of tracked blocks, and drop the window on a held block
   always @(posedge clk) begin
     if (!rst_n || restart_req || check_held) begin
       check_count_reg <= 4'd0;

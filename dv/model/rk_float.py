@@ -337,8 +337,8 @@ class Tr:
         # Step or repeat the preset on a window far from lock
         if self.block_wait:
             return
-        self.check_plus += gn.real + gn.imag
-        self.check_minus += gn.real - gn.imag
+        self.check_plus += 2 * gn.real + gn.imag
+        self.check_minus += 2 * gn.real - gn.imag
         self.check_count += 1
         if self.check_count < tr.CHECK_BLOCKS:
             return

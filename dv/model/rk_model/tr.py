@@ -370,14 +370,14 @@ class Tr:
         if self.block_wait:
             return
 
-        # Sum Re + Im and Re - Im over the window
-        self.check_plus += int(gn[0]) + int(gn[1])
-        self.check_minus += int(gn[0]) - int(gn[1])
+        # Sum 2 Re + Im and 2 Re - Im over the window
+        self.check_plus += 2 * int(gn[0]) + int(gn[1])
+        self.check_minus += 2 * int(gn[0]) - int(gn[1])
         self.check_count += 1
         if self.check_count < CHECK_BLOCKS:
             return
 
-        # Within the pull-in time a window beyond 135 degrees steps once and then repeats the preset,
+        # Within the pull-in time a window beyond 117 degrees steps once and then repeats the preset,
         # after it a window beyond 90 degrees repeats the preset
         late = self.tracked > int(self.cfg["gear_blocks"]) + PULL_BLOCKS
         negative = self.check_plus < 0 and self.check_minus < 0

@@ -210,8 +210,8 @@ def test_half_step():
     print(f"tr: Track from block {first}, half-symbol steps queued at blocks {sorted(steps)}")
     assert steps == {step_block: {(step_block + tr.EP_TR) & 0xFF}}
 
-    # Check the bound of a negative window at 135 degrees from lock
-    for degrees, stepped in ((130.0, False), (-130.0, False), (140.0, True), (-140.0, True)):
+    # Check the bound of a negative window at 116.6 degrees from lock
+    for degrees, stepped in ((112.0, False), (-112.0, False), (121.0, True), (-121.0, True)):
         unit = tr.Tr(cfg={"acq_log2": 2})
         spectrum = np.zeros((4, 256), dtype=np.int64)
         spectrum[0, 128:192] = np.round(800 * np.cos(np.radians(degrees)))

@@ -195,8 +195,8 @@ class Loop:
         if len(self.window) < WINDOW:
             return False
         real = sum(re for re, _ in self.window)
-        plus = sum(re + im for re, im in self.window)
-        minus = sum(re - im for re, im in self.window)
+        plus = sum(2 * re + im for re, im in self.window)
+        minus = sum(2 * re - im for re, im in self.window)
         self.window = []
 
         # After the pull-in time a window beyond 90 degrees repeats the preset
@@ -205,7 +205,7 @@ class Loop:
                 self.repeat = block + REPEAT_LAG
             return False
 
-        # Within it the first window beyond 135 degrees steps, and any later one repeats the preset
+        # Within it the first window beyond 117 degrees steps, and any later one repeats the preset
         if plus >= 0 or minus >= 0:
             return False
         if self.step is not None:

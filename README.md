@@ -38,7 +38,7 @@ Rockford-DSP is the receive DSP of a pluggable coherent transceiver. The block `
 - Identity override of the equalizer after either reset, a self-clearing datapath reset, and a CD store that neither reset clears (its coefficients are undefined after the hardware reset until loaded).
 - Performance monitor in rk_ctl: Es/N0 and decision error power per polarization over 64-block windows, pilot BER per polarization over 256-block windows, frame, equalizer and CPR lock live and sticky (in DP-16QAM equalizer lock is judged from the spread of the output power about the Godard radius over windows of 32 tags, which needs no carrier phase and releases an output at half gain or mixed), and saturating counters of frame and equalizer lock losses, pilot bit errors, blind and training-derived weight swaps and LLR blocks. The window's noise estimate drives the demapper scale of each polarization through rk_recip, 48 blocks after the window, unless `MODE.NOISE_OVR` selects `NOISE_SCALE` (its reset value).
 - Tap readout through `TAP_ADDR` and `TAP_DATA` of every active equalizer weight, both CD coefficient banks and the tracker matrix, with the swap generation of each weight read and a flag when a readout meets a weight swap.
-- Timing recovery with a six-tap cubic Farrow interpolator whose coefficients are fitted over the occupied band (`scripts/gen_tr_farrow.py`), feed-forward acquisition and a PI loop that acts 50 blocks after the block it measured. A lock check steps the timing phase by half a symbol when the Godard sum of a 16-block window lies more than 135 degrees from lock, the results already queued from blocks measured before the step take the turned error, and a pull-in check repeats a preset that missed the line (`CNT_TR_REPEAT`): a second such window, or a window more than 90 degrees from lock once the loop has had `GEAR_BLOCKS` + 192 tracked blocks to pull in. The unit reports the filtered, unwrapped phase of its Godard sum for every block, and the H path turns the training-derived weights by the advance between the reports of blocks r + 32 and r + 512 (doc/upd.rst).
+- Timing recovery with a six-tap cubic Farrow interpolator whose coefficients are fitted over the occupied band (`scripts/gen_tr_farrow.py`), feed-forward acquisition and a PI loop that acts 50 blocks after the block it measured. A lock check steps the timing phase by half a symbol when the Godard sum of a 16-block window lies more than 116.6 degrees from lock, the results already queued from blocks measured before the step take the turned error, and a pull-in check repeats a preset that missed the line (`CNT_TR_REPEAT`): a second such window, or a window more than 90 degrees from lock once the loop has had `GEAR_BLOCKS` + 192 tracked blocks to pull in. The unit reports the filtered, unwrapped phase of its Godard sum for every block, and the H path turns the training-derived weights by the advance between the reports of blocks r + 32 and r + 512 (doc/upd.rst).
 - Frame search on the signs of the differential products of both outputs summed, which no mixing of the outputs changes and which does not depend on the signal level, from the effect point of the timing preset on, with the pairing of outputs and sequences from the correlation of each output. Frame lock is declared at the first detection and confirmed by the training one frame later, within one symbol of it. A confirmed-lock flag (`frame_conf`) beside frame lock holds back the fine frequency, the pilot slip decisions and the pilot error count until the confirmation. A detection report goes out on every training found, and a drop, a counted frame loss and the fall of lock follow when the confirmation does not come. Both equalizer outputs pass a 32-block delay line by tag (`rk_sync_line`, behind `rk_ram`), so the coarse frequency of a first detection is measured over its own training, from products of symbols four apart, and reaches the H path 40 to 48 cycles after the report at full width. The fine frequency comes from the reference symbol of every block (training and pilots), and blocks flagged for loss of signal or an elastic restart stay out of its sum.
 - Blind adaptation of the equalizer weights and the polarization tracker on a constant-modulus or, in DP-16QAM, a radius-directed error (`UPD_CFG.ERR_MODE`). The tracker is a second-order loop: a rate matrix, fed by a step 2^-8 of the proportional one, is added every block, so a rotation at constant speed leaves no steady lag, and its leak pulls the matrix toward the nearest unitary matrix rather than toward identity (doc/mimo.rst). In DP-16QAM the tracker keeps only the rotation part of its update and leaves the gain to the weights.
 - Under the confirmed frame lock the weight update takes its error from rk_cpr's corrected symbols ahead of the slip delay line, turned back by the carrier phase: the known symbol on training and pilots, and in `UPD_CFG.ERR_MODE` 2 the decision-directed error under an update lock judged over 64-block windows. Such an update takes effect 168 blocks after its snapshot instead of 120, and a skip rule keeps the updates of both routes in snapshot order.
@@ -112,7 +112,7 @@ All figures were measured with the fixed seeds of the tests, in the reduced buil
 | Long runs at the reference Es/N0 with the 1 Mrad/s rotation, on an earlier RTL | DP-QPSK (6,656 blocks) windows 1.45e-2 to 2.08e-2 against 1.76e-2, 0.7 slips per 10^6 symbols. DP-16QAM (4,608 blocks) 1.66e-2 to 2.17e-2 against 2.13e-2, 8.1 slips per 10^6. Locks held, every LLR equal to the model | every 256-block window within twice the BER of the point | `make full` (`top.slip_qpsk`, `slip_16qam`) |
 | Throughput, 10^6 symbols per polarization at +200 and -200 ppm, on an earlier RTL | no dropped sample, stuffs and slips equal to the model, every LLR equal to the model | zero dropped samples, exact count | `make full` (`top.thru_p200`, `thru_m200`) |
 | Full-width top level (160 lanes, one beat per block), on an earlier RTL | 262 LLR blocks equal to the model and 256 equal to the reduced run, counters and status equal | both builds bit-identical | `make full` (`top.full_width` at 16 and 160) |
-| rk_tr | 10^6 symbols at 0 and 400 ppm slow at full width without a lost interpolant, pull-in from ±400 ppm, interpolator in-band error -31.9 dB, phase margins 63 and 51 degrees (narrow gear), 40 and 37 (wide gear). The half-symbol step, the repeated preset and the Godard phase report equal to the model in both builds, also with Track starting past 135 degrees (`unstable`), at 93 degrees with the preset off toward lock and no step (`ninety`), and with a hold over the end of the wait after a step (`holdstep`) | exact count at ±200 ppm, in-band error -26 dB (doc/tr.rst) | `make test` (`tr.*`) |
+| rk_tr | 10^6 symbols at 0 and 400 ppm slow at full width without a lost interpolant, pull-in from ±400 ppm, interpolator in-band error -31.9 dB, phase margins 63 and 51 degrees (narrow gear), 40 and 37 (wide gear). The half-symbol step, the repeated preset and the Godard phase report equal to the model in both builds, also with Track starting at 140 degrees (`unstable`), at 93 degrees with the preset off toward lock and no step (`ninety`), and with a hold over the end of the wait after a step (`holdstep`) | exact count at ±200 ppm, in-band error -26 dB (doc/tr.rst) | `make test` (`tr.*`) |
 | Timing lock check on clean DP-QPSK at 9 dB, 136 ppm slow (`tr_step_clean`, Godard phase 90 degrees at the first block of Track) and the same line 136 ppm fast on another seed (`tr_step_fast`, -117 degrees), on this RTL | every LLR and counter equal to the model, no step and no repeated preset, frame lock at 282.7 blocks with the full-width latency and held to the end, no wrong quarter turn under confirmed lock | no repeated preset and no frame loss on a preset within the pull-in range, frame lock within 512 blocks | `make test` (`top.tr_step_clean`, `tr_step_fast`) |
 | rk_sync, thirteen cases, both builds | lock at the first detection, confirmation, withdrawal on a failed confirmation, a hold and a restart, every lock change, report, exchange request, peak and word equal to the model, full width equal to the reduced build. False detection at most 1.6e-15 per frame of random data at the reset threshold | every event equal to the model | `make test` (`sync.*`), `make full` (`sync` at 160), `python3 dv/unit/sync/probability.py` |
 | rk_fft, rk_cdiv, H path, tracker preset, rk_cpr, rk_ingest, rk_ctl, rk_demap | each unit equal to its model in both builds: rk_fft within 0.43 of its bound, rk_cdiv worst max\|WH - I\| 2^-10.47, H within 0.027 rms of the channel, injected carrier steps counted once with at most one damaged block, rk_ingest clamp and loop bounds reached (`ingest.clamp`, `ingest.saturate`). The phase search slips at the QPSK threshold (known issue) | as in each unit page | `make test` |
@@ -142,7 +142,7 @@ Checks that were not run, and why:
 | Polarization at 45 degrees with the equalizer at identity | `pol45_identity` (`make full`) takes frame lock at 209.7 blocks, but its outputs stay mixed and equalizer lock comes at 753.9 blocks, against 512, and most locked blocks leave with a wrong quarter turn because the pilot slip decisions run on mixed outputs. |
 | First frame under an unconfirmed lock | Between the first detection and its confirmation the pilots do not correct rk_cpr's quarter turn, so the LLRs of that frame carry the phase search's quarter turn (BER 1.56e-2 in `awgn_qpsk` counted from the first frame start, 3.96e-3 from block 370). rk_demap's frame start follows the unconfirmed lock, so a FEC sees the frame starts of a false detection until it is withdrawn. A datapath reset clears frame lock without a count in `CNT_FRAME_LOSS`, because it is not bound to a tag. A confirmation moved by one symbol runs in the model tests only. |
 | Wrong quarter turns under confirmed lock | `tap_read` (after its repeated timing preset), `commit` (the FFT_SCALE commit doubles the DP-16QAM level), `acq_qpsk_p3_11` (output BER 0.18), `det_in_flight` and `joint_swap_live` leave more wrong quarter turns than two per counted slip, every LLR equal to the model (dv/known_issues.txt gives the figures). |
-| Timing phase between 90 and 135 degrees | The lock check steps only on a window more than 135 degrees from lock, because a step is decided 50 blocks before it acts. A line whose Godard phase starts Track between 90 and 135 degrees therefore pulls in on the PI loop alone, which at the reset gains can take several hundred blocks, and if the phase is still past 90 degrees after the pull-in time the preset is repeated and frame lock falls. `make tr-study` gives the figures of the study cases (doc/tr.rst). The integral path at the reset gains is too slow to remove a preset error near the edge of the pull-in range within a few frames. |
+| Timing phase between 90 and 117 degrees | The lock check steps only on a window more than 116.6 degrees from lock, because a step is decided 50 blocks before it acts. A line whose Godard phase starts Track between 90 and 116.6 degrees therefore pulls in on the PI loop alone, which at the reset gains can take several hundred blocks, and if the phase is still past 90 degrees after the pull-in time the preset is repeated and frame lock falls. `make tr-study` gives the figures of the study cases (doc/tr.rst). The integral path at the reset gains is too slow to remove a preset error near the edge of the pull-in range within a few frames. |
 | Half-symbol step after the confirmation | A step decided late in the pull-in time can act after frame lock is confirmed. The training then moves by one symbol, the checks in LOCK miss it until frame lock falls after `SYNC_CFG.MISS_LIMIT` trainings, and rk_cpr decides its pilot slips on the wrong symbols in between. This was shown only with a step forced in the bit-exact model, and no case in CI runs it. |
 | BER alignment after a moved confirmation | The payload BER of the specification is aligned on the first frame start. When the confirming training lies one symbol from the first detection, as doc/sync.rst allows after a half-symbol step, that frame start is one symbol off and the count reads about 0.5, although the confirmed lock and every later frame start are right. The BER counts of the top-level check and of `make ber` align this way, while the polarization check aligns on the settled frame starts. |
 | Line at -200 ppm with the H path | `hest_ppm_m` (`make full`) slips a cycle every 8 blocks from block 371 with a payload BER of 0.39 to 0.50, misses three trainings and loses frame lock at block 846, also with `UPD_CFG.HEST_EN` off. The model's coarse word at lock reads 135 MHz low. Not traced. |
