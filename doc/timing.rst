@@ -16,7 +16,7 @@ The figures come from several runs of ``SYN_JOBS=1 SYN_BOX_JOBS=1 SYN_TIMEOUT=54
    "rk_sync_search ``u_corr_x``, ``u_corr_y``, whole", "reduced", "+1190.7, +1190.7, +945.9 ps", ""
    "rk_sync", "reduced", "+842.0 ps", "submodules as black boxes"
    "rk_ingest_pol, rk_ingest_loop, rk_ingest", "reduced", "+354.0, +489.3, +141.9 ps", "the rk_ingest figure was scored with ``syn/sta.tcl`` and ``syn/summary.py`` on the netlist of the run, because ``make synth`` failed the line on four endpoints driven by a constant"
-   "rk_tr_farrow, rk_tr_godard, rk_tr_ted, rk_tr_pi, rk_tr_acq, rk_tr", "reduced", "+511.2, +15.0, +182.6, +568.0, +197.6, +86.7 ps", "with the half-symbol step of the timing loop. The submodules register to register, rk_tr with rk_tr_farrow and rk_tr_ted as black boxes. rk_tr_acq is +12.9 ps through its ports with the standard 400 ps input delay, after its CORDIC picks the angle sum by the sign of y1. rk_tr_ted was rerun with the turned error after a step (worst path in the Godard sums), rk_tr was not rerun after the CORDIC change"
+   "rk_tr_farrow, rk_tr_godard, rk_tr_ted, rk_tr_pi, rk_tr_acq, rk_tr", "reduced", "+511.2, +15.0, +131.5, +568.0, +197.6, +86.7 ps", "with the half-symbol step of the timing loop. The submodules register to register, rk_tr with rk_tr_farrow and rk_tr_ted as black boxes. rk_tr_acq is +12.9 ps through its ports with the standard 400 ps input delay, after its CORDIC picks the angle sum by the sign of y1. rk_tr_ted was rerun with the three window sums of the lock check (worst path in a CORDIC stage of rk_tr_acq), rk_tr was not rerun after the CORDIC change"
    "rk_cdiv", "reduced", "+176.6 ps", "earlier run"
    "rk_ctl, rk_ctl_axil, rk_ctl_regs, rk_ctl_mon", "reduced", "+188.8, +788.6, +528.7, +243.6 ps", "rk_ctl_mon with the decision-error lock that rk_ctl_eqlock held before, not rerun with the lock from the output power, the others earlier run"
    "rk_demap, whole and one group (``BLOCK_BEATS=20``)", "reduced", "+185.6, +293.2 ps", "earlier run"
@@ -31,7 +31,7 @@ The figures come from several runs of ``SYN_JOBS=1 SYN_BOX_JOBS=1 SYN_TIMEOUT=54
    "rk_cdc, rk_cmul (``OUT_W=29 SHIFT=0``), rk_sync_line", "reduced", "+1095.0, +255.9, +780.1 ps", "rk_cdc with its transforms and rk_cmul as black boxes. rk_sync_line with its rk_ram timed through a four-word model (+1594.5 ps)"
    "rk_mimo_trk_grad, rk_mimo_trk_leak, rk_mimo_trk_rate, rk_mimo_trk_turn (two), rk_mimo_trk_preset, rk_mimo_trk", "reduced", "+565.0, +176.0, +216.0, +587.1 and +351.3, +169.3, +41.2 ps", "the second-order loop with the preset at a training-derived swap. The submodules register to register, rk_mimo_trk_preset with its two rk_mimo_trk_turn and its store (rk_ram, four-word model +1594.5 ps) as black boxes, and rk_mimo_trk with its submodules as black boxes"
    "rk_fft_outer (forward, inverse), rk_fft (inverse, forward ``IN_W=12``)", "full width", "+353.4, +382.9, +219.8, +419.8 ps", ""
-   "rk_tr_ted, rk_tr, rk_cpr_unwrap (``SY=120``)", "full width", "+75.5, +40.3, +260.0 ps", "rk_tr_ted with the half-symbol step was -4.0 ps on a CORDIC stage of rk_tr_acq, whose z add waited for the sign of the y add. The stage now adds both angle sums beside the y add and picks one by that sign, and the worst path moved into the Godard sums. rk_tr with rk_tr_farrow and rk_tr_ted as black boxes, worst path from ``block_reg`` to ``position_reg``"
+   "rk_tr_ted, rk_tr, rk_cpr_unwrap (``SY=120``)", "full width", "+75.5, +40.3, +260.0 ps", "rk_tr_ted was not rerun after the lock check changed to three window sums (+67.4 ps on a form with two of them). rk_tr_ted with the half-symbol step was -4.0 ps on a CORDIC stage of rk_tr_acq, whose z add waited for the sign of the y add. The stage now adds both angle sums beside the y add and picks one by that sign, and the worst path moved into the Godard sums. rk_tr with rk_tr_farrow and rk_tr_ted as black boxes, worst path from ``block_reg`` to ``position_reg``"
    "rk_upd_hest_fwd", "reduced", "+225.3 ps", "register to register and with its ports. The store is read through constant slices, and every bin keeps its own add and clear registers"
    "rk_upd_grad, rk_upd_intake, rk_upd_write", "reduced", "+197.1, +959.6, +957.0 ps", "register to register"
    "rk_upd_hest", "reduced", "+191.2 ps", "rk_upd_hest_corr, rk_upd_hest_comb, rk_upd_hest_fwd, rk_upd_ring and rk_sync_cordic as black boxes, rk_upd_hest_fit flattened. The worst path is a product inside rk_upd_hest_fit. The paths into rk_upd_hest_fit have +1132.2 ps and those out of it +1221.4 ps (``syn/crossing.tcl`` on the netlist of the line)"

@@ -120,12 +120,12 @@ All figures were measured with the fixed seeds of the tests, in the reduced buil
 | Coverage, on the RTL before the final merge of the acquisition and carrier-route changes | 68 runs (every unit row of the `ci` group in both builds and four top-level cases): every unit at 97.0% of its lines or more and 93.9% of its branches or more, rk_ingest at 100%. 20 of the 21 cover points hit, `access_after_dp_reset` only in top-level runs outside that subset | 90% of the lines and branches of every unit | `make test coverage` |
 | Layout | rk_recip (7,206 cells), rk_cmul (13,095), rk_sync_cordic (3,790) and rk_tr_farrow (13,496): every net routed, no routing DRC violation, setup and hold met at WC and BC (worst BC hold +16.2 ps) | all routed and met at 1.870 ns | `make pnr` |
 | Deliberate test bugs, 37 rows | 28 killed and 9 proved equivalent, none waived and none surviving, every row on its line. Every proof runs at `LANE_SAMPLES` = 16, and row 37 holds only under its input rule (known issue) | every one killed or proved equivalent, at most two waived | `make test` (mutants step) |
-| CI time | clean clones of this tree with an empty HOME, both `134 passed, 0 failed` with 7 listed known issues failing, lint, elab and 9 proofs clean. 6 cores (`taskset -c 2-7`, beside the 2-core run): 37.9 minutes (2,274 s) and 220 CPU-minutes. 2 cores (`taskset -c 0,1`, beside the 6-core run for its first 38 minutes): 98.2 minutes (5,893 s) and 194 CPU-minutes. No run on 8 cores alone | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
+| CI time | clean clones of this tree with an empty HOME. 6 cores (`taskset -c 2-7`, beside the 2-core run): `140 passed, 0 failed` with 6 listed known issues failing, lint, elab and 9 proofs clean, 40.8 minutes and 235 CPU-minutes. 2 cores (`taskset -c 0,1`, beside the 6-core run for its first 41 minutes): `140 passed, 0 failed` as well, 109.6 minutes (6,574 s) and 217 CPU-minutes. No run on 8 cores alone | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
 | Floating-point studies | loss budget DP-QPSK 0.68 dB and DP-16QAM 1.18 dB from theory (doc/budget.rst). Matched filter moved to the measured offset: 0.60 to 0.67 dB gain in DP-16QAM. Tracker preset with the blind response G and the timing turn of the weights: error power after the training-derived swap 0.81 to 0.95 times that before it, 2.3 to 18 times with only one of the two (doc/upd.rst). Timing lock check: on the -4 GHz channels the half-symbol step brings timing lock from blocks 523 and 558 to 239 | reported | `make budget`, `make offset-study`, `make hest-study`, `make tr-study`, `make tracker-study`, `make upd-study` |
 
 ### Unit timing
 
-`make synth` maps each line of `syn/units.txt` alone to ASAP7 RVT cells and times it at the slow corner before layout. doc/timing.rst holds the table. Every line that finished meets 1.870 ns. rk_upd whole reads +156.8 ps with its children timed through their models, rk_upd_hest +191.2 ps and rk_upd_transform +948.2 ps, and rk_tr at full width +40.3 ps after its CORDIC stage was split. The timing turn of the H path (`rk_upd_hest_advance`) reads +147.1 ps, rk_tr_ted with the turned error +182.6 ps and rk_cpr_unwrap with its offset queue +256.9 ps, all reduced. The closest lines are rk_cpr (+5.3 ps) and rk_tr_godard (+15.0 ps).
+`make synth` maps each line of `syn/units.txt` alone to ASAP7 RVT cells and times it at the slow corner before layout. doc/timing.rst holds the table. Every line that finished meets 1.870 ns. rk_upd whole reads +156.8 ps with its children timed through their models, rk_upd_hest +191.2 ps and rk_upd_transform +948.2 ps, and rk_tr at full width +40.3 ps after its CORDIC stage was split. The timing turn of the H path (`rk_upd_hest_advance`) reads +147.1 ps, rk_tr_ted with the three window sums of its lock check +131.5 ps and rk_cpr_unwrap with its offset queue +256.9 ps, all reduced. The closest lines are rk_cpr (+5.3 ps) and rk_tr_godard (+15.0 ps).
 
 Checks that were not run, and why:
 
@@ -149,8 +149,8 @@ Checks that were not run, and why:
 | Training-derived weights worse than the blind ones | Before the refusal rule the training-derived swap left the decision error power 1.18 to 3.20 times that before it, and equalizer lock fell a few blocks after the swap, in `hest_ref_qpsk`, `hest_ref_16qam`, `hest_acq_swap`, `hest_phase`, `hest_ppm_p`, `hest_pull`, `preset_in_flight` and `preset_exchange` (`make full`), and on converged static links it broke the link (BER 0.24 to 0.51 after the swap, the channels of `hest_swap_clean` and `hest_swap_pdl`). In the bit-exact model the tracker preset assumes separated blind outputs and a tracker that is a multiple of a unitary matrix at the training, which does not hold before the blind equalizer has converged, and under PDL its inverse is wrong. The timing turn can also take the wrong Godard cycle over a run with many stuffs (a report difference of -0.89 interpolants against a true advance of +0.48 in `hest_swap_clean`). A preset formed from the response of the active weights, tried in the model only, kept lock but still read 1.69 to 1.80 times the error power. The H path therefore refuses an estimate when the update lock holds at its write block, and the swap is taken only where frame lock fell in the window that the write block reads (`pdl_fold`). The update lock shows a locked link, not converged weights: it held with the weights fixed at the identity under 10 dB of PDL. `hest_cross` has its estimate refused at block 772, so the crossed preset is exercised only in the rk_mimo unit test, and the case fails on its missing swap. The `make full` swap cases and `resp_2g`, `resp_4g` were not run again on this RTL. No register counts a refusal. |
 | `cpr.step`, `cpr.noslip` fail | With the 33-symbol window of the requirements the phase search slips a quadrant about once every five frames per polarization at the QPSK threshold, also in floating point. Every slip is counted once and corrected from its own block with at most one damaged block. |
 | Matched-filter swap | The implementation-loss targets are met with the firmware swap to the matched filter at the measured offset. Without it DP-16QAM was 1.26 dB from theory. The long runs and the acquisition cases do not run the swap, and at full width its 256 writes take thousands of blocks. |
-| CI time on 2 cores | The 2-core run of `.ci/run` took 98.2 minutes, beside a 6-core run for its first 38 minutes, against the 100 minutes it must stay under, so it has about 2 minutes of margin there. The 6-core run took 37.9 minutes beside it, and no run on 8 cores alone was made, so the 30-minute figure on 8 cores is not shown. |
-| Coverage outside CI | Instrumenting the queue adds an estimated 2,900 to 5,400 CPU seconds (doc/flow.rst), and the 2-core run already takes 98.2 minutes, so the test command leaves coverage out. The coverage figures above come from an earlier tree. |
+| CI time on 2 cores | The 2-core run of `.ci/run` took 109.6 minutes, beside a 6-core run for its first 41 minutes, against the 100 minutes it must stay under (98.2 minutes on the previous tree). The top-level vector jobs now share channels and placement runs (about 550 CPU seconds less), but the CPU time of the run rose from 194 to 217 CPU-minutes, and the cause was not traced. The largest single costs are the mutant step (about 3,600 CPU seconds, of which the top-level row 32 rebuilds the whole design) and lint (about 1,100). The 6-core run took 40.8 minutes beside it, and no run on 8 cores alone was made, so the 30-minute figure on 8 cores is not shown. |
+| Coverage outside CI | Instrumenting the queue adds an estimated 2,900 to 5,400 CPU seconds (doc/flow.rst), and the 2-core run already takes more than 100 minutes, so the test command leaves coverage out. The coverage figures above come from an earlier tree. |
 | Layout | Pieces whose RAM macros or flip-flops are fed straight from the block ports fail hold at clock-tree synthesis against the 20 ps minimum input delay (`rk_sync_line` by 328.9 ps, `rk_tr_pi` by 136.2 ps), which needs a decision on how block ports are constrained. rk_ingest, rk_mimo_trk_preset and rk_cdiv exceed the 8 GB cap of a layout here. The netlist of the whole reduced chain does not fit the machine (rk_cpr_bps alone passed 11 GB flattened), so `make netlist` ran on three parts of rk_upd only. |
 | Unit timing | rk_sync_corr and rk_cpr_window_bank at full width have no figure. rk_upd_carrier puts several adds in its frame-position stage and a 38-bit add and compare in its window sum, within its +216.7 ps of slack but against the house rule of one wide add per stage. Hold slack before clock-tree synthesis is reported only. The RAM models behind rk_ram are flip-flop copies without a macro's access time. rk_mimo_trk_frame has no line in `syn/units.txt`, and the lines of rk_mimo_trk_preset, rk_mimo_trk, rk_upd_hest_comb, rk_upd_hest and rk_upd were not run again after their ports changed. |
 | Carrier route margin at full width | The rk_upd unit test at full width stops on `gradient_in_time` when rk_cpr's `c_*` beats trail `y_*` by 40 cycles or more. rk_rx has 38, so a change that adds a cycle to rk_cpr's pipeline leaves one spare cycle. The blind write window of rk_upd_write has no spare cycle at full width (doc/upd.rst). |
