@@ -118,6 +118,7 @@ module rk_upd_hest #(
   reg  [          2:0] grant_count_reg;
   reg                  dropped_reg;
   reg                  refused_reg;
+  reg                  converged_reg;
   reg                  time_done_reg;
   reg                  cordic_start_reg;
   reg                  angle_live_reg;
@@ -140,7 +141,10 @@ module rk_upd_hest #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [    TAG_W-1:0] lock_tag;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire                 window_lock;
   wire                 converged;
+  wire                 refuse;
+  wire                 drop_now;
   wire                 cordic_done;
   wire [         17:0] cordic_angle;
   wire [         20:0] word_next;
@@ -351,11 +355,25 @@ module rk_upd_hest #(
   assign late = (window_block && ((state_reg != WAIT) || !turned)) ||
       (request_block && (state_reg != ARMED));
 
-  // Keep converged blind weights
-  // The window of tag t - 160 is read at write block t, because at full width the window sum of
+  // Remember any locked window since reset
+  // The window of tag t - 160 is read at block t, because at full width the window sum of
   // rk_upd_carrier trails cd_* by more than 80 blocks.
   assign lock_tag = cd_tag - LOCK_DELAY;
-  assign converged = window_block && lock_results[lock_tag[7:6]];
+  assign window_lock = lock_results[lock_tag[7:6]];
+  assign converged = converged_reg || window_lock;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      converged_reg <= 1'b0;
+    end else if (block_start && window_lock) begin
+      converged_reg <= 1'b1;
+    end
+  end
+
+  // Keep converged blind weights, up to the write block
+  assign refuse = block_start && converged && (state_reg != IDLE) && (state_reg != WRITE) &&
+      (state_reg != ARMED);
+  assign drop_now = (block_start && freeze) || late || refuse || det_drop || (time_live && !ring_hit);
 
   always @(posedge clk) begin
     if (report) begin
@@ -380,12 +398,12 @@ module rk_upd_hest #(
       // Mark a refusal on converged weights, which keeps the search off until frame lock falls
       if (report) begin
         refused_reg <= 1'b0;
-      end else if (converged && !dropped_reg && !freeze && (state_reg == WAIT) && !det_drop) begin
+      end else if (refuse && !dropped_reg && !freeze && !det_drop &&
+                   (!window_block || (state_reg == WAIT))) begin
         refused_reg <= 1'b1;
       end
 
-      if ((state_reg != IDLE) && !dropped_reg && ((block_start && freeze) || late || converged ||
-                                                  det_drop || (time_live && !ring_hit))) begin
+      if ((state_reg != IDLE) && !dropped_reg && drop_now) begin
         dropped_reg <= 1'b1;
         drop        <= 1'b1;
       end
@@ -452,7 +470,9 @@ module rk_upd_hest #(
       (state_reg == FORWARD);
 
   // Stop blind snapshots whose update would meet the training swap
-  assign hold = (state_reg != IDLE) && !dropped_reg && (block_distance >= STOP_DISTANCE);
+  // The hold falls in the cycle of a drop, because rk_upd_intake decides the snapshot of the
+  // block in that cycle and dropped_reg is set only at its end.
+  assign hold = (state_reg != IDLE) && !dropped_reg && !drop_now && (block_distance >= STOP_DISTANCE);
   assign ring_start = (state_reg == GRANT) && fft_grant && (grant_count_reg == GRANT_CYCLES - 3'd1) &&
       !abort;
 
