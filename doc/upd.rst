@@ -581,10 +581,12 @@ The training-derived update takes effect at block ``r + P_H``, with ``P_H`` = 57
 #. The weights wait in the combination store until block ``r + P_H - 8`` arrives on ``cd_*``. They are then written with ``w_rd_*`` and ``w_wr_*``, one entry and beat per cycle, ``4*B`` writes in all, while ``swap_pend`` is low. The first read is issued in the cycle of block ``r + P_H - 8`` itself, and the reads do not wait for ``swap_pend``. A write that would fall in a cycle with ``swap_pend`` high is held back and its read repeated, so every write takes a read made after any swap at that block.
 #. ``swap_req`` and ``swap_train`` are high for the one cycle that carries beat 0 of block ``r + P_H - 1`` on ``cd_*``, so rk_ctl gives the swap the tag ``r + P_H``.
 #. rk_mimo sets its tracker to identity at the block with that tag, without folding the old tracker into the weights, and drops the tracker updates of earlier blocks that are still in its pipeline. This keeps the training weights from inheriting a tracker rotation that could settle with X and Y exchanged.
-#. The blind path takes no snapshot of a block ``r + P_H - 127`` to ``r + P_H - 1``. Its last update is then swapped in at block ``r + P_H - 8`` at the latest, before the training weights are written, and its first update after the swap is measured on the training weights.
-#. If the update lock holds for the window that contains tag ``r + P_H - 168`` when block ``r + P_H - 8`` arrives, the estimate is refused, as described under "Converged blind weights" below.
-#. If ``freeze`` is high at the start of a block, a block read back from the H ring is missing, or the weights are not ready when block ``r + P_H - 8`` arrives (which includes a peak that never came), the estimate is dropped and ``hest_drop`` pulses. The path then writes nothing and requests no swap, the blind snapshots are no longer stopped, and the path stays busy until block ``r + P_H - 1`` so that the next report is taken at the same block in both builds.
+#. The blind path takes no snapshot of a block ``r + P_H - 127`` to ``r + P_H - 1`` while the estimate is live. Its last update is then swapped in at block ``r + P_H - 8`` at the latest, before the training weights are written, and its first update after the swap is measured on the training weights.
+#. If the link has locked since the reset of rk_upd, the estimate is refused at the first block start on ``cd_*`` after the report, or later at the first block whose read shows a locked window, as described under "Converged blind weights" below.
+#. If ``freeze`` is high at the start of a block, a block read back from the H ring is missing, or the weights are not ready when block ``r + P_H - 8`` arrives (which includes a peak that never came), the estimate is dropped and ``hest_drop`` pulses. The path then writes nothing and requests no swap, and it stays busy until block ``r + P_H - 1`` so that the next report is taken at the same block in both builds. A freeze at a block start drops the estimate even where step 5 would refuse it at that block.
 #. If ``det_drop`` pulses, the estimate is abandoned at once (see the abort below).
+
+An estimate that is refused or dropped holds the blind snapshots no longer. ``hold`` is low already in the cycle in which the refusal or drop is decided, so a snapshot block ``t`` (a tag multiple of 8) at which the estimate ends takes its own snapshot when ``freeze`` is low, and the carrier job of tag ``t - 48`` is not cancelled at that block.
 
 A false first detection is therefore withdrawn before its weights go live. Its ``det_drop`` arrives one frame after the detection plus the report latency (at most block ``r + 188`` at full width), well ahead of the write at ``r + P_H - 8``.
 
@@ -593,11 +595,17 @@ At full width, with cycle 0 carrying block ``r + P_H - 8``, the writes fall in c
 Converged blind weights
 """""""""""""""""""""""
 
-A training-derived swap must never replace blind weights that have converged. At the write block ``t = r + P_H - 8`` the path therefore reads the update lock result of the window that contains tag ``t - 160``, from the four results that ``rk_upd_carrier`` keeps by tag bits 7 and 6. If that window is locked, the estimate is refused. No weight is written, no swap is requested, no flagged bin is passed on to ``singular``, and ``hest_drop`` pulses. The blind snapshots are no longer stopped from that block on. The search does not start again until ``frame_lock`` falls or rk_sync pulses ``det_drop``, so the blind update loses the snapshots of one estimate per frame lock and not of every later training. The window result is formed from every block of rk_cpr's stream ahead of the line in every ``ERR_MODE``, and only the decision-directed error of code 2 depends on the code, so the rule acts the same in every mode.
+A training-derived swap must never replace blind weights that have converged. The update lock of one window can be lost while the weights stay converged, for example by a missed training, a loss of signal, an elastic restart, a pilot burst or a noise burst. The path therefore refuses every estimate once any window has locked since the reset of rk_upd, and a training-derived swap is taken only on a link that has never locked since that reset.
 
-The distance of 160 tags makes the result complete at full width, where one block arrives every cycle. The window that contains tag ``t - 160`` ends by tag ``t - 97``. That block leaves rk_cpr ahead of the line 69 cycles after its beat 0 on ``cd_*`` (31 in rk_mimo and 38 in rk_cpr), and the window sum is ready 14 cycles later, so the result is in 13 blocks before block ``t``. A timing stuff only delays later blocks, and at reduced width the same cycles span fewer blocks. The slot of that window is next written by the window that contains tag ``t + 96``, so both builds read the same result. The rule of the 80 tags, which the blind snapshots use, would read a window that is still summing at full width.
+The path keeps a flag that the link has locked. Reset of rk_upd clears it, and nothing else does. With beat 0 of every block ``t`` on ``cd_*``, whether an estimate is in flight or not, the path reads the update lock result of the window that contains tag ``t - 160``, from the four results that ``rk_upd_carrier`` keeps by tag bits 7 and 6, and sets the flag if that window is locked.
 
-The update lock holds only after confirmed frame lock, with at most 8 pilot bit errors per polarization and a decision error power below the bound of the mode over the whole window (``doc/specification.rst``). An estimate whose training came before the blind equalizer converged therefore still replaces blind weights that have not yet locked, and an estimate of a link that locked in the meantime is refused. The blind snapshots of blocks ``r + P_H - 127`` to ``r + P_H - 9`` are lost in either case, so a refused estimate delays the blind update by 15 snapshots. No register counts a refusal. rk_rx leaves ``hest_drop`` unconnected, and a refusal is seen as an estimate without ``CNT_SWAP_TRAIN`` and without ``CNT_SINGULAR``.
+An estimate in flight that has not been dropped is refused at the first block start at which the flag is set or the read of that block shows a locked window. This is any block from the first block start after the cycle of the report up to the write block ``r + P_H - 8``. At the write block a refusal comes ahead of weights that are not ready, and a freeze at a block start drops the estimate instead of refusing it (step 6). A refused estimate writes no weight, requests no swap and passes no flagged bin on to ``singular``, and ``hest_drop`` pulses. The path stays busy until block ``r + P_H - 1``, as for a drop. The search does not start again until ``frame_lock`` falls or rk_sync pulses ``det_drop``, and the estimate of a later report is refused at its first block.
+
+The window result is formed from every block of rk_cpr's stream ahead of the line in every ``ERR_MODE``, and only the decision-directed error of code 2 depends on the code, so the rule acts the same in every mode.
+
+The distance of 160 tags makes the result complete at full width, where one block arrives every cycle. The window that contains tag ``t - 160`` ends by tag ``t - 97``. That block leaves rk_cpr ahead of the line 69 cycles after its beat 0 on ``cd_*`` (31 in rk_mimo and 38 in rk_cpr), and the window sum is ready 14 cycles later, so the result is in 13 blocks before block ``t``. A timing stuff only delays later blocks, and at reduced width the same cycles span fewer blocks. The slot of that window is next written by the window that contains tag ``t + 96``, so both builds read the same result at every block and set the flag at the same block. The rule of the 80 tags, which the blind snapshots use, would read a window that is still summing at full width.
+
+The update lock holds only after confirmed frame lock, with at most 8 pilot bit errors per polarization and a decision error power below the bound of the mode over the whole window (``doc/specification.rst``). An estimate whose training came before the blind equalizer converged therefore replaces the blind weights only if no window locks up to its write block. An estimate on a link that locked before its report is refused at its first block, long before the hold starts at block ``r + P_H - 127``, so it stops no blind snapshot. An estimate refused inside the hold stops the snapshots from block ``r + P_H - 127`` up to the block before the refusal. No register counts a refusal. rk_rx leaves ``hest_drop`` unconnected, and a refusal is seen as an estimate without ``CNT_SWAP_TRAIN`` and without ``CNT_SINGULAR``.
 
 Abort on a drop
 """""""""""""""
@@ -741,7 +749,7 @@ The study does not run a timing loop, so a line at ±200 ppm and a loop that is 
 Status of the H path
 ^^^^^^^^^^^^^^^^^^^^
 
-The H path is built as ``rk_upd_hest`` with the ring (``rk_upd_ring``, ``rk_upd_turn``, ``rk_ram``), the correlation (``rk_upd_hest_corr``), the least-squares fit (``rk_upd_hest_fit``), the forward step (``rk_upd_hest_fwd``), the combination (``rk_upd_hest_comb``) and the timing turn (``rk_upd_hest_advance``), and rk_upd instantiates it with its own 256-point module. rk_rx passes the timing phase report of rk_tr (``rk_tr_report``) to it. Its unit test passes in both builds with every ``H`` and weight equal to the model, with a turn of zero and with one that is not (see the H path unit test). In the reduced build ``make top-hest_acq`` gives every LLR equal to the model with the turn. The refusal of an estimate on converged blind weights is built in ``rk_upd_hest``, which reads the window results of ``rk_upd_carrier`` (``lock_results``), and in ``rk_model.upd`` (``UpdateLock.converged``, and ``hest_refuse`` in the block result of ``Upd``). ``rk_float`` does not run the H path. At the top level ``hest_swap_clean`` and ``hest_swap_pdl`` (``make top-hest_swap_clean`` and ``make top-hest_swap_pdl``) refuse their estimates at block 654 and keep BER, error power and both locks through the rest of the run, ``hest_acq`` refuses at block 654 with every LLR equal to the model, and ``pdl_fold`` takes its swap at block 780 because its stimulus drops frame lock in the window that the write block reads. After a refusal the search stays off until frame lock falls.
+The H path is built as ``rk_upd_hest`` with the ring (``rk_upd_ring``, ``rk_upd_turn``, ``rk_ram``), the correlation (``rk_upd_hest_corr``), the least-squares fit (``rk_upd_hest_fit``), the forward step (``rk_upd_hest_fwd``), the combination (``rk_upd_hest_comb``) and the timing turn (``rk_upd_hest_advance``), and rk_upd instantiates it with its own 256-point module. rk_rx passes the timing phase report of rk_tr (``rk_tr_report``) to it. Its unit test passes in both builds with every ``H`` and weight equal to the model, with a turn of zero and with one that is not (see the H path unit test). In the reduced build ``make top-hest_acq`` gives every LLR equal to the model with the turn. The refusal of an estimate on converged blind weights reads the window results of ``rk_upd_carrier`` (``lock_results``) in ``rk_upd_hest``. In ``rk_model.upd`` the flag is ``Upd.link_locked``, set from ``UpdateLock.converged`` in every call of ``Upd.process``, and a refusal sets ``hest_refuse`` in the block result. The model counts an estimate from the block after the one whose rk_sync step gave the report, without the report latency of the hardware. An estimate on a link that locked before its report is therefore refused in the model up to that latency ahead of the RTL. Unless ``freeze`` rises within those blocks, the outcome of every estimate and every snapshot are still the same in both, because the hold starts at block ``r + P_H - 127``, far beyond the report latency. ``rk_float`` does not run the H path. The top-level cases ``hest_swap_clean``, ``hest_swap_pdl`` and ``hest_acq`` have not been run with the flag. ``pdl_fold`` is the top-level case that takes a training-derived swap, so its stimulus must keep every update lock window unlocked from the reset to its write block. After a refusal the search stays off until frame lock falls.
 
 ``rk_model.tr`` forms the timing phase report, ``rk_model.upd`` keeps the reports of the last 64 blocks and ``rk_model.hest.new_weights`` turns the weights by their difference. The chain runs with the turn switched on (``upd.HEST_TIMING_TURN``), as the RTL builds it. ``make model-test`` checks the report against the Godard phase and the turn against its float form.
 
