@@ -166,7 +166,7 @@ class UpdateLock:
         return self.results[((int(tag) - LOCK_DELAY) & 0xFF) >> 6]
 
     def converged(self, tag):
-        """Lock that the H path reads at its write block ``tag``: the result of the window that holds tag
+        """Lock that the H path reads at every block ``tag``: the result of the window that holds tag
         ``tag - 160``, which is complete at full width by then."""
         return self.results[((int(tag) - HEST_LOCK_DELAY) & 0xFF) >> 6]
 
@@ -302,17 +302,22 @@ class Upd:
     bank during this block, or None), ``update_event``, ``swap_req``
     (rk_ctl gives the swap the tag of the next block), ``swap_train`` (the
     swap carries training-derived weights), ``hest_drop`` and ``hest_refuse`` (the estimate ends without a
-    swap at its write block because the update lock holds).
+    swap because the link has locked).
 
     :meth:`detection` takes each rk_sync result with its detection report
     and peak. While searching, a detection starts an H estimate from the CD
     spectra of blocks r to r + 2. The estimate is formed when the peak with
     tag r arrives, written at block r + P - 8 and swapped in at block r + P
-    (``hest.EP_HEST``). Without that peak by block r + P - 8 it is dropped, and so it is when the update
-    lock read at that block (:meth:`UpdateLock.converged`) holds.
+    (``hest.EP_HEST``). Without that peak by block r + P - 8 it is dropped.
     A drop report abandons the estimate at once, and the same result can start
     the next one. :meth:`lock` takes ``frame_lock`` of each p_* block, and a
     falling lock restarts the search.
+
+    ``link_locked`` is set in every call of :meth:`process` whose read of :meth:`UpdateLock.converged`
+    shows a locked window, and only :meth:`reset` clears it. An estimate is refused at the first block
+    after its detection result at which ``link_locked`` holds, counting the block whose read sets it, so
+    once any window has locked no training-derived swap is taken until the reset. A freeze at that block
+    drops the estimate instead.
 
     With ``carrier_route`` the route of each snapshot waits for :meth:`route`, which takes the frame lock
     of its block, and a carrier snapshot waits for rk_cpr's block of its tag in :meth:`carrier`. Without
@@ -338,6 +343,7 @@ class Upd:
         self.estimate = None
         self.drop_event = False
         self.last_tag = None
+        self.link_locked = False
 
     def phase(self, tag, value):
         """Keep the timing phase report of rk_tr for block ``tag`` in its slot of the last 64 blocks."""
@@ -414,17 +420,17 @@ class Upd:
             state["drop_event"] = False
         count = state["count"]
 
-        # Drop an estimate whose peak has not come by its write block
-        if count == hest.EP_HEST - 8 and not state["drop"] and state["h"] is None:
-            state["drop"] = True
-            out["hest_drop"] = True
-
         # Keep converged blind weights, so the estimate ends without a swap
-        if count == hest.EP_HEST - 8 and not state["drop"] and self.update_lock.converged(tag):
+        if not state["drop"] and self.link_locked:
             state["drop"] = True
             state["refused"] = True
             out["hest_drop"] = True
             out["hest_refuse"] = True
+
+        # Drop an estimate whose peak has not come by its write block
+        if count == hest.EP_HEST - 8 and not state["drop"] and state["h"] is None:
+            state["drop"] = True
+            out["hest_drop"] = True
         advance = None
         if count == hest.EP_HEST - 8 and not state["drop"] and self.timing_turn:
             swap_phase = self._phase_of((state["ref"] + hest.EP_HEST - hest.PHASE_BACK + hest.PHASE_LAG) & 0xFF)
@@ -469,6 +475,10 @@ class Upd:
                     state["spectra"][q] = self.ring[tag]
             if "word" in state:
                 self._form_estimate()
+
+        # Note a locked window at every block
+        if self.update_lock.converged(tag):
+            self.link_locked = True
 
         # Run the training path while an estimate is in flight
         if self.drop_event:

@@ -44,20 +44,37 @@ def hest_run():
 
 @pytest.fixture(scope="module")
 def locked_run():
-    return run_chain()
+    # Keep the lock that the H path reads at every block
+    reads = []
+    original = upd.UpdateLock.converged
+
+    def converged(self, tag):
+        locked = original(self, tag)
+        reads.append(locked)
+        return locked
+
+    with pytest.MonkeyPatch.context() as patch:
+        patch.setattr(upd.UpdateLock, "converged", converged)
+        records = run_chain()
+    records["reads"] = reads
+    return records
 
 
 def test_update_lock_refuses_the_swap(locked_run):
     status = locked_run["status"]
-    first = next(index for index, entry in enumerate(status) if entry["frame_conf"])
-    ref = (status[first]["frame_ref_tag"] - 128) & 0xFF
-    start = next(index for index in range(first) if status[index]["tag"] == ref and first - index < 256)
+    reads = locked_run["reads"]
+    assert len(reads) == len(status)
+    start = next(index for index, entry in enumerate(status) if entry["hest_start"])
+    first_lock = next(index for index, locked in enumerate(reads) if locked)
     refused = [index for index, entry in enumerate(status) if entry.get("hest_refuse")]
-    print(f"hest: training block at index {start}, refused at {refused}")
-    assert refused[:1] == [start + hest.EP_HEST - 8]
-    assert not any(entry["mimo_swap_done"] for entry in status[start:start + hest.EP_HEST + 8]
-                   if entry["tag"] == (ref + hest.EP_HEST) & 0xFF)
+    print(f"hest: report after block {start}, first locked read at {first_lock}, refused at {refused}")
+
+    # Refuse at the first block after the report at which the link has locked
+    assert refused[:1] == [max(start + 1, first_lock)]
+    assert refused[0] <= start + hest.EP_HEST
     assert status[refused[0]]["hest_drop"]
+    training = start - ((status[start]["tag"] - status[start]["det_tag"]) & 0xFF)
+    assert not status[training + hest.EP_HEST]["mimo_swap_done"]
 
 
 def test_tables():

@@ -235,3 +235,65 @@ def test_update_lock_is_read_80_tags_back():
     lock = upd.UpdateLock()
     lock.results[0] = True
     assert not lock.at(64) and not lock.at(72) and lock.at(80) and lock.at(136) and not lock.at(144)
+
+
+def run_training(lock_blocks, report_block, blocks):
+    """Run one training two blocks before report_block, reported after it, with a locked window read only at
+    lock_blocks."""
+    unit = upd.Upd()
+    zeros256 = np.zeros(256, dtype=np.int64)
+    samples = np.full(120, 400, dtype=np.int64)
+    r_re = np.array([4096, 0, 0, 4096])
+    r_im = np.zeros(4, dtype=np.int64)
+    quiet = {"det_valid": False, "det_sym": 0, "det_tag": 0, "det_drop": False, "det_peak": None}
+    results = []
+    for block in range(blocks):
+        tag = block & 0xFF
+
+        # Show the locked window to the read of this block alone
+        slot = ((tag - upd.HEST_LOCK_DELAY) & 0xFF) >> 6
+        unit.update_lock.results[slot] = block in lock_blocks
+        out = unit.process(tag, zeros256, zeros256, zeros256, zeros256, samples, samples, samples, samples,
+                           r_re, r_im, active=mimo.identity_weights)
+        unit.update_lock.results[slot] = False
+        out["start"] = unit.detection(dict(quiet, det_valid=block == report_block,
+                                           det_tag=(report_block - 2) & 0xFF, det_sym=37), hest_en=True)
+        results.append(out)
+    return unit, results
+
+
+def test_lock_seen_before_the_report_refuses_at_the_first_block():
+    unit, results = run_training({100}, 120, 700)
+    refused = [block for block, out in enumerate(results) if out["hest_refuse"]]
+    print(f"upd: locked window read at block 100, report after block 120, refused at {refused}", flush=True)
+    assert results[120]["start"]
+    assert refused == [121] and results[121]["hest_drop"]
+    assert unit.link_locked
+    assert not any(out["swap_train"] for out in results)
+
+    # The refused estimate stops no snapshot and keeps the search off
+    assert all(results[block]["snapshot"] for block in range(0, 700, 8))
+    assert not any(out["start"] for out in results[121:])
+
+
+def test_lock_in_the_hold_refuses_and_takes_the_snapshot():
+    unit, results = run_training({480}, 2, 700)
+    assert results[2]["start"]
+    refused = [block for block, out in enumerate(results) if out["hest_refuse"]]
+    snapshots = [block for block, out in enumerate(results) if out["snapshot"]]
+    print(f"upd: locked window read at block 480, refused at {refused}", flush=True)
+    assert refused == [480] and results[480]["hest_drop"]
+    assert unit.link_locked
+
+    # Blocks 456 to 472 (training at block 0, hold from 449) are held, and the refusal block takes its own snapshot
+    assert not set(range(456, 480, 8)) & set(snapshots)
+    assert 448 in snapshots and 480 in snapshots and 488 in snapshots
+    assert results[568]["write"] is None or results[568]["update_event"]
+    assert not any(out["swap_train"] for out in results)
+
+
+def test_reset_clears_the_lock_flag():
+    unit, _ = run_training({10}, 300, 12)
+    assert unit.link_locked
+    unit.reset()
+    assert not unit.link_locked
