@@ -1394,29 +1394,37 @@ SWAP_SIGMA = 3.0
 SWAP_POWER_MARGIN = 1.03
 
 
-def check_swap_windows(lines, blocks, out, config, events):
-    """BER, error power and locks from a training-derived estimate on converged blind weights to the end of the run.
+def check_swap_windows(lines, blocks, out, config, events, entry):
+    """BER, error power and locks from the write block of the first training-derived estimate to the end of the run.
 
-    The estimate is either swapped in or refused at its write block under the update lock. From that block on,
-    every window must stay within SWAP_SIGMA Poisson deviations (plus SWAP_SIGMA errors) of the BER of the
-    reference windows before it, on each output, and every noise window may exceed the last one before it by
+    The estimate is either swapped in or refused, and a refusal can come at any block from its report to its
+    write block, so the judgment starts at the write block r + P_H - 8 of the estimate in every case. From that
+    block on, every window must stay within SWAP_SIGMA Poisson deviations (plus SWAP_SIGMA errors) of the BER of
+    the reference windows before it, on each output, and every noise window may exceed the last one before it by
     SWAP_POWER_MARGIN, the spread of a 64-block estimate. Frame and equalizer lock of the model, which the hardware
     follows in every counter, must hold from the block before it to the end of the compared run, and
-    CNT_SWAP_TRAIN counts the swap only if the model took it.
+    CNT_SWAP_TRAIN must count the swaps that the model took in that run.
     """
     path = out / "model_hest.npz"
     if not path.exists():
         print("swap windows: model_hest.npz is missing")
         return False
     model = np.load(path)
-    swaps = [int(block) for block in model["all_swaps"] if block >= 0] if "all_swaps" in model else []
+    end = len(blocks) + int(model["llr_delay"])
+    swaps = [int(block) for block in model["all_swaps"] if 0 <= block < end] if "all_swaps" in model else []
     refused = [int(block) for block in model["refused"]] if "refused" in model else []
+    training = first_estimate(events)
+    if training is None:
+        print("swap windows: the model started no training-derived estimate")
+        return False
+    swap = training + hest.EP_HEST - 8
+    taken = len(swaps)
     if swaps:
-        swap, taken = swaps[0], 1
-        print(f"swap windows: training-derived swap TAKEN at block {swap}", flush=True)
+        print(f"swap windows: estimate of training block {training}, write block {swap}, training-derived swap "
+              f"TAKEN at block {swaps[0]}" + (f", then at {swaps[1:]}" if swaps[1:] else ""), flush=True)
     elif refused:
-        swap, taken = refused[0], 0
-        print(f"swap windows: training-derived swap REFUSED under the update lock at block {swap}", flush=True)
+        print(f"swap windows: estimate of training block {training}, write block {swap}, REFUSED at block "
+              f"{refused[0]}", flush=True)
     else:
         print("swap windows: the model neither took nor refused a training-derived swap")
         return False
@@ -1468,7 +1476,6 @@ def check_swap_windows(lines, blocks, out, config, events):
           f"{SWAP_POWER_MARGIN}" + (f", {len(high)} EXCEEDED" if high else ""), flush=True)
 
     # Check that no lock falls from the block on
-    end = len(blocks) + int(model["llr_delay"])
     for name in ("frame_lock", "eq_lock"):
         held = events["block"][name][swap - 1:end]
         fall = first_block(held == 0)
@@ -1481,10 +1488,45 @@ def check_swap_windows(lines, blocks, out, config, events):
     seen = {name: int(value) for name, value in re.findall(r"(?:counter|monitor) (\w+) (\d+)", text)}
     value = seen.get("CNT_SWAP_TRAIN")
     ok &= value == taken
-    print(f"swap windows: CNT_SWAP_TRAIN {value}, {taken} wanted" + ("" if value == taken else " DIFFER") +
+    print(f"swap windows: CNT_SWAP_TRAIN {value}, {taken} wanted (model)" + ("" if value == taken else " DIFFER") +
           f", CNT_FRAME_LOSS {seen.get('frame_loss')}, CNT_EQ_LOSS {seen.get('eq_loss')} (the datapath stop at "
           f"the end of the run drops a held equalizer lock)", flush=True)
+    if "train_swaps" in entry:
+        wanted = entry["train_swaps"]
+        ok &= taken == wanted
+        print(f"swap windows: {taken} training-derived swaps in the model, the case needs {wanted}"
+              + ("" if taken == wanted else " DIFFER"), flush=True)
+    if "frame_losses" in entry:
+        ok &= check_planned_losses(events, seen.get("frame_loss"), entry["frame_losses"], end)
     return ok
+
+
+def first_estimate(events):
+    """Training block of the first estimate that the model started, from its report and the tag of that block."""
+    starts = np.flatnonzero(events["block"]["hest_start"])
+    if not starts.size:
+        return None
+    start = int(starts[0])
+    return start - (start - int(events["block"]["det_tag"][start])) % 256
+
+
+def check_planned_losses(events, counted, planned, end):
+    """Exactly the planned frame losses, and frame lock held from its return after the last of them to the end."""
+    block = events["block"]
+    losses = np.flatnonzero(block["frame_loss_event"][:end])
+    ok = counted == planned and losses.size == planned
+    print(f"planned losses: CNT_FRAME_LOSS {counted}, model frame losses at blocks {losses.tolist()}, {planned} "
+          f"planned" + ("" if ok else " DIFFER"), flush=True)
+    if not losses.size:
+        return False
+    lock = block["frame_lock"][:end]
+    back = first_block(lock, int(losses[min(planned, losses.size) - 1]))
+    held = back is not None and bool(np.all(lock[back:] == 1))
+    fall = None if back is None else first_block(lock == 0, back)
+    print(f"planned losses: frame lock of the model " + ("never back after the last planned loss" if back is None
+          else f"back at block {back} and " + ("held to the end of the run" if held else f"LOST AGAIN at block "
+                                                                                   f"{fall}")), flush=True)
+    return ok and held
 
 
 def read_update_log(out):
@@ -2723,7 +2765,7 @@ def main():
     if entry.get("upd_record") and entry.get("hest_swap"):
         ok &= check_hest_stimulus(out, entry, model_events, swap)
     if entry.get("swap_judge"):
-        ok &= check_swap_windows(lines, segments[last], out, config, model_events)
+        ok &= check_swap_windows(lines, segments[last], out, config, model_events, entry)
     if entry.get("upd_record") and not entry.get("hest_swap"):
         ok &= check_update_routes(out, entry)
     if "training_position" in entry:

@@ -406,6 +406,16 @@ CASES["hest_swap_clean"] = dict(channel=dict(SWAP_LINE, esn0_db=12.0, rotation=0
 CASES["hest_swap_pdl"] = dict(channel=dict(SWAP_LINE, esn0_db=14.0, rotation=0.44, pdl_db=10.0), blocks=10 * FRAME,
                               qam16=0, hest=1, hest_swap=1, swap_judge=1)
 
+# A line 76 ppm slow with 10 dB of PDL and SYNC_CFG.MISS_LIMIT 1. The training of the second frame after the first
+# detected one (block 89) is sent as random QPSK symbols, so frame lock falls once there and returns at the next
+# training while the estimate of block 89 is in flight. The blind weights have converged by then, so the estimate
+# must end without a swap and frame lock must hold from its return to the end of the run.
+CASES["hest_swap_miss"] = dict(channel=dict(SWAP_LINE, esn0_db=14.0, ppm=-76.0, rotation=0.702, retardance=0.580,
+                                            pdl_db=10.0, timing_phase=-42.760,
+                                            frame_offset=-10776 % channel.FRAME_SYMBOLS, blank_trainings=(2,)),
+                               blocks=9 * FRAME, qam16=0, hest=1, miss_limit=1, hest_swap=1, swap_judge=1,
+                               frame_losses=1, train_swaps=0)
+
 # Tracker preset against a second first detection in flight: the channel and placement of det_in_flight, run
 # past the training-derived swap and judged by the swap rule
 CASES["preset_in_flight"] = dict(CASES["det_in_flight"], blocks=8 * FRAME, hest_swap=1, upd_record=1,
@@ -917,8 +927,8 @@ def save_estimate(path, records, kept):
     """Every estimate with the block that formed it and the block of its swap, the last one also alone.
 
     swap_block is the swap of the last estimate (-1 if none). The LLR stream trails the model blocks by
-    llr_delay, so a check can find the estimates that came before a given LLR block. refused holds the write
-    blocks at which the update lock ended an estimate without a swap.
+    llr_delay, so a check can find the estimates that came before a given LLR block. refused holds the blocks
+    at which an estimate was refused because the link had locked.
     """
     refused = np.array([index for index, entry in enumerate(records["status"]) if entry.get("hest_refuse")],
                        dtype=np.int64)
