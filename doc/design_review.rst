@@ -165,8 +165,8 @@ The architecture was reviewed before design work by working concrete cases throu
    * - DR-31
      - A static DP-QPSK line at 12 dB with its clock 248 ppm slow and a polarization turn of 0.718 rad locks the blind equalizer by block 313. The training-derived swap at block 662 replaces the converged blind weights with weights and a tracker preset that are worse, and the BER rises from 4e-4 to 0.24 to 0.51 with equalizer lock lost. With 10 dB of PDL the same happens.
      - Serious
-     - An estimate is refused at the first block at which any update lock window has locked since the reset of rk_upd, read at every block ``t`` from the window that holds tag ``t - 160``, and the search then waits for frame lock to fall, so converged blind weights are never replaced, also after the lock of one window is lost.
-     - The flag is built in ``rk_model.upd`` (``Upd.link_locked``). ``rk_upd_hest`` reads the window results of ``rk_upd_carrier`` only at the write block, and ``hest_swap_clean``, ``hest_swap_pdl`` and the cases of ``dv/unit/hest`` have not been run with the flag. The cause in the estimate and the preset is not mended (README, known issues).
+     - An estimate is refused at the first block at which any update lock window has locked since the reset of rk_upd, read at every block ``t`` from the window that holds tag ``t - 160``, and the search then waits for frame lock to fall, so converged blind weights are never replaced, also after the lock of one window is lost. An estimate is dropped, and the search starts again at block ``r + 575``, when the confirmed frame lock fell in a window read at a block from ``r + 224`` to the write block, because the weights and tracker preset of its training no longer fit the link.
+     - The flag and the fall bit are built in ``rk_model.upd`` (``Upd.link_locked``, ``UpdateLock.fell``). ``rk_upd_hest`` reads the window results of ``rk_upd_carrier`` only at the write block, ``rk_upd_carrier`` keeps no fall bit, and ``hest_swap_clean``, ``hest_swap_pdl`` and the cases of ``dv/unit/hest`` have not been run with either part. The cause in the estimate and the preset is not mended (README, known issues).
    * - DR-32
      - At full width a slip decision reaches rk_cpr_unwrap several blocks after its own block. A decision that replaces a pending offset less than that many blocks before its effect block arrives after the pending offset was applied, so the slip stage and the unwrap disagree on the offset, a slip is decided that the rule does not give and the output leaves a quarter turn off.
      - Serious

@@ -205,7 +205,7 @@ Without ``UPD_CFG.HEST_EN`` the weights converge by blind adaptation while the f
    "rk_cpr and the monitor at full width (68 + 18)", 86, 948
    Pipeline from the ADC to the rk_mimo output, 74, 1022
 
-DP-16QAM equalizer lock from the training-derived weights therefore comes no earlier than block 1022 at the status port, 510 blocks after the target, and later if the tracker needs more than one correction to settle after the swap. The training-derived weights are therefore not part of the acquisition budget. Equalizer lock comes from blind convergence, by 131.8 blocks in DP-QPSK and 367.6 blocks in DP-16QAM with the full-width latency in the acquisition cases, and a later training-derived swap can only replace blind weights whose update lock does not hold. A swap that replaces converged blind weights must not leave the link worse than it was and must never lose a lock on a clean line. The training-derived weights are worse than converged blind weights in every measured case. The update lock of one window can fall while the weights stay converged, so rk_upd keeps a flag that is set once any update lock window has locked since its reset, read at every block from the window that holds tag ``t - 160``. An estimate is refused at the first block at which the flag holds, up to its write block ``r + 568``. The estimate then ends without a swap, the blind weights stay in use and no further training is taken until frame lock falls (``doc/upd.rst``). A training-derived swap is therefore taken only on a link that has not locked since the reset. The top-level acquisition cases print the blocks to frame lock and to equalizer lock of their own training position. A reduced-build case adds the full-width pipeline of 74 blocks, and in DP-16QAM 58 more for rk_cpr's pipeline of 39 cycles and one beat and the 18 cycles of the monitor. The reduced build already holds the delay line of rk_cpr (28 blocks), and its own share of the pipelines stays in the count as margin.
+DP-16QAM equalizer lock from the training-derived weights therefore comes no earlier than block 1022 at the status port, 510 blocks after the target, and later if the tracker needs more than one correction to settle after the swap. The training-derived weights are therefore not part of the acquisition budget. Equalizer lock comes from blind convergence, by 131.8 blocks in DP-QPSK and 367.6 blocks in DP-16QAM with the full-width latency in the acquisition cases, and a later training-derived swap can only replace blind weights whose update lock does not hold. A swap that replaces converged blind weights must not leave the link worse than it was and must never lose a lock on a clean line. The training-derived weights are worse than converged blind weights in every measured case. The update lock of one window can fall while the weights stay converged, so rk_upd keeps a flag that is set once any update lock window has locked since its reset, read at every block from the window that holds tag ``t - 160``. An estimate is refused at the first block at which the flag holds, up to its write block ``r + 568``. The estimate then ends without a swap, the blind weights stay in use and no further training is taken until frame lock falls (``doc/upd.rst``). A training-derived swap also needs the link as it was at its training, so an estimate is dropped when the confirmed frame lock fell in a window read at a block from ``r + 224`` to the write block, and the search then starts again at block ``r + 575``. A training-derived swap is therefore taken only on a link that has not locked since the reset and whose confirmed frame lock has held from the training to the window that contains tag ``r + 408``. The top-level acquisition cases print the blocks to frame lock and to equalizer lock of their own training position. A reduced-build case adds the full-width pipeline of 74 blocks, and in DP-16QAM 58 more for rk_cpr's pipeline of 39 cycles and one beat and the 18 cycles of the monitor. The reduced build already holds the delay line of rk_cpr (28 blocks), and its own share of the pipelines stays in the count as margin.
 
 The H path derives its taps from the training derotated by the word of the detection peak, and multiplies them by exp(+jωt), with ω that word and t the tap's lag, before it transforms them to H(k), because rk_mimo applies its weights ahead of rk_cpr's derotation. rk_sync measures the word over the detected training itself, from a delay line of 32 blocks addressed by tag, which covers its report latency plus the three training blocks at full width (``doc/sync.rst``). The H ring in rk_upd holds every consecutive block from the CD output for the worst full-width latency of rk_sync's detection report plus three blocks, addressed by tag (``doc/upd.rst`` gives the storage budget). If rk_sync finds no confirming detection within one symbol of the same position one frame after the first, or a loss of signal, an elastic restart or a repeated timing preset comes first, the estimate is dropped before its weights are written (``det_drop``), frame lock falls and the search starts again.
 

@@ -583,7 +583,8 @@ The training-derived update takes effect at block ``r + P_H``, with ``P_H`` = 57
 #. rk_mimo sets its tracker to identity at the block with that tag, without folding the old tracker into the weights, and drops the tracker updates of earlier blocks that are still in its pipeline. This keeps the training weights from inheriting a tracker rotation that could settle with X and Y exchanged.
 #. The blind path takes no snapshot of a block ``r + P_H - 127`` to ``r + P_H - 1`` while the estimate is live. Its last update is then swapped in at block ``r + P_H - 8`` at the latest, before the training weights are written, and its first update after the swap is measured on the training weights.
 #. If the link has locked since the reset of rk_upd, the estimate is refused at the first block start on ``cd_*`` after the report, or later at the first block whose read shows a locked window, as described under "Converged blind weights" below.
-#. If ``freeze`` is high at the start of a block, a block read back from the H ring is missing, or the weights are not ready when block ``r + P_H - 8`` arrives (which includes a peak that never came), the estimate is dropped and ``hest_drop`` pulses. The path then writes nothing and requests no swap, and it stays busy until block ``r + P_H - 1`` so that the next report is taken at the same block in both builds. A freeze at a block start drops the estimate even where step 5 would refuse it at that block.
+#. From block ``r + 224`` up to the write block, the estimate is dropped at the first block whose read shows that the confirmed frame lock fell, unless step 5 refuses it at that block, as described under "Frame lock since the training" below.
+#. If ``freeze`` is high at the start of a block, a block read back from the H ring is missing, or the weights are not ready when block ``r + P_H - 8`` arrives (which includes a peak that never came), the estimate is dropped and ``hest_drop`` pulses. The path then writes nothing and requests no swap, and it stays busy until block ``r + P_H - 1`` so that the next report is taken at the same block in both builds. A freeze at a block start drops the estimate even where step 5 would refuse it at that block. After every drop the search starts again at block ``r + P_H - 1``.
 #. If ``det_drop`` pulses, the estimate is abandoned at once (see the abort below).
 
 An estimate that is refused or dropped holds the blind snapshots no longer. ``hold`` is low already in the cycle in which the refusal or drop is decided, so a snapshot block ``t`` (a tag multiple of 8) at which the estimate ends takes its own snapshot when ``freeze`` is low, and the carrier job of tag ``t - 48`` is not cancelled at that block.
@@ -605,7 +606,18 @@ The window result is formed from every block of rk_cpr's stream ahead of the lin
 
 The distance of 160 tags makes the result complete at full width, where one block arrives every cycle. The window that contains tag ``t - 160`` ends by tag ``t - 97``. That block leaves rk_cpr ahead of the line 69 cycles after its beat 0 on ``cd_*`` (31 in rk_mimo and 38 in rk_cpr), and the window sum is ready 14 cycles later, so the result is in 13 blocks before block ``t``. A timing stuff only delays later blocks, and at reduced width the same cycles span fewer blocks. The slot of that window is next written by the window that contains tag ``t + 96``, so both builds read the same result at every block and set the flag at the same block. The rule of the 80 tags, which the blind snapshots use, would read a window that is still summing at full width.
 
-The update lock holds only after confirmed frame lock, with at most 8 pilot bit errors per polarization and a decision error power below the bound of the mode over the whole window (``doc/specification.rst``). An estimate whose training came before the blind equalizer converged therefore replaces the blind weights only if no window locks up to its write block. An estimate on a link that locked before its report is refused at its first block, long before the hold starts at block ``r + P_H - 127``, so it stops no blind snapshot. An estimate refused inside the hold stops the snapshots from block ``r + P_H - 127`` up to the block before the refusal. No register counts a refusal. rk_rx leaves ``hest_drop`` unconnected, and a refusal is seen as an estimate without ``CNT_SWAP_TRAIN`` and without ``CNT_SINGULAR``.
+The update lock holds only after confirmed frame lock, with at most 8 pilot bit errors per polarization and a decision error power below the bound of the mode over the whole window (``doc/specification.rst``). An estimate whose training came before the blind equalizer converged therefore replaces the blind weights only if no window locks up to its write block and the confirmed frame lock does not fall (see below). An estimate on a link that locked before its report is refused at its first block, long before the hold starts at block ``r + P_H - 127``, so it stops no blind snapshot. An estimate refused inside the hold stops the snapshots from block ``r + P_H - 127`` up to the block before the refusal. No register counts a refusal. rk_rx leaves ``hest_drop`` unconnected, and a refusal is seen as an estimate without ``CNT_SWAP_TRAIN`` and without ``CNT_SINGULAR``.
+
+Frame lock since the training
+"""""""""""""""""""""""""""""
+
+A training-derived swap needs the link as it was at the training. Its weights, the tracker preset from the capture of its own first detection and the timing turn all depend on it. A fall of the confirmed frame lock between the training and the write block breaks that, for example after a missed training under ``SYNC_CFG.MISS_LIMIT``, a loss of signal or an elastic restart. The update lock windows that judge convergence cannot hold across such a fall either. The path therefore drops an estimate whose confirmed frame lock fell after its training.
+
+Beside the result of each window, ``rk_upd_carrier`` keeps a fall bit in the same slot. It is set when a block of the window has ``c_frame_conf`` low and the block before it, which may lie in the window before, had ``c_frame_conf`` high. The bit is taken from the same stream ahead of the slip delay line as the update lock, it is written to its slot in the same cycle as the window result, and reset clears it. A window with a fall is never locked, because not every block of it holds confirmed lock.
+
+With beat 0 of every block ``t`` from ``r + 224`` up to the write block ``r + P_H - 8``, an estimate in flight that has not been dropped reads the fall bit of the window that contains tag ``t - 160``, from the same slot as the lock read. If the bit is set, the estimate is dropped as in step 6. It passes no flagged bin on to ``singular``, and the search starts again at block ``r + P_H - 1``. If the estimate is refused at the same block, the refusal holds and the search stays off. The distance of 224 blocks makes the first window read, the one that contains tag ``r + 64``, begin after the training block, and every read is complete in both builds for the reason given above.
+
+Together with the refusal, a training-derived swap is therefore taken only when no update lock window has locked since the reset and the confirmed frame lock has held without a fall from the training to the end of the window that contains tag ``r + 408``, the one read at the write block. This is a link in frame lock whose blind equalizer has not locked. A fall in the last 160 tags before the write block, after that window, is not seen, because the window results are complete at full width only 160 tags later.
 
 Abort on a drop
 """""""""""""""
@@ -749,7 +761,7 @@ The study does not run a timing loop, so a line at ±200 ppm and a loop that is 
 Status of the H path
 ^^^^^^^^^^^^^^^^^^^^
 
-The H path is built as ``rk_upd_hest`` with the ring (``rk_upd_ring``, ``rk_upd_turn``, ``rk_ram``), the correlation (``rk_upd_hest_corr``), the least-squares fit (``rk_upd_hest_fit``), the forward step (``rk_upd_hest_fwd``), the combination (``rk_upd_hest_comb``) and the timing turn (``rk_upd_hest_advance``), and rk_upd instantiates it with its own 256-point module. rk_rx passes the timing phase report of rk_tr (``rk_tr_report``) to it. Its unit test passes in both builds with every ``H`` and weight equal to the model, with a turn of zero and with one that is not (see the H path unit test). In the reduced build ``make top-hest_acq`` gives every LLR equal to the model with the turn. The refusal of an estimate on converged blind weights reads the window results of ``rk_upd_carrier`` (``lock_results``) in ``rk_upd_hest``. In ``rk_model.upd`` the flag is ``Upd.link_locked``, set from ``UpdateLock.converged`` in every call of ``Upd.process``, and a refusal sets ``hest_refuse`` in the block result. The model counts an estimate from the block after the one whose rk_sync step gave the report, without the report latency of the hardware. An estimate on a link that locked before its report is therefore refused in the model up to that latency ahead of the RTL. Unless ``freeze`` rises within those blocks, the outcome of every estimate and every snapshot are still the same in both, because the hold starts at block ``r + P_H - 127``, far beyond the report latency. ``rk_float`` does not run the H path. The top-level cases ``hest_swap_clean``, ``hest_swap_pdl`` and ``hest_acq`` have not been run with the flag. ``pdl_fold`` is the top-level case that takes a training-derived swap, so its stimulus must keep every update lock window unlocked from the reset to its write block. After a refusal the search stays off until frame lock falls.
+The H path is built as ``rk_upd_hest`` with the ring (``rk_upd_ring``, ``rk_upd_turn``, ``rk_ram``), the correlation (``rk_upd_hest_corr``), the least-squares fit (``rk_upd_hest_fit``), the forward step (``rk_upd_hest_fwd``), the combination (``rk_upd_hest_comb``) and the timing turn (``rk_upd_hest_advance``), and rk_upd instantiates it with its own 256-point module. rk_rx passes the timing phase report of rk_tr (``rk_tr_report``) to it. Its unit test passes in both builds with every ``H`` and weight equal to the model, with a turn of zero and with one that is not (see the H path unit test). In the reduced build ``make top-hest_acq`` gives every LLR equal to the model with the turn. The refusal of an estimate on converged blind weights reads the window results of ``rk_upd_carrier`` (``lock_results``) in ``rk_upd_hest``. In ``rk_model.upd`` the flag is ``Upd.link_locked``, set from ``UpdateLock.converged`` in every call of ``Upd.process``, and a refusal sets ``hest_refuse`` in the block result. The model keeps the fall bits in ``UpdateLock.falls``, and ``Upd`` drops an estimate on ``UpdateLock.fell``. ``rk_upd_carrier`` and ``rk_upd_hest`` do not build the fall bit or the drop on it yet. The model counts an estimate from the block after the one whose rk_sync step gave the report, without the report latency of the hardware. An estimate on a link that locked before its report is therefore refused in the model up to that latency ahead of the RTL. Unless ``freeze`` rises within those blocks, the outcome of every estimate and every snapshot are still the same in both, because the hold starts at block ``r + P_H - 127``, far beyond the report latency. ``rk_float`` does not run the H path. The top-level cases ``hest_swap_clean``, ``hest_swap_pdl`` and ``hest_acq`` have not been run with the flag. ``pdl_fold`` is the top-level case that takes a training-derived swap, so its stimulus must keep every update lock window unlocked from the reset to its write block. After a refusal the search stays off until frame lock falls.
 
 ``rk_model.tr`` forms the timing phase report, ``rk_model.upd`` keeps the reports of the last 64 blocks and ``rk_model.hest.new_weights`` turns the weights by their difference. The chain runs with the turn switched on (``upd.HEST_TIMING_TURN``), as the RTL builds it. ``make model-test`` checks the report against the Godard phase and the turn against its float form.
 
@@ -780,7 +792,7 @@ Storage
    Tap ring, 16, "``q`` of four entries, 13 lags", tag bits 6 to 3
    Gradient store, 8, "``P`` of four entries, 256 bins", "tag bits 5 to 3, of ``s + 48`` for a carrier job"
    Tracker matrix store, 8, "``R`` of a carrier snapshot", tag bits 5 to 3
-   Update lock results, 4, "Result of one window of 64 tags, read by the carrier snapshots and by the H path", tag bits 7 and 6
+   Update lock results, 4, "Lock result and fall bit of one window of 64 tags, read by the carrier snapshots (lock) and by the H path (both)", tag bits 7 and 6
    H ring, 128 / 64, "Both CD spectra and the tag of one block, 256 bins", tag bits 6 to 0 (full) or 5 to 0 (reduced)
    Combination store, 1, "New weights of four entries, 256 bins", none
 
