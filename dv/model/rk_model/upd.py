@@ -15,6 +15,7 @@ EP_UPD_CARRIER = 168
 ROUTE_GAP = EP_UPD_CARRIER - EP_UPD
 LOCK_DELAY = 80
 HEST_LOCK_DELAY = 160
+HEST_FALL_FROM = 224
 ERROR_SCALE = 0x44
 TAP_SCALE = 0x5A
 SPAN_SCALE = 0x00
@@ -145,6 +146,10 @@ class UpdateLock:
     times 2 (QPSK) or 8 (16QAM) lies below the symbol energy of every symbol. The reference of that power
     takes the known symbols under ``frame_lock``, as the carrier error does. ``frame_conf`` left at None
     stands for ``frame_lock``.
+
+    Each window also keeps whether the confirmed lock fell in it: a block with ``frame_conf`` low after a
+    block with it high, where that block may lie in the window before. The bit is written to its slot
+    (``falls``) with the window result.
     """
 
     WINDOW = 64
@@ -159,6 +164,9 @@ class UpdateLock:
         self.power = 0
         self.count = 0
         self.results = [False] * 4
+        self.last_confirmed = False
+        self.fall = False
+        self.falls = [False] * 4
 
     def at(self, tag):
         """U(s): the result of the window that holds tag s - 80, the last one that ended 17 or more blocks
@@ -170,6 +178,11 @@ class UpdateLock:
         ``tag - 160``, which is complete at full width by then."""
         return self.results[((int(tag) - HEST_LOCK_DELAY) & 0xFF) >> 6]
 
+    def fell(self, tag):
+        """Fall of the confirmed frame lock that the H path reads at block ``tag``, in the window that holds
+        tag ``tag - 160``."""
+        return self.falls[((int(tag) - HEST_LOCK_DELAY) & 0xFF) >> 6]
+
     def block(self, tag, symbols, codes, frame_lock, frame_sym, frame_ref_tag, qam16, frame_conf=None):
         from . import ctl
 
@@ -180,8 +193,13 @@ class UpdateLock:
             self.errors = [0, 0]
             self.power = 0
             self.count = 0
+            self.fall = False
         else:
             self.held = self.held and confirmed
+
+        # Note a fall of the confirmed lock
+        self.fall = self.fall or (self.last_confirmed and not confirmed)
+        self.last_confirmed = confirmed
 
         # Count pilot bit errors and the decision error power
         for number, pol in enumerate(("x", "y")):
@@ -196,6 +214,7 @@ class UpdateLock:
             quiet = self.power * self.RATIO[bool(qam16)] < self.ENERGY[bool(qam16)] * self.count
             self.lock = self.held and max(self.errors) <= self.PILOT_ERRORS and quiet
             self.results[tag >> 6] = self.lock
+            self.falls[tag >> 6] = self.fall
         return self.lock
 
 
@@ -317,7 +336,9 @@ class Upd:
     shows a locked window, and only :meth:`reset` clears it. An estimate is refused at the first block
     after its detection result at which ``link_locked`` holds, counting the block whose read sets it, so
     once any window has locked no training-derived swap is taken until the reset. A freeze at that block
-    drops the estimate instead.
+    drops the estimate instead. From block r + 224 on, an estimate is also dropped at the first block whose
+    read of :meth:`UpdateLock.fell` shows a fall of the confirmed frame lock, unless it is refused there.
+    Both reads end at the write block.
 
     With ``carrier_route`` the route of each snapshot waits for :meth:`route`, which takes the frame lock
     of its block, and a carrier snapshot waits for rk_cpr's block of its tag in :meth:`carrier`. Without
@@ -421,11 +442,17 @@ class Upd:
         count = state["count"]
 
         # Keep converged blind weights, so the estimate ends without a swap
-        if not state["drop"] and self.link_locked:
+        judged = count <= hest.EP_HEST - 8
+        if judged and not state["drop"] and self.link_locked:
             state["drop"] = True
             state["refused"] = True
             out["hest_drop"] = True
             out["hest_refuse"] = True
+
+        # Drop an estimate whose confirmed frame lock fell after its training
+        if judged and count >= HEST_FALL_FROM and not state["drop"] and self.update_lock.fell(tag):
+            state["drop"] = True
+            out["hest_drop"] = True
 
         # Drop an estimate whose peak has not come by its write block
         if count == hest.EP_HEST - 8 and not state["drop"] and state["h"] is None:

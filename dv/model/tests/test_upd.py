@@ -237,9 +237,33 @@ def test_update_lock_is_read_80_tags_back():
     assert not lock.at(64) and not lock.at(72) and lock.at(80) and lock.at(136) and not lock.at(144)
 
 
-def run_training(lock_blocks, report_block, blocks):
+def test_update_lock_keeps_the_fall_of_each_window():
+    lock = upd.UpdateLock()
+    symbols = [(np.zeros(120, dtype=np.int64), np.zeros(120, dtype=np.int64))] * 2
+    codes = [np.zeros(120, dtype=np.int64)] * 2
+
+    # Confirm from tag 10, fall at tag 64 (first block of the next window), again at tag 200 only
+    confirmed = [10 <= tag < 64 or 70 <= tag < 200 for tag in range(256)]
+    falls = []
+    for tag in range(256):
+        lock.block(tag, symbols, codes, True, 0, 0, False, frame_conf=confirmed[tag])
+        falls.append(list(lock.falls))
+    print(f"upd: fall bits after the windows {[falls[tag] for tag in (63, 127, 191, 255)]}", flush=True)
+    assert falls[62] == [False] * 4 and falls[63] == [False] * 4
+    assert falls[126] == [False] * 4 and falls[127] == [False, True, False, False]
+    assert falls[191] == [False, True, False, False] and falls[255] == [False, True, False, True]
+    assert lock.fell(64 + 160) and lock.fell(255 + 160) and not lock.fell(160) and not lock.fell(128 + 160)
+
+    # Reset clears every slot
+    unit = upd.Upd()
+    assert unit.update_lock.falls == [False] * 4 and not unit.update_lock.last_confirmed
+
+
+def run_training(lock_blocks, report_block, blocks, fall_blocks=(), peak=False, reports=()):
     """Run one training two blocks before report_block, reported after it, with a locked window read only at
-    lock_blocks."""
+    lock_blocks and a fall of the confirmed lock read only at fall_blocks. With peak, the detection brings its
+    peak and every block its timing phase, so the estimate can be swapped in. Later reports start estimates
+    only while the path searches."""
     unit = upd.Upd()
     zeros256 = np.zeros(256, dtype=np.int64)
     samples = np.full(120, 400, dtype=np.int64)
@@ -249,15 +273,25 @@ def run_training(lock_blocks, report_block, blocks):
     results = []
     for block in range(blocks):
         tag = block & 0xFF
+        if peak:
+            unit.phase(tag, 0)
 
-        # Show the locked window to the read of this block alone
+        # Show the locked window and the fall to the read of this block alone
         slot = ((tag - upd.HEST_LOCK_DELAY) & 0xFF) >> 6
         unit.update_lock.results[slot] = block in lock_blocks
+        unit.update_lock.falls[slot] = block in fall_blocks
         out = unit.process(tag, zeros256, zeros256, zeros256, zeros256, samples, samples, samples, samples,
                            r_re, r_im, active=mimo.identity_weights)
         unit.update_lock.results[slot] = False
-        out["start"] = unit.detection(dict(quiet, det_valid=block == report_block,
-                                           det_tag=(report_block - 2) & 0xFF, det_sym=37), hest_en=True)
+        unit.update_lock.falls[slot] = False
+
+        # Report the training, with its peak when asked
+        reported = block == report_block or block in reports
+        training = (block - 2) & 0xFF
+        found = dict(quiet, det_valid=reported, det_tag=training, det_sym=37)
+        if reported and peak:
+            found["det_peak"] = {"tag": training, "peak": (1000, 0)}
+        out["start"] = unit.detection(found, hest_en=True)
         results.append(out)
     return unit, results
 
@@ -297,3 +331,39 @@ def test_reset_clears_the_lock_flag():
     assert unit.link_locked
     unit.reset()
     assert not unit.link_locked
+
+
+def test_fall_read_after_the_training_drops_the_estimate():
+    unit, results = run_training(set(), 2, 900, fall_blocks={480}, peak=True, reports={700})
+    assert results[2]["start"]
+    drops = [block for block, out in enumerate(results) if out["hest_drop"]]
+    snapshots = [block for block, out in enumerate(results) if out["snapshot"]]
+    starts = [block for block, out in enumerate(results) if out["start"]]
+    print(f"upd: fall read at block 480, dropped at {drops}, estimates started after {starts}", flush=True)
+    assert drops == [480] and not results[480]["hest_refuse"]
+    assert not unit.link_locked
+    assert not any(out["swap_train"] for out in results)
+
+    # The dropped estimate takes the snapshot of its block, and the search starts again after block 575
+    assert not set(range(456, 480, 8)) & set(snapshots)
+    assert 480 in snapshots and 488 in snapshots
+    assert starts == [2, 700]
+
+
+def test_fall_read_before_distance_224_is_ignored():
+    unit, results = run_training(set(), 2, 700, fall_blocks={100, 223}, peak=True)
+    drops = [block for block, out in enumerate(results) if out["hest_drop"]]
+    swaps = [block for block, out in enumerate(results) if out["swap_train"]]
+    print(f"upd: fall read at blocks 100 and 223, drops {drops}, training swap requested at {swaps}", flush=True)
+    assert not drops
+    assert swaps == [575]
+    assert results[568]["write"] is not None
+
+
+def test_refusal_wins_over_a_fall_at_the_same_block():
+    unit, results = run_training({300}, 2, 700, fall_blocks={300}, peak=True, reports={650})
+    refused = [block for block, out in enumerate(results) if out["hest_refuse"]]
+    starts = [block for block, out in enumerate(results) if out["start"]]
+    print(f"upd: locked window and fall read at block 300, refused at {refused}, starts {starts}", flush=True)
+    assert refused == [300] and results[300]["hest_drop"]
+    assert starts == [2]
