@@ -1519,8 +1519,10 @@ def check_planned_losses(events, counted, planned, end):
           f"planned" + ("" if ok else " DIFFER"), flush=True)
     if not losses.size:
         return False
+    # Find the return of frame lock after the fall that the last planned loss brings
     lock = block["frame_lock"][:end]
-    back = first_block(lock, int(losses[min(planned, losses.size) - 1]))
+    last = first_block(lock == 0, int(losses[min(planned, losses.size) - 1]))
+    back = None if last is None else first_block(lock, last)
     held = back is not None and bool(np.all(lock[back:] == 1))
     fall = None if back is None else first_block(lock == 0, back)
     print(f"planned losses: frame lock of the model " + ("never back after the last planned loss" if back is None
