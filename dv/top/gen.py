@@ -258,11 +258,13 @@ entry["missed_block"] = MISSED_BLOCK
 ADAPTATION["acq_qpsk_miss"] = entry
 
 # Strong polarization-dependent loss, run until just after the training-derived swap. The weights are read
-# before the first blind update measured after the swap can take effect. With SYNC_CFG.MISS_LIMIT 1 the training
-# of block 588 is left out, so frame lock falls in the window that the write block reads. The update lock then
-# does not hold there and the swap is taken on converged blind weights.
+# before the first blind update measured after the swap can take effect. The H path refuses the swap once any
+# update lock window has locked, so the trainings of blocks 460 and 588 are left out under SYNC_CFG.MISS_LIMIT 1.
+# Confirmed frame lock then holds from block 359 to 486 and comes back only after the write block (772). The one
+# window it covers whole (tags 128 to 191) counts 19 pilot bit errors on X, because the phase search leaves X a
+# quarter turn off until the pilot slip correction reaches rk_cpr's stream ahead of its line at tag 147 (model).
 entry = acquisition("qpsk", 15, 60, pdl_db=10.0, rotation=0.5, retardance=0.3, esn0_db=12.0,
-                    blocks=ACQ_BLOCK + 576 + 40, weights=1, blank_trainings=(4,))
+                    blocks=ACQ_BLOCK + 576 + 40, weights=1, blank_trainings=(3, 4))
 entry.update(fold_check=1, miss_limit=1)
 ADAPTATION["pdl_fold"] = entry
 
