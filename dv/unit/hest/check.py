@@ -95,7 +95,7 @@ def main():
         print("check: missing report case, checked in the testbench")
         return
     if params.get("converged"):
-        print("check: converged case, checked in the testbench")
+        print("check: estimate refused under the update lock, checked in the testbench")
         return
     failures = []
 

@@ -51,9 +51,31 @@ for sym in (0, 48, 100, 119):
 CASES["blind_swap"] = (48, 2e9, 0, 0)
 BLIND_SWAP_CASES = ("blind_swap",)
 
-# The update lock holds in the window that the write block reads, so the estimate ends without a swap
-CASES["converged"] = (48, 2e9, 0, 0)
-CONVERGED_CASES = ("converged",)
+# Update lock results of rk_upd_carrier: the slot that is locked and the blocks from and before which it
+# is. In "converged" the result of the window of tag r + P_H - 168 arrives 13 blocks ahead of the write
+# block, which is the first block to read it. In "converged_early" a window read around block r + 200 is
+# locked and released again, and in "converged_before" the lock is seen and released before the report.
+# Every other case keeps every window unlocked.
+WRITE_BLOCK = REF_TAG + EFFECT - 8
+LOCKS = {
+    "converged": (((WRITE_BLOCK - upd.HEST_LOCK_DELAY) % 256) // 64, WRITE_BLOCK - 13, 1 << 20),
+    "converged_early": (1, 140, 300),
+    "converged_before": (2, 20, 60),
+}
+for name in LOCKS:
+    CASES[name] = (48, 2e9, 0, 0)
+
+
+def refusal_block(report_block, write_block, lock):
+    """First block after the report whose start sees a window locked since reset, or None."""
+    slot, first, last = lock
+    seen = False
+    for block in range(write_block + 1):
+        read = ((block - upd.HEST_LOCK_DELAY) % 256) // 64
+        seen = seen or (read == slot and first <= block < last)
+        if seen and block > report_block:
+            return block
+    return None
 
 
 def main():
@@ -97,7 +119,22 @@ def main():
                   "report_distance": REPORT_DISTANCE, "drop_distance": drop_distance,
                   "peak": peak, "peak_distance": PEAK_DISTANCE, "false_back": false_back,
                   "blind_swap": int(args.case in BLIND_SWAP_CASES),
-                  "converged": int(args.case in CONVERGED_CASES)}
+                  "converged": int(args.case in LOCKS)}
+
+        # Block at which the estimate ends with a drop, or -1 when it swaps
+        lock = LOCKS.get(args.case, (0, 0, 0))
+        end_block = -1
+        if args.case in LOCKS:
+            end_block = refusal_block(ref_tag + REPORT_DISTANCE, ref_tag + EFFECT - 8, lock)
+            if end_block is None:
+                raise SystemExit(f"gen: case {args.case} reads no locked window before its write block")
+        elif false_back:
+            end_block = ref_tag - false_back + drop_distance
+        elif drop_distance:
+            end_block = ref_tag + drop_distance
+        elif args.case in PHASES and PHASES[args.case][2] is not None:
+            end_block = ref_tag + EFFECT - 8
+        params.update({"lock": lock, "end_block": end_block})
 
         # Report the timing phase of every block, and the advance that the weights must take
         base, slope, missing = PHASES.get(args.case, (PHASE_BASE, 0, None))
@@ -114,7 +151,11 @@ def main():
         if params["blind_swap"]:
             print(f"gen: blind swap at block {ref_tag + hest.EP_HEST - 8}")
         if params["converged"]:
-            print(f"gen: update lock held in the window of tag {(ref_tag + hest.EP_HEST - 8 - upd.HEST_LOCK_DELAY) % 256}")
+            last = "on" if lock[2] > ref_tag + EFFECT else f"to {lock[2] - 1}"
+            print(f"gen: update lock result {lock[0]} locked from block {lock[1]} {last}, "
+                  f"estimate refused at block {end_block}")
+        elif end_block >= 0 and not false_back:
+            print(f"gen: estimate dropped at block {end_block}")
         if false_back:
             print(f"gen: false detection at block {ref_tag - false_back}, dropped at block "
                   f"{ref_tag - false_back + drop_distance}")
@@ -128,7 +169,9 @@ def main():
                      f"{params.get('peak_distance', 0)} {params.get('false_back', 0)} {FALSE_SYM} "
                      f"{params.get('blind_swap', 0)} {params.get('converged', 0)} "
                      f"{params.get('phase_base', 0)} {params.get('phase_slope', 0)} "
-                     f"{params.get('phase_missing', -1)} {REPORT_LAG}\n")
+                     f"{params.get('phase_missing', -1)} {REPORT_LAG} "
+                     f"{' '.join(str(item) for item in params.get('lock', (0, 0, 0)))} "
+                     f"{params.get('end_block', -1)}\n")
 
 
 if __name__ == "__main__":

@@ -242,6 +242,18 @@ module tb_hest #(
   int report_cycle_q[$];
   integer converged;
   integer lock_slot;
+  integer lock_from;
+  integer lock_to;
+  integer end_block;
+  integer hold_start;
+  integer hold_stop;
+  integer hold_end;
+  integer drop_block;
+  integer drop_cycle;
+  integer end_cycle;
+  integer clock_count;
+  integer block_cycle;
+  integer hold_checked;
   reg recording;
   integer h_file;
   integer w_file;
@@ -292,9 +304,40 @@ module tb_hest #(
         if (!swap_train) $fatal(1, "tb_hest: swap request without swap_train");
         $display("tb_hest: swap request on block %0d", cd_tag);
       end
+      clock_count = clock_count + 1;
+      if (cd_valid && cd_beat == 2'd0) block_cycle = clock_count;
+      if (cd_valid && cd_beat == 2'd0 && block_count == end_block) end_cycle = clock_count;
       if (drop) begin
         drop_count = drop_count + 1;
-        $display("tb_hest: estimate dropped at block %0d", cd_tag);
+        drop_block = block_count;
+        drop_cycle = clock_count;
+        $display("tb_hest: estimate dropped at block %0d, cycle %0d of the block", block_count,
+                 clock_count - block_cycle);
+      end
+
+      // Blind snapshots wait for blocks r + P_H - 127 to r + P_H - 1 of a live estimate
+      if (cd_valid && cd_beat == 2'd0 && block_count % 8 == 0) begin
+        if (hold !== (block_count >= hold_start && block_count <= hold_stop && block_count < hold_end)) begin
+          $fatal(1, "tb_hest: hold %0d with beat 0 of snapshot block %0d, expected %0d", hold,
+                 block_count, !hold);
+        end
+        hold_checked = hold_checked + 1;
+      end
+      if (hold && block_count >= hold_end) begin
+        $fatal(1, "tb_hest: hold high on block %0d, after the estimate ended at block %0d", block_count,
+               hold_end);
+      end
+
+      // The hold may change in any cycle after the beat 0 of the block before its range, because the
+      // intake reads it only with beat 0
+      if (hold && (block_count < hold_start - 1 || block_count > hold_stop + 1)) begin
+        $fatal(1, "tb_hest: hold high on block %0d, outside blocks %0d to %0d", block_count, hold_start,
+               hold_stop);
+      end
+
+      // Stop when the block that must end the estimate has passed without hest_drop
+      if (end_cycle >= 0 && clock_count == end_cycle + 2 && drop_cycle < end_cycle) begin
+        $fatal(1, "tb_hest: no hest_drop in beat 0 of block %0d or the cycle after", end_block);
       end
       if (dut.u_advance.wr_valid && !dut.turned && turn_cycle < 0 &&
           dut.u_advance.wr_group == dut.u_advance.LAST_GROUP) begin
@@ -567,6 +610,11 @@ module tb_hest #(
           end
           p_valid = 1'b1;
           p_beat  = beat[1:0];
+
+          // Change a window result only with beat 0, as rk_upd_carrier presents it per block
+          if (beat == 0) begin
+            lock_results = (block_count >= lock_from && block_count < lock_to) ? 4'b0001 << lock_slot : 4'd0;
+          end
           det_valid = beat == 0 && block_count == ref_tag + report_distance;
           det_drop = beat == 0 && drop_distance > 0 && block_count == drop_base + drop_distance;
           if (det_valid) begin
@@ -624,7 +672,15 @@ module tb_hest #(
 
       $display("tb_hest: %0d timing reports sent", reports_sent);
 
-      // A converged blind bank keeps its weights, so the estimate ends at its write block
+      $display("tb_hest: hold checked with beat 0 of %0d snapshot blocks", hold_checked);
+
+      // The block start or det_drop that ends the estimate raises hest_drop in its cycle or the next
+      if (end_block >= 0 && (end_cycle < 0 || drop_cycle < end_cycle || drop_cycle > end_cycle + 1)) begin
+        $fatal(1, "tb_hest: estimate dropped at block %0d, expected in beat 0 of block %0d or the cycle after",
+               drop_block, end_block);
+      end
+
+      // A link that has locked keeps its blind weights, so the estimate ends without a swap
       if (converged != 0) begin
         if (drop_count != 1) $fatal(1, "tb_hest: %0d drops under the update lock, expected 1", drop_count);
         if (swap_count != 0 || w_count != 0 || flag_count != 0) begin
@@ -632,8 +688,8 @@ module tb_hest #(
                  w_count, flag_count);
         end
         if (hold) $fatal(1, "tb_hest: blind snapshots still held after the refusal");
-        $display("PASS tb_hest: estimate refused under the update lock of window %0d, no write and no swap",
-                 lock_slot);
+        $display("PASS tb_hest: estimate refused at block %0d on window result %0d, no write and no swap",
+                 end_block, lock_slot);
       end else if ((drop_distance > 0 && false_back == 0) || phase_missing >= 0) begin
         if (drop_count != 1) $fatal(1, "tb_hest: %0d drops, expected 1", drop_count);
         if (swap_count != 0 || w_count != 0) begin
@@ -702,11 +758,11 @@ module tb_hest #(
     if (!$value$plusargs("out=%s", out_dir)) out_dir = ".";
     params = $fopen({out_dir, "/params.txt"}, "r");
     if (params == 0) $fatal(1, "tb_hest: no params.txt in %s", out_dir);
-    status = $fscanf(params, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", mode, est_sym, est_word,
-                     ref_tag, first_block, report_distance, drop_distance, peak_re, peak_im,
-                     peak_distance, false_back, false_sym, blind_flag, converged, phase_base, phase_slope,
-                     phase_missing, report_lag);
-    if (status != 18) $fatal(1, "tb_hest: params.txt has %0d fields", status);
+    status = $fscanf(params, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", mode,
+                     est_sym, est_word, ref_tag, first_block, report_distance, drop_distance, peak_re,
+                     peak_im, peak_distance, false_back, false_sym, blind_flag, converged, phase_base,
+                     phase_slope, phase_missing, report_lag, lock_slot, lock_from, lock_to, end_block);
+    if (status != 22) $fatal(1, "tb_hest: params.txt has %0d fields", status);
     blind_swap = blind_flag != 0;
     $fclose(params);
 
@@ -719,10 +775,17 @@ module tb_hest #(
     p_beat = 2'd0;
     frame_lock = 1'b0;
 
-    // Set every window result but the one that the write block reads, or only that one
-    lock_slot = ((ref_tag + EFFECT - 8 - 160) % 256) / 64;
-    lock_results = 4'b0001 << lock_slot;
-    if (converged == 0) lock_results = ~lock_results;
+    // Leave every window unlocked until the estimate blocks set one
+    lock_results = 4'd0;
+    hold_start = ref_tag + EFFECT - 127;
+    hold_stop = ref_tag + EFFECT - 1;
+    hold_end = (end_block >= 0 && false_back == 0) ? end_block : hold_stop + 1;
+    drop_block = -1;
+    drop_cycle = -1;
+    end_cycle = -1;
+    clock_count = 0;
+    block_cycle = 0;
+    hold_checked = 0;
     det_valid = 1'b0;
     det_sym = 7'd0;
     det_tag = 8'd0;
