@@ -148,6 +148,7 @@ module rk_upd #(
   wire [         31:0] carrier_jobs;
   wire [         31:0] cancel_jobs;
   wire [          3:0] lock_results;
+  wire [          3:0] fell_results;
   wire [          3:0] step_mu_shift;
   wire                 blind_busy;
   wire                 blind_swap_req;
@@ -217,6 +218,7 @@ module rk_upd #(
       .carrier_jobs(carrier_jobs),
       .cancel_jobs (cancel_jobs),
       .lock_results(lock_results),
+      .fell_results(fell_results),
       .cfg_qam16   (cfg_qam16),
       .cfg_mu_shift(cfg_mu_shift),
       .cfg_err_mode(cfg_err_mode),
@@ -338,6 +340,7 @@ module rk_upd #(
       .p_beat        (p_beat),
       .frame_lock    (frame_lock),
       .lock_results  (lock_results),
+      .fell_results  (fell_results),
       .det_valid     (det_valid),
       .det_sym       (det_sym),
       .det_tag       (det_tag),

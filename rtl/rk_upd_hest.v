@@ -21,6 +21,7 @@ module rk_upd_hest #(
     input  wire [                   1:0] p_beat,
     input  wire                          frame_lock,
     input  wire [                   3:0] lock_results,
+    input  wire [                   3:0] fell_results,
     input  wire                          det_valid,
     input  wire [                   6:0] det_sym,
     input  wire [                   7:0] det_tag,
@@ -85,6 +86,7 @@ module rk_upd_hest #(
   localparam [9:0] REQUEST_DISTANCE = EFFECT - 10'd1;
   localparam [9:0] WINDOW_DISTANCE = EFFECT - 10'd8;
   localparam [9:0] STOP_DISTANCE = EFFECT - 10'd127;
+  localparam [9:0] FALL_DISTANCE = 10'd224;
   localparam [7:0] LOCK_DELAY = 8'd160;
   localparam [7:0] SCALE_TIME = 8'h55;
   localparam [7:0] SCALE_FORWARD = 8'h00;
@@ -144,6 +146,8 @@ module rk_upd_hest #(
   wire                 window_lock;
   wire                 converged;
   wire                 refuse;
+  wire                 fall_range;
+  wire                 fell;
   wire                 drop_now;
   wire                 cordic_done;
   wire [         17:0] cordic_angle;
@@ -373,7 +377,14 @@ module rk_upd_hest #(
   // Keep converged blind weights, up to the write block
   assign refuse = block_start && converged && (state_reg != IDLE) && (state_reg != WRITE) &&
       (state_reg != ARMED);
-  assign drop_now = (block_start && freeze) || late || refuse || det_drop || (time_live && !ring_hit);
+
+  // Drop an estimate whose confirmed frame lock fell after its training
+  // The range is taken from distance_reg, one below block_distance, to keep the adder out of
+  // drop_now and hold. From distance 224 on the window read begins after the training block.
+  assign fall_range = (distance_reg >= FALL_DISTANCE - 10'd1) && (distance_reg < WINDOW_DISTANCE);
+  assign fell = block_start && fell_results[lock_tag[7:6]] && fall_range && (state_reg != IDLE) &&
+      (state_reg != WRITE) && (state_reg != ARMED);
+  assign drop_now = (block_start && freeze) || late || refuse || fell || det_drop || (time_live && !ring_hit);
 
   always @(posedge clk) begin
     if (report) begin
@@ -398,8 +409,7 @@ module rk_upd_hest #(
       // Mark a refusal on converged weights, which keeps the search off until frame lock falls
       if (report) begin
         refused_reg <= 1'b0;
-      end else if (refuse && !dropped_reg && !freeze && !det_drop &&
-                   (!window_block || (state_reg == WAIT))) begin
+      end else if (refuse && !dropped_reg && !freeze && !det_drop) begin
         refused_reg <= 1'b1;
       end
 
@@ -450,7 +460,7 @@ module rk_upd_hest #(
             end
           end
           WAIT: begin
-            if (window_block && !dropped_reg && !converged) begin
+            if (window_block && !dropped_reg && !converged && !fell) begin
               state_reg <= WRITE;
             end
           end
@@ -686,8 +696,8 @@ module rk_upd_hest #(
   // because a blind swap at this block keeps swap_pend high for two cycles and the full-width
   // window has only seven. A write is still held under swap_pend and its read repeated, so every
   // write takes a read made after the swap.
-  assign write_start = (state_reg == WAIT) && window_block && !dropped_reg && !converged && turned &&
-      !freeze && !det_drop;
+  assign write_start = (state_reg == WAIT) && window_block && !dropped_reg && !converged && !fell &&
+      turned && !freeze && !det_drop;
   assign write_run = (state_reg == WRITE) || write_start;
   assign issue = write_run && !dropped_reg && !suppress && (issue_count_reg <= {1'b0, SET_LAST});
   assign suppress = wr_valid_reg && swap_pend;
@@ -757,7 +767,8 @@ module rk_upd_hest #(
     if (!rst_n) begin
       flag_drain_reg <= 9'd0;
       singular       <= 2'b00;
-    end else if ((state_reg == WAIT) && window_block && !dropped_reg && !converged && turned && !abort) begin
+    end else if ((state_reg == WAIT) && window_block && !dropped_reg && !converged && !fell && turned &&
+                 !abort) begin
       flag_drain_reg <= flag_count_reg;
       singular       <= 2'b00;
     end else if (flag_drain_reg >= 9'd2) begin

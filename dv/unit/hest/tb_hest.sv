@@ -68,6 +68,7 @@ module tb_hest #(
   reg [1:0] p_beat;
   reg frame_lock;
   reg [3:0] lock_results;
+  reg [3:0] fell_results;
   reg det_valid;
   reg [6:0] det_sym;
   reg [7:0] det_tag;
@@ -126,6 +127,7 @@ module tb_hest #(
       .p_beat       (p_beat),
       .frame_lock   (frame_lock),
       .lock_results (lock_results),
+      .fell_results (fell_results),
       .det_valid    (det_valid),
       .det_sym      (det_sym),
       .det_tag      (det_tag),
@@ -777,6 +779,7 @@ module tb_hest #(
 
     // Leave every window unlocked until the estimate blocks set one
     lock_results = 4'd0;
+    fell_results = 4'd0;
     hold_start = ref_tag + EFFECT - 127;
     hold_stop = ref_tag + EFFECT - 1;
     hold_end = (end_block >= 0 && false_back == 0) ? end_block : hold_stop + 1;
