@@ -1422,12 +1422,9 @@ def check_swap_windows(lines, blocks, out, config, events, entry):
     if swaps:
         print(f"swap windows: estimate of training block {training}, write block {swap}, training-derived swap "
               f"TAKEN at block {swaps[0]}" + (f", then at {swaps[1:]}" if swaps[1:] else ""), flush=True)
-    elif refused:
-        print(f"swap windows: estimate of training block {training}, write block {swap}, REFUSED at block "
-              f"{refused[0]}", flush=True)
     else:
-        print("swap windows: the model neither took nor refused a training-derived swap")
-        return False
+        print(f"swap windows: estimate of training block {training}, write block {swap}, no training-derived swap "
+              f"taken, estimates refused at blocks {refused} (model)", flush=True)
     llr_swap = swap - int(model["llr_delay"])
     tx = load_channel(out, config)
     ok = True

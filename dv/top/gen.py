@@ -410,8 +410,8 @@ CASES["hest_swap_pdl"] = dict(channel=dict(SWAP_LINE, esn0_db=14.0, rotation=0.4
 
 # A line 76 ppm slow with 10 dB of PDL and SYNC_CFG.MISS_LIMIT 1. The training of the second frame after the first
 # detected one (block 89) is sent as random QPSK symbols, so frame lock falls once there and returns at the next
-# training while the estimate of block 89 is in flight. The blind weights have converged by then, so the estimate
-# must end without a swap and frame lock must hold from its return to the end of the run.
+# training while the estimate of block 89 is in flight. The estimate must end without a swap, and frame lock must
+# hold from its return to the end of the run.
 CASES["hest_swap_miss"] = dict(channel=dict(SWAP_LINE, esn0_db=14.0, ppm=-76.0, rotation=0.702, retardance=0.580,
                                             pdl_db=10.0, timing_phase=-42.760,
                                             frame_offset=-10776 % channel.FRAME_SYMBOLS, blank_trainings=(2,)),
