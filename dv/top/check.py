@@ -2730,8 +2730,12 @@ def main():
     if entry.get("weights") and not entry.get("fold_check"):
         ok &= check_response(out, config, plan, lines, args.block_beats)
 
-    # Quarter turns under confirmed frame lock against the counted slips, in every case
-    ok &= check_quarter_turns(segments[last], out, config, model_events, limits.get(last))
+    # Quarter turns under confirmed frame lock against the counted slips, judged unless the case prints them only
+    turns = check_quarter_turns(segments[last], out, config, model_events, limits.get(last))
+    if entry.get("turns", 1):
+        ok &= turns
+    else:
+        print("quarter turns: printed only, not judged in this case (reason in dv/top/gen.py)", flush=True)
 
     # Timing loop on a clean line and the confirmed lock behind the decision-directed error
     if entry.get("tr_settle"):

@@ -258,14 +258,16 @@ entry["missed_block"] = MISSED_BLOCK
 ADAPTATION["acq_qpsk_miss"] = entry
 
 # Strong polarization-dependent loss, run until just after the training-derived swap. The weights are read
-# before the first blind update measured after the swap can take effect. The H path refuses the swap once any
-# update lock window has locked, so the trainings of blocks 460 and 588 are left out under SYNC_CFG.MISS_LIMIT 1.
-# Confirmed frame lock then holds from block 359 to 486 and comes back only after the write block (772). The one
-# window it covers whole (tags 128 to 191) counts 19 pilot bit errors on X, because the phase search leaves X a
-# quarter turn off until the pilot slip correction reaches rk_cpr's stream ahead of its line at tag 147 (model).
-entry = acquisition("qpsk", 15, 60, pdl_db=10.0, rotation=0.5, retardance=0.3, esn0_db=12.0,
-                    blocks=ACQ_BLOCK + 576 + 40, weights=1, blank_trainings=(3, 4))
-entry.update(fold_check=1, miss_limit=1)
+# before the first blind update measured after the swap can take effect. The H path takes the swap only where
+# confirmed frame lock holds from the training to the window read at the write block and no update lock window
+# has locked since reset. The line is therefore DP-16QAM at its reference Es/N0, whose blind equalizer does not
+# converge under this loss, while its QPSK training keeps frame lock. In the model confirmed lock holds from
+# block 359 past the write block (772), and every window under it counts 42 to 77 pilot bit errors per
+# polarization. Equalizer lock, the polarization BER limit and the quarter turns cannot be met on such a line,
+# so they are printed only.
+entry = acquisition("16qam", 15, 60, pdl_db=10.0, rotation=0.5, retardance=0.3, blocks=ACQ_BLOCK + 576 + 40,
+                    weights=1, acquire=2)
+entry.update(fold_check=1, turns=0)
 ADAPTATION["pdl_fold"] = entry
 
 # Firmware weight swaps with adaptation running before and after: freeze, W_DATA writes, swap, resume.
