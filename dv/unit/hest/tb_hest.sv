@@ -311,8 +311,13 @@ module tb_hest #(
         drop_count = drop_count + 1;
         drop_block = block_count;
         drop_cycle = clock_count;
-        $display("tb_hest: estimate dropped at block %0d, cycle %0d of the block", block_count,
-                 clock_count - block_cycle);
+        if (end_cycle >= 0) begin
+          $display("tb_hest: estimate dropped %0d cycles after beat 0 of block %0d", clock_count - end_cycle,
+                   end_block);
+        end else begin
+          $display("tb_hest: estimate dropped at block %0d, cycle %0d of the block", block_count,
+                   clock_count - block_cycle);
+        end
       end
 
       // Blind snapshots wait for blocks r + P_H - 127 to r + P_H - 1 of a live estimate
