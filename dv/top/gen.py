@@ -258,11 +258,13 @@ entry["missed_block"] = MISSED_BLOCK
 ADAPTATION["acq_qpsk_miss"] = entry
 
 # Strong polarization-dependent loss, run until just after the training-derived swap. The weights are read
-# before the first blind update measured after the swap can take effect. With SYNC_CFG.MISS_LIMIT 1 the training
-# of block 588 is left out, so frame lock falls in the window that the write block reads. The update lock then
-# does not hold there and the swap is taken on converged blind weights.
+# before the first blind update measured after the swap can take effect. The H path refuses the swap once any
+# update lock window has locked, so the trainings of blocks 460 and 588 are left out under SYNC_CFG.MISS_LIMIT 1.
+# Confirmed frame lock then holds from block 359 to 486 and comes back only after the write block (772). The one
+# window it covers whole (tags 128 to 191) counts 19 pilot bit errors on X, because the phase search leaves X a
+# quarter turn off until the pilot slip correction reaches rk_cpr's stream ahead of its line at tag 147 (model).
 entry = acquisition("qpsk", 15, 60, pdl_db=10.0, rotation=0.5, retardance=0.3, esn0_db=12.0,
-                    blocks=ACQ_BLOCK + 576 + 40, weights=1, blank_trainings=(4,))
+                    blocks=ACQ_BLOCK + 576 + 40, weights=1, blank_trainings=(3, 4))
 entry.update(fold_check=1, miss_limit=1)
 ADAPTATION["pdl_fold"] = entry
 
@@ -405,6 +407,16 @@ CASES["hest_swap_clean"] = dict(channel=dict(SWAP_LINE, esn0_db=12.0, rotation=0
                                 qam16=0, hest=1, hest_swap=1, swap_judge=1)
 CASES["hest_swap_pdl"] = dict(channel=dict(SWAP_LINE, esn0_db=14.0, rotation=0.44, pdl_db=10.0), blocks=10 * FRAME,
                               qam16=0, hest=1, hest_swap=1, swap_judge=1)
+
+# A line 76 ppm slow with 10 dB of PDL and SYNC_CFG.MISS_LIMIT 1. The training of the second frame after the first
+# detected one (block 89) is sent as random QPSK symbols, so frame lock falls once there and returns at the next
+# training while the estimate of block 89 is in flight. The blind weights have converged by then, so the estimate
+# must end without a swap and frame lock must hold from its return to the end of the run.
+CASES["hest_swap_miss"] = dict(channel=dict(SWAP_LINE, esn0_db=14.0, ppm=-76.0, rotation=0.702, retardance=0.580,
+                                            pdl_db=10.0, timing_phase=-42.760,
+                                            frame_offset=-10776 % channel.FRAME_SYMBOLS, blank_trainings=(2,)),
+                               blocks=9 * FRAME, qam16=0, hest=1, miss_limit=1, hest_swap=1, swap_judge=1,
+                               frame_losses=1, train_swaps=0)
 
 # Tracker preset against a second first detection in flight: the channel and placement of det_in_flight, run
 # past the training-derived swap and judged by the swap rule
@@ -917,8 +929,8 @@ def save_estimate(path, records, kept):
     """Every estimate with the block that formed it and the block of its swap, the last one also alone.
 
     swap_block is the swap of the last estimate (-1 if none). The LLR stream trails the model blocks by
-    llr_delay, so a check can find the estimates that came before a given LLR block. refused holds the write
-    blocks at which the update lock ended an estimate without a swap.
+    llr_delay, so a check can find the estimates that came before a given LLR block. refused holds the blocks
+    at which an estimate was refused because the link had locked.
     """
     refused = np.array([index for index, entry in enumerate(records["status"]) if entry.get("hest_refuse")],
                        dtype=np.int64)
