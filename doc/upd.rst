@@ -841,7 +841,7 @@ Both builds pass the QPSK run, with the first update within 0.76 LSB of the refe
 H path unit test
 ----------------
 
-The unit test in ``dv/unit/hest`` runs the H path (``rk_upd_hest``) with its own 256-point module and rk_cdiv, as rk_upd does. ``gen.py`` builds the CD spectra of a channel with a polarization rotation of 0.5 rad, a differential group delay of half a symbol, residual dispersion and a raised-cosine pulse with roll-off 0.3, with the training placed at ``frame_sym`` in block 40 and random QPSK payload around it. ``cfg_hest_en`` is tied high in the testbench, the detection report arrives 50 blocks after the training block, and the active bank is the identity. The peak comes 102 blocks after the training block, the latest it can come at full width, one block after a peak with another tag that the path must ignore. It has a magnitude of 3000 at the phase advance of the channel offset over four symbols, and the word that rk_sync's coarse rule gives for that peak is the one the reference uses. The independent reference ``hest_ref.py`` follows this page with ``numpy.fft`` in place of the rounded transforms, solves the fit with its own floating-point inverse of ``A^H A`` in place of the table, takes the inversion from ``rk_model.cdiv`` and forms the timing turn with its own tables. The testbench sends the timing phase report of every block 32 cycles after the block's beat 0 on ``cd_*``, which is 11 cycles later than rk_tr at full width. The reports hold one value in every case but ``turn`` and ``report_miss``, so the turn of the other cases is zero.
+The unit test in ``dv/unit/hest`` runs the H path (``rk_upd_hest``) with its own 256-point module and rk_cdiv, as rk_upd does. ``gen.py`` builds the CD spectra of a channel with a polarization rotation of 0.5 rad, a differential group delay of half a symbol, residual dispersion and a raised-cosine pulse with roll-off 0.3, with the training placed at ``frame_sym`` in block 40 and random QPSK payload around it. ``cfg_hest_en`` is tied high in the testbench, the detection report arrives 50 blocks after the training block, and the active bank is the identity. Every update lock window is unlocked and without a fall unless the case sets it. The testbench drives ``lock_results`` and ``fell_results`` per block from ``windows.hex`` and changes them only with beat 0, as rk_upd_carrier presents them. The peak comes 102 blocks after the training block, the latest it can come at full width, one block after a peak with another tag that the path must ignore. It has a magnitude of 3000 at the phase advance of the channel offset over four symbols, and the word that rk_sync's coarse rule gives for that peak is the one the reference uses. The independent reference ``hest_ref.py`` follows this page with ``numpy.fft`` in place of the rounded transforms, solves the fit with its own floating-point inverse of ``A^H A`` in place of the table, takes the inversion from ``rk_model.cdiv`` and forms the timing turn with its own tables. The testbench sends the timing phase report of every block 32 cycles after the block's beat 0 on ``cd_*``, which is 11 cycles later than rk_tr at full width. The reports hold one value in every case but ``turn`` and ``report_miss``, so the turn of the other cases is zero.
 
 .. csv-table::
    :header: Check, Pass condition
@@ -859,9 +859,22 @@ The unit test in ``dv/unit/hest`` runs the H path (``rk_upd_hest``) with its own
    Flagged bins and training swaps, "Pulses on ``singular`` equal to the flags of ``rk_model.hest``, and one swap with ``swap_train``"
    Withdrawal (case ``drop``), "``det_drop`` at block ``r + 180`` drops the estimate once, with no shadow write and no swap"
    Drop and a new training (cases ``retrain`` and ``retrain_mid``), "One ``hest_drop`` for a false detection, then every check above for the training reported in the cycle of the drop, and no flag of the false estimate counted"
+   Hold, "With beat 0 of every snapshot block, ``hold`` high in blocks ``r + P_H - 127`` to ``r + P_H - 1`` before the estimate ends and low from the block at which it ends, and never high outside blocks ``r + P_H - 128`` to ``r + P_H``"
+   ``hest_drop`` cycle, "An estimate that ends at a block start, or on ``det_drop``, raises ``hest_drop`` in beat 0 of that block or the cycle after"
 
 The case ``blind_swap`` adds a blind swap at block ``r + P_H - 8``, the write block of the estimate, with the training at block 40, a multiple of 8. The testbench raises ``swap_pend`` the cycle after block ``r + P_H - 9`` and clears it two cycles after the swap, as rk_ctl does, and the active bank then holds a fixed blind bank in place of the identity. Every check above applies, with the previous weights taken from that bank. No shadow write may fall while ``swap_pend`` is high, and every shadow write must take a read made after the swap.
 
-The case ``converged`` drives ``lock_results`` with only the window that the write block reads locked, and every other case with only that window not locked. In ``converged`` the estimate must end with one ``hest_drop``, no shadow write, no swap, no flagged bin on ``singular`` and no hold of the blind snapshots.
+The cases below set window results or fall bits. Each bit is set from the block at which its window result could first be in its slot, or later, up to the block at which the next window would overwrite it. ``gen.py`` takes the block at which the estimate ends from the rule of this page and from ``rk_model.upd``, and stops if the two differ. An estimate that ends on a window read must give one ``hest_drop``, no shadow write, no swap and no flagged bin on ``singular``. After it the testbench reports again at block ``r + P_H + 8`` and withdraws that report with ``det_drop`` at block ``r + P_H + 24``. A ``hest_drop`` on that ``det_drop`` shows that the search started again, which must happen after a drop and not after a refusal.
 
-The case ``ring`` checks the H ring alone. Blocks arrive with random gaps, reads at distances up to the worst report latency must return the stored spectra in time order, and reads beyond the ring must miss. The cases ``f0_o0`` to ``f119_o4`` set ``frame_sym`` to 0, 48, 100 or 119 and the offset to 0, 2 or 4 GHz, so the three tables of the fit are all used, and the default case is ``frame_sym`` 48 at 2 GHz. In ``retrain`` and ``retrain_mid`` the training lies at block 168 or 100, and a false detection of block 40 over blocks without a training is reported at block 90 with its own peak at block 142. rk_sync drops it at block 218 or 150 and reports the training in the same cycle. The drop meets the false estimate in its correlation (``retrain`` at full width and ``retrain_mid`` at reduced width), in its angle (``retrain_mid`` at full width) and while its weights wait for their write block (``retrain`` at reduced width). Without the abort the path would stay busy until block 615 and refuse the training. You run a case with ``scripts/run_test.sh dv/unit/hest 16 4 [CASE]`` or ``160 1``. ``make test`` runs ``f119_o0``, ``f48_o2``, ``f100_o4``, ``drop``, ``retrain``, ``retrain_mid`` and ``report_miss`` in the reduced build and ``blind_swap``, ``turn`` and ``converged`` in both builds, and ``make full`` runs the others at full width and ``ring`` in both builds. At full width the turn of ``turn`` is written back 5 cycles ahead of block ``r + P_H - 8``.
+.. csv-table::
+   :header: Case, Window results, Outcome
+
+   ``converged``, "Lock in the slot that the write block reads, from block ``r + P_H - 21``", Refused at block 608 and the search off
+   ``converged_early``, "Lock in slot 1 over blocks 140 to 299, read from block 224", Refused at block 224 and the search off
+   ``converged_before``, "Lock in slot 2 over blocks 20 to 59, read before the report", "Refused at block 91, the first after the report, and the search off"
+   ``fell_late``, "Fall in slot 2 from block 531, read from block 544", "Dropped at block 544, inside the hold, and the search on"
+   ``fell_first``, "Fall in slot 1 from block 211, read from block 224 (``r + 184``)", "Dropped at block 264 (``r + 224``) and the search on"
+   ``fell_early``, "Falls in slot 3 over blocks 0 to 263 and in slot 0 over blocks 77 to 335, read only before block ``r + 224``", "Ignored, so the swap and every check of the default case hold"
+   ``fell_refused``, "Lock and fall in slot 2 from block 531, which rk_upd_carrier never gives together", Refused at block 544 and the search off
+
+The case ``ring`` checks the H ring alone. Blocks arrive with random gaps, reads at distances up to the worst report latency must return the stored spectra in time order, and reads beyond the ring must miss. The cases ``f0_o0`` to ``f119_o4`` set ``frame_sym`` to 0, 48, 100 or 119 and the offset to 0, 2 or 4 GHz, so the three tables of the fit are all used, and the default case is ``frame_sym`` 48 at 2 GHz. In ``retrain`` and ``retrain_mid`` the training lies at block 168 or 100, and a false detection of block 40 over blocks without a training is reported at block 90 with its own peak at block 142. rk_sync drops it at block 218 or 150 and reports the training in the same cycle. The drop meets the false estimate in its correlation (``retrain`` at full width and ``retrain_mid`` at reduced width), in its angle (``retrain_mid`` at full width) and while its weights wait for their write block (``retrain`` at reduced width). Without the abort the path would stay busy until block 615 and refuse the training. You run a case with ``scripts/run_test.sh dv/unit/hest 16 4 [CASE]`` or ``160 1``. ``make test`` runs ``f119_o0``, ``f48_o2``, ``f100_o4``, ``drop``, ``retrain``, ``retrain_mid`` and ``report_miss`` in the reduced build and ``blind_swap``, ``turn`` and the cases of the window results in both builds, and ``make full`` runs the others at full width and ``ring`` in both builds. At full width the turn of ``turn`` is written back 5 cycles ahead of block ``r + P_H - 8``.

@@ -94,8 +94,8 @@ def main():
     if params["phase_missing"] >= 0:
         print("check: missing report case, checked in the testbench")
         return
-    if params.get("converged"):
-        print("check: estimate refused under the update lock, checked in the testbench")
+    if params.get("window_end"):
+        print("check: estimate ended on the window reads, checked in the testbench")
         return
     failures = []
 

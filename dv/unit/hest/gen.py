@@ -51,31 +51,92 @@ for sym in (0, 48, 100, 119):
 CASES["blind_swap"] = (48, 2e9, 0, 0)
 BLIND_SWAP_CASES = ("blind_swap",)
 
-# Update lock results of rk_upd_carrier: the slot that is locked and the blocks from and before which it
-# is. In "converged" the result of the window of tag r + P_H - 168 arrives 13 blocks ahead of the write
-# block, which is the first block to read it. In "converged_early" a window read around block r + 200 is
-# locked and released again, and in "converged_before" the lock is seen and released before the report.
-# Every other case keeps every window unlocked.
+# Update lock results and fall bits of rk_upd_carrier, by case: (kind, slot, first block, block after the last).
+# A window result reaches its slot at the latest 13 blocks before the first block that reads it, and keeps it
+# until the slot is written again 64 tags later. In "converged" the window of tag r + P_H - 168 locks, first
+# read at the write block. In "converged_early" a window read around block r + 200 is locked and released
+# again, and in "converged_before" the lock is seen and released before the report. "fell_late" reads a fall
+# in the hold range, "fell_first" reads one from block r + 184 but may act on it only from r + 224, and
+# "fell_early" reads falls only before r + 224, including a window that is read before the training is
+# reported. "fell_refused" shows a lock and a fall in the same slot, which rk_upd_carrier never gives, so
+# that the refusal and the drop fall on one block. Every other case keeps every window unlocked.
 WRITE_BLOCK = REF_TAG + EFFECT - 8
-LOCKS = {
-    "converged": (((WRITE_BLOCK - upd.HEST_LOCK_DELAY) % 256) // 64, WRITE_BLOCK - 13, 1 << 20),
-    "converged_early": (1, 140, 300),
-    "converged_before": (2, 20, 60),
+LAST_BLOCK = REF_TAG + EFFECT + 144
+WINDOWS = {
+    "converged": [("lock", ((WRITE_BLOCK - upd.HEST_LOCK_DELAY) % 256) // 64, WRITE_BLOCK - 13, LAST_BLOCK)],
+    "converged_early": [("lock", 1, 140, 300)],
+    "converged_before": [("lock", 2, 20, 60)],
+    "fell_late": [("fall", 2, 531, LAST_BLOCK)],
+    "fell_first": [("fall", 1, 211, LAST_BLOCK)],
+    "fell_early": [("fall", 3, 0, 264), ("fall", 0, 77, 336)],
+    "fell_refused": [("lock", 2, 531, LAST_BLOCK), ("fall", 2, 531, LAST_BLOCK)],
 }
-for name in LOCKS:
+for name in WINDOWS:
     CASES[name] = (48, 2e9, 0, 0)
 
+# A second report after the estimate has ended, and its det_drop, show whether the search started again
+PROBE_REPORT = REF_TAG + EFFECT + 8
+PROBE_DROP = REF_TAG + EFFECT + 24
 
-def refusal_block(report_block, write_block, lock):
-    """First block after the report whose start sees a window locked since reset, or None."""
-    slot, first, last = lock
+
+def window_bits(case, block):
+    """Lock and fall bits of the four slots at one block."""
+    bits = {"lock": 0, "fall": 0}
+    for kind, slot, first, last in WINDOWS.get(case, []):
+        if first <= block < last:
+            bits[kind] |= 1 << slot
+    return bits["lock"], bits["fall"]
+
+
+def rule_end(case, ref_tag, report_block):
+    """Block and kind of the end of the estimate by the window reads, or (None, None) when it reaches its write."""
     seen = False
-    for block in range(write_block + 1):
-        read = ((block - upd.HEST_LOCK_DELAY) % 256) // 64
-        seen = seen or (read == slot and first <= block < last)
-        if seen and block > report_block:
-            return block
-    return None
+    for block in range(ref_tag + EFFECT - 7):
+        lock, fall = window_bits(case, block)
+        slot = ((block - upd.HEST_LOCK_DELAY) % 256) // 64
+        seen = seen or bool(lock >> slot & 1)
+        if block <= report_block:
+            continue
+        if seen:
+            return block, "refused"
+        if block - ref_tag >= upd.HEST_FALL_FROM and fall >> slot & 1:
+            return block, "dropped"
+    return None, None
+
+
+class WriteReached(Exception):
+    pass
+
+
+def model_end(case, ref_tag, report_block):
+    """The same from rk_model.upd, stepped over the blocks with only its window reads, with the hold of every block
+    and whether the search is on after the estimate."""
+    model = upd.Upd()
+    model.timing_turn = False
+    model.search = False
+    model.estimate = {"ref": ref_tag, "count": None, "h": (), "drop": False, "drop_event": False, "sym": 48,
+                      "spectra": [], "wait": False, "phase": 0}
+    end, kind, holds = None, None, {}
+
+    def reach_write():
+        raise WriteReached
+
+    for block in range(ref_tag + EFFECT):
+        lock, fall = window_bits(case, block)
+        model.update_lock.results = [bool(lock >> slot & 1) for slot in range(4)]
+        model.update_lock.falls = [bool(fall >> slot & 1) for slot in range(4)]
+        if model.update_lock.converged(block):
+            model.link_locked = True
+        if block <= report_block:
+            continue
+        out = {"hest_drop": False, "hest_refuse": False}
+        try:
+            holds[block] = model._hest_step(block % 256, False, reach_write, out)
+        except WriteReached:
+            return None, None, holds, None
+        if out["hest_drop"] and end is None:
+            end, kind = block, "refused" if out["hest_refuse"] else "dropped"
+    return end, kind, holds, model.search
 
 
 def main():
@@ -118,23 +179,42 @@ def main():
                   "ref_tag": ref_tag, "first_block": ref_tag - 2,
                   "report_distance": REPORT_DISTANCE, "drop_distance": drop_distance,
                   "peak": peak, "peak_distance": PEAK_DISTANCE, "false_back": false_back,
-                  "blind_swap": int(args.case in BLIND_SWAP_CASES),
-                  "converged": int(args.case in LOCKS)}
+                  "blind_swap": int(args.case in BLIND_SWAP_CASES)}
 
-        # Block at which the estimate ends with a drop, or -1 when it swaps
-        lock = LOCKS.get(args.case, (0, 0, 0))
+        # Block at which the estimate ends with a drop, or -1 when it swaps. The window reads take the block
+        # from the rule and from the model, which must agree.
+        report_block = ref_tag + REPORT_DISTANCE
         end_block = -1
-        if args.case in LOCKS:
-            end_block = refusal_block(ref_tag + REPORT_DISTANCE, ref_tag + EFFECT - 8, lock)
-            if end_block is None:
-                raise SystemExit(f"gen: case {args.case} reads no locked window before its write block")
+        window_end, refused, restart = 0, 0, -1
+        if args.case in WINDOWS:
+            end, kind = rule_end(args.case, ref_tag, report_block)
+            model_block, model_kind, holds, search = model_end(args.case, ref_tag, report_block)
+            print(f"gen: window reads end the estimate at block {end} ({kind}), model {model_block} ({model_kind})")
+            if (end, kind) != (model_block, model_kind):
+                raise SystemExit("gen: the rule and rk_model.upd end the estimate differently")
+            for block, hold in holds.items():
+                expect = block >= ref_tag + EFFECT - 127 and (end is None or block < end)
+                if hold != expect:
+                    raise SystemExit(f"gen: model hold {hold} at block {block}, rule {expect}")
+            if end is not None:
+                end_block, window_end, refused = end, 1, int(kind == "refused")
+                restart = int(search)
+                print(f"gen: search {'on' if search else 'off'} after block {ref_tag + EFFECT - 1}, "
+                      f"probe report at block {PROBE_REPORT}, det_drop at {PROBE_DROP}")
         elif false_back:
             end_block = ref_tag - false_back + drop_distance
         elif drop_distance:
             end_block = ref_tag + drop_distance
         elif args.case in PHASES and PHASES[args.case][2] is not None:
             end_block = ref_tag + EFFECT - 8
-        params.update({"lock": lock, "end_block": end_block})
+        params.update({"window_end": window_end, "refused": refused, "restart": restart,
+                       "end_block": end_block})
+
+        # Lock and fall bits of every block, one line of two hex digits each: fall bits, then lock bits
+        with open(os.path.join(args.out, "windows.hex"), "w") as handle:
+            for block in range(ref_tag + EFFECT + 145):
+                lock, fall = window_bits(args.case, block)
+                handle.write(f"{fall:x}{lock:x}\n")
 
         # Report the timing phase of every block, and the advance that the weights must take
         base, slope, missing = PHASES.get(args.case, (PHASE_BASE, 0, None))
@@ -150,10 +230,11 @@ def main():
         print(f"gen: wrote {STORED_BLOCKS} blocks from tag {ref_tag - 2}")
         if params["blind_swap"]:
             print(f"gen: blind swap at block {ref_tag + hest.EP_HEST - 8}")
-        if params["converged"]:
-            last = "on" if lock[2] > ref_tag + EFFECT else f"to {lock[2] - 1}"
-            print(f"gen: update lock result {lock[0]} locked from block {lock[1]} {last}, "
-                  f"estimate refused at block {end_block}")
+        for kind, slot, first, last in WINDOWS.get(args.case, []):
+            last = "on" if last >= LAST_BLOCK else f"to {last - 1}"
+            print(f"gen: {kind} bit of window slot {slot} from block {first} {last}")
+        if window_end:
+            print(f"gen: estimate {'refused' if refused else 'dropped'} at block {end_block}")
         elif end_block >= 0 and not false_back:
             print(f"gen: estimate dropped at block {end_block}")
         if false_back:
@@ -167,10 +248,10 @@ def main():
                      f"{REPORT_DISTANCE} {params.get('drop_distance', 0)} "
                      f"{params.get('peak', (0, 0))[0]} {params.get('peak', (0, 0))[1]} "
                      f"{params.get('peak_distance', 0)} {params.get('false_back', 0)} {FALSE_SYM} "
-                     f"{params.get('blind_swap', 0)} {params.get('converged', 0)} "
+                     f"{params.get('blind_swap', 0)} {params.get('window_end', 0)} {params.get('refused', 0)} "
+                     f"{params.get('restart', -1)} {PROBE_REPORT} {PROBE_DROP} "
                      f"{params.get('phase_base', 0)} {params.get('phase_slope', 0)} "
                      f"{params.get('phase_missing', -1)} {REPORT_LAG} "
-                     f"{' '.join(str(item) for item in params.get('lock', (0, 0, 0)))} "
                      f"{params.get('end_block', -1)}\n")
 
 

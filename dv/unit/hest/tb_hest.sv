@@ -68,6 +68,7 @@ module tb_hest #(
   reg [1:0] p_beat;
   reg frame_lock;
   reg [3:0] lock_results;
+  reg [3:0] fell_results;
   reg det_valid;
   reg [6:0] det_sym;
   reg [7:0] det_tag;
@@ -126,6 +127,7 @@ module tb_hest #(
       .p_beat       (p_beat),
       .frame_lock   (frame_lock),
       .lock_results (lock_results),
+      .fell_results (fell_results),
       .det_valid    (det_valid),
       .det_sym      (det_sym),
       .det_tag      (det_tag),
@@ -240,10 +242,12 @@ module tb_hest #(
   integer window_cycle;
   int report_block_q[$];
   int report_cycle_q[$];
-  integer converged;
-  integer lock_slot;
-  integer lock_from;
-  integer lock_to;
+  integer window_end;
+  integer refused;
+  integer restart;
+  integer probe_report;
+  integer probe_drop;
+  integer probe_drops;
   integer end_block;
   integer hold_start;
   integer hold_stop;
@@ -266,6 +270,7 @@ module tb_hest #(
   integer flag_file;
   integer swap_tag;
   reg [55:0] cd_mem[0:STORED_BLOCKS*256-1];
+  reg [7:0] window_mem[0:1023];
   string out_dir;
 
   always @(posedge clk) begin
@@ -307,10 +312,15 @@ module tb_hest #(
       clock_count = clock_count + 1;
       if (cd_valid && cd_beat == 2'd0) block_cycle = clock_count;
       if (cd_valid && cd_beat == 2'd0 && block_count == end_block) end_cycle = clock_count;
-      if (drop) begin
+      if (drop && restart >= 0 && block_count >= probe_report) begin
+        probe_drops = probe_drops + 1;
+        $display("tb_hest: second estimate dropped at block %0d", block_count);
+      end else if (drop) begin
         drop_count = drop_count + 1;
-        drop_block = block_count;
-        drop_cycle = clock_count;
+        if (drop_count == 1) begin
+          drop_block = block_count;
+          drop_cycle = clock_count;
+        end
         if (end_cycle >= 0) begin
           $display("tb_hest: estimate dropped %0d cycles after beat 0 of block %0d", clock_count - end_cycle,
                    end_block);
@@ -587,6 +597,7 @@ module tb_hest #(
     integer last_block;
     begin
       $readmemh({out_dir, "/cd.hex"}, cd_mem);
+      $readmemh({out_dir, "/windows.hex"}, window_mem);
       h_file = $fopen({out_dir, "/h.txt"}, "w");
       w_file = $fopen({out_dir, "/w.txt"}, "w");
       last_block = ref_tag + EST_BLOCKS;
@@ -616,10 +627,8 @@ module tb_hest #(
           p_valid = 1'b1;
           p_beat  = beat[1:0];
 
-          // Change a window result only with beat 0, as rk_upd_carrier presents it per block
-          if (beat == 0) begin
-            lock_results = (block_count >= lock_from && block_count < lock_to) ? 4'b0001 << lock_slot : 4'd0;
-          end
+          // Change the window results and fall bits only with beat 0, as rk_upd_carrier presents them per block
+          if (beat == 0) {fell_results, lock_results} = window_mem[block_count];
           det_valid = beat == 0 && block_count == ref_tag + report_distance;
           det_drop = beat == 0 && drop_distance > 0 && block_count == drop_base + drop_distance;
           if (det_valid) begin
@@ -627,6 +636,14 @@ module tb_hest #(
             det_tag = ref_tag[7:0];
             recording = 1'b1;
           end
+
+          // Report again after the estimate has ended, and withdraw that report
+          if (restart >= 0 && beat == 0 && block_count == probe_report) begin
+            det_valid = 1'b1;
+            det_sym = est_sym[6:0];
+            det_tag = 8'(probe_report - report_distance);
+          end
+          if (restart >= 0 && beat == 0 && block_count == probe_drop) det_drop = 1'b1;
 
           // Report a false detection over blocks without a training, and its own peak
           if (false_back > 0 && beat == 0 && block_count == false_tag + report_distance) begin
@@ -685,16 +702,22 @@ module tb_hest #(
                drop_block, end_block);
       end
 
-      // A link that has locked keeps its blind weights, so the estimate ends without a swap
-      if (converged != 0) begin
-        if (drop_count != 1) $fatal(1, "tb_hest: %0d drops under the update lock, expected 1", drop_count);
+      // A locked window or a fall of frame lock ends the estimate without a swap
+      if (window_end != 0) begin
+        if (drop_count != 1) $fatal(1, "tb_hest: %0d drops on the window reads, expected 1", drop_count);
         if (swap_count != 0 || w_count != 0 || flag_count != 0) begin
-          $fatal(1, "tb_hest: refused estimate made %0d swaps, %0d writes and %0d flags", swap_count,
-                 w_count, flag_count);
+          $fatal(1, "tb_hest: estimate ended on the window reads made %0d swaps, %0d writes and %0d flags",
+                 swap_count, w_count, flag_count);
         end
-        if (hold) $fatal(1, "tb_hest: blind snapshots still held after the refusal");
-        $display("PASS tb_hest: estimate refused at block %0d on window result %0d, no write and no swap",
-                 end_block, lock_slot);
+        if (hold) $fatal(1, "tb_hest: blind snapshots still held after the estimate ended");
+
+        // Only a drop starts the search again, so only then is the second report taken
+        if (probe_drops != restart) begin
+          $fatal(1, "tb_hest: %0d hest_drop on the det_drop of block %0d, expected %0d (search %s)", probe_drops,
+                 probe_drop, restart, restart ? "on" : "off");
+        end
+        $display("PASS tb_hest: estimate %s at block %0d, no write and no swap, search %s after block %0d",
+                 refused ? "refused" : "dropped", end_block, restart ? "on" : "off", ref_tag + EFFECT - 1);
       end else if ((drop_distance > 0 && false_back == 0) || phase_missing >= 0) begin
         if (drop_count != 1) $fatal(1, "tb_hest: %0d drops, expected 1", drop_count);
         if (swap_count != 0 || w_count != 0) begin
@@ -763,11 +786,11 @@ module tb_hest #(
     if (!$value$plusargs("out=%s", out_dir)) out_dir = ".";
     params = $fopen({out_dir, "/params.txt"}, "r");
     if (params == 0) $fatal(1, "tb_hest: no params.txt in %s", out_dir);
-    status = $fscanf(params, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", mode,
+    status = $fscanf(params, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", mode,
                      est_sym, est_word, ref_tag, first_block, report_distance, drop_distance, peak_re,
-                     peak_im, peak_distance, false_back, false_sym, blind_flag, converged, phase_base,
-                     phase_slope, phase_missing, report_lag, lock_slot, lock_from, lock_to, end_block);
-    if (status != 22) $fatal(1, "tb_hest: params.txt has %0d fields", status);
+                     peak_im, peak_distance, false_back, false_sym, blind_flag, window_end, refused, restart,
+                     probe_report, probe_drop, phase_base, phase_slope, phase_missing, report_lag, end_block);
+    if (status != 23) $fatal(1, "tb_hest: params.txt has %0d fields", status);
     blind_swap = blind_flag != 0;
     $fclose(params);
 
@@ -782,6 +805,8 @@ module tb_hest #(
 
     // Leave every window unlocked until the estimate blocks set one
     lock_results = 4'd0;
+    fell_results = 4'd0;
+    probe_drops = 0;
     hold_start = ref_tag + EFFECT - 127;
     hold_stop = ref_tag + EFFECT - 1;
     hold_end = (end_block >= 0 && false_back == 0) ? end_block : hold_stop + 1;
