@@ -16,7 +16,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - With an identity channel and a roll-off of 0.1, inverting every bin alone doubles the signal after the 4/3 fold in about 19 of 192 bins (a signal-to-error ratio near 10 dB), and noise-only bins get huge weights.
      - Serious
      - Unfolded bins take H^-1. A fold pair takes c H^-1 and (1 - c) H^-1 with c = P/(P + P'), so the folded sum is exactly I. A flagged bin with an unflagged partner gets zero weight.
-     - The combination is built in rk_upd_hest_comb, and ``dv/unit/hest`` checks W·H within 2^-9 of identity on unfolded bins and folded sums (cases ``f119_o0`` and ``f48_o2`` in ``make test``). rk_upd runs the H path when ``UPD_CFG.HEST_EN`` is set. The per-bin bound of rk_cdiv is covered by ``make unit-cdiv``. The top-level ``pdl_fold`` (10 dB of polarization-dependent loss, ``make test``) reads the weights after the training-derived swap. On the merged RTL all 1,024 equal the bank of the model's estimate swapped in before the read, 57 fold pairs have exactly one flagged bin, their folded sums with the model's H lie within 1.43 x 2^-12 of the identity, and ``CNT_SINGULAR`` (57) and ``CNT_SWAP_TRAIN`` (1) equal the model. The model runs on past the read with adaptation on and forms a second estimate at block 1924, so the check takes the estimates swapped in up to the last compared block.
+     - The combination is built in rk_upd_hest_comb, and ``dv/unit/hest`` checks W·H within 2^-9 of identity on unfolded bins and folded sums (cases ``f119_o0`` and ``f48_o2`` in ``make test``). rk_upd runs the H path when ``UPD_CFG.HEST_EN`` is set. The per-bin bound of rk_cdiv is covered by ``make unit-cdiv``. The top-level ``pdl_fold`` (DP-16QAM under 10 dB of polarization-dependent loss, ``make test``) reads the weights after the training-derived swap. In the reduced build all 1,024 equal the bank of the model's estimate swapped in at block 780, 56 fold pairs have exactly one flagged bin, their folded sums with the model's H lie within 1.83 x 2^-12 of the identity, and ``CNT_SINGULAR`` (56) and ``CNT_SWAP_TRAIN`` (1) equal the model. The model runs on past the read with adaptation on and forms a second estimate at block 1796, so the check takes the estimates swapped in up to the last compared block.
    * - DR-2
      - At a 2 GHz offset the training is shifted six bins, a block window holds the whole training only for some frame offsets and then gives rank 1 per bin, and the first 96 samples of a window are circular wrap.
      - Serious
@@ -136,7 +136,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - Under high polarization-dependent loss the weaker bin of a fold pair is flagged first. If its partner keeps its own share P'/(P + P'), the folded sum is about 0.66 I, far outside the 2^-9 bound.
      - Moderate
      - A flagged bin takes zero weight and its unflagged partner takes the whole weight (c = 1 on the partner), so the folded sum stays the identity.
-     - rk_upd_hest_comb and ``rk_model.hest`` apply the rule, and ``dv/unit/hest`` checks the folded sum of every pair with one flagged bin within 2^-9 of the identity, and fails when a case has no such pair. In ``f119_o0`` and ``f48_o2`` (both builds) 56 and 55 pairs have one bin flagged, because the roll-off leaves the outer bin of the pair without signal, and their folded sums lie within 0.20 x 2^-9. At the top level ``pdl_fold`` (10 dB of polarization-dependent loss, ``make test``) reads the weights after the training-derived swap. Its training of block 588 is left out under ``SYNC_CFG.MISS_LIMIT`` 1, so frame lock falls in the window that the write block reads, the update lock does not hold there and the swap is taken (``doc/upd.rst``). On the merged RTL 57 fold pairs have one flagged bin, and their folded sums lie within 1.43 x 2^-12 of the identity.
+     - rk_upd_hest_comb and ``rk_model.hest`` apply the rule, and ``dv/unit/hest`` checks the folded sum of every pair with one flagged bin within 2^-9 of the identity, and fails when a case has no such pair. In ``f119_o0`` and ``f48_o2`` (both builds) 56 and 55 pairs have one bin flagged, because the roll-off leaves the outer bin of the pair without signal, and their folded sums lie within 0.20 x 2^-9. At the top level ``pdl_fold`` (DP-16QAM under 10 dB of polarization-dependent loss, ``make test``) reads the weights after the training-derived swap. Its blind equalizer does not converge, while the QPSK training holds confirmed frame lock from the training to past the write block, so no update lock window locks, no fall is seen and the swap is taken (``doc/upd.rst``). 56 fold pairs have one flagged bin, and their folded sums lie within 1.83 x 2^-12 of the identity.
    * - DR-26
      - With the search opened at the preset's effect point, the weights still at the identity and the polarization at 45 degrees, the best of the four per-output correlations of 239 sign-reduced products reaches only 0.50 to 0.55 N on average (1st percentile 0.41 to 0.45 N). A threshold of 0.41 N passes random data about 1.2e-4 times per frame and 0.35 N 2.7e-2 times, and a higher one misses the training until the equalizer has converged.
      - Serious

@@ -761,7 +761,7 @@ The study does not run a timing loop, so a line at ±200 ppm and a loop that is 
 Status of the H path
 ^^^^^^^^^^^^^^^^^^^^
 
-The H path is built as ``rk_upd_hest`` with the ring (``rk_upd_ring``, ``rk_upd_turn``, ``rk_ram``), the correlation (``rk_upd_hest_corr``), the least-squares fit (``rk_upd_hest_fit``), the forward step (``rk_upd_hest_fwd``), the combination (``rk_upd_hest_comb``) and the timing turn (``rk_upd_hest_advance``), and rk_upd instantiates it with its own 256-point module. rk_rx passes the timing phase report of rk_tr (``rk_tr_report``) to it. Its unit test passes in both builds with every ``H`` and weight equal to the model, with a turn of zero and with one that is not (see the H path unit test). In the reduced build ``make top-hest_acq`` gives every LLR equal to the model with the turn. The refusal of an estimate on converged blind weights reads the window results of ``rk_upd_carrier`` (``lock_results``) in ``rk_upd_hest``. In ``rk_model.upd`` the flag is ``Upd.link_locked``, set from ``UpdateLock.converged`` in every call of ``Upd.process``, and a refusal sets ``hest_refuse`` in the block result. The model keeps the fall bits in ``UpdateLock.falls``, and ``Upd`` drops an estimate on ``UpdateLock.fell``. ``rk_upd_carrier`` keeps the fall bits beside the window results (``fell_results``), and ``rk_upd_hest`` reads them from the slot of the lock read. The model counts an estimate from the block after the one whose rk_sync step gave the report, without the report latency of the hardware. An estimate on a link that locked before its report is therefore refused in the model up to that latency ahead of the RTL. Unless ``freeze`` rises within those blocks, the outcome of every estimate and every snapshot are still the same in both, because the hold starts at block ``r + P_H - 127``, far beyond the report latency. ``rk_float`` does not run the H path. The top-level cases ``hest_swap_clean``, ``hest_swap_pdl`` and ``hest_acq`` have not been run with the flag. ``pdl_fold`` is the top-level case that takes a training-derived swap, so its stimulus must keep every update lock window unlocked from the reset to its write block and the confirmed frame lock from falling between its training and the end of the window that the write block reads. After a refusal the search stays off until frame lock falls.
+The H path is built as ``rk_upd_hest`` with the ring (``rk_upd_ring``, ``rk_upd_turn``, ``rk_ram``), the correlation (``rk_upd_hest_corr``), the least-squares fit (``rk_upd_hest_fit``), the forward step (``rk_upd_hest_fwd``), the combination (``rk_upd_hest_comb``) and the timing turn (``rk_upd_hest_advance``), and rk_upd instantiates it with its own 256-point module. rk_rx passes the timing phase report of rk_tr (``rk_tr_report``) to it. Its unit test passes in both builds with every ``H`` and weight equal to the model, with a turn of zero and with one that is not (see the H path unit test). In the reduced build ``make top-hest_acq`` gives every LLR equal to the model with the turn. The refusal of an estimate on converged blind weights reads the window results of ``rk_upd_carrier`` (``lock_results``) in ``rk_upd_hest``. In ``rk_model.upd`` the flag is ``Upd.link_locked``, set from ``UpdateLock.converged`` in every call of ``Upd.process``, and a refusal sets ``hest_refuse`` in the block result. The model keeps the fall bits in ``UpdateLock.falls``, and ``Upd`` drops an estimate on ``UpdateLock.fell``. ``rk_upd_carrier`` keeps the fall bits beside the window results (``fell_results``), and ``rk_upd_hest`` reads them from the slot of the lock read. The model counts an estimate from the block after the one whose rk_sync step gave the report, without the report latency of the hardware. An estimate on a link that locked before its report is therefore refused in the model up to that latency ahead of the RTL. Unless ``freeze`` rises within those blocks, the outcome of every estimate and every snapshot are still the same in both, because the hold starts at block ``r + P_H - 127``, far beyond the report latency. ``rk_float`` does not run the H path. In the reduced build ``hest_swap_clean``, ``hest_swap_pdl``, ``hest_acq`` and ``hest_swap_miss`` give every LLR equal to the model (``make top-hest_swap_clean`` and the others). The first three refuse their estimates at blocks 544, 480 and 480, and ``hest_swap_miss`` drops the estimate of training block 89 at block 480, because the confirmed frame lock fell at its missing training (block 347), and takes no swap. ``pdl_fold`` is the top-level case that takes a training-derived swap. It sends DP-16QAM at 13.9 dB under 10 dB of PDL, on which the blind equalizer does not converge (42 to 77 pilot bit errors per polarization in every window under confirmed lock), while the QPSK training holds confirmed frame lock from block 359 past the write block (772). No window locks and no fall is seen, so the estimate of training block 204 is swapped in at block 780. The swap does not rescue that line. In the model it leaves the outputs exchanged at a BER near 0.3, the next three trainings are missed, and frame lock falls at block 1127. After a refusal the search stays off until frame lock falls.
 
 ``rk_model.tr`` forms the timing phase report, ``rk_model.upd`` keeps the reports of the last 64 blocks and ``rk_model.hest.new_weights`` turns the weights by their difference. The chain runs with the turn switched on (``upd.HEST_TIMING_TURN``), as the RTL builds it. ``make model-test`` checks the report against the Godard phase and the turn against its float form.
 

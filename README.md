@@ -43,7 +43,7 @@ Rockford-DSP is the receive DSP of a pluggable coherent transceiver. The block `
 - Blind adaptation of the equalizer weights and the polarization tracker on a constant-modulus or, in DP-16QAM, a radius-directed error (`UPD_CFG.ERR_MODE`). The tracker is a second-order loop: a rate matrix, fed by a step 2^-8 of the proportional one, is added every block, so a rotation at constant speed leaves no steady lag, and its leak pulls the matrix toward the nearest unitary matrix rather than toward identity (doc/mimo.rst). In DP-16QAM the tracker keeps only the rotation part of its update and leaves the gain to the weights.
 - Under the confirmed frame lock the weight update takes its error from rk_cpr's corrected symbols ahead of the slip delay line, turned back by the carrier phase: the known symbol on training and pilots, and in `UPD_CFG.ERR_MODE` 2 the decision-directed error under an update lock judged over 64-block windows. Such an update takes effect 168 blocks after its snapshot instead of 120, and a skip rule keeps the updates of both routes in snapshot order.
 - Carrier slips corrected from the block where they started. Each pilot group is decided on pilots turned by the slips already decided but not yet applied, so a second slip is caught by its own group. Every decision takes effect at its own block 32 blocks after the one it was decided on, in order, so the slip stage, the unwrap and the line fix use the same offset for every block in both builds. The corrected symbols pass a 28-block delay line, and a step is counted once with at most one damaged block in the unit tests.
-- H estimation from the first detected training inside rk_upd (`UPD_CFG.HEST_EN`, off after reset), by a least-squares fit over the lags -4 to 4 against the known correlation of the training (`rk_upd_hest_fit`, table from `scripts/gen_upd_hest_fit.py`), with the polarization tracker preset on the swap to the turn it followed since the training, in the frame of the blind response that rk_sync measures with the peak of every first detection (doc/mimo.rst). A drop report frees the H path at once for the next training. A bin whose inversion is flagged copies its active entry, and its fold partner takes the whole weight, so the folded sum stays the identity. An estimate whose write block finds the update lock held (window of tag `r + 408`) is refused, so converged blind weights are never replaced, and the search then waits for frame lock to fall.
+- H estimation from the first detected training inside rk_upd (`UPD_CFG.HEST_EN`, off after reset), by a least-squares fit over the lags -4 to 4 against the known correlation of the training (`rk_upd_hest_fit`, table from `scripts/gen_upd_hest_fit.py`), with the polarization tracker preset on the swap to the turn it followed since the training, in the frame of the blind response that rk_sync measures with the peak of every first detection (doc/mimo.rst). A drop report frees the H path at once for the next training. A bin whose inversion is flagged copies its active entry, and its fold partner takes the whole weight, so the folded sum stays the identity. Once any update lock window has locked since reset, every estimate is refused at its first block, and an estimate whose confirmed frame lock falls between its training and the window that its write block reads (tag `r + 408`) is dropped, so converged blind weights are never replaced, also after a missed training, a loss of signal or a burst has taken the lock of a window away. After a refusal the search waits for frame lock to fall.
 - A training found on the crossed outputs counts as the first detection and exchanges the rows of the polarization tracker 32 blocks later (`RK_EP_EXCHANGE`), so a blind equalizer that settled with the polarizations exchanged still reaches frame lock.
 - A timing loop that was tracking when a loss of signal began resumes on its held state when the signal returns.
 - Hand-written Verilog-2005, about 28,900 lines in `rtl/`, every multiplier registered on both sides, all storage in flip-flops. The slip delay line of rk_cpr, the delay line of rk_sync, the H ring and the gradient store of rk_upd and the matrix store of the tracker preset sit behind the RAM wrapper `rk_ram`, whose flip-flop array a read-first memory macro can replace.
@@ -106,8 +106,8 @@ All figures were measured with the fixed seeds of the tests, in the reduced buil
 | Update error modes (`UPD_CFG.ERR_MODE`), on this RTL | constant-modulus and radius-directed errors on the tracker route. Under the confirmed frame lock the carrier route takes the known-symbol error on training and pilots and, in code 2 under the update lock, the decision-directed error, from rk_cpr's corrected symbols turned back by the carrier phase (doc/upd.rst). The unit cases `carrier`, `decision`, `decision_qam16` and `switch` pass in both builds with every update and swap equal to the model. `dd_qpsk`, `dd_route_16qam`, `dd_route_los` (a loss of signal that ends the update lock and brings back the blind error on its tag) and `err_commit` pass with every LLR equal to the model | every update equal to the model | `make test` (`upd.*`, `top.dd_qpsk`, `dd_route_16qam`, `dd_route_los`, `err_commit`) |
 | Performance monitor and tap readout | every LLR, `MON_*` register and pilot error counter equal to the model, `MON_SNR` within 1.5 dB of the channel on 9 and 12 dB channels. In `tap_read` every CD coefficient, the tracker matrix and all 1,024 weights equal the model (it fails on its quarter turns, known issue) | SNR within 1.5 dB (doc/ctl.rst), taps equal to the model | `make test` (`top.mon_snr9`, `mon_snr12`, `tap_read`) |
 | Polarization on each output, every block at its best quarter turn, and the quarter turn of every block under confirmed frame lock (doc/specification.rst) | own polarization 0.016 to 0.022, the other one 0.46 to 0.48 in the acquisition cases of this RTL. A self-test shows that exchanged outputs fail and quarter turns on half the blocks pass | own below 0.25 and below the other, at most two wrong blocks per counted slip | `make test` (model test `test_polcheck.py` and every top-level case) |
-| Training-derived swap on converged blind weights, static line 248 ppm slow, clean (Es/N0 12 dB) and with 10 dB of PDL (14 dB) | the update lock refuses both estimates at block 654. From there every 64-block window reads a BER of 0 to 6.1e-4 (clean, reference 3.7e-4 and 3.0e-4) and 0 to 6.6e-5 (PDL, reference 3.4e-5 and 3.3e-5), the decision error power of every later window is 0.76 to 0.92 and 0.75 to 0.89 times that before, no lock falls and `CNT_SWAP_TRAIN` is 0. Every LLR equal to the model | every window within 3 Poisson deviations of the reference BER, error power within 1.03 times, no fall of frame or equalizer lock | `make test` (`top.hest_swap_clean`, `top.hest_swap_pdl`) |
-| Near-singular H under 10 dB of polarization-dependent loss, weights read after the training-derived swap. The training of block 588 is left out under `SYNC_CFG.MISS_LIMIT` 1, so frame lock falls in the window that the write block reads and the swap is taken | all 1,024 weights equal to the model's estimate, every fold pair with one flagged bin within 2^-9 of identity, `CNT_SINGULAR` and `CNT_SWAP_TRAIN` equal to the model | W·H within 2^-9 of identity | `make test` (`top.pdl_fold`) |
+| Training-derived swap on converged blind weights, static line 248 ppm slow, clean (Es/N0 12 dB) and with 10 dB of PDL (14 dB), and a line with 10 dB of PDL whose second training is sent as random symbols under `SYNC_CFG.MISS_LIMIT` 1 (`hest_swap_miss`: DP-QPSK 14 dB, 76 ppm slow) | every LLR equal to the model. The estimates of the static lines are refused at blocks 544 (clean) and 480 (PDL), before their write block (654). From there every 64-block window reads a BER of 0 to 4.6e-4 (clean, reference 2.7e-4 and 2.3e-4) and 0 to 6.6e-5 (PDL), the decision error power of every later window is 0.77 to 0.90 and 0.78 to 0.88 times that before, no lock falls and `CNT_SWAP_TRAIN` is 0. In `hest_swap_miss` frame lock falls once at the missing training (block 347), the estimate of training block 89 is dropped at block 480 because that fall lies in the window read there, frame lock returns at block 500 and holds to the end, `CNT_SWAP_TRAIN` is 0 and every window from the write block (657) reads a BER of 0 to 6.8e-5. `hest_swap_miss` fails on its quarter turns before the missing training (known issue) | every window within 3 Poisson deviations of the reference BER, error power within 1.03 times, no fall of frame or equalizer lock beyond the planned one | `make test` (`top.hest_swap_clean`, `top.hest_swap_pdl`, `top.hest_swap_miss`) |
+| Near-singular H under 10 dB of polarization-dependent loss, weights read after the training-derived swap. The line is DP-16QAM at its reference Es/N0 (13.9 dB), on which the blind equalizer does not converge, while its QPSK training holds confirmed frame lock from block 359 past the write block (772). No update lock window locks, so the estimate of training block 204 is swapped in at block 780. Equalizer lock, the polarization BER and the quarter turns are printed only | all 1,024 weights equal to the model's estimate, 56 fold pairs with one flagged bin within 1.83 x 2^-12 of identity, `CNT_SINGULAR` 56 and `CNT_SWAP_TRAIN` 1 equal to the model, every LLR equal to the model, on this RTL | W·H within 2^-9 of identity | `make test` (`top.pdl_fold`) |
 | Implementation loss and tracking penalty at BER 1e-2 with the firmware swap to the matched filter at the measured offset, four points per curve, 5,936 to 9,327 bit errors per point from block 512, on the RTL before frame lock at the first detection and the carrier route | DP-QPSK 0.05 dB from the floating-point model, 0.32 dB from theory, tracking penalty 0.05 dB. DP-16QAM 0.03 dB, 0.67 dB and -0.01 dB | 0.3 dB from the floating-point model, 1.0 dB from theory, 0.5 dB tracking | `make ber` |
 | Long runs at the reference Es/N0 with the 1 Mrad/s rotation, on an earlier RTL | DP-QPSK (6,656 blocks) windows 1.45e-2 to 2.08e-2 against 1.76e-2, 0.7 slips per 10^6 symbols. DP-16QAM (4,608 blocks) 1.66e-2 to 2.17e-2 against 2.13e-2, 8.1 slips per 10^6. Locks held, every LLR equal to the model | every 256-block window within twice the BER of the point | `make full` (`top.slip_qpsk`, `slip_16qam`) |
 | Throughput, 10^6 symbols per polarization at +200 and -200 ppm, on an earlier RTL | no dropped sample, stuffs and slips equal to the model, every LLR equal to the model | zero dropped samples, exact count | `make full` (`top.thru_p200`, `thru_m200`) |
@@ -141,12 +141,12 @@ Checks that were not run, and why:
 | A missed first training with the impaired settings | With the settings of the impaired channel a first training that the search misses puts frame lock at block 532 of the budget, 20 blocks after the target. With the reset settings `acq_qpsk_miss` (`make full`) locked at 392.7 blocks on the frame search branch before the final merge. |
 | Polarization at 45 degrees with the equalizer at identity | `pol45_identity` (`make full`) takes frame lock at 209.7 blocks, but its outputs stay mixed and equalizer lock comes at 753.9 blocks, against 512, and most locked blocks leave with a wrong quarter turn because the pilot slip decisions run on mixed outputs. |
 | First frame under an unconfirmed lock | Between the first detection and its confirmation the pilots do not correct rk_cpr's quarter turn, so the LLRs of that frame carry the phase search's quarter turn (BER 1.56e-2 in `awgn_qpsk` counted from the first frame start, 3.96e-3 from block 370). rk_demap's frame start follows the unconfirmed lock, so a FEC sees the frame starts of a false detection until it is withdrawn. A datapath reset clears frame lock without a count in `CNT_FRAME_LOSS`, because it is not bound to a tag. A confirmation moved by one symbol runs in the model tests only. |
-| Wrong quarter turns under confirmed lock | `tap_read` (after its repeated timing preset), `commit` (the FFT_SCALE commit doubles the DP-16QAM level), `acq_qpsk_p3_11` (output BER 0.18), `det_in_flight` and `joint_swap_live` leave more wrong quarter turns than two per counted slip, every LLR equal to the model (dv/known_issues.txt gives the figures). |
+| Wrong quarter turns under confirmed lock | `tap_read` (after its repeated timing preset), `commit` (the FFT_SCALE commit doubles the DP-16QAM level), `acq_qpsk_p3_11` (output BER 0.18), `det_in_flight`, `joint_swap_live` and `hest_swap_miss` (X under 10 dB of PDL, 25 blocks against 7 counted slips before its missing training) leave more wrong quarter turns than two per counted slip, every LLR equal to the model (dv/known_issues.txt gives the figures). |
 | Timing phase between 90 and 117 degrees | The lock check steps only on a window more than 116.6 degrees from lock, because a step is decided 50 blocks before it acts. A line whose Godard phase starts Track between 90 and 116.6 degrees therefore pulls in on the PI loop alone, which at the reset gains can take several hundred blocks, and if the phase is still past 90 degrees after the pull-in time the preset is repeated and frame lock falls. `make tr-study` gives the figures of the study cases (doc/tr.rst). The integral path at the reset gains is too slow to remove a preset error near the edge of the pull-in range within a few frames. |
 | Half-symbol step after the confirmation | A step decided late in the pull-in time can act after frame lock is confirmed. The training then moves by one symbol, the checks in LOCK miss it until frame lock falls after `SYNC_CFG.MISS_LIMIT` trainings, and rk_cpr decides its pilot slips on the wrong symbols in between. This was shown only with a step forced in the bit-exact model, and no case in CI runs it. |
 | BER alignment after a moved confirmation | The payload BER of the specification is aligned on the first frame start. When the confirming training lies one symbol from the first detection, as doc/sync.rst allows after a half-symbol step, that frame start is one symbol off and the count reads about 0.5, although the confirmed lock and every later frame start are right. The BER counts of the top-level check and of `make ber` align this way, while the polarization check aligns on the settled frame starts. |
 | Line at -200 ppm with the H path | `hest_ppm_m` (`make full`) slips a cycle every 8 blocks from block 371 with a payload BER of 0.39 to 0.50, misses three trainings and loses frame lock at block 846, also with `UPD_CFG.HEST_EN` off. The model's coarse word at lock reads 135 MHz low. Not traced. |
-| Training-derived weights worse than the blind ones | Before the refusal rule the training-derived swap left the decision error power 1.18 to 3.20 times that before it, and equalizer lock fell a few blocks after the swap, in `hest_ref_qpsk`, `hest_ref_16qam`, `hest_acq_swap`, `hest_phase`, `hest_ppm_p`, `hest_pull`, `preset_in_flight` and `preset_exchange` (`make full`), and on converged static links it broke the link (BER 0.24 to 0.51 after the swap, the channels of `hest_swap_clean` and `hest_swap_pdl`). In the bit-exact model the tracker preset assumes separated blind outputs and a tracker that is a multiple of a unitary matrix at the training, which does not hold before the blind equalizer has converged, and under PDL its inverse is wrong. The timing turn can also take the wrong Godard cycle over a run with many stuffs (a report difference of -0.89 interpolants against a true advance of +0.48 in `hest_swap_clean`). A preset formed from the response of the active weights, tried in the model only, kept lock but still read 1.69 to 1.80 times the error power. The H path therefore refuses an estimate when the update lock holds at its write block, and the swap is taken only where frame lock fell in the window that the write block reads (`pdl_fold`). The update lock shows a locked link, not converged weights: it held with the weights fixed at the identity under 10 dB of PDL. `hest_cross` has its estimate refused at block 772, so the crossed preset is exercised only in the rk_mimo unit test, and the case fails on its missing swap. The `make full` swap cases and `resp_2g`, `resp_4g` were not run again on this RTL. No register counts a refusal. |
+| Training-derived weights worse than the blind ones | Before the refusal rule the training-derived swap left the decision error power 1.18 to 3.20 times that before it, and equalizer lock fell a few blocks after the swap, in `hest_ref_qpsk`, `hest_ref_16qam`, `hest_acq_swap`, `hest_phase`, `hest_ppm_p`, `hest_pull`, `preset_in_flight` and `preset_exchange` (`make full`), and on converged static links it broke the link (BER 0.24 to 0.51 after the swap, the channels of `hest_swap_clean` and `hest_swap_pdl`). In the bit-exact model the tracker preset assumes separated blind outputs and a tracker that is a multiple of a unitary matrix at the training, which does not hold before the blind equalizer has converged, and under PDL its inverse is wrong. The timing turn can also take the wrong Godard cycle over a run with many stuffs (a report difference of -0.89 interpolants against a true advance of +0.48 in `hest_swap_clean`). A preset formed from the response of the active weights, tried in the model only, kept lock but still read 1.69 to 1.80 times the error power. The H path therefore refuses every estimate once an update lock window has locked since reset and drops one whose confirmed frame lock fell after its training, so a training-derived swap is taken only on a frame-locked link whose blind equalizer has not locked (`pdl_fold`). On that DP-16QAM line the swap does not rescue the link: in the model it leaves the outputs exchanged at a BER near 0.3, the next three trainings are missed and frame lock falls at block 1127. A fall of the confirmed lock within the last 160 tags before the write block is not seen, because the window results are complete at full width only 160 tags later. The update lock shows a locked link, not converged weights: it held with the weights fixed at the identity under 10 dB of PDL. `hest_cross` has its estimate refused at block 608, so the crossed preset is exercised only in the rk_mimo unit test, and the case fails on its missing swap. The `make full` swap cases and `resp_2g`, `resp_4g` were not run again on this RTL. No register counts a refusal. |
 | `cpr.step`, `cpr.noslip` fail | With the 33-symbol window of the requirements the phase search slips a quadrant about once every five frames per polarization at the QPSK threshold, also in floating point. Every slip is counted once and corrected from its own block with at most one damaged block. |
 | Matched-filter swap | The implementation-loss targets are met with the firmware swap to the matched filter at the measured offset. Without it DP-16QAM was 1.26 dB from theory. The long runs and the acquisition cases do not run the swap, and at full width its 256 writes take thousands of blocks. |
 | CI time on 2 cores | The 2-core run of `.ci/run` took 109.6 minutes, beside a 6-core run for its first 41 minutes, against the 100 minutes it must stay under (98.2 minutes on the previous tree). The top-level vector jobs now share channels and placement runs (about 550 CPU seconds less), but the CPU time of the run rose from 194 to 217 CPU-minutes, and the cause was not traced. The largest single costs are the mutant step (about 3,600 CPU seconds, of which the top-level row 32 rebuilds the whole design) and lint (about 1,100). The 6-core run took 40.8 minutes beside it, and no run on 8 cores alone was made, so the 30-minute figure on 8 cores is not shown. |
