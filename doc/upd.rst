@@ -864,7 +864,7 @@ The unit test in ``dv/unit/hest`` runs the H path (``rk_upd_hest``) with its own
 
 The case ``blind_swap`` adds a blind swap at block ``r + P_H - 8``, the write block of the estimate, with the training at block 40, a multiple of 8. The testbench raises ``swap_pend`` the cycle after block ``r + P_H - 9`` and clears it two cycles after the swap, as rk_ctl does, and the active bank then holds a fixed blind bank in place of the identity. Every check above applies, with the previous weights taken from that bank. No shadow write may fall while ``swap_pend`` is high, and every shadow write must take a read made after the swap.
 
-The cases below set window results or fall bits. Each bit is set from the block at which its window result could first be in its slot, or later, up to the block at which the next window would overwrite it. ``gen.py`` takes the block at which the estimate ends from the rule of this page and from ``rk_model.upd``, and stops if the two differ. An estimate that ends on a window read must give one ``hest_drop``, no shadow write, no swap and no flagged bin on ``singular``. After it the testbench reports again at block ``r + P_H + 8`` and withdraws that report with ``det_drop`` at block ``r + P_H + 24``. A ``hest_drop`` on that ``det_drop`` shows that the search started again, which must happen after a drop and not after a refusal.
+The cases below set window results or fall bits. ``gen.py`` takes the block at which the estimate ends from the rule of this page and from ``rk_model.upd``, and stops if the two differ. An estimate that ends on a window read must give one ``hest_drop``, no shadow write, no swap and no flagged bin on ``singular``. After it the testbench reports again at block ``r + P_H + 8`` and withdraws that report with ``det_drop`` at block ``r + P_H + 24``. A ``hest_drop`` on that ``det_drop`` shows that the search started again, which must happen after a drop and not after a refusal.
 
 .. csv-table::
    :header: Case, Window results, Outcome

@@ -248,6 +248,7 @@ module tb_hest #(
   integer probe_report;
   integer probe_drop;
   integer probe_drops;
+  string search;
   integer end_block;
   integer hold_start;
   integer hold_stop;
@@ -712,12 +713,13 @@ module tb_hest #(
         if (hold) $fatal(1, "tb_hest: blind snapshots still held after the estimate ended");
 
         // Only a drop starts the search again, so only then is the second report taken
+        search = restart ? "on" : "off";
         if (probe_drops != restart) begin
           $fatal(1, "tb_hest: %0d hest_drop on the det_drop of block %0d, expected %0d (search %s)", probe_drops,
-                 probe_drop, restart, restart ? "on" : "off");
+                 probe_drop, restart, search);
         end
         $display("PASS tb_hest: estimate %s at block %0d, no write and no swap, search %s after block %0d",
-                 refused ? "refused" : "dropped", end_block, restart ? "on" : "off", ref_tag + EFFECT - 1);
+                 refused ? "refused" : "dropped", end_block, search, ref_tag + EFFECT - 1);
       end else if ((drop_distance > 0 && false_back == 0) || phase_missing >= 0) begin
         if (drop_count != 1) $fatal(1, "tb_hest: %0d drops, expected 1", drop_count);
         if (swap_count != 0 || w_count != 0) begin
