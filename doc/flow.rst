@@ -23,7 +23,7 @@ Testbench builds
 
 ``scripts/run_test.sh DIR LANE_SAMPLES BLOCK_BEATS [CASE]`` builds the testbench of ``DIR`` once per build, in ``build/NAME/obj_LANES``, and every case of that build shares the binary. A lock on the build folder keeps two jobs from building it at once, and a case rebuilds only when a source is newer than the binary.
 
-Verilator writes the C++ and the makefile first, and the build then runs make itself, so that a mutant build can take the precompiled headers of its unit in between (see below). The Verilator C++ is compiled at two levels. The run-once code (constructors, reset and initial code) is compiled at ``-O0``, and Verilator splits every function longer than 2,000 statements, because gcc slows down much faster than a function grows. The per-cycle code is compiled at ``-O1`` for the top level, rk_cpr and rk_sync, whose cases simulate long enough to repay the compile, and at ``-O0`` for the other units. A unit build compiles each C++ file on its own, so that ccache can reuse every file that a mutant leaves unchanged. The top-level build puts its files into 12 groups, because loading its precompiled header takes about a second of CPU for each compile.
+Verilator writes the C++ and the makefile first, and the build then runs make itself, so that a mutant build can take the precompiled headers of its unit in between (see below). The Verilator C++ is compiled at two levels. The run-once code (constructors, reset and initial code) is compiled at ``-O0``, and Verilator splits every function longer than 2,000 statements, because gcc slows down much faster than a function grows. The per-cycle code is compiled at ``-O1`` for the top level, rk_cpr and rk_sync, whose cases simulate long enough to repay the compile, and at ``-O0`` for the other units. Every build concatenates its C++ files into groups (4 for a unit, 12 for the top level), because each compile loads the precompiled header, which takes about 0.4 CPU-seconds for rk_mimo and about a second for the top level.
 
 Each level normally has its own precompiled header. When both levels are ``-O0`` (every unit but rk_cpr and rk_sync, and a mutant build whose headers differ from its unit), the build precompiles the header once and copies it for the other level, because gcc accepts a header precompiled with the same options. This saves one header compile per build, about 7 CPU-seconds for rk_upd.
 
@@ -44,13 +44,11 @@ The top-level configuration ``dv/top/sim.vlt`` keeps one copy of each module tha
 Mutant builds and ccache
 ------------------------
 
-A mutant row runs on a copy of ``rtl/`` in ``build/mutants/mID``. The Verilator builds name the RTL by relative paths, so the copy writes the same C++ as the original apart from its own change. gcc writes a different precompiled header on every run, and ccache hashes it into every compile that uses it, so a mutant build copies the precompiled headers of its unit's own build when every Verilator header is the same. It then recompiles only the files that its change touches.
+A mutant row runs on a copy of ``rtl/`` in ``build/mutants/mID``. The Verilator builds name the RTL by relative paths, so the copy writes the same C++ as the original apart from its own change. gcc writes a different precompiled header on every run, and ccache hashes it into every compile that uses it, so a mutant build copies the precompiled headers of its unit's own build when every Verilator header is the same. It then recompiles only the groups whose files its change touches. A change usually shifts the split functions of most per-cycle files, so for the rk_mimo rows 3 and 27 the 4 per-cycle groups were recompiled while the 4 run-once groups came from the cache.
 
 While the unit's own build is still running, the mutant build waits for its Verilator step and compares the headers. It waits for the compile as well only when the headers match. When they differ (a changed parameter or array size, as in the top-level row 32), nothing of the unit's compile can be reused, so the mutant compiles everything at once, with the per-cycle code at ``-O0``, because it runs one case.
 
 Row 32 changes ``FLAG_RING_LOG2`` in rk_rx, the depth of the block flag ring (``u_flags``) and of the copy of the ring that rk_rx_chk keeps. Both exist only in rk_rx, so no unit testbench contains the fault, and it is killed by the top-level case ``awgn_qpsk``. Verilator places the ring arrays in the root class of the model, whose header every C++ file includes through the symbol table header, so the row recompiles every file of the top level and ccache reuses none of them. In the 2-core run of ``.ci/run`` it took 907 CPU-seconds, of 2,978 for all the mutant rows.
-
-An rk_demap mutant (``python3 scripts/mutants.py one 2`` after ``scripts/run_test.sh dv/unit/demap 16 4``) rebuilt in 29 s instead of the 114 s of the cold build on the same loaded machine, with 12 of its 14 compiles from the cache.
 
 Vectors and model runs
 ----------------------

@@ -185,10 +185,12 @@ if [ ! -x "$obj/V$top" ] || [ -n "$newer" ]; then
     # Compile the run-once code at -O0 and split long functions, because gcc at
     # -O1 slows down faster than a function grows. The per-cycle code is built
     # at -O1 only where the cases simulate long enough to repay the compile.
-    # A unit build keeps each C++ file apart, so a mutant recompiles only the
-    # files its change touches. The top level gets more jobs and 12 groups.
+    # Put a unit build into 4 groups, because each compile loads the
+    # precompiled header (about 0.4 CPU-s) and a mutant shifts the split
+    # functions of most per-cycle files anyway. The top level gets more jobs
+    # and 12 groups.
     jobs=${VL_JOBS:-2}
-    groups=0
+    groups=4
     case $dir in
         dv/top | dv/unit/cpr | dv/unit/sync) opt_fast=-O1 ;;
         *) opt_fast=-O0 ;;
