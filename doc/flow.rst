@@ -133,7 +133,7 @@ The switch doubles the C++ of the top level and more than doubles the CPU of its
    "rk_cpr unit build, CPU seconds", 124, 195
    "rk_ctl unit build, CPU seconds", 38, 40
 
-Coverage is not part of the test command. The figures above add roughly 2,900 to 5,400 CPU seconds to the test queue, which on top of the 51 minutes that ``.ci/run`` took on 2 cores puts it at roughly 75 to 96 minutes there, close to the 100 minutes that CI must stay under. ``.ci/run`` has not been run with coverage.
+Coverage is not part of the test command. The figures above add roughly 2,900 to 5,400 CPU seconds to the test queue, which on top of the 69 minutes that ``.ci/run`` took on 2 cores (README, CI time) puts it at roughly 93 to 114 minutes there, against the 100 minutes that CI must stay under. ``.ci/run`` has not been run with coverage.
 
 The mutant rows of a unit inherit the switch, which keeps the precompiled headers and the ccache entries of their unit's build usable. The counters that the switch adds only count, so a row's verdict does not depend on it. The top-level row builds without coverage, because its headers differ from the top-level build anyway and it runs one case. The data of the mutant runs is not read.
 

@@ -230,7 +230,7 @@ The RTL and ``rk_model.chain`` build the rule of this section: both routes with 
 
 While an H estimate holds the snapshots (from block ``r + P_H - 127``), a carrier job whose block ``s + 48`` falls in the hold is dropped at its write window, because its write would come after the hold starts and could meet the training write. A tracker job of the same blocks lands before the training write, so the rule drops the carrier jobs of at most six snapshots ahead of a training swap.
 
-``make synth`` with ``SYN_UNITS=rk_upd_carrier`` times the module in the reduced build at a setup slack of +216.7 ps, with the worst path through a multiplier of the turn back, and a hold slack of -47.4 ps with an ideal clock, which is left to hold buffering in layout. It maps to 77,194 um2. The frame position of a beat is formed from the tag, the reference tag, the beat and ``frame_sym`` in one stage, which is more than one add, and this stage and the window sum of the update lock lie within that slack. ``rk_upd_intake``, ``rk_upd_write``, ``rk_upd_transform`` and the full-width build have not been timed again.
+``make synth`` with ``SYN_UNITS=rk_upd_carrier`` timed the module in the reduced build, before its fall bits were added, at a setup slack of +216.7 ps, with the worst path through a multiplier of the turn back, and a hold slack of -47.4 ps with an ideal clock, which is left to hold buffering in layout. It maps to 77,194 um2. The frame position of a beat is formed from the tag, the reference tag, the beat and ``frame_sym`` in one stage, which is more than one add, and this stage and the window sum of the update lock lie within that slack. ``rk_upd_intake``, ``rk_upd_write``, ``rk_upd_transform`` and the full-width build have not been timed again.
 
 At the top level the cases ``dd_route_qpsk`` and ``dd_route_16qam`` run code 2 from the bring-up on the channels of ``awgn_qpsk`` and ``awgn_16qam``, and ``dd_route_los`` runs code 2 on the DP-QPSK channel with a loss of signal of 32 blocks from block 320. The loss releases the update lock and then frame lock, so the snapshots go back to the blind error on the carrier route and then to the tracker route with the skip rule, and come back to the carrier route after the next frame lock. The reduced build gave every LLR equal to the model in each case (``make top-dd_route_qpsk`` and the others). The model's route counts of these runs are below. In the other cases with frame lock every snapshot under frame lock now takes the carrier route, and ``awgn_qpsk``, ``awgn_16qam``, ``err_commit``, ``acq_qpsk_1``, ``acq_16qam_1``, ``hest_acq``, ``dprst_mid``, ``rst_mid``, ``freeze_mid``, ``mimo_swap``, ``clip_los``, ``mode_change`` and ``false_det`` also gave every LLR equal to the model in the reduced build. Until the route is connected to a confirmed frame lock, a false detection puts the snapshots of its frame on the carrier route with the known-symbol error at false positions, as in ``false_det``.
 

@@ -106,7 +106,7 @@ All figures were measured with the fixed seeds of the tests, in the reduced buil
 | Update error modes (`UPD_CFG.ERR_MODE`), on this RTL | constant-modulus and radius-directed errors on the tracker route. Under the confirmed frame lock the carrier route takes the known-symbol error on training and pilots and, in code 2 under the update lock, the decision-directed error, from rk_cpr's corrected symbols turned back by the carrier phase (doc/upd.rst). The unit cases `carrier`, `decision`, `decision_qam16` and `switch` pass in both builds with every update and swap equal to the model. `dd_qpsk`, `dd_route_16qam`, `dd_route_los` (a loss of signal that ends the update lock and brings back the blind error on its tag) and `err_commit` pass with every LLR equal to the model | every update equal to the model | `make test` (`upd.*`, `top.dd_qpsk`, `dd_route_16qam`, `dd_route_los`, `err_commit`) |
 | Performance monitor and tap readout | every LLR, `MON_*` register and pilot error counter equal to the model, `MON_SNR` within 1.5 dB of the channel on 9 and 12 dB channels. In `tap_read` every CD coefficient, the tracker matrix and all 1,024 weights equal the model (it fails on its quarter turns, known issue) | SNR within 1.5 dB (doc/ctl.rst), taps equal to the model | `make test` (`top.mon_snr9`, `mon_snr12`, `tap_read`) |
 | Polarization on each output, every block at its best quarter turn, and the quarter turn of every block under confirmed frame lock (doc/specification.rst) | own polarization 0.016 to 0.022, the other one 0.46 to 0.48 in the acquisition cases of this RTL. A self-test shows that exchanged outputs fail and quarter turns on half the blocks pass | own below 0.25 and below the other, at most two wrong blocks per counted slip | `make test` (model test `test_polcheck.py` and every top-level case) |
-| Training-derived swap on converged blind weights, static line 248 ppm slow, clean (Es/N0 12 dB) and with 10 dB of PDL (14 dB), and a line with 10 dB of PDL whose second training is sent as random symbols under `SYNC_CFG.MISS_LIMIT` 1 (`hest_swap_miss`: DP-QPSK 14 dB, 76 ppm slow) | every LLR equal to the model. The estimates of the static lines are refused at blocks 544 (clean) and 480 (PDL), before their write block (654). From there every 64-block window reads a BER of 0 to 4.6e-4 (clean, reference 2.7e-4 and 2.3e-4) and 0 to 6.6e-5 (PDL), the decision error power of every later window is 0.77 to 0.90 and 0.78 to 0.88 times that before, no lock falls and `CNT_SWAP_TRAIN` is 0. In `hest_swap_miss` frame lock falls once at the missing training (block 347), the estimate of training block 89 is dropped at block 480 because that fall lies in the window read there, frame lock returns at block 500 and holds to the end, `CNT_SWAP_TRAIN` is 0 and every window from the write block (657) reads a BER of 0 to 6.8e-5. `hest_swap_miss` fails on its quarter turns before the missing training (known issue) | every window within 3 Poisson deviations of the reference BER, error power within 1.03 times, no fall of frame or equalizer lock beyond the planned one | `make test` (`top.hest_swap_clean`, `top.hest_swap_pdl`, `top.hest_swap_miss`) |
+| Training-derived swap on converged blind weights, static line 248 ppm slow, clean (Es/N0 12 dB) and with 10 dB of PDL (14 dB), and a line with 10 dB of PDL whose second training is sent as random symbols under `SYNC_CFG.MISS_LIMIT` 1 (`hest_swap_miss`: DP-QPSK 14 dB, 76 ppm slow) | every LLR equal to the model. The estimates of the static lines are refused at blocks 544 (clean) and 480 (PDL), before their write block (654). From there every 64-block window reads a BER of 0 to 4.6e-4 (clean, reference 2.7e-4 and 2.3e-4) and 0 to 6.6e-5 (PDL), the decision error power of every later window is 0.77 to 0.90 and 0.78 to 0.88 times that before, no lock falls and `CNT_SWAP_TRAIN` is 0. In `hest_swap_miss` frame lock falls once at the missing training (block 347), the estimate of training block 89 is dropped at block 480 because that fall lies in the window read there, frame lock returns at block 500 and holds to the end, `CNT_SWAP_TRAIN` is 0 and every window from the write block (657) reads a BER of 0 to 6.8e-5. The full-width build of `hest_swap_miss` gives 1,157 LLR blocks equal to the model with the same drop, counters and windows. `hest_swap_miss` fails on its quarter turns before the missing training in both builds (known issue) | every window within 3 Poisson deviations of the reference BER, error power within 1.03 times, no fall of frame or equalizer lock beyond the planned one | `make test` (`top.hest_swap_clean`, `top.hest_swap_pdl`, `top.hest_swap_miss`), `make full` (`top.hest_swap_miss` at 160) |
 | Near-singular H under 10 dB of polarization-dependent loss, weights read after the training-derived swap. The line is DP-16QAM at its reference Es/N0 (13.9 dB), on which the blind equalizer does not converge, while its QPSK training holds confirmed frame lock from block 359 past the write block (772). No update lock window locks, so the estimate of training block 204 is swapped in at block 780. Equalizer lock, the polarization BER and the quarter turns are printed only | all 1,024 weights equal to the model's estimate, 56 fold pairs with one flagged bin within 1.83 x 2^-12 of identity, `CNT_SINGULAR` 56 and `CNT_SWAP_TRAIN` 1 equal to the model, every LLR equal to the model, on this RTL | W·H within 2^-9 of identity | `make test` (`top.pdl_fold`) |
 | Implementation loss and tracking penalty at BER 1e-2 with the firmware swap to the matched filter at the measured offset, four points per curve, 5,936 to 9,327 bit errors per point from block 512, on the RTL before frame lock at the first detection and the carrier route | DP-QPSK 0.05 dB from the floating-point model, 0.32 dB from theory, tracking penalty 0.05 dB. DP-16QAM 0.03 dB, 0.67 dB and -0.01 dB | 0.3 dB from the floating-point model, 1.0 dB from theory, 0.5 dB tracking | `make ber` |
 | Long runs at the reference Es/N0 with the 1 Mrad/s rotation, on an earlier RTL | DP-QPSK (6,656 blocks) windows 1.45e-2 to 2.08e-2 against 1.76e-2, 0.7 slips per 10^6 symbols. DP-16QAM (4,608 blocks) 1.66e-2 to 2.17e-2 against 2.13e-2, 8.1 slips per 10^6. Locks held, every LLR equal to the model | every 256-block window within twice the BER of the point | `make full` (`top.slip_qpsk`, `slip_16qam`) |
@@ -120,7 +120,7 @@ All figures were measured with the fixed seeds of the tests, in the reduced buil
 | Coverage, on the RTL before the final merge of the acquisition and carrier-route changes | 68 runs (every unit row of the `ci` group in both builds and four top-level cases): every unit at 97.0% of its lines or more and 93.9% of its branches or more, rk_ingest at 100%. 20 of the 21 cover points hit, `access_after_dp_reset` only in top-level runs outside that subset | 90% of the lines and branches of every unit | `make test coverage` |
 | Layout | rk_recip (7,206 cells), rk_cmul (13,095), rk_sync_cordic (3,790) and rk_tr_farrow (13,496): every net routed, no routing DRC violation, setup and hold met at WC and BC (worst BC hold +16.2 ps) | all routed and met at 1.870 ns | `make pnr` |
 | Deliberate test bugs, 37 rows | 28 killed and 9 proved equivalent, none waived and none surviving, every row on its line. Every proof runs at `LANE_SAMPLES` = 16, and row 37 holds only under its input rule (known issue) | every one killed or proved equivalent, at most two waived | `make test` (mutants step) |
-| CI time | clean clones of this tree with an empty HOME. 6 cores (`taskset -c 2-7`, beside the 2-core run): `140 passed, 0 failed` with 6 listed known issues failing, lint, elab and 9 proofs clean, 40.8 minutes and 235 CPU-minutes. 2 cores (`taskset -c 0,1`, beside the 6-core run for its first 41 minutes): `140 passed, 0 failed` as well, 109.6 minutes (6,574 s) and 217 CPU-minutes. No run on 8 cores alone | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
+| CI time | clean clones of this tree with an empty HOME, run side by side. 6 cores (`taskset -c 0-5`, beside the 2-core run): `152 passed, 0 failed` with 7 listed known issues failing, lint, elab and 9 proofs clean, 37 mutant rows killed or proved, 28.2 minutes (1,692 s) and 150 CPU-minutes. 2 cores (`taskset -c 6,7`, beside the 6-core run and a full-width top-level build for its first 40 minutes, alone after that): the same results, 69.0 minutes (4,142 s) and 136 CPU-minutes. No run on 8 cores alone | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
 | Floating-point studies | loss budget DP-QPSK 0.68 dB and DP-16QAM 1.18 dB from theory (doc/budget.rst). Matched filter moved to the measured offset: 0.60 to 0.67 dB gain in DP-16QAM. Tracker preset with the blind response G and the timing turn of the weights: error power after the training-derived swap 0.81 to 0.95 times that before it, 2.3 to 18 times with only one of the two (doc/upd.rst). Timing lock check: on the -4 GHz channels the half-symbol step brings timing lock from blocks 523 and 558 to 239 | reported | `make budget`, `make offset-study`, `make hest-study`, `make tr-study`, `make tracker-study`, `make upd-study` |
 
 ### Unit timing
@@ -146,13 +146,13 @@ Checks that were not run, and why:
 | Half-symbol step after the confirmation | A step decided late in the pull-in time can act after frame lock is confirmed. The training then moves by one symbol, the checks in LOCK miss it until frame lock falls after `SYNC_CFG.MISS_LIMIT` trainings, and rk_cpr decides its pilot slips on the wrong symbols in between. This was shown only with a step forced in the bit-exact model, and no case in CI runs it. |
 | BER alignment after a moved confirmation | The payload BER of the specification is aligned on the first frame start. When the confirming training lies one symbol from the first detection, as doc/sync.rst allows after a half-symbol step, that frame start is one symbol off and the count reads about 0.5, although the confirmed lock and every later frame start are right. The BER counts of the top-level check and of `make ber` align this way, while the polarization check aligns on the settled frame starts. |
 | Line at -200 ppm with the H path | `hest_ppm_m` (`make full`) slips a cycle every 8 blocks from block 371 with a payload BER of 0.39 to 0.50, misses three trainings and loses frame lock at block 846, also with `UPD_CFG.HEST_EN` off. The model's coarse word at lock reads 135 MHz low. Not traced. |
-| Training-derived weights worse than the blind ones | Before the refusal rule the training-derived swap left the decision error power 1.18 to 3.20 times that before it, and equalizer lock fell a few blocks after the swap, in `hest_ref_qpsk`, `hest_ref_16qam`, `hest_acq_swap`, `hest_phase`, `hest_ppm_p`, `hest_pull`, `preset_in_flight` and `preset_exchange` (`make full`), and on converged static links it broke the link (BER 0.24 to 0.51 after the swap, the channels of `hest_swap_clean` and `hest_swap_pdl`). In the bit-exact model the tracker preset assumes separated blind outputs and a tracker that is a multiple of a unitary matrix at the training, which does not hold before the blind equalizer has converged, and under PDL its inverse is wrong. The timing turn can also take the wrong Godard cycle over a run with many stuffs (a report difference of -0.89 interpolants against a true advance of +0.48 in `hest_swap_clean`). A preset formed from the response of the active weights, tried in the model only, kept lock but still read 1.69 to 1.80 times the error power. The H path therefore refuses every estimate once an update lock window has locked since reset and drops one whose confirmed frame lock fell after its training, so a training-derived swap is taken only on a frame-locked link whose blind equalizer has not locked (`pdl_fold`). On that DP-16QAM line the swap does not rescue the link: in the model it leaves the outputs exchanged at a BER near 0.3, the next three trainings are missed and frame lock falls at block 1127. A fall of the confirmed lock within the last 160 tags before the write block is not seen, because the window results are complete at full width only 160 tags later. The update lock shows a locked link, not converged weights: it held with the weights fixed at the identity under 10 dB of PDL. `hest_cross` has its estimate refused at block 608, so the crossed preset is exercised only in the rk_mimo unit test, and the case fails on its missing swap. The `make full` swap cases and `resp_2g`, `resp_4g` were not run again on this RTL. No register counts a refusal. |
+| Training-derived weights worse than the blind ones | Before the refusal rule the training-derived swap left the decision error power 1.18 to 3.20 times that before it, and equalizer lock fell a few blocks after the swap, in `hest_ref_qpsk`, `hest_ref_16qam`, `hest_acq_swap`, `hest_phase`, `hest_ppm_p`, `hest_pull`, `preset_in_flight` and `preset_exchange` (`make full`), and on converged static links it broke the link (BER 0.24 to 0.51 after the swap, the channels of `hest_swap_clean` and `hest_swap_pdl`). In the bit-exact model the tracker preset assumes separated blind outputs and a tracker that is a multiple of a unitary matrix at the training, which does not hold before the blind equalizer has converged, and under PDL its inverse is wrong. The timing turn can also take the wrong Godard cycle over a run with many stuffs (a report difference of -0.89 interpolants against a true advance of +0.48 in `hest_swap_clean`). A preset formed from the response of the active weights, tried in the model only, kept lock but still read 1.69 to 1.80 times the error power. The H path therefore refuses every estimate once an update lock window has locked since reset and drops one whose confirmed frame lock fell after its training, so a training-derived swap is taken only on a frame-locked link whose blind equalizer has not locked (`pdl_fold`). On that DP-16QAM line the swap does not rescue the link: in the model it leaves the outputs exchanged at a BER near 0.3, the next three trainings are missed and frame lock falls at block 1127. A fall of the confirmed lock within the last 160 tags before the write block is not seen, because the window results are complete at full width only 160 tags later. The update lock shows a locked link, not converged weights: it held with the weights fixed at the identity under 10 dB of PDL. `hest_cross` has its estimate refused at block 608, so the crossed preset is exercised only in the rk_mimo unit test, and the case fails on its missing swap. Once a window has locked, no training-derived swap is taken until rk_upd is reset (a hardware or datapath reset), also after a long loss of signal on a changed channel. The `make full` swap cases and `resp_4g` were not run again on this RTL. No register counts a refusal. |
 | `cpr.step`, `cpr.noslip` fail | With the 33-symbol window of the requirements the phase search slips a quadrant about once every five frames per polarization at the QPSK threshold, also in floating point. Every slip is counted once and corrected from its own block with at most one damaged block. |
 | Matched-filter swap | The implementation-loss targets are met with the firmware swap to the matched filter at the measured offset. Without it DP-16QAM was 1.26 dB from theory. The long runs and the acquisition cases do not run the swap, and at full width its 256 writes take thousands of blocks. |
-| CI time on 2 cores | The 2-core run of `.ci/run` took 109.6 minutes, beside a 6-core run for its first 41 minutes, against the 100 minutes it must stay under (98.2 minutes on the previous tree). The top-level vector jobs now share channels and placement runs (about 550 CPU seconds less), but the CPU time of the run rose from 194 to 217 CPU-minutes, and the cause was not traced. The largest single costs are the mutant step (about 3,600 CPU seconds, of which the top-level row 32 rebuilds the whole design) and lint (about 1,100). The 6-core run took 40.8 minutes beside it, and no run on 8 cores alone was made, so the 30-minute figure on 8 cores is not shown. |
-| Coverage outside CI | Instrumenting the queue adds an estimated 2,900 to 5,400 CPU seconds (doc/flow.rst), and the 2-core run already takes more than 100 minutes, so the test command leaves coverage out. The coverage figures above come from an earlier tree. |
+| CI time on 2 cores | The 2-core run of this tree took 69.0 minutes and 136 CPU-minutes, while the previous tree took 109.6 minutes and 217 CPU-minutes on 2 cores with other work on the machine. Grouping the C++ files of the unit builds saves about 5 CPU-minutes, and the rest of the difference was not traced, so the CPU time of a run depends on the load beside it and the margin on a busy 2-core machine is not known. |
+| Coverage outside CI | Instrumenting the queue adds an estimated 2,900 to 5,400 CPU seconds (doc/flow.rst), which would bring the 2-core run to about 93 to 114 minutes against the 100 it must stay under, so the test command leaves coverage out. The coverage figures above come from an earlier tree. |
 | Layout | Pieces whose RAM macros or flip-flops are fed straight from the block ports fail hold at clock-tree synthesis against the 20 ps minimum input delay (`rk_sync_line` by 328.9 ps, `rk_tr_pi` by 136.2 ps), which needs a decision on how block ports are constrained. rk_ingest, rk_mimo_trk_preset and rk_cdiv exceed the 8 GB cap of a layout here. The netlist of the whole reduced chain does not fit the machine (rk_cpr_bps alone passed 11 GB flattened), so `make netlist` ran on three parts of rk_upd only. |
-| Unit timing | rk_sync_corr and rk_cpr_window_bank at full width have no figure. rk_upd_carrier puts several adds in its frame-position stage and a 38-bit add and compare in its window sum, within its +216.7 ps of slack but against the house rule of one wide add per stage. Hold slack before clock-tree synthesis is reported only. The RAM models behind rk_ram are flip-flop copies without a macro's access time. rk_mimo_trk_frame has no line in `syn/units.txt`, and the lines of rk_mimo_trk_preset, rk_mimo_trk, rk_upd_hest_comb, rk_upd_hest and rk_upd were not run again after their ports changed. |
+| Unit timing | rk_sync_corr and rk_cpr_window_bank at full width have no figure. rk_upd_carrier puts several adds in its frame-position stage and a 38-bit add and compare in its window sum, within its +216.7 ps of slack but against the house rule of one wide add per stage. Hold slack before clock-tree synthesis is reported only. The RAM models behind rk_ram are flip-flop copies without a macro's access time. rk_mimo_trk_frame has no line in `syn/units.txt`, and the lines of rk_mimo_trk_preset, rk_mimo_trk, rk_upd_hest_comb, rk_upd_hest, rk_upd_carrier and rk_upd were not run again after their ports changed. The blind snapshot hold of rk_upd_hest now falls in the cycle of a drop, so the window reads of the refusal and the fall drop feed rk_upd_intake's snapshot start without a register between them, and that path has not been timed. |
 | Carrier route margin at full width | The rk_upd unit test at full width stops on `gradient_in_time` when rk_cpr's `c_*` beats trail `y_*` by 40 cycles or more. rk_rx has 38, so a change that adds a cycle to rk_cpr's pipeline leaves one spare cycle. The blind write window of rk_upd_write has no spare cycle at full width (doc/upd.rst). |
 | Area | rk_sync_freq holds two `rk_sync_peak` flip-flop copies of the training window (about 119,000 cells each), because the measurement read from the delay line a block per cycle (DR-30) is not built. The timing turn of the H path (`rk_upd_hest_advance`) maps to 136,673 cells in the reduced build with 32 complex multipliers (128 at full width), although the reduced build has about 20 times the cycles that the pass needs. |
 | Mutant row 37 | It is proved equivalent only at `LANE_SAMPLES` = 16 and only for CD streams in which beat 0 never comes on two cycles in a row. |
