@@ -82,6 +82,9 @@ module rk_upd #(
     input  wire                          tr_phase_valid,
     input  wire [                   7:0] tr_phase_tag,
     input  wire [                  19:0] tr_phase,
+    input  wire                          mimo_lock_valid,
+    input  wire [                   7:0] mimo_lock_tag,
+    input  wire                          mimo_lock,
     input  wire                          cfg_hest_en,
     input  wire                          cfg_qam16,
     input  wire [                   3:0] cfg_mu_shift,
@@ -148,7 +151,6 @@ module rk_upd #(
   wire [         31:0] carrier_jobs;
   wire [         31:0] cancel_jobs;
   wire [          3:0] lock_results;
-  wire [          3:0] fell_results;
   wire [          3:0] step_mu_shift;
   wire                 blind_busy;
   wire                 blind_swap_req;
@@ -218,7 +220,6 @@ module rk_upd #(
       .carrier_jobs(carrier_jobs),
       .cancel_jobs (cancel_jobs),
       .lock_results(lock_results),
-      .fell_results(fell_results),
       .cfg_qam16   (cfg_qam16),
       .cfg_mu_shift(cfg_mu_shift),
       .cfg_err_mode(cfg_err_mode),
@@ -340,7 +341,12 @@ module rk_upd #(
       .p_beat        (p_beat),
       .frame_lock    (frame_lock),
       .lock_results  (lock_results),
-      .fell_results  (fell_results),
+      .blk_valid     (y_valid && (y_beat == 2'd0)),
+      .blk_tag       (y_tag),
+      .blk_conf      (y_frame_lock),
+      .lock_valid    (mimo_lock_valid),
+      .lock_tag      (mimo_lock_tag),
+      .eq_lock       (mimo_lock),
       .det_valid     (det_valid),
       .det_sym       (det_sym),
       .det_tag       (det_tag),

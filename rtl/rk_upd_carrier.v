@@ -38,8 +38,7 @@ module rk_upd_carrier #(
     output wire [120/BLOCK_BEATS*14-1:0] e_x_im,
     output wire [120/BLOCK_BEATS*14-1:0] e_y_re,
     output wire [120/BLOCK_BEATS*14-1:0] e_y_im,
-    output wire [                   3:0] lock_results,
-    output wire [                   3:0] fell_results
+    output wire [                   3:0] lock_results
 );
 
   localparam SY = 120 / BLOCK_BEATS;
@@ -141,19 +140,6 @@ module rk_upd_carrier #(
     s1_offset_reg <= beat_offset;
     s1_base_reg   <= {2'd0, frame_block, 7'd0} - {6'd0, frame_block, 3'd0} + {9'd0, beat_offset} -
         {9'd0, c_frame_sym};
-  end
-
-  // Mark a block whose confirmed lock fell since the block before
-  reg last_conf_reg;
-
-  wire fall_mark = s1_first_reg && last_conf_reg && !s1_conf_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      last_conf_reg <= 1'b0;
-    end else if (s1_valid_reg && s1_first_reg) begin
-      last_conf_reg <= s1_conf_reg;
-    end
   end
 
   // Block mode for the lock reference, one stage behind the frame position
@@ -600,7 +586,6 @@ module rk_upd_carrier #(
   wire       tree_window_first;
   wire       tree_window_last;
   wire       tree_conf;
-  wire       tree_fall;
   wire       tree_qam16;
   wire [1:0] tree_window;
   wire [3:0] tree_pilot;
@@ -618,13 +603,13 @@ module rk_upd_carrier #(
   // Hold the window on the confirmed lock. Its pilots are counted under frame_lock, which holds in
   // every block of a window that holds frame_conf, so the result is the same.
   rk_delay #(
-      .WIDTH(7),
+      .WIDTH(6),
       .DEPTH(LEVELS + 3)
   ) u_tree_marks (
       .clk     (clk),
       .in_data ({s1_start_reg && s1_first_reg, s1_end_reg && s1_last_reg, s1_conf_reg || !s1_first_reg,
-                 fall_mark, s1_qam16_reg, s1_window_reg}),
-      .out_data({tree_window_first, tree_window_last, tree_conf, tree_fall, tree_qam16, tree_window})
+                 s1_qam16_reg, s1_window_reg}),
+      .out_data({tree_window_first, tree_window_last, tree_conf, tree_qam16, tree_window})
   );
 
   rk_delay #(
@@ -639,15 +624,12 @@ module rk_upd_carrier #(
   // Judge the window of 64 tags
   reg [POWER_W-1:0] window_power_reg;
   reg               window_held_reg;
-  reg               window_fell_reg;
-  reg [3:0]         fell_result_reg;
   reg [3:0]         pilot_x_reg;
   reg [3:0]         pilot_y_reg;
 
   wire [POWER_W-1:0] beat_power = {{(POWER_W - TREE_W) {1'b0}}, g_level[LEVELS].sums};
   wire [POWER_W-1:0] window_sum = (tree_window_first ? {POWER_W{1'b0}} : window_power_reg) + beat_power;
   wire               window_held = (tree_window_first || window_held_reg) && tree_conf;
-  wire               window_fell = (!tree_window_first && window_fell_reg) || tree_fall;
   wire [3:0]         pilot_x_sum = (tree_window_first ? 4'd0 : pilot_x_reg) + {2'd0, tree_pilot[1:0]};
   wire [3:0]         pilot_y_sum = (tree_window_first ? 4'd0 : pilot_y_reg) + {2'd0, tree_pilot[3:2]};
   wire               quiet = window_sum < (tree_qam16 ? QUIET_16QAM : QUIET_QPSK);
@@ -657,25 +639,20 @@ module rk_upd_carrier #(
     if (!rst_n) begin
       window_power_reg <= {POWER_W{1'b0}};
       window_held_reg  <= 1'b0;
-      window_fell_reg  <= 1'b0;
       pilot_x_reg      <= 4'd0;
       pilot_y_reg      <= 4'd0;
       lock_result_reg  <= 4'd0;
-      fell_result_reg  <= 4'd0;
     end else if (tree_valid) begin
       window_power_reg <= window_sum;
       window_held_reg  <= window_held;
-      window_fell_reg  <= window_fell;
       pilot_x_reg      <= (pilot_x_sum > 4'd9) ? 4'd9 : pilot_x_sum;
       pilot_y_reg      <= (pilot_y_sum > 4'd9) ? 4'd9 : pilot_y_sum;
       if (tree_window_last) begin
         lock_result_reg[tree_window] <= window_held && clean && quiet;
-        fell_result_reg[tree_window] <= window_fell;
       end
     end
   end
 
   assign lock_results = lock_result_reg;
-  assign fell_results = fell_result_reg;
 
 endmodule

@@ -21,7 +21,17 @@ module rk_upd_hest #(
     input  wire [                   1:0] p_beat,
     input  wire                          frame_lock,
     input  wire [                   3:0] lock_results,
-    input  wire [                   3:0] fell_results,
+    input  wire                          blk_valid,
+    // Only the slot bits of the record tags are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [                   7:0] blk_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                          blk_conf,
+    input  wire                          lock_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [                   7:0] lock_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                          eq_lock,
     input  wire                          det_valid,
     input  wire [                   6:0] det_sym,
     input  wire [                   7:0] det_tag,
@@ -86,8 +96,12 @@ module rk_upd_hest #(
   localparam [9:0] REQUEST_DISTANCE = EFFECT - 10'd1;
   localparam [9:0] WINDOW_DISTANCE = EFFECT - 10'd8;
   localparam [9:0] STOP_DISTANCE = EFFECT - 10'd127;
-  localparam [9:0] FALL_DISTANCE = 10'd224;
+  localparam [9:0] EQ_DISTANCE = 10'd48;
+  localparam [9:0] CONF_DISTANCE = 10'd224;
   localparam [7:0] LOCK_DELAY = 8'd160;
+  localparam [5:0] RECORD_DELAY = 6'd48;
+  localparam [5:0] FIRST_SLOT = 6'd0 - RECORD_DELAY;
+  localparam [5:0] NEXT_DELAY = RECORD_DELAY - 6'd1;
   localparam [7:0] SCALE_TIME = 8'h55;
   localparam [7:0] SCALE_FORWARD = 8'h00;
   localparam [2:0] GRANT_CYCLES = 3'd4;
@@ -141,17 +155,28 @@ module rk_upd_hest #(
   wire                 lock_lost;
   // Only the window bits of the tag are read
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [    TAG_W-1:0] lock_tag;
+  wire [    TAG_W-1:0] window_tag;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                 window_lock;
   wire                 converged;
+  wire                 eq_range;
+  wire                 blind_locked;
+  wire                 in_flight;
   wire                 refuse;
-  wire                 fall_range;
-  wire                 fell;
+  wire                 conf_range;
+  wire                 conf_lost;
   wire                 drop_now;
   wire                 cordic_done;
   wire [         17:0] cordic_angle;
   wire [         20:0] word_next;
+
+  // Block record
+  reg  [         63:0] conf_record_reg;
+  reg  [         63:0] eq_record_reg;
+  reg  [          5:0] read_slot_reg;
+  reg                  conf_read_reg;
+  reg                  eq_read_reg;
+  wire [          5:0] read_slot;
 
   // Ring and time transforms
   wire                 ring_start;
@@ -362,8 +387,8 @@ module rk_upd_hest #(
   // Remember any locked window since reset
   // The window of tag t - 160 is read at block t, because at full width the window sum of
   // rk_upd_carrier trails cd_* by more than 80 blocks.
-  assign lock_tag = cd_tag - LOCK_DELAY;
-  assign window_lock = lock_results[lock_tag[7:6]];
+  assign window_tag = cd_tag - LOCK_DELAY;
+  assign window_lock = lock_results[window_tag[7:6]];
   assign converged = converged_reg || window_lock;
 
   always @(posedge clk) begin
@@ -374,17 +399,54 @@ module rk_upd_hest #(
     end
   end
 
-  // Keep converged blind weights, up to the write block
-  assign refuse = block_start && converged && (state_reg != IDLE) && (state_reg != WRITE) &&
-      (state_reg != ARMED);
+  // Record the confirmed frame lock and the equalizer lock of the last 64 blocks
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      conf_record_reg <= 64'd0;
+      eq_record_reg   <= 64'd0;
+    end else begin
+      if (blk_valid) begin
+        conf_record_reg[blk_tag[5:0]] <= blk_conf;
+      end
+      if (lock_valid) begin
+        eq_record_reg[lock_tag[5:0]] <= eq_lock;
+      end
+    end
+  end
 
-  // Drop an estimate whose confirmed frame lock fell after its training
-  // The range is taken from distance_reg, one below block_distance, to keep the adder out of
-  // drop_now and hold. From distance 224 on the window read begins after the training block.
-  assign fall_range = (distance_reg >= FALL_DISTANCE - 10'd1) && (distance_reg < WINDOW_DISTANCE);
-  assign fell = block_start && fell_results[lock_tag[7:6]] && fall_range && (state_reg != IDLE) &&
-      (state_reg != WRITE) && (state_reg != ARMED);
-  assign drop_now = (block_start && freeze) || late || refuse || fell || det_drop || (time_live && !ring_hit);
+  // Read the record of block t - 48 in the cycle before block t
+  // Tags on cd_* count up by one from 0 after reset, so the slot of the next block is known a
+  // cycle early and the 64:1 read stays out of drop_now and hold. A write in the cycle of the
+  // read is passed on, so the result equals a read in the cycle of block t.
+  assign read_slot = block_start ? (cd_tag[5:0] - NEXT_DELAY) : read_slot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_slot_reg <= FIRST_SLOT;
+      conf_read_reg <= 1'b0;
+      eq_read_reg   <= 1'b0;
+    end else begin
+      read_slot_reg <= read_slot;
+      conf_read_reg <= (blk_valid && (blk_tag[5:0] == read_slot)) ? blk_conf :
+          conf_record_reg[read_slot];
+      eq_read_reg   <= (lock_valid && (lock_tag[5:0] == read_slot)) ? eq_lock :
+          eq_record_reg[read_slot];
+    end
+  end
+
+  // Keep converged blind weights, up to the write block
+  // The ranges are taken from distance_reg, one below block_distance, to keep the adder out of
+  // drop_now and hold. The equalizer lock counts from the record of the training block on.
+  assign eq_range = distance_reg >= EQ_DISTANCE - 10'd1;
+  assign blind_locked = converged || (eq_range && eq_read_reg);
+  assign in_flight = (state_reg != IDLE) && (state_reg != WRITE) && (state_reg != ARMED);
+  assign refuse = block_start && blind_locked && in_flight;
+
+  // Drop an estimate whose confirmed frame lock did not hold from one frame after its training
+  assign conf_range = (distance_reg >= CONF_DISTANCE - 10'd1) && (distance_reg < WINDOW_DISTANCE);
+  assign conf_lost = block_start && !conf_read_reg && conf_range && in_flight;
+  assign drop_now = (block_start && freeze) || late || refuse || conf_lost || det_drop ||
+      (time_live && !ring_hit);
 
   always @(posedge clk) begin
     if (report) begin
@@ -460,7 +522,7 @@ module rk_upd_hest #(
             end
           end
           WAIT: begin
-            if (window_block && !dropped_reg && !converged && !fell) begin
+            if (window_block && !dropped_reg && !blind_locked && !conf_lost) begin
               state_reg <= WRITE;
             end
           end
@@ -696,8 +758,8 @@ module rk_upd_hest #(
   // because a blind swap at this block keeps swap_pend high for two cycles and the full-width
   // window has only seven. A write is still held under swap_pend and its read repeated, so every
   // write takes a read made after the swap.
-  assign write_start = (state_reg == WAIT) && window_block && !dropped_reg && !converged && !fell &&
-      turned && !freeze && !det_drop;
+  assign write_start = (state_reg == WAIT) && window_block && !dropped_reg && !blind_locked &&
+      !conf_lost && turned && !freeze && !det_drop;
   assign write_run = (state_reg == WRITE) || write_start;
   assign issue = write_run && !dropped_reg && !suppress && (issue_count_reg <= {1'b0, SET_LAST});
   assign suppress = wr_valid_reg && swap_pend;
@@ -767,8 +829,8 @@ module rk_upd_hest #(
     if (!rst_n) begin
       flag_drain_reg <= 9'd0;
       singular       <= 2'b00;
-    end else if ((state_reg == WAIT) && window_block && !dropped_reg && !converged && !fell && turned &&
-                 !abort) begin
+    end else if ((state_reg == WAIT) && window_block && !dropped_reg && !blind_locked && !conf_lost &&
+                 turned && !abort) begin
       flag_drain_reg <= flag_count_reg;
       singular       <= 2'b00;
     end else if (flag_drain_reg >= 9'd2) begin

@@ -44,7 +44,6 @@ module rk_upd_intake #(
     output wire [                  31:0] carrier_jobs,
     output wire [                  31:0] cancel_jobs,
     output wire [                   3:0] lock_results,
-    output wire [                   3:0] fell_results,
     output wire [                   7:0] last_tag,
     output wire                          snap_write,
     output wire [                   3:0] snap_slot,
@@ -286,8 +285,7 @@ module rk_upd_intake #(
       .e_x_im         (back_x_im),
       .e_y_re         (back_y_re),
       .e_y_im         (back_y_im),
-      .lock_results   (lock_results),
-      .fell_results   (fell_results)
+      .lock_results   (lock_results)
   );
 
   assign err_job   = err_start ? wait_head : err_job_reg;
