@@ -219,6 +219,7 @@ class Chain:
             if eq["swap_done"]:
                 records["weights"].append(self.mimo.read_active())
         status["mimo_eq_lock"] = eq["eq_lock"]
+        self.upd.block_eq_lock(tag, eq["eq_lock"])
         status["qam16"] = bool(cfg["mode_qam16"])
         status["eq_lock"] = ctl.select_eq_lock(status["qam16"], self.monitor.eq_lock, eq["eq_lock"])
         if "mimo" in self.record:
@@ -235,6 +236,7 @@ class Chain:
         status["update_event"] = adapt["update_event"]
         status["hest_drop"] = adapt["hest_drop"]
         status["hest_refuse"] = adapt["hest_refuse"]
+        status["hest_reason"] = adapt["hest_reason"]
         if adapt["swap_req"] and not self.mimo.swaps.pending():
             self.mimo.swap((tag + 1) & 0xFF, train=adapt["swap_train"])
 
@@ -252,6 +254,7 @@ class Chain:
         if found["exchange"] is not None:
             self.mimo.exchange(found["exchange"])
         status["upd_route"] = self.upd.route(tag, found["frame_conf"])
+        self.upd.block_conf(tag, found["frame_conf"])
 
         # Pass the detection report and peak to the H path
         det = found["det"]

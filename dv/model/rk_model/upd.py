@@ -15,7 +15,9 @@ EP_UPD_CARRIER = 168
 ROUTE_GAP = EP_UPD_CARRIER - EP_UPD
 LOCK_DELAY = 80
 HEST_LOCK_DELAY = 160
-HEST_FALL_FROM = 224
+HEST_RECORD_DELAY = 48
+HEST_RECORD_SLOTS = 64
+HEST_CONF_FROM = 224
 ERROR_SCALE = 0x44
 TAP_SCALE = 0x5A
 SPAN_SCALE = 0x00
@@ -146,10 +148,6 @@ class UpdateLock:
     times 2 (QPSK) or 8 (16QAM) lies below the symbol energy of every symbol. The reference of that power
     takes the known symbols under ``frame_lock``, as the carrier error does. ``frame_conf`` left at None
     stands for ``frame_lock``.
-
-    Each window also keeps whether the confirmed lock fell in it: a block with ``frame_conf`` low after a
-    block with it high, where that block may lie in the window before. The bit is written to its slot
-    (``falls``) with the window result.
     """
 
     WINDOW = 64
@@ -164,9 +162,6 @@ class UpdateLock:
         self.power = 0
         self.count = 0
         self.results = [False] * 4
-        self.last_confirmed = False
-        self.fall = False
-        self.falls = [False] * 4
 
     def at(self, tag):
         """U(s): the result of the window that holds tag s - 80, the last one that ended 17 or more blocks
@@ -178,11 +173,6 @@ class UpdateLock:
         ``tag - 160``, which is complete at full width by then."""
         return self.results[((int(tag) - HEST_LOCK_DELAY) & 0xFF) >> 6]
 
-    def fell(self, tag):
-        """Fall of the confirmed frame lock that the H path reads at block ``tag``, in the window that holds
-        tag ``tag - 160``."""
-        return self.falls[((int(tag) - HEST_LOCK_DELAY) & 0xFF) >> 6]
-
     def block(self, tag, symbols, codes, frame_lock, frame_sym, frame_ref_tag, qam16, frame_conf=None):
         from . import ctl
 
@@ -193,13 +183,8 @@ class UpdateLock:
             self.errors = [0, 0]
             self.power = 0
             self.count = 0
-            self.fall = False
         else:
             self.held = self.held and confirmed
-
-        # Note a fall of the confirmed lock
-        self.fall = self.fall or (self.last_confirmed and not confirmed)
-        self.last_confirmed = confirmed
 
         # Count pilot bit errors and the decision error power
         for number, pol in enumerate(("x", "y")):
@@ -214,7 +199,6 @@ class UpdateLock:
             quiet = self.power * self.RATIO[bool(qam16)] < self.ENERGY[bool(qam16)] * self.count
             self.lock = self.held and max(self.errors) <= self.PILOT_ERRORS and quiet
             self.results[tag >> 6] = self.lock
-            self.falls[tag >> 6] = self.fall
         return self.lock
 
 
@@ -320,8 +304,10 @@ class Upd:
     (this block started one), ``write`` ((re, im) written into the shadow
     bank during this block, or None), ``update_event``, ``swap_req``
     (rk_ctl gives the swap the tag of the next block), ``swap_train`` (the
-    swap carries training-derived weights), ``hest_drop`` and ``hest_refuse`` (the estimate ends without a
-    swap because the link has locked).
+    swap carries training-derived weights), ``hest_drop``, ``hest_refuse`` (the estimate ends without a
+    swap because the blind weights have converged) and ``hest_reason``, None or the cause of the end of an
+    estimate in this block: ``"window"`` and ``"eq"`` for a refusal, and ``"conf"``, ``"freeze"``,
+    ``"abort"``, ``"ring"``, ``"late"`` and ``"report"`` for a drop.
 
     :meth:`detection` takes each rk_sync result with its detection report
     and peak. While searching, a detection starts an H estimate from the CD
@@ -333,12 +319,14 @@ class Upd:
     falling lock restarts the search.
 
     ``link_locked`` is set in every call of :meth:`process` whose read of :meth:`UpdateLock.converged`
-    shows a locked window, and only :meth:`reset` clears it. An estimate is refused at the first block
-    after its detection result at which ``link_locked`` holds, counting the block whose read sets it, so
-    once any window has locked no training-derived swap is taken until the reset. A freeze at that block
-    drops the estimate instead. From block r + 224 on, an estimate is also dropped at the first block whose
-    read of :meth:`UpdateLock.fell` shows a fall of the confirmed frame lock, unless it is refused there.
-    Both reads end at the write block.
+    shows a locked window, and only :meth:`reset` clears it. :meth:`block_conf` and :meth:`block_eq_lock`
+    keep the confirmed frame lock and rk_mimo's equalizer lock of each block in a record of 64 slots by tag,
+    and every block t of an estimate reads the slot of block t - 48. At block t = r + n an estimate is
+    refused when ``link_locked`` holds (counting the block whose read sets it) or, for n >= 48, when the
+    equalizer lock of block t - 48 is set, so no training-derived swap is taken once any window has locked
+    until the reset or once rk_mimo's equalizer lock has held after a block from r on. From n = 224 on, an
+    estimate that is not refused is dropped at the first block whose read shows the confirmed lock clear.
+    A freeze at a block drops the estimate ahead of both, and every read ends at the write block.
 
     With ``carrier_route`` the route of each snapshot waits for :meth:`route`, which takes the frame lock
     of its block, and a carrier snapshot waits for rk_cpr's block of its tag in :meth:`carrier`. Without
@@ -363,8 +351,24 @@ class Upd:
         self.search = True
         self.estimate = None
         self.drop_event = False
+        self.drop_reason = None
         self.last_tag = None
         self.link_locked = False
+        self.conf_record = [False] * HEST_RECORD_SLOTS
+        self.eq_record = [False] * HEST_RECORD_SLOTS
+
+    def block_conf(self, tag, frame_conf):
+        """Keep the confirmed frame lock of block ``tag``, as rk_upd samples ``y_frame_lock`` with its beat 0."""
+        self.conf_record[int(tag) % HEST_RECORD_SLOTS] = bool(frame_conf)
+
+    def block_eq_lock(self, tag, eq_lock):
+        """Keep rk_mimo's equalizer lock after block ``tag``."""
+        self.eq_record[int(tag) % HEST_RECORD_SLOTS] = bool(eq_lock)
+
+    def block_record(self, tag):
+        """(confirmed frame lock, equalizer lock) in the slot of block ``tag``."""
+        slot = int(tag) % HEST_RECORD_SLOTS
+        return self.conf_record[slot], self.eq_record[slot]
 
     def phase(self, tag, value):
         """Keep the timing phase report of rk_tr for block ``tag`` in its slot of the last 64 blocks."""
@@ -392,6 +396,7 @@ class Upd:
             if self.estimate is not None:
                 if not self.estimate["drop"]:
                     self.drop_event = True
+                    self.drop_reason = "abort"
                 self.estimate = None
             self.search = True
         start = found["det_valid"] and self.search and hest_en and not freeze and self.estimate is None
@@ -409,6 +414,7 @@ class Upd:
             if any(spectrum is None and not later for spectrum, later in zip(spectra, ahead)):
                 self.estimate["drop"] = True
                 self.estimate["drop_event"] = True
+                self.estimate["reason"] = "ring"
                 self.estimate["spectra"] = None
 
         # Form the estimate when the peak of its detection arrives
@@ -436,34 +442,42 @@ class Upd:
         if freeze and not state["drop"]:
             state["drop"] = True
             state["drop_event"] = True
+            state["reason"] = "freeze"
         if state["drop_event"]:
-            out["hest_drop"] = True
+            self._end(out, state["reason"])
             state["drop_event"] = False
         count = state["count"]
+        judged = count <= hest.EP_HEST - 8
+        conf, eq = self.block_record((tag - HEST_RECORD_DELAY) & 0xFF)
 
         # Keep converged blind weights, so the estimate ends without a swap
-        judged = count <= hest.EP_HEST - 8
-        if judged and not state["drop"] and self.link_locked:
-            state["drop"] = True
-            state["refused"] = True
-            out["hest_drop"] = True
-            out["hest_refuse"] = True
+        if judged and not state["drop"]:
+            if self.link_locked:
+                reason = "window"
+            elif count >= HEST_RECORD_DELAY and eq:
+                reason = "eq"
+            else:
+                reason = None
+            if reason is not None:
+                state["drop"] = True
+                state["refused"] = True
+                self._end(out, reason, refuse=True)
 
-        # Drop an estimate whose confirmed frame lock fell after its training
-        if judged and count >= HEST_FALL_FROM and not state["drop"] and self.update_lock.fell(tag):
+        # Drop an estimate whose confirmed frame lock did not hold since its training
+        if judged and count >= HEST_CONF_FROM and not state["drop"] and not conf:
             state["drop"] = True
-            out["hest_drop"] = True
+            self._end(out, "conf")
 
         # Drop an estimate whose peak has not come by its write block
         if count == hest.EP_HEST - 8 and not state["drop"] and state["h"] is None:
             state["drop"] = True
-            out["hest_drop"] = True
+            self._end(out, "late")
         advance = None
         if count == hest.EP_HEST - 8 and not state["drop"] and self.timing_turn:
             swap_phase = self._phase_of((state["ref"] + hest.EP_HEST - hest.PHASE_BACK + hest.PHASE_LAG) & 0xFF)
             if swap_phase is None or state["phase"] is None:
                 state["drop"] = True
-                out["hest_drop"] = True
+                self._end(out, "report")
             else:
                 advance = swap_phase - state["phase"]
         if count == hest.EP_HEST - 8 and not state["drop"]:
@@ -482,11 +496,18 @@ class Upd:
             self.estimate = None
         return state["drop"] is False and count >= hest.EP_HEST - 127
 
+    @staticmethod
+    def _end(out, reason, refuse=False):
+        out["hest_drop"] = True
+        out["hest_refuse"] = out.get("hest_refuse", False) or refuse
+        if out.get("hest_reason") is None:
+            out["hest_reason"] = reason
+
     def process(self, tag, x_re, x_im, y_re, y_im, zx_re, zx_im, zy_re, zy_im, r_re, r_im,
                 freeze=False, qam16=False, mu_shift=10, active=None, err_mode=ERR_CONST):
         tag = int(tag) & 0xFF
         out = {"tag": tag, "snapshot": False, "write": None, "update_event": False, "swap_req": False,
-               "swap_train": False, "hest_drop": False, "hest_refuse": False}
+               "swap_train": False, "hest_drop": False, "hest_refuse": False, "hest_reason": None}
 
         # Keep the CD spectrum for an estimate
         self.ring[tag] = {"x_re": np.array(x_re), "x_im": np.array(x_im),
@@ -509,7 +530,7 @@ class Upd:
 
         # Run the training path while an estimate is in flight
         if self.drop_event:
-            out["hest_drop"] = True
+            self._end(out, self.drop_reason)
             self.drop_event = False
         hold = False
         if self.estimate is not None:

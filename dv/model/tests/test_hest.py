@@ -36,15 +36,17 @@ def run_chain():
 
 @pytest.fixture(scope="module")
 def hest_run():
-    # Read the update lock as never held, so the estimate on converged blind weights is swapped in
+    # Read the update lock and the equalizer lock as never held, so the estimate on converged blind weights is
+    # swapped in
     with pytest.MonkeyPatch.context() as patch:
         patch.setattr(upd.UpdateLock, "converged", lambda self, tag: False)
+        patch.setattr(upd.Upd, "block_eq_lock", lambda self, tag, eq_lock: None)
         return run_chain()
 
 
-@pytest.fixture(scope="module")
-def locked_run():
-    # Keep the lock that the H path reads at every block
+def keep_reads(equalizer=True):
+    """Run the chain and keep the window lock that the H path reads at every block. Without ``equalizer`` the
+    record of the equalizer lock stays clear."""
     reads = []
     original = upd.UpdateLock.converged
 
@@ -55,14 +57,42 @@ def locked_run():
 
     with pytest.MonkeyPatch.context() as patch:
         patch.setattr(upd.UpdateLock, "converged", converged)
+        if not equalizer:
+            patch.setattr(upd.Upd, "block_eq_lock", lambda self, tag, eq_lock: None)
         records = run_chain()
     records["reads"] = reads
     return records
 
 
-def test_update_lock_refuses_the_swap(locked_run):
-    status = locked_run["status"]
-    reads = locked_run["reads"]
+@pytest.fixture(scope="module")
+def locked_run():
+    return keep_reads()
+
+
+@pytest.fixture(scope="module")
+def window_run():
+    return keep_reads(equalizer=False)
+
+
+def rule_end(status, reads, equalizer=True):
+    """(block, reason) at which the rule ends the first estimate, from the status of every block and the window
+    reads, or (None, None) when it reaches its write block."""
+    start = next(index for index, entry in enumerate(status) if entry["hest_start"])
+    training = start - ((status[start]["tag"] - status[start]["det_tag"]) & 0xFF)
+    for block in range(start + 1, training + hest.EP_HEST - 7):
+        count = block - training
+        if any(reads[:block + 1]):
+            return block, "window"
+        if equalizer and count >= upd.HEST_RECORD_DELAY and status[block - upd.HEST_RECORD_DELAY]["mimo_eq_lock"]:
+            return block, "eq"
+        if count >= upd.HEST_CONF_FROM and not status[block - upd.HEST_RECORD_DELAY]["frame_conf"]:
+            return block, "conf"
+    return None, None
+
+
+def test_update_lock_refuses_the_swap(window_run):
+    status = window_run["status"]
+    reads = window_run["reads"]
     assert len(reads) == len(status)
     start = next(index for index, entry in enumerate(status) if entry["hest_start"])
     first_lock = next(index for index, locked in enumerate(reads) if locked)
@@ -72,8 +102,25 @@ def test_update_lock_refuses_the_swap(locked_run):
     # Refuse at the first block after the report at which the link has locked
     assert refused[:1] == [max(start + 1, first_lock)]
     assert refused[0] <= start + hest.EP_HEST
-    assert status[refused[0]]["hest_drop"]
+    assert status[refused[0]]["hest_drop"] and status[refused[0]]["hest_reason"] == "window"
+    assert rule_end(status, reads, equalizer=False) == (refused[0], "window")
     training = start - ((status[start]["tag"] - status[start]["det_tag"]) & 0xFF)
+    assert not status[training + hest.EP_HEST]["mimo_swap_done"]
+
+
+def test_equalizer_lock_refuses_the_swap(locked_run):
+    status = locked_run["status"]
+    reads = locked_run["reads"]
+    start = next(index for index, entry in enumerate(status) if entry["hest_start"])
+    training = start - ((status[start]["tag"] - status[start]["det_tag"]) & 0xFF)
+    first_eq = next(index for index, entry in enumerate(status) if entry["mimo_eq_lock"])
+    ends = [(index, entry["hest_reason"]) for index, entry in enumerate(status) if entry["hest_drop"]]
+    print(f"hest: training block {training}, equalizer lock from block {first_eq}, estimate ends {ends}")
+
+    # The equalizer lock holds before the training, which counts only from block r + 48 on
+    assert first_eq < training
+    assert ends[:1] == [rule_end(status, reads)]
+    assert ends[0] == (training + upd.HEST_RECORD_DELAY, "eq") and status[ends[0][0]]["hest_refuse"]
     assert not status[training + hest.EP_HEST]["mimo_swap_done"]
 
 

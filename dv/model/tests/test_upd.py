@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from rk_model import frame, mimo, upd
+from rk_model import frame, hest, mimo, upd
 
 
 def float_projection(x, y, zx, zy, r, qam16):
@@ -237,33 +237,35 @@ def test_update_lock_is_read_80_tags_back():
     assert not lock.at(64) and not lock.at(72) and lock.at(80) and lock.at(136) and not lock.at(144)
 
 
-def test_update_lock_keeps_the_fall_of_each_window():
-    lock = upd.UpdateLock()
-    symbols = [(np.zeros(120, dtype=np.int64), np.zeros(120, dtype=np.int64))] * 2
-    codes = [np.zeros(120, dtype=np.int64)] * 2
+def test_block_record_is_kept_by_tag():
+    unit = upd.Upd()
 
-    # Confirm from tag 10, fall at tag 64 (first block of the next window), again at tag 200 only
-    confirmed = [10 <= tag < 64 or 70 <= tag < 200 for tag in range(256)]
-    falls = []
-    for tag in range(256):
-        lock.block(tag, symbols, codes, True, 0, 0, False, frame_conf=confirmed[tag])
-        falls.append(list(lock.falls))
-    print(f"upd: fall bits after the windows {[falls[tag] for tag in (63, 127, 191, 255)]}", flush=True)
-    assert falls[62] == [False] * 4 and falls[63] == [False] * 4
-    assert falls[126] == [False] * 4 and falls[127] == [False, True, False, False]
-    assert falls[191] == [False, True, False, False] and falls[255] == [False, True, False, True]
-    assert lock.fell(64 + 160) and lock.fell(255 + 160) and not lock.fell(160) and not lock.fell(128 + 160)
+    # Write blocks 0 to 299 with their own pattern, so every slot holds the last block of its tag bits 5 to 0
+    for block in range(300):
+        unit.block_conf(block & 0xFF, block % 3 == 0)
+        unit.block_eq_lock(block & 0xFF, block % 5 == 0)
+    for block in range(236, 300):
+        assert unit.block_record(block & 0xFF) == (block % 3 == 0, block % 5 == 0)
+
+    # The slot of block t - 48 is next written by block t + 16, after the read of block t
+    unit.block_conf(300 & 0xFF, True)
+    assert unit.block_record((300 - 48) & 0xFF) == (252 % 3 == 0, 252 % 5 == 0)
+    unit.block_conf((300 + 16) & 0xFF, False)
+    assert not unit.block_record((300 - 48) & 0xFF)[0]
+    print(f"upd: record of 64 slots, {sum(unit.conf_record)} confirmed and {sum(unit.eq_record)} equalizer locks",
+          flush=True)
 
     # Reset clears every slot
-    unit = upd.Upd()
-    assert unit.update_lock.falls == [False] * 4 and not unit.update_lock.last_confirmed
+    unit.reset()
+    assert not any(unit.conf_record) and not any(unit.eq_record)
 
 
-def run_training(lock_blocks, report_block, blocks, fall_blocks=(), peak=False, reports=()):
+def run_training(lock_blocks, report_block, blocks, peak=False, reports=(), eq_blocks=(), conf_clear=(),
+                 freeze_blocks=()):
     """Run one training two blocks before report_block, reported after it, with a locked window read only at
-    lock_blocks and a fall of the confirmed lock read only at fall_blocks. With peak, the detection brings its
-    peak and every block its timing phase, so the estimate can be swapped in. Later reports start estimates
-    only while the path searches."""
+    lock_blocks. Every block holds the confirmed lock but those in conf_clear, and rk_mimo's equalizer lock is
+    set after the blocks in eq_blocks alone. With peak, the detection brings its peak and every block its timing
+    phase, so the estimate can be swapped in. Later reports start estimates only while the path searches."""
     unit = upd.Upd()
     zeros256 = np.zeros(256, dtype=np.int64)
     samples = np.full(120, 400, dtype=np.int64)
@@ -276,14 +278,16 @@ def run_training(lock_blocks, report_block, blocks, fall_blocks=(), peak=False, 
         if peak:
             unit.phase(tag, 0)
 
-        # Show the locked window and the fall to the read of this block alone
+        # Show the locked window to the read of this block alone
         slot = ((tag - upd.HEST_LOCK_DELAY) & 0xFF) >> 6
         unit.update_lock.results[slot] = block in lock_blocks
-        unit.update_lock.falls[slot] = block in fall_blocks
         out = unit.process(tag, zeros256, zeros256, zeros256, zeros256, samples, samples, samples, samples,
-                           r_re, r_im, active=mimo.identity_weights)
+                           r_re, r_im, active=mimo.identity_weights, freeze=block in freeze_blocks)
         unit.update_lock.results[slot] = False
-        unit.update_lock.falls[slot] = False
+
+        # Keep the equalizer lock and the confirmed lock of the block, as the chain does
+        unit.block_eq_lock(tag, block in eq_blocks)
+        unit.block_conf(tag, block not in conf_clear)
 
         # Report the training, with its peak when asked
         reported = block == report_block or block in reports
@@ -296,12 +300,21 @@ def run_training(lock_blocks, report_block, blocks, fall_blocks=(), peak=False, 
     return unit, results
 
 
+def estimate_end(results):
+    """(block, reason, refused) of every block at which an estimate ends without a swap, and the blocks of the
+    training swap requests and estimate starts."""
+    ends = [(block, out["hest_reason"], out["hest_refuse"]) for block, out in enumerate(results) if out["hest_drop"]]
+    swaps = [block for block, out in enumerate(results) if out["swap_train"]]
+    starts = [block for block, out in enumerate(results) if out["start"]]
+    return ends, swaps, starts
+
+
 def test_lock_seen_before_the_report_refuses_at_the_first_block():
     unit, results = run_training({100}, 120, 700)
     refused = [block for block, out in enumerate(results) if out["hest_refuse"]]
     print(f"upd: locked window read at block 100, report after block 120, refused at {refused}", flush=True)
     assert results[120]["start"]
-    assert refused == [121] and results[121]["hest_drop"]
+    assert refused == [121] and results[121]["hest_drop"] and results[121]["hest_reason"] == "window"
     assert unit.link_locked
     assert not any(out["swap_train"] for out in results)
 
@@ -333,37 +346,113 @@ def test_reset_clears_the_lock_flag():
     assert not unit.link_locked
 
 
-def test_fall_read_after_the_training_drops_the_estimate():
-    unit, results = run_training(set(), 2, 900, fall_blocks={480}, peak=True, reports={700})
-    assert results[2]["start"]
-    drops = [block for block, out in enumerate(results) if out["hest_drop"]]
-    snapshots = [block for block, out in enumerate(results) if out["snapshot"]]
-    starts = [block for block, out in enumerate(results) if out["start"]]
-    print(f"upd: fall read at block 480, dropped at {drops}, estimates started after {starts}", flush=True)
-    assert drops == [480] and not results[480]["hest_refuse"]
-    assert not unit.link_locked
-    assert not any(out["swap_train"] for out in results)
+# Training at block 0 (reported after block 2), so block r + n is block n
+TRAINING = 0
+WRITE_BLOCK = TRAINING + hest.EP_HEST - 8
+SWAP_REQUEST = TRAINING + hest.EP_HEST - 1
 
-    # The dropped estimate takes the snapshot of its block, and the search starts again after block 575
-    assert not set(range(456, 480, 8)) & set(snapshots)
-    assert 480 in snapshots and 488 in snapshots
+
+def test_equalizer_lock_before_the_training_is_ignored():
+    unit, results = run_training(set(), 60, 700, peak=True, eq_blocks=set(range(58)))
+    ends, swaps, starts = estimate_end(results)
+    print(f"upd: equalizer lock after blocks 0 to 57, training at 58, ends {ends}, swap requested at {swaps}",
+          flush=True)
+    assert starts == [60] and not ends and swaps == [58 + SWAP_REQUEST]
+
+
+def test_equalizer_lock_after_the_training_refuses_48_blocks_later():
+    unit, results = run_training(set(), 2, 900, peak=True, eq_blocks={TRAINING + 100}, reports={700})
+    ends, swaps, starts = estimate_end(results)
+    print(f"upd: equalizer lock after block r + 100, ends {ends}, starts {starts}", flush=True)
+    assert ends == [(TRAINING + 148, "eq", True)] and not swaps
+    assert not unit.link_locked
+
+    # A refusal keeps the search off
+    assert starts == [2]
+
+
+def test_equalizer_lock_at_r_520_refuses_at_the_write_block():
+    unit, results = run_training(set(), 2, 700, peak=True, eq_blocks={TRAINING + 520})
+    ends, swaps, _ = estimate_end(results)
+    print(f"upd: equalizer lock after block r + 520, ends {ends}, swap requested at {swaps}", flush=True)
+    assert ends == [(WRITE_BLOCK, "eq", True)] and not swaps
+    assert results[WRITE_BLOCK]["write"] is None
+
+
+def test_equalizer_lock_at_r_521_is_not_seen():
+    unit, results = run_training(set(), 2, 700, peak=True, eq_blocks={TRAINING + 521})
+    ends, swaps, _ = estimate_end(results)
+    print(f"upd: equalizer lock after block r + 521, ends {ends}, swap requested at {swaps}", flush=True)
+    assert not ends and swaps == [SWAP_REQUEST]
+    assert results[WRITE_BLOCK]["write"] is not None
+
+
+def test_confirmed_lock_clear_at_r_175_is_ignored():
+    unit, results = run_training(set(), 2, 700, peak=True, conf_clear={TRAINING + 100, TRAINING + 175})
+    ends, swaps, _ = estimate_end(results)
+    print(f"upd: confirmed lock clear at blocks r + 100 and r + 175, ends {ends}, swap requested at {swaps}",
+          flush=True)
+    assert not ends and swaps == [SWAP_REQUEST]
+
+
+def test_confirmed_lock_clear_at_r_176_drops_at_r_224():
+    unit, results = run_training(set(), 2, 900, peak=True, conf_clear={TRAINING + 176}, reports={700})
+    ends, swaps, starts = estimate_end(results)
+    snapshots = [block for block, out in enumerate(results) if out["snapshot"]]
+    print(f"upd: confirmed lock clear at block r + 176, ends {ends}, starts {starts}", flush=True)
+    assert ends == [(TRAINING + 224, "conf", False)] and not swaps
+    assert not unit.link_locked
+
+    # The dropped estimate holds no snapshot, and the search starts again after the request block
+    assert all(block in snapshots for block in range(0, 700, 8))
     assert starts == [2, 700]
 
 
-def test_fall_read_before_distance_224_is_ignored():
-    unit, results = run_training(set(), 2, 700, fall_blocks={100, 223}, peak=True)
-    drops = [block for block, out in enumerate(results) if out["hest_drop"]]
-    swaps = [block for block, out in enumerate(results) if out["swap_train"]]
-    print(f"upd: fall read at blocks 100 and 223, drops {drops}, training swap requested at {swaps}", flush=True)
-    assert not drops
-    assert swaps == [575]
-    assert results[568]["write"] is not None
+def test_confirmed_lock_clear_at_r_520_drops_at_the_write_block():
+    unit, results = run_training(set(), 2, 700, peak=True, conf_clear={TRAINING + 520})
+    ends, swaps, _ = estimate_end(results)
+    snapshots = [block for block, out in enumerate(results) if out["snapshot"]]
+    print(f"upd: confirmed lock clear at block r + 520, ends {ends}, swap requested at {swaps}", flush=True)
+    assert ends == [(WRITE_BLOCK, "conf", False)] and not swaps
+    assert results[WRITE_BLOCK]["write"] is None
+
+    # Blocks 456 to 560 are held, and the drop block takes its own snapshot
+    assert not set(range(456, WRITE_BLOCK, 8)) & set(snapshots)
+    assert WRITE_BLOCK in snapshots
 
 
-def test_refusal_wins_over_a_fall_at_the_same_block():
-    unit, results = run_training({300}, 2, 700, fall_blocks={300}, peak=True, reports={650})
-    refused = [block for block, out in enumerate(results) if out["hest_refuse"]]
-    starts = [block for block, out in enumerate(results) if out["start"]]
-    print(f"upd: locked window and fall read at block 300, refused at {refused}, starts {starts}", flush=True)
-    assert refused == [300] and results[300]["hest_drop"]
+def test_confirmed_lock_clear_after_r_520_is_not_seen():
+    unit, results = run_training(set(), 2, 700, peak=True, conf_clear=set(range(TRAINING + 521, 700)))
+    ends, swaps, _ = estimate_end(results)
+    assert not ends and swaps == [SWAP_REQUEST]
+
+
+def test_refusal_wins_over_the_confirmed_lock_drop_at_the_same_block():
+    unit, results = run_training(set(), 2, 800, peak=True, eq_blocks={TRAINING + 300},
+                                 conf_clear={TRAINING + 300}, reports={700})
+    ends, swaps, starts = estimate_end(results)
+    print(f"upd: equalizer lock and confirmed lock clear at block r + 300, ends {ends}, starts {starts}",
+          flush=True)
+    assert ends == [(TRAINING + 348, "eq", True)] and not swaps
     assert starts == [2]
+
+    # The same with a locked window read at that block
+    unit, results = run_training({TRAINING + 348}, 2, 800, peak=True, conf_clear={TRAINING + 300}, reports={700})
+    ends, swaps, starts = estimate_end(results)
+    assert ends == [(TRAINING + 348, "window", True)] and starts == [2]
+
+
+def test_freeze_drops_ahead_of_a_refusal():
+    unit, results = run_training(set(), 2, 800, peak=True, eq_blocks={TRAINING + 300}, conf_clear={TRAINING + 300},
+                                 freeze_blocks={TRAINING + 348}, reports={700})
+    ends, swaps, starts = estimate_end(results)
+    print(f"upd: freeze, equalizer lock and confirmed lock clear read at block r + 348, ends {ends}, "
+          f"starts {starts}", flush=True)
+    assert ends == [(TRAINING + 348, "freeze", False)] and not swaps
+    assert starts == [2, 700]
+
+
+def test_equalizer_lock_of_the_training_block_counts():
+    unit, results = run_training(set(), 2, 700, peak=True, eq_blocks={TRAINING})
+    ends, _, _ = estimate_end(results)
+    assert ends == [(TRAINING + 48, "eq", True)]
