@@ -95,7 +95,7 @@ def main():
         print("check: missing report case, checked in the testbench")
         return
     if params.get("window_end"):
-        print("check: estimate ended on the window reads, checked in the testbench")
+        print("check: estimate ended on the window results or the block record, checked in the testbench")
         return
     failures = []
 

@@ -51,28 +51,46 @@ for sym in (0, 48, 100, 119):
 CASES["blind_swap"] = (48, 2e9, 0, 0)
 BLIND_SWAP_CASES = ("blind_swap",)
 
-# Update lock results and fall bits of rk_upd_carrier, by case: (kind, slot, first block, block after the last).
-# A window result reaches its slot at the latest 13 blocks before the first block that reads it, and keeps it
-# until the slot is written again 64 tags later. In "converged" the window of tag r + P_H - 168 locks, first
-# read at the write block. In "converged_early" a window read around block r + 200 is locked and released
-# again, and in "converged_before" the lock is seen and released before the report. "fell_late" reads a fall
-# in the hold range, "fell_first" reads one from block r + 184 but may act on it only from r + 224, and
-# "fell_early" reads falls only before r + 224, including a window that is read before the training is
-# reported. "fell_refused" shows a lock and a fall in the same slot, which rk_upd_carrier never gives, so
-# that the refusal and the drop fall on one block. Every other case keeps every window unlocked.
+# Update lock results of rk_upd_carrier, by case: (slot, first block, block after the last). A window result
+# reaches its slot at the latest 13 blocks before the first block that reads it, and keeps it until the slot
+# is written again 64 tags later. In "converged" the window of tag r + P_H - 168 locks, first read at the
+# write block. In "converged_early" a window read around block r + 200 is locked and released again, and in
+# "converged_before" the lock is seen and released before the report. Every other case keeps every window
+# unlocked.
 WRITE_BLOCK = REF_TAG + EFFECT - 8
 LAST_BLOCK = REF_TAG + EFFECT + 144
 WINDOWS = {
-    "converged": [("lock", ((WRITE_BLOCK - upd.HEST_LOCK_DELAY) % 256) // 64, WRITE_BLOCK - 13, LAST_BLOCK)],
-    "converged_early": [("lock", 1, 140, 300)],
-    "converged_before": [("lock", 2, 20, 60)],
-    "fell_late": [("fall", 2, 531, LAST_BLOCK)],
-    "fell_first": [("fall", 1, 211, LAST_BLOCK)],
-    "fell_early": [("fall", 3, 0, 264), ("fall", 0, 77, 336)],
-    "fell_refused": [("lock", 2, 531, LAST_BLOCK), ("fall", 2, 531, LAST_BLOCK)],
+    "converged": [(((WRITE_BLOCK - upd.HEST_LOCK_DELAY) % 256) // 64, WRITE_BLOCK - 13, LAST_BLOCK)],
+    "converged_early": [(1, 140, 300)],
+    "converged_before": [(2, 20, 60)],
 }
-for name in WINDOWS:
+
+# Block record of rk_upd_hest, by case: (kind, first block, block after the last), counted from the training
+# block. "eq" sets rk_mimo's equalizer lock after the block, "conf" clears the confirmed frame lock of the
+# block, and every other block has the confirmed lock without the equalizer lock. The path reads the record
+# of block t - 48 at block t. "eq_before" reports the training at block r + 8, as the reduced build does at
+# the block rate of this testbench, so the equalizer lock of blocks r - 39 to r - 1 is read while the estimate
+# is in flight, with fewer than 48 blocks counted. "eq_conf" sets both on one block, where the refusal must win.
+RECORD_END = EFFECT + 200
+RECORDS = {
+    "eq_before": [("eq", -39, 0)],
+    "eq_early": [("eq", 100, RECORD_END)],
+    "eq_write": [("eq", EFFECT - 56, EFFECT - 55)],
+    "eq_late": [("eq", EFFECT - 55, RECORD_END)],
+    "conf_before": [("conf", 175, 176)],
+    "conf_first": [("conf", 176, RECORD_END)],
+    "conf_write": [("conf", EFFECT - 56, EFFECT - 55)],
+    "eq_conf": [("eq", 300, 301), ("conf", 300, 301)],
+}
+REPORT_DISTANCES = {"eq_before": 8}
+for name in list(WINDOWS) + list(RECORDS):
     CASES[name] = (48, 2e9, 0, 0)
+
+# Rule of the block record: the read lags by 48 blocks, the equalizer lock counts from 48 blocks after the
+# training block and the confirmed lock from 224
+RECORD_BACK = 48
+EQ_FROM = 48
+CONF_FROM = 224
 
 # A second report after the estimate has ended, and its det_drop, show whether the search started again
 PROBE_REPORT = REF_TAG + EFFECT + 8
@@ -80,26 +98,40 @@ PROBE_DROP = REF_TAG + EFFECT + 24
 
 
 def window_bits(case, block):
-    """Lock and fall bits of the four slots at one block."""
-    bits = {"lock": 0, "fall": 0}
-    for kind, slot, first, last in WINDOWS.get(case, []):
+    """Lock bits of the four window slots at one block."""
+    bits = 0
+    for slot, first, last in WINDOWS.get(case, []):
         if first <= block < last:
-            bits[kind] |= 1 << slot
-    return bits["lock"], bits["fall"]
+            bits |= 1 << slot
+    return bits
+
+
+def record(case, ref_tag, block):
+    """Confirmed frame lock and equalizer lock of one block."""
+    conf, eq = True, False
+    for kind, first, last in RECORDS.get(case, []):
+        if ref_tag + first <= block < ref_tag + last:
+            if kind == "eq":
+                eq = True
+            else:
+                conf = False
+    return conf, eq
 
 
 def rule_end(case, ref_tag, report_block):
-    """Block and kind of the end of the estimate by the window reads, or (None, None) when it reaches its write."""
+    """Block and kind of the end of the estimate by the window reads and the block record, or (None, None) when
+    it reaches its write."""
     seen = False
     for block in range(ref_tag + EFFECT - 7):
-        lock, fall = window_bits(case, block)
         slot = ((block - upd.HEST_LOCK_DELAY) % 256) // 64
-        seen = seen or bool(lock >> slot & 1)
+        seen = seen or bool(window_bits(case, block) >> slot & 1)
         if block <= report_block:
             continue
-        if seen:
+        count = block - ref_tag
+        conf, eq = record(case, ref_tag, block - RECORD_BACK)
+        if seen or (count >= EQ_FROM and eq):
             return block, "refused"
-        if block - ref_tag >= upd.HEST_FALL_FROM and fall >> slot & 1:
+        if count >= CONF_FROM and not conf:
             return block, "dropped"
     return None, None
 
@@ -109,8 +141,8 @@ class WriteReached(Exception):
 
 
 def model_end(case, ref_tag, report_block):
-    """The same from rk_model.upd, stepped over the blocks with only its window reads, with the hold of every block
-    and whether the search is on after the estimate."""
+    """The same from rk_model.upd, stepped over the blocks with only its window reads and block record, with the
+    hold of every block and whether the search is on after the estimate."""
     model = upd.Upd()
     model.timing_turn = False
     model.search = False
@@ -122,11 +154,15 @@ def model_end(case, ref_tag, report_block):
         raise WriteReached
 
     for block in range(ref_tag + EFFECT):
-        lock, fall = window_bits(case, block)
+        lock = window_bits(case, block)
         model.update_lock.results = [bool(lock >> slot & 1) for slot in range(4)]
-        model.update_lock.falls = [bool(fall >> slot & 1) for slot in range(4)]
         if model.update_lock.converged(block):
             model.link_locked = True
+
+        # Record each block as it reaches the path, which never overwrites the slot of block t - 48
+        conf, eq = record(case, ref_tag, block)
+        model.block_conf(block % 256, conf)
+        model.block_eq_lock(block % 256, eq)
         if block <= report_block:
             continue
         out = {"hest_drop": False, "hest_refuse": False}
@@ -175,21 +211,22 @@ def main():
                     for index, item in enumerate(words):
                         value |= (int(item) & 0x3FFF) << (14 * index)
                     handle.write(f"{value:014x}\n")
+        report_distance = REPORT_DISTANCES.get(args.case, REPORT_DISTANCE)
         params = {"mode": 1, "frame_sym": frame_sym, "word": word, "offset": offset,
                   "ref_tag": ref_tag, "first_block": ref_tag - 2,
-                  "report_distance": REPORT_DISTANCE, "drop_distance": drop_distance,
+                  "report_distance": report_distance, "drop_distance": drop_distance,
                   "peak": peak, "peak_distance": PEAK_DISTANCE, "false_back": false_back,
                   "blind_swap": int(args.case in BLIND_SWAP_CASES)}
 
-        # Block at which the estimate ends with a drop, or -1 when it swaps. The window reads take the block
-        # from the rule and from the model, which must agree.
-        report_block = ref_tag + REPORT_DISTANCE
+        # Block at which the estimate ends with a drop, or -1 when it swaps. The window reads and the block
+        # record take the block from the rule and from the model, which must agree.
+        report_block = ref_tag + report_distance
         end_block = -1
         window_end, refused, restart = 0, 0, -1
-        if args.case in WINDOWS:
+        if args.case in WINDOWS or args.case in RECORDS:
             end, kind = rule_end(args.case, ref_tag, report_block)
             model_block, model_kind, holds, search = model_end(args.case, ref_tag, report_block)
-            print(f"gen: window reads end the estimate at block {end} ({kind}), model {model_block} ({model_kind})")
+            print(f"gen: the reads end the estimate at block {end} ({kind}), model {model_block} ({model_kind})")
             if (end, kind) != (model_block, model_kind):
                 raise SystemExit("gen: the rule and rk_model.upd end the estimate differently")
             for block, hold in holds.items():
@@ -210,11 +247,15 @@ def main():
         params.update({"window_end": window_end, "refused": refused, "restart": restart,
                        "end_block": end_block})
 
-        # Lock and fall bits of every block, one line of two hex digits each: fall bits, then lock bits
+        # Lock bits of every block, one hex digit a line, and the block record, one hex digit a line with the
+        # equalizer lock in bit 1 and the confirmed frame lock in bit 0
         with open(os.path.join(args.out, "windows.hex"), "w") as handle:
             for block in range(ref_tag + EFFECT + 145):
-                lock, fall = window_bits(args.case, block)
-                handle.write(f"{fall:x}{lock:x}\n")
+                handle.write(f"{window_bits(args.case, block):x}\n")
+        with open(os.path.join(args.out, "blocks.hex"), "w") as handle:
+            for block in range(ref_tag + EFFECT + 145):
+                conf, eq = record(args.case, ref_tag, block)
+                handle.write(f"{2 * eq + conf:x}\n")
 
         # Report the timing phase of every block, and the advance that the weights must take
         base, slope, missing = PHASES.get(args.case, (PHASE_BASE, 0, None))
@@ -230,9 +271,15 @@ def main():
         print(f"gen: wrote {STORED_BLOCKS} blocks from tag {ref_tag - 2}")
         if params["blind_swap"]:
             print(f"gen: blind swap at block {ref_tag + hest.EP_HEST - 8}")
-        for kind, slot, first, last in WINDOWS.get(args.case, []):
+        for slot, first, last in WINDOWS.get(args.case, []):
             last = "on" if last >= LAST_BLOCK else f"to {last - 1}"
-            print(f"gen: {kind} bit of window slot {slot} from block {first} {last}")
+            print(f"gen: lock bit of window slot {slot} from block {first} {last}")
+        for kind, first, last in RECORDS.get(args.case, []):
+            text = "equalizer lock" if kind == "eq" else "confirmed frame lock clear"
+            last = "on" if last >= RECORD_END else f"to {ref_tag + last - 1}"
+            print(f"gen: {text} from block {ref_tag + first} {last}")
+        if report_distance != REPORT_DISTANCE:
+            print(f"gen: training reported at block {report_block}")
         if window_end:
             print(f"gen: estimate {'refused' if refused else 'dropped'} at block {end_block}")
         elif end_block >= 0 and not false_back:
@@ -245,7 +292,7 @@ def main():
     with open(os.path.join(args.out, "params.txt"), "w") as handle:
         handle.write(f"{params['mode']} {params.get('frame_sym', 0)} {params.get('word', 0)} "
                      f"{params.get('ref_tag', REF_TAG)} {params.get('first_block', REF_TAG - 2)} "
-                     f"{REPORT_DISTANCE} {params.get('drop_distance', 0)} "
+                     f"{params.get('report_distance', REPORT_DISTANCE)} {params.get('drop_distance', 0)} "
                      f"{params.get('peak', (0, 0))[0]} {params.get('peak', (0, 0))[1]} "
                      f"{params.get('peak_distance', 0)} {params.get('false_back', 0)} {FALSE_SYM} "
                      f"{params.get('blind_swap', 0)} {params.get('window_end', 0)} {params.get('refused', 0)} "

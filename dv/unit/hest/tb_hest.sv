@@ -18,6 +18,8 @@ module tb_hest #(
   localparam STORED_BLOCKS = 7;
   localparam EFFECT = `RK_EP_HEST;
   localparam EST_BLOCKS = EFFECT + 144;
+  localparam Y_LAG = (B == 1) ? 31 : 37;
+  localparam LOCK_LAG = Y_LAG + B - 1 + 9;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -68,7 +70,12 @@ module tb_hest #(
   reg [1:0] p_beat;
   reg frame_lock;
   reg [3:0] lock_results;
-  reg [3:0] fell_results;
+  reg blk_valid;
+  reg [7:0] blk_tag;
+  reg blk_conf;
+  reg lock_valid;
+  reg [7:0] lock_tag;
+  reg eq_lock;
   reg det_valid;
   reg [6:0] det_sym;
   reg [7:0] det_tag;
@@ -127,7 +134,12 @@ module tb_hest #(
       .p_beat       (p_beat),
       .frame_lock   (frame_lock),
       .lock_results (lock_results),
-      .fell_results (fell_results),
+      .blk_valid    (blk_valid),
+      .blk_tag      (blk_tag),
+      .blk_conf     (blk_conf),
+      .lock_valid   (lock_valid),
+      .lock_tag     (lock_tag),
+      .eq_lock      (eq_lock),
       .det_valid    (det_valid),
       .det_sym      (det_sym),
       .det_tag      (det_tag),
@@ -242,6 +254,14 @@ module tb_hest #(
   integer window_cycle;
   int report_block_q[$];
   int report_cycle_q[$];
+  int blk_block_q[$];
+  int blk_cycle_q[$];
+  int lock_block_q[$];
+  int lock_cycle_q[$];
+  integer blk_sent;
+  integer lock_sent;
+  reg last_conf;
+  reg last_eq;
   integer window_end;
   integer refused;
   integer restart;
@@ -271,7 +291,8 @@ module tb_hest #(
   integer flag_file;
   integer swap_tag;
   reg [55:0] cd_mem[0:STORED_BLOCKS*256-1];
-  reg [7:0] window_mem[0:1023];
+  reg [3:0] window_mem[0:1023];
+  reg [1:0] record_mem[0:1023];
   string out_dir;
 
   always @(posedge clk) begin
@@ -511,6 +532,36 @@ module tb_hest #(
     end
   end
 
+  // Send each block's confirmed lock with its beat 0 on y_*, and its equalizer lock 9 cycles after its
+  // last beat on y_*, as rk_upd and rk_mimo present them
+  always @(negedge clk) begin
+    integer block;
+    blk_valid  = 1'b0;
+    lock_valid = 1'b0;
+    if (blk_cycle_q.size() > 0 && blk_cycle_q[0] <= cycle) begin
+      block = blk_block_q.pop_front();
+      void'(blk_cycle_q.pop_front());
+      blk_valid = 1'b1;
+      blk_tag = block[7:0];
+      blk_conf = record_mem[block][0];
+      if (blk_conf !== last_conf) begin
+        $display("tb_hest: confirmed frame lock %0d from block %0d", blk_conf, block);
+      end
+      last_conf = blk_conf;
+      blk_sent = blk_sent + 1;
+    end
+    if (lock_cycle_q.size() > 0 && lock_cycle_q[0] <= cycle) begin
+      block = lock_block_q.pop_front();
+      void'(lock_cycle_q.pop_front());
+      lock_valid = 1'b1;
+      lock_tag = block[7:0];
+      eq_lock = record_mem[block][1];
+      if (eq_lock !== last_eq) $display("tb_hest: equalizer lock %0d from block %0d", eq_lock, block);
+      last_eq = eq_lock;
+      lock_sent = lock_sent + 1;
+    end
+  end
+
   always @(posedge clk) begin
     cycle = cycle + 1;
     if (cycle > WATCHDOG) $fatal(1, "tb_hest: watchdog at cycle %0d", cycle);
@@ -599,6 +650,7 @@ module tb_hest #(
     begin
       $readmemh({out_dir, "/cd.hex"}, cd_mem);
       $readmemh({out_dir, "/windows.hex"}, window_mem);
+      $readmemh({out_dir, "/blocks.hex"}, record_mem);
       h_file = $fopen({out_dir, "/h.txt"}, "w");
       w_file = $fopen({out_dir, "/w.txt"}, "w");
       last_block = ref_tag + EST_BLOCKS;
@@ -624,12 +676,16 @@ module tb_hest #(
           if (beat == 0) begin
             report_block_q.push_back(block_count);
             report_cycle_q.push_back(cycle + report_lag);
+            blk_block_q.push_back(block_count);
+            blk_cycle_q.push_back(cycle + Y_LAG);
+            lock_block_q.push_back(block_count);
+            lock_cycle_q.push_back(cycle + LOCK_LAG);
           end
           p_valid = 1'b1;
           p_beat  = beat[1:0];
 
-          // Change the window results and fall bits only with beat 0, as rk_upd_carrier presents them per block
-          if (beat == 0) {fell_results, lock_results} = window_mem[block_count];
+          // Change the window results only with beat 0, as rk_upd_carrier presents them per block
+          if (beat == 0) lock_results = window_mem[block_count];
           det_valid = beat == 0 && block_count == ref_tag + report_distance;
           det_drop = beat == 0 && drop_distance > 0 && block_count == drop_base + drop_distance;
           if (det_valid) begin
@@ -694,6 +750,8 @@ module tb_hest #(
       $display("tb_hest: %0d flagged bins, %0d training swaps", flag_count, train_count);
 
       $display("tb_hest: %0d timing reports sent", reports_sent);
+      $display("tb_hest: block record sent for %0d blocks on y_* and %0d equalizer lock results", blk_sent,
+               lock_sent);
 
       $display("tb_hest: hold checked with beat 0 of %0d snapshot blocks", hold_checked);
 
@@ -703,11 +761,11 @@ module tb_hest #(
                drop_block, end_block);
       end
 
-      // A locked window or a fall of frame lock ends the estimate without a swap
+      // A locked window, the equalizer lock or a fall of the confirmed lock ends the estimate without a swap
       if (window_end != 0) begin
-        if (drop_count != 1) $fatal(1, "tb_hest: %0d drops on the window reads, expected 1", drop_count);
+        if (drop_count != 1) $fatal(1, "tb_hest: %0d drops on the reads, expected 1", drop_count);
         if (swap_count != 0 || w_count != 0 || flag_count != 0) begin
-          $fatal(1, "tb_hest: estimate ended on the window reads made %0d swaps, %0d writes and %0d flags",
+          $fatal(1, "tb_hest: estimate ended on the reads made %0d swaps, %0d writes and %0d flags",
                  swap_count, w_count, flag_count);
         end
         if (hold) $fatal(1, "tb_hest: blind snapshots still held after the estimate ended");
@@ -807,7 +865,16 @@ module tb_hest #(
 
     // Leave every window unlocked until the estimate blocks set one
     lock_results = 4'd0;
-    fell_results = 4'd0;
+    blk_valid = 1'b0;
+    blk_tag = 8'd0;
+    blk_conf = 1'b0;
+    lock_valid = 1'b0;
+    lock_tag = 8'd0;
+    eq_lock = 1'b0;
+    blk_sent = 0;
+    lock_sent = 0;
+    last_conf = 1'b0;
+    last_eq = 1'b0;
     probe_drops = 0;
     hold_start = ref_tag + EFFECT - 127;
     hold_stop = ref_tag + EFFECT - 1;
