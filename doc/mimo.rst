@@ -181,7 +181,7 @@ The thresholds 6*A^2 and 14*A^2 pick the nearest ring in power, and a tie goes t
    "``S(b) >= 32*cfg_eq_lock_thresh``", 0
    Otherwise, unchanged
 
-The equalizer locks when the mean block power falls below the threshold and releases when it reaches twice the threshold. A block power of about 2048 (the register default) corresponds to an RMS of ``p - K`` near 0.29 of ``K`` in QPSK. ``eq_lock`` takes its new value 9 cycles after the last beat of the block leaves on ``m_*``, in both builds. At the Es/N0 where DP-QPSK reaches a BER of 1e-2, the error power of a converged equalizer lies above the reset threshold, so you must raise the threshold there (``doc/specification.rst``).
+The equalizer locks when the mean block power falls below the threshold and releases when it reaches twice the threshold. A block power of about 2048 (the register default) corresponds to an RMS of ``p - K`` near 0.29 of ``K`` in QPSK. ``eq_lock`` takes its new value 9 cycles after the last beat of the block leaves on ``m_*``, in both builds. In that cycle ``eq_lock_valid`` is asserted for one cycle with the tag of the block on ``eq_lock_tag``, for every block and also in the first 16 blocks after reset, when ``eq_lock`` is 0. rk_upd keeps the lock after each block by this tag (``doc/upd.rst``). At the Es/N0 where DP-QPSK reaches a BER of 1e-2, the error power of a converged equalizer lies above the reset threshold, so you must raise the threshold there (``doc/specification.rst``).
 
 The 16QAM lock rule does not use the constant-modulus error, because its power cannot tell a separated output from an unequalized one. The three rings of 16QAM lie at 2, 10 and 18 A^2 around the radius of 13.2 A^2, so a clean separated output at unity gain has a block power of about 10,100, while a Gaussian output of the same power has about 10,700. The ring distance is small on a separated output and large on a mixed one. It is bounded, so an output that settles at a wrong gain can still pass the threshold, but the constant-modulus error has no stable point at a low gain (see below).
 
@@ -473,7 +473,7 @@ At full width a block can arrive every cycle, so the block 16 tags later reads t
 Resets
 ------
 
-``rst_n`` clears the valid pipelines, the tracker accumulator, its update slots and its rate, the store of applied matrices and the preset capture, the lock window and ``eq_lock``. It sets the identity override, and the applied configuration follows the inputs while it is low. The weight banks and the data registers are not reset. ``m_*`` and ``t_*`` data are undefined while their valid is low.
+``rst_n`` clears the valid pipelines, the tracker accumulator, its update slots and its rate, the store of applied matrices and the preset capture, the lock window, ``eq_lock``, ``eq_lock_valid`` and ``eq_lock_tag``. It sets the identity override, and the applied configuration follows the inputs while it is low. The weight banks and the data registers are not reset. ``m_*`` and ``t_*`` data are undefined while their valid is low.
 
 Verification
 ------------
@@ -499,6 +499,8 @@ All cases run the second-order loop of the model. The rate is not visible at the
    :widths: 40, 40, 20
 
    "``t_*``, ``m_*``, ``m_trk_*`` and ``eq_lock`` of every block", transaction-level model, exact
+   "``eq_lock_valid`` and ``eq_lock_tag``, one pulse per block 9 cycles after its last beat on ``m_*``, and ``eq_lock`` in that cycle", "tag and lock of the block in the transaction-level model", exact
+   "``eq_lock`` moves only in a cycle with ``eq_lock_valid`` or after a reset cycle", none, exact
    Butterfly output (probed), float product of the weights in use, 0.5 LSB per component
    Fold output (probed), exact sum of the probed butterfly output, exact
    Tone blocks at ``t_*``, "float tone scaled by the transform gain", 4 LSB in magnitude
@@ -507,7 +509,7 @@ All cases run the second-order loop of the model. The rate is not visible at the
    ``w_rd_*`` and ``tap_rd_*``, bank state per cycle in the generator, exact
    ``t_*`` and ``m_*`` of the two builds, output of the other build for the same blocks, exact
 
-The bound checker ``rk_mimo_chk`` asserts that the beats of every stream are consecutive, that the transform output follows its input by the latency that the mode delay assumes, that ``swap_done`` follows each swap once, that only a swap clears the override, that the update a block reads was written by the block 16 tags earlier, that a row exchange is requested only after the previous one has been applied and its earlier updates have been written, and that the rate ``W`` moves only on the last beat of a block, and in a frozen block only by an exchange.
+The bound checker ``rk_mimo_chk`` asserts that the beats of every stream are consecutive, that the transform output follows its input by the latency that the mode delay assumes, that ``swap_done`` follows each swap once, that only a swap clears the override, that the update a block reads was written by the block 16 tags earlier, that a row exchange is requested only after the previous one has been applied and its earlier updates have been written, that the rate ``W`` moves only on the last beat of a block, and in a frozen block only by an exchange, and that ``eq_lock_valid`` comes exactly 9 cycles after the last beat of every block on ``m_*`` with its tag, and ``eq_lock`` moves only with it.
 
 Results
 ^^^^^^^

@@ -158,6 +158,7 @@ rk_mimo
    ``m_x_re`` ``m_x_im`` ``m_y_re`` ``m_y_im``, out, SY*SYM, Tracker output symbols
    ``m_trk_re`` ``m_trk_im``, out, 4*COEF, Tracker matrix applied to the block (xx xy yx yy)
    ``eq_lock``, out, 1, Equalizer lock
+   ``eq_lock_valid`` ``eq_lock_tag``, out, 1/TAG, "Pulse in the first cycle in which ``eq_lock`` shows its value after a block, with the tag of that block"
 
 rk_upd
 ------
@@ -180,6 +181,7 @@ rk_upd
    ``cfg_mu_shift``, in, 4, "Step size of the block on ``cd_*`` (``upd_mu_shift`` of rk_ctl)"
    ``cfg_err_mode``, in, 3, "Error mode of the block on ``cd_*`` (``upd_err_mode`` of rk_ctl)"
    ``freeze``, in, 1, Freeze adaptation
+   ``mimo_lock_valid`` ``mimo_lock_tag`` ``mimo_lock``, in, 1/TAG/1, "Equalizer lock after each block from rk_mimo (``eq_lock_valid``, ``eq_lock_tag``, ``eq_lock``), which the H path keeps by tag"
    ``report_freeze``, in, 1, "Firmware freeze of the block on ``tr_*`` (``upd_freeze`` of rk_ctl), which gates a detection report of the H path"
    ``w_wr_*``, out, , Wide shadow write to rk_mimo
    ``w_rd_entry`` ``w_rd_beat``, out, 2/2, Wide read request to rk_mimo

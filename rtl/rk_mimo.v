@@ -68,7 +68,9 @@ module rk_mimo #(
     output wire [`RK_BLOCK_SYMBOLS/BLOCK_BEATS*`RK_SYM_W-1:0] m_y_im,
     output wire [                           4*`RK_COEF_W-1:0] m_trk_re,
     output wire [                           4*`RK_COEF_W-1:0] m_trk_im,
-    output wire                                               eq_lock
+    output wire                                               eq_lock,
+    output wire                                               eq_lock_valid,
+    output wire [                              `RK_TAG_W-1:0] eq_lock_tag
 );
 
   // Both builds hand every unit the same parameter pair
@@ -394,7 +396,9 @@ module rk_mimo #(
       .m_y_im            (m_y_im),
       .m_trk_re          (m_trk_re),
       .m_trk_im          (m_trk_im),
-      .eq_lock           (eq_lock)
+      .eq_lock           (eq_lock),
+      .eq_lock_valid     (eq_lock_valid),
+      .eq_lock_tag       (eq_lock_tag)
   );
 
 endmodule

@@ -37,7 +37,9 @@ module rk_mimo_trk #(
     output wire [`RK_BLOCK_SYMBOLS/BLOCK_BEATS*`RK_SYM_W-1:0] m_y_im,
     output wire [                           4*`RK_COEF_W-1:0] m_trk_re,
     output wire [                           4*`RK_COEF_W-1:0] m_trk_im,
-    output reg                                                eq_lock
+    output reg                                                eq_lock,
+    output reg                                                eq_lock_valid,
+    output reg  [                              `RK_TAG_W-1:0] eq_lock_tag
 );
 
   localparam SY = `RK_BLOCK_SYMBOLS / BLOCK_BEATS;
@@ -605,6 +607,19 @@ module rk_mimo_trk #(
         eq_lock <= 1'b1;
       end else if (window_sum_reg >= release_limit) begin
         eq_lock <= 1'b0;
+      end
+    end
+  end
+
+  // Mark the lock of each block with its tag
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      eq_lock_valid <= 1'b0;
+      eq_lock_tag   <= {TAG_W{1'b0}};
+    end else begin
+      eq_lock_valid <= window_update_reg;
+      if (window_update_reg) begin
+        eq_lock_tag <= `RK_TRK_TAG(11);
       end
     end
   end

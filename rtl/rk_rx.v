@@ -216,6 +216,8 @@ module rk_rx #(
   wire [                   H_W-1:0] eq_trk_re;
   wire [                   H_W-1:0] eq_trk_im;
   wire                              eq_lock;
+  wire                              eq_lock_valid;
+  wire [                 TAG_W-1:0] eq_lock_tag;
 
   // rk_sync outputs
   wire                              sync_frame_lock;
@@ -700,7 +702,9 @@ module rk_rx #(
       .m_y_im            (eq_y_im),
       .m_trk_re          (eq_trk_re),
       .m_trk_im          (eq_trk_im),
-      .eq_lock           (eq_lock)
+      .eq_lock           (eq_lock),
+      .eq_lock_valid     (eq_lock_valid),
+      .eq_lock_tag       (eq_lock_tag)
   );
 
   // Frame search and frequency offset
@@ -920,6 +924,9 @@ module rk_rx #(
       .tr_phase_valid(tr_phase_valid),
       .tr_phase_tag  (tr_phase_tag),
       .tr_phase      (tr_phase),
+      .mimo_lock_valid(eq_lock_valid),
+      .mimo_lock_tag (eq_lock_tag),
+      .mimo_lock     (eq_lock),
       .cfg_hest_en   (cfg_upd_cfg_hest_en),
       .cfg_qam16     (upd_qam16),
       .cfg_mu_shift  (upd_mu_shift),

@@ -34,7 +34,11 @@ module rk_mimo_chk #(
     input logic [191:0] rate,
     input logic [  7:0] s_tag,
     input logic         swap_pend,
-    input logic [  7:0] swap_tag
+    input logic [  7:0] swap_tag,
+    input logic [  7:0] m_tag,
+    input logic         eq_lock,
+    input logic         eq_lock_valid,
+    input logic [  7:0] eq_lock_tag
 );
 
   localparam [1:0] LAST_BEAT = 2'(BLOCK_BEATS - 1);
@@ -102,6 +106,23 @@ module rk_mimo_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       swap_hit == (s_valid && s_beat == 2'd0 && swap_pend && s_tag == swap_tag))
   else $error("rk_mimo: weight swap off the block of its tag");
+
+  // Every block leaves its lock with its tag 9 cycles after its last beat, and the lock moves
+  // only then
+  a_eq_lock_after_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_valid && m_beat == LAST_BEAT |-> ##9 eq_lock_valid && eq_lock_tag == $past(m_tag, 9))
+  else $error("rk_mimo: no eq_lock_valid with the tag of the block 9 cycles after its last beat");
+
+  a_eq_lock_valid_of_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    eq_lock_valid |-> $past(m_valid && m_beat == LAST_BEAT, 9))
+  else $error("rk_mimo: eq_lock_valid without a block");
+
+  a_eq_lock_moves_on_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(rst_n) && eq_lock != $past(eq_lock) |-> eq_lock_valid)
+  else $error("rk_mimo: eq_lock moved without eq_lock_valid");
 
   a_override_held :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && !$past(swap_hit) |-> override == $past(override));
@@ -182,5 +203,9 @@ bind rk_mimo rk_mimo_chk #(
     .rate          (u_trk.u_rate.rate_reg),
     .s_tag         (s_tag),
     .swap_pend     (swap_pend),
-    .swap_tag      (swap_tag)
+    .swap_tag      (swap_tag),
+    .m_tag         (m_tag),
+    .eq_lock       (eq_lock),
+    .eq_lock_valid (eq_lock_valid),
+    .eq_lock_tag   (eq_lock_tag)
 );

@@ -95,7 +95,9 @@ module mimo_swap #(
       .m_y_im            (),
       .m_trk_re          (),
       .m_trk_im          (),
-      .eq_lock           ()
+      .eq_lock           (),
+      .eq_lock_valid     (),
+      .eq_lock_tag       ()
   );
 
   // Start in reset

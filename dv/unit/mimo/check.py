@@ -26,7 +26,7 @@ class Failures:
 
 
 def parse(path):
-    records = {key: [] for key in "TMSERPUF"}
+    records = {key: [] for key in "TMSELRPUF"}
     with open(path) as f:
         for line in f:
             fields = line.split()
@@ -93,6 +93,28 @@ def main():
         if index % 50 == 0:
             print(f"check: block {index} compared with the model")
     print(f"check: {count} blocks of t, m, m_trk and eq_lock compared with the model")
+
+    # One eq_lock_valid pulse per block, with the tag and the lock of that block
+    pulses = rec["L"]
+    if len(pulses) != count:
+        bad.fail(f"{len(pulses)} eq_lock_valid pulses, expected one for each of {count} blocks")
+    for index in range(min(count, len(pulses), len(m_blocks))):
+        cycle, tag, lock = pulses[index]
+        due = m_blocks[index][4] + LATENCY_EQ_LOCK
+        if cycle != due or tag != exp["tag"][index] or lock != exp["eq_lock"][index]:
+            bad.fail(f"block {index}: eq_lock_valid in cycle {cycle} with tag {tag} and eq_lock "
+                     f"{lock}, expected cycle {due}, tag {exp['tag'][index]}, eq_lock "
+                     f"{exp['eq_lock'][index]}")
+    pulse_cycles = {row[0] for row in pulses}
+    reset_rows = set(int(c) for c in exp["reset_rows"])
+    moves = 0
+    for before, after in zip(rec["E"], rec["E"][1:]):
+        if after[1] != before[1]:
+            moves += 1
+            if after[0] not in pulse_cycles and after[0] - 1 not in reset_rows:
+                bad.fail(f"eq_lock moved to {after[1]} in cycle {after[0]} without eq_lock_valid")
+    print(f"check: {len(pulses)} eq_lock_valid pulses compared with the model, eq_lock moved "
+          f"{moves} times")
 
     # Tracker convergence seen at the RTL output
     track = int(exp["track_blocks"])

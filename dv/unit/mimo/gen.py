@@ -384,6 +384,7 @@ def main():
         track_blocks=TRACK_BLOCKS,
         qam16=int(qam16),
         train_swaps=np.array(train_swaps, dtype=np.int64),
+        reset_rows=np.flatnonzero(stim[:, COL["rst_n"]] == 0),
         **{key: np.array(value) for key, value in expect.items()})
     print(f"gen: stimulus and expected values written to {args.out}")
 

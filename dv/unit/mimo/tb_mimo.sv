@@ -118,6 +118,8 @@ module tb_mimo #(
   wire [4*14-1:0] m_trk_re;
   wire [4*14-1:0] m_trk_im;
   wire eq_lock;
+  wire eq_lock_valid;
+  wire [7:0] eq_lock_tag;
 
   rk_mimo #(
       .LANE_SAMPLES(LANE_SAMPLES),
@@ -185,7 +187,9 @@ module tb_mimo #(
       .m_y_im            (m_y_im),
       .m_trk_re          (m_trk_re),
       .m_trk_im          (m_trk_im),
-      .eq_lock           (eq_lock)
+      .eq_lock           (eq_lock),
+      .eq_lock_valid     (eq_lock_valid),
+      .eq_lock_tag       (eq_lock_tag)
   );
 
   always #1 clk = ~clk;
@@ -338,6 +342,7 @@ module tb_mimo #(
       $fwrite(out_file, "S %0d\n", row);
     end
     $fwrite(out_file, "E %0d %0d\n", row, eq_lock);
+    if (eq_lock_valid) $fwrite(out_file, "L %0d %0d %0d\n", row, eq_lock_tag, eq_lock);
     if (row >= 1 && stim[row-1][C_RD_VALID] != 0) begin
       $fwrite(out_file, "R %0d", row);
       dump_words({w_rd_im, w_rd_re}, 2 * BF, 14);
