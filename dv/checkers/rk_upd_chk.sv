@@ -54,7 +54,15 @@ module rk_upd_chk #(
     input logic [1:0] c_beat,
     input logic [7:0] c_tag,
     input logic       carrier_waiting,
-    input logic [4:0] carrier_head
+    input logic [4:0] carrier_head,
+    input logic       blk_valid,
+    input logic [7:0] blk_tag,
+    input logic       lock_valid,
+    input logic [7:0] lock_tag,
+    input logic [63:0] conf_record,
+    input logic [63:0] eq_record,
+    input logic       conf_read,
+    input logic       eq_read
 );
 
   localparam int CD_SLOTS = (BLOCK_BEATS == 1) ? 16 : 8;
@@ -77,6 +85,15 @@ module rk_upd_chk #(
   logic       matrix_tracker;
   logic       frame_tracker;
   logic       frame_carrier;
+  logic       conf_written[64];
+  logic [7:0] conf_tag    [64];
+  logic       eq_written  [64];
+  logic [7:0] eq_tag      [64];
+  logic [7:0] next_cd_tag;
+  int         blocks_seen;
+  logic       block_start;
+  logic [7:0] record_tag;
+  logic [5:0] record_slot;
 
   // A carrier job takes the gradient slot of tag s + 48
   function automatic logic [2:0] grad_slot(input logic [4:0] job);
@@ -218,6 +235,60 @@ module rk_upd_chk #(
       $signed(8'(c_tag - {carrier_head, 3'd0})) <= 0)
   else $error("rk_upd: block %0d of a carrier job passed on c_*", {carrier_head, 3'd0});
 
+  // Keep the tag of every record slot of the H path
+  assign block_start = cd_valid && cd_beat == 2'd0;
+  assign record_tag  = cd_tag - 8'd48;
+  assign record_slot = record_tag[5:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < 64; slot++) begin
+        conf_written[slot] <= 1'b0;
+        eq_written[slot]   <= 1'b0;
+      end
+      next_cd_tag <= 8'd0;
+      blocks_seen <= 0;
+    end else begin
+      if (blk_valid) begin
+        conf_written[blk_tag[5:0]] <= 1'b1;
+        conf_tag[blk_tag[5:0]]     <= blk_tag;
+      end
+      if (lock_valid) begin
+        eq_written[lock_tag[5:0]] <= 1'b1;
+        eq_tag[lock_tag[5:0]]     <= lock_tag;
+      end
+      if (block_start) begin
+        next_cd_tag <= cd_tag + 8'd1;
+        if (blocks_seen < 48) blocks_seen <= blocks_seen + 1;
+      end
+    end
+  end
+
+  // The record is read a cycle early on the next tag, so tags must count up from 0
+  cd_tags_in_order :
+  assert property (block_start |-> cd_tag == next_cd_tag)
+  else $error("rk_upd: block %0d on cd_* where the record read expects %0d", cd_tag, next_cd_tag);
+
+  // The early read equals a read of the record in the cycle of the block
+  record_read_early :
+  assert property (block_start |-> conf_read == conf_record[record_slot] &&
+      eq_read == eq_record[record_slot])
+  else $error("rk_upd: record read of block %0d differs from its slot", record_tag);
+
+  // Both bits of block t - 48 are in by block t, once that block has passed cd_*
+  record_in_time :
+  assert property (block_start && blocks_seen >= 48 |->
+      conf_written[record_slot] && conf_tag[record_slot] == record_tag &&
+      eq_written[record_slot] && eq_tag[record_slot] == record_tag)
+  else $error("rk_upd: record of block %0d not in at block %0d (confirmed lock of %0d, equalizer lock of %0d)",
+              record_tag, cd_tag, conf_tag[record_slot], eq_tag[record_slot]);
+
+  // No record write meets the slot read at the block
+  record_writes_apart :
+  assert property (block_start |-> !(blk_valid && blk_tag[5:0] == record_slot) &&
+      !(lock_valid && lock_tag[5:0] == record_slot))
+  else $error("rk_upd: record slot of block %0d written at block %0d", record_tag, cd_tag);
+
   // Writes walk the entries and beats
   write_beat_range :
   assert property (w_wr_valid |-> w_wr_beat <= 2'(BLOCK_BEATS - 1))
@@ -305,7 +376,15 @@ bind rk_upd rk_upd_chk #(
     .c_beat(c_beat),
     .c_tag(c_tag),
     .carrier_waiting(u_intake.carrier_not_empty),
-    .carrier_head(u_intake.carrier_head)
+    .carrier_head(u_intake.carrier_head),
+    .blk_valid(y_valid && y_beat == 2'd0),
+    .blk_tag(y_tag),
+    .lock_valid(mimo_lock_valid),
+    .lock_tag(mimo_lock_tag),
+    .conf_record(u_hest.conf_record_reg),
+    .eq_record(u_hest.eq_record_reg),
+    .conf_read(u_hest.conf_read_reg),
+    .eq_read(u_hest.eq_read_reg)
 );
 
 // H ring reads by tag

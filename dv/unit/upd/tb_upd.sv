@@ -68,6 +68,8 @@ module tb_upd #(
   reg [SY*12-1:0] c_x_re, c_x_im, c_y_re, c_y_im;
   reg [SY*16-1:0] c_phase_x, c_phase_y;
   reg  freeze;
+  reg mimo_lock_valid;
+  reg [7:0] mimo_lock_tag;
   wire w_wr_valid;
   wire [1:0] w_wr_entry, w_wr_beat;
   wire [BF*W-1:0] w_wr_re, w_wr_im;
@@ -147,6 +149,9 @@ module tb_upd #(
       .tr_phase_valid(1'b0),
       .tr_phase_tag (8'd0),
       .tr_phase     (20'd0),
+      .mimo_lock_valid(mimo_lock_valid),
+      .mimo_lock_tag(mimo_lock_tag),
+      .mimo_lock    (1'b0),
       .cfg_hest_en  (1'b0),
       .cfg_qam16    (qam16[0]),
       .cfg_mu_shift (mu_shift[3:0]),
@@ -573,6 +578,12 @@ module tb_upd #(
       end
     end
   endtask
+
+  // Equalizer lock of every block after its last beat on y_*, never locked here
+  always @(posedge clk) begin
+    mimo_lock_valid <= rst_n && y_valid && (y_beat == B - 1);
+    mimo_lock_tag   <= y_tag;
+  end
 
   // Checks that run every cycle
   always @(posedge clk) begin
