@@ -146,7 +146,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - The blind equalizer settles at a response G at the training (a permutation with a phase per output), while the training-derived weights give a response near I. The turn M(swap)·M(training)^-1 that the tracker followed in the frame of G is then applied in the wrong frame. On crossed outputs the preset turns the wrong way and leaves about 0.49 rad of mixing at 1 Mrad/s, and with different phases on the two outputs the cross terms take the wrong phase.
      - Serious
      - The preset is G^-1·M(swap)·M(training)^-1·G, with G from rk_sync's measurement at the detection. It belongs to the training-derived swap and is dropped whenever that swap is.
-     - Built. rk_sync measures G with the peak of every first detection (``rk_sync_peak`` and a third ``rk_sync_cordic``), and rk_mimo_trk_preset folds it into one inverse per row (``rk_mimo_trk_frame``), equal to ``rk_model.mimo`` in the rk_sync and rk_mimo unit tests in both builds (case ``phase`` of ``dv/unit/sync``, case ``preset`` of ``dv/unit/mimo``). In floating point the preset with the frame and the timing turn puts the error power after the swap at 0.81 to 0.95 times that before it for matched, crossed and phase-shifted starts in both modes, and 2.3 to 18 times with only one of the two fixes (``make hest-study``). With the frame built, ``hest_cross`` read 1.36 times the error power before the swap. Under the refusal of DR-31 its estimate is now refused, so the frame is exercised at the top level only where the swap is taken.
+     - Built. rk_sync measures G with the peak of every first detection (``rk_sync_peak`` and a third ``rk_sync_cordic``), and rk_mimo_trk_preset folds it into one inverse per row (``rk_mimo_trk_frame``), equal to ``rk_model.mimo`` in the rk_sync and rk_mimo unit tests in both builds (case ``phase`` of ``dv/unit/sync``, case ``preset`` of ``dv/unit/mimo``). In floating point the preset with the frame and the timing turn puts the error power after the swap at 0.81 to 0.95 times that before it for matched, crossed and phase-shifted starts in both modes, and 2.3 to 18 times with only one of the two fixes (``make hest-study``). With the frame built, ``hest_cross`` read 1.36 times the error power before the swap, in a run that took every swap. Under the refusal of DR-31 the frame is exercised at the top level only in a case whose swap is taken.
    * - DR-28
      - With the line clock 400 ppm slow the NCO advances 0.064 interpolant per block, 8.3 interpolants between a training and a swap 130 blocks later, almost all of it the clock offset that the interpolant stream already follows. A linear phase from the NCO would move the output by about six symbols, and taken modulo one it is still wrong by up to half an interpolant.
      - Serious
@@ -165,8 +165,8 @@ The architecture was reviewed before design work by working concrete cases throu
    * - DR-31
      - A static DP-QPSK line at 12 dB with its clock 248 ppm slow and a polarization turn of 0.718 rad locks the blind equalizer by block 313. The training-derived swap at block 662 replaces the converged blind weights with weights and a tracker preset that are worse, and the BER rises from 4e-4 to 0.24 to 0.51 with equalizer lock lost. With 10 dB of PDL the same happens.
      - Serious
-     - An estimate is refused at the first block at which any update lock window has locked since the reset of rk_upd, read at every block ``t`` from the window that holds tag ``t - 160``, and the search then waits for frame lock to fall, so converged blind weights are never replaced, also after the lock of one window is lost. An estimate is dropped, and the search starts again at block ``r + 575``, when the confirmed frame lock fell in a window read at a block from ``r + 224`` to the write block, because the weights and tracker preset of its training no longer fit the link.
-     - The flag and the fall bit are built in ``rk_model.upd`` (``Upd.link_locked``, ``UpdateLock.fell``). ``rk_upd_hest`` reads the window results of ``rk_upd_carrier`` only at the write block, ``rk_upd_carrier`` keeps no fall bit, and ``hest_swap_clean``, ``hest_swap_pdl`` and the cases of ``dv/unit/hest`` have not been run with either part. The cause in the estimate and the preset is not mended (README, known issues).
+     - An estimate is refused at the first block up to its write block at which any update lock window has locked since the reset of rk_upd, read at every block ``t`` from the window that holds tag ``t - 160``, or at which rk_mimo's equalizer lock held after a block from the training block ``r`` on, read 48 tags back. The search then waits for frame lock to fall, so blind weights that have shown lock are not replaced, also after the lock of one window is lost. An estimate is dropped, and the search starts again at block ``r + 575``, when the confirmed frame lock of a block from ``r + 176`` to ``r + 520`` is clear, because the weights and tracker preset of its training no longer fit the link.
+     - Built in ``rk_upd_hest``, ``rk_mimo`` and ``rk_model.upd``, and run as ``doc/upd.rst`` "Status of the H path" gives. The cause in the estimate and the preset is not mended (README, known issues).
    * - DR-32
      - At full width a slip decision reaches rk_cpr_unwrap several blocks after its own block. A decision that replaces a pending offset less than that many blocks before its effect block arrives after the pending offset was applied, so the slip stage and the unwrap disagree on the offset, a slip is decided that the rule does not give and the output leaves a quarter turn off.
      - Serious

@@ -189,7 +189,7 @@ Frame lock is declared at the first detection (``doc/sync.rst``), and the frame 
 
 Frame lock therefore comes by block 308 at the status port with the reset settings and by block 404 with the settings of the impaired channel, 204 and 108 blocks inside the target, in both modes. The search finds the training at any mixing of the two outputs, so the first training after the preset is detected even when the blind equalizer has not yet separated the polarizations. The confirmation follows one frame later, and ``frame_conf`` reaches the frame outputs by block 361 + 74 = 435 (531 with ``ACQ_LOG2`` = 7). Only the functions that need a trusted frame position wait for it (``doc/sync.rst``). A first training that the search misses puts frame lock one frame later, at block 436, and at block 532 with ``ACQ_LOG2`` = 7, which misses the target by 20 blocks. A false detection sets frame lock at its own position until the real training replaces it, and a training that moves by more than one symbol before its confirmation drops the lock after a frame. A repeated timing preset restarts the search, so a case whose preset misses locks only after the repeat (``doc/tr.rst``).
 
-In DP-QPSK equalizer lock is declared by rk_mimo from the tracker output error over the last 16 blocks (``doc/mimo.rst``), so it does not wait for rk_cpr. In DP-16QAM it is judged by rk_ctl's monitor on rk_cpr's output, from the spread of the output power about the Godard radius over windows of 32 tags (``doc/ctl.rst``), because the ring distance of rk_mimo does not see an output at the wrong gain or mixed. The power needs no carrier phase, so the lock does not wait for rk_cpr's frequency word or for frame lock. The status port, ``LIVE.EQ_LOCK``, ``STATUS.EQ_LOCK`` and ``CNT_EQ_LOSS`` take the lock of the mode of the last block that has passed the monitor, and no unit of the datapath takes either lock. rk_mimo's lock is taken from DP-QPSK blocks only, so after a change to DP-16QAM the status holds rk_mimo's lock of the last DP-QPSK block until the first DP-16QAM block has passed the monitor, in both builds (``doc/ctl.rst``). At full width the DP-16QAM lock of a window reaches the status port 86 blocks after the last block of the window leaves rk_mimo (68 through rk_cpr and 18 cycles in the monitor), and a window starts only at a tag that is a multiple of 32.
+In DP-QPSK equalizer lock is declared by rk_mimo from the tracker output error over the last 16 blocks (``doc/mimo.rst``), so it does not wait for rk_cpr. In DP-16QAM it is judged by rk_ctl's monitor on rk_cpr's output, from the spread of the output power about the Godard radius over windows of 32 tags (``doc/ctl.rst``), because the ring distance of rk_mimo does not see an output at the wrong gain or mixed. The power needs no carrier phase, so the lock does not wait for rk_cpr's frequency word or for frame lock. The status port, ``LIVE.EQ_LOCK``, ``STATUS.EQ_LOCK`` and ``CNT_EQ_LOSS`` take the lock of the mode of the last block that has passed the monitor, and no unit of the datapath takes the lock of the status. The H path of rk_upd reads rk_mimo's own lock of every block in both modes (see below). rk_mimo's lock is taken from DP-QPSK blocks only, so after a change to DP-16QAM the status holds rk_mimo's lock of the last DP-QPSK block until the first DP-16QAM block has passed the monitor, in both builds (``doc/ctl.rst``). At full width the DP-16QAM lock of a window reaches the status port 86 blocks after the last block of the window leaves rk_mimo (68 through rk_cpr and 18 cycles in the monitor), and a window starts only at a tag that is a multiple of 32.
 
 Without ``UPD_CFG.HEST_EN`` the weights converge by blind adaptation while the frames pass, and the budget holds no bound for it. In ``acq_16qam_1`` (``make top-acq_16qam_1``) DP-16QAM equalizer lock comes at 235.6 blocks in the reduced build and 367.6 with the full-width latency, after frame lock (239.7 and 313.7 blocks), and in ``acq_qpsk_1`` DP-QPSK equalizer lock comes at 131.8 blocks and frame lock at 313.7 blocks with the full-width latency. Both cases run the settings of the impaired channel and place the training at block 204. With ``HEST_EN`` set, the steps after the first detection run as follows at the reset settings. The two window rows give the DP-16QAM lock, and DP-QPSK takes a window of 16 blocks without the wait and without rk_cpr, so it ends by block 889.
 
@@ -205,7 +205,11 @@ Without ``UPD_CFG.HEST_EN`` the weights converge by blind adaptation while the f
    "rk_cpr and the monitor at full width (68 + 18)", 86, 948
    Pipeline from the ADC to the rk_mimo output, 74, 1022
 
-DP-16QAM equalizer lock from the training-derived weights therefore comes no earlier than block 1022 at the status port, 510 blocks after the target, and later if the tracker needs more than one correction to settle after the swap. The training-derived weights are therefore not part of the acquisition budget. Equalizer lock comes from blind convergence, by 131.8 blocks in DP-QPSK and 367.6 blocks in DP-16QAM with the full-width latency in the acquisition cases, and a later training-derived swap can only replace blind weights whose update lock does not hold. A swap that replaces converged blind weights must not leave the link worse than it was and must never lose a lock on a clean line. The training-derived weights are worse than converged blind weights in every measured case. The update lock of one window can fall while the weights stay converged, so rk_upd keeps a flag that is set once any update lock window has locked since its reset, read at every block from the window that holds tag ``t - 160``. An estimate is refused at the first block at which the flag holds, up to its write block ``r + 568``. The estimate then ends without a swap, the blind weights stay in use and no further training is taken until frame lock falls (``doc/upd.rst``). A training-derived swap also needs the link as it was at its training, so an estimate is dropped when the confirmed frame lock fell in a window read at a block from ``r + 224`` to the write block, and the search then starts again at block ``r + 575``. A training-derived swap is therefore taken only on a link that has not locked since the reset and whose confirmed frame lock has held from the training to the window that contains tag ``r + 408``. The top-level acquisition cases print the blocks to frame lock and to equalizer lock of their own training position. A reduced-build case adds the full-width pipeline of 74 blocks, and in DP-16QAM 58 more for rk_cpr's pipeline of 39 cycles and one beat and the 18 cycles of the monitor. The reduced build already holds the delay line of rk_cpr (28 blocks), and its own share of the pipelines stays in the count as margin.
+DP-16QAM equalizer lock from the training-derived weights therefore comes no earlier than block 1022 at the status port, 510 blocks after the target, and later if the tracker needs more than one correction to settle after the swap. The training-derived weights are therefore not part of the acquisition budget. Equalizer lock comes from blind convergence, by 131.8 blocks in DP-QPSK and 367.6 blocks in DP-16QAM with the full-width latency in the acquisition cases, and a later training-derived swap can only replace blind weights that have not shown lock.
+
+A swap that replaces converged blind weights must not leave the link worse than it was and must never lose a lock on a clean line. The training-derived weights are worse than converged blind weights in every measured case. An estimate is therefore refused at the first block up to its write block ``r + 568`` at which an update lock window has locked since the reset of rk_upd, read at every block ``t`` from the window that holds tag ``t - 160``, or at which rk_mimo's equalizer lock read 48 tags back held after a block from the training block ``r`` on. The estimate then ends without a swap, the blind weights stay in use and no further training is taken until frame lock falls (``doc/upd.rst``). A training-derived swap also needs the link as it was at its training, so an estimate is dropped when the confirmed frame lock of a block from ``r + 176`` to ``r + 520`` is clear, and the search then starts again at block ``r + 575``. A training-derived swap is taken only on a link that has held confirmed frame lock from block ``r + 176`` to ``r + 520`` and whose blind equalizer has locked neither in an update lock window since the reset nor by rk_mimo's lock in blocks ``r`` to ``r + 520``.
+
+The top-level acquisition cases print the blocks to frame lock and to equalizer lock of their own training position. A reduced-build case adds the full-width pipeline of 74 blocks, and in DP-16QAM 58 more for rk_cpr's pipeline of 39 cycles and one beat and the 18 cycles of the monitor. The reduced build already holds the delay line of rk_cpr (28 blocks), and its own share of the pipelines stays in the count as margin.
 
 The H path derives its taps from the training derotated by the word of the detection peak, and multiplies them by exp(+jωt), with ω that word and t the tap's lag, before it transforms them to H(k), because rk_mimo applies its weights ahead of rk_cpr's derotation. rk_sync measures the word over the detected training itself, from a delay line of 32 blocks addressed by tag, which covers its report latency plus the three training blocks at full width (``doc/sync.rst``). The H ring in rk_upd holds every consecutive block from the CD output for the worst full-width latency of rk_sync's detection report plus three blocks, addressed by tag (``doc/upd.rst`` gives the storage budget). If rk_sync finds no confirming detection within one symbol of the same position one frame after the first, or a loss of signal, an elastic restart or a repeated timing preset comes first, the estimate is dropped before its weights are written (``det_drop``), frame lock falls and the search starts again.
 

@@ -230,7 +230,7 @@ The RTL and ``rk_model.chain`` build the rule of this section: both routes with 
 
 While an H estimate holds the snapshots (from block ``r + P_H - 127``), a carrier job whose block ``s + 48`` falls in the hold is dropped at its write window, because its write would come after the hold starts and could meet the training write. A tracker job of the same blocks lands before the training write, so the rule drops the carrier jobs of at most six snapshots ahead of a training swap.
 
-``make synth`` with ``SYN_UNITS=rk_upd_carrier`` timed the module in the reduced build, before its fall bits were added, at a setup slack of +216.7 ps, with the worst path through a multiplier of the turn back, and a hold slack of -47.4 ps with an ideal clock, which is left to hold buffering in layout. It maps to 77,194 um2. The frame position of a beat is formed from the tag, the reference tag, the beat and ``frame_sym`` in one stage, which is more than one add, and this stage and the window sum of the update lock lie within that slack. ``rk_upd_intake``, ``rk_upd_write``, ``rk_upd_transform`` and the full-width build have not been timed again.
+``make synth`` with ``SYN_UNITS=rk_upd_carrier`` timed an earlier version of the module in the reduced build at a setup slack of +216.7 ps, with the worst path through a multiplier of the turn back, and a hold slack of -47.4 ps with an ideal clock, which is left to hold buffering in layout. It maps to 77,194 um2. The frame position of a beat is formed from the tag, the reference tag, the beat and ``frame_sym`` in one stage, which is more than one add, and this stage and the window sum of the update lock lie within that slack. ``rk_upd_intake``, ``rk_upd_write``, ``rk_upd_transform`` and the full-width build have not been timed again.
 
 At the top level the cases ``dd_route_qpsk`` and ``dd_route_16qam`` run code 2 from the bring-up on the channels of ``awgn_qpsk`` and ``awgn_16qam``, and ``dd_route_los`` runs code 2 on the DP-QPSK channel with a loss of signal of 32 blocks from block 320. The loss releases the update lock and then frame lock, so the snapshots go back to the blind error on the carrier route and then to the tracker route with the skip rule, and come back to the carrier route after the next frame lock. The reduced build gave every LLR equal to the model in each case (``make top-dd_route_qpsk`` and the others). The model's route counts of these runs are below. In the other cases with frame lock every snapshot under frame lock now takes the carrier route, and ``awgn_qpsk``, ``awgn_16qam``, ``err_commit``, ``acq_qpsk_1``, ``acq_16qam_1``, ``hest_acq``, ``dprst_mid``, ``rst_mid``, ``freeze_mid``, ``mimo_swap``, ``clip_los``, ``mode_change`` and ``false_det`` also gave every LLR equal to the model in the reduced build. Until the route is connected to a confirmed frame lock, a false detection puts the snapshots of its frame on the carrier route with the known-symbol error at false positions, as in ``false_det``.
 
@@ -392,7 +392,7 @@ When rk_sync reports a detection of the training, rk_upd estimates the channel m
 Ports of the H path
 ^^^^^^^^^^^^^^^^^^^
 
-The H path adds these ports to the list in ``doc/units.rst``. The ``det_*`` ports come straight from rk_sync.
+The H path adds these ports to the list in ``doc/units.rst``. The ``det_*`` ports come straight from rk_sync and the ``mimo_lock*`` ports from rk_mimo.
 
 .. csv-table::
    :header: Port, Dir, Width, Meaning
@@ -409,7 +409,10 @@ The H path adds these ports to the list in ``doc/units.rst``. The ``det_*`` port
    ``tr_phase_valid``, in, 1, One-cycle pulse with the timing phase report of a CD block from rk_tr
    ``tr_phase_tag``, in, 8, Tag of the CD block of the report
    ``tr_phase``, in, 20, "Filtered and unwrapped Godard phase ``U`` of the block (``doc/tr.rst``)"
-   ``swap_train``, out, 1, "With ``swap_req``, the swap carries training-derived weights, so rk_mimo resets its tracker at the swap tag"
+   ``mimo_lock_valid``, in, 1, "One-cycle pulse from rk_mimo (``eq_lock_valid``) when ``mimo_lock`` shows the equalizer lock after block ``mimo_lock_tag``"
+   ``mimo_lock_tag``, in, 8, Tag of that block (``eq_lock_tag`` of rk_mimo)
+   ``mimo_lock``, in, 1, Equalizer lock of rk_mimo (``eq_lock``)
+   ``swap_train``, out, 1, "With ``swap_req``, the swap carries training-derived weights, so rk_mimo presets its tracker at the swap tag"
    ``hest_drop``, out, 1, "Pulse when an estimate is abandoned or refused, so it ends without a swap"
    ``singular``, out, 2, "Flagged bins of an estimate, passed on two per cycle from its write block"
 
@@ -580,44 +583,81 @@ The training-derived update takes effect at block ``r + P_H``, with ``P_H`` = 57
 
 #. The weights wait in the combination store until block ``r + P_H - 8`` arrives on ``cd_*``. They are then written with ``w_rd_*`` and ``w_wr_*``, one entry and beat per cycle, ``4*B`` writes in all, while ``swap_pend`` is low. The first read is issued in the cycle of block ``r + P_H - 8`` itself, and the reads do not wait for ``swap_pend``. A write that would fall in a cycle with ``swap_pend`` high is held back and its read repeated, so every write takes a read made after any swap at that block.
 #. ``swap_req`` and ``swap_train`` are high for the one cycle that carries beat 0 of block ``r + P_H - 1`` on ``cd_*``, so rk_ctl gives the swap the tag ``r + P_H``.
-#. rk_mimo sets its tracker to identity at the block with that tag, without folding the old tracker into the weights, and drops the tracker updates of earlier blocks that are still in its pipeline. This keeps the training weights from inheriting a tracker rotation that could settle with X and Y exchanged.
+#. rk_mimo presets its tracker at the block with that tag, or sets it to identity without a capture of the training block (``doc/mimo.rst``, "Preset at a training-derived swap"), without folding the old tracker into the weights, and drops the tracker updates of earlier blocks that are still in its pipeline. This keeps the training weights from inheriting a tracker rotation that could settle with X and Y exchanged.
 #. The blind path takes no snapshot of a block ``r + P_H - 127`` to ``r + P_H - 1`` while the estimate is live. Its last update is then swapped in at block ``r + P_H - 8`` at the latest, before the training weights are written, and its first update after the swap is measured on the training weights.
-#. If the link has locked since the reset of rk_upd, the estimate is refused at the first block start on ``cd_*`` after the report, or later at the first block whose read shows a locked window, as described under "Converged blind weights" below.
-#. From block ``r + 224`` up to the write block, the estimate is dropped at the first block whose read shows that the confirmed frame lock fell, unless step 5 refuses it at that block, as described under "Frame lock since the training" below.
-#. If ``freeze`` is high at the start of a block, a block read back from the H ring is missing, or the weights are not ready when block ``r + P_H - 8`` arrives (which includes a peak that never came), the estimate is dropped and ``hest_drop`` pulses. The path then writes nothing and requests no swap, and it stays busy until block ``r + P_H - 1`` so that the next report is taken at the same block in both builds. A freeze at a block start drops the estimate even where step 5 would refuse it at that block. After every drop the search starts again at block ``r + P_H - 1``.
+#. If ``freeze`` is high at the start of a block, a block read back from the H ring is missing, or the weights are not ready when block ``r + P_H - 8`` arrives (which includes a peak that never came), the estimate is dropped and ``hest_drop`` pulses. The path then writes nothing and requests no swap, and it stays busy until block ``r + P_H - 1`` so that the next report is taken at the same block in both builds. A freeze at a block start drops the estimate even where it would be refused at that block ("Converged blind weights" below). After every drop the search starts again at block ``r + P_H - 1``.
 #. If ``det_drop`` pulses, the estimate is abandoned at once (see the abort below).
 
-An estimate that is refused or dropped holds the blind snapshots no longer. ``hold`` is low already in the cycle in which the refusal or drop is decided, so a snapshot block ``t`` (a tag multiple of 8) at which the estimate ends takes its own snapshot when ``freeze`` is low, and the carrier job of tag ``t - 48`` is not cancelled at that block.
+At a block start an estimate can also be refused on converged blind weights or dropped on a clear confirmed lock, by the reads described below. An estimate that is refused or dropped holds the blind snapshots no longer. ``hold`` is low already in the cycle in which the refusal or drop is decided, so a snapshot block ``t`` (a tag multiple of 8) at which the estimate ends takes its own snapshot when ``freeze`` is low, and the carrier job of tag ``t - 48`` is not cancelled at that block.
 
 A false first detection is therefore withdrawn before its weights go live. Its ``det_drop`` arrives one frame after the detection plus the report latency (at most block ``r + 188`` at full width), well ahead of the write at ``r + P_H - 8``.
 
 At full width, with cycle 0 carrying block ``r + P_H - 8``, the writes fall in cycles 2 to 5, also when a blind swap at that block (step 4) keeps ``swap_pend`` high in cycles 0 and 1. They are therefore done one cycle before the request block in cycle 7. At reduced width the window lasts at least 28 cycles.
 
+Block record
+""""""""""""
+
+``rk_upd_hest`` keeps two bits for each of the last 64 blocks, in a slot addressed by tag bits 5 to 0. Either reset of rk_upd clears every bit. The slot of block ``b`` is written by block ``b`` and next by block ``b + 64``.
+
+.. csv-table::
+   :header: Bit, Value for block ``b``, Source
+
+   ``conf(b)``, "Confirmed frame lock of block ``b``, as rk_upd samples ``y_frame_lock`` (rk_sync's ``frame_conf``) with beat 0 of the block on ``y_*``. This is the value that the route rule reads", "``y_valid`` with ``y_beat`` = 0, ``y_tag`` and ``y_frame_lock``"
+   ``eq(b)``, "rk_mimo's equalizer lock after block ``b``, the value that ``eq_lock`` takes when rk_mimo's lock rule has evaluated block ``b``", "``mimo_lock_valid``, ``mimo_lock_tag`` and ``mimo_lock``"
+
+rk_mimo pulses ``eq_lock_valid`` for every block with its tag on ``eq_lock_tag``, in the first cycle in which ``eq_lock`` shows the value after that block. The pulse also comes in the first 16 blocks after reset, where ``eq_lock`` is 0. rk_rx passes the three signals to rk_upd as ``mimo_lock_valid``, ``mimo_lock_tag`` and ``mimo_lock``. The lock is judged from the mean error power at the tracker output over the last 16 blocks, the constant-modulus error in DP-QPSK and the ring distance in DP-16QAM (``doc/mimo.rst``, "Equalizer lock"). Note that in DP-16QAM this is not the equalizer lock of the status, which rk_ctl judges on rk_cpr's output (``doc/ctl.rst``).
+
+With beat 0 of every block ``t`` on ``cd_*`` the path reads the record of block ``t - 48``, from slot ``(t - 48)[5:0]`` with tags counted modulo 256. At full width block ``t - 48`` reaches ``y_*`` 31 cycles after its beat 0 on ``cd_*``, and its equalizer lock is evaluated 9 cycles after its last beat on ``m_*``, so both bits are in 8 blocks before block ``t``. Block ``t + 16``, the next to write the slot, reaches ``y_*`` only after the read. A timing stuff only delays the later blocks, and at reduced width the same cycles span fewer blocks. Both builds therefore read the same bits at every block.
+
 Converged blind weights
 """""""""""""""""""""""
 
-A training-derived swap must never replace blind weights that have converged. The update lock of one window can be lost while the weights stay converged, for example by a missed training, a loss of signal, an elastic restart, a pilot burst or a noise burst. The path therefore refuses every estimate once any window has locked since the reset of rk_upd, and a training-derived swap is taken only on a link that has never locked since that reset.
+A training-derived swap must never replace blind weights that have converged. The training-derived weights are worse than converged blind weights in every measured case, and such a swap can lose both frame and equalizer lock. Two measures of convergence are read, because neither is enough alone. The update lock windows are read 160 tags late, so they miss weights that converge shortly before the write block, and they miss converged weights whose pilots show errors for another reason. rk_mimo's equalizer lock needs no pilots and is read 48 tags late.
 
-The path keeps a flag that the link has locked. Reset of rk_upd clears it, and nothing else does. With beat 0 of every block ``t`` on ``cd_*``, whether an estimate is in flight or not, the path reads the update lock result of the window that contains tag ``t - 160``, from the four results that ``rk_upd_carrier`` keeps by tag bits 7 and 6, and sets the flag if that window is locked.
+The path keeps a flag that the link has locked, because the update lock of one window can be lost while the weights stay converged, for example by a missed training, a loss of signal, an elastic restart, a pilot burst or a noise burst. Reset of rk_upd clears the flag, and nothing else does. With beat 0 of every block ``t`` on ``cd_*``, whether an estimate is in flight or not, the path reads the update lock result of the window that contains tag ``t - 160``, from the four results that ``rk_upd_carrier`` keeps by tag bits 7 and 6, and sets the flag if that window is locked.
 
-An estimate in flight that has not been dropped is refused at the first block start at which the flag is set or the read of that block shows a locked window. This is any block from the first block start after the cycle of the report up to the write block ``r + P_H - 8``. At the write block a refusal comes ahead of weights that are not ready, and a freeze at a block start drops the estimate instead of refusing it (step 6). A refused estimate writes no weight, requests no swap and passes no flagged bin on to ``singular``, and ``hest_drop`` pulses. The path stays busy until block ``r + P_H - 1``, as for a drop. The search does not start again until ``frame_lock`` falls or rk_sync pulses ``det_drop``, and the estimate of a later report is refused at its first block.
+Let ``n`` be the number of blocks on ``cd_*`` counted from ``r``, so ``t = r + n``. An estimate in flight that has not been dropped is refused at the first block start ``t`` at which either condition holds:
 
-The window result is formed from every block of rk_cpr's stream ahead of the line in every ``ERR_MODE``, and only the decision-directed error of code 2 depends on the code, so the rule acts the same in every mode.
+* the flag is set, or the read of block ``t`` shows a locked window
+* ``n >= 48`` and ``eq(t - 48)`` is set, so rk_mimo's equalizer lock held after a block from the training block ``r`` on
 
-The distance of 160 tags makes the result complete at full width, where one block arrives every cycle. The window that contains tag ``t - 160`` ends by tag ``t - 97``. That block leaves rk_cpr ahead of the line 69 cycles after its beat 0 on ``cd_*`` (31 in rk_mimo and 38 in rk_cpr), and the window sum is ready 14 cycles later, so the result is in 13 blocks before block ``t``. A timing stuff only delays later blocks, and at reduced width the same cycles span fewer blocks. The slot of that window is next written by the window that contains tag ``t + 96``, so both builds read the same result at every block and set the flag at the same block. The rule of the 80 tags, which the blind snapshots use, would read a window that is still summing at full width.
+The conditions are checked at every block start from the first one after the cycle of the report up to the write block ``r + P_H - 8``. Equalizer lock after a block before ``r`` does not count, because at reset the DP-16QAM ring distance can read locked for a few dozen blocks before timing lock.
 
-The update lock holds only after confirmed frame lock, with at most 8 pilot bit errors per polarization and a decision error power below the bound of the mode over the whole window (``doc/specification.rst``). An estimate whose training came before the blind equalizer converged therefore replaces the blind weights only if no window locks up to its write block and the confirmed frame lock does not fall (see below). An estimate on a link that locked before its report is refused at its first block, long before the hold starts at block ``r + P_H - 127``, so it stops no blind snapshot. An estimate refused inside the hold stops the snapshots from block ``r + P_H - 127`` up to the block before the refusal. No register counts a refusal. rk_rx leaves ``hest_drop`` unconnected, and a refusal is seen as an estimate without ``CNT_SWAP_TRAIN`` and without ``CNT_SINGULAR``.
+A refused estimate writes no weight, requests no swap and passes no flagged bin on to ``singular``, and ``hest_drop`` pulses. The path stays busy until block ``r + P_H - 1``, as for a drop. The search does not start again until ``frame_lock`` falls or rk_sync pulses ``det_drop``. Once the flag is set, the estimate of every later report is refused at its first block.
 
-Frame lock since the training
-"""""""""""""""""""""""""""""
+The window result is formed from every block of rk_cpr's stream ahead of the line in every ``ERR_MODE``, and only the decision-directed error of code 2 depends on the code. rk_mimo's equalizer lock does not depend on the code at all, so the rule acts the same in every mode.
 
-A training-derived swap needs the link as it was at the training. Its weights, the tracker preset from the capture of its own first detection and the timing turn all depend on it. A fall of the confirmed frame lock between the training and the write block breaks that, for example after a missed training under ``SYNC_CFG.MISS_LIMIT``, a loss of signal or an elastic restart. The update lock windows that judge convergence cannot hold across such a fall either. The path therefore drops an estimate whose confirmed frame lock fell after its training.
+The distance of 160 tags makes the window result complete at full width, where one block arrives every cycle. The window that contains tag ``t - 160`` ends by tag ``t - 97``. That block leaves rk_cpr ahead of the line 69 cycles after its beat 0 on ``cd_*`` (31 in rk_mimo and 38 in rk_cpr), and the window sum is ready 14 cycles later, so the result is in 13 blocks before block ``t``. The slot of that window is next written by the window that contains tag ``t + 96``, so both builds read the same result at every block and set the flag at the same block. The rule of the 80 tags, which the blind snapshots use, would read a window that is still summing at full width.
 
-Beside the result of each window, ``rk_upd_carrier`` keeps a fall bit in the same slot. It is set when a block of the window has ``c_frame_conf`` low and the block before it, which may lie in the window before, had ``c_frame_conf`` high. The bit is taken from the same stream ahead of the slip delay line as the update lock, it is written to its slot in the same cycle as the window result, and reset clears it. A window with a fall is never locked, because not every block of it holds confirmed lock.
+The update lock holds only after confirmed frame lock, with at most 8 pilot bit errors per polarization and a decision error power below the bound of the mode over the whole window (``doc/specification.rst``). An estimate refused before block ``r + P_H - 127`` stops no blind snapshot, and one refused inside the hold stops the snapshots from block ``r + P_H - 127`` up to the block before the refusal. No register counts a refusal. rk_rx leaves ``hest_drop`` unconnected, and a refusal is seen as an estimate without ``CNT_SWAP_TRAIN`` and without ``CNT_SINGULAR``.
 
-With beat 0 of every block ``t`` from ``r + 224`` up to the write block ``r + P_H - 8``, an estimate in flight that has not been dropped reads the fall bit of the window that contains tag ``t - 160``, from the same slot as the lock read. If the bit is set, the estimate is dropped as in step 6. It passes no flagged bin on to ``singular``, and the search starts again at block ``r + P_H - 1``. If the estimate is refused at the same block, the refusal holds and the search stays off. The distance of 224 blocks makes the first window read, the one that contains tag ``r + 64``, begin after the training block, and every read is complete in both builds for the reason given above.
+Confirmed lock since the training
+"""""""""""""""""""""""""""""""""
 
-Together with the refusal, a training-derived swap is therefore taken only when no update lock window has locked since the reset and the confirmed frame lock has held without a fall from the training to the end of the window that contains tag ``r + 408``, the one read at the write block. This is a link in frame lock whose blind equalizer has not locked. A fall in the last 160 tags before the write block, after that window, is not seen, because the window results are complete at full width only 160 tags later.
+A training-derived swap needs the link as it was at the training. Its weights, the tracker preset from the capture of its own first detection and the timing turn all depend on it. A fall of the confirmed frame lock after the training breaks that, for example after a missed training under ``SYNC_CFG.MISS_LIMIT``, a loss of signal or an elastic restart.
+
+From block ``r + 224`` up to the write block ``r + P_H - 8``, an estimate in flight that has not been dropped is dropped at the first block start ``t`` at which ``conf(t - 48)`` is clear, unless it is refused at the same block. The confirmed lock must therefore hold at every block from ``r + 176`` to ``r + 520``. The confirmation of training ``r`` comes one frame after it, by block ``r + 160``, so every read from ``r + 224`` on must find it. The drop passes no flagged bin on to ``singular``, ``hest_drop`` pulses, and the search starts again at block ``r + P_H - 1``.
+
+At one block start the first matching row of the table below decides.
+
+.. csv-table::
+   :header: Event at the block start, Outcome, Search
+   :widths: 50, 20, 30
+
+   ``freeze`` high, Dropped, Again at block ``r + P_H - 1``
+   "Flag set, locked window read, or ``eq(t - 48)`` set with ``n >= 48``", Refused, "Off until ``frame_lock`` falls or ``det_drop`` pulses"
+   "``conf(t - 48)`` clear, ``n`` from 224 to ``P_H - 8``", Dropped, Again at block ``r + P_H - 1``
+   "Write block ``r + P_H - 8`` with the weights not ready", Dropped, Again at block ``r + P_H - 1``
+
+Limits of the rule
+""""""""""""""""""
+
+A training-derived swap is taken only when no update lock window has locked since the reset of rk_upd, rk_mimo's equalizer lock held after no block from ``r`` to ``r + 520``, and the confirmed frame lock held at every block from ``r + 176`` to ``r + 520``. This is a frame-locked link whose blind equalizer has not locked. The rule has these limits:
+
+* An equalizer lock or a fall of the confirmed lock in blocks ``r + 521`` to ``r + 575`` is not seen, because their records would be read only after the write block.
+* Converged DP-QPSK weights near the reference Es/N0 are not seen at the reset ``UPD_CFG.EQ_LOCK_THRESH``. Their error power lies above that threshold, so ``eq_lock`` stays low and only the update lock windows can refuse the estimate, unless firmware raises the threshold as ``doc/specification.rst`` asks.
+* The DP-16QAM ring distance can read locked on mixed outputs, so the estimate is refused although the blind weights have not separated the polarizations.
+* At full width the report can come with block ``r + 50``, so the first block start after it can be ``r + 51``, whose read takes the record of block ``r + 3``. The records of blocks ``r`` to ``r + 2`` are then never read, while the reduced build, whose report comes earlier in blocks, reads them. An equalizer lock that holds after one of these blocks and is released by block ``r + 3`` therefore refuses the estimate in the reduced build only.
 
 Abort on a drop
 """""""""""""""
@@ -761,13 +801,30 @@ The study does not run a timing loop, so a line at ±200 ppm and a loop that is 
 Status of the H path
 ^^^^^^^^^^^^^^^^^^^^
 
-The H path is built as ``rk_upd_hest`` with the ring (``rk_upd_ring``, ``rk_upd_turn``, ``rk_ram``), the correlation (``rk_upd_hest_corr``), the least-squares fit (``rk_upd_hest_fit``), the forward step (``rk_upd_hest_fwd``), the combination (``rk_upd_hest_comb``) and the timing turn (``rk_upd_hest_advance``), and rk_upd instantiates it with its own 256-point module. rk_rx passes the timing phase report of rk_tr (``rk_tr_report``) to it. Its unit test passes in both builds with every ``H`` and weight equal to the model, with a turn of zero and with one that is not (see the H path unit test). In the reduced build ``make top-hest_acq`` gives every LLR equal to the model with the turn. The refusal of an estimate on converged blind weights reads the window results of ``rk_upd_carrier`` (``lock_results``) in ``rk_upd_hest``. In ``rk_model.upd`` the flag is ``Upd.link_locked``, set from ``UpdateLock.converged`` in every call of ``Upd.process``, and a refusal sets ``hest_refuse`` in the block result. The model keeps the fall bits in ``UpdateLock.falls``, and ``Upd`` drops an estimate on ``UpdateLock.fell``. ``rk_upd_carrier`` keeps the fall bits beside the window results (``fell_results``), and ``rk_upd_hest`` reads them from the slot of the lock read. The model counts an estimate from the block after the one whose rk_sync step gave the report, without the report latency of the hardware. An estimate on a link that locked before its report is therefore refused in the model up to that latency ahead of the RTL. Unless ``freeze`` rises within those blocks, the outcome of every estimate and every snapshot are still the same in both, because the hold starts at block ``r + P_H - 127``, far beyond the report latency. ``rk_float`` does not run the H path. In the reduced build ``hest_swap_clean``, ``hest_swap_pdl``, ``hest_acq`` and ``hest_swap_miss`` give every LLR equal to the model (``make top-hest_swap_clean`` and the others). The first three refuse their estimates at blocks 544, 480 and 480, and ``hest_swap_miss`` drops the estimate of training block 89 at block 480, because the confirmed frame lock fell at its missing training (block 347), and takes no swap. ``pdl_fold`` is the top-level case that takes a training-derived swap. It sends DP-16QAM at 13.9 dB under 10 dB of PDL, on which the blind equalizer does not converge (42 to 77 pilot bit errors per polarization in every window under confirmed lock), while the QPSK training holds confirmed frame lock from block 359 past the write block (772). No window locks and no fall is seen, so the estimate of training block 204 is swapped in at block 780. The swap does not rescue that line. In the model it leaves the outputs exchanged at a BER near 0.3, the next three trainings are missed, and frame lock falls at block 1127. After a refusal the search stays off until frame lock falls.
+The H path is built as ``rk_upd_hest`` with the ring (``rk_upd_ring``, ``rk_upd_turn``, ``rk_ram``), the correlation (``rk_upd_hest_corr``), the least-squares fit (``rk_upd_hest_fit``), the forward step (``rk_upd_hest_fwd``), the combination (``rk_upd_hest_comb``) and the timing turn (``rk_upd_hest_advance``), and rk_upd instantiates it with its own 256-point module. rk_rx passes it the timing phase report of rk_tr (``rk_tr_report``) and rk_mimo's equalizer lock of every block (``eq_lock_valid``, ``eq_lock_tag`` and ``eq_lock`` on the ``mimo_lock*`` ports). ``rk_upd_hest`` keeps the block record, reads the window results of ``rk_upd_carrier`` (``lock_results``) for the flag, and refuses or drops an estimate by the rule above. The unit test compares every ``H`` and weight with the model in both builds, with a turn of zero and with one that is not, and runs the refusal and the lock drop case by case (see the H path unit test).
+
+``rk_model.upd`` builds the same rule. The flag is ``Upd.link_locked``, set from ``UpdateLock.converged`` in every call of ``Upd.process``, and a refusal sets ``hest_refuse`` in the block result. The model counts an estimate from the block after the one whose rk_sync step gave the report, without the report latency of the hardware. An estimate on a link whose flag was set before its report is therefore refused in the model up to that latency ahead of the RTL. Unless ``freeze`` rises within those blocks, the outcome of every estimate and every snapshot are still the same in both, because the hold starts at block ``r + P_H - 127`` and the reads of the block record act only from block ``r + 48``, both after the report of the reduced build. At full width the RTL can miss the equalizer lock of blocks ``r`` to ``r + 2``, which the model reads (see "Limits of the rule"). ``rk_float`` does not run the H path.
+
+The top-level cases of the rule run in the reduced build:
+
+.. csv-table::
+   :header: Case, Line, What it covers
+
+   ``hest_swap_clean``, "Static DP-QPSK line at 12 dB, 248 ppm slow", Blind equalizer converged before the write block
+   ``hest_swap_pdl``, "The same line at 14 dB under 10 dB of PDL", The same under PDL
+   ``hest_acq``, "DP-QPSK at 12 dB with a 2 GHz offset", The H path from the bring-up
+   ``hest_swap_miss``, "DP-QPSK at 14 dB under 10 dB of PDL, 76 ppm slow, its second training sent as random symbols under ``SYNC_CFG.MISS_LIMIT`` 1", A fall of the confirmed lock while the estimate is in flight
+   ``pdl_fold``, "DP-16QAM at 13.9 dB under 10 dB of PDL, on which the blind equalizer does not converge", "A planned training-derived swap, with the weights read back after it"
+   ``hest_swap_late``, "Clean DP-QPSK line at 12 dB whose blind equalizer locks about 170 blocks before the write block", Equalizer lock after the last update lock window that the estimate reads
+   ``hest_swap_fall``, "DP-QPSK at 14 dB under 10 dB of PDL with a planned frame loss", A fall of the confirmed lock after the last update lock window that the estimate reads
+
+``hest_swap_late`` and ``hest_swap_fall`` are each judged against a run of the same line with ``UPD_CFG.HEST_EN`` = 0. ``hest_swap_miss`` also runs at full width (``make full``).
 
 ``rk_model.tr`` forms the timing phase report, ``rk_model.upd`` keeps the reports of the last 64 blocks and ``rk_model.hest.new_weights`` turns the weights by their difference. The chain runs with the turn switched on (``upd.HEST_TIMING_TURN``), as the RTL builds it. ``make model-test`` checks the report against the Godard phase and the turn against its float form.
 
-The frame of the tracker preset (``doc/mimo.rst``) is built. rk_sync measures ``G`` with the peak of every first detection (``rk_sync_peak`` and a third ``rk_sync_cordic``), rk_rx passes it to rk_mimo, and rk_mimo_trk_preset folds it into one inverse per row (``rk_mimo_trk_frame``). The chain applies it (``mimo.PRESET_FRAME``), and ``make model-test`` checks the angle of ``G`` against the phase between two outputs and the folded preset against ``G_s^-1 R N G``. The unit tests of rk_sync and rk_mimo compare every ``G`` and every preset with the model. ``hest_acq`` and ``hest_cross`` gave every LLR equal to the model in the reduced build (``make top-hest_acq`` and ``make top-hest_cross``). In ``hest_cross`` the decision error power of the first window after the swap is 1.36 times that of the window before it and equalizer lock falls 8 blocks after the swap, while output Y leaves with a wrong quarter turn in 5 of 625 judged blocks and output X in none.
+The frame of the tracker preset (``doc/mimo.rst``) is built. rk_sync measures ``G`` with the peak of every first detection (``rk_sync_peak`` and a third ``rk_sync_cordic``), rk_rx passes it to rk_mimo, and rk_mimo_trk_preset folds it into one inverse per row (``rk_mimo_trk_frame``). The chain applies it (``mimo.PRESET_FRAME``), and ``make model-test`` checks the angle of ``G`` against the phase between two outputs and the folded preset against ``G_s^-1 R N G``. The unit tests of rk_sync and rk_mimo compare every ``G`` and every preset with the model. The top-level case ``hest_cross`` starts the blind tracker with its outputs crossed.
 
-With the timing turn, ``hest_acq_swap`` reports a difference of 924 (-0.30 interpolants), equalizer lock holds through the swap, and the decision error power of the first window after the swap falls from 3.20 to 1.29 times that of the window before it (``make top-hest_acq_swap``, every LLR equal to the model in the reduced build). Its training at block 86 falls in the pull-in of the timing loop, where the unfiltered Godard phase moved about 100 units per block over the 20 blocks before it. With the reports of blocks ``r`` and ``r + P_H - 64`` themselves the filter lag made the difference 1394 and the ratio 2.00, and a difference forced to 868 (the mean of the unfiltered phase over 16 blocks around ``r`` and around the swap) gives 1.29, 600 gives 1.53 and 1100 gives 1.42. In ``hest_ref_qpsk`` the difference is -228 and the ratio 1.19 against 1.18 without the turn, and in ``hest_ref_16qam`` -116 and 1.14 against 1.22 (``make top-hest_ref_qpsk`` and ``make top-hest_ref_16qam``, every LLR equal to the model), so the remaining loss of all three cases has a further cause that these runs did not find. ``rk_model.sync`` measures ``G`` with the peak of each first detection (``frame_angle``) and the chain passes it to the capture. ``G`` is matched in all three cases, with angles of 1 (``hest_acq_swap``), 11 and -2 (``hest_ref_qpsk``) and -1 and -1 (``hest_ref_16qam``) in 2^-10 cycles, at most 0.07 rad, and the preset in its frame with the timing turn gives 1.29, 1.19 and 1.14, the same as the turn alone, because the blind tracker of these cases starts at the identity. A measurement by hand from the tracker outputs over each training gives the same angles.
+The figures below come from ``make full`` runs made before the refusal of converged blind weights was built, in which every estimate was swapped in. With the timing turn, ``hest_acq_swap`` reports a difference of 924 (-0.30 interpolants), equalizer lock holds through the swap, and the decision error power of the first window after the swap falls from 3.20 to 1.29 times that of the window before it (``make top-hest_acq_swap``, every LLR equal to the model in the reduced build). Its training at block 86 falls in the pull-in of the timing loop, where the unfiltered Godard phase moved about 100 units per block over the 20 blocks before it. With the reports of blocks ``r`` and ``r + P_H - 64`` themselves the filter lag made the difference 1394 and the ratio 2.00, and a difference forced to 868 (the mean of the unfiltered phase over 16 blocks around ``r`` and around the swap) gives 1.29, 600 gives 1.53 and 1100 gives 1.42. In ``hest_ref_qpsk`` the difference is -228 and the ratio 1.19 against 1.18 without the turn, and in ``hest_ref_16qam`` -116 and 1.14 against 1.22 (``make top-hest_ref_qpsk`` and ``make top-hest_ref_16qam``, every LLR equal to the model), so the remaining loss of all three cases has a further cause that these runs did not find. ``rk_model.sync`` measures ``G`` with the peak of each first detection (``frame_angle``) and the chain passes it to the capture. ``G`` is matched in all three cases, with angles of 1 (``hest_acq_swap``), 11 and -2 (``hest_ref_qpsk``) and -1 and -1 (``hest_ref_16qam``) in 2^-10 cycles, at most 0.07 rad, and the preset in its frame with the timing turn gives 1.29, 1.19 and 1.14, the same as the turn alone, because the blind tracker of these cases starts at the identity. A measurement by hand from the tracker outputs over each training gives the same angles. In ``hest_cross`` the decision error power of the first window after the swap was 1.36 times that of the window before it, and equalizer lock fell 8 blocks after the swap.
 
 Verification bounds
 ^^^^^^^^^^^^^^^^^^^
@@ -792,7 +849,8 @@ Storage
    Tap ring, 16, "``q`` of four entries, 13 lags", tag bits 6 to 3
    Gradient store, 8, "``P`` of four entries, 256 bins", "tag bits 5 to 3, of ``s + 48`` for a carrier job"
    Tracker matrix store, 8, "``R`` of a carrier snapshot", tag bits 5 to 3
-   Update lock results, 4, "Lock result and fall bit of one window of 64 tags, read by the carrier snapshots (lock) and by the H path (both)", tag bits 7 and 6
+   Update lock results, 4, "Lock result of one window of 64 tags, read by the carrier snapshots and by the H path", tag bits 7 and 6
+   Block record, 64, "Confirmed frame lock and rk_mimo's equalizer lock of one block, read by the H path", tag bits 5 to 0
    H ring, 128 / 64, "Both CD spectra and the tag of one block, 256 bins", tag bits 6 to 0 (full) or 5 to 0 (reduced)
    Combination store, 1, "New weights of four entries, 256 bins", none
 
@@ -841,7 +899,7 @@ Both builds pass the QPSK run, with the first update within 0.76 LSB of the refe
 H path unit test
 ----------------
 
-The unit test in ``dv/unit/hest`` runs the H path (``rk_upd_hest``) with its own 256-point module and rk_cdiv, as rk_upd does. ``gen.py`` builds the CD spectra of a channel with a polarization rotation of 0.5 rad, a differential group delay of half a symbol, residual dispersion and a raised-cosine pulse with roll-off 0.3, with the training placed at ``frame_sym`` in block 40 and random QPSK payload around it. ``cfg_hest_en`` is tied high in the testbench, the detection report arrives 50 blocks after the training block, and the active bank is the identity. Every update lock window is unlocked and without a fall unless the case sets it. The testbench drives ``lock_results`` and ``fell_results`` per block from ``windows.hex`` and changes them only with beat 0, as rk_upd_carrier presents them. The peak comes 102 blocks after the training block, the latest it can come at full width, one block after a peak with another tag that the path must ignore. It has a magnitude of 3000 at the phase advance of the channel offset over four symbols, and the word that rk_sync's coarse rule gives for that peak is the one the reference uses. The independent reference ``hest_ref.py`` follows this page with ``numpy.fft`` in place of the rounded transforms, solves the fit with its own floating-point inverse of ``A^H A`` in place of the table, takes the inversion from ``rk_model.cdiv`` and forms the timing turn with its own tables. The testbench sends the timing phase report of every block 32 cycles after the block's beat 0 on ``cd_*``, which is 11 cycles later than rk_tr at full width. The reports hold one value in every case but ``turn`` and ``report_miss``, so the turn of the other cases is zero.
+The unit test in ``dv/unit/hest`` runs the H path (``rk_upd_hest``) with its own 256-point module and rk_cdiv, as rk_upd does. ``gen.py`` builds the CD spectra of a channel with a polarization rotation of 0.5 rad, a differential group delay of half a symbol, residual dispersion and a raised-cosine pulse with roll-off 0.3, with the training placed at ``frame_sym`` in block 40 and random QPSK payload around it. ``cfg_hest_en`` is tied high in the testbench, the detection report arrives 50 blocks after the training block, and the active bank is the identity. Every update lock window is unlocked unless the case sets it. The testbench drives ``lock_results`` per block from ``windows.hex`` and changes them only with beat 0, as rk_upd_carrier presents them. It also drives the block record on ``blk_*`` and ``lock_*``, one pulse of each for every block, with the confirmed lock set and the equalizer lock clear unless the case sets them. The peak comes 102 blocks after the training block, the latest it can come at full width, one block after a peak with another tag that the path must ignore. It has a magnitude of 3000 at the phase advance of the channel offset over four symbols, and the word that rk_sync's coarse rule gives for that peak is the one the reference uses. The independent reference ``hest_ref.py`` follows this page with ``numpy.fft`` in place of the rounded transforms, solves the fit with its own floating-point inverse of ``A^H A`` in place of the table, takes the inversion from ``rk_model.cdiv`` and forms the timing turn with its own tables. The testbench sends the timing phase report of every block 32 cycles after the block's beat 0 on ``cd_*``, which is 11 cycles later than rk_tr at full width. The reports hold one value in every case but ``turn`` and ``report_miss``, so the turn of the other cases is zero.
 
 .. csv-table::
    :header: Check, Pass condition
@@ -864,17 +922,21 @@ The unit test in ``dv/unit/hest`` runs the H path (``rk_upd_hest``) with its own
 
 The case ``blind_swap`` adds a blind swap at block ``r + P_H - 8``, the write block of the estimate, with the training at block 40, a multiple of 8. The testbench raises ``swap_pend`` the cycle after block ``r + P_H - 9`` and clears it two cycles after the swap, as rk_ctl does, and the active bank then holds a fixed blind bank in place of the identity. Every check above applies, with the previous weights taken from that bank. No shadow write may fall while ``swap_pend`` is high, and every shadow write must take a read made after the swap.
 
-The cases below set window results or fall bits. ``gen.py`` takes the block at which the estimate ends from the rule of this page and from ``rk_model.upd``, and stops if the two differ. An estimate that ends on a window read must give one ``hest_drop``, no shadow write, no swap and no flagged bin on ``singular``. After it the testbench reports again at block ``r + P_H + 8`` and withdraws that report with ``det_drop`` at block ``r + P_H + 24``. A ``hest_drop`` on that ``det_drop`` shows that the search started again, which must happen after a drop and not after a refusal.
+The cases below set window results or the block record. ``gen.py`` takes the block at which the estimate ends from the rule of this page and from ``rk_model.upd``, and stops if the two differ. An estimate that is refused or dropped on a read must give one ``hest_drop``, no shadow write, no swap and no flagged bin on ``singular``. After it the testbench reports again at block ``r + P_H + 8`` and withdraws that report with ``det_drop`` at block ``r + P_H + 24``. A ``hest_drop`` on that ``det_drop`` shows that the search started again, which must happen after a drop and not after a refusal.
 
 .. csv-table::
-   :header: Case, Window results, Outcome
+   :header: Case, Window results or block record, Outcome
 
    ``converged``, "Lock in the slot that the write block reads, from block ``r + P_H - 21``", Refused at block 608 and the search off
    ``converged_early``, "Lock in slot 1 over blocks 140 to 299, read from block 224", Refused at block 224 and the search off
    ``converged_before``, "Lock in slot 2 over blocks 20 to 59, read before the report", "Refused at block 91, the first after the report, and the search off"
-   ``fell_late``, "Fall in slot 2 from block 531, read from block 544", "Dropped at block 544, inside the hold, and the search on"
-   ``fell_first``, "Fall in slot 1 from block 211, read from block 224 (``r + 184``)", "Dropped at block 264 (``r + 224``) and the search on"
-   ``fell_early``, "Falls in slot 3 over blocks 0 to 263 and in slot 0 over blocks 77 to 335, read only before block ``r + 224``", "Ignored, so the swap and every check of the default case hold"
-   ``fell_refused``, "Lock and fall in slot 2 from block 531, which rk_upd_carrier never gives together", Refused at block 544 and the search off
+   ``eq_before``, "Equalizer lock only in blocks before the training block", "Ignored, so the swap and every check of the default case hold"
+   ``eq_early``, "Equalizer lock from block 140 (``r + 100``) on", "Refused at block 188 (``r + 148``) and the search off"
+   ``eq_write``, "Equalizer lock in block 560 (``r + 520``) only", "Refused at the write block 608, with ``hold`` low there, and the search off"
+   ``eq_late``, "Equalizer lock from block 561 (``r + 521``) on", "Not seen, so the swap and every check of the default case hold"
+   ``conf_before``, "Confirmed lock clear in block 215 (``r + 175``) only", "Ignored, so the swap and every check of the default case hold"
+   ``conf_first``, "Confirmed lock clear from block 216 (``r + 176``) on", "Dropped at block 264 (``r + 224``) and the search on"
+   ``conf_write``, "Confirmed lock clear in block 560 (``r + 520``) only", "Dropped at the write block 608 and the search on"
+   ``eq_conf``, "Equalizer lock set and confirmed lock clear in the same block", "Refused at the block that reads it and the search off"
 
-The case ``ring`` checks the H ring alone. Blocks arrive with random gaps, reads at distances up to the worst report latency must return the stored spectra in time order, and reads beyond the ring must miss. The cases ``f0_o0`` to ``f119_o4`` set ``frame_sym`` to 0, 48, 100 or 119 and the offset to 0, 2 or 4 GHz, so the three tables of the fit are all used, and the default case is ``frame_sym`` 48 at 2 GHz. In ``retrain`` and ``retrain_mid`` the training lies at block 168 or 100, and a false detection of block 40 over blocks without a training is reported at block 90 with its own peak at block 142. rk_sync drops it at block 218 or 150 and reports the training in the same cycle. The drop meets the false estimate in its correlation (``retrain`` at full width and ``retrain_mid`` at reduced width), in its angle (``retrain_mid`` at full width) and while its weights wait for their write block (``retrain`` at reduced width). Without the abort the path would stay busy until block 615 and refuse the training. You run a case with ``scripts/run_test.sh dv/unit/hest 16 4 [CASE]`` or ``160 1``. ``make test`` runs ``f119_o0``, ``f48_o2``, ``f100_o4``, ``drop``, ``retrain``, ``retrain_mid`` and ``report_miss`` in the reduced build and ``blind_swap``, ``turn`` and the cases of the window results in both builds, and ``make full`` runs the others at full width and ``ring`` in both builds. At full width the turn of ``turn`` is written back 5 cycles ahead of block ``r + P_H - 8``.
+The case ``ring`` checks the H ring alone. Blocks arrive with random gaps, reads at distances up to the worst report latency must return the stored spectra in time order, and reads beyond the ring must miss. The cases ``f0_o0`` to ``f119_o4`` set ``frame_sym`` to 0, 48, 100 or 119 and the offset to 0, 2 or 4 GHz, so the three tables of the fit are all used, and the default case is ``frame_sym`` 48 at 2 GHz. In ``retrain`` and ``retrain_mid`` the training lies at block 168 or 100, and a false detection of block 40 over blocks without a training is reported at block 90 with its own peak at block 142. rk_sync drops it at block 218 or 150 and reports the training in the same cycle. The drop meets the false estimate in its correlation (``retrain`` at full width and ``retrain_mid`` at reduced width), in its angle (``retrain_mid`` at full width) and while its weights wait for their write block (``retrain`` at reduced width). Without the abort the path would stay busy until block 615 and refuse the training. You run a case with ``scripts/run_test.sh dv/unit/hest 16 4 [CASE]`` or ``160 1``. ``make test`` runs ``f119_o0``, ``f48_o2``, ``f100_o4``, ``drop``, ``retrain``, ``retrain_mid`` and ``report_miss`` in the reduced build and ``blind_swap``, ``turn`` and the three window cases (``converged`` and the two after it) in both builds, and ``make full`` runs the first seven of these at full width and ``ring`` in both builds. ``dv/tests.txt`` gives the builds of the block record cases. At full width the turn of ``turn`` is written back 5 cycles ahead of block ``r + P_H - 8``.

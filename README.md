@@ -43,7 +43,7 @@ Rockford-DSP is the receive DSP of a pluggable coherent transceiver. The block `
 - Blind adaptation of the equalizer weights and the polarization tracker on a constant-modulus or, in DP-16QAM, a radius-directed error (`UPD_CFG.ERR_MODE`). The tracker is a second-order loop: a rate matrix, fed by a step 2^-8 of the proportional one, is added every block, so a rotation at constant speed leaves no steady lag, and its leak pulls the matrix toward the nearest unitary matrix rather than toward identity (doc/mimo.rst). In DP-16QAM the tracker keeps only the rotation part of its update and leaves the gain to the weights.
 - Under the confirmed frame lock the weight update takes its error from rk_cpr's corrected symbols ahead of the slip delay line, turned back by the carrier phase: the known symbol on training and pilots, and in `UPD_CFG.ERR_MODE` 2 the decision-directed error under an update lock judged over 64-block windows. Such an update takes effect 168 blocks after its snapshot instead of 120, and a skip rule keeps the updates of both routes in snapshot order.
 - Carrier slips corrected from the block where they started. Each pilot group is decided on pilots turned by the slips already decided but not yet applied, so a second slip is caught by its own group. Every decision takes effect at its own block 32 blocks after the one it was decided on, in order, so the slip stage, the unwrap and the line fix use the same offset for every block in both builds. The corrected symbols pass a 28-block delay line, and a step is counted once with at most one damaged block in the unit tests.
-- H estimation from the first detected training inside rk_upd (`UPD_CFG.HEST_EN`, off after reset), by a least-squares fit over the lags -4 to 4 against the known correlation of the training (`rk_upd_hest_fit`, table from `scripts/gen_upd_hest_fit.py`), with the polarization tracker preset on the swap to the turn it followed since the training, in the frame of the blind response that rk_sync measures with the peak of every first detection (doc/mimo.rst). A drop report frees the H path at once for the next training. A bin whose inversion is flagged copies its active entry, and its fold partner takes the whole weight, so the folded sum stays the identity. Once any update lock window has locked since reset, every estimate is refused at its first block, and an estimate whose confirmed frame lock falls between its training and the window that its write block reads (tag `r + 408`) is dropped, so converged blind weights are never replaced, also after a missed training, a loss of signal or a burst has taken the lock of a window away. After a refusal the search waits for frame lock to fall.
+- H estimation from the first detected training inside rk_upd (`UPD_CFG.HEST_EN`, off after reset), by a least-squares fit over the lags -4 to 4 against the known correlation of the training (`rk_upd_hest_fit`, table from `scripts/gen_upd_hest_fit.py`), with the polarization tracker preset on the swap to the turn it followed since the training, in the frame of the blind response that rk_sync measures with the peak of every first detection (doc/mimo.rst). A drop report frees the H path at once for the next training. A bin whose inversion is flagged copies its active entry, and its fold partner takes the whole weight, so the folded sum stays the identity. An estimate is refused once any update lock window has locked since reset or rk_mimo's equalizer lock has held after a block from its training block `r` on, and it is dropped when the confirmed frame lock of a block from `r + 176` to `r + 520` is clear. rk_upd keeps the equalizer lock and the confirmed frame lock of the last 64 blocks by tag and reads them 48 blocks late. After a refusal the search waits for frame lock to fall.
 - A training found on the crossed outputs counts as the first detection and exchanges the rows of the polarization tracker 32 blocks later (`RK_EP_EXCHANGE`), so a blind equalizer that settled with the polarizations exchanged still reaches frame lock.
 - A timing loop that was tracking when a loss of signal began resumes on its held state when the signal returns.
 - Hand-written Verilog-2005, about 28,900 lines in `rtl/`, every multiplier registered on both sides, all storage in flip-flops. The slip delay line of rk_cpr, the delay line of rk_sync, the H ring and the gradient store of rk_upd and the matrix store of the tracker preset sit behind the RAM wrapper `rk_ram`, whose flip-flop array a read-first memory macro can replace.
@@ -146,13 +146,13 @@ Checks that were not run, and why:
 | Half-symbol step after the confirmation | A step decided late in the pull-in time can act after frame lock is confirmed. The training then moves by one symbol, the checks in LOCK miss it until frame lock falls after `SYNC_CFG.MISS_LIMIT` trainings, and rk_cpr decides its pilot slips on the wrong symbols in between. This was shown only with a step forced in the bit-exact model, and no case in CI runs it. |
 | BER alignment after a moved confirmation | The payload BER of the specification is aligned on the first frame start. When the confirming training lies one symbol from the first detection, as doc/sync.rst allows after a half-symbol step, that frame start is one symbol off and the count reads about 0.5, although the confirmed lock and every later frame start are right. The BER counts of the top-level check and of `make ber` align this way, while the polarization check aligns on the settled frame starts. |
 | Line at -200 ppm with the H path | `hest_ppm_m` (`make full`) slips a cycle every 8 blocks from block 371 with a payload BER of 0.39 to 0.50, misses three trainings and loses frame lock at block 846, also with `UPD_CFG.HEST_EN` off. The model's coarse word at lock reads 135 MHz low. Not traced. |
-| Training-derived weights worse than the blind ones | Before the refusal rule the training-derived swap left the decision error power 1.18 to 3.20 times that before it, and equalizer lock fell a few blocks after the swap, in `hest_ref_qpsk`, `hest_ref_16qam`, `hest_acq_swap`, `hest_phase`, `hest_ppm_p`, `hest_pull`, `preset_in_flight` and `preset_exchange` (`make full`), and on converged static links it broke the link (BER 0.24 to 0.51 after the swap, the channels of `hest_swap_clean` and `hest_swap_pdl`). In the bit-exact model the tracker preset assumes separated blind outputs and a tracker that is a multiple of a unitary matrix at the training, which does not hold before the blind equalizer has converged, and under PDL its inverse is wrong. The timing turn can also take the wrong Godard cycle over a run with many stuffs (a report difference of -0.89 interpolants against a true advance of +0.48 in `hest_swap_clean`). A preset formed from the response of the active weights, tried in the model only, kept lock but still read 1.69 to 1.80 times the error power. The H path therefore refuses every estimate once an update lock window has locked since reset and drops one whose confirmed frame lock fell after its training, so a training-derived swap is taken only on a frame-locked link whose blind equalizer has not locked (`pdl_fold`). On that DP-16QAM line the swap does not rescue the link: in the model it leaves the outputs exchanged at a BER near 0.3, the next three trainings are missed and frame lock falls at block 1127. A fall of the confirmed lock within the last 160 tags before the write block is not seen, because the window results are complete at full width only 160 tags later. The update lock shows a locked link, not converged weights: it held with the weights fixed at the identity under 10 dB of PDL. `hest_cross` has its estimate refused at block 608, so the crossed preset is exercised only in the rk_mimo unit test, and the case fails on its missing swap. Once a window has locked, no training-derived swap is taken until rk_upd is reset (a hardware or datapath reset), also after a long loss of signal on a changed channel. The `make full` swap cases and `resp_4g` were not run again on this RTL. No register counts a refusal. |
+| Training-derived weights worse than the blind ones | Before the refusal rule the training-derived swap left the decision error power 1.18 to 3.20 times that before it, and equalizer lock fell a few blocks after the swap, in `hest_ref_qpsk`, `hest_ref_16qam`, `hest_acq_swap`, `hest_phase`, `hest_ppm_p`, `hest_pull`, `preset_in_flight` and `preset_exchange` (`make full`), and on converged static links it broke the link (BER 0.24 to 0.51 after the swap, the channels of `hest_swap_clean` and `hest_swap_pdl`). In the bit-exact model the tracker preset assumes separated blind outputs and a tracker that is a multiple of a unitary matrix at the training, which does not hold before the blind equalizer has converged, and under PDL its inverse is wrong. The timing turn can also take the wrong Godard cycle over a run with many stuffs (a report difference of -0.89 interpolants against a true advance of +0.48 in `hest_swap_clean`). A preset formed from the response of the active weights, tried in the model only, kept lock but still read 1.69 to 1.80 times the error power. The H path therefore refuses an estimate once an update lock window has locked since reset or rk_mimo's equalizer lock has held after a block from its training on, and drops one whose confirmed frame lock is clear in a block from `r + 176` to `r + 520`, so a training-derived swap is taken only on a frame-locked link whose blind equalizer has not locked. doc/upd.rst gives the limits of the rule. An equalizer lock or a fall of the confirmed lock in blocks `r + 521` to `r + 575` is not seen. At the reset `UPD_CFG.EQ_LOCK_THRESH` converged DP-QPSK weights near the reference Es/N0 do not show equalizer lock, so only the update lock windows can refuse their estimate. In DP-16QAM the ring distance of rk_mimo can read locked on mixed outputs, which refuses the estimate. At full width a report as late as block `r + 50` leaves the equalizer lock of blocks `r` to `r + 2` unread, while the reduced build reads it. The update lock shows a locked link, not converged weights: it held with the weights fixed at the identity under 10 dB of PDL. On the DP-16QAM line of `pdl_fold`, in a run that took the swap under the update lock windows alone, the swap did not rescue the link: in the model it left the outputs exchanged at a BER near 0.3, the next three trainings were missed and frame lock fell at block 1127. `hest_cross` takes no swap, so the crossed preset is exercised only in the rk_mimo unit test, and the case fails on its missing swap. Once a window has locked, no training-derived swap is taken until rk_upd is reset (a hardware or datapath reset), also after a long loss of signal on a changed channel. The `make full` swap cases and `resp_4g` were not run again on this RTL. No register counts a refusal. |
 | `cpr.step`, `cpr.noslip` fail | With the 33-symbol window of the requirements the phase search slips a quadrant about once every five frames per polarization at the QPSK threshold, also in floating point. Every slip is counted once and corrected from its own block with at most one damaged block. |
 | Matched-filter swap | The implementation-loss targets are met with the firmware swap to the matched filter at the measured offset. Without it DP-16QAM was 1.26 dB from theory. The long runs and the acquisition cases do not run the swap, and at full width its 256 writes take thousands of blocks. |
 | CI time on 2 cores | The 2-core run of this tree took 69.0 minutes and 136 CPU-minutes, while the previous tree took 109.6 minutes and 217 CPU-minutes on 2 cores with other work on the machine. Grouping the C++ files of the unit builds saves about 5 CPU-minutes, and the rest of the difference was not traced, so the CPU time of a run depends on the load beside it and the margin on a busy 2-core machine is not known. |
 | Coverage outside CI | Instrumenting the queue adds an estimated 2,900 to 5,400 CPU seconds (doc/flow.rst), which would bring the 2-core run to about 93 to 114 minutes against the 100 it must stay under, so the test command leaves coverage out. The coverage figures above come from an earlier tree. |
 | Layout | Pieces whose RAM macros or flip-flops are fed straight from the block ports fail hold at clock-tree synthesis against the 20 ps minimum input delay (`rk_sync_line` by 328.9 ps, `rk_tr_pi` by 136.2 ps), which needs a decision on how block ports are constrained. rk_ingest, rk_mimo_trk_preset and rk_cdiv exceed the 8 GB cap of a layout here. The netlist of the whole reduced chain does not fit the machine (rk_cpr_bps alone passed 11 GB flattened), so `make netlist` ran on three parts of rk_upd only. |
-| Unit timing | rk_sync_corr and rk_cpr_window_bank at full width have no figure. rk_upd_carrier puts several adds in its frame-position stage and a 38-bit add and compare in its window sum, within its +216.7 ps of slack but against the house rule of one wide add per stage. Hold slack before clock-tree synthesis is reported only. The RAM models behind rk_ram are flip-flop copies without a macro's access time. rk_mimo_trk_frame has no line in `syn/units.txt`, and the lines of rk_mimo_trk_preset, rk_mimo_trk, rk_upd_hest_comb, rk_upd_hest, rk_upd_carrier and rk_upd were not run again after their ports changed. The blind snapshot hold of rk_upd_hest now falls in the cycle of a drop, so the window reads of the refusal and the fall drop feed rk_upd_intake's snapshot start without a register between them, and that path has not been timed. |
+| Unit timing | rk_sync_corr and rk_cpr_window_bank at full width have no figure. rk_upd_carrier puts several adds in its frame-position stage and a 38-bit add and compare in its window sum, within its +216.7 ps of slack but against the house rule of one wide add per stage. Hold slack before clock-tree synthesis is reported only. The RAM models behind rk_ram are flip-flop copies without a macro's access time. rk_mimo_trk_frame has no line in `syn/units.txt`, and the lines of rk_mimo_trk_preset, rk_mimo_trk, rk_upd_hest_comb, rk_upd_hest, rk_upd_carrier and rk_upd were not run again after their ports changed. The blind snapshot hold of rk_upd_hest now falls in the cycle of a drop, so the reads of the refusal and the lock drop feed rk_upd_intake's snapshot start without a register between them, and that path has not been timed. |
 | Carrier route margin at full width | The rk_upd unit test at full width stops on `gradient_in_time` when rk_cpr's `c_*` beats trail `y_*` by 40 cycles or more. rk_rx has 38, so a change that adds a cycle to rk_cpr's pipeline leaves one spare cycle. The blind write window of rk_upd_write has no spare cycle at full width (doc/upd.rst). |
 | Area | rk_sync_freq holds two `rk_sync_peak` flip-flop copies of the training window (about 119,000 cells each), because the measurement read from the delay line a block per cycle (DR-30) is not built. The timing turn of the H path (`rk_upd_hest_advance`) maps to 136,673 cells in the reduced build with 32 complex multipliers (128 at full width), although the reduced build has about 20 times the cycles that the pass needs. |
 | Mutant row 37 | It is proved equivalent only at `LANE_SAMPLES` = 16 and only for CD streams in which beat 0 never comes on two cycles in a row. |
