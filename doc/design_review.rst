@@ -165,7 +165,7 @@ The architecture was reviewed before design work by working concrete cases throu
    * - DR-31
      - A static DP-QPSK line at 12 dB with its clock 248 ppm slow and a polarization turn of 0.718 rad locks the blind equalizer by block 313. The training-derived swap at block 662 replaces the converged blind weights with weights and a tracker preset that are worse, and the BER rises from 4e-4 to 0.24 to 0.51 with equalizer lock lost. With 10 dB of PDL the same happens.
      - Serious
-     - An estimate is refused at the first block up to its write block at which any update lock window has locked since the reset of rk_upd, read at every block ``t`` from the window that holds tag ``t - 160``, or at which rk_mimo's equalizer lock held after a block from the training block ``r`` on, read 48 tags back. The search then waits for frame lock to fall, so blind weights that have shown lock are not replaced, also after the lock of one window is lost. An estimate is dropped, and the search starts again at block ``r + 575``, when the confirmed frame lock of a block from ``r + 176`` to ``r + 520`` is clear, because the weights and tracker preset of its training no longer fit the link.
+     - An estimate is refused at the first block up to its write block at which any update lock window has locked since the reset of rk_upd, read at every block ``t`` from the window that holds tag ``t - 160``, or at which rk_mimo's equalizer lock held after a block from ``r + 16`` on, read 48 tags back. The search then waits for frame lock to fall, so blind weights that have shown lock are not replaced, also after the lock of one window is lost. An estimate is dropped, and the search starts again at block ``r + 575``, when the confirmed frame lock of a block from ``r + 176`` to ``r + 520`` is clear, because the weights and tracker preset of its training no longer fit the link.
      - Built in ``rk_upd_hest``, ``rk_mimo`` and ``rk_model.upd``, and run as ``doc/upd.rst`` "Status of the H path" gives. The cause in the estimate and the preset is not mended (README, known issues).
    * - DR-32
      - At full width a slip decision reaches rk_cpr_unwrap several blocks after its own block. A decision that replaces a pending offset less than that many blocks before its effect block arrives after the pending offset was applied, so the slip stage and the unwrap disagree on the offset, a slip is decided that the rule does not give and the output leaves a quarter turn off.

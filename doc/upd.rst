@@ -619,9 +619,9 @@ The path keeps a flag that the link has locked, because the update lock of one w
 Let ``n`` be the number of blocks on ``cd_*`` counted from ``r``, so ``t = r + n``. An estimate in flight that has not been dropped is refused at the first block start ``t`` at which either condition holds:
 
 * the flag is set, or the read of block ``t`` shows a locked window
-* ``n >= 48`` and ``eq(t - 48)`` is set, so rk_mimo's equalizer lock held after a block from the training block ``r`` on
+* ``n >= 64`` and ``eq(t - 48)`` is set, so rk_mimo's equalizer lock held after a block from ``r + 16`` on
 
-The conditions are checked at every block start from the first one after the cycle of the report up to the write block ``r + P_H - 8``. Equalizer lock after a block before ``r`` does not count, because at reset the DP-16QAM ring distance can read locked for a few dozen blocks before timing lock.
+The conditions are checked at every block start from the first one after the cycle of the report up to the write block ``r + P_H - 8``. The equalizer lock counts from ``n = 64``, because at full width the report can come with block ``r + 50``, and from there on every read is made in both builds. Equalizer lock before block ``r + 16`` does not count, which also keeps out the DP-16QAM ring distance that can read locked for a few dozen blocks after reset, before timing lock.
 
 A refused estimate writes no weight, requests no swap and passes no flagged bin on to ``singular``, and ``hest_drop`` pulses. The path stays busy until block ``r + P_H - 1``, as for a drop. The search does not start again until ``frame_lock`` falls or rk_sync pulses ``det_drop``. Once the flag is set, the estimate of every later report is refused at its first block.
 
@@ -645,19 +645,18 @@ At one block start the first matching row of the table below decides.
    :widths: 50, 20, 30
 
    ``freeze`` high, Dropped, Again at block ``r + P_H - 1``
-   "Flag set, locked window read, or ``eq(t - 48)`` set with ``n >= 48``", Refused, "Off until ``frame_lock`` falls or ``det_drop`` pulses"
+   "Flag set, locked window read, or ``eq(t - 48)`` set with ``n >= 64``", Refused, "Off until ``frame_lock`` falls or ``det_drop`` pulses"
    "``conf(t - 48)`` clear, ``n`` from 224 to ``P_H - 8``", Dropped, Again at block ``r + P_H - 1``
    "Write block ``r + P_H - 8`` with the weights not ready", Dropped, Again at block ``r + P_H - 1``
 
 Limits of the rule
 """"""""""""""""""
 
-A training-derived swap is taken only when no update lock window has locked since the reset of rk_upd, rk_mimo's equalizer lock held after no block from ``r`` to ``r + 520``, and the confirmed frame lock held at every block from ``r + 176`` to ``r + 520``. This is a frame-locked link whose blind equalizer has not locked. The rule has these limits:
+A training-derived swap is taken only when no update lock window has locked since the reset of rk_upd, rk_mimo's equalizer lock held after no block from ``r + 16`` to ``r + 520``, and the confirmed frame lock held at every block from ``r + 176`` to ``r + 520``. This is a frame-locked link whose blind equalizer has not locked. The rule has these limits:
 
 * An equalizer lock or a fall of the confirmed lock in blocks ``r + 521`` to ``r + 575`` is not seen, because their records would be read only after the write block.
 * Converged DP-QPSK weights near the reference Es/N0 are not seen at the reset ``UPD_CFG.EQ_LOCK_THRESH``. Their error power lies above that threshold, so ``eq_lock`` stays low and only the update lock windows can refuse the estimate, unless firmware raises the threshold as ``doc/specification.rst`` asks.
 * The DP-16QAM ring distance can read locked on mixed outputs, so the estimate is refused although the blind weights have not separated the polarizations.
-* At full width the report can come with block ``r + 50``, so the first block start after it can be ``r + 51``, whose read takes the record of block ``r + 3``. The records of blocks ``r`` to ``r + 2`` are then never read, while the reduced build, whose report comes earlier in blocks, reads them. An equalizer lock that holds after one of these blocks and is released by block ``r + 3`` therefore refuses the estimate in the reduced build only.
 
 Abort on a drop
 """""""""""""""
@@ -803,7 +802,7 @@ Status of the H path
 
 The H path is built as ``rk_upd_hest`` with the ring (``rk_upd_ring``, ``rk_upd_turn``, ``rk_ram``), the correlation (``rk_upd_hest_corr``), the least-squares fit (``rk_upd_hest_fit``), the forward step (``rk_upd_hest_fwd``), the combination (``rk_upd_hest_comb``) and the timing turn (``rk_upd_hest_advance``), and rk_upd instantiates it with its own 256-point module. rk_rx passes it the timing phase report of rk_tr (``rk_tr_report``) and rk_mimo's equalizer lock of every block (``eq_lock_valid``, ``eq_lock_tag`` and ``eq_lock`` on the ``mimo_lock*`` ports). ``rk_upd_hest`` keeps the block record, reads the window results of ``rk_upd_carrier`` (``lock_results``) for the flag, and refuses or drops an estimate by the rule above. The unit test compares every ``H`` and weight with the model in both builds, with a turn of zero and with one that is not, and runs the refusal and the lock drop case by case (see the H path unit test).
 
-``rk_model.upd`` builds the same rule. The flag is ``Upd.link_locked``, set from ``UpdateLock.converged`` in every call of ``Upd.process``, and a refusal sets ``hest_refuse`` in the block result. The model counts an estimate from the block after the one whose rk_sync step gave the report, without the report latency of the hardware. An estimate on a link whose flag was set before its report is therefore refused in the model up to that latency ahead of the RTL. Unless ``freeze`` rises within those blocks, the outcome of every estimate and every snapshot are still the same in both, because the hold starts at block ``r + P_H - 127`` and the reads of the block record act only from block ``r + 48``, both after the report of the reduced build. At full width the RTL can miss the equalizer lock of blocks ``r`` to ``r + 2``, which the model reads (see "Limits of the rule"). ``rk_float`` does not run the H path.
+``rk_model.upd`` builds the same rule. The flag is ``Upd.link_locked``, set from ``UpdateLock.converged`` in every call of ``Upd.process``, and a refusal sets ``hest_refuse`` in the block result. The model counts an estimate from the block after the one whose rk_sync step gave the report, without the report latency of the hardware. An estimate on a link whose flag was set before its report is therefore refused in the model up to that latency ahead of the RTL. Unless ``freeze`` rises within those blocks, the outcome of every estimate and every snapshot are still the same in both, because the hold starts at block ``r + P_H - 127`` and the reads of the block record act only from block ``r + 64`` and ``r + 224``, after the report in both builds. ``rk_float`` does not run the H path.
 
 The top-level cases of the rule run in the reduced build:
 

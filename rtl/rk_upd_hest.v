@@ -96,7 +96,7 @@ module rk_upd_hest #(
   localparam [9:0] REQUEST_DISTANCE = EFFECT - 10'd1;
   localparam [9:0] WINDOW_DISTANCE = EFFECT - 10'd8;
   localparam [9:0] STOP_DISTANCE = EFFECT - 10'd127;
-  localparam [9:0] EQ_DISTANCE = 10'd48;
+  localparam [9:0] EQ_DISTANCE = 10'd64;
   localparam [9:0] CONF_DISTANCE = 10'd224;
   localparam [7:0] LOCK_DELAY = 8'd160;
   localparam [5:0] RECORD_DELAY = 6'd48;
@@ -436,7 +436,8 @@ module rk_upd_hest #(
 
   // Keep converged blind weights, up to the write block
   // The ranges are taken from distance_reg, one below block_distance, to keep the adder out of
-  // drop_now and hold. The equalizer lock counts from the record of the training block on.
+  // drop_now and hold. The equalizer lock counts from the record of block r + 16 on, the first
+  // that the full-width build reads after its latest report.
   assign eq_range = distance_reg >= EQ_DISTANCE - 10'd1;
   assign blind_locked = converged || (eq_range && eq_read_reg);
   assign in_flight = (state_reg != IDLE) && (state_reg != WRITE) && (state_reg != ARMED);

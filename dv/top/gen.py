@@ -792,7 +792,7 @@ def capture_estimates():
 
 # Keys of rk_upd's block result that every model gives, so any other key names the route or error of a snapshot
 UPD_RESULT_KEYS = ("tag", "snapshot", "write", "update_event", "swap_req", "swap_train", "hest_drop",
-                   "hest_refuse")
+                   "hest_refuse", "hest_reason")
 
 
 def output_pairing(outputs, tag, sym):

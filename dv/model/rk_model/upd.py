@@ -16,6 +16,7 @@ ROUTE_GAP = EP_UPD_CARRIER - EP_UPD
 LOCK_DELAY = 80
 HEST_LOCK_DELAY = 160
 HEST_RECORD_DELAY = 48
+HEST_EQ_FROM = 64
 HEST_RECORD_SLOTS = 64
 HEST_CONF_FROM = 224
 ERROR_SCALE = 0x44
@@ -322,9 +323,10 @@ class Upd:
     shows a locked window, and only :meth:`reset` clears it. :meth:`block_conf` and :meth:`block_eq_lock`
     keep the confirmed frame lock and rk_mimo's equalizer lock of each block in a record of 64 slots by tag,
     and every block t of an estimate reads the slot of block t - 48. At block t = r + n an estimate is
-    refused when ``link_locked`` holds (counting the block whose read sets it) or, for n >= 48, when the
+    refused when ``link_locked`` holds (counting the block whose read sets it) or, for n >= 64, when the
     equalizer lock of block t - 48 is set, so no training-derived swap is taken once any window has locked
-    until the reset or once rk_mimo's equalizer lock has held after a block from r on. From n = 224 on, an
+    until the reset or once rk_mimo's equalizer lock has held after a block from r + 16 on. The full-width
+    report comes as late as block r + 50, so from n = 64 on every read is made in both builds. From n = 224 on, an
     estimate that is not refused is dropped at the first block whose read shows the confirmed lock clear.
     A freeze at a block drops the estimate ahead of both, and every read ends at the write block.
 
@@ -454,7 +456,7 @@ class Upd:
         if judged and not state["drop"]:
             if self.link_locked:
                 reason = "window"
-            elif count >= HEST_RECORD_DELAY and eq:
+            elif count >= HEST_EQ_FROM and eq:
                 reason = "eq"
             else:
                 reason = None

@@ -83,7 +83,7 @@ def rule_end(status, reads, equalizer=True):
         count = block - training
         if any(reads[:block + 1]):
             return block, "window"
-        if equalizer and count >= upd.HEST_RECORD_DELAY and status[block - upd.HEST_RECORD_DELAY]["mimo_eq_lock"]:
+        if equalizer and count >= upd.HEST_EQ_FROM and status[block - upd.HEST_RECORD_DELAY]["mimo_eq_lock"]:
             return block, "eq"
         if count >= upd.HEST_CONF_FROM and not status[block - upd.HEST_RECORD_DELAY]["frame_conf"]:
             return block, "conf"
@@ -117,7 +117,7 @@ def test_equalizer_lock_refuses_the_swap(locked_run):
     ends = [(index, entry["hest_reason"]) for index, entry in enumerate(status) if entry["hest_drop"]]
     print(f"hest: training block {training}, equalizer lock from block {first_eq}, estimate ends {ends}")
 
-    # The equalizer lock holds before the training, which counts only from block r + 48 on
+    # The equalizer lock holds before the training, which counts only from block r + 64 on
     assert first_eq < training
     assert ends[:1] == [rule_end(status, reads)]
     assert ends[0] == (training + upd.HEST_RECORD_DELAY, "eq") and status[ends[0][0]]["hest_refuse"]

@@ -452,7 +452,10 @@ def test_freeze_drops_ahead_of_a_refusal():
     assert starts == [2, 700]
 
 
-def test_equalizer_lock_of_the_training_block_counts():
-    unit, results = run_training(set(), 2, 700, peak=True, eq_blocks={TRAINING})
+def test_equalizer_lock_counts_from_block_r_16():
+    unit, results = run_training(set(), 2, 700, peak=True, eq_blocks=set(range(TRAINING, TRAINING + 16)))
     ends, _, _ = estimate_end(results)
-    assert ends == [(TRAINING + 48, "eq", True)]
+    assert not ends
+    unit, results = run_training(set(), 2, 700, peak=True, eq_blocks={TRAINING + 16})
+    ends, _, _ = estimate_end(results)
+    assert ends == [(TRAINING + 64, "eq", True)]

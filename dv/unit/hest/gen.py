@@ -69,11 +69,11 @@ WINDOWS = {
 # block. "eq" sets rk_mimo's equalizer lock after the block, "conf" clears the confirmed frame lock of the
 # block, and every other block has the confirmed lock without the equalizer lock. The path reads the record
 # of block t - 48 at block t. "eq_before" reports the training at block r + 8, as the reduced build does at
-# the block rate of this testbench, so the equalizer lock of blocks r - 39 to r - 1 is read while the estimate
-# is in flight, with fewer than 48 blocks counted. "eq_conf" sets both on one block, where the refusal must win.
+# the block rate of this testbench, so the equalizer lock of blocks r - 39 to r + 15 is read while the estimate
+# is in flight, with fewer than 64 blocks counted. "eq_conf" sets both on one block, where the refusal must win.
 RECORD_END = EFFECT + 200
 RECORDS = {
-    "eq_before": [("eq", -39, 0)],
+    "eq_before": [("eq", -39, 16)],
     "eq_early": [("eq", 100, RECORD_END)],
     "eq_write": [("eq", EFFECT - 56, EFFECT - 55)],
     "eq_late": [("eq", EFFECT - 55, RECORD_END)],
@@ -86,10 +86,10 @@ REPORT_DISTANCES = {"eq_before": 8}
 for name in list(WINDOWS) + list(RECORDS):
     CASES[name] = (48, 2e9, 0, 0)
 
-# Rule of the block record: the read lags by 48 blocks, the equalizer lock counts from 48 blocks after the
+# Rule of the block record: the read lags by 48 blocks, the equalizer lock counts from 64 blocks after the
 # training block and the confirmed lock from 224
 RECORD_BACK = 48
-EQ_FROM = 48
+EQ_FROM = 64
 CONF_FROM = 224
 
 # A second report after the estimate has ended, and its det_drop, show whether the search started again

@@ -146,7 +146,7 @@ Checks that were not run, and why:
 | Half-symbol step after the confirmation | A step decided late in the pull-in time can act after frame lock is confirmed. The training then moves by one symbol, the checks in LOCK miss it until frame lock falls after `SYNC_CFG.MISS_LIMIT` trainings, and rk_cpr decides its pilot slips on the wrong symbols in between. This was shown only with a step forced in the bit-exact model, and no case in CI runs it. |
 | BER alignment after a moved confirmation | The payload BER of the specification is aligned on the first frame start. When the confirming training lies one symbol from the first detection, as doc/sync.rst allows after a half-symbol step, that frame start is one symbol off and the count reads about 0.5, although the confirmed lock and every later frame start are right. The BER counts of the top-level check and of `make ber` align this way, while the polarization check aligns on the settled frame starts. |
 | Line at -200 ppm with the H path | `hest_ppm_m` (`make full`) slips a cycle every 8 blocks from block 371 with a payload BER of 0.39 to 0.50, misses three trainings and loses frame lock at block 846, also with `UPD_CFG.HEST_EN` off. The model's coarse word at lock reads 135 MHz low. Not traced. |
-| Training-derived weights worse than the blind ones | Before the refusal rule the training-derived swap left the decision error power 1.18 to 3.20 times that before it, and equalizer lock fell a few blocks after the swap, in `hest_ref_qpsk`, `hest_ref_16qam`, `hest_acq_swap`, `hest_phase`, `hest_ppm_p`, `hest_pull`, `preset_in_flight` and `preset_exchange` (`make full`), and on converged static links it broke the link (BER 0.24 to 0.51 after the swap, the channels of `hest_swap_clean` and `hest_swap_pdl`). In the bit-exact model the tracker preset assumes separated blind outputs and a tracker that is a multiple of a unitary matrix at the training, which does not hold before the blind equalizer has converged, and under PDL its inverse is wrong. The timing turn can also take the wrong Godard cycle over a run with many stuffs (a report difference of -0.89 interpolants against a true advance of +0.48 in `hest_swap_clean`). A preset formed from the response of the active weights, tried in the model only, kept lock but still read 1.69 to 1.80 times the error power. The H path therefore refuses an estimate once an update lock window has locked since reset or rk_mimo's equalizer lock has held after a block from its training on, and drops one whose confirmed frame lock is clear in a block from `r + 176` to `r + 520`, so a training-derived swap is taken only on a frame-locked link whose blind equalizer has not locked. doc/upd.rst gives the limits of the rule. An equalizer lock or a fall of the confirmed lock in blocks `r + 521` to `r + 575` is not seen. At the reset `UPD_CFG.EQ_LOCK_THRESH` converged DP-QPSK weights near the reference Es/N0 do not show equalizer lock, so only the update lock windows can refuse their estimate. In DP-16QAM the ring distance of rk_mimo can read locked on mixed outputs, which refuses the estimate. At full width a report as late as block `r + 50` leaves the equalizer lock of blocks `r` to `r + 2` unread, while the reduced build reads it. The update lock shows a locked link, not converged weights: it held with the weights fixed at the identity under 10 dB of PDL. On the DP-16QAM line of `pdl_fold`, in a run that took the swap under the update lock windows alone, the swap did not rescue the link: in the model it left the outputs exchanged at a BER near 0.3, the next three trainings were missed and frame lock fell at block 1127. `hest_cross` takes no swap, so the crossed preset is exercised only in the rk_mimo unit test, and the case fails on its missing swap. Once a window has locked, no training-derived swap is taken until rk_upd is reset (a hardware or datapath reset), also after a long loss of signal on a changed channel. The `make full` swap cases and `resp_4g` were not run again on this RTL. No register counts a refusal. |
+| Training-derived weights worse than the blind ones | Before the refusal rule the training-derived swap left the decision error power 1.18 to 3.20 times that before it, and equalizer lock fell a few blocks after the swap, in `hest_ref_qpsk`, `hest_ref_16qam`, `hest_acq_swap`, `hest_phase`, `hest_ppm_p`, `hest_pull`, `preset_in_flight` and `preset_exchange` (`make full`), and on converged static links it broke the link (BER 0.24 to 0.51 after the swap, the channels of `hest_swap_clean` and `hest_swap_pdl`). In the bit-exact model the tracker preset assumes separated blind outputs and a tracker that is a multiple of a unitary matrix at the training, which does not hold before the blind equalizer has converged, and under PDL its inverse is wrong. The timing turn can also take the wrong Godard cycle over a run with many stuffs (a report difference of -0.89 interpolants against a true advance of +0.48 in `hest_swap_clean`). A preset formed from the response of the active weights, tried in the model only, kept lock but still read 1.69 to 1.80 times the error power. The H path therefore refuses an estimate once an update lock window has locked since reset or rk_mimo's equalizer lock has held after a block from `r + 16` on, and drops one whose confirmed frame lock is clear in a block from `r + 176` to `r + 520`, so a training-derived swap is taken only on a frame-locked link whose blind equalizer has not locked. doc/upd.rst gives the limits of the rule. An equalizer lock or a fall of the confirmed lock in blocks `r + 521` to `r + 575` is not seen. At the reset `UPD_CFG.EQ_LOCK_THRESH` converged DP-QPSK weights near the reference Es/N0 do not show equalizer lock, so only the update lock windows can refuse their estimate. In DP-16QAM the ring distance of rk_mimo can read locked on mixed outputs, which refuses the estimate. The update lock shows a locked link, not converged weights: it held with the weights fixed at the identity under 10 dB of PDL. On the DP-16QAM line of `pdl_fold`, in a run that took the swap under the update lock windows alone, the swap did not rescue the link: in the model it left the outputs exchanged at a BER near 0.3, the next three trainings were missed and frame lock fell at block 1127. `hest_cross` takes no swap, so the crossed preset is exercised only in the rk_mimo unit test, and the case fails on its missing swap. Once a window has locked, no training-derived swap is taken until rk_upd is reset (a hardware or datapath reset), also after a long loss of signal on a changed channel. The `make full` swap cases and `resp_4g` were not run again on this RTL. No register counts a refusal. |
 | `cpr.step`, `cpr.noslip` fail | With the 33-symbol window of the requirements the phase search slips a quadrant about once every five frames per polarization at the QPSK threshold, also in floating point. Every slip is counted once and corrected from its own block with at most one damaged block. |
 | Matched-filter swap | The implementation-loss targets are met with the firmware swap to the matched filter at the measured offset. Without it DP-16QAM was 1.26 dB from theory. The long runs and the acquisition cases do not run the swap, and at full width its 256 writes take thousands of blocks. |
 | CI time on 2 cores | The 2-core run of this tree took 69.0 minutes and 136 CPU-minutes, while the previous tree took 109.6 minutes and 217 CPU-minutes on 2 cores with other work on the machine. Grouping the C++ files of the unit builds saves about 5 CPU-minutes, and the rest of the difference was not traced, so the CPU time of a run depends on the load beside it and the margin on a busy 2-core machine is not known. |
