@@ -120,7 +120,7 @@ def test_equalizer_lock_refuses_the_swap(locked_run):
     # The equalizer lock holds before the training, which counts only from block r + 64 on
     assert first_eq < training
     assert ends[:1] == [rule_end(status, reads)]
-    assert ends[0] == (training + upd.HEST_RECORD_DELAY, "eq") and status[ends[0][0]]["hest_refuse"]
+    assert ends[0] == (training + upd.HEST_EQ_FROM, "eq") and status[ends[0][0]]["hest_refuse"]
     assert not status[training + hest.EP_HEST]["mimo_swap_done"]
 
 
