@@ -34,7 +34,7 @@ The figures come from several runs of ``SYN_JOBS=1 SYN_BOX_JOBS=1 SYN_TIMEOUT=54
    "rk_tr_ted, rk_tr, rk_cpr_unwrap (``SY=120``)", "full width", "+75.5, +40.3, +260.0 ps", "rk_tr_ted was not rerun after the lock check changed to three window sums (+67.4 ps on a form with two of them). rk_tr_ted with the half-symbol step was -4.0 ps on a CORDIC stage of rk_tr_acq, whose z add waited for the sign of the y add. The stage now adds both angle sums beside the y add and picks one by that sign, and the worst path moved into the Godard sums. rk_tr with rk_tr_farrow and rk_tr_ted as black boxes, worst path from ``block_reg`` to ``position_reg``"
    "rk_upd_hest_fwd", "reduced", "+225.3 ps", "register to register and with its ports. The store is read through constant slices, and every bin keeps its own add and clear registers"
    "rk_upd_grad, rk_upd_intake, rk_upd_write", "reduced", "+197.1, +959.6, +957.0 ps", "register to register"
-   "rk_upd_hest", "reduced", "+191.2 ps", "rk_upd_hest_corr, rk_upd_hest_comb, rk_upd_hest_fwd, rk_upd_ring and rk_sync_cordic as black boxes, rk_upd_hest_fit flattened. The worst path is a product inside rk_upd_hest_fit. The paths into rk_upd_hest_fit have +1132.2 ps and those out of it +1221.4 ps (``syn/crossing.tcl`` on the netlist of the line)"
+   "rk_upd_hest", "reduced", "+215.8 ps", "rk_upd_hest_corr, rk_upd_hest_comb, rk_upd_hest_fwd, rk_upd_ring and rk_sync_cordic as black boxes, rk_upd_hest_fit flattened, 440,124 cells. The worst path is a product inside rk_upd_hest_fit. With the block record of the refusal, the path from ``cd_valid`` to ``hold`` has +616.5 ps and the registered record reads +1079.9 ps or more to ``hold`` (OpenSTA on the netlist of the line with the standard 400 ps input and output delays)"
    "rk_upd_hest_fit", "reduced", "+198.5 ps", "register to register. It is -106.6 ps through its ports with the standard 400 ps input delay, and those paths meet 1.870 ns inside rk_upd_hest (above)"
    "rk_upd_hest_advance", "reduced", "+147.1 ps", "register to register (``SYN_UNITS=rk_upd_hest_advance make synth``), 136,673 cells, with its store of 64 reports as flip-flops. The worst path is a product of the turn. rk_upd_hest_comb, rk_upd_hest and rk_upd were not rerun with the ports of the turn"
    "rk_mimo", "reduced", "+354.3 ps", "rk_mimo_bank, rk_mimo_bfly, rk_mimo_rebeat, rk_mimo_trk and the inverse rk_fft as black boxes through the models of their own lines"
