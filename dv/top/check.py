@@ -1498,6 +1498,49 @@ def check_swap_windows(lines, blocks, out, config, events, entry):
     return ok
 
 
+def estimate_ends(events):
+    """(training block, report block, end block, how it ended) of every estimate that the model started.
+
+    The end block is None for an estimate still in flight at the end of the run. A det_drop abandons the
+    estimate at once, and the hest_drop pulse that follows in the next block belongs to it.
+    """
+    block = events["block"]
+    if any(name not in block for name in ("hest_start", "hest_drop", "hest_refuse", "det_drop")):
+        return None
+    ends = []
+    current = None
+    echo = None
+    for index in range(len(block["hest_start"])):
+        live = current is not None and current[2] is None
+        if live and block["hest_drop"][index] and index != echo:
+            current[2:] = [index, "refused" if block["hest_refuse"][index] else "dropped"]
+        elif live and block["mimo_swap_done"][index] and index == current[0] + hest.EP_HEST:
+            current[2:] = [index, "swapped in"]
+        if block["det_drop"][index] and current is not None and current[2] is None:
+            current[2:] = [index, "abandoned on det_drop"]
+            echo = index + 1
+        if block["hest_start"][index]:
+            training = index - (index - int(block["det_tag"][index])) % 256
+            current = [training, index, None, "in flight at the end of the run"]
+            ends.append(current)
+    return ends
+
+
+def print_estimates(events, end):
+    """Print how every estimate of the model ended, up to block end."""
+    ends = estimate_ends(events)
+    if ends is None:
+        print("estimates: model_events.txt lacks the H path columns")
+        return
+    if not ends:
+        print("estimates: the model started none")
+    for training, report, finish, how in ends:
+        if report >= end:
+            continue
+        where = "" if finish is None else f" at block {finish} (r + {finish - training})"
+        print(f"estimate of training block {training}, report at block {report}: {how}{where} (model)", flush=True)
+
+
 def first_estimate(events):
     """Training block of the first estimate that the model started, from its report and the tag of that block."""
     starts = np.flatnonzero(events["block"]["hest_start"])
@@ -1526,6 +1569,147 @@ def check_planned_losses(events, counted, planned, end):
           else f"back at block {back} and " + ("held to the end of the run" if held else f"LOST AGAIN at block "
                                                                                    f"{fall}")), flush=True)
     return ok and held
+
+
+# Judgment against the model run of the same samples with UPD_CFG.HEST_EN = 0, from the write block of the first
+# estimate on. The payload BER of both outputs over each window of 32 LLR blocks may be at most twice that of the
+# same window of that run plus 1e-3. Such a run gives 1e-4 to 3e-2 on the lines of these cases, and a swap that
+# breaks the link gives 0.18 to 0.5.
+REFERENCE_WINDOW = 32
+REFERENCE_BER_FACTOR = 2.0
+REFERENCE_BER_MARGIN = 1e-3
+
+
+def lock_edges(values):
+    """Rises and falls of a lock as text, block numbers of the model."""
+    edges = np.flatnonzero(np.diff(np.concatenate([[0], np.asarray(values)])))
+    if not edges.size:
+        return "never held"
+    return ", ".join(f"{'rise' if values[edge] else 'fall'} {edge}" for edge in edges[:12]) + \
+        (f" and {edges.size - 12} more" if edges.size > 12 else "")
+
+
+def aligned_ber(llrs, tx, anchor, begin, end):
+    """Payload BER per output of LLR blocks begin to end - 1, with LLR symbol anchor[0] on channel symbol anchor[1]."""
+    stream = np.arange(begin * channel.BLOCK_SYMBOLS, min(end * channel.BLOCK_SYMBOLS, llrs.shape[1]))
+    index = stream - anchor[0] + anchor[1]
+    valid = (index >= 0) & (index < tx.bits.shape[1])
+    valid &= tx.payload[np.clip(index, 0, tx.payload.size - 1)]
+    if not valid.any():
+        return None
+    sent = tx.bits[:, index[valid], :llrs.shape[2]].astype(bool)
+    return (sent != (llrs[:, stream[valid]] < 0)).reshape(2, -1).mean(axis=1)
+
+
+def check_hest_reference(lines, blocks, out, config, events, llr_blocks, lanes):
+    """Locks, loss counters and payload BER from the write block of the first estimate on, against the run of the
+    same samples with HEST_EN = 0.
+
+    Wherever that run holds frame or equalizer lock, the model with HEST_EN = 1, which the hardware follows in
+    every LLR and counter, must hold it too. CNT_FRAME_LOSS and CNT_EQ_LOSS may not exceed the counts of that run
+    at the datapath stop, and every BER window is bounded as stated above.
+    """
+    path = out / "model_hest_off.npz"
+    if not path.exists():
+        print("reference: model_hest_off.npz is missing")
+        return False
+    plain = np.load(path)
+
+    # Start at the write block of the first estimate that rk_sync did not withdraw before it
+    ends = estimate_ends(events)
+    kept = [end for end in ends or () if end[3] != "abandoned on det_drop"]
+    if not kept:
+        print("reference: the model started no training-derived estimate that reached its write block")
+        return False
+    training = kept[0][0]
+    write = training + hest.EP_HEST - 8
+    delay = int(plain["llr_delay"])
+    end = min(len(blocks) + delay, plain["frame_lock"].size, events["block"]["frame_lock"].size)
+    ok = True
+    for name in ("frame_lock", "eq_lock"):
+        print(f"reference: {name} with HEST_EN = 1 {lock_edges(events['block'][name][:end])}, with HEST_EN = 0 "
+              f"{lock_edges(plain[name][:end])} (model blocks)", flush=True)
+
+    # Print the frame lock edges that the status port showed
+    text = "\n".join(lines)
+    edges = [(kind, int(cycle) * lanes / 160.0) for _, kind, cycle in LOCK_EDGE.findall(text)]
+    print("reference: frame lock at the status port " + (", ".join(f"{kind} {value:.1f}" for kind, value in edges)
+                                                          if edges else "never held") +
+          " (blocks from the datapath enable)", flush=True)
+
+    # Check the locks from the write block to the end of the compared run
+    for name in ("frame_lock", "eq_lock"):
+        wanted = plain[name][write:end] == 1
+        held = events["block"][name][write:end] == 1
+        lost = np.flatnonzero(wanted & ~held) + write
+        ok &= not lost.size
+        print(f"reference: {name} held with HEST_EN = 0 in {np.count_nonzero(wanted)} of the blocks {write} (write "
+              f"block of training block {training}) to {end - 1}, " +
+              (f"LOST with HEST_EN = 1 in {lost.size} of them ({block_runs(lost)})" if lost.size
+               else "held in all of them with HEST_EN = 1"), flush=True)
+
+    # Bound the loss counters by those of the run without the H path at the same stop
+    counted = {name: int(value) for name, value in re.findall(r"counter (\w+) (\d+)", text)}
+    if not {"block", "frame_loss", "eq_loss"} <= set(counted):
+        print("reference: events.txt lacks the counter reads")
+        return False
+    last = min(counted["block"], plain["frame_lock"].size)
+    frame_bound = max(possible_counts(plain["frame_loss_event"], min(llr_blocks, last), last))
+
+    # The datapath stop drops an equalizer lock that is still held, as in compare_events
+    eq_lock = plain["eq_lock"]
+    falls = np.cumsum(np.concatenate([[0, 0], (eq_lock[:-1] == 1) & (eq_lock[1:] == 0)]))
+    held = np.concatenate([[0], eq_lock])
+    eq_bound = int(np.max((falls + held)[max(min(llr_blocks, last) - 1, 0):last + 1]))
+    for name, bound in (("frame_loss", frame_bound), ("eq_loss", eq_bound)):
+        within = counted[name] <= bound
+        ok &= within
+        print(f"reference: CNT_{name.upper()} {counted[name]}, at most {bound} with HEST_EN = 0"
+              + ("" if within else " EXCEEDED"), flush=True)
+
+    # Align both streams on the last whole frame of the run without the H path, where its outputs have converged
+    tx = load_channel(out, config)
+    plain_blocks = [dict(llr_x=x, llr_y=y, sof=int(sof), sof_pos=int(position)) for x, y, sof, position
+                    in zip(plain["llr_x"], plain["llr_y"], plain["sof"], plain["sof_pos"])][:len(blocks)]
+    plain_llrs = hardware_llrs(plain_blocks, config.modulation == "16qam")
+    starts = frame_starts(plain_blocks)
+    if not starts:
+        print("reference: the run with HEST_EN = 0 has no frame start")
+        return False
+    settled = [value for value in starts if value >= settled_start(starts)]
+    whole = [value for value in settled if value + channel.FRAME_SYMBOLS <= plain_llrs.shape[1]]
+    start = whole[-1] if whole else settled[-1]
+    anchor = (start, frame_alignment(plain_llrs, start, tx))
+    llrs = hardware_llrs(blocks, config.modulation == "16qam")
+    print(f"reference: BER aligned on the frame start at LLR symbol {anchor[0]} of the run with HEST_EN = 0, channel "
+          f"symbol {anchor[1]}", flush=True)
+
+    # Compare the payload BER of every window from the write block on
+    first = write - delay
+    if first < 0 or first + REFERENCE_WINDOW > len(blocks):
+        print(f"reference: write block {write} (LLR block {first}) leaves no whole window in the run")
+        return False
+    above = []
+    for begin in range(first, len(blocks) - REFERENCE_WINDOW + 1, REFERENCE_WINDOW):
+        seen = aligned_ber(llrs, tx, anchor, begin, begin + REFERENCE_WINDOW)
+        want = aligned_ber(plain_llrs, tx, anchor, begin, begin + REFERENCE_WINDOW)
+        if seen is None or want is None:
+            print(f"reference: LLR blocks {begin} to {begin + REFERENCE_WINDOW - 1} hold no payload in "
+                  + ("either run" if seen is None and want is None else "one run"))
+            ok = False
+            continue
+        rate, base = float(np.mean(seen)), float(np.mean(want))
+        limit = REFERENCE_BER_FACTOR * base + REFERENCE_BER_MARGIN
+        if rate > limit:
+            above.append(begin)
+        print(f"reference: LLR blocks {begin} to {begin + REFERENCE_WINDOW - 1}, BER {rate:.2e} (X {seen[0]:.2e}, "
+              f"Y {seen[1]:.2e}), HEST_EN = 0 {base:.2e}, limit {limit:.2e}" + (" ABOVE" if rate > limit else ""),
+              flush=True)
+    ok &= not above
+    print(f"reference: {len(above)} BER windows above the limit of {REFERENCE_BER_FACTOR:g} times the run with "
+          f"HEST_EN = 0 plus {REFERENCE_BER_MARGIN:g}, from LLR block {first} (write block {write})"
+          + (f", the first at LLR block {above[0]}" if above else ""), flush=True)
+    return ok
 
 
 def read_update_log(out):
@@ -2769,6 +2953,13 @@ def main():
         ok &= check_hest_stimulus(out, entry, model_events, swap)
     if entry.get("swap_judge"):
         ok &= check_swap_windows(lines, segments[last], out, config, model_events, entry)
+    if entry.get("hest_reference"):
+        llr_blocks = len(beats.get(count - 1, [])) // args.block_beats
+        ok &= check_hest_reference(lines, segments[last], out, config, model_events, llr_blocks, args.lane_samples)
+    if plan["hest"]:
+        # Print the estimates reported within the compared run, whose LLR blocks trail the model blocks
+        delay = len(generated_events["block"]["hest_start"]) - len(generated) // args.block_beats
+        print_estimates(model_events, len(segments[last]) + delay)
     if entry.get("upd_record") and not entry.get("hest_swap"):
         ok &= check_update_routes(out, entry)
     if "training_position" in entry:

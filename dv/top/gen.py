@@ -420,6 +420,28 @@ CASES["hest_swap_miss"] = dict(channel=dict(SWAP_LINE, esn0_db=14.0, ppm=-76.0, 
                                blocks=9 * FRAME, qam16=0, hest=1, miss_limit=1, hest_swap=1, swap_judge=1,
                                frame_losses=1, train_swaps=0)
 
+# Training-derived swaps on static lines whose blind weights converge between the training and the write block,
+# at the reset settings apart from UPD_CFG.HEST_EN. Each case is judged against a model run of the same samples
+# with HEST_EN = 0 (hest_reference). In hest_swap_late (clean, 114 ppm slow) the model detects training block 187
+# and takes rk_mimo's equalizer lock at block 582, while every update lock window under confirmed lock up to tag
+# 639 counts 21 or more pilot bit errors on a polarization. The window of tags 640 to 703 locks, but it is read
+# only from block 800, after the write block 755. In hest_swap_fall (10 dB of PDL, 27 ppm slow, SYNC_CFG.MISS_LIMIT
+# 1) the detection of training block 104 is replaced by that of block 232, equalizer lock comes at block 589, and
+# the training four frames later (block 744) is sent as random QPSK symbols, so confirmed frame lock falls at block
+# 771, after the window that the write block 800 reads. Its line is turned by 0.77 rad, because at 0.455 rad the
+# model converges by block 207 on every seed tried (1 to 36) and refuses the estimate at block 480. The quarter
+# turns are printed only, because on both lines the blind equalizer converges long after the confirmed lock, so the
+# model leaves wrong quarter turns beyond the slip allowance also with HEST_EN = 0.
+CASES["hest_swap_late"] = dict(channel=dict(SWAP_LINE, esn0_db=12.0, ppm=-114.0, rotation=0.776, retardance=0.218,
+                                            timing_phase=-42.756, frame_offset=-7113 % channel.FRAME_SYMBOLS,
+                                            seed=92),
+                               blocks=10 * FRAME, qam16=0, hest=1, hest_reference=1, turns=0)
+CASES["hest_swap_fall"] = dict(channel=dict(SWAP_LINE, esn0_db=14.0, ppm=-27.0, rotation=0.77, retardance=0.310,
+                                            pdl_db=10.0, timing_phase=-42.728,
+                                            frame_offset=-12541 % channel.FRAME_SYMBOLS, blank_trainings=(5,),
+                                            seed=7),
+                               blocks=10 * FRAME, qam16=0, hest=1, miss_limit=1, hest_reference=1, turns=0)
+
 # Tracker preset against a second first detection in flight: the channel and placement of det_in_flight, run
 # past the training-derived swap and judged by the swap rule
 CASES["preset_in_flight"] = dict(CASES["det_in_flight"], blocks=8 * FRAME, hest_swap=1, upd_record=1,
@@ -732,7 +754,8 @@ def expect_lines(blocks, block_beats):
 # Per-block and per-group model events behind the CNT_* and STATUS bits that check.py compares
 BLOCK_EVENTS = ("cycle_slip", "cd_swap_done", "mimo_swap_done", "frame_event", "frame_miss_event", "update_event",
                 "frame_loss_event", "eq_lock", "frame_lock", "ovf_event", "slip_x", "slip_y", "det_first", "det_tag",
-                "det_drop", "hest_start", "mimo_eq_lock", "qam16", "los", "tr_repeat_event")
+                "det_drop", "hest_start", "mimo_eq_lock", "qam16", "los", "tr_repeat_event", "hest_drop",
+                "hest_refuse")
 GROUP_EVENTS = ("clip_xi", "clip_xq", "clip_yi", "clip_yq", "clip_status", "los_event")
 
 
@@ -956,6 +979,31 @@ def save_estimate(path, records, kept):
     return blocks[-1]
 
 
+def kept_estimates(case):
+    """True for a case whose checks read the training-derived estimates of the model (model_hest.npz)."""
+    entry = CASES[case]
+    return bool(entry.get("hest_swap") or entry.get("fold_check") or entry.get("hest_reference"))
+
+
+def save_reference(path, adc, controls):
+    """Locks, frame losses and LLRs of the model on the same samples with UPD_CFG.HEST_EN = 0."""
+    blocks = model_blocks(adc, dict(controls, hest=0), [], record=("llr",))
+    status = model_blocks.status
+    locks = {name: np.array([int(entry.get(name, 0)) for entry in status], dtype=np.int8)
+             for name in ("frame_lock", "frame_conf", "eq_lock", "mimo_eq_lock", "frame_loss_event")}
+    count = len(blocks)
+    np.savez_compressed(path, llr_delay=len(status) - count,
+                        llr_x=np.array([block["llr_x"] for block in blocks], dtype=np.int8).reshape(count, 120, 4),
+                        llr_y=np.array([block["llr_y"] for block in blocks], dtype=np.int8).reshape(count, 120, 4),
+                        sof=np.array([int(block["sof"]) for block in blocks], dtype=np.int8),
+                        sof_pos=np.array([int(block["sof_pos"]) for block in blocks], dtype=np.int16), **locks)
+    for name in ("frame_lock", "eq_lock"):
+        edges = np.flatnonzero(np.diff(np.concatenate([[0], locks[name]])))
+        print(f"model with HEST_EN = 0: {name.replace('_', ' ')} edges at blocks {edges.tolist()[:12]}", flush=True)
+    print(f"model with HEST_EN = 0: frame losses at blocks {np.flatnonzero(locks['frame_loss_event']).tolist()}",
+          flush=True)
+
+
 def first_events(status):
     """First confirmation, the first detection that it confirms with its training block, and the first frame lock.
 
@@ -1082,7 +1130,7 @@ def model_key(config, controls, plan, args):
     digest.update(repr(CASES[args.case].get("place")).encode())
 
     # The estimate kept for the checks depends on the length of the run
-    if CASES[args.case].get("hest_swap") or CASES[args.case].get("fold_check"):
+    if kept_estimates(args.case):
         digest.update(repr(plan["blocks"] + plan["event_block"]).encode())
     digest.update(model_sources_digest().encode())
     return digest.hexdigest()[:16]
@@ -1153,7 +1201,7 @@ def main():
             return 0
 
     # Choose the model records before the placement run, so that run can stand for the main one
-    estimates = CASES[args.case].get("hest_swap") or CASES[args.case].get("fold_check")
+    estimates = kept_estimates(args.case)
     record = ("llr", "groups", "weights", "trk") if plan["tap_read"] else ("llr", "groups")
     if CASES[args.case].get("slips"):
         record += ("cpr",)
@@ -1185,6 +1233,10 @@ def main():
             print("model: the placement run on the same channel is the main run", flush=True)
         else:
             tx = channel_output(config)
+
+            # Run the same samples without the H path first, because capture_estimates hooks the chain
+            if CASES[args.case].get("hest_reference"):
+                save_reference(out / "model_hest_off.npz", tx.adc, controls)
             if estimates:
                 kept = capture_estimates()
             if CASES[args.case].get("upd_record"):
@@ -1268,6 +1320,7 @@ def main():
         names += ["model_cpr.npz"] if CASES[args.case].get("slips") else []
         names += ["model_units.npz"] if CASES[args.case].get("withdraw") else []
         names += ["model_hest.npz"] if estimates else []
+        names += ["model_hest_off.npz"] if CASES[args.case].get("hest_reference") else []
         names += ["model_upd.json"] if CASES[args.case].get("upd_record") else []
         names += ["model_plan.txt"] if plan["flow"] == FLOW_MATCHED_SWAP or placed else []
         names += ["model_channel.txt"] if CASES[args.case].get("place") else []
