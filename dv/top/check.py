@@ -1502,7 +1502,8 @@ def estimate_ends(events):
     """(training block, report block, end block, how it ended) of every estimate that the model started.
 
     The end block is None for an estimate still in flight at the end of the run. A det_drop abandons the
-    estimate at once, and the hest_drop pulse that follows in the next block belongs to it.
+    estimate at once, and the hest_drop pulse that follows in the next block belongs to it. The cause of a refusal
+    or drop follows in parentheses where the model gives it (gen.HEST_REASONS).
     """
     block = events["block"]
     if any(name not in block for name in ("hest_start", "hest_drop", "hest_refuse", "det_drop")):
@@ -1510,10 +1511,14 @@ def estimate_ends(events):
     ends = []
     current = None
     echo = None
+    reasons = block.get("hest_reason")
     for index in range(len(block["hest_start"])):
         live = current is not None and current[2] is None
         if live and block["hest_drop"][index] and index != echo:
-            current[2:] = [index, "refused" if block["hest_refuse"][index] else "dropped"]
+            how = "refused" if block["hest_refuse"][index] else "dropped"
+            if reasons is not None and reasons[index]:
+                how += f" ({gen.HEST_REASONS[reasons[index]]})"
+            current[2:] = [index, how]
         elif live and block["mimo_swap_done"][index] and index == current[0] + hest.EP_HEST:
             current[2:] = [index, "swapped in"]
         if block["det_drop"][index] and current is not None and current[2] is None:
@@ -2959,7 +2964,7 @@ def main():
     if plan["hest"]:
         # Print the estimates reported within the compared run, whose LLR blocks trail the model blocks
         delay = len(generated_events["block"]["hest_start"]) - len(generated) // args.block_beats
-        print_estimates(model_events, len(segments[last]) + delay)
+        print_estimates(model_events, limits.get(last, len(segments[last])) + delay)
     if entry.get("upd_record") and not entry.get("hest_swap"):
         ok &= check_update_routes(out, entry)
     if "training_position" in entry:

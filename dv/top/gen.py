@@ -755,14 +755,23 @@ def expect_lines(blocks, block_beats):
 BLOCK_EVENTS = ("cycle_slip", "cd_swap_done", "mimo_swap_done", "frame_event", "frame_miss_event", "update_event",
                 "frame_loss_event", "eq_lock", "frame_lock", "ovf_event", "slip_x", "slip_y", "det_first", "det_tag",
                 "det_drop", "hest_start", "mimo_eq_lock", "qam16", "los", "tr_repeat_event", "hest_drop",
-                "hest_refuse")
+                "hest_refuse", "hest_reason")
 GROUP_EVENTS = ("clip_xi", "clip_xq", "clip_yi", "clip_yq", "clip_status", "los_event")
+
+# Causes of the end of an estimate (rk_model.upd), written as their index in the hest_reason column
+HEST_REASONS = (None, "window", "eq", "conf", "freeze", "abort", "ring", "late", "report")
+
+
+def event_value(entry, name):
+    if name == "hest_reason":
+        return HEST_REASONS.index(entry.get(name))
+    return int(entry.get(name, 0))
 
 
 def event_lines(records):
     """One line per block, then one per group, as check.py reads them back with read_model_events."""
     lines = [" ".join(("block",) + BLOCK_EVENTS), " ".join(("group",) + GROUP_EVENTS)]
-    lines += ["b " + " ".join(str(int(entry.get(name, 0))) for name in BLOCK_EVENTS) for entry in records["status"]]
+    lines += ["b " + " ".join(str(event_value(entry, name)) for name in BLOCK_EVENTS) for entry in records["status"]]
     lines += ["g " + " ".join(str(int(value)) for value in (*group["clip_count"], group["clip_status"],
                                                             group["los_event"])) for group in records["groups"]]
     return lines
