@@ -802,22 +802,22 @@ Status of the H path
 
 The H path is built as ``rk_upd_hest`` with the ring (``rk_upd_ring``, ``rk_upd_turn``, ``rk_ram``), the correlation (``rk_upd_hest_corr``), the least-squares fit (``rk_upd_hest_fit``), the forward step (``rk_upd_hest_fwd``), the combination (``rk_upd_hest_comb``) and the timing turn (``rk_upd_hest_advance``), and rk_upd instantiates it with its own 256-point module. rk_rx passes it the timing phase report of rk_tr (``rk_tr_report``) and rk_mimo's equalizer lock of every block (``eq_lock_valid``, ``eq_lock_tag`` and ``eq_lock`` on the ``mimo_lock*`` ports). ``rk_upd_hest`` keeps the block record, reads the window results of ``rk_upd_carrier`` (``lock_results``) for the flag, and refuses or drops an estimate by the rule above. The unit test compares every ``H`` and weight with the model in both builds, with a turn of zero and with one that is not, and runs the refusal and the lock drop case by case (see the H path unit test).
 
-``rk_model.upd`` builds the same rule. The flag is ``Upd.link_locked``, set from ``UpdateLock.converged`` in every call of ``Upd.process``, and a refusal sets ``hest_refuse`` in the block result. The model counts an estimate from the block after the one whose rk_sync step gave the report, without the report latency of the hardware. An estimate on a link whose flag was set before its report is therefore refused in the model up to that latency ahead of the RTL. Unless ``freeze`` rises within those blocks, the outcome of every estimate and every snapshot are still the same in both, because the hold starts at block ``r + P_H - 127`` and the reads of the block record act only from block ``r + 64`` and ``r + 224``, after the report in both builds. ``rk_float`` does not run the H path.
+``rk_model.upd`` builds the same rule. The flag is ``Upd.link_locked``, set from ``UpdateLock.converged`` in every call of ``Upd.process``. ``Upd`` keeps the block record in 64 slots by tag, which the chain writes with every block through ``Upd.block_conf`` (the ``frame_conf`` that the route rule takes) and ``Upd.block_eq_lock`` (rk_mimo's ``eq_lock`` after the block). A refusal sets ``hest_refuse`` in the block result, and ``hest_reason`` names the cause of every end of an estimate (``window`` or ``eq`` for a refusal, ``conf``, ``freeze``, ``abort``, ``ring``, ``late`` or ``report`` for a drop). The model counts an estimate from the block after the one whose rk_sync step gave the report, without the report latency of the hardware. An estimate on a link whose flag was set before its report is therefore refused in the model up to that latency ahead of the RTL. Unless ``freeze`` rises within those blocks, the outcome of every estimate and every snapshot are still the same in both, because the hold starts at block ``r + P_H - 127`` and the reads of the block record act only from block ``r + 64`` and ``r + 224``, after the report in both builds. ``rk_float`` does not run the H path.
 
-The top-level cases of the rule run in the reduced build:
+The top-level cases of the rule gave every LLR equal to the model in the reduced build (``make top-CASE``). The table gives the training block of each estimate and how it ended, in the block numbers of the model.
 
 .. csv-table::
-   :header: Case, Line, What it covers
+   :header: Case, Line, Estimates, Result
 
-   ``hest_swap_clean``, "Static DP-QPSK line at 12 dB, 248 ppm slow", Blind equalizer converged before the write block
-   ``hest_swap_pdl``, "The same line at 14 dB under 10 dB of PDL", The same under PDL
-   ``hest_acq``, "DP-QPSK at 12 dB with a 2 GHz offset", The H path from the bring-up
-   ``hest_swap_miss``, "DP-QPSK at 14 dB under 10 dB of PDL, 76 ppm slow, its second training sent as random symbols under ``SYNC_CFG.MISS_LIMIT`` 1", A fall of the confirmed lock while the estimate is in flight
-   ``pdl_fold``, "DP-16QAM at 13.9 dB under 10 dB of PDL, on which the blind equalizer does not converge", "A planned training-derived swap, with the weights read back after it"
-   ``hest_swap_late``, "Clean DP-QPSK line at 12 dB whose blind equalizer locks about 170 blocks before the write block", Equalizer lock after the last update lock window that the estimate reads
-   ``hest_swap_fall``, "DP-QPSK at 14 dB under 10 dB of PDL with a planned frame loss", A fall of the confirmed lock after the last update lock window that the estimate reads
+   ``hest_swap_clean``, "Static DP-QPSK line at 12 dB, 248 ppm slow", "86 refused on the equalizer lock at 359", "Pass, BER and locks kept"
+   ``hest_swap_pdl``, "The same line at 14 dB under 10 dB of PDL", "86 refused on the equalizer lock at 238", "Pass, BER and locks kept"
+   ``hest_acq``, "DP-QPSK at 12 dB with a 2 GHz offset", "86 refused on the equalizer lock at 150", Pass
+   ``hest_swap_miss``, "DP-QPSK at 14 dB under 10 dB of PDL, 76 ppm slow, its second training sent as random symbols under ``SYNC_CFG.MISS_LIMIT`` 1", "89 refused on the equalizer lock at 395, 729 at 793", "Frame lock back at 500 and held, every BER window within its limit. Fails on the quarter turns before the missing training (known issue)"
+   ``pdl_fold``, "DP-16QAM at 13.9 dB under 10 dB of PDL, on which the blind equalizer does not converge", "204 swapped in at 780", "Pass, all 1,024 weights equal to the model, ``CNT_SINGULAR`` 56"
+   ``hest_swap_late``, "Clean DP-QPSK line at 12 dB, 114 ppm slow, whose blind equalizer locks at block 582, 173 blocks before the write block, while the first update lock window that locks is read at block 800", "187 refused on the equalizer lock at 630", "Pass. Both locks held wherever they hold with ``HEST_EN`` = 0, BER 0 to 4.6e-4 per 32-block window"
+   ``hest_swap_fall``, "DP-QPSK at 14 dB under 10 dB of PDL, turned by 0.77 rad, with the training of block 744 sent as random symbols under ``SYNC_CFG.MISS_LIMIT`` 1", "104 abandoned on ``det_drop``, 232 refused on the equalizer lock at 637, 872 refused on the flag at 875", "Pass. One planned frame loss as with ``HEST_EN`` = 0, BER 0 in every window"
 
-``hest_swap_late`` and ``hest_swap_fall`` are each judged against a run of the same line with ``UPD_CFG.HEST_EN`` = 0. ``hest_swap_miss`` also runs at full width (``make full``).
+``hest_swap_late`` and ``hest_swap_fall`` are judged against a model run of the same samples with ``UPD_CFG.HEST_EN`` = 0, from the write block of the first estimate that reaches it: every lock that run holds must hold, ``CNT_FRAME_LOSS`` and ``CNT_EQ_LOSS`` may not exceed its counts, and the payload BER of every 32-block window may be at most twice its own plus 1e-3. On the previous rule both cases took the swap (at blocks 763 and 808) and failed with the payload BER of 16 and 8 windows at 0.29 to 0.69. ``hest_swap_miss``, ``hest_swap_late`` and ``hest_swap_fall`` also run at full width (``make full``).
 
 ``rk_model.tr`` forms the timing phase report, ``rk_model.upd`` keeps the reports of the last 64 blocks and ``rk_model.hest.new_weights`` turns the weights by their difference. The chain runs with the turn switched on (``upd.HEST_TIMING_TURN``), as the RTL builds it. ``make model-test`` checks the report against the Godard phase and the turn against its float form.
 
@@ -929,13 +929,13 @@ The cases below set window results or the block record. ``gen.py`` takes the blo
    ``converged``, "Lock in the slot that the write block reads, from block ``r + P_H - 21``", Refused at block 608 and the search off
    ``converged_early``, "Lock in slot 1 over blocks 140 to 299, read from block 224", Refused at block 224 and the search off
    ``converged_before``, "Lock in slot 2 over blocks 20 to 59, read before the report", "Refused at block 91, the first after the report, and the search off"
-   ``eq_before``, "Equalizer lock only in blocks before the training block", "Ignored, so the swap and every check of the default case hold"
+   ``eq_before``, "Equalizer lock after blocks ``r - 39`` to ``r + 15``, with the report at block ``r + 8``, so it is read from block ``r + 9`` with fewer than 64 blocks counted", "Ignored, so the swap and every check of the default case hold"
    ``eq_early``, "Equalizer lock from block 140 (``r + 100``) on", "Refused at block 188 (``r + 148``) and the search off"
    ``eq_write``, "Equalizer lock in block 560 (``r + 520``) only", "Refused at the write block 608, with ``hold`` low there, and the search off"
    ``eq_late``, "Equalizer lock from block 561 (``r + 521``) on", "Not seen, so the swap and every check of the default case hold"
    ``conf_before``, "Confirmed lock clear in block 215 (``r + 175``) only", "Ignored, so the swap and every check of the default case hold"
    ``conf_first``, "Confirmed lock clear from block 216 (``r + 176``) on", "Dropped at block 264 (``r + 224``) and the search on"
    ``conf_write``, "Confirmed lock clear in block 560 (``r + 520``) only", "Dropped at the write block 608 and the search on"
-   ``eq_conf``, "Equalizer lock set and confirmed lock clear in the same block", "Refused at the block that reads it and the search off"
+   ``eq_conf``, "Equalizer lock set and confirmed lock clear in block ``r + 300`` only", "Refused at block 388 and the search off"
 
 The case ``ring`` checks the H ring alone. Blocks arrive with random gaps, reads at distances up to the worst report latency must return the stored spectra in time order, and reads beyond the ring must miss. The cases ``f0_o0`` to ``f119_o4`` set ``frame_sym`` to 0, 48, 100 or 119 and the offset to 0, 2 or 4 GHz, so the three tables of the fit are all used, and the default case is ``frame_sym`` 48 at 2 GHz. In ``retrain`` and ``retrain_mid`` the training lies at block 168 or 100, and a false detection of block 40 over blocks without a training is reported at block 90 with its own peak at block 142. rk_sync drops it at block 218 or 150 and reports the training in the same cycle. The drop meets the false estimate in its correlation (``retrain`` at full width and ``retrain_mid`` at reduced width), in its angle (``retrain_mid`` at full width) and while its weights wait for their write block (``retrain`` at reduced width). Without the abort the path would stay busy until block 615 and refuse the training. You run a case with ``scripts/run_test.sh dv/unit/hest 16 4 [CASE]`` or ``160 1``. ``make test`` runs ``f119_o0``, ``f48_o2``, ``f100_o4``, ``drop``, ``retrain``, ``retrain_mid`` and ``report_miss`` in the reduced build and ``blind_swap``, ``turn`` and the three window cases (``converged`` and the two after it) in both builds, and ``make full`` runs the first seven of these at full width and ``ring`` in both builds. ``dv/tests.txt`` gives the builds of the block record cases. At full width the turn of ``turn`` is written back 5 cycles ahead of block ``r + P_H - 8``.

@@ -106,8 +106,8 @@ All figures were measured with the fixed seeds of the tests, in the reduced buil
 | Update error modes (`UPD_CFG.ERR_MODE`), on this RTL | constant-modulus and radius-directed errors on the tracker route. Under the confirmed frame lock the carrier route takes the known-symbol error on training and pilots and, in code 2 under the update lock, the decision-directed error, from rk_cpr's corrected symbols turned back by the carrier phase (doc/upd.rst). The unit cases `carrier`, `decision`, `decision_qam16` and `switch` pass in both builds with every update and swap equal to the model. `dd_qpsk`, `dd_route_16qam`, `dd_route_los` (a loss of signal that ends the update lock and brings back the blind error on its tag) and `err_commit` pass with every LLR equal to the model | every update equal to the model | `make test` (`upd.*`, `top.dd_qpsk`, `dd_route_16qam`, `dd_route_los`, `err_commit`) |
 | Performance monitor and tap readout | every LLR, `MON_*` register and pilot error counter equal to the model, `MON_SNR` within 1.5 dB of the channel on 9 and 12 dB channels. In `tap_read` every CD coefficient, the tracker matrix and all 1,024 weights equal the model (it fails on its quarter turns, known issue) | SNR within 1.5 dB (doc/ctl.rst), taps equal to the model | `make test` (`top.mon_snr9`, `mon_snr12`, `tap_read`) |
 | Polarization on each output, every block at its best quarter turn, and the quarter turn of every block under confirmed frame lock (doc/specification.rst) | own polarization 0.016 to 0.022, the other one 0.46 to 0.48 in the acquisition cases of this RTL. A self-test shows that exchanged outputs fail and quarter turns on half the blocks pass | own below 0.25 and below the other, at most two wrong blocks per counted slip | `make test` (model test `test_polcheck.py` and every top-level case) |
-| Training-derived swap on converged blind weights, static line 248 ppm slow, clean (Es/N0 12 dB) and with 10 dB of PDL (14 dB), and a line with 10 dB of PDL whose second training is sent as random symbols under `SYNC_CFG.MISS_LIMIT` 1 (`hest_swap_miss`: DP-QPSK 14 dB, 76 ppm slow) | every LLR equal to the model. The estimates of the static lines are refused at blocks 544 (clean) and 480 (PDL), before their write block (654). From there every 64-block window reads a BER of 0 to 4.6e-4 (clean, reference 2.7e-4 and 2.3e-4) and 0 to 6.6e-5 (PDL), the decision error power of every later window is 0.77 to 0.90 and 0.78 to 0.88 times that before, no lock falls and `CNT_SWAP_TRAIN` is 0. In `hest_swap_miss` frame lock falls once at the missing training (block 347), the estimate of training block 89 is dropped at block 480 because that fall lies in the window read there, frame lock returns at block 500 and holds to the end, `CNT_SWAP_TRAIN` is 0 and every window from the write block (657) reads a BER of 0 to 6.8e-5. The full-width build of `hest_swap_miss` gives 1,157 LLR blocks equal to the model with the same drop, counters and windows. `hest_swap_miss` fails on its quarter turns before the missing training in both builds (known issue) | every window within 3 Poisson deviations of the reference BER, error power within 1.03 times, no fall of frame or equalizer lock beyond the planned one | `make test` (`top.hest_swap_clean`, `top.hest_swap_pdl`, `top.hest_swap_miss`), `make full` (`top.hest_swap_miss` at 160) |
-| Near-singular H under 10 dB of polarization-dependent loss, weights read after the training-derived swap. The line is DP-16QAM at its reference Es/N0 (13.9 dB), on which the blind equalizer does not converge, while its QPSK training holds confirmed frame lock from block 359 past the write block (772). No update lock window locks, so the estimate of training block 204 is swapped in at block 780. Equalizer lock, the polarization BER and the quarter turns are printed only | all 1,024 weights equal to the model's estimate, 56 fold pairs with one flagged bin within 1.83 x 2^-12 of identity, `CNT_SINGULAR` 56 and `CNT_SWAP_TRAIN` 1 equal to the model, every LLR equal to the model, on this RTL | W·H within 2^-9 of identity | `make test` (`top.pdl_fold`) |
+| Training-derived swap on converged blind weights: static line 248 ppm slow, clean (Es/N0 12 dB) and with 10 dB of PDL (14 dB), a line with 10 dB of PDL whose second training is sent as random symbols under `SYNC_CFG.MISS_LIMIT` 1 (`hest_swap_miss`: DP-QPSK 14 dB, 76 ppm slow), a clean line whose blind equalizer locks 173 blocks before the write block (`hest_swap_late`: DP-QPSK 12 dB, 114 ppm slow) and a line with a planned frame loss after the last update lock window that the estimate reads (`hest_swap_fall`: DP-QPSK 14 dB, 10 dB of PDL) | every LLR equal to the model. The estimates are refused on rk_mimo's equalizer lock at blocks 359 (clean), 238 (PDL), 395 and 793 (`hest_swap_miss`), 630 (`hest_swap_late`) and 637 (`hest_swap_fall`), and `CNT_SWAP_TRAIN` is 0. In the static lines every 64-block window from the write block (654) reads a BER of 0 to 4.6e-4 (clean, reference 2.7e-4 and 2.3e-4) and 0 to 6.6e-5 (PDL), the decision error power of every later window is 0.77 to 0.90 and 0.78 to 0.88 times that before, and no lock falls. In `hest_swap_miss` frame lock falls once at the missing training, returns at block 500 and holds to the end, and every window from the write block (657) reads a BER of 0 to 6.8e-5. `hest_swap_late` and `hest_swap_fall`, judged against the same samples with `UPD_CFG.HEST_EN` = 0, hold every lock that run holds with no more lock losses, and every 32-block window from the write block reads a BER of 0 to 4.6e-4 and 0 within its limit. On the previous rule they took the swap and failed (BER 0.29 to 0.69 in 16 and 8 windows). `hest_swap_miss` fails on its quarter turns before the missing training (known issue). The full-width runs: see the known issues | every window within 3 Poisson deviations of the reference BER, error power within 1.03 times, no fall of frame or equalizer lock beyond the planned one; against `HEST_EN` = 0, every lock it holds and a BER within twice its own plus 1e-3 | `make test` (`top.hest_swap_clean`, `top.hest_swap_pdl`, `top.hest_swap_miss`, `top.hest_swap_late`, `top.hest_swap_fall`), `make full` (the last three at 160) |
+| Near-singular H under 10 dB of polarization-dependent loss, weights read after the training-derived swap. The line is DP-16QAM at its reference Es/N0 (13.9 dB), on which the blind equalizer does not converge, while its QPSK training holds confirmed frame lock from block 359 past the write block (772). No update lock window locks and rk_mimo's equalizer lock holds after no block from the training on, so the estimate of training block 204 is swapped in at block 780. Equalizer lock, the polarization BER and the quarter turns are printed only | all 1,024 weights equal to the model's estimate, 56 fold pairs with one flagged bin within 1.83 x 2^-12 of identity, `CNT_SINGULAR` 56 and `CNT_SWAP_TRAIN` 1 equal to the model, every LLR equal to the model, on this RTL | W·H within 2^-9 of identity | `make test` (`top.pdl_fold`) |
 | Implementation loss and tracking penalty at BER 1e-2 with the firmware swap to the matched filter at the measured offset, four points per curve, 5,936 to 9,327 bit errors per point from block 512, on the RTL before frame lock at the first detection and the carrier route | DP-QPSK 0.05 dB from the floating-point model, 0.32 dB from theory, tracking penalty 0.05 dB. DP-16QAM 0.03 dB, 0.67 dB and -0.01 dB | 0.3 dB from the floating-point model, 1.0 dB from theory, 0.5 dB tracking | `make ber` |
 | Long runs at the reference Es/N0 with the 1 Mrad/s rotation, on an earlier RTL | DP-QPSK (6,656 blocks) windows 1.45e-2 to 2.08e-2 against 1.76e-2, 0.7 slips per 10^6 symbols. DP-16QAM (4,608 blocks) 1.66e-2 to 2.17e-2 against 2.13e-2, 8.1 slips per 10^6. Locks held, every LLR equal to the model | every 256-block window within twice the BER of the point | `make full` (`top.slip_qpsk`, `slip_16qam`) |
 | Throughput, 10^6 symbols per polarization at +200 and -200 ppm, on an earlier RTL | no dropped sample, stuffs and slips equal to the model, every LLR equal to the model | zero dropped samples, exact count | `make full` (`top.thru_p200`, `thru_m200`) |
