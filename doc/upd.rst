@@ -938,4 +938,4 @@ The cases below set window results or the block record. ``gen.py`` takes the blo
    ``conf_write``, "Confirmed lock clear in block 560 (``r + 520``) only", "Dropped at the write block 608 and the search on"
    ``eq_conf``, "Equalizer lock set and confirmed lock clear in block ``r + 300`` only", "Refused at block 388 and the search off"
 
-The case ``ring`` checks the H ring alone. Blocks arrive with random gaps, reads at distances up to the worst report latency must return the stored spectra in time order, and reads beyond the ring must miss. The cases ``f0_o0`` to ``f119_o4`` set ``frame_sym`` to 0, 48, 100 or 119 and the offset to 0, 2 or 4 GHz, so the three tables of the fit are all used, and the default case is ``frame_sym`` 48 at 2 GHz. In ``retrain`` and ``retrain_mid`` the training lies at block 168 or 100, and a false detection of block 40 over blocks without a training is reported at block 90 with its own peak at block 142. rk_sync drops it at block 218 or 150 and reports the training in the same cycle. The drop meets the false estimate in its correlation (``retrain`` at full width and ``retrain_mid`` at reduced width), in its angle (``retrain_mid`` at full width) and while its weights wait for their write block (``retrain`` at reduced width). Without the abort the path would stay busy until block 615 and refuse the training. You run a case with ``scripts/run_test.sh dv/unit/hest 16 4 [CASE]`` or ``160 1``. ``make test`` runs ``f119_o0``, ``f48_o2``, ``f100_o4``, ``drop``, ``retrain``, ``retrain_mid`` and ``report_miss`` in the reduced build and ``blind_swap``, ``turn`` and the three window cases (``converged`` and the two after it) in both builds, and ``make full`` runs the first seven of these at full width and ``ring`` in both builds. ``dv/tests.txt`` gives the builds of the block record cases. At full width the turn of ``turn`` is written back 5 cycles ahead of block ``r + P_H - 8``.
+The case ``ring`` checks the H ring alone. Blocks arrive with random gaps, reads at distances up to the worst report latency must return the stored spectra in time order, and reads beyond the ring must miss. The cases ``f0_o0`` to ``f119_o4`` set ``frame_sym`` to 0, 48, 100 or 119 and the offset to 0, 2 or 4 GHz, so the three tables of the fit are all used, and the default case is ``frame_sym`` 48 at 2 GHz. In ``retrain`` and ``retrain_mid`` the training lies at block 168 or 100, and a false detection of block 40 over blocks without a training is reported at block 90 with its own peak at block 142. rk_sync drops it at block 218 or 150 and reports the training in the same cycle. The drop meets the false estimate in its correlation (``retrain`` at full width and ``retrain_mid`` at reduced width), in its angle (``retrain_mid`` at full width) and while its weights wait for their write block (``retrain`` at reduced width). Without the abort the path would stay busy until block 615 and refuse the training. You run a case with ``scripts/run_test.sh dv/unit/hest 16 4 [CASE]`` or ``160 1``. ``make test`` runs ``f119_o0``, ``f48_o2``, ``f100_o4``, ``drop``, ``retrain``, ``retrain_mid`` and ``report_miss`` in the reduced build and ``blind_swap``, ``turn``, the three window cases (``converged`` and the two after it) and the eight cases of the block record in both builds, and ``make full`` runs the first seven of these at full width and ``ring`` in both builds. At full width the turn of ``turn`` is written back 5 cycles ahead of block ``r + P_H - 8``.
