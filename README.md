@@ -106,7 +106,7 @@ All figures were measured with the fixed seeds of the tests, in the reduced buil
 | Update error modes (`UPD_CFG.ERR_MODE`), on this RTL | constant-modulus and radius-directed errors on the tracker route. Under the confirmed frame lock the carrier route takes the known-symbol error on training and pilots and, in code 2 under the update lock, the decision-directed error, from rk_cpr's corrected symbols turned back by the carrier phase (doc/upd.rst). The unit cases `carrier`, `decision`, `decision_qam16` and `switch` pass in both builds with every update and swap equal to the model. `dd_qpsk`, `dd_route_16qam`, `dd_route_los` (a loss of signal that ends the update lock and brings back the blind error on its tag) and `err_commit` pass with every LLR equal to the model | every update equal to the model | `make test` (`upd.*`, `top.dd_qpsk`, `dd_route_16qam`, `dd_route_los`, `err_commit`) |
 | Performance monitor and tap readout | every LLR, `MON_*` register and pilot error counter equal to the model, `MON_SNR` within 1.5 dB of the channel on 9 and 12 dB channels. In `tap_read` every CD coefficient, the tracker matrix and all 1,024 weights equal the model (it fails on its quarter turns, known issue) | SNR within 1.5 dB (doc/ctl.rst), taps equal to the model | `make test` (`top.mon_snr9`, `mon_snr12`, `tap_read`) |
 | Polarization on each output, every block at its best quarter turn, and the quarter turn of every block under confirmed frame lock (doc/specification.rst) | own polarization 0.016 to 0.022, the other one 0.46 to 0.48 in the acquisition cases of this RTL. A self-test shows that exchanged outputs fail and quarter turns on half the blocks pass | own below 0.25 and below the other, at most two wrong blocks per counted slip | `make test` (model test `test_polcheck.py` and every top-level case) |
-| Training-derived swap on converged blind weights: static line 248 ppm slow, clean (Es/N0 12 dB) and with 10 dB of PDL (14 dB), a line with 10 dB of PDL whose second training is sent as random symbols under `SYNC_CFG.MISS_LIMIT` 1 (`hest_swap_miss`: DP-QPSK 14 dB, 76 ppm slow), a clean line whose blind equalizer locks 173 blocks before the write block (`hest_swap_late`: DP-QPSK 12 dB, 114 ppm slow) and a line with a planned frame loss after the last update lock window that the estimate reads (`hest_swap_fall`: DP-QPSK 14 dB, 10 dB of PDL) | every LLR equal to the model. The estimates are refused on rk_mimo's equalizer lock at blocks 359 (clean), 238 (PDL), 395 and 793 (`hest_swap_miss`), 630 (`hest_swap_late`) and 637 (`hest_swap_fall`), and `CNT_SWAP_TRAIN` is 0. In the static lines every 64-block window from the write block (654) reads a BER of 0 to 4.6e-4 (clean, reference 2.7e-4 and 2.3e-4) and 0 to 6.6e-5 (PDL), the decision error power of every later window is 0.77 to 0.90 and 0.78 to 0.88 times that before, and no lock falls. In `hest_swap_miss` frame lock falls once at the missing training, returns at block 500 and holds to the end, and every window from the write block (657) reads a BER of 0 to 6.8e-5. `hest_swap_late` and `hest_swap_fall`, judged against the same samples with `UPD_CFG.HEST_EN` = 0, hold every lock that run holds with no more lock losses, and every 32-block window from the write block reads a BER of 0 to 4.6e-4 and 0 within its limit. On the previous rule they took the swap and failed (BER 0.29 to 0.69 in 16 and 8 windows). `hest_swap_miss` fails on its quarter turns before the missing training (known issue). The full-width runs: see the known issues | every window within 3 Poisson deviations of the reference BER, error power within 1.03 times, no fall of frame or equalizer lock beyond the planned one; against `HEST_EN` = 0, every lock it holds and a BER within twice its own plus 1e-3 | `make test` (`top.hest_swap_clean`, `top.hest_swap_pdl`, `top.hest_swap_miss`, `top.hest_swap_late`, `top.hest_swap_fall`), `make full` (the last three at 160) |
+| Training-derived swap on converged blind weights: static line 248 ppm slow, clean (Es/N0 12 dB) and with 10 dB of PDL (14 dB), a line with 10 dB of PDL whose second training is sent as random symbols under `SYNC_CFG.MISS_LIMIT` 1 (`hest_swap_miss`: DP-QPSK 14 dB, 76 ppm slow), a clean line whose blind equalizer locks 173 blocks before the write block (`hest_swap_late`: DP-QPSK 12 dB, 114 ppm slow) and a line with a planned frame loss after the last update lock window that the estimate reads (`hest_swap_fall`: DP-QPSK 14 dB, 10 dB of PDL) | every LLR equal to the model. The estimates are refused on rk_mimo's equalizer lock at blocks 359 (clean), 238 (PDL), 395 and 793 (`hest_swap_miss`), 630 (`hest_swap_late`) and 637 (`hest_swap_fall`), and `CNT_SWAP_TRAIN` is 0. In the static lines every 64-block window from the write block (654) reads a BER of 0 to 4.6e-4 (clean, reference 2.7e-4 and 2.3e-4) and 0 to 6.6e-5 (PDL), the decision error power of every later window is 0.77 to 0.90 and 0.78 to 0.88 times that before, and no lock falls. In `hest_swap_miss` frame lock falls once at the missing training, returns at block 500 and holds to the end, and every window from the write block (657) reads a BER of 0 to 6.8e-5. `hest_swap_late` and `hest_swap_fall`, judged against the same samples with `UPD_CFG.HEST_EN` = 0, hold every lock that run holds with no more lock losses, and every 32-block window from the write block reads a BER of 0 to 4.6e-4 and 0 within its limit. On the previous rule they took the swap and failed (BER 0.29 to 0.69 in 16 and 8 windows). The full-width builds of `hest_swap_late`, `hest_swap_fall` and `hest_swap_miss` give 1,285, 1,285 and 1,157 LLR blocks equal to the model with the same refusals, counters and windows. `hest_swap_miss` fails on its quarter turns before the missing training in both builds (known issue) | every window within 3 Poisson deviations of the reference BER, error power within 1.03 times, no fall of frame or equalizer lock beyond the planned one; against `HEST_EN` = 0, every lock it holds and a BER within twice its own plus 1e-3 | `make test` (`top.hest_swap_clean`, `top.hest_swap_pdl`, `top.hest_swap_miss`, `top.hest_swap_late`, `top.hest_swap_fall`), `make full` (the last three at 160) |
 | Near-singular H under 10 dB of polarization-dependent loss, weights read after the training-derived swap. The line is DP-16QAM at its reference Es/N0 (13.9 dB), on which the blind equalizer does not converge, while its QPSK training holds confirmed frame lock from block 359 past the write block (772). No update lock window locks and rk_mimo's equalizer lock holds after no block from the training on, so the estimate of training block 204 is swapped in at block 780. Equalizer lock, the polarization BER and the quarter turns are printed only | all 1,024 weights equal to the model's estimate, 56 fold pairs with one flagged bin within 1.83 x 2^-12 of identity, `CNT_SINGULAR` 56 and `CNT_SWAP_TRAIN` 1 equal to the model, every LLR equal to the model, on this RTL | W·H within 2^-9 of identity | `make test` (`top.pdl_fold`) |
 | Implementation loss and tracking penalty at BER 1e-2 with the firmware swap to the matched filter at the measured offset, four points per curve, 5,936 to 9,327 bit errors per point from block 512, on the RTL before frame lock at the first detection and the carrier route | DP-QPSK 0.05 dB from the floating-point model, 0.32 dB from theory, tracking penalty 0.05 dB. DP-16QAM 0.03 dB, 0.67 dB and -0.01 dB | 0.3 dB from the floating-point model, 1.0 dB from theory, 0.5 dB tracking | `make ber` |
 | Long runs at the reference Es/N0 with the 1 Mrad/s rotation, on an earlier RTL | DP-QPSK (6,656 blocks) windows 1.45e-2 to 2.08e-2 against 1.76e-2, 0.7 slips per 10^6 symbols. DP-16QAM (4,608 blocks) 1.66e-2 to 2.17e-2 against 2.13e-2, 8.1 slips per 10^6. Locks held, every LLR equal to the model | every 256-block window within twice the BER of the point | `make full` (`top.slip_qpsk`, `slip_16qam`) |
@@ -146,7 +146,7 @@ Checks that were not run, and why:
 | Half-symbol step after the confirmation | A step decided late in the pull-in time can act after frame lock is confirmed. The training then moves by one symbol, the checks in LOCK miss it until frame lock falls after `SYNC_CFG.MISS_LIMIT` trainings, and rk_cpr decides its pilot slips on the wrong symbols in between. This was shown only with a step forced in the bit-exact model, and no case in CI runs it. |
 | BER alignment after a moved confirmation | The payload BER of the specification is aligned on the first frame start. When the confirming training lies one symbol from the first detection, as doc/sync.rst allows after a half-symbol step, that frame start is one symbol off and the count reads about 0.5, although the confirmed lock and every later frame start are right. The BER counts of the top-level check and of `make ber` align this way, while the polarization check aligns on the settled frame starts. |
 | Line at -200 ppm with the H path | `hest_ppm_m` (`make full`) slips a cycle every 8 blocks from block 371 with a payload BER of 0.39 to 0.50, misses three trainings and loses frame lock at block 846, also with `UPD_CFG.HEST_EN` off. The model's coarse word at lock reads 135 MHz low. Not traced. |
-| Training-derived weights worse than the blind ones | Before the refusal rule the training-derived swap left the decision error power 1.18 to 3.20 times that before it, and equalizer lock fell a few blocks after the swap, in `hest_ref_qpsk`, `hest_ref_16qam`, `hest_acq_swap`, `hest_phase`, `hest_ppm_p`, `hest_pull`, `preset_in_flight` and `preset_exchange` (`make full`), and on converged static links it broke the link (BER 0.24 to 0.51 after the swap, the channels of `hest_swap_clean` and `hest_swap_pdl`). In the bit-exact model the tracker preset assumes separated blind outputs and a tracker that is a multiple of a unitary matrix at the training, which does not hold before the blind equalizer has converged, and under PDL its inverse is wrong. The timing turn can also take the wrong Godard cycle over a run with many stuffs (a report difference of -0.89 interpolants against a true advance of +0.48 in `hest_swap_clean`). A preset formed from the response of the active weights, tried in the model only, kept lock but still read 1.69 to 1.80 times the error power. The H path therefore refuses an estimate once an update lock window has locked since reset or rk_mimo's equalizer lock has held after a block from `r + 16` on, and drops one whose confirmed frame lock is clear in a block from `r + 176` to `r + 520`, so a training-derived swap is taken only on a frame-locked link whose blind equalizer has not locked. doc/upd.rst gives the limits of the rule. An equalizer lock or a fall of the confirmed lock in blocks `r + 521` to `r + 575` is not seen. At the reset `UPD_CFG.EQ_LOCK_THRESH` converged DP-QPSK weights near the reference Es/N0 do not show equalizer lock, so only the update lock windows can refuse their estimate. In DP-16QAM the ring distance of rk_mimo can read locked on mixed outputs, which refuses the estimate. The update lock shows a locked link, not converged weights: it held with the weights fixed at the identity under 10 dB of PDL. On the DP-16QAM line of `pdl_fold`, in a run that took the swap under the update lock windows alone, the swap did not rescue the link: in the model it left the outputs exchanged at a BER near 0.3, the next three trainings were missed and frame lock fell at block 1127. `hest_cross` takes no swap, so the crossed preset is exercised only in the rk_mimo unit test, and the case fails on its missing swap. Once a window has locked, no training-derived swap is taken until rk_upd is reset (a hardware or datapath reset), also after a long loss of signal on a changed channel. The `make full` swap cases and `resp_4g` were not run again on this RTL. No register counts a refusal. |
+| Training-derived weights worse than the blind ones | Before the refusal rule the training-derived swap left the decision error power 1.18 to 3.20 times that before it, and equalizer lock fell a few blocks after the swap, in `hest_ref_qpsk`, `hest_ref_16qam`, `hest_acq_swap`, `hest_phase`, `hest_ppm_p`, `hest_pull`, `preset_in_flight` and `preset_exchange` (`make full`), and on converged static links it broke the link (BER 0.24 to 0.51 after the swap, the channels of `hest_swap_clean` and `hest_swap_pdl`). In the bit-exact model the tracker preset assumes separated blind outputs and a tracker that is a multiple of a unitary matrix at the training, which does not hold before the blind equalizer has converged, and under PDL its inverse is wrong. The timing turn can also take the wrong Godard cycle over a run with many stuffs (a report difference of -0.89 interpolants against a true advance of +0.48 in `hest_swap_clean`). A preset formed from the response of the active weights, tried in the model only, kept lock but still read 1.69 to 1.80 times the error power. The H path therefore refuses an estimate once an update lock window has locked since reset or rk_mimo's equalizer lock has held after a block from `r + 16` on, and drops one whose confirmed frame lock is clear in a block from `r + 176` to `r + 520`, so a training-derived swap is taken only on a frame-locked link whose blind equalizer has not locked. doc/upd.rst gives the limits of the rule. An equalizer lock or a fall of the confirmed lock in blocks `r + 521` to `r + 575` is not seen. On the line of `hest_swap_late` with seed 1 at Es/N0 7.33 dB the bit-exact model gives rk_mimo's lock from block 738 (`r + 551`), the swap is taken at block 763 and equalizer lock is lost for blocks 774 to 807 while frame lock holds, where the same line with `HEST_EN` = 0 holds equalizer lock from block 738 (a model run outside the tests). At the reset `UPD_CFG.EQ_LOCK_THRESH` converged DP-QPSK weights near the reference Es/N0 do not show equalizer lock, so only the update lock windows can refuse their estimate. In DP-16QAM the ring distance of rk_mimo can read locked on mixed outputs, which refuses the estimate. The update lock shows a locked link, not converged weights: it held with the weights fixed at the identity under 10 dB of PDL. On the DP-16QAM line of `pdl_fold`, in a run that took the swap under the update lock windows alone, the swap did not rescue the link: in the model it left the outputs exchanged at a BER near 0.3, the next three trainings were missed and frame lock fell at block 1127. `hest_cross` takes no swap, so the crossed preset is exercised only in the rk_mimo unit test, and the case fails on its missing swap. Once a window has locked, no training-derived swap is taken until rk_upd is reset (a hardware or datapath reset), also after a long loss of signal on a changed channel. The `make full` swap cases and `resp_4g` were not run again on this RTL. No register counts a refusal. |
 | `cpr.step`, `cpr.noslip` fail | With the 33-symbol window of the requirements the phase search slips a quadrant about once every five frames per polarization at the QPSK threshold, also in floating point. Every slip is counted once and corrected from its own block with at most one damaged block. |
 | Matched-filter swap | The implementation-loss targets are met with the firmware swap to the matched filter at the measured offset. Without it DP-16QAM was 1.26 dB from theory. The long runs and the acquisition cases do not run the swap, and at full width its 256 writes take thousands of blocks. |
 | CI time on 2 cores | The 2-core run of this tree took 69.0 minutes and 136 CPU-minutes, while the previous tree took 109.6 minutes and 217 CPU-minutes on 2 cores with other work on the machine. Grouping the C++ files of the unit builds saves about 5 CPU-minutes, and the rest of the difference was not traced, so the CPU time of a run depends on the load beside it and the margin on a busy 2-core machine is not known. |
