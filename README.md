@@ -43,7 +43,7 @@ Rockford-DSP is the receive DSP of a pluggable coherent transceiver. The block `
 - Blind adaptation of the equalizer weights and the polarization tracker on a constant-modulus or, in DP-16QAM, a radius-directed error (`UPD_CFG.ERR_MODE`). The tracker is a second-order loop: a rate matrix, fed by a step 2^-8 of the proportional one, is added every block, so a rotation at constant speed leaves no steady lag, and its leak pulls the matrix toward the nearest unitary matrix rather than toward identity (doc/mimo.rst). In DP-16QAM the tracker keeps only the rotation part of its update and leaves the gain to the weights.
 - Under the confirmed frame lock the weight update takes its error from rk_cpr's corrected symbols ahead of the slip delay line, turned back by the carrier phase: the known symbol on training and pilots, and in `UPD_CFG.ERR_MODE` 2 the decision-directed error under an update lock judged over 64-block windows. Such an update takes effect 168 blocks after its snapshot instead of 120, and a skip rule keeps the updates of both routes in snapshot order.
 - Carrier slips corrected from the block where they started. Each pilot group is decided on pilots turned by the slips already decided but not yet applied, so a second slip is caught by its own group. Every decision takes effect at its own block 32 blocks after the one it was decided on, in order, so the slip stage, the unwrap and the line fix use the same offset for every block in both builds. The corrected symbols pass a 28-block delay line, and a step is counted once with at most one damaged block in the unit tests.
-- H estimation from the first detected training inside rk_upd (`UPD_CFG.HEST_EN`, off after reset), by a least-squares fit over the lags -4 to 4 against the known correlation of the training (`rk_upd_hest_fit`, table from `scripts/gen_upd_hest_fit.py`), with the polarization tracker preset on the swap to the turn it followed since the training, in the frame of the blind response that rk_sync measures with the peak of every first detection (doc/mimo.rst). A drop report frees the H path at once for the next training. A bin whose inversion is flagged copies its active entry, and its fold partner takes the whole weight, so the folded sum stays the identity. An estimate is refused once any update lock window has locked since reset or rk_mimo's equalizer lock has held after a block from its training block `r` on, and it is dropped when the confirmed frame lock of a block from `r + 176` to `r + 520` is clear. rk_upd keeps the equalizer lock and the confirmed frame lock of the last 64 blocks by tag and reads them 48 blocks late. After a refusal the search waits for frame lock to fall.
+- H estimation from the first detected training inside rk_upd (`UPD_CFG.HEST_EN`, off after reset), by a least-squares fit over the lags -4 to 4 against the known correlation of the training (`rk_upd_hest_fit`, table from `scripts/gen_upd_hest_fit.py`), with the polarization tracker preset on the swap to the turn it followed since the training, in the frame of the blind response that rk_sync measures with the peak of every first detection (doc/mimo.rst). A drop report frees the H path at once for the next training. A bin whose inversion is flagged copies its active entry, and its fold partner takes the whole weight, so the folded sum stays the identity. An estimate is refused once any update lock window has locked since reset or rk_mimo's equalizer lock has held after a block from `r + 16` on (`r` the training block), and it is dropped when the confirmed frame lock of a block from `r + 176` to `r + 520` is clear. rk_upd keeps the equalizer lock and the confirmed frame lock of the last 64 blocks by tag and reads them 48 blocks late. After a refusal the search waits for frame lock to fall.
 - A training found on the crossed outputs counts as the first detection and exchanges the rows of the polarization tracker 32 blocks later (`RK_EP_EXCHANGE`), so a blind equalizer that settled with the polarizations exchanged still reaches frame lock.
 - A timing loop that was tracking when a loss of signal began resumes on its held state when the signal returns.
 - Hand-written Verilog-2005, about 28,900 lines in `rtl/`, every multiplier registered on both sides, all storage in flip-flops. The slip delay line of rk_cpr, the delay line of rk_sync, the H ring and the gradient store of rk_upd and the matrix store of the tracker preset sit behind the RAM wrapper `rk_ram`, whose flip-flop array a read-first memory macro can replace.
