@@ -304,7 +304,7 @@ When the last beat of tag ``32 k + 31`` has been summed, the lock is judged agai
    DP-16QAM (``mon_qam16`` = 1), Power lock
    DP-QPSK, ``ev_eq_lock`` of rk_mimo
 
-The source is picked by the mode of the last block that has passed the monitor, which is the mode that rk_demap applies to it. A block has passed once its last beat has been summed and the window that it closes, if any, has been judged, so a change of source never shows a lock that the first block of the new mode is about to change. While the datapath is in reset the active ``MODE.QAM16`` picks it. No unit of the datapath takes the equalizer lock. rk_upd's update lock and rk_sync's frame lock are their own.
+The source is picked by the mode of the last block that has passed the monitor, which is the mode that rk_demap applies to it. A block has passed once its last beat has been summed and the window that it closes, if any, has been judged, so a change of source never shows a lock that the first block of the new mode is about to change. While the datapath is in reset the active ``MODE.QAM16`` picks it. No unit of the datapath takes the equalizer lock of the status, and the H path of rk_upd reads rk_mimo's own lock (``doc/upd.rst``). rk_upd's update lock and rk_sync's frame lock are their own.
 
 rk_mimo's lock is taken from DP-QPSK blocks only. rk_ctl follows the mode of each block on ``eq_*`` as rk_mimo takes it, from the commit tag, and rk_mimo shows the lock judged on a block 9 cycles after the last beat of that block leaves on ``eq_*``. From the cycle in which rk_mimo has judged a DP-16QAM block, the DP-QPSK source holds the lock as it stood after the last DP-QPSK block, and it follows rk_mimo again once rk_mimo has judged a DP-QPSK block. The mode change therefore acts by tag on both sources, and the blocks between rk_mimo and the monitor, whose number differs between the builds, do not change what the status shows.
 
