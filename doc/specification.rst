@@ -205,9 +205,9 @@ Without ``UPD_CFG.HEST_EN`` the weights converge by blind adaptation while the f
    "rk_cpr and the monitor at full width (68 + 18)", 86, 948
    Pipeline from the ADC to the rk_mimo output, 74, 1022
 
-DP-16QAM equalizer lock from the training-derived weights therefore comes no earlier than block 1022 at the status port, 510 blocks after the target, and later if the tracker needs more than one correction to settle after the swap. The training-derived weights are therefore not part of the acquisition budget. Equalizer lock comes from blind convergence, by 131.8 blocks in DP-QPSK and 367.6 blocks in DP-16QAM with the full-width latency in the acquisition cases, and a later training-derived swap can only replace blind weights that have not shown lock.
+DP-16QAM equalizer lock from the training-derived weights therefore comes no earlier than block 1022 at the status port, 510 blocks after the target, and later if the tracker needs more than one correction to settle after the swap. The training-derived weights are therefore not part of the acquisition budget. Equalizer lock comes from blind convergence, by 131.8 blocks in DP-QPSK and 367.6 blocks in DP-16QAM with the full-width latency in the acquisition cases, and a later training-derived swap can replace only blind weights that have not shown lock by block ``r + 520``.
 
-A swap that replaces converged blind weights must not leave the link worse than it was and must never lose a lock on a clean line. The training-derived weights are worse than converged blind weights in every measured case. An estimate is therefore refused at the first block up to its write block ``r + 568`` at which an update lock window has locked since the reset of rk_upd, read at every block ``t`` from the window that holds tag ``t - 160``, or at which rk_mimo's equalizer lock read 48 tags back held after a block from ``r + 16`` on. The estimate then ends without a swap, the blind weights stay in use and no further training is taken until frame lock falls (``doc/upd.rst``). A training-derived swap also needs the link as it was at its training, so an estimate is dropped when the confirmed frame lock of a block from ``r + 176`` to ``r + 520`` is clear, and the search then starts again at block ``r + 575``. A training-derived swap is taken only on a link that has held confirmed frame lock from block ``r + 176`` to ``r + 520`` and whose blind equalizer has locked neither in an update lock window since the reset nor by rk_mimo's lock in blocks ``r + 16`` to ``r + 520``.
+A swap that replaces converged blind weights must not leave the link worse than it was and must never lose a lock on a clean line. The training-derived weights are worse than converged blind weights in every measured case. An estimate is therefore refused at the first block up to its write block ``r + 568`` at which an update lock window has locked since the reset of rk_upd, read at every block ``t`` from the window that holds tag ``t - 160``, or at which rk_mimo's equalizer lock read 48 tags back held after a block from ``r + 16`` on. The estimate then ends without a swap, the blind weights stay in use and no further training is taken until frame lock falls (``doc/upd.rst``). A training-derived swap also needs the link as it was at its training, so an estimate is dropped when the confirmed frame lock of a block from ``r + 176`` to ``r + 520`` is clear, and the search then starts again at block ``r + 575``. A training-derived swap is taken only on a link that has held confirmed frame lock from block ``r + 176`` to ``r + 520`` and whose blind equalizer has locked neither in an update lock window since the reset nor by rk_mimo's lock in blocks ``r + 16`` to ``r + 520``. An equalizer lock or a fall of the confirmed lock in blocks ``r + 521`` to ``r + 575`` is not seen, so a swap can still replace weights that converge there (``doc/upd.rst``, "Limits of the rule").
 
 The top-level acquisition cases print the blocks to frame lock and to equalizer lock of their own training position. A reduced-build case adds the full-width pipeline of 74 blocks, and in DP-16QAM 58 more for rk_cpr's pipeline of 39 cycles and one beat and the 18 cycles of the monitor. The reduced build already holds the delay line of rk_cpr (28 blocks), and its own share of the pipelines stays in the count as margin.
 

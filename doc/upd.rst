@@ -612,7 +612,7 @@ With beat 0 of every block ``t`` on ``cd_*`` the path reads the record of block 
 Converged blind weights
 """""""""""""""""""""""
 
-A training-derived swap must never replace blind weights that have converged. The training-derived weights are worse than converged blind weights in every measured case, and such a swap can lose both frame and equalizer lock. Two measures of convergence are read, because neither is enough alone. The update lock windows are read 160 tags late, so they miss weights that converge shortly before the write block, and they miss converged weights whose pilots show errors for another reason. rk_mimo's equalizer lock needs no pilots and is read 48 tags late.
+A training-derived swap must never replace blind weights that have converged. The rule below meets this except where its reads come too late or its measures do not show convergence (see "Limits of the rule"). The training-derived weights are worse than converged blind weights in every measured case, and such a swap can lose both frame and equalizer lock. Two measures of convergence are read, because neither is enough alone. The update lock windows are read 160 tags late, so they miss weights that converge shortly before the write block, and they miss converged weights whose pilots show errors for another reason. rk_mimo's equalizer lock needs no pilots and is read 48 tags late.
 
 The path keeps a flag that the link has locked, because the update lock of one window can be lost while the weights stay converged, for example by a missed training, a loss of signal, an elastic restart, a pilot burst or a noise burst. Reset of rk_upd clears the flag, and nothing else does. With beat 0 of every block ``t`` on ``cd_*``, whether an estimate is in flight or not, the path reads the update lock result of the window that contains tag ``t - 160``, from the four results that ``rk_upd_carrier`` keeps by tag bits 7 and 6, and sets the flag if that window is locked.
 
