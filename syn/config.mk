@@ -35,6 +35,9 @@ export GDS_ALLOW_EMPTY = fake.*
 # Repair hold to 20 ps beyond the target. The extracted parasitics of the
 # routed rk_recip took 1.5 ps more than the repair had left on a BC hold path.
 export HOLD_SLACK_MARGIN ?= 20
+export REPAIR_BUFFER_PERCENT ?= 100
+export PRE_CTS_TCL = $(ROOT)/syn/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(ROOT)/syn/repair.tcl
 
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.55

@@ -13,6 +13,7 @@ def slack(path):
 
 def main():
     work, design = Path(sys.argv[1]), sys.argv[2]
+    label = f"{design} {sys.argv[4]}" if len(sys.argv) > 4 and sys.argv[4] else design
     failures = []
 
     # Check the flow and its final database
@@ -94,7 +95,7 @@ def main():
             peak = max(peak, int(memory))
     rows.append(f"flow run time {total / 60:.1f} min, peak memory {peak / 1e6:.1f} GB")
 
-    summary = f"{design}: " + ", ".join(rows)
+    summary = f"{label}: " + ", ".join(rows)
     (work / "summary.txt").write_text(summary + "\n" + "".join(f"  {f}\n" for f in failures))
     if failures:
         print(f"FAIL pnr {summary}; " + "; ".join(failures))
