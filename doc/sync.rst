@@ -238,7 +238,7 @@ rk_sync registers its inputs once and passes them to three submodules. The searc
    :header: Module, Contents
 
    ``rk_sync``, Input registers and the connections between the submodules
-   ``rk_sync_search``, "Reduction to five bits, differential signs, the summed correlation and the matched and crossed correlations (one ``rk_sync_corr`` for the summed signs and one per output, each against both sequences, with an ``rk_sync_count`` tree per part, sequence and end position), the detection rule, the first detection of each beat and the merge into one result per block"
+   ``rk_sync_search``, "Reduction to five bits, differential signs, the summed correlation and the matched and crossed correlations (one ``rk_sync_corr`` for the summed signs and one per output, each against both sequences, with an ``rk_sync_corr_end`` per sequence and end position that holds an ``rk_sync_count`` tree per part), the detection rule, the first detection of each beat and the merge into one result per block"
    ``rk_sync_lock``, "Restart and hold flags by tag (``rk_tag_flags``), the lock state machine with the near test of the confirmation, the queue of three frame decisions with the tags of the last two, the guard of the first-detection word, the detection report and the row exchange request"
    ``rk_sync_freq``, "The delay line (``rk_sync_line`` with ``rk_ram``), the peak at the expected position and the peak of a first detection with its blind response (two ``rk_sync_peak``), the normalization of the latter two, the pilot sum (``rk_sync_fine``), the three CORDIC angles (three ``rk_sync_cordic``) and the frequency word (``rk_sync_word``)"
 

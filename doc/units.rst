@@ -19,7 +19,7 @@ The units of ``rk_rx`` and the modules inside them are listed below in datapath 
    "rk_mimo", "rk_mimo_bank, rk_mimo_bfly (rk_mimo_dot, rk_mimo_csa), rk_fft (two), rk_mimo_rebeat, rk_mimo_trk (rk_mimo_sym, rk_mimo_trk_grad, rk_mimo_trk_leak, rk_mimo_trk_rate with rk_mimo_trk_rows, rk_mimo_csa, rk_mimo_trk_preset with rk_ram, rk_recip, rk_mimo_trk_frame and rk_mimo_trk_turn)"
    "rk_upd", "rk_upd_intake (rk_upd_queue, rk_upd_err), rk_upd_transform (rk_upd_espec with rk_fft, two rk_upd_queue, rk_upd_grad, rk_upd_taps, rk_fft, rk_upd_gstore), rk_upd_write (rk_upd_queue), rk_fft, rk_upd_hest (rk_upd_ring with rk_upd_turn and rk_ram, rk_upd_hest_corr, rk_upd_hest_fit, rk_upd_hest_fwd, rk_upd_hest_comb, rk_upd_hest_advance with rk_ram, rk_sync_cordic)"
    "rk_cdiv", "rk_cdiv_engine (two, each with rk_recip)"
-   "rk_sync", "rk_sync_search (two rk_sync_corr with rk_sync_count), rk_sync_lock (rk_tag_flags), rk_sync_freq (rk_sync_line with rk_ram, rk_sync_peak (two), rk_sync_fine, rk_sync_cordic (three), rk_sync_word)"
+   "rk_sync", "rk_sync_search (three rk_sync_corr with rk_sync_corr_end and rk_sync_count), rk_sync_lock (rk_tag_flags), rk_sync_freq (rk_sync_line with rk_ram, rk_sync_peak (two), rk_sync_fine, rk_sync_cordic (three), rk_sync_word)"
    "rk_cpr", "rk_cpr_derotate, rk_cpr_history, rk_cpr_bps (two, with rk_cpr_rotate, rk_cpr_metric, rk_cpr_window_bank, rk_cpr_window and rk_cpr_argmin), rk_cpr_unwrap (two), rk_cpr_slip (two, with rk_cpr_slip_start), rk_cpr_line (rk_ram, two rk_cpr_line_fix), rk_rebeat"
    "rk_demap", "none"
    "rk_ctl", "rk_ctl_axil, rk_ctl_regs, rk_ctl_tags, rk_ctl_cfg, rk_ctl_tap, rk_ctl_mon (rk_ctl_mon_err, rk_ctl_mon_norm, rk_ctl_mon_scale and rk_recip, two of each), rk_ctl_cd_store, rk_ctl_status (rk_ctl_counter)"

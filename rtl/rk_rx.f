@@ -68,6 +68,7 @@ rtl/rk_rsat.v
 rtl/rk_rx.v
 rtl/rk_sync.v
 rtl/rk_sync_cordic.v
+rtl/rk_sync_corr_end.v
 rtl/rk_sync_corr.v
 rtl/rk_sync_count.v
 rtl/rk_sync_fine.v

@@ -5,6 +5,7 @@ rtl/rk_sync_count.v
 rtl/rk_ram.v
 rtl/rk_sync_line.v
 rtl/rk_sync_peak.v
+rtl/rk_sync_corr_end.v
 rtl/rk_sync_corr.v
 rtl/rk_sync_cordic.v
 rtl/rk_sync_word.v
