@@ -5,7 +5,7 @@ set -uo pipefail
 step=$1
 work=$2
 root=$(cd "$(dirname "$0")/.." && pwd)
-jobs=${SYN_JOBS:-1}
+jobs=${SYN_JOBS:-$(nproc)}
 memory_cap=${SYN_MEMORY:-10000000000}
 # Keep under a memory cap that the caller has set already, because prlimit
 # cannot raise it and Yosys would then fail at once
@@ -76,11 +76,13 @@ run_unit() {
             blackbox=*) IFS=, read -r -a blackbox <<< "${word#blackbox=}" ;;
             instance=*) instance=${word#instance=} ;;
             endpoint=*) IFS=, read -r -a endpoint <<< "${word#endpoint=}" ;;
+            memory=*) ;;
             model) model=1 ;;
             *) params+=("$word") ;;
         esac
     done
     local label="$top${instance:+.$instance}${params[*]:+ ${params[*]}}"
+    local cap=${SYN_CAP:-$memory_cap}
     local out
     out=$(unit_dir "$top" "${params[@]}" ${instance:+"${instance//./_}"})
     rm -rf "$out"
@@ -116,7 +118,7 @@ run_unit() {
     SYN_TOP=$top SYN_OUT=$out SYN_PARAMS="${params[*]}" SYN_SHARE="${share[*]}" \
         SYN_BLACKBOX="${boxes[*]}" SYN_INSTANCE=$instance SYN_CELL=$cell \
         /usr/bin/time -v -o "$out/yosys.time" timeout "${SYN_TIMEOUT:-3600}" \
-        prlimit --as="$memory_cap" yosys -c "$root/syn/synth.tcl" -l "$out/yosys.log" > /dev/null 2>&1
+        prlimit --as="$cap" yosys -c "$root/syn/synth.tcl" -l "$out/yosys.log" > /dev/null 2>&1
     local status=$?
     if [ $status -ne 0 ]; then
         local reason="yosys failed"
@@ -125,7 +127,7 @@ run_unit() {
             137) reason="yosys was killed (signal 9, out of memory on the machine)" ;;
         esac
         if grep -q -i 'bad_alloc\|out of memory\|uncaught exception' "$out/yosys.log" 2> /dev/null; then
-            reason="yosys stopped at its memory cap of $memory_cap bytes"
+            reason="yosys stopped at its memory cap of $cap bytes"
         fi
         peak=$(sed -n 's/.*Maximum resident set size (kbytes): //p' "$out/yosys.time" 2> /dev/null)
         reason+="${peak:+ (peak $((peak / 1000000)).$((peak / 100000 % 10)) GB)}"
@@ -148,7 +150,7 @@ run_unit() {
     if ! SYN_TOP=$cell SYN_OUT=$out SYN_REGISTERED="${registered[*]}" SYN_MODELS="${models[*]}" \
         SYN_MODEL=$model SYN_CELL=$(basename "$out") SYN_ENDPOINTS="${endpoint[*]}" \
         /usr/bin/time -v -o "$out/sta.time" \
-        timeout "${SYN_TIMEOUT:-3600}" sta -no_splash -exit "$root/syn/sta.tcl" \
+        timeout "${SYN_TIMEOUT:-3600}" prlimit --as="$cap" sta -no_splash -exit "$root/syn/sta.tcl" \
         > "$out/sta.log" 2>&1 || grep -q '^Error' "$out/sta.log"; then
         echo "FAIL synth $label: sta failed or timed out (log $out/sta.log)"
         return
@@ -180,6 +182,7 @@ fi
 # Strip the options of a line, leaving its unit and parameters
 line_unit() {
     sed -e 's/ share=[^ ]*//' -e 's/ registered=[^ ]*//' -e 's/ blackbox=[^ ]*//' -e 's/ endpoint=[^ ]*//' \
+        -e 's/ memory=[^ ]*//' \
         -e 's/ model\( \|$\)/\1/' -e 's/ instance=\([^ ]*\)/ \1/'
 }
 
@@ -201,53 +204,24 @@ line_models() {
     done
 }
 
-# Run the lines with black boxes in waves, each line after every line whose
-# model it uses
-run_box_lines() {
-    set -f
-    local pending=() ready=() rest=() line folders dependency blocked
-    mapfile -t pending < <(grep ' blackbox=' "$work/selected$tag.txt")
-    while [ ${#pending[@]} -gt 0 ]; do
-        folders=" "
-        for line in "${pending[@]}"; do
-            folders+="$(line_folder "$line") "
-        done
-        ready=()
-        rest=()
-        for line in "${pending[@]}"; do
-            blocked=0
-            for dependency in $(line_models "$line"); do
-                if [[ $folders == *" $dependency "* ]]; then
-                    blocked=1
-                fi
-            done
-            if [ $blocked -eq 1 ]; then
-                rest+=("$line")
-            else
-                ready+=("$line")
-            fi
-        done
-        if [ ${#ready[@]} -eq 0 ]; then
-            for line in "${rest[@]}"; do
-                echo "FAIL synth ${line%% *}: its black boxes wait on each other"
-            done
-            return
-        fi
-        printf '%s\n' "${ready[@]}" | xargs -r -d '\n' -n 1 -P "$box_jobs" bash -c 'set -f; run_unit $1' _
-        pending=("${rest[@]}")
-    done
-}
+# List the folder and the models of every line for the schedule
+set -f
+while read -r line; do
+    printf '%s\t%s\t%s\n' "$(line_folder "$line")" "$(line_models "$line" | paste -s -d, -)" "$line"
+done < "$work/selected$tag.txt" > "$work/schedule$tag.txt"
+set +f
 
-echo "== synth: units to run $count, slow corner, 1.870 ns, $jobs at a time"
-# Lines with black boxes wait for the models of the other lines. Each line is
-# split into words by the shell, because a parameter value can hold a quote.
-# They run one at a time unless SYN_BOX_JOBS says otherwise, because each
-# elaborates a whole unit.
-box_jobs=${SYN_BOX_JOBS:-1}
-{
-    grep -v ' blackbox=' "$work/selected$tag.txt" | xargs -r -d '\n' -n 1 -P "$jobs" bash -c 'set -f; run_unit $1' _
-    run_box_lines
-} | tee "$work/summary$tag.txt"
+# Share the cores and the free memory of the machine. Each line reserves its
+# memory= figure, or SYN_LINE_MEMORY, and is capped there, so the lines that
+# run at once never hold more than the memory that was free at the start.
+box_jobs=${SYN_BOX_JOBS:-$jobs}
+budget=${SYN_MEMORY_TOTAL:-$(awk '/MemAvailable/ {print $2 * 1024}' /proc/meminfo)}
+line_memory=${SYN_LINE_MEMORY:-3000000000}
+echo "== synth: units to run $count, slow corner, 1.870 ns, up to $jobs at a time in $((budget / 1000000000)).$((budget / 100000000 % 10)) GB"
+# Each line is split into words by the shell, because a parameter value can
+# hold a quote
+python3 "$root/syn/schedule.py" "$work/schedule$tag.txt" "$jobs" "$box_jobs" "$budget" "$line_memory" "$memory_cap" |
+    tee "$work/summary$tag.txt"
 
 # Collect the latest result of every listed unit
 sed -e 's/#.*//' "$root/syn/units.txt" | line_unit | awk 'NF' |
