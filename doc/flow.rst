@@ -239,7 +239,13 @@ Unit timing
 
 ``make synth`` reads every line of ``syn/units.txt``, maps the unit alone to ASAP7 RVT cells with Yosys and times it at the slow corner with OpenSTA against 1.870 ns. You run a few lines with ``SYN_PICK``, an extended regular expression on the lines, and you name a run with ``SYN_RUN`` when two runs share the build folder. Each line writes its netlist, reports and ``result.txt`` into its own folder in ``build/synth``.
 
-A unit that is too large to map whole keeps its submodules as black boxes. Each of them is timed on its own line with ``model``, which writes a Liberty model of its ports, and the parent names that line in ``blackbox=``. The parent line must run after the model line on the same RTL.
+A line starts as soon as the lines of its models have finished, so ``make synth`` always builds a model before its parent reads it. Up to ``SYN_JOBS`` lines run at once (by default the number of cores), and at most ``SYN_BOX_JOBS`` of them have black boxes (by default the same number). Each line reserves the memory of its ``memory=`` word in gigabytes, or 3 GB (``SYN_LINE_MEMORY``) without one, and its Yosys and OpenSTA runs are capped at that address space, never above the 10 GB of ``SYN_MEMORY``. The lines that run at once never reserve more than the memory that was free when the run started (``SYN_MEMORY_TOTAL``). A line that needs more than all of it runs alone, capped at that figure. Waiting lines with the largest reservation start first, because they tend to be the longest. Note that the address space of Yosys is about 1 GB above its peak resident memory, so a line whose result shows a peak above about 1.5 GB needs a ``memory=`` word. A line that reaches its cap fails with the cap in its verdict, and you then raise its figure.
+
+The plain ``make synth`` with these defaults was not run as a whole on this RTL. The 86 lines that have a figure took 35,255 s of line time together (Yosys and OpenSTA), the longest 2,456 s (rk_upd_grad), so eight cores would need at least 74 minutes for them. The 17 lines without a figure (doc/timing.rst) come on top, so the run time of the plain command is not known.
+
+A unit that is too large to map whole keeps its submodules as black boxes. Each of them is timed on its own line with ``model``, which writes a Liberty model of its ports, and the parent names that line in ``blackbox=``. A black box stands for every copy of its module unless the entry names an instance path, and ``syn/run.sh`` compares only the ports. A copy with other parameters but the same ports therefore needs its own model line and a path (``rk_sync_peak`` with ``FRAME=1`` in rk_sync_freq).
+
+A unit built of many equal copies of one submodule maps one copy with ``share=``, and OpenSTA times every instance of it, as the full-width rk_sync_corr and rk_cpr_window_bank do. Logic of the parent between its ports and the copies is mapped by abc without the load of the copies, so a net that fans out to many of them gets no buffers. You keep such logic inside the shared module. rk_sync_corr holds its sign choice in ``rk_sync_corr_end`` for this reason, because an inverter of the parent driving 337 copies read -1022.1 ps at full width.
 
 A RAM behind ``rk_ram`` is timed as a black box through the model of a four-word copy with the same ports (``DEPTH=4``). The flip-flop array of the wrapper is not timed, because a read-first memory macro replaces it in the product. Note that the model holds the clock-to-output time of a flip-flop, not the access time of a macro.
 

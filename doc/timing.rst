@@ -1,50 +1,121 @@
 Unit timing
 ===========
 
-``make synth`` maps each line of ``syn/units.txt`` alone to ASAP7 RVT cells and times it at the slow corner before layout, with an ideal clock and no buffering of high-fanout nets. The target is no negative setup slack at 1.870 ns. A line with ``model`` is judged on its register-to-register paths, because its ports are timed through its model in the parent. Every Yosys run is capped at 10 GB (``SYN_MEMORY``), and hold slack before clock-tree synthesis is reported only.
+``make synth`` maps each line of ``syn/units.txt`` alone to ASAP7 RVT cells and times it at the slow corner before layout, with an ideal clock and no buffering of high-fanout nets. The target is no negative setup slack at 1.870 ns. A line with ``model`` is judged on its register-to-register paths, because its ports are timed through its model in the parent. Every Yosys and OpenSTA run is capped at the memory figure of its line, never above 10 GB (``SYN_MEMORY``), and hold slack before clock-tree synthesis is reported only.
 
-The figures come from several runs of ``SYN_JOBS=1 SYN_BOX_JOBS=1 SYN_TIMEOUT=5400 make synth SYN_PICK='...'`` on this RTL, one or two lines at a time on a shared machine. The lines rerun for the current figures ran with an 8 GB cap (``SYN_MEMORY=8000000000``). The lines marked "earlier run" were measured by the earlier flow, and the RTL of those modules has not changed since, unless the note says so.
+The figures below come from runs of this RTL on a shared machine, one line per row in the order of ``syn/units.txt``. The diagnostic run was ``SYN_JOBS=3 SYN_BOX_JOBS=1 make synth`` on the RTL before rk_sync_corr_end, whose other modules are those of this tree. The own runs were ``make synth SYN_PICK='...'`` of this tree with two lines at a time, and they read the models of the diagnostic run where they needed them. The time is that of Yosys and OpenSTA together, and the memory is the larger peak of the two. Every line with a figure meets 1.870 ns. The 17 lines marked "no result" were not run on this RTL, because the diagnostic run had not reached them and the own runs ran out of time.
 
 .. csv-table::
-   :header: Line, Build, Worst setup slack, Note
-   :widths: 25, 10, 25, 40
+   :header: Line, Worst setup slack, Cells, Note
+   :widths: 40, 14, 12, 34
 
-   "rk_mul, rk_recip", "any", "+308.1, +213.4 ps", "earlier run"
-   "rk_cmul, rk_fft_bfly3, rk_fft_bfly4 (``INVERSE=0``, ``1``), rk_fft_cmul", "any", "+245.3, +408.7, +686.5, +737.7, +230.7 ps", ""
-   "rk_sync_cordic, rk_sync_word, rk_sync_count", "any", "+155.0, +747.5, +1229.5 ps", "rk_sync_count earlier run"
-   "rk_sync_peak, rk_sync_fine, rk_sync_lock, rk_sync_freq", "reduced", "+703.0, +785.6, +492.2, +73.7 ps", "rk_sync_freq earlier run, on its RTL before the delay line, the second peak and the fine-sum rule"
-   "rk_sync_search ``u_corr_x``, ``u_corr_y``, whole", "reduced", "+1190.7, +1190.7, +945.9 ps", ""
-   "rk_sync", "reduced", "+842.0 ps", "submodules as black boxes"
-   "rk_ingest_pol, rk_ingest_loop, rk_ingest", "reduced", "+354.0, +489.3, +141.9 ps", "the rk_ingest figure was scored with ``syn/sta.tcl`` and ``syn/summary.py`` on the netlist of the run, because ``make synth`` failed the line on four endpoints driven by a constant"
-   "rk_tr_farrow, rk_tr_godard, rk_tr_ted, rk_tr_pi, rk_tr_acq, rk_tr", "reduced", "+511.2, +15.0, +131.5, +568.0, +197.6, +86.7 ps", "with the half-symbol step of the timing loop. The submodules register to register, rk_tr with rk_tr_farrow and rk_tr_ted as black boxes. rk_tr_acq is +12.9 ps through its ports with the standard 400 ps input delay, after its CORDIC picks the angle sum by the sign of y1. rk_tr_ted was rerun with the three window sums of the lock check (worst path in a CORDIC stage of rk_tr_acq), rk_tr was not rerun after the CORDIC change"
-   "rk_cdiv", "reduced", "+176.6 ps", "earlier run"
-   "rk_ctl, rk_ctl_axil, rk_ctl_regs, rk_ctl_mon", "reduced", "+188.8, +788.6, +528.7, +243.6 ps", "rk_ctl_mon with the decision-error lock that rk_ctl_eqlock held before, not rerun with the lock from the output power, the others earlier run"
-   "rk_demap, whole and one group (``BLOCK_BEATS=20``)", "reduced", "+185.6, +293.2 ps", "earlier run"
-   "rk_cpr_metric (``IN_W`` 12, 13), rk_cpr_rotate (coarse, fine)", "reduced", "+1024.8, +1062.1, +981.2, +714.5 ps", ""
-   "rk_cpr_slip X and Y, rk_cpr_argmin (``COUNT`` 30, 62), rk_cpr_window_bank (``COUNT`` 62, 30)", "reduced", "+456.6, +447.1, +1128.0, +857.8, +1073.2, +1048.5 ps", ""
-   "rk_cpr_unwrap, rk_cpr_line, rk_cpr_derotate, rk_cpr_history, rk_cpr_slip_start, rk_cpr_line_fix", "reduced", "+256.9, +974.7, +250.0, +1447.5, +926.8, +289.8 ps", "rk_cpr_unwrap with its queue of offsets (worst path in the rotation multiplier), rk_cpr_line_fix earlier run"
-   "rk_cpr_bps", "reduced", "+577.7 ps", "leaf models, whose rotators take any coefficient, so the figure is pessimistic"
-   "rk_cpr", "reduced", "+5.3 ps", "worst path from ``s_beat`` into ``u_derotate``; timing rerun with ``syn/sta.tcl`` after a fix to its model names"
-   "rk_fft (``IN_W=12``, ``IN_W=14`` forward, inverse)", "reduced", "+172.2, +168.2, +169.8 ps", "every multiplier keeps its own twiddle register and every rotating twiddle its own copy of the beat"
-   "rk_upd_err, rk_upd_hest_comb, rk_upd_ring, rk_upd_taps", "reduced", "+163.8, +190.4, +1100.2, +1642.1 ps", "rk_upd_ring with rk_upd_turn, its rk_ram a black box timed through the model of a four-word copy (+1565.4 ps), which leaves out a macro's access time. rk_upd_ring and rk_upd_taps register to register"
-   "rk_mimo_bank, rk_mimo_bfly, rk_mimo_rebeat", "reduced", "+1302.7, +232.4, +1214.3 ps", "rk_mimo_bfly maps one shared rk_mimo_dot. rk_mimo_rebeat register to register"
-   "rk_cdc, rk_cmul (``OUT_W=29 SHIFT=0``), rk_sync_line", "reduced", "+1095.0, +255.9, +780.1 ps", "rk_cdc with its transforms and rk_cmul as black boxes. rk_sync_line with its rk_ram timed through a four-word model (+1594.5 ps)"
-   "rk_mimo_trk_grad, rk_mimo_trk_leak, rk_mimo_trk_rate, rk_mimo_trk_turn (two), rk_mimo_trk_preset, rk_mimo_trk", "reduced", "+565.0, +176.0, +216.0, +587.1 and +351.3, +169.3, +41.2 ps", "the second-order loop with the preset at a training-derived swap. The submodules register to register, rk_mimo_trk_preset with its two rk_mimo_trk_turn and its store (rk_ram, four-word model +1594.5 ps) as black boxes, and rk_mimo_trk with its submodules as black boxes"
-   "rk_fft_outer (forward, inverse), rk_fft (inverse, forward ``IN_W=12``)", "full width", "+353.4, +382.9, +219.8, +419.8 ps", ""
-   "rk_tr_ted, rk_tr, rk_cpr_unwrap (``SY=120``)", "full width", "+75.5, +40.3, +260.0 ps", "rk_tr_ted was not rerun after the lock check changed to three window sums (+67.4 ps on a form with two of them). rk_tr_ted with the half-symbol step was -4.0 ps on a CORDIC stage of rk_tr_acq, whose z add waited for the sign of the y add. The stage now adds both angle sums beside the y add and picks one by that sign, and the worst path moved into the Godard sums. rk_tr with rk_tr_farrow and rk_tr_ted as black boxes, worst path from ``block_reg`` to ``position_reg``"
-   "rk_upd_hest_fwd", "reduced", "+225.3 ps", "register to register and with its ports. The store is read through constant slices, and every bin keeps its own add and clear registers"
-   "rk_upd_grad, rk_upd_intake, rk_upd_write", "reduced", "+197.1, +959.6, +957.0 ps", "register to register"
-   "rk_upd_hest", "reduced", "+215.8 ps", "rk_upd_hest_corr, rk_upd_hest_comb, rk_upd_hest_fwd, rk_upd_ring and rk_sync_cordic as black boxes, rk_upd_hest_fit flattened, 440,124 cells. The worst path is a product inside rk_upd_hest_fit. With the block record of the refusal, the path from ``cd_valid`` to ``hold`` has +616.5 ps and the registered record reads +1079.9 ps or more to ``hold`` (OpenSTA on the netlist of the line with the standard 400 ps input and output delays)"
-   "rk_upd_hest_fit", "reduced", "+198.5 ps", "register to register. It is -106.6 ps through its ports with the standard 400 ps input delay, and those paths meet 1.870 ns inside rk_upd_hest (above)"
-   "rk_upd_hest_advance", "reduced", "+147.1 ps", "register to register (``SYN_UNITS=rk_upd_hest_advance make synth``), 136,673 cells, with its store of 64 reports as flip-flops. The worst path is a product of the turn. rk_upd_hest_comb, rk_upd_hest and rk_upd were not rerun with the ports of the turn"
-   "rk_mimo", "reduced", "+354.3 ps", "rk_mimo_bank, rk_mimo_bfly, rk_mimo_rebeat, rk_mimo_trk and the inverse rk_fft as black boxes through the models of their own lines"
-   "rk_upd_hest_corr", "reduced", "+208.4 ps", "register to register, +140.4 ps with its ports"
-   "rk_upd_gstore", "reduced", "+359.9 ps", "the gradient store behind rk_ram (four-word model +1594.5 ps), judged through its ports"
-   "rk_upd_transform", "reduced", "+948.2 ps", "register to register (+883.3 ps with its ports), with rk_upd_grad, rk_upd_taps, both rk_fft and the store of rk_upd_gstore (rk_ram, four-word model +1594.5 ps) as black boxes"
-   "rk_upd whole", "reduced", "+156.8 ps", "rk_upd_intake, rk_upd_transform, rk_upd_write, the correlator, combiner, forward stage, ring and CORDIC of rk_upd_hest, and the transform of the H path as black boxes through the models of their own lines. The worst path is a product inside rk_upd_hest_fit, so every path between the children meets 1.870 ns with more to spare"
-   "rk_cpr_window_bank (``COUNT`` 152, 120), rk_sync_corr (``SY=120``), rk_fft after the twiddle change", "full width", "not run", "rk_sync_corr stopped at its 10 GB cap during mapping in an earlier run. The full-width twiddles are constants, so the twiddle change adds no logic there"
-   "rk_sync_corr (``SY=120``)", "full width", "no result", "stopped at its 10 GB cap during mapping after 616 s"
-   "rk_cpr_window_bank (``COUNT`` 152, 120)", "full width", "not run", "the reduced ``COUNT=62`` line alone took 1,148 s and 2.6 GB"
+   "rk_mul", "+308.1 ps", "804", "diagnostic run, 7 s, 0.2 GB"
+   "rk_cmul", "+245.3 ps", "3,486", "register to register, diagnostic run, 8 s, 0.2 GB"
+   "rk_recip", "+213.4 ps", "2,672", "diagnostic run, 8 s, 0.2 GB"
+   "rk_fft_bfly3", "+408.7 ps", "2,456", "register to register, diagnostic run, 6 s, 0.2 GB"
+   "rk_fft_bfly4", "+686.5 ps", "2,022", "register to register, diagnostic run, 6 s, 0.2 GB"
+   "rk_fft_bfly4 INVERSE=1", "+737.7 ps", "2,052", "register to register, diagnostic run, 6 s, 0.2 GB"
+   "rk_fft_cmul", "+230.7 ps", "3,538", "diagnostic run, 6 s, 0.2 GB"
+   "rk_sync_cordic", "+155.0 ps", "1,694", "register to register, own run, 10 s, 0.2 GB"
+   "rk_sync_cordic IN_W=13", "+139.7 ps", "1,604", "register to register, own run, 11 s, 0.2 GB"
+   "rk_sync_word", "+747.5 ps", "909", "register to register, own run, 9 s, 0.2 GB"
+   "rk_sync_count", "+1229.5 ps", "1,429", "diagnostic run, 8 s, 0.2 GB"
+   "rk_sync_peak SY=30 BLOCK_BEATS=4", "+698.6 ps", "129,352", "register to register, diagnostic run, 456 s, 0.6 GB"
+   "rk_sync_peak SY=30 BLOCK_BEATS=4 FRAME=1", "+697.3 ps", "158,917", "register to register, own run, 588 s, 1.3 GB"
+   "rk_sync_fine SY=30 BLOCK_BEATS=4", "+780.3 ps", "6,857", "register to register, diagnostic run, 19 s, 0.2 GB"
+   "rk_sync_lock", "+496.7 ps", "2,033", "diagnostic run, 9 s, 0.2 GB"
+   "rk_mimo_trk_grad SY=30", "+565.0 ps", "64,804", "register to register, diagnostic run, 927 s, 0.5 GB"
+   "rk_mimo_trk_leak", "+176.0 ps", "33,743", "register to register, diagnostic run, 49 s, 0.3 GB"
+   "rk_mimo_trk_rate", "+230.1 ps", "105,588", "register to register, diagnostic run, 1,128 s, 0.7 GB"
+   "rk_mimo_trk_frame", "+249.7 ps", "16,838", "register to register, own run, 45 s, 0.2 GB"
+   "rk_mimo_trk_turn X_W=14 SHIFT=6 OUT_W=20", "+577.6 ps", "47,369", "register to register, diagnostic run, 407 s, 0.4 GB"
+   "rk_mimo_trk_turn X_W=24 SHIFT=12 OUT_W=24", "+346.3 ps", "73,607", "register to register, diagnostic run, 699 s, 0.5 GB"
+   "rk_ram WIDTH=120 ADDR_W=6 DEPTH=4", "+1594.5 ps", "2,623", "register to register, diagnostic run, 34 s, 0.2 GB"
+   "rk_mimo_trk_preset", "+102.8 ps", "45,707", "register to register, diagnostic run, 81 s, 0.3 GB"
+   "rk_mimo_trk BLOCK_BEATS=4", "no result", "", "not run on this RTL"
+   "rk_cdiv LANE_SAMPLES=16 BLOCK_BEATS=4", "+188.7 ps", "64,903", "diagnostic run, 259 s, 0.4 GB"
+   "rk_ctl LANE_SAMPLES=16 BLOCK_BEATS=4", "+202.8 ps", "259,752", "diagnostic run, 812 s, 1.4 GB"
+   "rk_ctl_axil", "+788.6 ps", "511", "diagnostic run, 8 s, 0.2 GB"
+   "rk_ctl_regs LANE_SAMPLES=16 BLOCK_BEATS=4 COUNTERS=24", "+538.2 ps", "1,605", "own run, 15 s, 0.2 GB"
+   "rk_demap LANE_SAMPLES=16 BLOCK_BEATS=4", "+155.3 ps", "312,087", "diagnostic run, 927 s, 2.1 GB"
+   "rk_demap LANE_SAMPLES=16 BLOCK_BEATS=20", "+329.5 ps", "63,904", "diagnostic run, 160 s, 0.5 GB"
+   "rk_ctl_mon LANE_SAMPLES=16 BLOCK_BEATS=4", "+215.2 ps", "177,080", "diagnostic run, 596 s, 1.2 GB"
+   "rk_ingest_pol LANE_SAMPLES=16", "+354.0 ps", "69,077", "register to register, own run, 138 s, 0.5 GB"
+   "rk_ingest_loop", "+489.3 ps", "50,815", "register to register, own run, 72 s, 0.3 GB"
+   "rk_ingest LANE_SAMPLES=16 BLOCK_BEATS=4", "+123.6 ps", "56,414", "own run, 178 s, 2.3 GB"
+   "rk_tr_farrow", "+511.2 ps", "6,837", "register to register, own run, 23 s, 0.2 GB"
+   "rk_tr_godard BLOCK_BEATS=4", "+15.0 ps", "115,528", "register to register, diagnostic run, 302 s, 0.6 GB"
+   "rk_tr_acq", "+197.6 ps", "7,592", "register to register, diagnostic run, 39 s, 0.2 GB"
+   "rk_tr_pi", "+568.0 ps", "1,196", "register to register, diagnostic run, 16 s, 0.2 GB"
+   "rk_tr_ted BLOCK_BEATS=4", "+131.5 ps", "131,090", "register to register, own run, 342 s, 0.8 GB"
+   "rk_tr LANE_SAMPLES=16 BLOCK_BEATS=4", "+100.4 ps", "148,039", "own run, 357 s, 0.7 GB"
+   "rk_cpr_metric", "+1024.8 ps", "361", "register to register, diagnostic run, 15 s, 0.2 GB"
+   "rk_cpr_metric IN_W=13", "+1062.1 ps", "387", "register to register, diagnostic run, 16 s, 0.2 GB"
+   "rk_cpr_rotate", "+981.2 ps", "1,737", "register to register, diagnostic run, 14 s, 0.2 GB"
+   "rk_cpr_rotate IN_W=12 COEF_W=12 SHIFT=10 OUT_W=13", "+714.5 ps", "2,618", "register to register, diagnostic run, 22 s, 0.2 GB"
+   "rk_cpr_slip_start", "+926.8 ps", "2,353", "diagnostic run, 17 s, 0.2 GB"
+   "rk_cpr_line_fix SY=30", "+289.2 ps", "5,575", "diagnostic run, 38 s, 0.2 GB"
+   "rk_cpr_slip SY=30 BLOCK_BEATS=4 REFERENCE=44cf0e...", "+213.3 ps", "13,797", "register to register, diagnostic run, 49 s, 0.2 GB"
+   "rk_cpr_slip SY=30 BLOCK_BEATS=4 REFERENCE=39e3a2...", "+216.5 ps", "13,917", "register to register, diagnostic run, 38 s, 0.2 GB"
+   "rk_cpr_argmin COUNT=30 CANDIDATES=8 INDEX_W=3 CENTRE=1", "+1128.0 ps", "17,685", "register to register, diagnostic run, 80 s, 0.2 GB"
+   "rk_cpr_argmin COUNT=62", "+857.8 ps", "62,650", "register to register, diagnostic run, 503 s, 0.5 GB"
+   "rk_cpr_window_bank COUNT=62 BANKS=16", "+1073.2 ps", "309,525", "register to register, diagnostic run, 1,205 s, 2.6 GB"
+   "rk_cpr_window_bank COUNT=30 BANKS=8", "+1048.5 ps", "89,035", "register to register, diagnostic run, 276 s, 0.9 GB"
+   "rk_cpr_unwrap SY=30", "+256.9 ps", "125,997", "register to register, diagnostic run, 336 s, 0.7 GB"
+   "rk_cpr_line SY=30 BLOCK_BEATS=4 DELAY_BLOCKS=2", "+782.4 ps", "117,910", "register to register, diagnostic run, 648 s, 0.6 GB"
+   "rk_cpr_bps SY=30", "+577.7 ps", "78,173", "register to register, diagnostic run, 191 s, 0.8 GB"
+   "rk_cpr_derotate SY=30", "+232.1 ps", "239,602", "register to register, diagnostic run, 723 s, 1.3 GB"
+   "rk_cpr_history SY=30", "+1447.5 ps", "28,443", "register to register, diagnostic run, 44 s, 0.2 GB"
+   "rk_cpr LANE_SAMPLES=16 BLOCK_BEATS=4", "no result", "", "not run on this RTL"
+   "rk_fft BLOCK_BEATS=4 INVERSE=0 IN_W=12 OUT_W=14", "+172.2 ps", "494,834", "register to register, diagnostic run, 781 s, 2.4 GB"
+   "rk_cdc LANE_SAMPLES=16 BLOCK_BEATS=4", "no result", "", "not run on this RTL"
+   "rk_sync_search SY=30 BLOCK_BEATS=4 instance=u_corr_x", "+1190.7 ps", "158,827", "register to register, own run, 498 s, 2.8 GB"
+   "rk_sync_search SY=30 BLOCK_BEATS=4 instance=u_corr_y", "+1190.7 ps", "158,513", "register to register, own run, 522 s, 2.8 GB"
+   "rk_sync_search SY=30 BLOCK_BEATS=4", "+960.6 ps", "218,822", "diagnostic run on rk_sync_corr before rk_sync_corr_end, 423 s, 3.6 GB"
+   "rk_sync LANE_SAMPLES=16 BLOCK_BEATS=4", "no result", "", "not run on this RTL"
+   "rk_upd_err SYMBOLS=30", "+138.0 ps", "598,895", "register to register, diagnostic run, 1,944 s, 2.9 GB"
+   "rk_upd_grad BLOCK_BEATS=4 SLOTS=8", "+197.1 ps", "814,390", "register to register, diagnostic run, 2,456 s, 2.8 GB"
+   "rk_upd_taps BLOCK_BEATS=4", "+1642.1 ps", "118,143", "register to register, diagnostic run, 427 s, 0.5 GB"
+   "rk_upd_hest_corr BLOCK_BEATS=4", "+208.4 ps", "592,489", "register to register, diagnostic run, 2,138 s, 2.8 GB"
+   "rk_upd_hest_comb BLOCK_BEATS=4", "+205.5 ps", "275,489", "register to register, diagnostic run, 1,069 s, 1.1 GB"
+   "rk_upd_hest_fit", "+198.5 ps", "430,346", "register to register, diagnostic run, 1,705 s, 3.6 GB"
+   "rk_cmul OUT_W=29 SHIFT=0", "+255.9 ps", "3,406", "register to register, diagnostic run, 18 s, 0.2 GB"
+   "rk_upd_hest_fwd BLOCK_BEATS=4", "no result", "", "not run on this RTL"
+   "rk_ram WIDTH=3584 ADDR_W=8 DEPTH=4", "+1565.4 ps", "74,482", "register to register, diagnostic run, 308 s, 0.4 GB"
+   "rk_upd_ring BLOCK_BEATS=4", "no result", "", "not run on this RTL"
+   "rk_ram WIDTH=968 ADDR_W=7 DEPTH=4", "+1594.5 ps", "21,305", "register to register, own run, 41 s, 0.2 GB"
+   "rk_sync_line SY=30 BLOCK_BEATS=4", "+780.1 ps", "3,538", "own run, 18 s, 0.2 GB"
+   "rk_sync_freq SY=30 BLOCK_BEATS=4", "+597.8 ps", "4,891", "own run, 19 s, 0.2 GB"
+   "rk_ram WIDTH=1792 ADDR_W=7 DEPTH=4", "+1594.5 ps", "39,434", "register to register, diagnostic run, 137 s, 0.3 GB"
+   "rk_upd_gstore BLOCK_BEATS=4 SLOTS=8", "no result", "", "not run on this RTL"
+   "rk_fft BLOCK_BEATS=4 INVERSE=0 IN_W=14 OUT_W=14", "no result", "", "not run on this RTL"
+   "rk_mimo_bank BLOCK_BEATS=4", "+1302.7 ps", "394,863", "register to register, diagnostic run, 1,817 s, 1.4 GB"
+   "rk_mimo_bfly COUNT=64", "+232.4 ps", "914,048", "register to register, diagnostic run, 654 s, 2.6 GB"
+   "rk_mimo_rebeat BLOCK_BEATS=4", "+1214.3 ps", "31,697", "register to register, diagnostic run, 67 s, 0.3 GB"
+   "rk_fft BLOCK_BEATS=4 INVERSE=1 IN_W=14 OUT_W=14", "no result", "", "not run on this RTL"
+   "rk_mimo LANE_SAMPLES=16 BLOCK_BEATS=4", "no result", "", "not run on this RTL"
+   "rk_upd_hest_advance BLOCK_BEATS=4", "+147.1 ps", "136,673", "register to register, diagnostic run, 418 s, 0.7 GB"
+   "rk_upd_hest BLOCK_BEATS=4", "no result", "", "not run on this RTL"
+   "rk_upd_carrier BLOCK_BEATS=4", "+189.5 ps", "559,570", "register to register, diagnostic run, 1,541 s, 2.8 GB"
+   "rk_upd_intake BLOCK_BEATS=4", "no result", "", "not run on this RTL"
+   "rk_upd_transform BLOCK_BEATS=4", "no result", "", "not run on this RTL"
+   "rk_upd_write BLOCK_BEATS=4", "+600.0 ps", "10,288", "register to register, diagnostic run, 74 s, 0.3 GB"
+   "rk_upd LANE_SAMPLES=16 BLOCK_BEATS=4", "no result", "", "not run on this RTL"
+   "rk_fft_outer BLOCK_BEATS=1 INVERSE=0", "+353.4 ps", "131,492", "diagnostic run, 282 s, 0.9 GB"
+   "rk_fft_outer BLOCK_BEATS=1 INVERSE=1 SET_ELEMS=48", "+382.9 ps", "98,852", "diagnostic run, 194 s, 0.7 GB"
+   "rk_tr_godard BLOCK_BEATS=1", "+107.5 ps", "463,890", "register to register, diagnostic run, 1,064 s, 2.0 GB"
+   "rk_tr_ted BLOCK_BEATS=1", "+85.4 ps", "477,748", "register to register, diagnostic run, 1,619 s, 2.3 GB"
+   "rk_tr LANE_SAMPLES=160 BLOCK_BEATS=1", "no result", "", "not run on this RTL"
+   "rk_cpr_unwrap SY=120", "+251.0 ps", "495,896", "diagnostic run, 1,297 s, 2.5 GB"
+   "rk_cpr_window_bank COUNT=152 BANKS=16", "+825.8 ps", "685,648", "own run, 358 s, 2.1 GB"
+   "rk_cpr_window_bank COUNT=120 BANKS=8", "+824.7 ps", "275,040", "own run, 100 s, 0.9 GB"
+   "rk_sync_corr SY=120 SEQUENCE_A=41de0f... SEQUENCE_B=82e7a7...", "+1194.9 ps", "707,280", "own run, 280 s, 2.1 GB"
+   "rk_fft BLOCK_BEATS=1 INVERSE=1", "no result", "", "not run on this RTL"
+   "rk_fft BLOCK_BEATS=1 INVERSE=0 IN_W=12", "no result", "", "not run on this RTL"
+
+The full-width rk_sync_corr did not fit its 10 GB cap flattened (the diagnostic run stopped at 8.1 GB resident after 449 s). It now maps one ``rk_sync_corr_end`` per sequence with ``share=``, and OpenSTA times all 240 copies. A first run that shared only rk_sync_count read -1022.1 ps, because an inverter of the parent drove 337 copies unbuffered. The two sequence copies were proved equal to the RTL before the split at ``SY=8`` (Yosys ``sat -tempinduct`` on a miter), and the 14 ``ci`` cases of the rk_sync unit test pass in the reduced build. The full-width rk_cpr_window_bank lines map one rk_cpr_window with ``share=``. Flattened, the ``COUNT=152`` line read +820.7 ps in 1,736 s and 5.8 GB in the diagnostic run.
+
+The rk_ctl_regs line failed elaboration on its default of 23 counters, so the line gives the 24 of rk_ctl. rk_sync_freq timed out after 3,600 s in the diagnostic run with its delay line and both peaks flattened, and it now keeps them as black boxes. Its second peak (``FRAME=1``) and its frame CORDIC (``IN_W=13``) have lines of their own, because the earlier rk_sync line timed them through the models of the other copies. rk_ingest passes, and the four black-box inputs that no path reaches are tied low in the rk_ingest_loop netlist. The check that skips them is right, because a constant has no path to time.
 
 Layout
 ------

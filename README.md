@@ -84,7 +84,7 @@ make lint test elab formal
 | `make budget`, `make offset-study`, `make tracker-study`, `make upd-study`, `make hest-study`, `make eqlock-study`, `make tr-study` | The loss budget of the floating-point model and the matched filter at the measured offset (doc/budget.rst), the tracker loops (doc/mimo.rst), the update error, the training fit and the tracker preset (doc/upd.rst), DP-16QAM equalizer lock from the decision error (doc/ctl.rst) and the timing pull-in (doc/tr.rst). Outside CI |
 | `make unit-NAME`, `make top-CASE` | One unit test in both builds, or one top-level case |
 | `make mutants` | Every row of `dv/mutants.tsv` alone, on copies of `rtl/`: a test run for the rows marked `yes`, an equivalence proof for the rows marked `eqy`. It ends with a line that counts the rows killed, proved, waived, surviving and without a verdict, and fails on any row that is not killed or proved |
-| `make synth` | Each line of `syn/units.txt` alone, Yosys to ASAP7 RVT cells at the slow corner, then OpenSTA against `syn/constraints.sdc` (1.870 ns). Outside CI |
+| `make synth` | Each line of `syn/units.txt` alone, Yosys to ASAP7 RVT cells at the slow corner, then OpenSTA against `syn/constraints.sdc` (1.870 ns), as many at once as the cores and the free memory allow (doc/flow.rst). Outside CI |
 | `make pnr` | The OpenROAD flow on one unit from `syn/config.mk`, slow and fast corners. Outside CI |
 | `make netlist` | One netlist of `make synth` in Icarus with the ASAP7 cell models from unknown values, checking that every control output is known after reset (doc/timing.rst). Outside CI |
 
@@ -125,13 +125,13 @@ All figures were measured with the fixed seeds of the tests, in the reduced buil
 
 ### Unit timing
 
-`make synth` maps each line of `syn/units.txt` alone to ASAP7 RVT cells and times it at the slow corner before layout. doc/timing.rst holds the table. Every line that finished meets 1.870 ns. rk_upd whole reads +156.8 ps with its children timed through their models (before the block record), rk_upd_hest +215.8 ps and rk_upd_transform +948.2 ps, and rk_tr at full width +40.3 ps after its CORDIC stage was split. The timing turn of the H path (`rk_upd_hest_advance`) reads +147.1 ps, rk_tr_ted with the three window sums of its lock check +131.5 ps and rk_cpr_unwrap with its offset queue +256.9 ps, all reduced. The closest lines are rk_cpr (+5.3 ps) and rk_tr_godard (+15.0 ps).
+`make synth` maps each line of `syn/units.txt` alone to ASAP7 RVT cells and times it at the slow corner before layout. doc/timing.rst holds the table. 86 of the 103 lines have a figure from this RTL, and every one of them meets 1.870 ns. At full width rk_sync_corr reads +1194.9 ps (707,280 cells) and rk_cpr_window_bank +825.8 ps (`COUNT=152`) and +824.7 ps (`COUNT=120`), each mapping one shared copy. The closest lines are rk_tr_godard (+15.0 ps) and rk_tr_ted at full width (+85.4 ps).
 
 Checks that were not run, and why:
 
 - Verilator lint and Yosys elaboration of the whole full-width design do not fit the machine. `make lint` reads the full-width build unit by unit, `make elab-full` does the same in Yosys outside CI, and slang reads both builds whole.
 - `make full` was not run as a whole on this RTL. Its rows above say which RTL they ran on.
-- `make synth` has no figure for rk_sync_corr and rk_cpr_window_bank at full width, and the reduced rk_tr and rk_tr_ted lines were not rerun after the CORDIC change. `make pnr` ran only on the four pieces above.
+- The plain `make synth` was not run as a whole on this RTL, so its run time is not known. 17 lines have no figure (doc/timing.rst), among them rk_sync, rk_cpr, rk_cdc, rk_mimo, rk_mimo_trk, rk_upd, rk_upd_hest, rk_upd_intake, rk_upd_transform and full-width rk_tr and rk_fft. `make pnr` ran only on the four pieces above.
 - `make test coverage` and `make ber` were not run on this RTL.
 
 ## Known issues
@@ -152,7 +152,7 @@ Checks that were not run, and why:
 | CI time on 2 cores | The 2-core run of the tested tree took 65.3 minutes and 129 CPU-minutes, and that of the tree before it 69.0 minutes and 136 CPU-minutes, while an earlier tree took 109.6 minutes and 217 CPU-minutes on 2 cores with more work on the machine. That difference was not traced beyond the grouped C++ files of the unit builds (about 5 CPU-minutes), so the CPU time of a run depends on the load beside it and the margin on a busy 2-core machine is not known. |
 | Coverage outside CI | Instrumenting the queue adds an estimated 2,900 to 5,400 CPU seconds (doc/flow.rst), which would bring the 2-core run to about 93 to 114 minutes against the 100 it must stay under, so the test command leaves coverage out. The coverage figures above come from an earlier tree. |
 | Layout | Pieces whose RAM macros or flip-flops are fed straight from the block ports fail hold at clock-tree synthesis against the 20 ps minimum input delay (`rk_sync_line` by 328.9 ps, `rk_tr_pi` by 136.2 ps), which needs a decision on how block ports are constrained. rk_ingest, rk_mimo_trk_preset and rk_cdiv exceed the 8 GB cap of a layout here. The netlist of the whole reduced chain does not fit the machine (rk_cpr_bps alone passed 11 GB flattened), so `make netlist` ran on three parts of rk_upd only. |
-| Unit timing | rk_sync_corr and rk_cpr_window_bank at full width have no figure. rk_upd_carrier puts several adds in its frame-position stage and a 38-bit add and compare in its window sum, within its +216.7 ps of slack but against the house rule of one wide add per stage. Hold slack before clock-tree synthesis is reported only. The RAM models behind rk_ram are flip-flop copies without a macro's access time. rk_mimo_trk_frame has no line in `syn/units.txt`, and the lines of rk_mimo_trk_preset, rk_mimo_trk, rk_upd_hest_comb, rk_upd_carrier and rk_upd were not run again after their ports changed. The blind snapshot hold of rk_upd_hest falls in the cycle of a drop, so it reaches rk_upd_intake's snapshot start without a register between them, and that path was timed only within the rk_upd_hest line (+616.5 ps from `cd_valid` to `hold`), not through rk_upd_intake. |
+| Unit timing | 17 lines of `make synth` have no figure on this RTL and the plain command was not timed (doc/timing.rst). rk_upd_carrier puts several adds in its frame-position stage and a 38-bit add and compare in its window sum, within its +216.7 ps of slack but against the house rule of one wide add per stage. Hold slack before clock-tree synthesis is reported only. The RAM models behind rk_ram are flip-flop copies without a macro's access time. A black box is checked against its model on its ports only, so a copy with other parameters and the same ports needs its own model line. The blind snapshot hold of rk_upd_hest falls in the cycle of a drop, so it reaches rk_upd_intake's snapshot start without a register between them, and that path was timed only within the rk_upd_hest line (+616.5 ps from `cd_valid` to `hold`), not through rk_upd_intake. |
 | Carrier route margin at full width | The rk_upd unit test at full width stops on `gradient_in_time` when rk_cpr's `c_*` beats trail `y_*` by 40 cycles or more. rk_rx has 38, so a change that adds a cycle to rk_cpr's pipeline leaves one spare cycle. The blind write window of rk_upd_write has no spare cycle at full width (doc/upd.rst). |
 | Area | rk_sync_freq holds two `rk_sync_peak` flip-flop copies of the training window (about 119,000 cells each), because the measurement read from the delay line a block per cycle (DR-30) is not built. The timing turn of the H path (`rk_upd_hest_advance`) maps to 136,673 cells in the reduced build with 32 complex multipliers (128 at full width), although the reduced build has about 20 times the cycles that the pass needs. |
 | Mutant row 37 | It is proved equivalent only at `LANE_SAMPLES` = 16 and only for CD streams in which beat 0 never comes on two cycles in a row. |
