@@ -23,14 +23,19 @@ jobs=$((cores / 2 < memory_gb / 8 ? cores / 2 : memory_gb / 8))
 jobs=${PNR_JOBS:-$jobs}
 export PNR_CORES=${PNR_CORES:-2}
 
-# Name the folder of a design after its parameters
+# Name the folder of a design after its parameters. A value longer than 80
+# characters is named by the start of its MD5 sum, and quotes are dropped,
+# because the flow's shell commands cannot take them.
 design_dir() {
     local name=$1 word
     shift
     for word in "$@"; do
+        if [ ${#word} -gt 80 ]; then
+            word=${word%%=*}=$(printf %s "${word#*=}" | md5sum | cut -c1-8)
+        fi
         name=${name}_${word//=/}
     done
-    echo "$work/$name"
+    echo "$work/${name//\'/}"
 }
 
 # Lay out one design and judge the result
@@ -45,18 +50,23 @@ run_design() {
     rm -rf "$out"
     mkdir -p "$out"
 
+    # Give the flow the parameters in a config that includes syn/config.mk.
+    # The flow passes its command line on to a shell in single quotes, so a
+    # based literal (256'h...) on the command line would break it.
+    local config=$out/config.mk
+    printf 'include %s\nexport VERILOG_TOP_PARAMS = %s\n' "$root/syn/config.mk" "$top_params" > "$config"
+
     echo "   $design${params:+ $params}: flow started"
     local start=$SECONDS
-    make -C "$flow" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$out" \
-        DESIGN_NAME="$design" VERILOG_TOP_PARAMS="$top_params" \
+    make -C "$flow" DESIGN_CONFIG="$config" WORK_HOME="$out" DESIGN_NAME="$design" \
         NUM_CORES="$PNR_CORES" finish > "$out/flow.log" 2>&1
     local status=$?
     echo "   $design${params:+ $params}: flow finished with status $status in $((SECONDS - start)) s"
 
     # Time the routed design at both corners
     flow_vars() {
-        make -s -C "$flow" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$out" \
-            DESIGN_NAME="$design" VERILOG_TOP_PARAMS="$top_params" "print-$1" |
+        make -s -C "$flow" DESIGN_CONFIG="$config" WORK_HOME="$out" \
+            DESIGN_NAME="$design" "print-$1" |
             sed -n "s/^$1: //p"
     }
     if [ "$status" = 0 ]; then
