@@ -41,3 +41,9 @@ export PRE_GLOBAL_ROUTE_TCL = $(ROOT)/syn/repair.tcl
 
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.55
+
+# rk_cpr_line_fix has 3,087 ports, which do not fit the edge of a die at
+# 45 percent utilization, so its die is made larger
+ifeq ($(DESIGN_NAME),rk_cpr_line_fix)
+export CORE_UTILIZATION = 12
+endif
