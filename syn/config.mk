@@ -41,3 +41,26 @@ export PRE_GLOBAL_ROUTE_TCL = $(ROOT)/syn/repair.tcl
 
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.55
+
+# Die size for the pins of wide-port designs
+# The die must be large enough for every port at two tracks apart, so these
+# designs take a lower utilization than the logic alone would need.
+ifeq ($(DESIGN_NAME),rk_upd_write)
+export CORE_UTILIZATION = 7
+endif
+ifeq ($(DESIGN_NAME),rk_ctl_regs)
+export CORE_UTILIZATION = 20
+endif
+
+# Hold repair rounds of small port-fed designs
+# Almost every register of these designs takes its input straight from a
+# port, so the hold chains against the 20 ps minimum input delay need more
+# buffers than the design has cells, which takes more than one repair call.
+ifneq ($(filter $(DESIGN_NAME),rk_ctl_axil rk_ctl_tap rk_ctl_cfg rk_ctl_regs rk_ctl_status),)
+export REPAIR_ROUNDS = 4
+endif
+# The hold buffers of rk_ctl_axil come to twice its own cells, so its core is
+# sized to hold them.
+ifeq ($(DESIGN_NAME),rk_ctl_axil)
+export CORE_UTILIZATION = 15
+endif
