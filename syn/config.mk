@@ -56,7 +56,7 @@ endif
 # Almost every register of these designs takes its input straight from a
 # port, so the hold chains against the 20 ps minimum input delay need more
 # buffers than the design has cells, which takes more than one repair call.
-ifneq ($(filter $(DESIGN_NAME),rk_ctl_axil rk_ctl_tap rk_ctl_cfg rk_ctl_regs rk_ctl_status),)
+ifneq ($(filter $(DESIGN_NAME),rk_ctl_axil rk_ctl_tap rk_ctl_cfg rk_ctl_regs rk_ctl_status rk_ctl_mon_norm rk_ctl_mon_scale),)
 export REPAIR_ROUNDS = 4
 endif
 # The hold buffers of rk_ctl_axil come to twice its own cells, so its core is
