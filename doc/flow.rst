@@ -208,11 +208,17 @@ Formal proofs
 Layout
 ------
 
-``make pnr`` runs the OpenROAD flow scripts on one design to the finished layout, with ``syn/config.mk`` and ``syn/constraints.sdc`` for every design. You choose the design with ``PNR_DESIGN`` and its parameters with ``PNR_PARAMS``, for example ``PNR_DESIGN=rk_tr PNR_PARAMS="LANE_SAMPLES=16 BLOCK_BEATS=4" SYN_JOBS=3 make pnr``. Without ``PNR_PARAMS`` the parameters of the first line of the design in ``syn/units.txt`` are taken. Each design and parameter set gets its own folder in ``build/synth/pnr``. The flow reads the RTL with slang, runs Yosys without the ABC passes of its generic synthesis, and maps the result to ASAP7 RVT cells. After the flow, ``syn/pnr_sta.tcl`` times the routed design at the slow (WC) and fast (BC) corners with the extracted parasitics and counts its cells and unrouted nets, and ``syn/pnr_summary.py`` prints one line with the figures. It fails the run on a flow error, a negative slack, an unrouted net, a routing DRC violation, and on any report or count that is missing or cannot be read.
+``make pnr`` takes every line of ``syn/layout.txt`` through the OpenROAD flow scripts to the finished layout, with ``syn/config.mk`` and ``syn/constraints.sdc`` for every design. A line names a module and its parameters. Each design gets its own folder in ``build/synth/pnr``, and ``build/synth/pnr/results.txt`` collects the verdict of every listed design. The flow reads the RTL with slang, runs Yosys without the ABC passes of its generic synthesis, and maps the result to ASAP7 RVT cells. After the flow, ``syn/pnr_sta.tcl`` times the routed design at the slow (WC) and fast (BC) corners with the extracted parasitics and counts its cells and unrouted nets, and ``syn/pnr_summary.py`` prints one PASS or FAIL line with the figures. A design fails on a flow error, a negative slack, an unrouted net, a routing DRC violation, and on any report or count that is missing or cannot be read. ``make pnr`` fails when any listed design fails or gives no verdict.
+
+By default two flows run at once with two cores each, or one where the machine has less than 16 GB. You change this with ``PNR_JOBS`` and ``PNR_CORES``, and you run a few lines with ``PNR_PICK``, an extended regular expression on the lines, for example ``PNR_PICK='^rk_ctl_' make pnr``. The parameters reach the flow through a small config in the design's folder that includes ``syn/config.mk``, because the flow hands its command line to a shell in single quotes and a based literal (``256'h...``) would break it.
+
+The units of the chain are far past the 40,000 cells up to which a block is laid out whole, so ``syn/layout.txt`` lays them out unit by unit. A module that fits is laid out whole with its submodules inside it. A module whose own logic is past 40,000 cells is laid out at a reduced size, with one of its own size parameters (``SY``, ``COUNT``, ``SET_ELEMS``, ``SYMBOLS``) set smaller, so that it keeps every kind of its logic in fewer parallel copies. doc/timing.rst lists every design, its result, and the modules of each unit that are not laid out yet.
+
+The designs are laid out alone, so most of their registers take their inputs straight from the block ports. The 20 ps minimum input delay does not cover the clock latency at those registers, and every such input needs a chain of hold buffers. ``syn/repair.tcl`` therefore lets the repair of the flow add buffers up to the whole cell count of the design (``REPAIR_BUFFER_PERCENT``), where the stock limit is a fifth, and repeats the repair from where it stopped, up to ``REPAIR_ROUNDS`` calls, for the few designs whose hold chains need more. A design whose ports do not fit the edge of its die at the default 45 percent utilization gets a lower ``CORE_UTILIZATION`` in ``syn/config.mk``, with its reason beside it. Neither setting changes a constraint or a check.
 
 The flow refuses a memory of more than 4,096 bits, so ``syn/config.mk`` defines ``RK_RAM_MACRO``, and ``rk_ram`` then builds every larger store from the register-file macros of the platform (``fakeregfile_32x46``, ``fakeregfile_64x64`` and ``fakeregfile_128x64``). Each macro has one read and one write port. The wrapper picks the smallest macro depth that holds the store, places macros side by side for the width, and stacks banks of 128 words for a deeper store, with a registered bank select on the read side. The platform gives these macros no simulation model, so ``syn/models/fakeregfile.v`` holds read-first models for netlist runs. The define is never set in the testbenches or in ``make synth``, which keep the flip-flop array.
 
-The time and memory of the flow grow quickly with the design, so you should run one layout at a time under ``prlimit --as=10000000000`` and start with the small units. doc/timing.rst gives the figures of each run.
+The flow needs about 1 GB plus 0.3 GB for every thousand cells, and a design of 25,000 cells took 53 minutes on two cores of a loaded machine. doc/timing.rst gives the figures of each run.
 
 Checks outside CI
 -----------------
