@@ -20,7 +20,7 @@ module rk_ingest_loop (
     output wire [ 59:0] gain_applied
 );
 
-  localparam EP = 32;
+  parameter EP = 32;
   localparam INDEX_W = 5;
   localparam DC_SUM_W = 22;
   localparam M_W = 29;

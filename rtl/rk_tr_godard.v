@@ -6,7 +6,8 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module rk_tr_godard #(
     parameter BLOCK_BEATS = 4,
-    parameter G_W         = 36
+    parameter G_W         = 36,
+    parameter PAIRS       = 64 / BLOCK_BEATS
 ) (
     input  wire                                               clk,
     input  wire                                               rst_n,
@@ -28,7 +29,6 @@ module rk_tr_godard #(
 
   localparam SPEC_W = `RK_SPEC_W;
   localparam TAG_W = `RK_TAG_W;
-  localparam PAIRS = 64 / BLOCK_BEATS;
   localparam FIRST_BIN = 128 / BLOCK_BEATS;
   localparam PARTNER_OFFSET = 64 / BLOCK_BEATS;
   localparam PROD_W = 2 * SPEC_W;
