@@ -57,6 +57,9 @@ endif
 ifeq ($(DESIGN_NAME),rk_ctl_regs)
 export CORE_UTILIZATION = 20
 endif
+ifeq ($(DESIGN_NAME),rk_tr_godard)
+export CORE_UTILIZATION = 30
+endif
 
 # Hold repair rounds of small port-fed designs
 # Almost every register of these designs takes its input straight from a
