@@ -120,33 +120,96 @@ The rk_ctl_regs line failed elaboration on its default of 23 counters, so the li
 Layout
 ------
 
-``make pnr`` takes one design through the OpenROAD flow to the finished layout, and ``syn/pnr_summary.py`` reads the result. The target is every net routed, no routing DRC violation, and no negative setup or hold slack at the WC and BC corners after routing, timed with the extracted parasitics and the propagated clock against the same 1.870 ns and port delays as above. The flow repairs hold to 20 ps beyond the target (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), because the extracted parasitics of the first rk_recip layout took 1.5 ps more than the repair had left on a BC hold path between two registers of a delay line (-1.5 ps).
+``make pnr`` takes every design of ``syn/layout.txt`` through the OpenROAD flow to the finished layout, and ``syn/pnr_summary.py`` reads the result. The target is every net routed, no routing DRC violation, and no negative setup or hold slack at the WC and BC corners after routing, timed with the extracted parasitics and the propagated clock against the same 1.870 ns and port delays as above. The flow repairs hold to 20 ps beyond the target (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), because the extracted parasitics of the first rk_recip layout took 1.5 ps more than the repair had left on a BC hold path between two registers of a delay line (-1.5 ps).
 
-Each run below used ``SYN_JOBS=2`` (two cores) and was stopped if the resident memory of the flow passed 8 GB. The cell count is that of the routed design, without fill and tap cells.
-
-.. csv-table::
-   :header: Design, Cells, WC setup / hold, BC setup / hold, Run, Note
-   :widths: 20, 10, 18, 18, 14, 20
-
-   "rk_recip", "7,206", "+735.5 / +85.6 ps", "+1248.0 / +16.2 ps", "11.7 min, 2.4 GB", "the reciprocal of rk_cdiv_engine"
-   "rk_cmul", "13,095", "+489.7 / +89.4 ps", "+1211.4 / +16.5 ps", "16.7 min, 3.6 GB", "the complex multiplier with its default parameters"
-   "rk_sync_cordic", "3,790", "+562.5 / +86.7 ps", "+1100.3 / +18.1 ps", "6.2 min, 1.8 GB", ""
-   "rk_tr_farrow", "13,496", "+303.8 / +81.6 ps", "+906.4 / +16.5 ps", "22.7 min, 3.8 GB", "worst setup path from the ``taps`` input port"
-
-Every net of these designs is routed, with no routing DRC violation.
-
-The designs below did not finish:
+The units of the chain are laid out unit by unit, because each is far past 40,000 cells in the flow's own synthesis, whose counts run 1.5 to 3.5 times those of ``make synth`` (rk_fft_cmul maps to 12,229 cells there against 3,538). A piece whose own logic is still past 40,000 cells is laid out at a reduced size, with the parameter given in the table below its product value:
 
 .. csv-table::
-   :header: Design, Reason
-   :widths: 30, 70
+   :header: Design, Parameter laid out, Product value
+   :widths: 30, 30, 40
 
-   "rk_ingest (``LANE_SAMPLES=16 BLOCK_BEATS=4``)", "stopped at 8 GB in the synthesis step of the flow, with 409,648 generic gates going into ABC. Its two rk_ingest_pol map to 69,077 cells each in ``make synth``"
-   "rk_mimo_trk_preset", "242,113 cells and two ``fakeregfile_64x64`` macros after the synthesis step of the flow. The run was stopped at floorplan, because a design of that size does not fit the time and memory of a layout here"
-   "rk_sync_line (``SY=30 BLOCK_BEATS=4``)", "the 16 ``fakeregfile_128x64`` macros take their write data, addresses and enables from the input ports, through the rounding of the entries but no register. After clock-tree synthesis 1,246 macro inputs missed hold, the worst by 328.9 ps, because the 20 ps minimum input delay does not cover the clock latency at the macros. The hold repair stopped at its buffer limit (RSZ-0060) after 2,101 buffers, and the flow stopped"
-   "rk_tr_pi", "2,077 cells after synthesis. After clock-tree synthesis 243 endpoints missed hold, the worst by 136.2 ps (``ki_reg`` from the configuration ports through one multiplexer), because the 20 ps minimum input delay does not cover the clock latency. The hold repair stopped at its buffer limit (RSZ-0060) after 457 buffers with -37.6 ps left, and the flow stopped"
-   "rk_cdiv (``LANE_SAMPLES=16 BLOCK_BEATS=4``)", "181,765 cells in an earlier run. It holds two rk_cdiv_engine, so each is about 90,000 cells, and only rk_recip was laid out"
+   "rk_ingest_pol", "``LANE_SAMPLES=2``", "16, two copies in rk_ingest"
+   "rk_ingest_loop", "``EP=8``", "32 blocks in the gain and offset window"
+   "rk_tr_godard", "``PAIRS=1``", "16 bin pairs a beat"
+   "rk_fft_outer", "``SET_ELEMS=2``", "64 (forward) and 48 (inverse) elements"
+   "rk_sync_corr", "``SY=2``", "30 end positions"
+   "rk_cpr_unwrap", "``SY=2``", "30 symbols a beat"
+   "rk_cpr_derotate", "``SY=1``", "30 symbols a beat"
+   "rk_ctl_mon_err, rk_ctl_eqlock", "``SYMBOLS=4``", "30 symbols a beat"
 
+Each run below went through ``make pnr`` with ``PNR_PICK`` on the RTL of this tree, with two cores, up to four flows at once beside other work on the machine, so the run times are long. The cell count is that of the routed design, without fill and tap cells, and it includes the hold buffers.
+
+.. csv-table::
+   :header: Design, Cells, WC setup / hold, BC setup / hold, Run, Result
+   :widths: 24, 8, 16, 16, 12, 24
+
+   "rk_cpr_derotate (``SY=1 LABEL_W=28``)", "24,305", "-18.8 / +80.6 ps", "+754.7 / +14.9 ps", "59.9 min, 6.1 GB", "FAIL: setup violated at WC (-18.8 ps)"
+   "rk_cpr_line_fix (``SY=30``)", "11,201", "+63.5 / +44.1 ps", "+540.2 / +16.9 ps", "59.5 min, 5.1 GB", "PASS"
+   "rk_cpr_slip (``SY=30 BLOCK_BEATS=4 REFERENCE=256'h...``)", "", "", "", "50.8 min, 5.9 GB", "FAIL: flow exited with status 2, 3865 routing DRC violations"
+   "rk_ctl_axil", "2,522", "+630.2 / +91.7 ps", "+843.0 / +22.5 ps", "8.5 min, 1.6 GB", "PASS"
+   "rk_ctl_cfg", "4,316", "+553.9 / +81.5 ps", "+812.9 / +16.1 ps", "24.2 min, 1.9 GB", "PASS"
+   "rk_ctl_mon_err (``SYMBOLS=4``)", "16,664", "+400.9 / +87.9 ps", "+970.8 / +16.9 ps", "34.8 min, 4.5 GB", "PASS"
+   "rk_ctl_mon_norm", "801", "+897.6 / +91.3 ps", "+1188.4 / +18.2 ps", "5.0 min, 1.2 GB", "PASS"
+   "rk_ctl_mon_scale", "1,592", "+827.8 / +84.9 ps", "+1151.9 / +16.4 ps", "7.1 min, 1.3 GB", "PASS"
+   "rk_ctl_regs (``LANE_SAMPLES=16 BLOCK_BEATS=4 COUNTERS=24``)", "6,451", "+226.3 / +55.8 ps", "+645.6 / +18.8 ps", "29.0 min, 5.3 GB", "PASS"
+   "rk_ctl_status (``BLOCK_BEATS=4``)", "8,117", "+471.1 / +89.7 ps", "+991.1 / +18.2 ps", "33.1 min, 2.6 GB", "PASS"
+   "rk_ctl_tags", "996", "+526.2 / +56.7 ps", "+791.2 / +17.2 ps", "8.5 min, 1.2 GB", "PASS"
+   "rk_ctl_tap", "3,185", "+778.2 / +93.5 ps", "+1116.1 / +18.8 ps", "18.8 min, 1.4 GB", "PASS"
+   "rk_fft_bfly3", "6,918", "+511.7 / +87.3 ps", "+1010.5 / +17.3 ps", "30.8 min, 2.3 GB", "PASS"
+   "rk_fft_bfly4", "4,973", "+644.8 / +94.1 ps", "+1070.3 / +21.3 ps", "27.1 min, 2.0 GB", "PASS"
+   "rk_fft_bfly4 (``INVERSE=1``)", "4,851", "+663.5 / +90.7 ps", "+1085.3 / +17.7 ps", "25.6 min, 1.9 GB", "PASS"
+   "rk_fft_outer (``BLOCK_BEATS=4 INVERSE=0 SET_ELEMS=2 OUT_W=14``)", "9,680", "+300.3 / +91.1 ps", "+933.4 / +17.8 ps", "32.6 min, 2.9 GB", "PASS"
+   "rk_fft_outer (``BLOCK_BEATS=4 INVERSE=1 SET_ELEMS=2 OUT_W=14``)", "9,529", "+437.3 / +92.6 ps", "+992.8 / +18.0 ps", "30.1 min, 2.8 GB", "PASS"
+   "rk_fft_twiddle (``BLOCK_BEATS=1 TABLE=0 EXP0=22``)", "6,056", "+791.1 / +90.0 ps", "+1292.6 / +15.8 ps", "20.3 min, 2.1 GB", "PASS"
+   "rk_fft_twiddle (``BLOCK_BEATS=4 TABLE=0 EXP0=0 EXP1=15 EXP2=30 EXP3=45``)", "10,949", "+478.9 / +95.1 ps", "+1193.6 / +19.5 ps", "31.1 min, 3.4 GB", "PASS"
+   "rk_ingest_deskew (``LANE_SAMPLES=16 HISTORY=32``)", "15,843", "+126.6 / +89.7 ps", "+840.7 / +17.2 ps", "55.2 min, 4.2 GB", "PASS"
+   "rk_ingest_loop (``EP=8``)", "34,342", "-14.5 / +81.6 ps", "+781.1 / +16.8 ps", "93.2 min, 8.2 GB", "FAIL: setup violated at WC (-14.5 ps)"
+   "rk_ingest_pol (``LANE_SAMPLES=2``)", "23,269", "+106.3 / +81.5 ps", "+829.9 / +14.2 ps", "56.2 min, 6.0 GB", "PASS"
+   "rk_mimo_dot", "24,898", "+174.7 / +95.9 ps", "+883.4 / +21.8 ps", "53.4 min, 6.2 GB", "PASS"
+   "rk_sync_fine (``SY=30 BLOCK_BEATS=4``)", "", "", "", "65.2 min, 4.3 GB", "FAIL: flow exited with status 2, 107 routing DRC violations"
+   "rk_sync_line (``SY=30 BLOCK_BEATS=4``)", "", "", "", "5.1 min, 0.6 GB", "FAIL: flow exited with status 2"
+   "rk_sync_lock", "3,024", "+168.1 / +89.3 ps", "+643.9 / +16.5 ps", "23.4 min, 1.7 GB", "PASS"
+   "rk_tr_acq", "14,853", "+199.9 / +87.8 ps", "+884.4 / +15.4 ps", "44.9 min, 4.0 GB", "PASS"
+   "rk_tr_godard (``BLOCK_BEATS=4 PAIRS=1``)", "", "", "", "2.2 min, 0.4 GB", "FAIL: flow exited with status 2"
+   "rk_tr_pi (``GN_W=15 RES=8``)", "2,887", "+660.3 / +87.2 ps", "+1086.6 / +17.0 ps", "18.7 min, 1.7 GB", "PASS"
+   "rk_tr_report", "7,151", "+701.1 / +86.7 ps", "+1099.2 / +16.6 ps", "26.8 min, 2.3 GB", "PASS"
+
+The lines of ``syn/layout.txt`` that have no row here have not been run: the twelve rk_tr_sum8 and the rk_delay and rk_delay_ctl of rk_ingest, rk_tr and rk_cdiv, rk_sync_word, rk_sync_cordic (``IN_W=13``), rk_sync_corr, rk_cpr_slip with the Y reference, rk_cpr_unwrap, rk_cpr_window, rk_ctl_eqlock, the second rk_cmul, the three rk_ram stores and rk_upd_gstore. Four designs come from an earlier flow without ``syn/repair.tcl`` and were not run again:
+
+.. csv-table::
+   :header: Design, Cells, WC setup / hold, BC setup / hold, Run
+   :widths: 20, 10, 18, 18, 14
+
+   "rk_recip", "7,206", "+735.5 / +85.6 ps", "+1248.0 / +16.2 ps", "11.7 min, 2.4 GB"
+   "rk_cmul", "13,095", "+489.7 / +89.4 ps", "+1211.4 / +16.5 ps", "16.7 min, 3.6 GB"
+   "rk_sync_cordic", "3,790", "+562.5 / +86.7 ps", "+1100.3 / +18.1 ps", "6.2 min, 1.8 GB"
+   "rk_tr_farrow", "13,496", "+303.8 / +81.6 ps", "+906.4 / +16.5 ps", "22.7 min, 3.8 GB"
+
+The failures have these causes, and none has been mended yet:
+
+- rk_ingest_loop (``EP=8``) and rk_cpr_derotate (``SY=1``) miss setup at WC by 14.5 ps and 18.8 ps after routing, although both meet 1.870 ns in ``make synth``. Their paths have not been read.
+- rk_cpr_slip (the X reference) ends routing with 3,865 violations and rk_sync_fine with 107, both at the default utilization.
+- rk_sync_line stops in detailed placement (DPL-0036) after the hold buffers of its 16 ``fakeregfile_128x64`` macros, whose write data, addresses and enables come from the input ports through the rounding of the entries but no register. The 20 ps minimum input delay and the hold time of the macros need a chain of buffers on every one of those inputs. In the earlier flow, without ``syn/repair.tcl``, 1,246 macro inputs missed hold after clock-tree synthesis, the worst by 328.9 ps.
+- rk_tr_godard (``PAIRS=1``) has 3,680 pins, which did not fit the edge of its die at 45 percent utilization (PPL-0024). ``syn/config.mk`` now gives it 30 percent, which has not been run.
+- rk_upd_write was stopped in detailed routing after 70 minutes with 1,138 violations left and 11.1 GB of memory, at the 7 percent utilization that its 5,625 pins need at two tracks apart.
+
+These modules of the chain are not laid out, in any design of the list:
+
+.. csv-table::
+   :header: Unit, Modules and cells in the flow's synthesis
+   :widths: 15, 85
+
+   "rk_ingest", "the own logic of rk_ingest"
+   "rk_tr", "the own logic of rk_tr, rk_tr_ted (131,090 cells in ``make synth``) and rk_tr_farrow in the form of this tree"
+   "rk_cdc", "its own logic (83,736 cells, no size parameter)"
+   "rk_fft", "the own logic of rk_fft (2,326 cells reduced) and rk_fft_core (about 95 cells), and every twiddle constant but two of the forward table. rk_fft_cmul is laid out only inside the twiddles and butterflies"
+   "rk_mimo", "its own logic (16,126), rk_mimo_bank (428,198, no size parameter), the own logic of rk_mimo_bfly (10,752 at ``COUNT=64``), rk_mimo_rebeat (44,069), rk_mimo_trk (32,710 of its own), rk_mimo_sym (40,051 of its own, 30 copies), rk_mimo_trk_grad (90,196), rk_mimo_trk_leak (113,936), rk_mimo_trk_rate (182,684), rk_mimo_trk_preset (39,927 of its own), rk_mimo_trk_frame (46,877) and rk_mimo_trk_turn (82,080 and 126,327)"
+   "rk_sync", "its own logic, rk_sync_search, rk_sync_peak and rk_sync_freq"
+   "rk_cpr", "its own logic, rk_cpr_bps with its rotators, distances, window banks and minimum searches, rk_cpr_history and rk_cpr_line"
+   "rk_demap", "the whole unit (one group of six symbols, ``BLOCK_BEATS=20``, is 63,904 cells in ``make synth``)"
+   "rk_upd", "every module but rk_upd_write and the two rk_cmul: rk_upd_intake (its flow synthesis stopped at 8 GB), rk_upd_err, rk_upd_carrier, rk_upd_transform, rk_upd_grad, rk_upd_taps and rk_upd_espec (each with two inferred stores of 1,024 x 14 bits, which the flow refuses past 4,096 bits), rk_upd_hest and its corr (592,489 cells in ``make synth``), comb (178,050), fit, fwd and advance (57,677 even at one turn bin, against 8), rk_upd_ring and the inverse rk_fft"
+   "rk_cdiv", "the own logic of rk_cdiv and rk_cdiv_engine (about 90,000 cells each in ``make synth``, no size parameter)"
+   "rk_ctl", "its own logic (96 cells), the own logic of rk_ctl_mon (6,778) and rk_ctl_cd_store (82,365, no size parameter)"
 
 Netlist reset
 -------------

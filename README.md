@@ -85,7 +85,7 @@ make lint test elab formal
 | `make unit-NAME`, `make top-CASE` | One unit test in both builds, or one top-level case |
 | `make mutants` | Every row of `dv/mutants.tsv` alone, on copies of `rtl/`: a test run for the rows marked `yes`, an equivalence proof for the rows marked `eqy`. It ends with a line that counts the rows killed, proved, waived, surviving and without a verdict, and fails on any row that is not killed or proved |
 | `make synth` | Each line of `syn/units.txt` alone, Yosys to ASAP7 RVT cells at the slow corner, then OpenSTA against `syn/constraints.sdc` (1.870 ns), as many at once as the cores and the free memory allow (doc/flow.rst). Outside CI |
-| `make pnr` | The OpenROAD flow on one unit from `syn/config.mk`, slow and fast corners. Outside CI |
+| `make pnr` | The OpenROAD flow on every design of `syn/layout.txt`, the units of the reduced chain and the full-width transform pieces unit by unit, from `syn/config.mk` and `syn/constraints.sdc`, slow and fast corners (doc/flow.rst). Outside CI |
 | `make netlist` | One netlist of `make synth` in Icarus with the ASAP7 cell models from unknown values, checking that every control output is known after reset (doc/timing.rst). Outside CI |
 
 `make test` ends with a line `N passed, N failed`. Tests that fail and are listed in `dv/known_issues.txt` (and below) are counted apart and do not fail the run. doc/flow.rst describes the test queue, the Verilator builds and their cache, the sharing of model runs and the time records.
@@ -118,7 +118,7 @@ All figures were measured with the fixed seeds of the tests, in the reduced buil
 | rk_fft, rk_cdiv, H path, tracker preset, rk_cpr, rk_ingest, rk_ctl, rk_demap | each unit equal to its model in both builds: rk_fft within 0.43 of its bound, rk_cdiv worst max\|WH - I\| 2^-10.47, H within 0.027 rms of the channel, injected carrier steps counted once with at most one damaged block, rk_ingest clamp and loop bounds reached (`ingest.clamp`, `ingest.saturate`). The phase search slips at the QPSK threshold (known issue) | as in each unit page | `make test` |
 | Formal proofs | 9 properties: 8 unbounded proofs, the rk_cpr slip start queue bounded to depth 36, none failed | every property proved | `make formal` |
 | Coverage, on the RTL before the final merge of the acquisition and carrier-route changes | 68 runs (every unit row of the `ci` group in both builds and four top-level cases): every unit at 97.0% of its lines or more and 93.9% of its branches or more, rk_ingest at 100%. 20 of the 21 cover points hit, `access_after_dp_reset` only in top-level runs outside that subset | 90% of the lines and branches of every unit | `make test coverage` |
-| Layout | rk_recip (7,206 cells), rk_cmul (13,095), rk_sync_cordic (3,790) and rk_tr_farrow (13,496): every net routed, no routing DRC violation, setup and hold met at WC and BC (worst BC hold +16.2 ps) | all routed and met at 1.870 ns | `make pnr` |
+| Layout, unit by unit | 24 of the 72 designs of `syn/layout.txt` pass on this RTL (the listed rk_ctl pieces but rk_ctl_eqlock, the transform butterflies, twiddles and outer stages of rk_fft, rk_mimo_dot, rk_ingest_deskew, rk_ingest_pol at 2 lanes, rk_tr_acq, rk_tr_pi, rk_tr_report, rk_sync_lock, rk_cpr_line_fix), with every net routed, no routing DRC violation and setup and hold met at WC and BC (worst BC hold +14.2 ps). Six fail and one was stopped (below), four pass from an earlier flow, and 37 were not run. Most of rk_mimo, rk_upd, rk_cpr, rk_sync, rk_cdc and all of rk_demap are in no design yet (doc/timing.rst) | every unit laid out, all routed and met at 1.870 ns | `make pnr` |
 | Deliberate test bugs, 39 rows | 30 killed and 9 proved equivalent, none waived and none surviving, every row on its line. Every proof runs at `LANE_SAMPLES` = 16, and row 37 holds only under its input rule (known issue) | every one killed or proved equivalent, at most two waived | `make test` (mutants step) |
 | CI time | clean clones of the tested tree with an empty HOME, run side by side. 6 cores (`taskset -c 0-5`, beside the 2-core run): `162 passed, 0 failed` with 7 listed known issues failing, lint, elab and 9 proofs clean, 39 mutant rows killed or proved, 25.0 minutes (1,502 s) and 145 CPU-minutes. 2 cores (`taskset -c 6,7`, beside the 6-core run for its first 25 minutes): the same results, 65.3 minutes (3,920 s) and 129 CPU-minutes. No run on 8 cores alone | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
 | Floating-point studies | loss budget DP-QPSK 0.68 dB and DP-16QAM 1.18 dB from theory (doc/budget.rst). Matched filter moved to the measured offset: 0.60 to 0.67 dB gain in DP-16QAM. Tracker preset with the blind response G and the timing turn of the weights: error power after the training-derived swap 0.81 to 0.95 times that before it, 2.3 to 18 times with only one of the two (doc/upd.rst). Timing lock check: on the -4 GHz channels the half-symbol step brings timing lock from blocks 523 and 558 to 239 | reported | `make budget`, `make offset-study`, `make hest-study`, `make tr-study`, `make tracker-study`, `make upd-study` |
@@ -127,11 +127,15 @@ All figures were measured with the fixed seeds of the tests, in the reduced buil
 
 `make synth` maps each line of `syn/units.txt` alone to ASAP7 RVT cells and times it at the slow corner before layout. doc/timing.rst holds the table. 86 of the 103 lines have a figure from this RTL, and every one of them meets 1.870 ns. At full width rk_sync_corr reads +1194.9 ps (707,280 cells) and rk_cpr_window_bank +825.8 ps (`COUNT=152`) and +824.7 ps (`COUNT=120`), each mapping one shared copy. The closest lines are rk_tr_godard (+15.0 ps) and rk_tr_ted at full width (+85.4 ps).
 
+### Layout
+
+Every unit of the chain is past the 40,000 cells up to which a block is laid out whole, so `make pnr` lays the reduced build out unit by unit, with the full-width transform pieces alone. Each line of `syn/layout.txt` is one submodule with the parameters its parent gives it. A piece whose own logic is still past 40,000 cells is laid out at a reduced size, with one of its own size parameters set smaller (doc/timing.rst names each). Every design takes the same `syn/config.mk` and `syn/constraints.sdc`. The list does not cover the chain yet, and the table in doc/timing.rst gives the modules that are in no design.
+
 Checks that were not run, and why:
 
 - Verilator lint and Yosys elaboration of the whole full-width design do not fit the machine. `make lint` reads the full-width build unit by unit, `make elab-full` does the same in Yosys outside CI, and slang reads both builds whole.
 - `make full` was not run as a whole on this RTL. Its rows above say which RTL they ran on.
-- The plain `make synth` was not run as a whole on this RTL, so its run time is not known. 17 lines have no figure (doc/timing.rst), among them rk_sync, rk_cpr, rk_cdc, rk_mimo, rk_mimo_trk, rk_upd, rk_upd_hest, rk_upd_intake, rk_upd_transform and full-width rk_tr and rk_fft. `make pnr` ran only on the four pieces above.
+- The plain `make synth` was not run as a whole on this RTL, so its run time is not known. 17 lines have no figure (doc/timing.rst), among them rk_sync, rk_cpr, rk_cdc, rk_mimo, rk_mimo_trk, rk_upd, rk_upd_hest, rk_upd_intake, rk_upd_transform and full-width rk_tr and rk_fft. The plain `make pnr` was not run as a whole. Its designs ran one by one with `PNR_PICK`, and 37 of them not at all.
 - `make test coverage` and `make ber` were not run on this RTL.
 
 ## Known issues
@@ -151,7 +155,7 @@ Checks that were not run, and why:
 | Matched-filter swap | The implementation-loss targets are met with the firmware swap to the matched filter at the measured offset. Without it DP-16QAM was 1.26 dB from theory. The long runs and the acquisition cases do not run the swap, and at full width its 256 writes take thousands of blocks. |
 | CI time on 2 cores | The 2-core run of the tested tree took 65.3 minutes and 129 CPU-minutes, and that of the tree before it 69.0 minutes and 136 CPU-minutes, while an earlier tree took 109.6 minutes and 217 CPU-minutes on 2 cores with more work on the machine. That difference was not traced beyond the grouped C++ files of the unit builds (about 5 CPU-minutes), so the CPU time of a run depends on the load beside it and the margin on a busy 2-core machine is not known. |
 | Coverage outside CI | Instrumenting the queue adds an estimated 2,900 to 5,400 CPU seconds (doc/flow.rst), which would bring the 2-core run to about 93 to 114 minutes against the 100 it must stay under, so the test command leaves coverage out. The coverage figures above come from an earlier tree. |
-| Layout | Pieces whose RAM macros or flip-flops are fed straight from the block ports fail hold at clock-tree synthesis against the 20 ps minimum input delay (`rk_sync_line` by 328.9 ps, `rk_tr_pi` by 136.2 ps), which needs a decision on how block ports are constrained. rk_ingest, rk_mimo_trk_preset and rk_cdiv exceed the 8 GB cap of a layout here. The netlist of the whole reduced chain does not fit the machine (rk_cpr_bps alone passed 11 GB flattened), so `make netlist` ran on three parts of rk_upd only. |
+| Layout | `make pnr` fails. After routing rk_ingest_loop (`EP=8`) misses WC setup by 14.5 ps and rk_cpr_derotate (`SY=1`) by 18.8 ps, rk_cpr_slip ends with 3,865 routing DRC violations and rk_sync_fine with 107, rk_sync_line's macros fed from the ports stop detailed placement after their hold buffers, rk_tr_godard (`PAIRS=1`) failed pin placement before its die was enlarged, and rk_upd_write was stopped in detailed routing at 11.1 GB. 37 designs of the list were not run. Much of the chain is in no design yet, among it rk_demap, rk_mimo_bank, the tracker of rk_mimo, rk_cpr_bps, rk_sync_search and rk_sync_peak, and nearly all of rk_upd, where rk_upd_taps and rk_upd_espec infer stores that the flow refuses (doc/timing.rst gives every module and its cells). Registers fed from the block ports need hold buffers worth up to twice the cells of a small design against the 20 ps minimum input delay. The netlist of the whole reduced chain does not fit the machine (rk_cpr_bps alone passed 11 GB flattened), so `make netlist` ran on three parts of rk_upd only. |
 | Unit timing | 17 lines of `make synth` have no figure on this RTL and the plain command was not timed (doc/timing.rst). rk_upd_carrier puts several adds in its frame-position stage and a 38-bit add and compare in its window sum, within its +216.7 ps of slack but against the house rule of one wide add per stage. Hold slack before clock-tree synthesis is reported only. The RAM models behind rk_ram are flip-flop copies without a macro's access time. A black box is checked against its model on its ports only, so a copy with other parameters and the same ports needs its own model line. The blind snapshot hold of rk_upd_hest falls in the cycle of a drop, so it reaches rk_upd_intake's snapshot start without a register between them, and that path was timed only within the rk_upd_hest line (+616.5 ps from `cd_valid` to `hold`), not through rk_upd_intake. |
 | Carrier route margin at full width | The rk_upd unit test at full width stops on `gradient_in_time` when rk_cpr's `c_*` beats trail `y_*` by 40 cycles or more. rk_rx has 38, so a change that adds a cycle to rk_cpr's pipeline leaves one spare cycle. The blind write window of rk_upd_write has no spare cycle at full width (doc/upd.rst). |
 | Area | rk_sync_freq holds two `rk_sync_peak` flip-flop copies of the training window (about 119,000 cells each), because the measurement read from the delay line a block per cycle (DR-30) is not built. The timing turn of the H path (`rk_upd_hest_advance`) maps to 136,673 cells in the reduced build with 32 complex multipliers (128 at full width), although the reduced build has about 20 times the cycles that the pass needs. |
