@@ -127,7 +127,7 @@ All figures were measured with the fixed seeds of the tests, in the reduced buil
 
 `make synth` maps each line of `syn/units.txt` alone to ASAP7 RVT cells and times it at the slow corner before layout. doc/timing.rst holds the table. 86 of the 103 lines have a figure from this RTL, and every one of them meets 1.870 ns. At full width rk_sync_corr reads +1194.9 ps (707,280 cells) and rk_cpr_window_bank +825.8 ps (`COUNT=152`) and +824.7 ps (`COUNT=120`), each mapping one shared copy. The closest lines are rk_tr_godard (+15.0 ps) and rk_tr_ted at full width (+85.4 ps).
 
-### Layout
+### Place and route
 
 Every unit of the chain is past the 40,000 cells up to which a block is laid out whole, so `make pnr` lays the reduced build out unit by unit, with the full-width transform pieces alone. Each line of `syn/layout.txt` is one submodule with the parameters its parent gives it. A piece whose own logic is still past 40,000 cells is laid out at a reduced size, with one of its own size parameters set smaller (doc/timing.rst names each). Every design takes the same `syn/config.mk` and `syn/constraints.sdc`. The list does not cover the chain yet, and the table in doc/timing.rst gives the modules that are in no design.
 
