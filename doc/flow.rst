@@ -247,7 +247,7 @@ Unit timing
 
 A line starts as soon as the lines of its models have finished, so ``make synth`` always builds a model before its parent reads it. Up to ``SYN_JOBS`` lines run at once (by default the number of cores), and at most ``SYN_BOX_JOBS`` of them have black boxes (by default the same number). Each line reserves the memory of its ``memory=`` word in gigabytes, or 3 GB (``SYN_LINE_MEMORY``) without one, and its Yosys and OpenSTA runs are capped at that address space, never above the 10 GB of ``SYN_MEMORY``. The lines that run at once never reserve more than the memory that was free when the run started (``SYN_MEMORY_TOTAL``). A line that needs more than all of it runs alone, capped at that figure. Waiting lines with the largest reservation start first, because they tend to be the longest. Note that the address space of Yosys is about 1 GB above its peak resident memory, so a line whose result shows a peak above about 1.5 GB needs a ``memory=`` word. A line that reaches its cap fails with the cap in its verdict, and you then raise its figure.
 
-The plain ``make synth`` with these defaults was not run as a whole on this RTL. The 86 lines that have a figure took 35,255 s of line time together (Yosys and OpenSTA), the longest 2,456 s (rk_upd_grad), so eight cores would need at least 74 minutes for them. The 17 lines without a figure (doc/timing.rst) come on top, so the run time of the plain command is not known.
+The plain ``make synth`` with these defaults was not run as a whole on this RTL. 86 lines measured in the first two runs of doc/timing.rst took 35,255 s of line time together (Yosys and OpenSTA), the longest 2,456 s (rk_upd_grad), so eight cores would need at least 74 minutes for them. The lines without a figure there come on top, so the run time of the plain command is not known.
 
 A unit that is too large to map whole keeps its submodules as black boxes. Each of them is timed on its own line with ``model``, which writes a Liberty model of its ports, and the parent names that line in ``blackbox=``. A black box stands for every copy of its module unless the entry names an instance path, and ``syn/run.sh`` compares only the ports. A copy with other parameters but the same ports therefore needs its own model line and a path (``rk_sync_peak`` with ``FRAME=1`` in rk_sync_freq).
 

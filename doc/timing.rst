@@ -3,7 +3,7 @@ Unit timing
 
 ``make synth`` maps each line of ``syn/units.txt`` alone to ASAP7 RVT cells and times it at the slow corner before layout, with an ideal clock and no buffering of high-fanout nets. The target is no negative setup slack at 1.870 ns. A line with ``model`` is judged on its register-to-register paths, because its ports are timed through its model in the parent. Every Yosys and OpenSTA run is capped at the memory figure of its line, never above 10 GB (``SYN_MEMORY``), and hold slack before clock-tree synthesis is reported only.
 
-The figures below come from runs of this RTL on a shared machine, one line per row in the order of ``syn/units.txt``. The diagnostic run was ``SYN_JOBS=3 SYN_BOX_JOBS=1 make synth`` on the RTL before rk_sync_corr_end, whose other modules are those of this tree. The own runs were ``make synth SYN_PICK='...'`` of this tree with two lines at a time, and they read the models of the diagnostic run where they needed them. The time is that of Yosys and OpenSTA together, and the memory is the larger peak of the two. Every line with a figure meets 1.870 ns. The 17 lines marked "no result" were not run on this RTL, because the diagnostic run had not reached them and the own runs ran out of time.
+The figures below come from runs of this RTL on a shared machine, one line per row in the order of ``syn/units.txt``. The diagnostic run was ``SYN_JOBS=3 SYN_BOX_JOBS=1 make synth`` on the RTL before rk_sync_corr_end, whose other modules are those of this tree. The own runs were ``make synth SYN_PICK='...'`` of this tree with two lines at a time, and they read the models of the diagnostic run where they needed them. The time is that of Yosys and OpenSTA together, and the memory is the larger peak of the two. Every line with a figure meets 1.870 ns. A last run (``SYN_JOBS=3 SYN_PICK=...`` of this tree, beside other work) took the 17 lines that neither had reached, with the models of both runs, and was stopped after five of them to free the machine. The 14 lines marked "no result" have no figure on this RTL, among them rk_cpr and its derotation with ``LABEL_W=28``.
 
 .. csv-table::
    :header: Line, Worst setup slack, Cells, Note
@@ -32,7 +32,7 @@ The figures below come from runs of this RTL on a shared machine, one line per r
    "rk_mimo_trk_turn X_W=24 SHIFT=12 OUT_W=24", "+346.3 ps", "73,607", "register to register, diagnostic run, 699 s, 0.5 GB"
    "rk_ram WIDTH=120 ADDR_W=6 DEPTH=4", "+1594.5 ps", "2,623", "register to register, diagnostic run, 34 s, 0.2 GB"
    "rk_mimo_trk_preset", "+102.8 ps", "45,707", "register to register, diagnostic run, 81 s, 0.3 GB"
-   "rk_mimo_trk BLOCK_BEATS=4", "no result", "", "not run on this RTL"
+   "rk_mimo_trk BLOCK_BEATS=4", "+37.9 ps", "975,844", "register to register, last run, 82 s synthesis, 2.8 GB"
    "rk_cdiv LANE_SAMPLES=16 BLOCK_BEATS=4", "+188.7 ps", "64,903", "diagnostic run, 259 s, 0.4 GB"
    "rk_ctl LANE_SAMPLES=16 BLOCK_BEATS=4", "+202.8 ps", "259,752", "diagnostic run, 812 s, 1.4 GB"
    "rk_ctl_axil", "+788.6 ps", "511", "diagnostic run, 8 s, 0.2 GB"
@@ -64,15 +64,15 @@ The figures below come from runs of this RTL on a shared machine, one line per r
    "rk_cpr_unwrap SY=30", "+256.9 ps", "125,997", "register to register, diagnostic run, 336 s, 0.7 GB"
    "rk_cpr_line SY=30 BLOCK_BEATS=4 DELAY_BLOCKS=2", "+782.4 ps", "117,910", "register to register, diagnostic run, 648 s, 0.6 GB"
    "rk_cpr_bps SY=30", "+577.7 ps", "78,173", "register to register, diagnostic run, 191 s, 0.8 GB"
-   "rk_cpr_derotate SY=30", "+232.1 ps", "239,602", "register to register, diagnostic run, 723 s, 1.3 GB"
+   "rk_cpr_derotate SY=30 LABEL_W=28", "no result", "", "not run with the label width of rk_cpr. With the default ``LABEL_W=27`` the diagnostic run read +232.1 ps register to register, 239,602 cells, 723 s, 1.3 GB"
    "rk_cpr_history SY=30", "+1447.5 ps", "28,443", "register to register, diagnostic run, 44 s, 0.2 GB"
-   "rk_cpr LANE_SAMPLES=16 BLOCK_BEATS=4", "no result", "", "not run on this RTL"
+   "rk_cpr LANE_SAMPLES=16 BLOCK_BEATS=4", "no result", "", "failed in the last run because its rk_cpr_derotate takes ``LABEL_W=28`` from rk_cpr and the model line had the default of 27. The model line now names 28, and neither line was run again"
    "rk_fft BLOCK_BEATS=4 INVERSE=0 IN_W=12 OUT_W=14", "+172.2 ps", "494,834", "register to register, diagnostic run, 781 s, 2.4 GB"
    "rk_cdc LANE_SAMPLES=16 BLOCK_BEATS=4", "no result", "", "not run on this RTL"
    "rk_sync_search SY=30 BLOCK_BEATS=4 instance=u_corr_x", "+1190.7 ps", "158,827", "register to register, own run, 498 s, 2.8 GB"
    "rk_sync_search SY=30 BLOCK_BEATS=4 instance=u_corr_y", "+1190.7 ps", "158,513", "register to register, own run, 522 s, 2.8 GB"
    "rk_sync_search SY=30 BLOCK_BEATS=4", "+960.6 ps", "218,822", "diagnostic run on rk_sync_corr before rk_sync_corr_end, 423 s, 3.6 GB"
-   "rk_sync LANE_SAMPLES=16 BLOCK_BEATS=4", "no result", "", "not run on this RTL"
+   "rk_sync LANE_SAMPLES=16 BLOCK_BEATS=4", "+558.5 ps", "226,133", "last run, 406 s synthesis, 3.6 GB"
    "rk_upd_err SYMBOLS=30", "+138.0 ps", "598,895", "register to register, diagnostic run, 1,944 s, 2.9 GB"
    "rk_upd_grad BLOCK_BEATS=4 SLOTS=8", "+197.1 ps", "814,390", "register to register, diagnostic run, 2,456 s, 2.8 GB"
    "rk_upd_taps BLOCK_BEATS=4", "+1642.1 ps", "118,143", "register to register, diagnostic run, 427 s, 0.5 GB"
@@ -80,7 +80,7 @@ The figures below come from runs of this RTL on a shared machine, one line per r
    "rk_upd_hest_comb BLOCK_BEATS=4", "+205.5 ps", "275,489", "register to register, diagnostic run, 1,069 s, 1.1 GB"
    "rk_upd_hest_fit", "+198.5 ps", "430,346", "register to register, diagnostic run, 1,705 s, 3.6 GB"
    "rk_cmul OUT_W=29 SHIFT=0", "+255.9 ps", "3,406", "register to register, diagnostic run, 18 s, 0.2 GB"
-   "rk_upd_hest_fwd BLOCK_BEATS=4", "no result", "", "not run on this RTL"
+   "rk_upd_hest_fwd BLOCK_BEATS=4", "+225.3 ps", "334,316", "register to register, last run, 282 s synthesis, 1.7 GB"
    "rk_ram WIDTH=3584 ADDR_W=8 DEPTH=4", "+1565.4 ps", "74,482", "register to register, diagnostic run, 308 s, 0.4 GB"
    "rk_upd_ring BLOCK_BEATS=4", "no result", "", "not run on this RTL"
    "rk_ram WIDTH=968 ADDR_W=7 DEPTH=4", "+1594.5 ps", "21,305", "register to register, own run, 41 s, 0.2 GB"
@@ -97,7 +97,7 @@ The figures below come from runs of this RTL on a shared machine, one line per r
    "rk_upd_hest_advance BLOCK_BEATS=4", "+147.1 ps", "136,673", "register to register, diagnostic run, 418 s, 0.7 GB"
    "rk_upd_hest BLOCK_BEATS=4", "no result", "", "not run on this RTL"
    "rk_upd_carrier BLOCK_BEATS=4", "+189.5 ps", "559,570", "register to register, diagnostic run, 1,541 s, 2.8 GB"
-   "rk_upd_intake BLOCK_BEATS=4", "no result", "", "not run on this RTL"
+   "rk_upd_intake BLOCK_BEATS=4", "+969.3 ps", "6,966", "register to register (+683.9 ps with its ports), last run, 12 s synthesis, 0.2 GB"
    "rk_upd_transform BLOCK_BEATS=4", "no result", "", "not run on this RTL"
    "rk_upd_write BLOCK_BEATS=4", "+600.0 ps", "10,288", "register to register, diagnostic run, 74 s, 0.3 GB"
    "rk_upd LANE_SAMPLES=16 BLOCK_BEATS=4", "no result", "", "not run on this RTL"
