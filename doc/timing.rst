@@ -3,7 +3,7 @@ Unit timing
 
 ``make synth`` maps each line of ``syn/units.txt`` alone to ASAP7 RVT cells and times it at the slow corner before layout, with an ideal clock and no buffering of high-fanout nets. The target is no negative setup slack at 1.870 ns. A line with ``model`` is judged on its register-to-register paths, because its ports are timed through its model in the parent. Every Yosys and OpenSTA run is capped at the memory figure of its line, never above 10 GB (``SYN_MEMORY``), and hold slack before clock-tree synthesis is reported only.
 
-The figures below come from runs of this RTL on a shared machine, one line per row in the order of ``syn/units.txt``. The diagnostic run was ``SYN_JOBS=3 SYN_BOX_JOBS=1 make synth`` on the RTL before rk_sync_corr_end, whose other modules are those of this tree. The own runs were ``make synth SYN_PICK='...'`` of this tree with two lines at a time, and they read the models of the diagnostic run where they needed them. The time is that of Yosys and OpenSTA together, and the memory is the larger peak of the two. Every line with a figure meets 1.870 ns. A last run (``SYN_JOBS=3 SYN_PICK=...`` of this tree, beside other work) took the 17 lines that neither had reached, with the models of both runs, and was stopped after five of them to free the machine. The 13 lines marked "no result" have no figure on this RTL, among them rk_cpr. Both the derotation and the history of rk_cpr take a 28-bit label from rk_cpr, and their model lines had the default of 27, which the rk_cpr line found when it was run.
+The figures below come from runs of this RTL on a shared machine, one line per row in the order of ``syn/units.txt``. The diagnostic run was ``SYN_JOBS=3 SYN_BOX_JOBS=1 make synth`` on the RTL before rk_sync_corr_end, whose other modules are those of this tree. The own runs were ``make synth SYN_PICK='...'`` of this tree with two lines at a time, and they read the models of the diagnostic run where they needed them. The time is that of Yosys and OpenSTA together, and the memory is the larger peak of the two. Every line with a figure meets 1.870 ns. A last run (``SYN_JOBS=3 SYN_PICK=...`` of this tree, beside other work) took the 17 lines that neither had reached, with the models of both runs, and was stopped after five of them to free the machine. The 14 lines marked "no result" have no figure on this RTL, among them rk_cpr and its delay line with ``LABEL_W=28``. The derotation, the history and the delay line of rk_cpr take a 28-bit label from rk_cpr, and their model lines had the default of 27, which the rk_cpr line found when it was run.
 
 .. csv-table::
    :header: Line, Worst setup slack, Cells, Note
@@ -62,7 +62,7 @@ The figures below come from runs of this RTL on a shared machine, one line per r
    "rk_cpr_window_bank COUNT=62 BANKS=16", "+1073.2 ps", "309,525", "register to register, diagnostic run, 1,205 s, 2.6 GB"
    "rk_cpr_window_bank COUNT=30 BANKS=8", "+1048.5 ps", "89,035", "register to register, diagnostic run, 276 s, 0.9 GB"
    "rk_cpr_unwrap SY=30", "+256.9 ps", "125,997", "register to register, diagnostic run, 336 s, 0.7 GB"
-   "rk_cpr_line SY=30 BLOCK_BEATS=4 DELAY_BLOCKS=2", "+782.4 ps", "117,910", "register to register, diagnostic run, 648 s, 0.6 GB"
+   "rk_cpr_line SY=30 BLOCK_BEATS=4 DELAY_BLOCKS=2 LABEL_W=28", "no result", "", "not run with the label width of rk_cpr. With the default ``LABEL_W=27`` the diagnostic run read +782.4 ps register to register, 117,910 cells, 648 s, 0.6 GB"
    "rk_cpr_bps SY=30", "+577.7 ps", "78,173", "register to register, diagnostic run, 191 s, 0.8 GB"
    "rk_cpr_derotate SY=30 LABEL_W=28", "+232.1 ps", "239,603", "register to register, last run, 695 s synthesis, 1.2 GB"
    "rk_cpr_history SY=30 LABEL_W=28", "+1455.0 ps", "28,461", "register to register, last run, 20 s synthesis, 0.2 GB"

@@ -125,7 +125,7 @@ All figures were measured with the fixed seeds of the tests, in the reduced buil
 
 ### Unit timing
 
-`make synth` maps each line of `syn/units.txt` alone to ASAP7 RVT cells and times it at the slow corner before layout. doc/timing.rst holds the table. 90 of the 103 lines have a figure from this RTL, and every one of them meets 1.870 ns, rk_mimo_trk by +37.9 ps. At full width rk_sync_corr reads +1194.9 ps (707,280 cells) and rk_cpr_window_bank +825.8 ps (`COUNT=152`) and +824.7 ps (`COUNT=120`), each mapping one shared copy. The closest lines are rk_tr_godard (+15.0 ps) and rk_tr_ted at full width (+85.4 ps).
+`make synth` maps each line of `syn/units.txt` alone to ASAP7 RVT cells and times it at the slow corner before layout. doc/timing.rst holds the table. 89 of the 103 lines have a figure from this RTL, and every one of them meets 1.870 ns, rk_mimo_trk by +37.9 ps. At full width rk_sync_corr reads +1194.9 ps (707,280 cells) and rk_cpr_window_bank +825.8 ps (`COUNT=152`) and +824.7 ps (`COUNT=120`), each mapping one shared copy. The closest lines are rk_tr_godard (+15.0 ps) and rk_tr_ted at full width (+85.4 ps).
 
 ### Place and route
 
@@ -135,7 +135,7 @@ Checks that were not run, and why:
 
 - Verilator lint and Yosys elaboration of the whole full-width design do not fit the machine. `make lint` reads the full-width build unit by unit, `make elab-full` does the same in Yosys outside CI, and slang reads both builds whole.
 - `make full` was not run as a whole on this RTL. Its rows above say which RTL they ran on.
-- The plain `make synth` was not run as a whole on this RTL, so its run time is not known. 13 lines have no figure (doc/timing.rst), among them rk_cpr, rk_cdc, rk_mimo, rk_upd, rk_upd_hest, rk_upd_transform and full-width rk_tr and rk_fft. The plain `make pnr` was not run as a whole. Its designs ran one by one with `PNR_PICK`, and 37 of them not at all.
+- The plain `make synth` was not run as a whole on this RTL, so its run time is not known. 14 lines have no figure (doc/timing.rst), among them rk_cpr, rk_cdc, rk_mimo, rk_upd, rk_upd_hest, rk_upd_transform and full-width rk_tr and rk_fft. The plain `make pnr` was not run as a whole. Its designs ran one by one with `PNR_PICK`, and 37 of them not at all.
 - `make test coverage` and `make ber` were not run on this RTL.
 
 ## Known issues
@@ -156,7 +156,7 @@ Checks that were not run, and why:
 | CI time on 2 cores | The 2-core run of the tested tree took 65.3 minutes and 129 CPU-minutes, and that of the tree before it 69.0 minutes and 136 CPU-minutes, while an earlier tree took 109.6 minutes and 217 CPU-minutes on 2 cores with more work on the machine. That difference was not traced beyond the grouped C++ files of the unit builds (about 5 CPU-minutes), so the CPU time of a run depends on the load beside it and the margin on a busy 2-core machine is not known. |
 | Coverage outside CI | Instrumenting the queue adds an estimated 2,900 to 5,400 CPU seconds (doc/flow.rst), which would bring the 2-core run to about 93 to 114 minutes against the 100 it must stay under, so the test command leaves coverage out. The coverage figures above come from an earlier tree. |
 | Layout | `make pnr` fails. After routing rk_ingest_loop (`EP=8`) misses WC setup by 14.5 ps and rk_cpr_derotate (`SY=1`) by 18.8 ps, rk_cpr_slip ends with 3,865 routing DRC violations and rk_sync_fine with 107, rk_sync_line's macros fed from the ports stop detailed placement after their hold buffers, rk_tr_godard (`PAIRS=1`) failed pin placement before its die was enlarged, and rk_upd_write was stopped in detailed routing at 11.1 GB. 37 designs of the list were not run. Much of the chain is in no design yet, among it rk_demap, rk_mimo_bank, the tracker of rk_mimo, rk_cpr_bps, rk_sync_search and rk_sync_peak, and nearly all of rk_upd, where rk_upd_taps and rk_upd_espec infer stores that the flow refuses (doc/timing.rst gives every module and its cells). Registers fed from the block ports need hold buffers worth up to twice the cells of a small design against the 20 ps minimum input delay. The netlist of the whole reduced chain does not fit the machine (rk_cpr_bps alone passed 11 GB flattened), so `make netlist` ran on three parts of rk_upd only. |
-| Unit timing | The rk_cpr line failed its last runs because the models of its derotation and its history had the default label width, not the 28 bits rk_cpr gives them. `syn/units.txt` now names 28 for both. The two model lines then read +232.1 ps and +1455.0 ps. 13 lines have no figure on this RTL, rk_cpr among them. The plain command was not timed (doc/timing.rst). rk_upd_carrier puts several adds in its frame-position stage and a 38-bit add and compare in its window sum, within its +216.7 ps of slack but against the house rule of one wide add per stage. Hold slack before clock-tree synthesis is reported only. The RAM models behind rk_ram are flip-flop copies without a macro's access time. A black box is checked against its model on its ports only, so a copy with other parameters and the same ports needs its own model line. The blind snapshot hold of rk_upd_hest falls in the cycle of a drop, so it reaches rk_upd_intake's snapshot start without a register between them, and that path was timed only within the rk_upd_hest line (+616.5 ps from `cd_valid` to `hold`), not through rk_upd_intake. |
+| Unit timing | The rk_cpr line failed its last runs because the models of its derotation, its history and its delay line had the default label width, not the 28 bits rk_cpr gives them. `syn/units.txt` now names 28 for all three. The first two model lines then read +232.1 ps and +1455.0 ps, and the delay line and rk_cpr were not run again. 14 lines have no figure on this RTL, rk_cpr among them. The plain command was not timed (doc/timing.rst). rk_upd_carrier puts several adds in its frame-position stage and a 38-bit add and compare in its window sum, within its +216.7 ps of slack but against the house rule of one wide add per stage. Hold slack before clock-tree synthesis is reported only. The RAM models behind rk_ram are flip-flop copies without a macro's access time. A black box is checked against its model on its ports only, so a copy with other parameters and the same ports needs its own model line. The blind snapshot hold of rk_upd_hest falls in the cycle of a drop, so it reaches rk_upd_intake's snapshot start without a register between them, and that path was timed only within the rk_upd_hest line (+616.5 ps from `cd_valid` to `hold`), not through rk_upd_intake. |
 | Carrier route margin at full width | The rk_upd unit test at full width stops on `gradient_in_time` when rk_cpr's `c_*` beats trail `y_*` by 40 cycles or more. rk_rx has 38, so a change that adds a cycle to rk_cpr's pipeline leaves one spare cycle. The blind write window of rk_upd_write has no spare cycle at full width (doc/upd.rst). |
 | Area | rk_sync_freq holds two `rk_sync_peak` flip-flop copies of the training window (about 119,000 cells each), because the measurement read from the delay line a block per cycle (DR-30) is not built. The timing turn of the H path (`rk_upd_hest_advance`) maps to 136,673 cells in the reduced build with 32 complex multipliers (128 at full width), although the reduced build has about 20 times the cycles that the pass needs. |
 | Mutant row 37 | It is proved equivalent only at `LANE_SAMPLES` = 16 and only for CD streams in which beat 0 never comes on two cycles in a row. |
