@@ -120,7 +120,7 @@ All figures were measured with the fixed seeds of the tests, in the reduced buil
 | Coverage, on the RTL before the final merge of the acquisition and carrier-route changes | 68 runs (every unit row of the `ci` group in both builds and four top-level cases): every unit at 97.0% of its lines or more and 93.9% of its branches or more, rk_ingest at 100%. 20 of the 21 cover points hit, `access_after_dp_reset` only in top-level runs outside that subset | 90% of the lines and branches of every unit | `make test coverage` |
 | Layout, unit by unit | 24 of the 72 designs of `syn/layout.txt` pass on this RTL (the listed rk_ctl pieces but rk_ctl_eqlock, the transform butterflies, twiddles and outer stages of rk_fft, rk_mimo_dot, rk_ingest_deskew, rk_ingest_pol at 2 lanes, rk_tr_acq, rk_tr_pi, rk_tr_report, rk_sync_lock, rk_cpr_line_fix), with every net routed, no routing DRC violation and setup and hold met at WC and BC (worst BC hold +14.2 ps). Six fail and one was stopped (below), four pass from an earlier flow, and 37 were not run. Most of rk_mimo, rk_upd, rk_cpr, rk_sync, rk_cdc and all of rk_demap are in no design yet (doc/timing.rst) | every unit laid out, all routed and met at 1.870 ns | `make pnr` |
 | Deliberate test bugs, 39 rows | 30 killed and 9 proved equivalent, none waived and none surviving, every row on its line. Every proof runs at `LANE_SAMPLES` = 16, and row 37 holds only under its input rule (known issue) | every one killed or proved equivalent, at most two waived | `make test` (mutants step) |
-| CI time | clean clones of the tested tree with an empty HOME, run side by side. 6 cores (`taskset -c 0-5`, beside the 2-core run): `162 passed, 0 failed` with 7 listed known issues failing, lint, elab and 9 proofs clean, 39 mutant rows killed or proved, 25.0 minutes (1,502 s) and 145 CPU-minutes. 2 cores (`taskset -c 6,7`, beside the 6-core run for its first 25 minutes): the same results, 65.3 minutes (3,920 s) and 129 CPU-minutes. No run on 8 cores alone | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
+| CI time | clean clones with an empty HOME, run side by side with synthesis runs beside them. 6 cores (`taskset -c 0-5`, tree e4a6d7a, whose later commits change only documents, `syn/config.mk` and `syn/units.txt`): `162 passed, 0 failed` with 7 listed known issues failing, lint, elab and 9 proofs clean, 39 mutant rows killed or proved, 60.2 minutes (3,611 s) and 276 CPU-minutes. 2 cores (`taskset -c 6,7`, tree fa6d95b, started 22 minutes later): the same results, 103.2 minutes (6,189 s) and 204 CPU-minutes. No run on 8 cores alone | 30 minutes on 8 cores, under 100 minutes on 2 | `.ci/run` |
 | Floating-point studies | loss budget DP-QPSK 0.68 dB and DP-16QAM 1.18 dB from theory (doc/budget.rst). Matched filter moved to the measured offset: 0.60 to 0.67 dB gain in DP-16QAM. Tracker preset with the blind response G and the timing turn of the weights: error power after the training-derived swap 0.81 to 0.95 times that before it, 2.3 to 18 times with only one of the two (doc/upd.rst). Timing lock check: on the -4 GHz channels the half-symbol step brings timing lock from blocks 523 and 558 to 239 | reported | `make budget`, `make offset-study`, `make hest-study`, `make tr-study`, `make tracker-study`, `make upd-study` |
 
 ### Unit timing
@@ -153,7 +153,7 @@ Checks that were not run, and why:
 | Training-derived weights worse than the blind ones | Before the refusal rule the training-derived swap left the decision error power 1.18 to 3.20 times that before it, and equalizer lock fell a few blocks after the swap, in `hest_ref_qpsk`, `hest_ref_16qam`, `hest_acq_swap`, `hest_phase`, `hest_ppm_p`, `hest_pull`, `preset_in_flight` and `preset_exchange` (`make full`), and on converged static links it broke the link (BER 0.24 to 0.51 after the swap, the channels of `hest_swap_clean` and `hest_swap_pdl`). In the bit-exact model the tracker preset assumes separated blind outputs and a tracker that is a multiple of a unitary matrix at the training, which does not hold before the blind equalizer has converged, and under PDL its inverse is wrong. The timing turn can also take the wrong Godard cycle over a run with many stuffs (a report difference of -0.89 interpolants against a true advance of +0.48 in `hest_swap_clean`). A preset formed from the response of the active weights, tried in the model only, kept lock but still read 1.69 to 1.80 times the error power. The H path therefore refuses an estimate once an update lock window has locked since reset or rk_mimo's equalizer lock has held after a block from `r + 16` on, and drops one whose confirmed frame lock is clear in a block from `r + 176` to `r + 520`, so a training-derived swap is taken only on a frame-locked link whose blind equalizer has not locked. doc/upd.rst gives the limits of the rule. An equalizer lock or a fall of the confirmed lock in blocks `r + 521` to `r + 575` is not seen. On the line of `hest_swap_late` with seed 1 at Es/N0 7.33 dB the bit-exact model gives rk_mimo's lock from block 738 (`r + 551`), the swap is taken at block 763 and equalizer lock is lost for blocks 774 to 807 while frame lock holds, where the same line with `HEST_EN` = 0 holds equalizer lock from block 738 (a model run outside the tests). At the reset `UPD_CFG.EQ_LOCK_THRESH` converged DP-QPSK weights near the reference Es/N0 do not show equalizer lock, so only the update lock windows can refuse their estimate. In DP-16QAM the ring distance of rk_mimo can read locked on mixed outputs, which refuses the estimate. The update lock shows a locked link, not converged weights: it held with the weights fixed at the identity under 10 dB of PDL. On the DP-16QAM line of `pdl_fold`, in a run that took the swap under the update lock windows alone, the swap did not rescue the link: in the model it left the outputs exchanged at a BER near 0.3, the next three trainings were missed and frame lock fell at block 1127. `hest_cross` takes no swap, so the crossed preset is exercised only in the rk_mimo unit test, and the case fails on its missing swap. Once a window has locked, no training-derived swap is taken until rk_upd is reset (a hardware or datapath reset), also after a long loss of signal on a changed channel. The `make full` swap cases and `resp_4g` were not run again on this RTL. No register counts a refusal. |
 | `cpr.step`, `cpr.noslip` fail | With the 33-symbol window of the requirements the phase search slips a quadrant about once every five frames per polarization at the QPSK threshold, also in floating point. Every slip is counted once and corrected from its own block with at most one damaged block. |
 | Matched-filter swap | The implementation-loss targets are met with the firmware swap to the matched filter at the measured offset. Without it DP-16QAM was 1.26 dB from theory. The long runs and the acquisition cases do not run the swap, and at full width its 256 writes take thousands of blocks. |
-| CI time on 2 cores | The 2-core run of the tested tree took 65.3 minutes and 129 CPU-minutes, and that of the tree before it 69.0 minutes and 136 CPU-minutes, while an earlier tree took 109.6 minutes and 217 CPU-minutes on 2 cores with more work on the machine. That difference was not traced beyond the grouped C++ files of the unit builds (about 5 CPU-minutes), so the CPU time of a run depends on the load beside it and the margin on a busy 2-core machine is not known. |
+| CI time on 2 cores | The 2-core run of this tree took 103.2 minutes and 204 CPU-minutes, over the 100 it must stay under, and the 6-core run beside it 60.2 minutes and 276 CPU-minutes. The machine had Yosys runs and, for part of the time, layouts beside them, and the test content differs from the tree that took 65.3 minutes and 129 CPU-minutes on 2 cores only by the split of rk_sync_corr. The CPU time of a run depends on the load beside it, so the margin on a busy 2-core machine is not known, and neither run was repeated on a quiet machine. |
 | Coverage outside CI | Instrumenting the queue adds an estimated 2,900 to 5,400 CPU seconds (doc/flow.rst), which would bring the 2-core run to about 93 to 114 minutes against the 100 it must stay under, so the test command leaves coverage out. The coverage figures above come from an earlier tree. |
 | Layout | `make pnr` fails. After routing rk_ingest_loop (`EP=8`) misses WC setup by 14.5 ps and rk_cpr_derotate (`SY=1`) by 18.8 ps, rk_cpr_slip ends with 3,865 routing DRC violations and rk_sync_fine with 107, rk_sync_line's macros fed from the ports stop detailed placement after their hold buffers, rk_tr_godard (`PAIRS=1`) failed pin placement before its die was enlarged, and rk_upd_write was stopped in detailed routing at 11.1 GB. 37 designs of the list were not run. Much of the chain is in no design yet, among it rk_demap, rk_mimo_bank, the tracker of rk_mimo, rk_cpr_bps, rk_sync_search and rk_sync_peak, and nearly all of rk_upd, where rk_upd_taps and rk_upd_espec infer stores that the flow refuses (doc/timing.rst gives every module and its cells). Registers fed from the block ports need hold buffers worth up to twice the cells of a small design against the 20 ps minimum input delay. The netlist of the whole reduced chain does not fit the machine (rk_cpr_bps alone passed 11 GB flattened), so `make netlist` ran on three parts of rk_upd only. |
 | Unit timing | The rk_cpr line failed its last runs because the models of its derotation, its history and its delay line had the default label width, not the 28 bits rk_cpr gives them. `syn/units.txt` now names 28 for all three. The first two model lines then read +232.1 ps and +1455.0 ps, and the delay line and rk_cpr were not run again. 14 lines have no figure on this RTL, rk_cpr among them. The plain command was not timed (doc/timing.rst). rk_upd_carrier puts several adds in its frame-position stage and a 38-bit add and compare in its window sum, within its +216.7 ps of slack but against the house rule of one wide add per stage. Hold slack before clock-tree synthesis is reported only. The RAM models behind rk_ram are flip-flop copies without a macro's access time. A black box is checked against its model on its ports only, so a copy with other parameters and the same ports needs its own model line. The blind snapshot hold of rk_upd_hest falls in the cycle of a drop, so it reaches rk_upd_intake's snapshot start without a register between them, and that path was timed only within the rk_upd_hest line (+616.5 ps from `cd_valid` to `hold`), not through rk_upd_intake. |
